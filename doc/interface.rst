@@ -1029,8 +1029,64 @@ access phase on. *Register block* gives the exact timing.
      - 0x560
      - ``CNT_REUSED_PORTS``
      - flows ended by a new handshake on the same key
+   * - 45
+     - 0x568
+     - ``CNT_SEG_ALLOC_FAIL``
+     - segment-block allocations refused because no block was free
+   * - 46
+     - 0x570
+     - ``CNT_SEG_FLOW_QUOTA``
+     - segment-block allocations refused by the flow quota
+   * - 47
+     - 0x578
+     - ``CNT_SEG_PREFIX_QUOTA``
+     - segment-block allocations refused by the source-prefix quota
+   * - 48
+     - 0x580
+     - ``CNT_SEG_EVICT``
+     - flows whose buffered data was evicted under segment-memory pressure
+   * - 49
+     - 0x588
+     - ``CNT_SEG_RD_ERR``
+     - segment-memory reads answered with an error
+   * - 50
+     - 0x590
+     - ``CNT_SEG_WR_ERR``
+     - segment-memory writes answered with an error
+   * - 51
+     - 0x598
+     - ``CNT_HOLE_TIMEOUT``
+     - holes abandoned because they were older than ``HOLE_TIMEOUT``
+   * - 52
+     - 0x5A0
+     - ``CNT_END_FIN``
+     - flows ended by FIN in both directions
+   * - 53
+     - 0x5A8
+     - ``CNT_END_RST``
+     - flows ended by an accepted RST
+   * - 54
+     - 0x5B0
+     - ``CNT_END_IDLE``
+     - flows ended by the idle or closed timeout
+   * - 55
+     - 0x5B8
+     - ``CNT_END_HOST``
+     - flows ended by a host delete or flush
+   * - 56
+     - 0x5C0
+     - ``CNT_END_REPLACED``
+     - flows ended as the victim of a full bucket
+   * - 57
+     - 0x5C8
+     - ``CNT_END_WRITE_ERR``
+     - flows ended after a failed write-back
+   * - 58
+     - 0x5D0
+     - ``CNT_BAD_PLACE_FULL``
+     - failed table writes that found the bad-place table full
 
-Addresses from 0x568 up are unmapped.
+Addresses from 0x5D8 up are unmapped.
 
 Ordering and meeting requests
 -----------------------------
