@@ -5,11 +5,20 @@ TOP := mly_top
 BUILD := build
 VERILATOR ?= verilator
 JOBS ?= 2
-VFLAGS := --binary --timing --assert -Wno-fatal -Irtl -j $(JOBS) -CFLAGS -O1 -CFLAGS -Wno-unused
-UNITS := $(sort $(notdir $(wildcard dv/unit/*))) $(if $(wildcard dv/top/tb_top.sv),top)
-TBDIR = $(if $(wildcard dv/unit/$(U)),dv/unit/$(U),dv/$(U))
+# Verilation only; the C++ is compiled by a sub-make so that it shares the job slots of make -j
+VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Irtl --output-split 5000 \
+  --output-split-cfuncs 500 -CFLAGS -Wno-unused
+OPT_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+UNITS := $(if $(wildcard dv/top/tb_top.sv),top) $(sort $(notdir $(wildcard dv/unit/*)))
+RUN_TIMEOUT := 900
 
-.PHONY: all lint elab test unit model mutants coverage formal synth pnr clean
+tb_dir = $(if $(wildcard dv/unit/$(1)),dv/unit/$(1),dv/$(1))
+runs_file = $(or $(RUNS),$(call tb_dir,$(1))/runs)
+run_count = $(shell n=$$(grep -vc '^\#' $(call runs_file,$(1)) 2>/dev/null); echo $$(( n > 0 ? n : 1 )))
+run_names = $(addprefix run-$(1).,$(shell seq 1 $(call run_count,$(1))))
+SUBMAKE = $(MAKE) --no-print-directory --output-sync=target -j$(JOBS)
+
+.PHONY: all lint elab test unit targets model mutants coverage formal synth pnr clean FORCE
 
 all: lint elab test
 
@@ -25,28 +34,55 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 
 # One testbench: dv/unit/$(U)/ or dv/$(U)/, with tb_$(U).sv with files.f, optional args and runs
+# (RUNS names another runs file)
 unit:
 	@test -n "$(U)" || { echo "usage: make unit U=<unit>"; exit 2; }
-	@mkdir -p $(BUILD)/unit/$(U) $(BUILD)/results
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$(U) -f $(TBDIR)/files.f \
-	  $$(sed 's|\.\./\.\./\.\./|$(CURDIR)/|g' $(TBDIR)/args 2>/dev/null) $(TBDIR)/tb_$(U).sv --top-module tb_$(U) \
-	  -o sim > $(BUILD)/unit/$(U)/build.log 2>&1 || { tail -30 $(BUILD)/unit/$(U)/build.log; \
-	  echo "$(U): build failed" > $(BUILD)/results/$(U).fail; exit 1; }
-	@rm -f $(BUILD)/results/$(U)*.pass $(BUILD)/results/$(U)*.fail
-	@if [ -f $(TBDIR)/runs ]; then runs=$$(grep -v '^#' $(TBDIR)/runs); else runs=" "; fi; \
-	n=0; status=0; while IFS= read -r args; do n=$$((n+1)); name="$(U).$$n"; \
-	  if (cd $(BUILD)/unit/$(U) && timeout 900 ./sim $$args +cases=$(CURDIR)/dv/tests/cases > run$$n.log 2>&1) && \
-	     grep -q "TEST PASSED" $(BUILD)/unit/$(U)/run$$n.log; then \
-	    echo "PASS $$name $$args" | tee $(BUILD)/results/$$name.pass; \
-	  else echo "FAIL $$name $$args" | tee $(BUILD)/results/$$name.fail; \
-	    tail -15 $(BUILD)/unit/$(U)/run$$n.log; status=1; fi; \
-	done <<< "$$runs"; exit $$status
+	@mkdir -p $(BUILD)/results
+	@rm -f $(BUILD)/results/$(U).fail $(BUILD)/results/$(U).*.pass $(BUILD)/results/$(U).*.fail
+	@$(SUBMAKE) $(call run_names,$(U))
+	@! ls $(BUILD)/results/$(U).fail $(BUILD)/results/$(U).*.fail > /dev/null 2>&1
 
-# Every unit and top-level testbench; known failures are reported but do not fail the target
+# Every unit and top-level testbench; known failures are reported but do not fail the target.
+# The top level goes first because its build is the longest.
 test:
 	@rm -rf $(BUILD)/results; mkdir -p $(BUILD)/results
-	@for u in $(UNITS); do $(MAKE) --no-print-directory unit U=$$u || true; done
+	@$(SUBMAKE) -k $(foreach u,$(UNITS),$(call run_names,$(u))) || true
 	@dv/summary.sh $(BUILD)/results dv/known_failures
+
+# A testbench that does not build leaves no sim, so each of its runs fails. The optimization level
+# is set here per file, so a level given in a testbench's args is dropped.
+.SECONDEXPANSION:
+build-%: FORCE
+	@mkdir -p $(BUILD)/unit/$* $(BUILD)/results
+	@rm -f $(BUILD)/unit/$*/sim $(BUILD)/results/$*.fail
+	@+{ $(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$* -f $(call tb_dir,$*)/files.f \
+	  $$(sed 's|\.\./\.\./\.\./|$(CURDIR)/|g; s|-CFLAGS -O[0-3sg]\b||g' $(call tb_dir,$*)/args 2>/dev/null) \
+	  $(call tb_dir,$*)/tb_$*.sv --top-module tb_$* -o sim && \
+	  $(call compile,$*); } > $(BUILD)/unit/$*/build.log 2>&1 || \
+	  { tail -30 $(BUILD)/unit/$*/build.log; echo "$*: build failed" | tee $(BUILD)/results/$*.fail; }
+
+# Verilator cannot split a coroutine, and a testbench's initial block with all its tasks inlined is
+# one. gcc takes a quarter of an hour to optimize that file, so every generated file far above the
+# split size is compiled at the slow-path level, with the slow-path header.
+compile = big=$$(cd $(BUILD)/unit/$(1) && find . -maxdepth 1 -name '*.cpp' -size +4M -printf '%f ' | \
+  sed 's/\.cpp/.o/g'); slow=(); [ -z "$$big" ] || slow=(--eval="$$big: override OPT_FAST = \$$(OPT_SLOW)" \
+  --eval="$$big: VK_PCH_I_FAST = \$$(VK_PCH_I_SLOW)" --eval="$$big: Vtb_$(1)__pch.h.slow.gch"); \
+  $(MAKE) -C $(BUILD)/unit/$(1) -f Vtb_$(1).mk $(OPT_FLAGS) "$${slow[@]}" default
+
+run-%: build-$$(basename $$*) FORCE
+	@unit=$(basename $*); number=$(subst .,,$(suffix $*)); dir=$(BUILD)/unit/$$unit; \
+	args=$$(grep -v '^#' $(call runs_file,$(basename $*)) 2>/dev/null | sed -n "$${number}p"); \
+	if [ ! -x $$dir/sim ]; then echo "FAIL $* (not built)" | tee $(BUILD)/results/$*.fail; \
+	elif (cd $$dir && timeout $(RUN_TIMEOUT) ./sim $$args +cases=$(CURDIR)/dv/tests/cases \
+	    > run$$number.log 2>&1) && grep -q "TEST PASSED" $$dir/run$$number.log; then \
+	  echo "PASS $* $$args" | tee $(BUILD)/results/$*.pass; \
+	else echo "FAIL $* $$args" | tee $(BUILD)/results/$*.fail; tail -15 $$dir/run$$number.log; fi
+
+FORCE:
+
+# Targets 1 and 4 at full size on the top-level testbench, outside CI
+targets:
+	@$(MAKE) --no-print-directory unit U=top RUNS=dv/top/runs_targets
 
 # Murphi models of the context protocol, outside CI
 model:
@@ -63,15 +99,19 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
-# Synthesis and layout of one unit with the OpenROAD flow, outside CI
-UNIT ?= mly_csr
+# Synthesis with the OpenROAD flow, outside CI: the whole block, or one unit at full size with the
+# same configuration and constraints. The synthesized netlist is timed at the slow corner.
+UNIT ?= $(TOP)
 FLOW_RUN = $(MAKE) -C $(BUILD)/flow/$(UNIT) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   PROJECT=$(CURDIR) UNIT=$(UNIT) WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(UNIT)
 synth:
 	mkdir -p $(BUILD)/flow/$(UNIT)
 	$(FLOW_RUN) synth
+	$(FLOW_RUN) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing > /dev/null
+	syn/report.sh $(BUILD)/flow/$(UNIT)
 
 pnr:
 	mkdir -p $(BUILD)/flow/$(UNIT)
 	$(FLOW_RUN) finish
-	syn/report.sh $(BUILD)/flow/$(UNIT)
+	$(FLOW_RUN) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing > /dev/null
+	syn/report.sh --layout $(BUILD)/flow/$(UNIT)

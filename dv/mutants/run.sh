@@ -13,9 +13,6 @@ jobs=${MUTANT_JOBS:-4}
 units=" $* "
 
 [ -f "$table" ] || { echo "run.sh: no mutant table $table"; exit 2; }
-read -r -a build_cmd < <(make -s --no-print-directory -C "$root" \
-  --eval 'mutant-build-command: ; @echo $(VERILATOR) $(VFLAGS)' mutant-build-command)
-[ ${#build_cmd[@]} -gt 0 ] || { echo "run.sh: cannot read the Verilator command from the Makefile"; exit 2; }
 
 # Copy of the sources, with the row's line replaced when one is given
 prepare() {
@@ -51,14 +48,12 @@ run_test() {
     echo "no run $test"
     return
   fi
-  # The build sits where make unit puts it, so paths relative to it resolve inside the copy
+  # Built by the copy's own Makefile, so every path resolves inside the copy
   local obj=build/unit/$unit
-  mkdir -p "$dir/$obj"
-  (cd "$dir" && "${build_cmd[@]}" -Mdir "$obj" -f "$unit_dir/files.f" \
-    $(cat "$unit_dir/args" 2>/dev/null) "$unit_dir/tb_$unit.sv" --top-module "tb_$unit" \
-    -o sim > build.log 2>&1) || { echo "does not build"; return; }
+  make -C "$dir" --no-print-directory "build-$unit" BUILD=build > "$dir/build.log" 2>&1
+  [ -x "$dir/$obj/sim" ] || { echo "does not build"; return; }
   # shellcheck disable=SC2086
-  (cd "$dir/$obj" && timeout "$limit" ./sim $args > "$dir/run.log" 2>&1)
+  (cd "$dir/$obj" && timeout "$limit" ./sim $args +cases="$dir/dv/tests/cases" > "$dir/run.log" 2>&1)
   local status=$?
   rm -rf "${dir:?}/build"
   if [ $status -eq 124 ]; then
