@@ -1,13 +1,25 @@
-# OpenROAD flow configuration for one unit at a time: make synth|pnr UNIT=<module>
+# OpenROAD flow configuration, the whole block or one unit: make synth|pnr [UNIT=<module>]
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 export VERILOG_FILES = $(shell sed 's|^|$(PROJECT)/|' $(PROJECT)/rtl/mly.f)
-export VERILOG_DEFINES = -D SYNTHESIS
+export VERILOG_DEFINES = -D SYNTHESIS -D MLY_ASAP7_MACROS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SDC_FILE = $(PROJECT)/syn/constraint.sdc
 export ADDER_MAP_FILE :=
+
+# Units synthesized alone get the parameters that mly_top gives them
+UNIT_PARAMS_mly_pstore = NUM_FREE 2
+UNIT_PARAMS_mly_host = NUM_SRC 4
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(UNIT))
+
+# RAM macros used by the RAM wrappers
+MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/$(PLATFORM)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/$(PLATFORM)/lib/NLDM/$(m).lib)
+
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

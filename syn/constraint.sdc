@@ -1,4 +1,5 @@
-# One 360 MHz clock; ports are registered inside each unit, so 40 % of the period is left outside
+# One 360 MHz clock. Every port is registered inside its unit, so 40 % of the period is left
+# outside the block for the maximum delays, and 20 ps for the minimum (hold) delays.
 set clk_period 2778
 set io_max [expr {$clk_period * 0.4}]
 set io_min 20

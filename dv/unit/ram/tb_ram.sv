@@ -1,0 +1,208 @@
+// RAM wrappers built on the PDK macro models: random reads and writes against a reference memory
+module tb_ram;
+
+  timeunit 1ns; timeprecision 100ps;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int unsigned seed = 1;
+  int unsigned write_percent = 40;
+  int unsigned cycles = 20000;
+  int errors = 0;
+
+  // One-port shapes: two rows of 2048x39 tiles, one 64x256 tile, and four 128x64 tiles in depth
+  mly_ram_sp_check #(
+      .WIDTH(70),
+      .DEPTH(4000)
+  ) u_sp_deep (
+      .i_clk(clk)
+  );
+  mly_ram_sp_check #(
+      .WIDTH(200),
+      .DEPTH(40)
+  ) u_sp_wide (
+      .i_clk(clk)
+  );
+  mly_ram_sp_check #(
+      .WIDTH(64),
+      .DEPTH(512)
+  ) u_sp_narrow (
+      .i_clk(clk)
+  );
+
+  // Register-file shapes: 3 rows by 2 columns of 128x64, one row of 64x64, 32x46 columns
+  mly_ram_1r1w_check #(
+      .WIDTH(100),
+      .DEPTH(300)
+  ) u_rf_deep (
+      .i_clk(clk)
+  );
+  mly_ram_1r1w_check #(
+      .WIDTH(2545),
+      .DEPTH(8)
+  ) u_rf_wide (
+      .i_clk(clk)
+  );
+  mly_ram_1r1w_check #(
+      .WIDTH(46),
+      .DEPTH(32)
+  ) u_rf_small (
+      .i_clk(clk)
+  );
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("writes=%d", write_percent));
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($urandom(seed));
+    repeat (cycles) @(posedge clk);
+    #0.5;
+    errors = u_sp_deep.errors + u_sp_wide.errors + u_sp_narrow.errors + u_rf_deep.errors +
+        u_rf_wide.errors + u_rf_small.errors;
+    $display(
+        "reads checked: %0d",
+        u_sp_deep.checked + u_sp_wide.checked + u_sp_narrow.checked + u_rf_deep.checked + u_rf_wide.checked + u_rf_small.checked);
+    if (errors == 0 && u_sp_deep.checked > 0 && u_rf_wide.checked > 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
+
+// Drives one single-port wrapper and compares every read with a reference memory
+module mly_ram_sp_check #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64
+) (
+    input logic i_clk
+);
+
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+  logic en = 1'b0;
+  logic we = 1'b0;
+  logic [ADDR_W-1:0] addr = '0;
+  logic [WIDTH-1:0] wdata = '0;
+  logic [WIDTH-1:0] rdata;
+  logic [WIDTH-1:0] reference[DEPTH];
+  bit written[DEPTH];
+  logic [WIDTH-1:0] want;
+  bit want_known = 0;
+  int errors = 0;
+  int checked = 0;
+
+  mly_ram_sp #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) dut (
+      .i_clk  (i_clk),
+      .i_en   (en),
+      .i_we   (we),
+      .i_addr (addr),
+      .i_wdata(wdata),
+      .o_rdata(rdata)
+  );
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    for (int i = 0; i < WIDTH; i += 32) word = (word << 32) | WIDTH'($urandom);
+    return word;
+  endfunction
+
+  always @(posedge i_clk) begin
+    // Read data is held from the last read until the next one
+    if (want_known) begin
+      checked++;
+      if (rdata !== want) begin
+        errors++;
+        if (errors < 5) $display("mly_ram_sp %0dx%0d: read %h, want %h", DEPTH, WIDTH, rdata, want);
+      end
+    end
+    if (en && we) begin
+      reference[addr] = wdata;
+      written[addr]   = 1;
+    end else if (en && written[addr]) begin
+      want = reference[addr];
+      want_known = 1;
+    end else if (en) begin
+      want_known = 0;
+    end
+    en <= ($urandom_range(99) < 80);
+    we <= ($urandom_range(99) < tb_ram.write_percent);
+    addr <= ADDR_W'($urandom_range(DEPTH - 1));
+    wdata <= random_word();
+  end
+
+endmodule
+
+// Drives one 1R1W wrapper and compares every read with a reference memory
+module mly_ram_1r1w_check #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64
+) (
+    input logic i_clk
+);
+
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+  logic we = 1'b0;
+  logic re = 1'b0;
+  logic [ADDR_W-1:0] waddr = '0;
+  logic [ADDR_W-1:0] raddr = '0;
+  logic [WIDTH-1:0] wdata = '0;
+  logic [WIDTH-1:0] rdata;
+  logic [WIDTH-1:0] reference[DEPTH];
+  bit written[DEPTH];
+  logic [WIDTH-1:0] want;
+  bit want_known = 0;
+  int errors = 0;
+  int checked = 0;
+
+  mly_ram_1r1w #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) dut (
+      .i_clk  (i_clk),
+      .i_we   (we),
+      .i_waddr(waddr),
+      .i_wdata(wdata),
+      .i_re   (re),
+      .i_raddr(raddr),
+      .o_rdata(rdata)
+  );
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    for (int i = 0; i < WIDTH; i += 32) word = (word << 32) | WIDTH'($urandom);
+    return word;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (want_known) begin
+      checked++;
+      if (rdata !== want) begin
+        errors++;
+        if (errors < 5)
+          $display("mly_ram_1r1w %0dx%0d: read %h, want %h", DEPTH, WIDTH, rdata, want);
+      end
+    end
+    // The read sees the memory before this cycle's write
+    if (re && written[raddr]) begin
+      want = reference[raddr];
+      want_known = 1;
+    end else if (re) begin
+      want_known = 0;
+    end
+    if (we) begin
+      reference[waddr] = wdata;
+      written[waddr]   = 1;
+    end
+    we <= ($urandom_range(99) < tb_ram.write_percent);
+    re <= ($urandom_range(99) < 70);
+    waddr <= ADDR_W'($urandom_range(DEPTH - 1));
+    raddr <= ($urandom_range(3) == 0) ? waddr : ADDR_W'($urandom_range(DEPTH - 1));
+    wdata <= random_word();
+  end
+
+endmodule
