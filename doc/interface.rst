@@ -1055,7 +1055,7 @@ access phase on. *Register block* gives the exact timing.
      - segment-memory writes answered with an error
    * - 51
      - 0x598
-     - ``CNT_HOLE_TIMEOUT``
+     - ``CNT_HOLE_EXPIRED``
      - holes abandoned because they were older than ``HOLE_TIMEOUT``
    * - 52
      - 0x5A0

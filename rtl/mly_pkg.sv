@@ -726,7 +726,7 @@ package mly_pkg;
     CNT_SEG_EVICT,
     CNT_SEG_RD_ERR,
     CNT_SEG_WR_ERR,
-    CNT_HOLE_TIMEOUT,
+    CNT_HOLE_EXPIRED,
     CNT_END_FIN,
     CNT_END_RST,
     CNT_END_IDLE,
