@@ -16,57 +16,81 @@ module mly_fifo #(
     output logic [CNT_W-1:0] o_count
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
-  logic [PTR_W-1:0] wr_ptr_r;
-  logic [PTR_W-1:0] rd_ptr_r;
-  logic [CNT_W-1:0] count_r;
-  logic push;
-  logic pop;
+  // Storage over 4,096 bits goes to a RAM wrapper, because synthesis maps no larger array to flops
+  localparam int unsigned FLOP_BITS_MAX = 4096;
 
-  assign o_ready = (count_r != CNT_W'(DEPTH));
-  assign o_valid = (count_r != '0);
-  assign o_data = mem[rd_ptr_r];
-  assign o_count = count_r;
-  assign push = i_valid && o_ready;
-  assign pop = o_valid && i_ready;
+  if (WIDTH * DEPTH > FLOP_BITS_MAX) begin : g_ram
+    logic [$clog2(DEPTH + 3)-1:0] count;
 
-  // Storage
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      mem[wr_ptr_r] <= i_data;
-    end
-  end
+    mly_fifo_ram #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_valid),
+        .o_ready(o_ready),
+        .i_data (i_data),
+        .o_valid(o_valid),
+        .i_ready(i_ready),
+        .o_data (o_data),
+        .o_count(count)
+    );
 
-  // Pointers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_ptr_r <= '0;
-      rd_ptr_r <= '0;
-      count_r  <= '0;
-    end else begin
+    assign o_count = CNT_W'(count);
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [PTR_W-1:0] wr_ptr_r;
+    logic [PTR_W-1:0] rd_ptr_r;
+    logic [CNT_W-1:0] count_r;
+    logic push;
+    logic pop;
+
+    assign o_ready = (count_r != CNT_W'(DEPTH));
+    assign o_valid = (count_r != '0);
+    assign o_data = mem[rd_ptr_r];
+    assign o_count = count_r;
+    assign push = i_valid && o_ready;
+    assign pop = o_valid && i_ready;
+
+    // Storage
+    always_ff @(posedge i_clk) begin
       if (push) begin
-        wr_ptr_r <= (32'(wr_ptr_r) == DEPTH - 1) ? '0 : wr_ptr_r + 1'b1;
+        mem[wr_ptr_r] <= i_data;
       end
-      if (pop) begin
-        rd_ptr_r <= (32'(rd_ptr_r) == DEPTH - 1) ? '0 : rd_ptr_r + 1'b1;
-      end
-      count_r <= count_r + CNT_W'(push) - CNT_W'(pop);
     end
-  end
+
+    // Pointers
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wr_ptr_r <= '0;
+        rd_ptr_r <= '0;
+        count_r  <= '0;
+      end else begin
+        if (push) begin
+          wr_ptr_r <= (32'(wr_ptr_r) == DEPTH - 1) ? '0 : wr_ptr_r + 1'b1;
+        end
+        if (pop) begin
+          rd_ptr_r <= (32'(rd_ptr_r) == DEPTH - 1) ? '0 : rd_ptr_r + 1'b1;
+        end
+        count_r <= count_r + CNT_W'(push) - CNT_W'(pop);
+      end
+    end
 
 `ifndef SYNTHESIS
-  // A count register wider than needed can hold out-of-range values, so check them
-  if ((2 ** CNT_W) - 1 > DEPTH) begin : g_count_range
-    a_count_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
-  end
-  a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(
-      o_data
-  ));
-  a_full_no_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == CNT_W'(DEPTH) |-> !o_ready);
+    // A count register wider than needed can hold out-of-range values, so check them
+    if ((2 ** CNT_W) - 1 > DEPTH) begin : g_count_range
+      a_count_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+    end
+    a_out_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready |=> o_valid && $stable(
+        o_data
+    ));
+    a_full_no_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == CNT_W'(DEPTH) |-> !o_ready);
 `endif
+  end
 
 endmodule

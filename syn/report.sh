@@ -8,7 +8,7 @@ fi
 [ $# -gt 0 ] || { echo "usage: syn/report.sh [--layout] <flow folder>..."; exit 2; }
 
 status=0
-printf '%-16s %9s %12s %11s %13s\n' unit cells "area um2" "slack ps" "neg. sum ps"
+printf '%-16s %9s %12s %10s %12s %12s\n' unit cells "area um2" "slack ps" "neg. sum ps" "reg-reg ps"
 for dir in "$@"; do
   unit=$(basename "$dir")
   reports=$dir/reports/asap7/$unit/base
@@ -17,12 +17,14 @@ for dir in "$@"; do
     head -1)
   slack=$(awk '/^worst slack/ { print $NF }' "$reports/synth_timing.txt" 2>/dev/null)
   tns=$(awk '/^tns/ { print $NF }' "$reports/synth_timing.txt" 2>/dev/null)
-  if [ -z "$cells" ] || [ -z "$area" ] || [ -z "$slack" ] || [ -z "$tns" ]; then
+  internal=$(awk '/^reg-to-reg slack/ { print $NF }' "$reports/synth_timing.txt" 2>/dev/null)
+  if [ -z "$cells" ] || [ -z "$area" ] || [ -z "$slack" ] || [ -z "$tns" ] ||
+    [ -z "$internal" ]; then
     echo "$unit: synthesis or timing report missing in $reports"
     status=1
     continue
   fi
-  printf '%-16s %9s %12.0f %11s %13s\n' "$unit" "$cells" "$area" "$slack" "$tns"
+  printf '%-16s %9s %12.0f %10s %12s %12s\n' "$unit" "$cells" "$area" "$slack" "$tns" "$internal"
 
   # Layout figures
   if [ $layout -eq 1 ]; then

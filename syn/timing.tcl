@@ -10,6 +10,20 @@ set_false_path -from [get_ports -quiet {i_rst_n *_rst_n}]
 report_worst_slack -max -digits 0 > $::env(REPORTS_DIR)/synth_timing.txt
 report_tns -max -digits 0 >> $::env(REPORTS_DIR)/synth_timing.txt
 
+# Register to register alone, because a unit synthesized by itself sees its neighbours as ports
+set paths {}
+if { [llength [all_registers]] > 0 } {
+  set paths [find_timing_paths -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+    -path_delay max -group_path_count 1]
+}
+set report [open $::env(REPORTS_DIR)/synth_timing.txt a]
+if { [llength $paths] > 0 } {
+  puts $report "reg-to-reg slack [format %.0f [sta::time_sta_ui [[lindex $paths 0] slack]]]"
+} else {
+  puts $report "reg-to-reg slack none"
+}
+close $report
+
 report_checks -path_delay max -corner WC -group_path_count 200 -endpoint_path_count 1 \
   -format end > $::env(REPORTS_DIR)/synth_timing_ends.txt
 report_checks -path_delay max -corner WC -group_path_count 200 -endpoint_path_count 1 \
