@@ -10,7 +10,8 @@ VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Irtl --output-split 50
   --output-split-cfuncs 500 -CFLAGS -Wno-unused
 OPT_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 UNITS := $(if $(wildcard dv/top/tb_top.sv),top) $(sort $(notdir $(wildcard dv/unit/*)))
-RUN_TIMEOUT := 900
+# Runs of make test share the machine, and the longest ones passed 15 minutes that way
+RUN_TIMEOUT := 1800
 
 tb_dir = $(if $(wildcard dv/unit/$(1)),dv/unit/$(1),dv/$(1))
 runs_file = $(or $(RUNS),$(call tb_dir,$(1))/runs)
