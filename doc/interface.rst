@@ -1177,7 +1177,11 @@ header. Without such a routing header, and for routing headers of any other type
 destination of the IPv6 header. The pseudo-header source is always the IPv6 source, and a Home
 Address option is not read. A routing header is read only when it ends within the first 256 bytes of
 the frame. One that runs past them makes the frame malformed as a header past the first 256 bytes
-(``CNT_RX_CHAIN``), and its checksum is not checked. The flow key keeps the IPv6 header's addresses.
+(``CNT_RX_CHAIN``), and its checksum is not checked. The flow key uses the same final destination
+in place of the IPv6 destination, so a connection whose packets carry routing headers in one or both
+directions keys on its two endpoints. For example, a client that reaches server S through a type 4
+header with Segments Left 1 sends packets whose IPv6 destination is the next segment and whose
+Segment List[0] is S. They share their flow key with S's replies, which carry no routing header.
 
 A malformed frame never changes flow state, even where its header fields could be read. The frame
 counters ``CNT_RX0_FRAMES`` and ``CNT_RX1_FRAMES`` count every frame received, also while the

@@ -147,15 +147,16 @@ is found in the routing header itself:
 A routing header counts only when its Segments Left is nonzero, its type is 0, 2 or 4 and its
 ``Hdr Ext Len`` is at least 2, so that it holds an address. In every other case, including a routing
 header of another type, the IPv6 destination is used. When the chain holds more than one routing
-header that counts, the last one wins. The descriptor's ``dst_addr`` is the IPv6 header's destination
-in every case.
+header that counts, the last one wins. The descriptor's ``dst_addr`` holds the final destination, so
+mly_key forms the flow key from it and both directions of a routed connection meet in one flow.
 
 Stage 1 decodes a routing header at every 4-byte unit ``u`` of the window, in parallel with the
 next-header offsets, and computes the unit where its final address starts: ``u + 2`` for type 4, and
 ``u - 2 + 4 * (Hdr Ext Len / 2)`` for types 0 and 2. Every address starts at an offset of the form
 4u+2 like the headers, so the address is named by its unit. The walk keeps the address unit of each
 routing header that counts as it steps past it, and stage 3 selects the 16 bytes at that unit from the
-window (one of 45 units, 15 to 59) for the pseudo-header. Neither adds a cycle.
+window (one of 45 units, 15 to 59) as the descriptor's ``dst_addr``, which the pseudo-header sum then
+reads. Neither adds a cycle.
 
 For example, an untagged frame with a type 0 header of three addresses right after the IPv6 header
 has that header at byte 54, unit 13. Its ``Hdr Ext Len`` is 6, so the last address starts at unit
@@ -338,6 +339,10 @@ the last address of a routing header of any type but 4 as the final destination,
 routing header of odd length, so the expected class of these two comes from the reference parser
 alone. The generator also stops if its reference
 parser and scapy disagree on the checksum of a random IPv6 frame without injected faults.
+
+The expected ``dst_addr`` of the case file is the IPv6 destination. The testbench replaces it with
+the final destination from its own walk of the frame's extension headers, written from the rules
+above, before it compares.
 
 The testbench checks every descriptor field, the latency when the output is never stalled, every
 stored byte with ``sop`` and ``eop``, and the counter increments (exactly, or within the descriptors

@@ -391,6 +391,18 @@ module mly_parse_hdr
     route_unit3_r <= walk_route_unit2;
   end
 
+  // Final destination of a routing header with segments left
+  logic [15:0][7:0] final_dst;
+
+  always_comb begin
+    final_dst = '0;
+    for (int u = ROUTE_FIRST; u <= ROUTE_LAST; u++) begin
+      if (route_unit3_r == 6'(u)) begin
+        final_dst = win3_r[4*u+2+:16];
+      end
+    end
+  end
+
   // Layer 4 header
   /* verilator lint_off UNUSEDSIGNAL */
   // The TCP checksum and urgent pointer bytes are only summed, never read as fields
@@ -430,6 +442,11 @@ module mly_parse_hdr
     opt_len = (l4_ok && is_tcp && doff >= 4'd5) ? {doff, 2'b00} - 6'd20 : 6'd0;
 
     desc3 = desc3_r;
+    if (route3_r) begin
+      for (int i = 0; i < 16; i++) begin
+        desc3.dst_addr[127-8*i-:8] = final_dst[i];
+      end
+    end
     if (chain_l4) begin
       desc3.l4_offset = '0;
     end
@@ -477,16 +494,6 @@ module mly_parse_hdr
   logic [17:0][15:0] pseudo_words;
   logic [SUM_W-1:0] front_sum;
   logic [SUM_W-1:0] pseudo_sum;
-  logic [15:0][7:0] final_dst;
-
-  always_comb begin
-    final_dst = '0;
-    for (int u = ROUTE_FIRST; u <= ROUTE_LAST; u++) begin
-      if (route_unit3_r == 6'(u)) begin
-        final_dst = win3_r[4*u+2+:16];
-      end
-    end
-  end
 
   always_comb begin
     logic [63:0][7:0] beat;
@@ -496,8 +503,7 @@ module mly_parse_hdr
     end
     for (int w = 0; w < 8; w++) begin
       pseudo_words[w] = desc3_r.src_addr[127-16*w-:16];
-      pseudo_words[8+w] = route3_r ? {final_dst[2*w], final_dst[2*w+1]} :
-          desc3_r.dst_addr[127-16*w-:16];
+      pseudo_words[8+w] = desc3.dst_addr[127-16*w-:16];
     end
     pseudo_words[16] = {8'd0, desc3_r.proto};
     pseudo_words[17] = l4_len[15:0];

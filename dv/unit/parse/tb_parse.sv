@@ -183,10 +183,46 @@ module tb_parse;
       for (int i = 0; i < f.len; i++) begin
         f.data[i] = byte'(16 * hexval(hex[2*i]) + hexval(hex[2*i+1]));
       end
+      f.dst = final_destination(f);
       all_frames.push_back(f);
     end
     $fclose(fd);
   endtask
+
+  function automatic int frame_byte(frame_c f, int index);
+    return (index < f.len && index < 256) ? int'(f.data[index]) : 0;
+  endfunction
+
+  // The flow key takes the final destination: the last routing header of type 0, 2 or 4 with
+  // segments left and at least one address, among the first eight extension headers that end
+  // within the first 256 bytes. Written from the interface document, apart from the case file.
+  function automatic logic [127:0] final_destination(frame_c f);
+    int start = 14;
+    int next_header;
+    int pos;
+    int final_at = -1;
+    if (frame_byte(f, 12) * 256 + frame_byte(f, 13) inside {16'h8100, 16'h88A8}) begin
+      start = 18;
+      if (frame_byte(f, 16) * 256 + frame_byte(f, 17) == 16'h8100) start = 22;
+    end
+    if (frame_byte(f, start - 2) * 256 + frame_byte(f, start - 1) != 16'h86DD) return f.dst;
+    if (frame_byte(f, start) / 16 != 6) return f.dst;
+    next_header = frame_byte(f, start + 6);
+    pos = start + 40;
+    for (int count = 0; count < 8 && next_header inside {0, 43, 60}; count++) begin
+      int length = 8 * (frame_byte(f, pos + 1) + 1);
+      int kind = frame_byte(f, pos + 2);
+      int addresses = frame_byte(f, pos + 1) / 2;
+      if (pos + length > 256) break;
+      if (next_header == 43 && frame_byte(f, pos + 3) != 0 && addresses > 0 && kind inside {0, 2, 4})
+        final_at = (kind == 4) ? pos + 8 : pos + 8 + 16 * (addresses - 1);
+      next_header = frame_byte(f, pos);
+      pos += length;
+    end
+    if (final_at < 0) return f.dst;
+    final_destination = '0;
+    for (int i = 0; i < 16; i++) final_destination[127-8*i-:8] = 8'(frame_byte(f, final_at + i));
+  endfunction
 
   function automatic frame_c copy_frame(frame_c src);
     frame_c f = new src;
