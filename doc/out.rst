@@ -209,7 +209,10 @@ freed. It holds ``ceil((byte_offset + len) / 64)`` cells for a packet-store reco
 and one cell otherwise. This counts the beats up to the end of the record's payload, so a frame
 whose stored bytes run past the payload is counted short by those beats.
 
-The flag is a register that reflects every acceptance and free of the previous cycle. An engine
+The flag is a register that reflects every acceptance and free of the previous cycle. A record read
+from the queue memory leaves the count one cycle after its grant, so the flag can stay high one cycle
+longer than the count alone would need. We accept that to keep the credit compare and the arbiter
+off the path into the flag register. An engine
 samples the flag when it decides a record, a few cycles before it offers it, so up to
 ``PRODUCER_WINDOW`` (12) records of each engine can still arrive for a queue after its flag rose.
 The mark limit keeps ``4 * PRODUCER_WINDOW`` entries of every region free for them, and every one

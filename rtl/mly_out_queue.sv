@@ -66,6 +66,7 @@ module mly_out_queue
   logic [QUEUE_W-1:0] arb_index;
   logic arb_valid;
   logic [NUM_QUEUES-1:0] grant;
+  logic [NUM_QUEUES-1:0] grant_r;
   logic [QUEUE_W-1:0] rd_queue_r;
   logic rd_valid_r;
   logic [ADDR_W-1:0] wr_addr;
@@ -177,7 +178,9 @@ module mly_out_queue
   assign o_rd_valid = rd_valid_r;
   assign o_rd.dest = rd_queue_r;
 
-  // Fill state, charged at acceptance
+  // Fill state, charged at acceptance. A read is taken off the count one cycle after its grant, so
+  // the arbiter and the credit compare stay off the path into the flags. The flag may stay high one
+  // cycle longer, which only errs on the full side.
   assign mark = (32'(i_cfg.queue_mark) > MARK_MAX) ? COUNT_W'(MARK_MAX) : COUNT_W'(i_cfg.queue_mark);
 
   always_ff @(posedge i_clk) begin
@@ -186,6 +189,7 @@ module mly_out_queue
       cells_r <= '0;
       total_cells_r <= '0;
       o_queue_full <= '0;
+      grant_r <= '0;
     end else begin
       logic [NUM_QUEUES-1:0][COUNT_W-1:0] queued_nxt;
       logic [NUM_QUEUES-1:0][QCELLS_W-1:0] cells_nxt;
@@ -212,7 +216,7 @@ module mly_out_queue
             desc_add  = desc_add + 1'b1;
           end
         end
-        queued_nxt[q] = queued_r[q] + COUNT_W'(desc_add) - COUNT_W'(grant[q]);
+        queued_nxt[q] = queued_r[q] + COUNT_W'(desc_add) - COUNT_W'(grant_r[q]);
         cells_nxt[q] = cells_r[q] + QCELLS_W'(cells_add) -
             ((i_free_valid && i_free_queue == QUEUE_W'(q)) ? QCELLS_W'(i_free_cells) : '0);
         o_queue_full[q] <= queued_nxt[q] >= mark ||
@@ -220,6 +224,7 @@ module mly_out_queue
             total_nxt >= QCELLS_W'(i_cfg.total_cell_limit);
       end
 
+      grant_r <= grant;
       queued_r <= queued_nxt;
       cells_r <= cells_nxt;
       total_cells_r <= total_nxt;
