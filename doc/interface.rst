@@ -389,6 +389,13 @@ The direction's next record that finds room is preceded by one gap record coveri
 byte, and a flow that ends with a pending gap emits it before its flow-end event. A queue without
 credit therefore never holds up another queue or the input.
 
+The host also learns of an overflow from a queue-overflow event (type 6). Its ``offset`` is the
+queue number and its ``len`` the payload bytes of the data records skipped for that queue since the
+queue's previous overflow event, saturating at 2^32 - 1. The event is made once the queue has been
+below every limit for 16 cycles, so a queue that stays over a limit sends none until it recovers.
+For example, a queue whose host returns no credit for a while and then resumes sends one event,
+shortly after the resume, covering every byte skipped in between.
+
 Per-stream guarantees
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -8,7 +8,7 @@ mly_sbuf) and shifted so that the first payload byte lands in byte 0 of the firs
 queue has its own descriptor storage and its own credit count, so a queue whose host has stopped
 returning credits only fills up and never holds back another queue.
 
-The unit is built from five submodules, in pipeline order:
+The unit is built from five submodules in pipeline order, and ``mly_out_ovf`` beside them:
 
 .. list-table::
    :header-rows: 1
@@ -25,6 +25,8 @@ The unit is built from five submodules, in pipeline order:
      - read response buffer, one per memory
    * - ``mly_out_align``
      - beat assembly, byte shift, output FIFO, frame release
+   * - ``mly_out_ovf``
+     - skipped bytes per queue and the queue-overflow events
 
 ``mly_out_pkg`` holds the internal record types.
 
@@ -71,6 +73,13 @@ Ports
    * - ``i_credit_valid``, ``i_credit_queue``, ``i_credit_beats``
      - in
      - credit return from the host, always accepted, ignored in reset
+   * - ``i_skip_valid[4]``, ``i_skip_queue[4]``, ``i_skip_bytes[4]``
+     - in
+     - one report per record an engine skipped for a full queue, with the queue and the payload
+       bytes of a skipped data record (0 for other records)
+   * - ``o_evt_valid``, ``i_evt_ready``, ``o_evt`` (``event_t``)
+     - out, in, out
+     - queue-overflow events toward mly_host
    * - ``o_cnt_inc``
      - out
      - ``CNT_GAP_RECORDS`` once for every gap record sent
@@ -226,6 +235,16 @@ mly_out never drops a record. The engine that finds the flag high decides what i
 or header record becomes a pending gap of its direction, a flow-start or exception record is not
 sent, and the engine counts each skipped record in ``CNT_QUEUE_SKIP``.
 
+Overflow events
+~~~~~~~~~~~~~~~
+
+``mly_out_ovf`` adds up the skip reports per queue, one cycle after they arrive. Once a queue's flag
+has been low for 16 cycles and its count is nonzero, the queue asks for an event, and a round-robin
+arbiter takes one such queue per cycle into the event register. The count of the queue taken starts
+again from the reports of that cycle, so a byte is never reported twice or lost while an event waits
+for ``i_evt_ready``. The 16 cycles cover the engines' decision window, so skips decided on a flag
+just before it fell still join the event of that overflow.
+
 Latency
 -------
 
@@ -278,3 +297,8 @@ on the flag of ten cycles earlier, as an engine may, so records keep arriving fo
 flag rose. These runs count such records and fail when there are none. With ``+mark=255`` the mark
 sits at its limit of 16, and the runs check that the late records fit in the room above the mark
 without stalling a producer.
+
+Every skipped record is reported on the skip ports with the payload bytes of a data record. The
+testbench checks that each queue's overflow events add up to exactly the bytes skipped for it, and
+that the queue's flag was low for 16 cycles after its previous event. ``+evt_ready=20`` holds the
+event port off four cycles in five.

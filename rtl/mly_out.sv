@@ -55,6 +55,14 @@ module mly_out
     input logic [QUEUE_W-1:0] i_credit_queue,
     input logic [       15:0] i_credit_beats,
 
+    // Records the engines skipped for a full queue, and the overflow events
+    input  logic   [NUM_PRODUCERS-1:0]                   i_skip_valid,
+    input  logic   [NUM_PRODUCERS-1:0][     QUEUE_W-1:0] i_skip_queue,
+    input  logic   [NUM_PRODUCERS-1:0][SKIP_BYTES_W-1:0] i_skip_bytes,
+    output logic                                         o_evt_valid,
+    input  logic                                         i_evt_ready,
+    output event_t                                       o_evt,
+
     output cnt_inc_t o_cnt_inc
 );
 
@@ -130,6 +138,19 @@ module mly_out
       .o_grant       (grant),
       .o_rd_valid    (rd_valid),
       .o_rd          (rd)
+  );
+
+  // Overflow events
+  mly_out_ovf u_ovf (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_queue_full(o_queue_full),
+      .i_skip_valid(i_skip_valid),
+      .i_skip_queue(i_skip_queue),
+      .i_skip_bytes(i_skip_bytes),
+      .o_evt_valid (o_evt_valid),
+      .i_evt_ready (i_evt_ready),
+      .o_evt       (o_evt)
   );
 
   // Read issue

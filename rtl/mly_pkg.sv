@@ -542,6 +542,9 @@ package mly_pkg;
     logic free_frame;
   } odesc_t;
 
+  // Payload bytes of a record skipped for a full queue, as reported to mly_out
+  localparam int unsigned SKIP_BYTES_W = 16;
+
   typedef struct packed {
     rret_kind_e kind;
     logic [ECELL_W-1:0] ecell;

@@ -605,6 +605,12 @@ module mly_top
       .i_credit_valid (i_credit_valid),
       .i_credit_queue (i_credit_queue),
       .i_credit_beats (i_credit_beats),
+      .i_skip_valid   ('0),
+      .i_skip_queue   ('0),
+      .i_skip_bytes   ('0),
+      .o_evt_valid    (),
+      .i_evt_ready    (1'b0),
+      .o_evt          (),
       .o_cnt_inc      (cnt_inc[CNT_SRC_OUT])
   );
 

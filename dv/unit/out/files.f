@@ -9,4 +9,5 @@ rtl/mly_out_queue.sv
 rtl/mly_out_fetch.sv
 rtl/mly_out_rdbuf.sv
 rtl/mly_out_align.sv
+rtl/mly_out_ovf.sv
 rtl/mly_out.sv

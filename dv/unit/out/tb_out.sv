@@ -146,6 +146,12 @@ module tb_out;
   logic credit_valid;
   logic [QUEUE_W-1:0] credit_queue;
   logic [15:0] credit_beats;
+  logic [PRODUCERS-1:0] skip_valid;
+  logic [PRODUCERS-1:0][QUEUE_W-1:0] skip_queue;
+  logic [PRODUCERS-1:0][SKIP_BYTES_W-1:0] skip_bytes;
+  logic evt_valid;
+  logic evt_ready;
+  event_t evt;
   cnt_inc_t cnt_inc;
 
   always #5 clk = !clk;
@@ -185,6 +191,12 @@ module tb_out;
       .i_credit_valid (credit_valid),
       .i_credit_queue (credit_queue),
       .i_credit_beats (credit_beats),
+      .i_skip_valid   (skip_valid),
+      .i_skip_queue   (skip_queue),
+      .i_skip_bytes   (skip_bytes),
+      .o_evt_valid    (evt_valid),
+      .i_evt_ready    (evt_ready),
+      .o_evt          (evt),
       .o_cnt_inc      (cnt_inc)
   );
 
@@ -224,6 +236,47 @@ module tb_out;
   int received = 0;
   int beats_out = 0;
   int skipped[NUM_QUEUES];
+
+  // Overflow events: the bytes of every skip must come back in events of their queue, and the
+  // queue's flag must have been low for the settling time since its previous event
+  localparam int unsigned EVT_SETTLE = 16;
+  longint skipped_bytes[NUM_QUEUES];
+  longint event_bytes[NUM_QUEUES];
+  int quiet[NUM_QUEUES];
+  bit settled[NUM_QUEUES];
+  int events = 0;
+  int evt_ready_pct = 100;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (quiet[q]) quiet[q] = 0;
+      foreach (settled[q]) settled[q] = 0;
+    end else begin
+      if (evt_valid && evt_ready) begin
+        int q;
+        q = int'(evt.body.offset);
+        events++;
+        if (evt.body.etype != EVT_QUEUE_OVERFLOW || evt.body.offset >= 64'(NUM_QUEUES) ||
+            evt.body.len == 0) begin
+          $display("ERROR at %0d: bad overflow event type %0d queue %0d bytes %0d", cycle,
+                   evt.body.etype, evt.body.offset, evt.body.len);
+          errors++;
+        end else begin
+          if (!settled[q]) begin
+            $display("ERROR at %0d: overflow event of queue %0d without %0d quiet cycles before it",
+                     cycle, q, EVT_SETTLE);
+            errors++;
+          end
+          settled[q] = 0;
+          event_bytes[q] += longint'(evt.body.len);
+        end
+      end
+      foreach (quiet[q]) begin
+        quiet[q] = queue_full[q] ? 0 : quiet[q] + 1;
+        if (quiet[q] >= int'(EVT_SETTLE)) settled[q] = 1;
+      end
+    end
+  end
   int sent_per_queue[NUM_QUEUES];
   int cells_free;
   bit cell_used[PS_CELLS];
@@ -488,6 +541,10 @@ module tb_out;
     seen_full = flag_history[flag_history.size()-1];
 
     // Producers
+    skip_valid = '0;
+    skip_queue = '0;
+    skip_bytes = '0;
+    evt_ready  = $urandom_range(99) < evt_ready_pct;
     for (int p = 0; p < PRODUCERS; p++) begin
       if (offer[p] == null && (!draining || pair_next[p] != null)) begin
         exp_rec r;
@@ -525,6 +582,11 @@ module tb_out;
           // Engines offer nothing to a queue over its mark
           if (offer[p] != null && seen_full[offer[p].dest]) begin
             skipped[offer[p].dest]++;
+            skip_valid[p] = 1'b1;
+            skip_queue[p] = QUEUE_W'(offer[p].dest);
+            skip_bytes[p] = (offer_desc[p].hdr.rtype == REC_DATA) ?
+                SKIP_BYTES_W'(offer_desc[p].hdr.len) : '0;
+            skipped_bytes[offer[p].dest] += longint'(skip_bytes[p]);
             if (offer_desc[p].src == OSRC_STORE || offer_desc[p].free_frame) begin
               release_frame(int'(offer_desc[p].store_cell));
             end
@@ -756,6 +818,10 @@ module tb_out;
     run_cycle();
     rst_n = 1'b0;
     clear_state();
+    foreach (skipped_bytes[q]) begin
+      skipped_bytes[q] = 0;
+      event_bytes[q]   = 0;
+    end
     repeat (cycles) run_cycle();
     rst_n = 1'b1;
     first_after_reset = 1'b1;
@@ -858,6 +924,17 @@ module tb_out;
   endtask
 
   task automatic check_end();
+    draining = 1;
+    repeat (4 * EVT_SETTLE) run_cycle();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (event_bytes[q] != skipped_bytes[q]) begin
+        $write("ERROR at %0d: ", cycle);
+        $display("queue %0d: %0d bytes skipped, %0d in overflow events", q, skipped_bytes[q],
+                 event_bytes[q]);
+        errors++;
+      end
+    end
+    $display("overflow events: %0d", events);
     for (int c = 0; c < PS_CELLS; c++) begin
       if (frame_live[c]) begin
         $write("ERROR at %0d: ", cycle);
@@ -892,6 +969,7 @@ module tb_out;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("late=%d", late_cycles));
+    void'($value$plusargs("evt_ready=%d", evt_ready_pct));
     void'($urandom(seed));
     ps = new("packet store");
     sb = new("segment memory");
@@ -903,6 +981,8 @@ module tb_out;
     for (int c = 0; c < PS_CELLS; c++) cell_used[c] = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       skipped[q] = 0;
+      skipped_bytes[q] = 0;
+      event_bytes[q] = 0;
       sent_per_queue[q] = 0;
       full_seen[q] = 0;
     end
@@ -1128,6 +1208,11 @@ module tb_out;
           drain(20000);
           $display("starved queue sent %0d records after credits resumed",
                    sent_per_queue[starve_queue] - other_before);
+          if (skipped_bytes[starve_queue] == 0) begin
+            $write("ERROR at %0d: ", cycle);
+            $display("no bytes skipped on the starved queue");
+            errors++;
+          end
           if (sent_per_queue[starve_queue] - other_before == 0) begin
             $write("ERROR at %0d: ", cycle);
             $display("starved queue did not resume");
