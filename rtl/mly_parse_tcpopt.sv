@@ -16,11 +16,13 @@ module mly_parse_tcpopt
     output logic                  o_error
 );
 
+  // Positions 0 to 39 and the two end states. Links never point past them, so the tables and their
+  // lookups stay at 42 entries rather than the 64 that the 6-bit code could name.
   localparam int unsigned OPT_BYTES = 40;
-  localparam int unsigned STATES = 64;
+  localparam int unsigned STATES = OPT_BYTES + 2;
   localparam int unsigned HOPS = 5;
-  localparam logic [5:0] ST_END = 6'd62;
-  localparam logic [5:0] ST_ERROR = 6'd63;
+  localparam logic [5:0] ST_END = 6'(OPT_BYTES);
+  localparam logic [5:0] ST_ERROR = 6'(OPT_BYTES + 1);
 
   localparam logic [7:0] KIND_EOL = 8'd0;
   localparam logic [7:0] KIND_NOP = 8'd1;
