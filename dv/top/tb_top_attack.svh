@@ -579,16 +579,18 @@ task automatic test_engine_move();
 endtask
 
 // Target 3: a spoofed SYN flood at 148.8 Mpps on rx0 toward four servers, with legitimate clients
-// on rx0 and their servers on rx1. Mid-stream pickup is off, so a connection counts only when its
-// handshake came through the half-open table. The flood runs alone for +warm cycles, which fills the
-// table to about 98%. A SYN-ACK follows its SYN by +answer cycles (10 us by default), the time in
-// which four more flood SYNs into the set would push a SYN-only entry out.
+// on rx0 and their servers on rx1. Mid-stream pickup is off unless +pickup is given, so by default a
+// connection counts only when its handshake came through the half-open table. The flood runs alone
+// for +warm cycles, which fills the table to about 98%. A SYN-ACK follows its SYN by +answer cycles
+// (10 us by default), or by a delay drawn uniformly from +answer to +answer_max, the time in which
+// four more flood SYNs into the set would push a SYN-only entry out.
 task automatic test_syn_flood();
   bit [31:0] servers[4] = '{32'hc633_6401, 32'hc633_6402, 32'hc633_6403, 32'hc633_6404};
   int total = 2000;
   int warm = 320000;
   int spacing = 40;
   int answer = 3600;
+  int answer_max = 0;
   int next = 0;
   int finished = 0;
   int delivered = 0;
@@ -606,8 +608,9 @@ task automatic test_syn_flood();
   void'($value$plusargs("warm=%d", warm));
   void'($value$plusargs("spacing=%d", spacing));
   void'($value$plusargs("answer=%d", answer));
+  void'($value$plusargs("answer_max=%d", answer_max));
   pace_limit  = 0;
-  mode_pickup = 0;
+  mode_pickup = $test$plusargs("pickup");
   configure();
 
   // Register defaults for time and the half-open table
@@ -668,7 +671,8 @@ task automatic test_syn_flood();
         if (last[c].last_cycle != 0) begin
           last[c] = null;
           due[c]  = cycle + longint'($urandom_range(FRAME_SPACING, 100));
-          if (script[c].size() > 0 && script[c][0] == int'(STEP_SYNACK)) due[c] += longint'(answer);
+          if (script[c].size() > 0 && script[c][0] == int'(STEP_SYNACK))
+            due[c] += longint'(answer_max > answer ? $urandom_range(answer, answer_max) : answer);
         end
         continue;
       end
@@ -715,7 +719,7 @@ task automatic test_syn_flood();
   drain();
   seen_index();
   for (int i = 0; i < total; i++) begin
-    string verdict = conn_verdict(1000 + i, 0);
+    string verdict = conn_verdict(1000 + i, mode_pickup ? -1 : 0);
     if (verdict == "") delivered++;
     else $display("TARGET3 miss: connection %0d (%s): %s", i, conn_name(1000 + i), verdict);
   end
