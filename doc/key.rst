@@ -79,8 +79,9 @@ with ``dir`` 0.
 A descriptor whose ``err`` is not ``PERR_NONE``, or whose protocol is neither TCP nor UDP, leaves
 with ``kind = KIND_EXC`` and ``no_lookup = 1``. It still gets its key and hashes. A command leaves
 with ``kind = KIND_CMD``, ``key`` equal to ``cmd.key``, ``dir`` 0 and its hashes computed from that
-key. ``pkt`` of a command and ``cmd`` of a packet are zero, as are ``ho`` and ``may_insert``, which
-mly_embr fills in.
+key. ``pkt`` of a command is zero except ``pkt.ts``, which carries ``cmd.ts`` so that the engine
+reads the command's time where it reads a packet's. ``cmd`` of a packet is zero, as are ``ho`` and
+``may_insert``, which mly_embr fills in.
 
 Hash
 ----

@@ -108,6 +108,7 @@ module mly_key
       entry.cmd = i_cmd;
       entry.cmd.key = '0;
       entry.key = i_cmd.key;
+      entry.pkt.ts = i_cmd.ts;
     end else begin
       entry.kind = canon_exception[pkt_index] ? KIND_EXC : KIND_PKT;
       entry.pkt = i_desc[pkt_index];

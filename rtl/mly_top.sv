@@ -159,7 +159,8 @@ module mly_top
   localparam int unsigned NUM_FREE = 2;
   localparam int unsigned FREE_OUT = 0;
   localparam int unsigned FREE_CTXM = 1;
-  localparam int unsigned NUM_EVT = NUM_ENGINES;
+  localparam int unsigned NUM_EVT = NUM_ENGINES + 1;
+  localparam int unsigned EVT_OUT = NUM_ENGINES;
   localparam logic [2:0] AXI_SIZE_64 = 3'd6;
   localparam logic [1:0] AXI_BURST_INCR = 2'd1;
 
@@ -608,9 +609,9 @@ module mly_top
       .i_skip_valid   ('0),
       .i_skip_queue   ('0),
       .i_skip_bytes   ('0),
-      .o_evt_valid    (),
-      .i_evt_ready    (1'b0),
-      .o_evt          (),
+      .o_evt_valid    (evt_valid[EVT_OUT]),
+      .i_evt_ready    (evt_ready[EVT_OUT]),
+      .o_evt          (evt[EVT_OUT]),
       .o_cnt_inc      (cnt_inc[CNT_SRC_OUT])
   );
 

@@ -111,6 +111,7 @@ module tb_key;
     k.kind = KIND_CMD;
     k.cmd = c;
     k.key = c.key;
+    k.pkt.ts = c.ts;
     mly_hash(k.key, cfg.h1_key, cfg.h2_key, h1, h2);
     k.h1 = h1;
     k.h2 = h2;
@@ -200,6 +201,7 @@ module tb_key;
     c.loc_valid = $urandom_range(0, 1) == 1;
     c.bucket = bucket_t'($urandom);
     c.way = way_t'($urandom);
+    c.ts = TS_W'({$urandom, $urandom});
     return c;
   endfunction
 
