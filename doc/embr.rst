@@ -150,6 +150,15 @@ seen their SYN-ACK is the oldest of them evicted (``CNT_HO_EVICT_SYNACK``). A SY
 set therefore pushes out only SYN-only entries as long as at most three entries of the set have seen
 their SYN-ACK.
 
+A legitimate SYN-only entry is still exposed until its SYN-ACK arrives. At 148.8 Mpps of flood SYNs
+a set receives about one new SYN every 110 us, so four of them, which push out the newest entry,
+come within 100 us for roughly 1.5 % of connections and within 1 ms for most. Such a connection
+is saved by mid-stream pickup, which is on after reset: its SYN-ACK finds no entry and changes
+nothing, and its completing ACK misses the table, carries ``may_insert`` and inserts the flow with
+both directions starting at the ACK's sequence and acknowledgment numbers. Its bytes are then
+delivered from the first byte, with ``flags.pickup`` set and the window checks of a picked-up flow.
+With pickup off the connection is untracked and lost.
+
 Timeout
 -------
 
