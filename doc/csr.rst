@@ -32,6 +32,9 @@ Ports
    * - ``i_init_busy``, ``i_init_done``, ``i_flush_busy``
      - 1
      - status from mly_age
+   * - ``i_tab_bad_full``
+     - 1
+     - the bad-place table of mly_ftab is full, read in ``STATUS[4]``
    * - ``i_ho_occupancy``
      - 17
      - valid half-open entries, from mly_embr

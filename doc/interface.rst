@@ -552,7 +552,8 @@ Identification and control
      - ro
      - 0x0
      - ``[0]`` INIT_DONE, ``[1]`` INIT_BUSY, ``[2]`` FLUSH_BUSY, ``[3]`` DP_ENABLED (a copy of
-       ``CTRL.DP_ENABLE``)
+       ``CTRL.DP_ENABLE``), ``[4]`` TAB_BAD_FULL (a failed table write found the bad-place
+       table full, cleared when table initialization starts)
 
 Writing 1 to INIT_START starts table initialization and writing 1 to FLUSH_START starts a flush. Each
 gives one start pulse to the age walk, in the cycle after the write's access phase. CNT_CLEAR sets

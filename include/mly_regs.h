@@ -22,6 +22,7 @@
 #define MLY_STATUS_INIT_BUSY      (1u << 1)
 #define MLY_STATUS_FLUSH_BUSY     (1u << 2)
 #define MLY_STATUS_DP_ENABLED     (1u << 3)
+#define MLY_STATUS_TAB_BAD_FULL   (1u << 4)
 
 /* Sizes, writable only while the datapath is disabled */
 #define MLY_REG_TABLE_LOG2        0x010u

@@ -26,6 +26,7 @@ module mly_csr
     input  logic                   i_init_busy,
     input  logic                   i_init_done,
     input  logic                   i_flush_busy,
+    input  logic                   i_tab_bad_full,
     input  logic     [       16:0] i_ho_occupancy,
     input  logic     [BLOCK_W-1:0] i_free_blocks,
     // Counter increments
@@ -194,7 +195,8 @@ module mly_csr
         ADDR_ID: read_value = ID_VALUE;
         ADDR_VERSION: read_value = VERSION_VALUE;
         ADDR_CTRL: read_value = 32'(cfg_r.dp_enable);
-        ADDR_STATUS: read_value = 32'({cfg_r.dp_enable, i_flush_busy, i_init_busy, i_init_done});
+        ADDR_STATUS:
+        read_value = 32'({i_tab_bad_full, cfg_r.dp_enable, i_flush_busy, i_init_busy, i_init_done});
         ADDR_TABLE_LOG2: read_value = 32'(cfg_r.table_log2);
         ADDR_QUEUE_COUNT: read_value = 32'(cfg_r.queue_count);
         ADDR_MODE:

@@ -44,7 +44,7 @@ module mly_key
   logic [1:0] canon_other;
   kdesc_t entry;
   flow_key_t entry_key;
-  kdesc_t stage_r[LATENCY];
+  kdesc_t [LATENCY-1:0] stage_r;
   logic [LATENCY-1:0] valid_r;
   logic [31:0] h1;
   logic [31:0] h2;

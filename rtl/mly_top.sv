@@ -194,6 +194,7 @@ module mly_top
       .i_init_busy   (init_busy),
       .i_init_done   (init_done),
       .i_flush_busy  (1'b0),
+      .i_tab_bad_full(1'b0),
       .i_ho_occupancy(ho_occupancy),
       .i_free_blocks ('0),
       .i_cnt_inc     (cnt_inc)

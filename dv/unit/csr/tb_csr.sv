@@ -36,6 +36,7 @@ module tb_csr;
   logic init_busy = 1'b0;
   logic init_done = 1'b0;
   logic flush_busy = 1'b0;
+  logic tab_bad_full = 1'b0;
   logic [16:0] ho_occupancy = '0;
   logic [BLOCK_W-1:0] free_blocks = '0;
   cnt_inc_t inc[NUM_CNT_SRC];
@@ -57,6 +58,7 @@ module tb_csr;
       .i_init_busy   (init_busy),
       .i_init_done   (init_done),
       .i_flush_busy  (flush_busy),
+      .i_tab_bad_full(tab_bad_full),
       .i_ho_occupancy(ho_occupancy),
       .i_free_blocks (free_blocks),
       .i_cnt_inc     (inc)
@@ -204,7 +206,7 @@ module tb_csr;
   function automatic logic [31:0] model_read(logic [15:0] addr);
     int index = find_reg(addr);
     case (regs[index].kind)
-      RK_STATUS: return {28'h0, model[A_CTRL][0], flush_busy, init_busy, init_done};
+      RK_STATUS: return {27'h0, tab_bad_full, model[A_CTRL][0], flush_busy, init_busy, init_done};
       RK_OCCUPANCY: return 32'(ho_occupancy);
       RK_FREE: return 32'(free_blocks);
       default: return model[addr];
@@ -628,7 +630,7 @@ module tb_csr;
         end
         OP_STATUS: begin
           to_negedge();
-          {init_busy, init_done, flush_busy} = op.data[2:0];
+          {tab_bad_full, init_busy, init_done, flush_busy} = op.data[3:0];
           ho_occupancy = op.value[16:0];
           free_blocks = op.value[32+:BLOCK_W];
           released_at = $realtime;
