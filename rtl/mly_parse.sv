@@ -44,8 +44,6 @@ module mly_parse
   localparam int unsigned META_STAGES = 7;
   localparam int unsigned SUM_STAGE = 5;
   localparam int unsigned DESC_W = $bits(pdesc_t);
-  localparam int unsigned SLICE_W = 256;
-  localparam int unsigned SLICES = (DESC_W + SLICE_W - 1) / SLICE_W;
 
   localparam cnt_e CNT_FRAMES = (PORT == 0) ? CNT_RX0_FRAMES : CNT_RX1_FRAMES;
 
@@ -377,38 +375,26 @@ module mly_parse
     end
   end
 
-  // Descriptor queue, in slices of at most 4,096 bits
-  logic [SLICES*SLICE_W-1:0] desc_bits_in;
+  // Descriptor queue. At 16 x 635 bits it is past the flop limit, so mly_fifo keeps it in a RAM.
   /* verilator lint_off UNUSEDSIGNAL */
-  // Slice padding and the counts of all but the first slice are not needed
-  logic [SLICES*SLICE_W-1:0] desc_bits_out;
-  logic [SLICES-1:0][COUNT_W-1:0] slice_count;
+  // Room is taken from the count and the frames in flight, the ready only feeds an assertion
+  logic desc_fifo_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [SLICES-1:0] slice_ready;
-  logic [SLICES-1:0] slice_valid;
 
-  assign desc_bits_in = (SLICES * SLICE_W)'(desc_in);
-
-  for (genvar s = 0; s < int'(SLICES); s++) begin : g_slice
-    mly_fifo #(
-        .WIDTH(SLICE_W),
-        .DEPTH(DESC_DEPTH)
-    ) u_desc_fifo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(desc_push),
-        .o_ready(slice_ready[s]),
-        .i_data (desc_bits_in[s*SLICE_W+:SLICE_W]),
-        .o_valid(slice_valid[s]),
-        .i_ready(i_desc_ready),
-        .o_data (desc_bits_out[s*SLICE_W+:SLICE_W]),
-        .o_count(slice_count[s])
-    );
-  end
-
-  assign fifo_count = slice_count[0];
-  assign o_desc_valid = slice_valid[0];
-  assign o_desc = pdesc_t'(desc_bits_out[DESC_W-1:0]);
+  mly_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(desc_push),
+      .o_ready(desc_fifo_ready),
+      .i_data (desc_in),
+      .o_valid(o_desc_valid),
+      .i_ready(i_desc_ready),
+      .o_data (o_desc),
+      .o_count(fifo_count)
+  );
 
   // Counters
   cnt_inc_t cnt_r;
@@ -453,9 +439,7 @@ module mly_parse
       o_desc
   ));
   a_desc_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_push |-> &slice_ready);
-  a_slices_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &slice_valid == |slice_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_push |-> desc_fifo_ready);
   a_one_desc_per_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     frame_end && store_frame |-> ##(META_STAGES) desc_push);

@@ -429,7 +429,8 @@ module mly_parse_hdr
     // Only the first 60 bytes of the shifted window hold the L4 header
     logic [WIN_BYTES-1:0][7:0] shifted;
     /* verilator lint_on UNUSEDSIGNAL */
-    shifted = win3_r >> {l4_off3_r, 3'b000};
+    // Every L4 offset is 2 modulo 4, so the variable part of the shift moves whole 4-byte units
+    shifted = (win3_r >> 16) >> {l4_off3_r[7:2], 5'b00000};
     l4 = shifted[L4_BYTES-1:0];
     is_tcp = desc3_r.proto == PROTO_TCP;
     is_udp = desc3_r.proto == PROTO_UDP;
@@ -624,6 +625,8 @@ module mly_parse_hdr
   a_l4_inside_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid7_r && desc7_r.pl_offset != '0 |-> desc7_r.pl_offset <= FLEN_W'(WIN_BYTES));
+  a_l4_offset_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid3_r |-> l4_off3_r[1:0] == 2'b10);
   a_final_dst_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid3_r && route3_r |-> route_unit3_r >= 6'(ROUTE_FIRST) && route_unit3_r <= 6'(ROUTE_LAST));
