@@ -54,8 +54,9 @@ the store.
 The descriptor queue holds 16 descriptors. We count every frame whose last beat has been taken but
 whose descriptor is not yet in the queue, and hold the input off when that count and the queue
 together reach 16. A queue that is drained at one descriptor per cycle therefore never holds the
-input, and a full queue can never overflow. The queue is built from three ``mly_fifo`` slices of
-256 bits, so no single array is over 4,096 bits.
+input, and a full queue can never overflow. The queue is one ``mly_fifo`` of 16 descriptors of
+635 bits. That is past the 4,096 bits that synthesis takes in flops, so the FIFO keeps it in a
+register-file macro behind its RAM wrapper.
 
 The store gets each beat as it came, but the window and the checksum see bytes outside
 ``i_rx_tkeep`` as zero. The first four beats are kept in the window, and the window is passed to the
@@ -392,8 +393,8 @@ tried, all passing.
 Synthesis
 ---------
 
-One instance was synthesized with the OpenROAD flow (ASAP7, slow corner, 360 MHz). It has 181,061
-cells and 24,218 square micrometres. Static timing of the synthesized netlist, without placement or
+One instance was synthesized with the OpenROAD flow (ASAP7, slow corner, 360 MHz), before the
+changes below. It had 181,061 cells and 24,218 square micrometres. Static timing of the synthesized netlist, without placement or
 wire parasitics, gives these worst setup slacks.
 
 .. list-table::
@@ -419,5 +420,12 @@ wire parasitics, gives these worst setup slacks.
    * - final destination
      - address selection into the pseudo-header sum
      - +1,104 ps
+
+Most of the area sits in three places: the TCP option walk, whose link tables are composed over
+every option position, the 256-byte header window, which is held for three stages and shifted to
+the L4 header, and the descriptor queue. Since that run the option links cover only the 42 states
+the walk can reach, the L4 shift moves whole 4-byte units (every L4 offset is 2 modulo 4, which
+an assertion checks), and the descriptor queue is one FIFO that is kept in a register-file macro
+rather than in flops. The instance has not been synthesized again since.
 
 Layout has not been run.
