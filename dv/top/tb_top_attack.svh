@@ -671,8 +671,11 @@ task automatic test_syn_flood();
         if (last[c].last_cycle != 0) begin
           last[c] = null;
           due[c]  = cycle + longint'($urandom_range(FRAME_SPACING, 100));
-          if (script[c].size() > 0 && script[c][0] == int'(STEP_SYNACK))
-            due[c] += longint'(answer_max > answer ? $urandom_range(answer, answer_max) : answer);
+          if (script[c].size() > 0 && script[c][0] == int'(STEP_SYNACK)) begin
+            int unsigned delay = answer;
+            if (answer_max > answer) delay = $urandom_range(answer, answer_max);
+            due[c] += longint'(delay);
+          end
         end
         continue;
       end
