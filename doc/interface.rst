@@ -389,6 +389,13 @@ The direction's next record that finds room is preceded by one gap record coveri
 byte, and a flow that ends with a pending gap emits it before its flow-end event. A queue without
 credit therefore never holds up another queue or the input.
 
+The host also learns of an overflow from a queue-overflow event (type 6). Its ``offset`` is the
+queue number and its ``len`` the payload bytes of the data records skipped for that queue since the
+queue's previous overflow event, saturating at 2^32 - 1. The event is made once the queue has been
+below every limit for 16 cycles, so a queue that stays over a limit sends none until it recovers.
+For example, a queue whose host returns no credit for a while and then resumes sends one event,
+shortly after the resume, covering every byte skipped in between.
+
 Per-stream guarantees
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -545,7 +552,8 @@ Identification and control
      - ro
      - 0x0
      - ``[0]`` INIT_DONE, ``[1]`` INIT_BUSY, ``[2]`` FLUSH_BUSY, ``[3]`` DP_ENABLED (a copy of
-       ``CTRL.DP_ENABLE``)
+       ``CTRL.DP_ENABLE``), ``[4]`` TAB_BAD_FULL (a failed table write found the bad-place
+       table full, cleared when table initialization starts)
 
 Writing 1 to INIT_START starts table initialization and writing 1 to FLUSH_START starts a flush. Each
 gives one start pulse to the age walk, in the cycle after the write's access phase. CNT_CLEAR sets
@@ -1177,7 +1185,11 @@ header. Without such a routing header, and for routing headers of any other type
 destination of the IPv6 header. The pseudo-header source is always the IPv6 source, and a Home
 Address option is not read. A routing header is read only when it ends within the first 256 bytes of
 the frame. One that runs past them makes the frame malformed as a header past the first 256 bytes
-(``CNT_RX_CHAIN``), and its checksum is not checked. The flow key keeps the IPv6 header's addresses.
+(``CNT_RX_CHAIN``), and its checksum is not checked. The flow key uses the same final destination
+in place of the IPv6 destination, so a connection whose packets carry routing headers in one or both
+directions keys on its two endpoints. For example, a client that reaches server S through a type 4
+header with Segments Left 1 sends packets whose IPv6 destination is the next segment and whose
+Segment List[0] is S. They share their flow key with S's replies, which carry no routing header.
 
 A malformed frame never changes flow state, even where its header fields could be read. The frame
 counters ``CNT_RX0_FRAMES`` and ``CNT_RX1_FRAMES`` count every frame received, also while the

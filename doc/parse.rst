@@ -54,8 +54,9 @@ the store.
 The descriptor queue holds 16 descriptors. We count every frame whose last beat has been taken but
 whose descriptor is not yet in the queue, and hold the input off when that count and the queue
 together reach 16. A queue that is drained at one descriptor per cycle therefore never holds the
-input, and a full queue can never overflow. The queue is built from three ``mly_fifo`` slices of
-256 bits, so no single array is over 4,096 bits.
+input, and a full queue can never overflow. The queue is one ``mly_fifo`` of 16 descriptors of
+635 bits. That is past the 4,096 bits that synthesis takes in flops, so the FIFO keeps it in a
+register-file macro behind its RAM wrapper.
 
 The store gets each beat as it came, but the window and the checksum see bytes outside
 ``i_rx_tkeep`` as zero. The first four beats are kept in the window, and the window is passed to the
@@ -147,15 +148,16 @@ is found in the routing header itself:
 A routing header counts only when its Segments Left is nonzero, its type is 0, 2 or 4 and its
 ``Hdr Ext Len`` is at least 2, so that it holds an address. In every other case, including a routing
 header of another type, the IPv6 destination is used. When the chain holds more than one routing
-header that counts, the last one wins. The descriptor's ``dst_addr`` is the IPv6 header's destination
-in every case.
+header that counts, the last one wins. The descriptor's ``dst_addr`` holds the final destination, so
+mly_key forms the flow key from it and both directions of a routed connection meet in one flow.
 
 Stage 1 decodes a routing header at every 4-byte unit ``u`` of the window, in parallel with the
 next-header offsets, and computes the unit where its final address starts: ``u + 2`` for type 4, and
 ``u - 2 + 4 * (Hdr Ext Len / 2)`` for types 0 and 2. Every address starts at an offset of the form
 4u+2 like the headers, so the address is named by its unit. The walk keeps the address unit of each
 routing header that counts as it steps past it, and stage 3 selects the 16 bytes at that unit from the
-window (one of 45 units, 15 to 59) for the pseudo-header. Neither adds a cycle.
+window (one of 45 units, 15 to 59) as the descriptor's ``dst_addr``, which the pseudo-header sum then
+reads. Neither adds a cycle.
 
 For example, an untagged frame with a type 0 header of three addresses right after the IPv6 header
 has that header at byte 54, unit 13. Its ``Hdr Ext Len`` is 6, so the last address starts at unit
@@ -339,6 +341,10 @@ routing header of odd length, so the expected class of these two comes from the 
 alone. The generator also stops if its reference
 parser and scapy disagree on the checksum of a random IPv6 frame without injected faults.
 
+The expected ``dst_addr`` of the case file is the IPv6 destination. The testbench replaces it with
+the final destination from its own walk of the frame's extension headers, written from the rules
+above, before it compares.
+
 The testbench checks every descriptor field, the latency when the output is never stalled, every
 stored byte with ``sop`` and ``eop``, and the counter increments (exactly, or within the descriptors
 lost to reset in the reset run), and it has a cycle watchdog. The runs below are listed in
@@ -387,8 +393,8 @@ tried, all passing.
 Synthesis
 ---------
 
-One instance was synthesized with the OpenROAD flow (ASAP7, slow corner, 360 MHz). It has 181,061
-cells and 24,218 square micrometres. Static timing of the synthesized netlist, without placement or
+One instance was synthesized with the OpenROAD flow (ASAP7, slow corner, 360 MHz), before the
+changes below. It had 181,061 cells and 24,218 square micrometres. Static timing of the synthesized netlist, without placement or
 wire parasitics, gives these worst setup slacks.
 
 .. list-table::
@@ -414,5 +420,12 @@ wire parasitics, gives these worst setup slacks.
    * - final destination
      - address selection into the pseudo-header sum
      - +1,104 ps
+
+Most of the area sits in three places: the TCP option walk, whose link tables are composed over
+every option position, the 256-byte header window, which is held for three stages and shifted to
+the L4 header, and the descriptor queue. Since that run the option links cover only the 42 states
+the walk can reach, the L4 shift moves whole 4-byte units (every L4 offset is 2 modulo 4, which
+an assertion checks), and the descriptor queue is one FIFO that is kept in a register-file macro
+rather than in flops. The instance has not been synthesized again since.
 
 Layout has not been run.

@@ -44,7 +44,7 @@ module mly_key
   logic [1:0] canon_other;
   kdesc_t entry;
   flow_key_t entry_key;
-  kdesc_t stage_r[LATENCY];
+  kdesc_t [LATENCY-1:0] stage_r;
   logic [LATENCY-1:0] valid_r;
   logic [31:0] h1;
   logic [31:0] h2;
@@ -108,6 +108,7 @@ module mly_key
       entry.cmd = i_cmd;
       entry.cmd.key = '0;
       entry.key = i_cmd.key;
+      entry.pkt.ts = i_cmd.ts;
     end else begin
       entry.kind = canon_exception[pkt_index] ? KIND_EXC : KIND_PKT;
       entry.pkt = i_desc[pkt_index];
