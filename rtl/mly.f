@@ -46,5 +46,6 @@ rtl/mly_ctxm_drain.sv
 rtl/mly_ctxm_rsp.sv
 rtl/mly_ctxm_cells.sv
 rtl/mly_ctxm_treq.sv
+rtl/mly_ctxm_retry.sv
 rtl/mly_ctxm.sv
 rtl/mly_top.sv

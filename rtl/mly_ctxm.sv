@@ -9,6 +9,8 @@ module mly_ctxm
     parameter  int unsigned CELLS   = CELLS_PER_ENGINE,
     parameter  int unsigned SLOTS   = TM_SLOTS,
     parameter  int unsigned SETS    = CACHE_SETS,
+    // Signature bits kept from each hash half; unit builds narrow it so that flows collide often
+    parameter  int unsigned SIG_KEEP = SIG_HALF_W,
     localparam int unsigned ENTRIES = NUM_ENGINES * CELLS,
     localparam int unsigned IDX_W   = $clog2(ENTRIES),
     localparam int unsigned CELL_W  = $clog2(CELLS),
@@ -58,6 +60,7 @@ module mly_ctxm
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned DRAIN_DEPTH = 4;
   localparam int unsigned OP_DEPTH = 4;
+  localparam int unsigned RETRY_DEPTH = 4;
 
   typedef struct packed {
     lop_e lop;
@@ -68,9 +71,18 @@ module mly_ctxm
     logic [TAB_WAYS-1:0][WAY_W-1:0] victim_order;
     logic [TAB_WAYS-1:0] way_valid;
     way_t way;
+    logic replay;
   } lk_t;
 
 
+
+  // The top halves of H1 and H2, narrowed to SIG_KEEP bits each
+  function automatic sig_t signature(logic [SIG_HALF_W-1:0] h1_top, logic [SIG_HALF_W-1:0] h2_top);
+    sig_t sig;
+    sig.hi = h1_top & SIG_HALF_W'((64'd1 << SIG_KEEP) - 64'd1);
+    sig.lo = h2_top & SIG_HALF_W'((64'd1 << SIG_KEEP) - 64'd1);
+    return sig;
+  endfunction
 
   // Declarations
 
@@ -81,6 +93,21 @@ module mly_ctxm
   logic adm_valid;
   logic room_ok;
   logic room_op;
+  logic room_retry;
+  logic replay_go;
+  lk_t replay_lk;
+  logic retry_valid;
+  kdesc_t retry_desc;
+  logic [IDX_W:0] retry_start;
+  logic [$clog2(RETRY_DEPTH+1)-1:0] retry_count;
+  logic retry_push;
+  logic retry_pop;
+  logic retry_restart;
+  logic [IDX_W:0] retry_next_start;
+  logic retry_cmp_hit;
+  logic p1_behind;
+  logic p2_behind_r;
+  logic [IDX_W:0] p1_start_r;
 
   logic p1_r;
   lk_t p1_q;
@@ -180,7 +207,7 @@ module mly_ctxm
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_search_valid  (adm_valid),
-      .i_search_sig    ({adm.desc.h1[31:16], adm.desc.h2[31:16]}),
+      .i_search_sig    (signature(adm.desc.h1[31:16], adm.desc.h2[31:16])),
       .i_search_set    (adm.set),
       .o_match         (ift_match),
       .o_set_way_live  (ift_set_way_live),
@@ -192,7 +219,7 @@ module mly_ctxm
       .o_rel_count     (ift_rel_count),
       .i_alloc_valid   (alloc_valid),
       .i_alloc_idx     (alloc_idx),
-      .i_alloc_sig     ({p2_q.desc.h1[31:16], p2_q.desc.h2[31:16]}),
+      .i_alloc_sig     (signature(p2_q.desc.h1[31:16], p2_q.desc.h2[31:16])),
       .i_alloc_set     (p2_q.set),
       .i_alloc_live    (alloc_live),
       .i_alloc_way     (alloc_way),
@@ -381,10 +408,25 @@ module mly_ctxm
     desc_lk.set = SET_W'(desc_lk.bucket);
   end
 
-  assign adm_valid = init_done && !hold_adm && (op_valid ? room_op : (room_ok && i_desc_valid));
-  assign adm = op_valid ? op_head : desc_lk;
+  // Waiting descriptors go ahead of new ones, one lookup at a time. A new descriptor needs room in
+  // the retry queue for itself and the two ahead of it.
+  assign replay_go = retry_valid && !(p1_r && p1_q.replay) && !(p2_r && p2_q.replay);
+  assign room_retry = 32'(retry_count) + 3 <= RETRY_DEPTH;
+
+  always_comb begin
+    replay_lk = '0;
+    replay_lk.lop = LOP_DESC;
+    replay_lk.desc = retry_desc;
+    replay_lk.bucket = bucket_t'(retry_desc.h1) & bucket_mask;
+    replay_lk.set = SET_W'(replay_lk.bucket);
+    replay_lk.replay = 1'b1;
+  end
+
+  assign adm_valid = init_done && !hold_adm && (op_valid ? room_op :
+      (room_ok && (replay_go || (room_retry && i_desc_valid))));
+  assign adm = op_valid ? op_head : (replay_go ? replay_lk : desc_lk);
   assign op_pop = adm_valid && op_valid;
-  assign o_desc_ready = init_done && !hold_adm && room_ok && !op_valid;
+  assign o_desc_ready = init_done && !hold_adm && room_ok && room_retry && !op_valid && !replay_go;
 
   // Stage 1: encode the match, compare the cache
 
@@ -399,18 +441,28 @@ module mly_ctxm
   always_ff @(posedge i_clk) begin
     if (adm_valid) begin
       p1_q <= adm;
+      p1_start_r <= (!op_valid && replay_go) ? retry_start : '0;
     end
   end
 
+  // A lookup again after a collision skips the entries it has already compared
+  logic [ENTRIES-1:0] p1_search;
+
+  assign p1_search = ift_match & ({ENTRIES{1'b1}} << p1_start_r);
+
   always_comb begin
-    p1_match = |ift_match;
+    p1_match = |p1_search;
     p1_match_idx = '0;
     for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (ift_match[i]) begin
+      if (p1_search[i]) begin
         p1_match_idx = IDX_W'(i);
       end
     end
   end
+
+  // A descriptor goes behind an older one of its flow that waits to look up again
+  assign p1_behind = (p1_q.lop == LOP_DESC) && !p1_q.replay
+      && (retry_cmp_hit || (retry_push && (p2_q.desc.key == p1_q.desc.key)));
 
   assign p1_key_addr = (p1_q.lop == LOP_DESC) ? p1_match_idx : p1_q.tag;
 
@@ -432,6 +484,7 @@ module mly_ctxm
       p2_match_idx_r <= p1_match_idx;
       p2_set_way_live_r <= ift_set_way_live;
       p2_set_loading_r <= |(ift_set_loading & ~(ENTRIES'(1) << p1_q.tag));
+      p2_behind_r <= p1_behind;
     end
   end
 
@@ -443,6 +496,7 @@ module mly_ctxm
   logic entry_hit;
   logic untracked;
   logic collision;
+  logic retry_now;
   logic cache_hit;
   logic hold_hit;
   logic d_join;
@@ -470,7 +524,7 @@ module mly_ctxm
   assign fwd2 = h2_r && (h2_key_r == p2_q.desc.key);
   assign cam_ok = p2_match_r && (key_rd == p2_q.desc.key);
   assign collision = p2_match_r && !cam_ok && !fwd1 && !fwd2;
-  assign untracked = p2_q.desc.no_lookup || (p2_q.desc.kind == KIND_EXC) || collision;
+  assign untracked = p2_q.desc.no_lookup || (p2_q.desc.kind == KIND_EXC);
 
   always_comb begin
     if (fwd1) begin
@@ -498,13 +552,45 @@ module mly_ctxm
 
   wire p2_desc = p2_r && (p2_q.lop == LOP_DESC);
 
+  // A signature that matched another flow's entry looks up again from the next entry on, so a
+  // collision never loses a descriptor or joins it to the wrong flow
+  assign retry_now = p2_desc && !untracked && (collision || p2_behind_r);
+  assign retry_push = retry_now && !p2_q.replay;
+  assign retry_restart = retry_now && p2_q.replay;
+  assign retry_pop = p2_desc && p2_q.replay && !retry_now;
+  // A descriptor sent behind an older one of its flow searches from entry 0 again, because the
+  // older one may take an entry below its collision
+  assign retry_next_start = (collision && !p2_behind_r) ? ((IDX_W + 1)'(p2_match_idx_r) + 1'b1) : '0;
+
+  mly_ctxm_retry #(
+      .DEPTH  (RETRY_DEPTH),
+      .ENTRIES(ENTRIES)
+  ) u_retry (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_push         (retry_push),
+      .i_push_desc    (p2_q.desc),
+      .i_push_start   (retry_next_start),
+      .o_head_valid   (retry_valid),
+      .o_head_desc    (retry_desc),
+      .o_head_start   (retry_start),
+      .i_pop          (retry_pop),
+      .i_restart      (retry_restart),
+      .i_restart_start(retry_next_start),
+      .i_cmp_key      (p1_q.desc.key),
+      .o_cmp_hit      (retry_cmp_hit),
+      .o_count        (retry_count)
+  );
+
   assign d_untracked = p2_desc && untracked;
   // A live entry whose parked descriptors are still leaving through the releaser takes a new
   // descriptor into its list, so it cannot overtake them on the way to the engine
   assign walker_on = rel_active && (rel_idx == decide_idx);
-  assign d_join = p2_desc && !untracked && entry_hit && (ift_rd_state == IFT_LIVE) && !walker_on;
-  assign d_park = p2_desc && !untracked && entry_hit && ((ift_rd_state != IFT_LIVE) || walker_on);
-  assign d_alloc = p2_desc && !untracked && !entry_hit;
+  assign d_join = p2_desc && !untracked && !retry_now && entry_hit && (ift_rd_state == IFT_LIVE)
+      && !walker_on;
+  assign d_park = p2_desc && !untracked && !retry_now && entry_hit
+      && ((ift_rd_state != IFT_LIVE) || walker_on);
+  assign d_alloc = p2_desc && !untracked && !retry_now && !entry_hit;
 
   assign alloc_valid = d_alloc;
   assign alloc_idx = cells_alloc_idx;
@@ -662,8 +748,14 @@ module mly_ctxm
   logic d1_fq_acc;
   ftab_req_t d1_fq_req;
 
+  // A write frees its credit when answered, or when its failure leaves the lookup stages
+  logic wr_done;
+  assign wr_done = werr_pop || (i_ftab_rsp_valid && o_ftab_rsp_ready
+      && (i_ftab_rsp.op == FOP_WRITE) && (i_ftab_rsp.status != FST_WR_ERR));
+
   mly_ctxm_treq #(
-      .DEPTH(FQ_DEPTH)
+      .DEPTH     (FQ_DEPTH),
+      .WR_CREDITS(OP_DEPTH)
   ) u_treq (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -676,6 +768,7 @@ module mly_ctxm
       .o_hold_valid (hold_valid),
       .o_hold_rec   (hold_rec),
       .o_hold_id    (hold_id),
+      .i_wr_done    (wr_done),
       .i_drain_push (d1_fq_push),
       .i_drain_req  (d1_fq_req),
       .o_drain_acc  (d1_fq_acc),
@@ -970,6 +1063,23 @@ module mly_ctxm
   // A record leaves the cache only toward an engine that has no copy of it
   a_take_new_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_valid |-> alloc_valid);
+  // A flow holds at most one entry, so its context sits in at most one engine. Entries may share
+  // a signature, so the check is on the full key.
+  logic alloc_dup;
+  always_comb begin
+    alloc_dup = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if ((u_ift.state_r[i] != IFT_FREE) && (u_key.mem[i] == p2_q.desc.key)) begin
+        alloc_dup = 1'b1;
+      end
+    end
+  end
+
+  a_alloc_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_valid |-> !alloc_dup);
+  a_retry_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    retry_push |-> !(retry_valid && p2_q.replay));
   a_decide_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {d_join, d_park && !d_alloc, d_alloc, d_untracked}

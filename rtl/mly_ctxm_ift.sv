@@ -228,20 +228,6 @@ module mly_ctxm_ift
   assign o_park_count = count_r[i_park_idx];
 
 `ifndef SYNTHESIS
-  logic alloc_dup;
-  always_comb begin
-    alloc_dup = 1'b0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if ((state_r[i] != IFT_FREE) && (sig_hi_r[i] == i_alloc_sig.hi)
-          && (sig_lo_r[i] == i_alloc_sig.lo)) begin
-        alloc_dup = 1'b1;
-      end
-    end
-  end
-
-  // A flow holds at most one entry, so its context sits in at most one engine
-  a_alloc_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !alloc_dup);
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_valid |-> state_r[i_alloc_idx] == IFT_FREE);

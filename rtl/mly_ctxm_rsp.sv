@@ -87,7 +87,13 @@ module mly_ctxm_rsp
       FST_HIT: rsp_job.mode = REL_RECORD;
       FST_INSERTED: rsp_job.mode = REL_NEW;
       FST_MISS: rsp_job.mode = REL_UNTRACKED;
-      FST_RD_ERR: rsp_job.mode = REL_DROP;
+      FST_RD_ERR: begin
+        // A delete that could not read its place has nothing parked behind it, and mly_ftab
+        // marked the place so that it reads as empty
+        rsp_job.mode = REL_DROP;
+        takes_job = (i_rsp.op == FOP_LOOKUP) || (i_rsp.op == FOP_LOOKUP_INSERT)
+            || (i_rsp.op == FOP_REPLACE);
+      end
       FST_DONE: begin
         rsp_job.mode = REL_VICTIM;
         rsp_job.fill = 1'b0;
@@ -219,6 +225,10 @@ module mly_ctxm_rsp
   assign o_drain_ready = ready[2];
 
 `ifndef SYNTHESIS
+  // A failed write-back is always taken, because mly_ftab may hold every request behind it
+  a_werr_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsp_valid && (i_rsp.status == FST_WR_ERR) && (i_rsp.op == FOP_WRITE) |-> op_ready);
   a_p2_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_push |-> ready[1]);
   a_drain_room :

@@ -1,12 +1,16 @@
 // Requests of the context manager to the flow table. A stage 2 decision goes first, then the write of
 // the record in the hold register, then a drain. An evicted cache line waits in the hold register
-// until the queue takes its write, and a lookup of that flow meanwhile takes the record back.
+// until the queue takes its write, and a lookup of that flow meanwhile takes the record back. Writes
+// in flight are limited to the places for failed writes, because an answer that finds no place
+// would stop mly_ftab.
 module mly_ctxm_treq
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
 #(
-    parameter  int unsigned DEPTH = 8,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH      = 8,
+    parameter  int unsigned WR_CREDITS = 4,
+    localparam int unsigned CNT_W      = $clog2(DEPTH + 1),
+    localparam int unsigned WR_W       = $clog2(WR_CREDITS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,6 +27,9 @@ module mly_ctxm_treq
     output logic      o_hold_valid,
     output flow_rec_t o_hold_rec,
     output flow_id_t  o_hold_id,
+
+    // A write answered, or its failure taken by the lookup stages
+    input logic i_wr_done,
 
     // Drain, taken in a free cycle
     input  logic      i_drain_push,
@@ -44,6 +51,7 @@ module mly_ctxm_treq
   logic push;
   ftab_req_t push_req;
   logic ready;
+  logic [WR_W-1:0] wr_out_r;
 
   // Write of the held record
   always_comb begin
@@ -57,7 +65,16 @@ module mly_ctxm_treq
   end
 
   // Merge
-  assign hold_push = hold_r && !i_p2_push && !i_hold_take && ready;
+  assign hold_push = hold_r && !i_p2_push && !i_hold_take && ready
+      && (32'(wr_out_r) < WR_CREDITS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_out_r <= '0;
+    end else begin
+      wr_out_r <= wr_out_r + WR_W'(hold_push) - WR_W'(i_wr_done);
+    end
+  end
   assign o_drain_acc = i_drain_push && ready && !i_p2_push && !hold_push;
   assign push = i_p2_push || hold_push || o_drain_acc;
   assign push_req = i_p2_push ? i_p2_req : (hold_push ? hold_req : i_drain_req);
@@ -105,6 +122,8 @@ module mly_ctxm_treq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_push |-> ready);
   a_hold_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evict_valid |-> !hold_r);
+  a_wr_done_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_done |-> wr_out_r != '0);
   a_take_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold_take |-> hold_r);
 `endif

@@ -43,6 +43,11 @@ module mly_ftab
     input  logic            i_init_start,
     output logic            o_init_busy,
     output logic            o_init_done,
+    // Memory-error events, and a place that found the bad-place table full since initialization
+    output logic            o_evt_valid,
+    input  logic            i_evt_ready,
+    output event_t          o_evt,
+    output logic            o_bad_full,
     output cnt_inc_t        o_cnt_inc
 );
 
@@ -64,6 +69,7 @@ module mly_ftab
   logic [FT_ENTRIES-1:0] hit_r;
   logic [FT_ENTRIES-1:0] rd_err_r;
   logic [FT_ENTRIES-1:0] wr_err_r;
+  logic [FT_ENTRIES-1:0][1:0] err_port_r;
   logic [FT_ENTRIES-1:0] wphase_r;
   logic [FT_ENTRIES-1:0] disp_r;
   ftab_op_e [FT_ENTRIES-1:0] op_r;
@@ -218,7 +224,12 @@ module mly_ftab
   logic done_bad_set;
   ft_idx_t done_bad_idx;
   bucket_t done_bad_bucket;
-  way_t done_bad_way;
+  logic [TAB_WAYS-1:0] done_bad_ways;
+  logic bad_overflow;
+  logic done_merr_valid;
+  flow_id_t done_merr_flow;
+  logic [1:0] done_merr_port;
+  logic done_merr_write;
   logic done_free;
   ft_idx_t done_free_idx;
   logic done_rd_set;
@@ -395,7 +406,9 @@ module mly_ftab
       .i_upd_valid   (done_bad_valid),
       .i_upd_set     (done_bad_set),
       .i_upd_bucket  (done_bad_bucket),
-      .i_upd_way     (done_bad_way)
+      .i_upd_ways    (done_bad_ways),
+      .o_overflow    (bad_overflow),
+      .o_full_seen   (o_bad_full)
   );
 
   // I2: read plan from the hint bits, then the commands
@@ -621,6 +634,7 @@ module mly_ftab
       .i_hit          (hit_r),
       .i_rd_err       (rd_err_r),
       .i_wr_err       (wr_err_r),
+      .i_err_port     (err_port_r),
       .i_wphase       (wphase_r),
       .i_rd_mask      (rd_mask_r),
       .i_dep_valid    (dep_valid_r),
@@ -657,7 +671,11 @@ module mly_ftab
       .o_bad_set      (done_bad_set),
       .o_bad_idx      (done_bad_idx),
       .o_bad_bucket   (done_bad_bucket),
-      .o_bad_way      (done_bad_way),
+      .o_bad_ways     (done_bad_ways),
+      .o_merr_valid   (done_merr_valid),
+      .o_merr_flow    (done_merr_flow),
+      .o_merr_port    (done_merr_port),
+      .o_merr_write   (done_merr_write),
       .o_free         (done_free),
       .o_free_idx     (done_free_idx),
       .o_rd_set       (done_rd_set),
@@ -791,6 +809,7 @@ module mly_ftab
       hit_r[alloc_idx] <= 1'b0;
       rd_err_r[alloc_idx] <= 1'b0;
       wr_err_r[alloc_idx] <= 1'b0;
+      err_port_r[alloc_idx] <= '0;
       wphase_r[alloc_idx] <= i1_op_r.init || (i1_op_r.req.op == FOP_WRITE);
       bad_r[alloc_idx] <= i1_bad;
       if (i1_defer) begin
@@ -798,7 +817,11 @@ module mly_ftab
       end
     end
     if (done_bad_valid && dep_valid_r[done_bad_idx]) begin
-      bad_r[dep_idx_r[done_bad_idx]][done_bad_way] <= done_bad_set;
+      for (int w = 0; w < TAB_WAYS; w++) begin
+        if (bad_overflow || done_bad_ways[w]) begin
+          bad_r[dep_idx_r[done_bad_idx]][w] <= done_bad_set;
+        end
+      end
     end
     if (i2_fire) begin
       rd_mask_r[i2_idx_r] <= i2_mask;
@@ -829,12 +852,45 @@ module mly_ftab
       end
       if (rd_err[q]) begin
         rd_err_r[rd_idx[q]] <= 1'b1;
+        err_port_r[rd_idx[q]][q] <= 1'b1;
       end
       if (b_take[q] && i_b[q].resp != AXI_OKAY) begin
         wr_err_r[i_b[q].id] <= 1'b1;
+        err_port_r[i_b[q].id][q] <= 1'b1;
       end
     end
   end
+
+  // Memory-error events; a full queue drops them with a count, so completion never waits
+  event_t merr_evt;
+  logic evt_fifo_ready;
+  logic evt_drop;
+
+  always_comb begin
+    merr_evt = '0;
+    merr_evt.body.etype = EVT_MEM_ERROR;
+    merr_evt.body.flow_id = done_merr_flow;
+    merr_evt.body.status[1:0] = done_merr_port;
+    merr_evt.body.status[MERR_WRITE] = done_merr_write;
+    merr_evt.body.status[MERR_FULL] = bad_overflow;
+  end
+
+  assign evt_drop = done_merr_valid && !evt_fifo_ready;
+
+  mly_fifo #(
+      .WIDTH($bits(event_t)),
+      .DEPTH(4)
+  ) u_evt (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(done_merr_valid && evt_fifo_ready),
+      .o_ready(evt_fifo_ready),
+      .i_data (merr_evt),
+      .o_valid(o_evt_valid),
+      .i_ready(i_evt_ready),
+      .o_data (o_evt),
+      .o_count()
+  );
 
   // Counters
   always_ff @(posedge i_clk) begin
@@ -845,6 +901,8 @@ module mly_ftab
       o_cnt_inc[CNT_TAB_INSERT] <= done_cnt_insert;
       o_cnt_inc[CNT_MEM_RD_ERR] <= done_cnt_rd_err;
       o_cnt_inc[CNT_MEM_WR_ERR] <= done_cnt_wr_err;
+      o_cnt_inc[CNT_BAD_PLACE_FULL] <= bad_overflow;
+      o_cnt_inc[CNT_EVT_DROP] <= evt_drop;
       o_cnt_inc[CNT_TAB_REPLACED] <= rsp_push && (rsp_push_data.op == FOP_REPLACE)
           && (rsp_push_data.status == FST_DONE);
     end

@@ -1,9 +1,12 @@
-// Flow table places whose last write failed, kept in a small CAM until a write or delete succeeds
+// Flow table places whose last write failed, kept in a small CAM of buckets until a write or delete
+// succeeds. When the CAM has no room for a failed place, the place's bucket is marked in a bucket
+// filter instead, whose buckets read with every way bad until the next table initialization.
 module mly_ftab_bad
   import mly_pkg::*;
   import mly_ftab_pkg::*;
 #(
-    parameter int unsigned ENTRIES = BAD_ENTRIES
+    parameter int unsigned ENTRIES = BAD_ENTRIES,
+    parameter int unsigned FILTER  = BAD_FILTER
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
@@ -11,18 +14,24 @@ module mly_ftab_bad
     // Bad ways of one bucket, from the current contents
     input  bucket_t                i_query_bucket,
     output logic    [TAB_WAYS-1:0] o_query_bad,
-    // Mark or release one place
+    // Mark or release ways of one bucket
     input  logic                   i_upd_valid,
     input  logic                   i_upd_set,
     input  bucket_t                i_upd_bucket,
-    input  way_t                   i_upd_way
+    input  logic    [TAB_WAYS-1:0] i_upd_ways,
+    // A mark that found the CAM full, and whether that ever happened since initialization
+    output logic                   o_overflow,
+    output logic                   o_full_seen
 );
 
   localparam int unsigned IDX_W = $clog2(ENTRIES);
+  localparam int unsigned FILTER_W = $clog2(FILTER);
 
   logic [ENTRIES-1:0] valid_r;
   bucket_t [ENTRIES-1:0] bucket_r;
-  way_t [ENTRIES-1:0] way_r;
+  logic [ENTRIES-1:0][TAB_WAYS-1:0] ways_r;
+  logic [FILTER-1:0] filter_r;
+  logic full_seen_r;
 
   logic [ENTRIES-1:0] upd_hit;
   logic [ENTRIES-1:0] free_onehot;
@@ -35,15 +44,18 @@ module mly_ftab_bad
     o_query_bad = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (valid_r[e] && bucket_r[e] == i_query_bucket) begin
-        o_query_bad[way_r[e]] = 1'b1;
+        o_query_bad = o_query_bad | ways_r[e];
       end
+    end
+    if (filter_r[i_query_bucket[FILTER_W-1:0]]) begin
+      o_query_bad = '1;
     end
   end
 
   // Update
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      upd_hit[e] = valid_r[e] && bucket_r[e] == i_upd_bucket && way_r[e] == i_upd_way;
+      upd_hit[e] = valid_r[e] && bucket_r[e] == i_upd_bucket;
     end
   end
 
@@ -59,19 +71,31 @@ module mly_ftab_bad
     end
   end
 
-  // A failed place that finds every entry in use is dropped and reads as its old record
   assign take = i_upd_valid && i_upd_set && (upd_hit == '0) && !full;
+  assign o_overflow = i_upd_valid && i_upd_set && (upd_hit == '0) && full;
+  assign o_full_seen = full_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
+      filter_r <= '0;
+      full_seen_r <= 1'b0;
     end else if (i_clear_all) begin
       valid_r <= '0;
+      filter_r <= '0;
+      full_seen_r <= 1'b0;
     end else if (i_upd_valid) begin
       if (take) begin
         valid_r[free_idx] <= 1'b1;
+      end else if (o_overflow) begin
+        filter_r[i_upd_bucket[FILTER_W-1:0]] <= 1'b1;
+        full_seen_r <= 1'b1;
       end else if (!i_upd_set) begin
-        valid_r <= valid_r & ~upd_hit;
+        for (int e = 0; e < ENTRIES; e++) begin
+          if (upd_hit[e] && ((ways_r[e] & ~i_upd_ways) == '0)) begin
+            valid_r[e] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -79,13 +103,20 @@ module mly_ftab_bad
   always_ff @(posedge i_clk) begin
     if (take) begin
       bucket_r[free_idx] <= i_upd_bucket;
-      way_r[free_idx] <= i_upd_way;
+      ways_r[free_idx]   <= i_upd_ways;
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (i_upd_valid && upd_hit[e]) begin
+        ways_r[e] <= i_upd_set ? (ways_r[e] | i_upd_ways) : (ways_r[e] & ~i_upd_ways);
+      end
     end
   end
 
 `ifndef SYNTHESIS
   a_one_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(upd_hit) <= 1);
+  a_no_empty_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take && i_upd_ways == '0));
 `endif
 
 endmodule

@@ -21,6 +21,7 @@ module mly_ftab_done
     input  logic      [FT_ENTRIES-1:0]               i_hit,
     input  logic      [FT_ENTRIES-1:0]               i_rd_err,
     input  logic      [FT_ENTRIES-1:0]               i_wr_err,
+    input  logic      [FT_ENTRIES-1:0][         1:0] i_err_port,
     input  logic      [FT_ENTRIES-1:0]               i_wphase,
     input  logic      [FT_ENTRIES-1:0][TAB_WAYS-1:0] i_rd_mask,
     input  logic      [FT_ENTRIES-1:0]               i_dep_valid,
@@ -60,7 +61,12 @@ module mly_ftab_done
     output logic                                     o_bad_set,
     output ft_idx_t                                  o_bad_idx,
     output bucket_t                                  o_bad_bucket,
-    output way_t                                     o_bad_way,
+    output logic      [  TAB_WAYS-1:0]               o_bad_ways,
+    // Memory error of the finished phase, valid when it fires
+    output logic                                     o_merr_valid,
+    output flow_id_t                                 o_merr_flow,
+    output logic      [           1:0]               o_merr_port,
+    output logic                                     o_merr_write,
     // Entry updates, valid in the cycle the action fires
     output logic                                     o_free,
     output ft_idx_t                                  o_free_idx,
@@ -96,7 +102,11 @@ module mly_ftab_done
     hint_upd_t hint;
     logic bad_en;
     logic bad_set;
-    way_t bad_way;
+    logic [TAB_WAYS-1:0] bad_ways;
+    logic merr_en;
+    flow_id_t merr_flow;
+    logic [1:0] merr_port;
+    logic merr_write;
     logic free_en;
     logic rd_set;
     ft_idx_t rd_idx;
@@ -317,19 +327,32 @@ module mly_ftab_done
     act.cnt_rd_err = i_rd_err[idx] && !i_wphase[idx];
     act.cnt_wr_err = i_wr_err[idx] && i_wphase[idx];
 
+    // One memory-error event per failed phase, naming the lower port that failed
+    act.merr_en = act.cnt_rd_err || act.cnt_wr_err;
+    act.merr_flow.bucket = bucket;
+    act.merr_flow.way = (op == FOP_LOOKUP || op == FOP_LOOKUP_INSERT || op == FOP_WALK) ? home : way;
+    act.merr_port = i_err_port[idx][0] ? 2'd0 : 2'd1;
+    act.merr_write = i_wphase[idx];
+
     if (i_init[idx]) begin
-      // Empty bucket written, or left to be read whole after an error
+      // Empty bucket written, or left to be read whole with the ways of a failed port marked bad
       act.hint_en = 1'b1;
       act.hint.bucket = bucket;
       act.hint.mask = 2'b11;
       act.hint.value = i_wr_err[idx] ? 2'b11 : 2'b00;
       act.free_en = 1'b1;
+      act.bad_en = i_wr_err[idx];
+      act.bad_set = 1'b1;
+      act.bad_ways = {{2{i_err_port[idx][1]}}, {2{i_err_port[idx][0]}}};
+      act.merr_flow.way = i_err_port[idx][0] ? 2'd0 : 2'd2;
     end else if (i_wphase[idx]) begin
       act.free_en = 1'b1;
       act.rsp_en = 1'b1;
       act.bad_en = i_wr_err[idx] || (op == FOP_WRITE) || (op == FOP_DELETE);
       act.bad_set = i_wr_err[idx];
-      act.bad_way = way;
+      act.bad_ways = TAB_WAYS'(1) << way;
+      act.merr_flow.way = way;
+      act.merr_flow.gen = (op == FOP_WRITE) ? wdata_rdata.body.gen : i_gen[idx];
       act.hint.bucket = bucket;
       if (i_wr_err[idx]) begin
         // A failed write returns its place and the record it carried
@@ -460,9 +483,13 @@ module mly_ftab_done
 
         FOP_DELETE: begin
           if (!sum[way].ok) begin
+            // The place may still hold the ended flow, so it reads as empty until a write succeeds
             act.free_en = 1'b1;
             act.rsp_en = 1'b1;
             act.rsp.status = FST_RD_ERR;
+            act.bad_en = 1'b1;
+            act.bad_set = 1'b1;
+            act.bad_ways = TAB_WAYS'(1) << way;
           end else begin
             act.job_en = 1'b1;
             act.job_port = way[1];
@@ -573,7 +600,11 @@ module mly_ftab_done
   assign o_bad_set = act_r.bad_set;
   assign o_bad_idx = act_r.idx;
   assign o_bad_bucket = act_r.rsp.bucket;
-  assign o_bad_way = act_r.bad_way;
+  assign o_bad_ways = act_r.bad_ways;
+  assign o_merr_valid = fire && !c2_second_r && act_r.merr_en;
+  assign o_merr_flow = act_r.merr_flow;
+  assign o_merr_port = act_r.merr_port;
+  assign o_merr_write = act_r.merr_write;
 
   assign o_free = fire && (c2_second_r || act_r.free_en);
   assign o_free_idx = c2_second_r ? act_r.second_idx : act_r.idx;

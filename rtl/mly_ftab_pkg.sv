@@ -8,6 +8,11 @@ package mly_ftab_pkg;
 
   // Places with a failed write
   localparam int unsigned BAD_ENTRIES = 16;
+  localparam int unsigned BAD_FILTER = 1024;
+
+  // Memory-error event status: the port, a write, and a place the bad-place table had no room for
+  localparam int unsigned MERR_WRITE = 2;
+  localparam int unsigned MERR_FULL = 3;
 
   // Hint words hold sixteen buckets of two bits
   localparam int unsigned HINT_GROUP = 16;

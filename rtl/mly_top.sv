@@ -434,6 +434,10 @@ module mly_top
       .i_init_start(init_start),
       .o_init_busy (init_busy),
       .o_init_done (ftab_init_done),
+      .o_evt_valid (),
+      .i_evt_ready (1'b1),
+      .o_evt       (),
+      .o_bad_full  (),
       .o_cnt_inc   (cnt_inc[CNT_SRC_FTAB])
   );
 

@@ -12,4 +12,5 @@ rtl/mly_ctxm_drain.sv
 rtl/mly_ctxm_rsp.sv
 rtl/mly_ctxm_cells.sv
 rtl/mly_ctxm_treq.sv
+rtl/mly_ctxm_retry.sv
 rtl/mly_ctxm.sv

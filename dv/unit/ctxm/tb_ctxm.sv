@@ -1,7 +1,11 @@
 // Context manager unit testbench: a behavioural flow table, four engine models and a checker of
 // ownership, order and record freshness, with random and directed tests selected by +test=NAME
-module tb_ctxm;
+module tb_ctxm
   import mly_pkg::*;
+#(
+    // Signature bits per hash half; fewer than 16 makes flows share signatures
+    parameter int unsigned SIG_KEEP = 16
+);
 
   localparam int unsigned CELLS = 4;
   localparam int unsigned SLOTS = 16;
@@ -41,9 +45,10 @@ module tb_ctxm;
   cnt_inc_t cnt_inc;
 
   mly_ctxm #(
-      .CELLS(CELLS),
-      .SLOTS(SLOTS),
-      .SETS (SETS)
+      .CELLS   (CELLS),
+      .SLOTS   (SLOTS),
+      .SETS    (SETS),
+      .SIG_KEEP(SIG_KEEP)
   ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -78,7 +83,10 @@ module tb_ctxm;
   int unsigned rd_err_pct;
   int unsigned wr_err_pct;
   int unsigned del_err_pct;
+  int unsigned del_rd_err_pct;
   int unsigned ins_err_pct;
+  int unsigned wr_burst;
+  int unsigned wr_burst_left = 0;
   int unsigned cmd_pct;
   int unsigned del_pct;
   int unsigned burst_pct;
@@ -89,6 +97,7 @@ module tb_ctxm;
   bit one_bucket;
   bit no_gaps;
   bit couple;
+  bit hold_all;
 
   // Flows
   flow_key_t flow_key[MAX_FLOWS];
@@ -238,8 +247,10 @@ module tb_ctxm;
           fail("write-back to a way that holds another flow");
         r.way = q.way;
         r.rec = q.rec;
-        if ($urandom_range(0, 99) < wr_err_pct) begin
+        if (($urandom_range(0, 99) < wr_err_pct) || (wr_burst_left != 0)) begin
           failed_write_t failed;
+          // A burst fails the writes that follow the first one
+          wr_burst_left = (wr_burst_left != 0) ? wr_burst_left - 1 : wr_burst;
           r.status = FST_WR_ERR;
           way_bad[b][w] = 1'b1;
           wr_errs++;
@@ -257,7 +268,17 @@ module tb_ctxm;
         w = int'(q.way);
         r.way = q.way;
         r.rec = q.rec;
-        if ($urandom_range(0, 99) < del_err_pct) begin
+        if ($urandom_range(0, 99) < del_rd_err_pct) begin
+          // A delete that cannot read its place leaves it marked bad, reading as empty
+          flow_id_t place;
+          place.bucket = bucket_t'(b);
+          place.way = way_t'(w);
+          place.gen = table_ways[b][w].rec.body.gen;
+          delete_failed[place] = 1'b1;
+          r.status = FST_RD_ERR;
+          way_bad[b][w] = 1'b1;
+          del_errs++;
+        end else if ($urandom_range(0, 99) < del_err_pct) begin
           // The place stays marked bad and reads as empty
           flow_id_t place;
           place.bucket = bucket_t'(b);
@@ -327,7 +348,10 @@ module tb_ctxm;
     end
   end
 
-  assign fq_ready = rst_n && !stall_r[NUM_ENGINES] && !bucket_wait_r;
+  // With +hold_all the table takes no request while one of its answers waits, which a table whose
+  // answer queue is full may do
+  assign fq_ready = rst_n && !stall_r[NUM_ENGINES] && !bucket_wait_r && !(hold_all && fr_valid
+      && !fr_ready);
 
   always @(posedge clk) begin
     if (rst_n && fq_valid && fq_ready) begin
@@ -674,6 +698,7 @@ module tb_ctxm;
     if (!$value$plusargs("count=%d", count)) count = 3000;
     trace  = $test$plusargs("trace");
     couple = $test$plusargs("couple");
+    hold_all = $test$plusargs("hold_all");
     void'($urandom(seed));
     num_flows = 14;
     rd_err_pct = 0;
@@ -737,6 +762,18 @@ module tb_ctxm;
         cmd_pct   = 0;
         no_gaps   = 1'b1;
       end
+      // Write-backs fail in bursts longer than the queue of failed writes, while the table holds
+      // its requests behind answers not taken
+      "werr_burst": begin
+        num_flows = 12;
+        burst_pct = 0;
+        cmd_pct = 0;
+        wr_err_pct = 5;
+        wr_burst = 8;
+        couple = 1'b1;
+        hold_all = 1'b1;
+        stall_pct = 30;
+      end
       // Every slot parked behind inserts into a full bucket
       "full_table": begin
         num_flows = 9;
@@ -760,12 +797,19 @@ module tb_ctxm;
         $fatal(1, "unknown test %s", test_name);
       end
     endcase
+    void'($value$plusargs("cmd=%d", cmd_pct));
+    void'($value$plusargs("lat=%d", ftab_lat));
+    void'($value$plusargs("stall=%d", stall_pct));
     req_stall_pct = (test_name == "full_burst") ? 70 : stall_pct;
     void'($value$plusargs("req_stall=%d", req_stall_pct));
     void'($value$plusargs("rd_err=%d", rd_err_pct));
     void'($value$plusargs("wr_err=%d", wr_err_pct));
+    if (test_name != "werr_burst") wr_burst = 0;
+    void'($value$plusargs("wr_burst=%d", wr_burst));
     del_err_pct = 0;
     void'($value$plusargs("del_err=%d", del_err_pct));
+    del_rd_err_pct = 0;
+    void'($value$plusargs("del_rd_err=%d", del_rd_err_pct));
     ins_err_pct = 0;
     void'($value$plusargs("ins_err=%d", ins_err_pct));
 
@@ -834,6 +878,8 @@ module tb_ctxm;
     if (cmd_pct == 0 && insert_fails != untracked_total)
       fail($sformatf(
            "%0d failed inserts counted for %0d untracked packets", insert_fails, untracked_total));
+    if (test_name == "werr_burst" && (wr_errs <= wr_burst || werr_ends == 0))
+      fail("no burst of write errors longer than the queue of failed writes");
     if (test_name == "errors" && (dropped_total == 0 || wr_errs == 0 || werr_ends == 0))
       fail("error test injected no read or write error, or ended no flow after one");
     if (applied_total == 0) fail("nothing applied");

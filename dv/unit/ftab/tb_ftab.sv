@@ -42,6 +42,10 @@ module tb_ftab;
   logic init_busy;
   logic init_done;
   cnt_inc_t cnt_inc;
+  logic evt_valid;
+  logic evt_ready;
+  event_t evt;
+  logic bad_full;
 
   mly_ftab u_dut (
       .i_clk       (clk),
@@ -71,6 +75,10 @@ module tb_ftab;
       .i_init_start(init_start),
       .o_init_busy (init_busy),
       .o_init_done (init_done),
+      .o_evt_valid (evt_valid),
+      .i_evt_ready (evt_ready),
+      .o_evt       (evt),
+      .o_bad_full  (bad_full),
       .o_cnt_inc   (cnt_inc)
   );
 
@@ -215,6 +223,11 @@ module tb_ftab;
   int dut_replaced = 0;
   int dut_rd_errs = 0;
   int dut_wr_errs = 0;
+  int dut_bad_full = 0;
+  int evt_count = 0;
+  int evt_write = 0;
+  int evt_full = 0;
+  int evt_port[2] = '{0, 0};
   int rsp_count = 0;
   int req_count = 0;
   int rsp_stall_percent = 0;
@@ -245,16 +258,37 @@ module tb_ftab;
     int ref_replaced = 0;
     int ref_rd_errs = 0;
     int ref_wr_errs = 0;
-    // Places whose last write failed, at most bad_cap of them
+    // Places whose last write failed, in at most bad_cap buckets. A place that finds no room marks
+    // its bucket, modulo filter_size, with every way bad until initialization.
     bit bad[int];
     int bad_cap = 16;
+    int filter_size = 1024;
+    bit dead[int];
+    int ref_bad_full = 0;
 
     function bit is_bad(int bucket, int way);
-      return bad.exists(bucket * TAB_WAYS + way);
+      return bad.exists(bucket * TAB_WAYS + way) || dead.exists(bucket % filter_size);
+    endfunction
+
+    function int bad_buckets();
+      bit seen[int];
+      foreach (bad[k]) seen[k/TAB_WAYS] = 1'b1;
+      return seen.size();
+    endfunction
+
+    function bit bucket_listed(int bucket);
+      for (int w = 0; w < TAB_WAYS; w++) if (bad.exists(bucket * TAB_WAYS + w)) return 1'b1;
+      return 1'b0;
     endfunction
 
     function void mark_bad(int bucket, int way);
-      if (!is_bad(bucket, way) && bad.size() < bad_cap) bad[bucket*TAB_WAYS+way] = 1'b1;
+      if (is_bad(bucket, way)) return;
+      if (bucket_listed(bucket) || bad_buckets() < bad_cap) begin
+        bad[bucket*TAB_WAYS+way] = 1'b1;
+      end else begin
+        dead[bucket%filter_size] = 1'b1;
+        ref_bad_full++;
+      end
     endfunction
 
     function void clear_bad(int bucket, int way);
@@ -506,6 +540,8 @@ module tb_ftab;
           if (way_rd_err(bkt, way)) begin
             add(p, base_rsp(q, FST_RD_ERR), 0);
             ref_rd_errs++;
+            // A delete that cannot read its place leaves it reading as empty
+            if (q.op == FOP_DELETE) mark_bad(bkt, way);
           end else begin
             if (!ref_mate_ok) ref_rd_errs++;
             if (q.op == FOP_DELETE) begin
@@ -770,7 +806,21 @@ module tb_ftab;
       if (cnt_inc[CNT_TAB_REPLACED]) dut_replaced++;
       if (cnt_inc[CNT_MEM_RD_ERR]) dut_rd_errs++;
       if (cnt_inc[CNT_MEM_WR_ERR]) dut_wr_errs++;
+      if (cnt_inc[CNT_BAD_PLACE_FULL]) dut_bad_full++;
+      if (evt_valid && evt_ready) begin
+        evt_count++;
+        if (evt.body.etype != EVT_MEM_ERROR) fail("event of another type than memory error");
+        if (evt.body.status[2]) evt_write++;
+        if (evt.body.status[3]) evt_full++;
+        if (evt.body.status[1:0] > 2'd1) fail("memory-error event names no table port");
+        else evt_port[evt.body.status[0]]++;
+      end
     end
+  end
+
+  // Event back-pressure, short enough that no event is dropped
+  always @(posedge clk) begin
+    evt_ready <= ($urandom_range(3) != 0);
   end
 
   // Response backpressure
@@ -874,6 +924,7 @@ module tb_ftab;
     rm.img.delete();
     rm.hint.delete();
     rm.bad.delete();
+    rm.dead.delete();
     pend.delete();
     bucket_order.delete();
     free_tags.delete();
@@ -908,6 +959,22 @@ module tb_ftab;
     rm.img.delete();
     rm.hint.delete();
     rm.bad.delete();
+    rm.dead.delete();
+    if (bad_full) fail("bad-place full status still set after initialization");
+    // A bucket whose initialization write failed is read whole, with the failed port's ways bad
+    for (int bkt = 0; bkt < (1 << log2); bkt++) begin
+      bit [1:0] port_err;
+      port_err = '0;
+      for (int a = 0; a < 256; a += 64) begin
+        if (rm.beat_wr_err(0, longint'(bkt) * 256 + longint'(a))) port_err[0] = 1'b1;
+        if (rm.beat_wr_err(1, longint'(bkt) * 256 + longint'(a))) port_err[1] = 1'b1;
+      end
+      if (port_err != '0) begin
+        rm.hint[bkt] = 2'b11;
+        rm.ref_wr_errs++;
+        for (int w = 0; w < TAB_WAYS; w++) if (port_err[w/2]) rm.mark_bad(bkt, w);
+      end
+    end
   endtask
 
   function automatic void set_latency(int lo, int hi);
@@ -1000,6 +1067,26 @@ module tb_ftab;
     req_gap_percent   = 0;
     random_ops(count / 2, 3, 10);
     drain();
+  endtask
+
+  // Every write on one port fails for a while. The buckets are as many as the bad-place table
+  // holds, because which bucket finds it full depends on the order of operations on different
+  // buckets, which is free.
+  task automatic test_wr_bursts(int count);
+    set_latency(8, 220);
+    rsp_stall_percent = 20;
+    table_init(7);
+    for (int port = 0; port < 2; port++) begin
+      for (int b = 0; b < 16; b++) begin
+        for (int a = 0; a < 256; a += 64) inject_wr(port, longint'(b * 5) * 256 + longint'(a));
+      end
+      random_ops(count, 16, 10);
+      drain();
+      clear_errs();
+      random_ops(count, 16, 10);
+      drain();
+    end
+    if (bad_full) fail("the bad-place table was found full");
   endtask
 
   task automatic test_hint();
@@ -1127,19 +1214,20 @@ module tb_ftab;
     return q;
   endfunction
 
+  function automatic int dut_bad_places();
+    int n = 0;
+    for (int e = 0; e < mly_ftab_pkg::BAD_ENTRIES; e++) begin
+      if (u_dut.u_bad.valid_r[e]) n += $countones(u_dut.u_bad.ways_r[e]);
+    end
+    return n;
+  endfunction
+
   task automatic expect_bad(string what, int count);
     if (rm.bad.size() != count) begin
       fail($sformatf("%s: model holds %0d bad places, expected %0d", what, rm.bad.size(), count));
     end
-    if ($countones(u_dut.u_bad.valid_r) != count) begin
-      fail($sformatf(
-           "%s: table holds %0d bad places, expected %0d",
-           what,
-           $countones(
-               u_dut.u_bad.valid_r
-           ),
-           count
-           ));
+    if (dut_bad_places() != count) begin
+      fail($sformatf("%s: table holds %0d bad places, expected %0d", what, dut_bad_places(), count));
     end
   endtask
 
@@ -1229,29 +1317,45 @@ module tb_ftab;
     drain();
     expect_bad("repaired with a parked lookup", 0);
 
-    // Full table: the place past the last entry keeps its old record
+    // A delete that cannot read its place leaves it reading as empty
     table_init(4);
-    for (int b = 0; b < 16; b++) single(mk(FOP_LOOKUP_INSERT, b, 0), beats);
+    single(mk(FOP_LOOKUP_INSERT, 4, 0), beats);
+    inject_rd(0, rm.way_addr(4, 0) + 64);
+    single(mk(FOP_DELETE, 4, 0, 0), beats);
+    clear_errs();
+    expect_bad("delete that could not read its place", 1);
+    single(mk(FOP_LOOKUP, 4, 0), beats);
+    single(mk(FOP_DELETE, 4, 0, 0), beats);
+    expect_bad("second delete", 0);
+
+    // Full table: a failed place in a seventeenth bucket marks that bucket bad until initialization
+    table_init(5);
+    for (int b = 0; b < 17; b++) single(mk(FOP_LOOKUP_INSERT, b, 0), beats);
     single(mk(FOP_LOOKUP_INSERT, 0, 1), beats);
     for (int b = 0; b < 16; b++) inject_wr(0, rm.way_addr(b, 0));
     inject_wr(0, rm.way_addr(0, 1));
     for (int b = 0; b < 16; b++) single(mk_write(b, 0, FST_OPEN, 50 + b), beats);
     expect_bad("sixteen failed places", 16);
     single(mk_write(0, 1, FST_OPEN, 70), beats);
-    expect_bad("one failed place more", 16);
+    expect_bad("a second place of a listed bucket", 17);
+    if (bad_full) fail("bad-place full status set with room left");
+    inject_wr(0, rm.way_addr(16, 0));
+    single(mk_write(16, 0, FST_OPEN, 71), beats);
+    expect_bad("a place that found no room", 17);
+    if (!bad_full) fail("bad-place full status not set");
+    single(mk(FOP_LOOKUP, 16, 0), beats);
+    single(mk(FOP_LOOKUP_INSERT, 16, 1), beats);
     single(mk(FOP_LOOKUP, 0, 1), beats);
     single(mk(FOP_LOOKUP, 15, 0), beats);
     clear_errs();
-    single(mk_write(7, 0, FST_OPEN, 71), beats);
-    expect_bad("one place repaired", 15);
-    inject_wr(0, rm.way_addr(0, 1));
-    single(mk_write(0, 1, FST_OPEN, 72), beats);
-    expect_bad("the place marked once there is room", 16);
-    single(mk(FOP_LOOKUP, 0, 1), beats);
+    single(mk_write(7, 0, FST_OPEN, 72), beats);
+    expect_bad("one place repaired", 16);
+    single(mk_write(16, 0, FST_OPEN, 73), beats);
+    single(mk(FOP_LOOKUP, 16, 0), beats);
     single(mk(FOP_LOOKUP, 7, 0), beats);
-    clear_errs();
-    // Initialization forgets every bad place
-    table_init(4);
+    if (!bad_full) fail("bad-place full status not kept");
+    // Initialization forgets every bad place and the status
+    table_init(5);
     expect_bad("after initialization", 0);
   endtask
 
@@ -1280,11 +1384,19 @@ module tb_ftab;
     // A failed initialization write leaves the bucket to be read whole
     inject_wr(1, longint'(5) * 256 + 64);
     table_init(4);
-    rm.hint[5] = 2'b11;
     clear_errs();
+    expect_bad("failed initialization write on port 1", 2);
     single(mk(FOP_LOOKUP, 5, 0), beats);
     expect_beats("lookup of a bucket whose initialization failed", beats, 8);
-    rm.ref_wr_errs++;
+    // Its failed ways are never taken by an insert, the other port's are
+    for (int n = 0; n < 4; n++) single(mk(FOP_LOOKUP_INSERT, 5, n), beats);
+    inject_wr(0, longint'(9) * 256);
+    inject_wr(1, longint'(9) * 256 + 128);
+    table_init(4);
+    clear_errs();
+    expect_bad("failed initialization writes on both ports", 4);
+    single(mk(FOP_LOOKUP_INSERT, 9, 1), beats);
+    single(mk(FOP_LOOKUP, 9, 1), beats);
   endtask
 
   task automatic test_latency();
@@ -1582,6 +1694,7 @@ module tb_ftab;
       "errors": test_errors();
       "init": test_init();
       "bad": test_bad();
+      "wr_bursts": test_wr_bursts(count);
       "latency": test_latency();
       "throughput": test_throughput(count, 2000, 1'b0);
       "full_size": test_throughput(count, 1_000_000, 1'b1);
@@ -1605,12 +1718,29 @@ module tb_ftab;
       if (dut_wr_errs != rm.ref_wr_errs) begin
         fail($sformatf("write error counter %0d, expected %0d", dut_wr_errs, rm.ref_wr_errs));
       end
+      if (dut_bad_full != rm.ref_bad_full) begin
+        fail($sformatf("bad-place-full counter %0d, expected %0d", dut_bad_full, rm.ref_bad_full));
+      end
+      if (evt_count != rm.ref_rd_errs + rm.ref_wr_errs || evt_write != rm.ref_wr_errs
+          || evt_full != rm.ref_bad_full) begin
+        fail($sformatf(
+             "%0d memory-error events (%0d writes, %0d bad-place full), expected %0d (%0d, %0d)",
+             evt_count,
+             evt_write,
+             evt_full,
+             rm.ref_rd_errs + rm.ref_wr_errs,
+             rm.ref_wr_errs,
+             rm.ref_bad_full
+             ));
+      end
     end
     $display("%s: %0d flows replaced", test, dut_replaced);
     $display("%s: %0d requests, %0d responses, mean latency %0.1f cycles", test, req_count,
              rsp_count, (latency_n != 0) ? real'(latency_sum) / real'(latency_n) : 0.0);
     $display("%s: %0d inserts, %0d read errors, %0d write errors", test, dut_inserts, dut_rd_errs,
              dut_wr_errs);
+    $display("%s: %0d memory-error events (port 0: %0d, port 1: %0d)", test, evt_count,
+             evt_port[0], evt_port[1]);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
