@@ -1083,7 +1083,9 @@ module tb_ftab;
       random_ops(count, 16, 10);
       drain();
       clear_errs();
-      random_ops(count, 16, 10);
+      // A requester writes back only flows it holds, so no write-backs follow the burst. A random
+      // one could restore a deleted flow whose place was bad and copy it.
+      random_ops(count, 16, 10, 1'b0);
       drain();
     end
     if (bad_full) fail("the bad-place table was found full");
