@@ -316,9 +316,10 @@ Lookup stages
     answer is taken, so an answer that waits for room in the table queue can stop both. Every
     full-bucket answer is taken at once into a queue with one place per entry, which cannot fill
     because an entry has at most one insert or replace outstanding. Failed write-backs go to the
-    stages ahead of full-bucket answers and wait in a queue of four. A fifth one while that queue
-    waits for the table queue would still stop the block, which needs five failed write-backs close
-    together.
+    stages ahead of full-bucket answers and wait in a queue of four. A write-back is sent only
+    while fewer than four are unanswered or waiting in that queue, so every failed write-back finds
+    a place and the table is never held by one. A descriptor that never looks up (a SYN of the
+    half-open table or an exception) needs only room in the engine queues.
 16. Retires, drains and releases never wait for the lookup stages, except for rule 14. A release
     yields the engine queue to stage 3 in the same cycle.
 
@@ -331,9 +332,14 @@ Other decisions
     cell, and the drain writes it back instead of deleting it.
 19. A drain whose entry has parked descriptors hands the record straight back to the releaser
     instead of filling the cache and reading the line again.
-20. A descriptor whose signature matches an entry of another flow is handled as untracked and
-    counted in ``CNT_UNTRACKED``. With two 16-bit signature halves this happens for about one
-    lookup in 3 x 10^7 at 119 entries in use.
+20. Entries may share a signature. A descriptor whose signature matches an entry of another flow
+    (about one lookup in 3 x 10^7 at 119 entries in use) goes to a retry queue of four and looks up
+    again ahead of new descriptors, skipping the entries it has already compared, until it finds
+    its flow's entry or none. A new descriptor of a flow that waits there goes behind it and
+    searches from entry 0 again, because the older one may take an entry below the one it met.
+    Only the head looks up, one lookup at a time, so a flow's descriptors keep their order. The
+    unit build ``ctxm_sig`` keeps two bits of each signature half, so flows collide all the time.
+    The Murphi models do not include the retry queue.
 21. When an insert fails, every parked descriptor that would have inserted (a packet with
     ``may_insert`` or a ``CMD_INSERT``) counts once in ``CNT_TAB_INSERT_FAIL`` as it leaves, so
     the count is the same as if each had asked mly_ftab on its own.

@@ -273,18 +273,29 @@ error, it goes ahead and the pair's bit is left as it was for a delete, or set i
 displaced for a replace, which may leave the bit set when it could be clear but never clear when
 it must be set.
 
+A delete whose own way could not be read answers ``FST_RD_ERR`` and marks the place bad, because
+the place may still hold the ended flow.
+
 ``o_cnt_inc`` counts ``CNT_TAB_INSERT`` for every ``FST_INSERTED`` (insert or replace),
 ``CNT_MEM_RD_ERR`` once for every operation that saw a read error, and ``CNT_MEM_WR_ERR`` once for
 every operation or initialization bucket whose write had an error. Each is one cycle late.
+
+Every phase that counts a read or write error also sends one memory-error event on ``o_evt``
+(``EVT_MEM_ERROR``), through a queue of four. ``flow_id`` holds the bucket, the way (the home way
+for a lookup, insert or walk, the lower way of the failed port for an initialization bucket) and,
+for a write, the generation written. ``status`` holds the lower port that failed in bits 1:0, a
+write in bit 2, and in bit 3 a place that found the bad-place table full. An event that finds the
+queue full is dropped and counted in ``CNT_EVT_DROP``, so completion never waits for it.
 
 Bad places
 ----------
 
 A place (bucket and way) whose write failed still holds its old record, which may be another flow
 or an older copy of the same flow. The bad-location table keeps such places on chip until a write
-to them succeeds, so that they read as empty. It has 16 entries of bucket and way in registers,
-compared in parallel. A failed write of any operation sets the place, and a successful write-back
-or delete of the place clears it. A bad place has these effects:
+to them succeeds, so that they read as empty. It has 16 entries of a bucket and a mask of its bad
+ways, in registers and compared in parallel. A failed write of any operation sets the place, a
+delete that could not read its way sets it too, and a successful write-back or delete of the place
+clears it. An entry is freed when its last way clears. A bad place has these effects:
 
 .. list-table::
    :header-rows: 1
@@ -313,13 +324,19 @@ whole life. That is safe because nothing else on the bucket is in flight then, e
 write-back in front of a lookup that waits on it. When that write-back completes, its outcome is
 copied into the lookup's bits.
 
-When all 16 entries are in use, a further failed write still answers ``FST_WR_ERR`` and counts, but
-its place is not kept and reads as its old record. The next failed write after an entry frees is
-kept again. The context manager clears a place soon after the
-error (a delete when the flow is no longer on chip, otherwise the next write-back), so 16 entries
-are in use only when 16 places failed one after another without a successful write in between.
-Initialization and reset empty the table. A failed initialization write is not entered, and sets
-both hint bits of the bucket instead (see Initialization).
+When all 16 entries are in use and a place of a seventeenth bucket fails, the bucket is marked in
+a filter of 1,024 bits indexed by the low ten bucket bits instead. Every way of a bucket whose
+filter bit is set is bad, so the failed place never reads as its old record. The price is that
+those buckets (one in 1,024 of the table) hold no flow until the next table initialization, and
+their flows are lost: a lookup misses and an insert answers ``FST_FULL`` with no way offered. The
+overflow counts ``CNT_BAD_PLACE_FULL``, sets bit 3 of its memory-error event and raises
+``o_bad_full``, which stays high until initialization. The context manager clears a place soon
+after the error (a delete when the flow is no longer on chip, otherwise the next write-back), so 16
+buckets are in use only when places of 16 buckets failed without a successful write in between.
+
+Initialization and reset empty the table and the filter. A failed initialization write marks the
+two ways of the failed port bad (all four when both ports failed) and sets both hint bits of the
+bucket (see Initialization), so those ways stay out of use until a write to them succeeds.
 
 Initialization
 --------------
@@ -493,11 +510,17 @@ Tests
        place; a failed displaced insert on port 1, whose pair bit is still set, restored by its
        write-back; a failed replace
        and a delete of the place; a failed delete; a replace of a free way; a lookup parked behind
-       a failed and then a repaired write-back; 17 failed places against the 16 entries, one
-       repaired, the next one kept; initialization emptying the table. The number of bad places
-       is compared with the model after each step
+       a failed and then a repaired write-back; a delete that cannot read its way; 16 failed
+       buckets, a second place of a listed bucket, a seventeenth bucket that sets the filter and
+       ``o_bad_full``, lookups and an insert there, a repaired place; initialization emptying the
+       table and the status. The number of bad places is compared with the model after each step
    * - ``init``
-     - initialization over stale memory, the configured size, a failed initialization write
+     - initialization over stale memory, the configured size, a failed initialization write on one
+       port and on both, with the bad ways counted and inserts that avoid them
+   * - ``wr_bursts``
+     - every write of 16 buckets fails on port 0 for a run of random traffic, then on port 1, with
+       traffic between the bursts, checking every response, the bad places and one memory-error
+       event per failed phase against the model
    * - ``latency``
      - the latency table above, failing above 12 cycles of overhead for a lookup and 24 per read
        round trip for an insert
@@ -519,7 +542,8 @@ Tests
        reset, then initialization and random traffic
 
 Every test checks each response against the reference model, the order of responses per bucket,
-and the three counters, and a watchdog fails a run that makes no progress for 20,000 cycles.
+the counters and the memory-error events, and a watchdog fails a run that makes no progress for
+20,000 cycles.
 
 Assertions
 ----------
@@ -546,7 +570,7 @@ Limitations
   is not seen. The testbench keeps write-backs out of its random runs while read errors are
   injected.
 - Two lookups of one bucket never overlap, even for different flows.
-- A failed write that finds the bad-location table full is not kept, and its place reads as its
-  old record. No counter or status shows that this happened.
-- A failed initialization write is not entered in the bad-location table, so a stale record in that
-  bucket can still be hit.
+- A failed write that finds the bad-location table full takes its bucket and the buckets that share
+  its filter bit out of use until the next initialization.
+- Which bucket finds the table full depends on the order of operations on different buckets, so the
+  ``wr_bursts`` runs stay within 16 buckets, and only the directed ``bad`` test fills the table.

@@ -448,7 +448,7 @@ first.
    * - 6 queue overflow
      - queue number in ``offset`` and skipped bytes in ``len``
    * - 7 memory error
-     - flow ID, port in ``status``
+     - flow ID and ``status`` as in Memory-error events
 
 A flow's anomaly flags are kept in its record and reported in its flow-end event. An anomaly event
 (type 3) is sent when a flag is raised for the first time.
@@ -474,6 +474,36 @@ A flow's anomaly flags are kept in its record and reported in its flow-end event
      - the flow's write-back failed; set only in the flow-end event with ``END_WRITE_ERR``
    * - 7
      - the flow started from a handshake that reused the ports of a live flow
+
+Memory-error events
+~~~~~~~~~~~~~~~~~~~
+
+Every flow-table operation whose reads or writes got an error response sends one memory-error event
+per phase: one for its reads and one for its writes. A table initialization bucket counts as one
+write. The fields are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``flow_id.bucket``
+     - the bucket of the operation
+   * - ``flow_id.way``
+     - the way written, or for a lookup, insert or walk the flow's home way, or for an initialization
+       bucket way 0 when ``tab0`` failed and way 2 otherwise
+   * - ``flow_id.gen``
+     - the generation of the record written, 0 for a read
+   * - ``status[1:0]``
+     - the port that failed, 0 for ``tab0`` and 1 for ``tab1``, the lower one when both failed (2 is
+       the ``seg`` port)
+   * - ``status[2]``
+     - 1 for a write
+   * - ``status[3]``
+     - 1 when the failed place found no room in the bad-place table (see Errors)
+
+Other fields are zero. For example, a write-back of flow ``{bucket 5, way 3, gen 2}`` that gets
+``SLVERR`` on ``tab1`` sends an event with that flow ID and ``status`` 0x5.
 
 The event queue is shared by all units. Command completions and query events have reserved space. When
 the queue is full, other events are dropped and counted in ``CNT_EVT_DROP``.
@@ -1158,11 +1188,23 @@ Errors
      - the flow's parked packets are dropped and no context is built
      - ``CNT_MEM_RD_ERR``, ``CNT_PARKED_DROP``
    * - table write error
-     - the place reads as empty until a write to it succeeds (at most 16 such places at a time; a
-       further one keeps reading as its old record). A flow whose write failed and that is no longer
-       on chip is ended from the record of the failed write (flow-end with ``END_WRITE_ERR``, holes
-       abandoned as gaps). A flow still on chip goes on, and its next write-back restores the place
+     - the place reads as empty and is never taken by an insert until a write to it succeeds. A flow
+       whose write failed and that is no longer on chip is ended from the record of the failed
+       write (flow-end with ``END_WRITE_ERR``, holes abandoned as gaps). A flow still on chip goes
+       on, and its next write-back restores the place
      - ``CNT_MEM_WR_ERR``
+   * - table write error whose place finds the bad places of 16 other buckets held
+     - every way of the place's bucket, and of every bucket equal to it modulo 1,024, reads as empty
+       and is never taken, until the next table initialization. ``STATUS.TAB_BAD_FULL`` is set
+       until then
+     - ``CNT_MEM_WR_ERR``, ``CNT_BAD_PLACE_FULL``
+   * - table initialization write error
+     - the two ways of the failed port (four when both failed) read as empty and are never taken
+       until a write to them succeeds, and every lookup of the bucket reads all four ways
+     - ``CNT_MEM_WR_ERR``
+   * - delete whose own way cannot be read
+     - the way reads as empty and is never taken until a write to it succeeds
+     - ``CNT_MEM_RD_ERR``
    * - insert into a bucket whose flows are all live or cached
      - packet untracked
      - ``CNT_TAB_INSERT_FAIL``, ``CNT_UNTRACKED``

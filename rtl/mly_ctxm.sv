@@ -93,6 +93,9 @@ module mly_ctxm
   logic adm_valid;
   logic room_ok;
   logic room_op;
+  logic room_disp;
+  logic room_desc;
+  logic desc_plain;
   logic room_retry;
   logic replay_go;
   lk_t replay_lk;
@@ -391,13 +394,19 @@ module mly_ctxm
   // so a full transaction memory cannot hold back the answer that empties it.
   always_comb begin
     room_op = (32'(fq_count) + 5 <= FQ_DEPTH) && (32'(p2_job_count) + 3 <= JOB_DEPTH);
-    room_ok = room_op && (32'(tm_free) >= 4) && (32'(total_free) >= 4);
+    room_disp = 1'b1;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       if (32'(disp_count[e]) + 5 > DISP_DEPTH) begin
-        room_ok = 1'b0;
+        room_disp = 1'b0;
       end
     end
+    room_ok = room_op && room_disp && (32'(tm_free) >= 4) && (32'(total_free) >= 4);
   end
+
+  // A descriptor that never looks up (a SYN of the half-open table, an exception) only needs a
+  // dispatch place, so a busy flow table cannot hold off a SYN flood behind it
+  assign desc_plain = i_desc.no_lookup || (i_desc.kind == KIND_EXC);
+  assign room_desc = desc_plain ? room_disp : (room_ok && room_retry);
 
 
   always_comb begin
@@ -423,10 +432,10 @@ module mly_ctxm
   end
 
   assign adm_valid = init_done && !hold_adm && (op_valid ? room_op :
-      (room_ok && (replay_go || (room_retry && i_desc_valid))));
+      (replay_go ? room_ok : (room_desc && i_desc_valid)));
   assign adm = op_valid ? op_head : (replay_go ? replay_lk : desc_lk);
   assign op_pop = adm_valid && op_valid;
-  assign o_desc_ready = init_done && !hold_adm && room_ok && room_retry && !op_valid && !replay_go;
+  assign o_desc_ready = init_done && !hold_adm && room_desc && !op_valid && !replay_go;
 
   // Stage 1: encode the match, compare the cache
 

@@ -215,6 +215,14 @@ module mly_ftab_done
 
   assign c1_bad = i_bad[c1_idx_r];
 
+  // A flow that is ending waits in the table for its last gap and is never replaced
+  logic [TAB_WAYS-1:0] ending;
+  always_comb begin
+    for (int w = 0; w < TAB_WAYS; w++) begin
+      ending[w] = sum[w].valid && (sum[w].state == FST_ENDING);
+    end
+  end
+
   always_comb begin
     logic [TAB_WAYS-1:0] closed;
     logic [TAB_WAYS-1:0] empty;
@@ -476,7 +484,7 @@ module mly_ftab_done
               act.rsp_en = 1'b1;
               act.rsp.status = FST_FULL;
               act.rsp.victim_order = victim_order;
-              act.rsp.way_valid = ~bad;
+              act.rsp.way_valid = ~bad & ~ending;
             end
           end
         end
@@ -521,7 +529,7 @@ module mly_ftab_done
             end else begin
               act.rsp.status = FST_FULL;
               act.rsp.victim_order = victim_order;
-              act.rsp.way_valid = ~bad;
+              act.rsp.way_valid = ~bad & ~ending;
             end
           end else if (!sum[way].ok) begin
             act.free_en = 1'b1;

@@ -98,6 +98,7 @@ module tb_ctxm
   bit no_gaps;
   bit couple;
   bit hold_all;
+  int unsigned stall_window = 0;
 
   // Flows
   flow_key_t flow_key[MAX_FLOWS];
@@ -350,8 +351,13 @@ module tb_ctxm
 
   // With +hold_all the table takes no request while one of its answers waits, which a table whose
   // answer queue is full may do
-  assign fq_ready = rst_n && !stall_r[NUM_ENGINES] && !bucket_wait_r && !(hold_all && fr_valid
-      && !fr_ready);
+  // With +stall_window=N the table takes no request for N cycles out of every 2N, so requests pile
+  // up in front of it while answers keep coming
+  bit window_stall;
+  always @(negedge clk) window_stall <= (stall_window != 0) && ((cycle / stall_window) % 2 == 1);
+
+  assign fq_ready = rst_n && !stall_r[NUM_ENGINES] && !bucket_wait_r && !window_stall
+      && !(hold_all && fr_valid && !fr_ready);
 
   always @(posedge clk) begin
     if (rst_n && fq_valid && fq_ready) begin
@@ -800,6 +806,7 @@ module tb_ctxm
     void'($value$plusargs("cmd=%d", cmd_pct));
     void'($value$plusargs("lat=%d", ftab_lat));
     void'($value$plusargs("stall=%d", stall_pct));
+    void'($value$plusargs("stall_window=%d", stall_window));
     req_stall_pct = (test_name == "full_burst") ? 70 : stall_pct;
     void'($value$plusargs("req_stall=%d", req_stall_pct));
     void'($value$plusargs("rd_err=%d", rd_err_pct));

@@ -329,7 +329,11 @@ module tb_ftab;
         end
       end
       for (int i = 0; i < TAB_WAYS; i++) x.victim_order[i] = WAY_W'(order[i]);
-      for (int w = 0; w < TAB_WAYS; w++) x.way_valid[w] = !is_bad(bkt, w);
+      // An ending flow is never offered for replacement
+      for (int w = 0; w < TAB_WAYS; w++) begin
+        x.way_valid[w] = !is_bad(bkt, w)
+            && !(rec_at(bkt, w).body.valid && rec_at(bkt, w).body.state == FST_ENDING);
+      end
       return x;
     endfunction
 
