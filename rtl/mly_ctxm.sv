@@ -393,7 +393,7 @@ module mly_ctxm
   // Room for the worst case of everything in the stages. Operations never park or take an entry,
   // so a full transaction memory cannot hold back the answer that empties it.
   always_comb begin
-    room_op = (32'(fq_count) + 5 <= FQ_DEPTH) && (32'(p2_job_count) + 3 <= JOB_DEPTH);
+    room_op   = (32'(fq_count) + 5 <= FQ_DEPTH) && (32'(p2_job_count) + 3 <= JOB_DEPTH);
     room_disp = 1'b1;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       if (32'(disp_count[e]) + 5 > DISP_DEPTH) begin
@@ -406,7 +406,7 @@ module mly_ctxm
   // A descriptor that never looks up (a SYN of the half-open table, an exception) only needs a
   // dispatch place, so a busy flow table cannot hold off a SYN flood behind it
   assign desc_plain = i_desc.no_lookup || (i_desc.kind == KIND_EXC);
-  assign room_desc = desc_plain ? room_disp : (room_ok && room_retry);
+  assign room_desc  = desc_plain ? room_disp : (room_ok && room_retry);
 
 
   always_comb begin
@@ -419,7 +419,7 @@ module mly_ctxm
 
   // Waiting descriptors go ahead of new ones, one lookup at a time. A new descriptor needs room in
   // the retry queue for itself and the two ahead of it.
-  assign replay_go = retry_valid && !(p1_r && p1_q.replay) && !(p2_r && p2_q.replay);
+  assign replay_go  = retry_valid && !(p1_r && p1_q.replay) && !(p2_r && p2_q.replay);
   assign room_retry = 32'(retry_count) + 3 <= RETRY_DEPTH;
 
   always_comb begin

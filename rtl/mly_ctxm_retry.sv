@@ -12,17 +12,17 @@ module mly_ctxm_retry
     input logic i_rst_n,
 
     // New waiting descriptor and the first entry its next search may take
-    input logic               i_push,
-    input kdesc_t             i_push_desc,
-    input logic [START_W-1:0] i_push_start,
+    input logic                 i_push,
+    input kdesc_t               i_push_desc,
+    input logic   [START_W-1:0] i_push_start,
 
     // The head looks up again and stays until that lookup decides
-    output logic               o_head_valid,
-    output kdesc_t             o_head_desc,
-    output logic [START_W-1:0] o_head_start,
-    input  logic               i_pop,
-    input  logic               i_restart,
-    input  logic [START_W-1:0] i_restart_start,
+    output logic                 o_head_valid,
+    output kdesc_t               o_head_desc,
+    output logic   [START_W-1:0] o_head_start,
+    input  logic                 i_pop,
+    input  logic                 i_restart,
+    input  logic   [START_W-1:0] i_restart_start,
 
     // Is an older descriptor of this key waiting
     input  flow_key_t             i_cmp_key,
@@ -84,8 +84,7 @@ module mly_ctxm_retry
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !valid_r[tail_r]);
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pop || i_restart |-> o_head_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop || i_restart |-> o_head_valid);
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pop && i_restart));
 `endif

@@ -65,8 +65,7 @@ module mly_ctxm_treq
   end
 
   // Merge
-  assign hold_push = hold_r && !i_p2_push && !i_hold_take && ready
-      && (32'(wr_out_r) < WR_CREDITS);
+  assign hold_push = hold_r && !i_p2_push && !i_hold_take && ready && (32'(wr_out_r) < WR_CREDITS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -863,8 +863,8 @@ module mly_ftab
 
   // Memory-error events; a full queue drops them with a count, so completion never waits
   event_t merr_evt;
-  logic evt_fifo_ready;
-  logic evt_drop;
+  logic   evt_fifo_ready;
+  logic   evt_drop;
 
   always_comb begin
     merr_evt = '0;

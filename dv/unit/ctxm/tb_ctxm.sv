@@ -702,7 +702,7 @@ module tb_ctxm
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("count=%d", count)) count = 3000;
-    trace  = $test$plusargs("trace");
+    trace = $test$plusargs("trace");
     couple = $test$plusargs("couple");
     hold_all = $test$plusargs("hold_all");
     void'($urandom(seed));

@@ -331,8 +331,8 @@ module tb_ftab;
       for (int i = 0; i < TAB_WAYS; i++) x.victim_order[i] = WAY_W'(order[i]);
       // An ending flow is never offered for replacement
       for (int w = 0; w < TAB_WAYS; w++) begin
-        x.way_valid[w] = !is_bad(bkt, w)
-            && !(rec_at(bkt, w).body.valid && rec_at(bkt, w).body.state == FST_ENDING);
+        x.way_valid[w] = !is_bad(bkt, w) &&
+            !(rec_at(bkt, w).body.valid && rec_at(bkt, w).body.state == FST_ENDING);
       end
       return x;
     endfunction
@@ -1233,7 +1233,8 @@ module tb_ftab;
       fail($sformatf("%s: model holds %0d bad places, expected %0d", what, rm.bad.size(), count));
     end
     if (dut_bad_places() != count) begin
-      fail($sformatf("%s: table holds %0d bad places, expected %0d", what, dut_bad_places(), count));
+      fail($sformatf("%s: table holds %0d bad places, expected %0d", what, dut_bad_places(), count
+           ));
     end
   endtask
 
