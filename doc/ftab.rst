@@ -394,6 +394,12 @@ Ports
    * - ``i_init_start``, ``o_init_busy``, ``o_init_done``
      - in, out, out
      - table initialization
+   * - ``o_evt_valid``, ``i_evt_ready``, ``o_evt`` (``event_t``)
+     - out
+     - memory-error events (see Errors)
+   * - ``o_bad_full``
+     - out
+     - a failed place found the bad-location table full since the last initialization
    * - ``o_cnt_inc`` (``cnt_inc_t``)
      - out
      - counter increments
