@@ -99,6 +99,7 @@ module tb_ctxm
   bit couple;
   bit hold_all;
   int unsigned stall_window = 0;
+  int unsigned wr_lat = 0;
 
   // Flows
   flow_key_t flow_key[MAX_FLOWS];
@@ -179,9 +180,12 @@ module tb_ctxm
     return -1;
   endfunction
 
+  // With +wr_lat=N a write-back is answered N cycles late, and the answers behind it wait, so
+  // failed write-backs come back to back
   task automatic push_rsp(input ftab_rsp_t r);
     rsp_q.push_back(r);
-    rsp_due.push_back(cycle + ftab_lat + $urandom_range(0, 6));
+    rsp_due.push_back(
+        cycle + ((r.op == FOP_WRITE && wr_lat != 0) ? wr_lat : ftab_lat) + $urandom_range(0, 6));
   endtask
 
   task automatic new_record(input int b, input int w, input flow_key_t key);
@@ -807,6 +811,7 @@ module tb_ctxm
     void'($value$plusargs("lat=%d", ftab_lat));
     void'($value$plusargs("stall=%d", stall_pct));
     void'($value$plusargs("stall_window=%d", stall_window));
+    void'($value$plusargs("wr_lat=%d", wr_lat));
     req_stall_pct = (test_name == "full_burst") ? 70 : stall_pct;
     void'($value$plusargs("req_stall=%d", req_stall_pct));
     void'($value$plusargs("rd_err=%d", rd_err_pct));
