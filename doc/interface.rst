@@ -291,8 +291,11 @@ RST and FIN window
 ~~~~~~~~~~~~~~~~~~
 
 The receive window of a direction is ``[rcv_nxt, rcv_nxt + W)``, where ``W`` is the last window
-advertised by the other side, shifted by that side's window scale, and 0 until the other side has
-sent a segment. An RST is accepted when its
+advertised by the other side in a segment that reached the flow, shifted by that side's window
+scale. Until the other side has sent such a segment, ``W`` is 65,535 shifted by that scale, because
+the windows of the SYN and the SYN-ACK are not kept. A segment with payload whose ``seq`` lies
+``W`` or more ahead of ``rcv_nxt`` is outside the window. It is dropped, counted in
+``CNT_OOW_DATA`` and raises anomaly bit 2. An RST is accepted when its
 sequence number lies in the window. An RST exactly at the right edge ``rcv_nxt + W`` is outside and
 ignored (``CNT_OOW_RST``). An RST at ``rcv_nxt`` with ``W = 0`` is accepted. An accepted RST ends the
 flow with reason ``END_RST``.
@@ -1219,92 +1222,96 @@ direction.
      - 1021:1014
    * - ``state``
      - 1013:1011
+   * - ``end_reason``
+     - 1010:1008
    * - ``key.ipv6``
-     - 1010
+     - 1007
    * - ``key.addr_lo``
-     - 1009:882
+     - 1006:879
    * - ``key.addr_hi``
-     - 881:754
+     - 878:751
    * - ``key.port_lo``
-     - 753:738
+     - 750:735
    * - ``key.port_hi``
-     - 737:722
+     - 734:719
    * - ``key.proto``
-     - 721:714
+     - 718:711
    * - ``key.vid``
-     - 713:702
+     - 710:699
    * - ``init_dir``
-     - 701
+     - 698
    * - ``pickup``
-     - 700
-   * - ``ws_ok``
-     - 699
+     - 697
    * - ``action``
-     - 698:697
+     - 696:695
    * - ``byte_limit``
-     - 696:673
+     - 694:671
    * - ``first_seen``
-     - 672:641
+     - 670:639
    * - ``last_seen``
-     - 640:609
+     - 638:607
    * - ``anomalies``
-     - 608:601
+     - 606:599
    * - ``rrec_valid``
-     - 600
+     - 598
    * - ``rrec_block``
-     - 599:580
+     - 597:578
    * - ``dirs[1].isn``
-     - 579:548
+     - 577:546
    * - ``dirs[1].rcv_nxt``
-     - 547:516
+     - 545:514
    * - ``dirs[1].wrap``
-     - 515:500
+     - 513:498
    * - ``dirs[1].hi_ack``
-     - 499:468
+     - 497:466
    * - ``dirs[1].window``
-     - 467:452
+     - 465:450
    * - ``dirs[1].wscale``
-     - 451:448
+     - 449:446
+   * - ``dirs[1].started``
+     - 445
    * - ``dirs[1].fin``
-     - 447
+     - 444
    * - ``dirs[1].pkts``
-     - 446:415
+     - 443:412
    * - ``dirs[1].bytes``
-     - 414:379
+     - 411:378
    * - ``dirs[1].rsum.ooo_active``
-     - 378
+     - 377
    * - ``dirs[1].rsum.sent_count``
-     - 377:372
+     - 376:371
    * - ``dirs[1].rsum.range_count``
-     - 371:368
+     - 370:367
    * - ``dirs[1].rsum.hole_end``
-     - 367:336
+     - 366:335
    * - ``dirs[1].rsum.blocks``
-     - 335:324
+     - 334:323
    * - ``dirs[1].rsum.at_quota``
-     - 323
-   * - ``dirs[1].rsum.gap_pending``
      - 322
+   * - ``dirs[1].rsum.gap_pending``
+     - 321
    * - ``dirs[1].rsum.gap_start``
-     - 321:290
+     - 320:289
    * - ``dirs[0].isn``
-     - 289:258
+     - 288:257
    * - ``dirs[0].rcv_nxt``
-     - 257:226
+     - 256:225
    * - ``dirs[0].wrap``
-     - 225:210
+     - 224:209
    * - ``dirs[0].hi_ack``
-     - 209:178
+     - 208:177
    * - ``dirs[0].window``
-     - 177:162
+     - 176:161
    * - ``dirs[0].wscale``
-     - 161:158
+     - 160:157
+   * - ``dirs[0].started``
+     - 156
    * - ``dirs[0].fin``
-     - 157
+     - 155
    * - ``dirs[0].pkts``
-     - 156:125
+     - 154:123
    * - ``dirs[0].bytes``
-     - 124:89
+     - 122:89
    * - ``dirs[0].rsum.ooo_active``
      - 88
    * - ``dirs[0].rsum.sent_count``
@@ -1324,6 +1331,13 @@ direction.
 
 ``pad`` (bit 1023) is the table's displaced mark, set while the flow sits outside its home way. Only
 the table writes it, and a write-back leaves it as it is.
+
+``end_reason`` holds the reason (``end_reason_e``) of a flow whose state is ``FST_ENDING`` and is
+zero otherwise. ``dirs[d].started`` is set once direction ``d`` has a sequence base: from the
+handshake, from the segment that created or picked up the flow, or from the first segment the
+direction sends. A direction that has not started carries ``wscale`` 14, the scale its window
+checks assume. ``wrap`` counts the times the low 32 bits of the stream offset have wrapped, so
+the stream offset is ``{wrap, rcv_nxt - isn - 1}``. ``pkts`` and ``bytes`` wrap silently.
 
 Segment memory
 ~~~~~~~~~~~~~~

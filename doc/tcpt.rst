@@ -2,10 +2,11 @@ TCP engine (mly_tcpt)
 =====================
 
 Each of the four engines holds the live flow records of its 64 cells and takes one item per cycle:
-a dispatch from mly_ctxm or an item returned by mly_reasm. The item reads its cell, is decided and
-written back one cycle later, and its results are then queued toward mly_out, the host event
-stream, mly_reasm and the retire channel. A same-flow item in the next cycle is served by
-forwarding from the write stage, so back-to-back segments of one flow never stall.
+a dispatch from mly_ctxm or an item returned by mly_reasm. The item reads its cell, its new record
+is decided and written back one cycle later, its output records, events, segment and retire are
+built in the cycle after that, and then they are queued toward mly_out, the host event stream,
+mly_reasm and the retire channel. A same-flow item in the next cycle takes the record just written
+by forwarding, so back-to-back segments of one flow never stall.
 
 An engine is the only writer of a live record. It tracks per direction the initial sequence number,
 ``rcv_nxt``, the 64-bit stream offset, the highest ACK and the scaled window, in 32-bit
@@ -21,9 +22,9 @@ mly_reasm, whose output comes back through the engine on one ordered channel.
    * - ``mly_tcpt``
      - input arbitration, cell RAM and side state, forwarding, result queues, retire gate
    * - ``mly_tcpt_core``
-     - decision for packets of tracked flows
+     - decision for packets of tracked flows (instantiated twice, see Pipeline)
    * - ``mly_tcpt_ctl``
-     - decision for commands, descriptors without a flow context and returned items
+     - decision for commands, descriptors without a flow context and returned items (twice)
    * - ``mly_tcpt_pkg``
      - internal types and the record builders shared by the two decision modules
 
@@ -81,11 +82,15 @@ Pipeline
      - work
    * - accept
      - picks a dispatch or a return item, starts the cell RAM read, computes the record time
-       (``ts >> time_shift``) and the queue ``(h2_low * queue_count) >> 16`` and samples
-       ``i_queue_full`` of that queue
+       (``ts >> time_shift``), the queue ``(h2_low * queue_count) >> 16`` (queue 0 for a malformed
+       frame) and the sums ``seq + pl_len`` and ``seq + pl_len + 1``
    * - decide
      - selects the record (from the dispatch on ``LOAD_RECORD`` and ``LOAD_NEW``, from the last
-       write when the cell matches, otherwise from the RAM), decides, and writes the cell back
+       write when the cell matches, otherwise from the RAM), reads ``i_queue_full`` of the item's
+       queue, decides the new record and writes the cell back
+   * - build
+     - builds the item's records, events, segment and retire from the registered inputs of the
+       decide stage
    * - queue
      - pushes the item's records (one per cycle), events, segment and retire into their queues
 
@@ -96,20 +101,31 @@ cell it names, so forwarding is correct even while the pipeline is stalled. The 
 cell (bucket, way and the low 16 bits of H2) is kept in flops and written on ``LOAD_RECORD`` and
 ``LOAD_NEW``. Items from mly_reasm take their queue and flow location from it.
 
-The queue stage holds an item until all its results are in their queues. It stalls the decide
-stage while it has more than one record left, or while a queue is full, and the accept stage
-takes a new item only when the decide stage moves on. ``o_disp_ready`` is therefore low while the
-results back up, and also in a cycle given to the return channel. When both inputs wait, the
-return channel wins every other cycle.
+The loop from the record register through the decision back into the register must fit in one
+cycle, so the decide stage computes the new record and nothing else. The build stage runs the same
+decision functions a second time, on the same record, item, queue flag and notice-slot state, and
+keeps only their results, which synthesis prunes to the output logic. Its record must equal the
+one written, and an assertion checks that. Sums of packet fields are made in the accept stage,
+and the wrap of the stream offset is taken from a 17-bit carry, because an in-order advance is
+never larger than 2^16 + 1 bytes.
+
+The queue flag is read in the decide stage rather than on acceptance, so that records decided
+against an old flag are at most those of the build and queue stages and the record queue. The
+queue stage holds an item until all its results are in their queues. It stalls the build stage
+while it has more than one record left, or while a queue is full, and the earlier stages move only
+when the stage after them does. ``o_disp_ready`` is therefore low while the results back up, and
+also in a cycle given to the return channel. When both inputs wait, the return channel wins every
+other cycle.
 
 Latency
 ~~~~~~~
 
 A dispatch accepted in cycle *c* that produces one record shows it on ``o_od_valid`` in cycle
-*c* + 3, and each further record of the same item follows one cycle later. The retire of that
+*c* + 4, and each further record of the same item follows one cycle later. The retire of that
 dispatch is offered at the earliest one cycle after its last record and event were accepted. The
-unit testbench measures 3 cycles from the dispatch handshake to the record handshake with
-``i_od_ready`` held high, and 52 back-to-back dispatches of two flows in 52 cycles.
+``latency`` run of the unit testbench prints the cycles from the dispatch handshake to the record
+handshake with ``i_od_ready`` held high, and the ``b2b`` run fails unless dispatches are taken at
+one per cycle while nothing pushes back.
 
 Flow state
 ----------
@@ -144,9 +160,9 @@ A new record (``LOAD_NEW``, or a port reuse) is started as follows. Every new re
      - ``pickup = 1``, ``init_dir = 0``, both TCP directions not started, action and limit from
        the command
 
-A direction that is not started has ``wscale = 15``, which no handshake produces. Its first
-segment (other than SYN) starts it with ``isn = seq - 1``, ``rcv_nxt = seq`` and ``wscale = 14``.
-Window checks against it use scale 14. Every segment that is not out of window sets the sender's
+A direction that is not started has ``started = 0`` and ``wscale = 14``. Its first segment (other
+than SYN) starts it with ``isn = seq - 1``, ``rcv_nxt = seq`` and ``started = 1``. Window checks
+against it use scale 14. Every segment that is not out of window sets the sender's
 ``window`` and raises its ``hi_ack`` when the ACK flag is set and ``ack`` is ahead. Every packet of
 a tracked flow counts in ``pkts`` and ``bytes`` of its direction and sets ``last_seen``.
 
@@ -247,10 +263,23 @@ minus the gap length). A header, exception or flow-start record for a full queue
 ``CNT_QUEUE_SKIP``.
 
 A flow that ends sends one final ``REC_GAP`` (``flags.flow_end``) per direction with a pending gap,
-ahead of its flow-end event. If its queue is full then, nothing is sent: the record is kept with
-``state = FST_ENDING`` and the end reason in ``byte_limit`` (the limit no longer matters), and the
-retire leaves without ``end_flow``. The next ``CMD_AGE`` or ``CMD_DELETE`` retries. Packets of an
-ending flow only free their frames.
+ahead of its flow-end event. If its queue is full then, nothing is sent. The record is kept with
+``state = FST_ENDING`` and the reason in ``end_reason``, and the retire leaves without
+``end_flow``. The next ``CMD_AGE``, ``CMD_DELETE`` or ``CMD_FLUSH`` retries. Packets of an ending or
+ended flow are handled as untracked (``CNT_UNTRACKED``, and the untracked exception record when
+``exc_other_en``).
+
+Anomalies
+~~~~~~~~~
+
+Every time an item raises an anomaly flag that the flow's record did not hold, the engine queues
+one ``EVT_ANOMALY`` with the flow ID and the newly raised flags in ``anomalies``, the other fields
+zero. It comes ahead of a flow-end event of the same item. ``ANOM_GAP`` is raised when a gap record
+is queued for the flow, including gaps returned by mly_reasm, and not when a gap is only recorded
+as pending. ``ANOM_WRITE_ERR`` appears only in the flow-end event of ``END_WRITE_ERR`` and never
+gets an anomaly event. For example, a port reuse of a flow that had no anomaly gives
+``EVT_FLOW_END`` (``END_REUSED``) for the old flow and then ``EVT_ANOMALY`` with bit 7 for the
+new one.
 
 Actions
 ~~~~~~~
@@ -336,9 +365,12 @@ Commands and untracked descriptors
    * - ``CMD_AGE``
      - ends with ``END_FIN`` when the state is ``FST_CLOSED`` or ``FST_RESET`` and ``now -
        last_seen > closed_timeout``, else with ``END_IDLE`` when ``now - last_seen >
-       idle_timeout``. ``now`` is ``desc.pkt.ts >> time_shift``.
+       idle_timeout``. ``now`` is ``desc.pkt.ts >> time_shift``, and a negative ``now -
+       last_seen`` (bit 31 set) counts as zero.
    * - ``CMD_VICTIM`` (``LOAD_UNTRACKED``)
-     - ``EVT_FLOW_END`` with ``END_REPLACED`` and the counters of ``rec``, ``end_flow``
+     - the pending gaps of ``rec`` to the queue of ``desc.h2`` (lost with ``CNT_QUEUE_SKIP`` when
+       it is full), then ``EVT_FLOW_END`` with ``END_REPLACED`` and the counters of ``rec``,
+       ``end_flow``
    * - ``CMD_WERR_END`` (``LOAD_UNTRACKED``)
      - as ``CMD_VICTIM`` with ``END_WRITE_ERR``, for a flow whose write-back failed while it was
        neither live nor cached
@@ -357,10 +389,12 @@ record and retires with ``end_flow``. Every later descriptor of the cell retires
 as well and emits nothing.
 
 A ``LOAD_RECORD`` or ``LOAD_JOIN`` packet whose ``ho.state`` is ``HO_DONE`` and whose ISNs differ
-from the record's is a port reuse. The old flow sends its pending gaps (when its queue has room)
-and ``EVT_FLOW_END`` with ``END_REUSED``, ``CNT_REUSED_PORTS`` counts, and the cell starts a new
-flow with ``gen + 1`` and ``ANOM_REUSED`` set. The packet is then handled as the first packet of
-that flow.
+from the record's is a port reuse. The old flow sends its pending gaps and ``EVT_FLOW_END`` with
+``END_REUSED``, ``CNT_REUSED_PORTS`` counts, and the cell starts a new flow with ``gen + 1`` and
+``ANOM_REUSED`` set. The packet is then handled as the first packet of that flow. When the old
+flow has a pending gap and the queue is full, the reuse is not taken. The old flow is parked as
+ending with ``END_REUSED`` and the packet is handled as untracked, so the old stream keeps its
+final gap. The new connection is tracked again from a later packet, by pickup or a new handshake.
 
 Retire order
 ------------
@@ -400,12 +434,16 @@ Known limitations
   traffic. mly_out reserves one record per engine and holds an engine back beyond that, so a
   queue without credits can still hold an engine that had records for it in flight.
 * ``CMD_EVICT`` does nothing in the engine. A port reuse, a victim end and a write-error end do
-  not release the old flow's reassembly state, and the pending gap of a victim or write-error end
-  is not sent.
+  not release the old flow's reassembly state.
+* A victim or write-error end whose queue is full loses its final gaps, because its record is not
+  kept. The gaps go to the queue of ``desc.h2``, which the context manager must set to the
+  victim's H2.
+* The build stage repeats the decision logic of the decide stage, which costs area.
 * With four notices outstanding whose records hold their frames, the ACK of a further settled
   segment is not passed on.
 * An ``RRET_OUTPUT`` record skipped for a full queue does not free its frame or block.
-* The stream offset has 48 significant bits and wraps after 2^48 bytes.
+* The stream offset has 48 significant bits and wraps after 2^48 bytes. ``bytes`` of a direction
+  has 34 bits and wraps after 16 GiB.
 
 Verification
 ------------
@@ -413,7 +451,7 @@ Verification
 The unit testbench (``dv/unit/tcpt``) drives dispatches and return items directly and checks every
 record, event, segment, retire and counter against a transaction-level model written as a
 SystemVerilog class. The model takes each input in the order the engine accepted it, with the
-queue flags of that cycle. Some tests also check hand-counted outcomes. A watchdog fails a run
+queue flags of the cycle in which the engine decided it. Some tests also check hand-counted outcomes. A watchdog fails a run
 that makes no progress for 3,000 cycles or runs past 200,000.
 
 .. list-table::
@@ -461,5 +499,17 @@ that makes no progress for 3,000 cycles or runs past 200,000.
    * - ``acknotice``
      - notices from in-order, trimmed and FIN segments, the frame kept by the first, all slots
        taken, full queue, data and ACK in one segment, hand-back counting the notices
-
-All 19 runs passed with assertions on.
+   * - ``b2b_kinds``
+     - same-cell items in consecutive cycles: in-order, hole, notice, trim, out-of-window, RST,
+       FIN, bypass cut, commands, direction start, UDP, return items, port reuse, delete and
+       packets behind it
+   * - ``endgaps``
+     - victim and write-error ends with pending gaps in both directions
+   * - ``reusefull``
+     - port reuse meeting a full queue with a pending gap, the later age retry
+   * - ``excqueue``
+     - malformed and other-protocol exception records with only queue 0 or only the H2 queue full
+   * - ``anomaly``
+     - anomaly events for the first RST, data and FIN out of window, the first gap, a port reuse
+   * - ``endreason``
+     - an RST end parked for a full queue keeps its byte limit, directions of an inserted flow

@@ -1,8 +1,8 @@
 // TCP engine: holds the live records of its 64 cells and takes one dispatch or out-of-order return
-// per cycle. An item reads its cell, is decided and written back in the next cycle, and then its
-// records, events, out-of-order segment and retire are queued. The write stage is forwarded to the
-// read stage, so back-to-back items of one flow never stall. A retire leaves only after every
-// record and event queued ahead of it has been taken.
+// per cycle. An item reads its cell, its new record is decided and written back in the next cycle,
+// its records, events, segment and retire are built in the cycle after, and then they are queued.
+// The decide stage takes the last write by forwarding, so back-to-back items of one flow never
+// stall. A retire leaves only after every record and event queued ahead of it has been taken.
 module mly_tcpt
   import mly_pkg::*;
   import mly_tcpt_pkg::*;
@@ -56,12 +56,19 @@ module mly_tcpt
   logic s1_valid_r;
   titem_t s1_item_r;
   logic s2_valid_r;
-  tres_t s2_res_r;
-  logic s2_first_r;
-  logic [OD_CNT_W-1:0] s2_od_sent_r;
-  logic [EV_CNT_W-1:0] s2_ev_sent_r;
-  logic s2_rseg_done_r;
-  logic s2_ret_done_r;
+  titem_t s2_item_r;
+  flow_rec_t s2_rec_r;
+  flow_rec_t s2_rec_new_r;
+  logic s2_is_segment_r;
+  logic s2_notice_room_r;
+  logic s2_notice_hit_r;
+  logic s3_valid_r;
+  tres_t s3_res_r;
+  logic s3_first_r;
+  logic [OD_CNT_W-1:0] s3_od_sent_r;
+  logic [EV_CNT_W-1:0] s3_ev_sent_r;
+  logic s3_rseg_done_r;
+  logic s3_ret_done_r;
   logic rret_prio_r;
 
   // Write-stage forwarding
@@ -79,6 +86,11 @@ module mly_tcpt
   logic [ECELL_W-1:0] notice_cell_r[NOTICE_SLOTS];
   logic [PS_CELL_W-1:0] notice_frame_r[NOTICE_SLOTS];
 
+  // Frames of returned records skipped for a full queue, freed by the retire of their segment
+  logic [NOTICE_SLOTS-1:0] skipped_valid_r;
+  logic [ECELL_W-1:0] skipped_cell_r[NOTICE_SLOTS];
+  logic [PS_CELL_W-1:0] skipped_frame_r[NOTICE_SLOTS];
+
   // Output counts for the retire gate
   logic [MARK_W-1:0] od_push_cnt_r;
   logic [MARK_W-1:0] od_pop_cnt_r;
@@ -89,11 +101,15 @@ module mly_tcpt
   logic rret_grant;
   logic s1_adv;
   logic s1_free;
-  logic s2_done;
+  logic s2_adv;
+  logic s2_free;
+  logic s3_done;
   titem_t s0_item;
   logic [ECELL_W-1:0] s0_cell;
   logic [ECELL_W-1:0] s1_cell;
   logic [QUEUE_W-1:0] s0_queue;
+  logic s0_malformed;
+  titem_t s1_item;
   logic s0_side_we;
 
   flow_rec_t ram_rdata;
@@ -109,6 +125,16 @@ module mly_tcpt
   flow_rec_t core_rec;
   logic core_we;
   tres_t core_res;
+  // Each decision module is instantiated twice, and each copy drives only half of its outputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  tres_t decide_segment_res;
+  tres_t decide_control_res;
+  flow_rec_t build_segment_rec;
+  flow_rec_t build_control_rec;
+  logic build_notice;
+  logic build_control_we;
+  logic s2_notice_keep_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic cell_we;
   logic notice_room;
   logic segment_notice;
@@ -116,6 +142,12 @@ module mly_tcpt
   logic [NOTICE_SLOTS-1:0] notice_match;
   logic [NOTICE_SLOTS-1:0] notice_clear;
   logic [NOTICE_SLOTS-1:0] notice_set;
+  logic skipped_take;
+  logic skipped_hit;
+  logic [NOTICE_SLOTS-1:0] skipped_match;
+  logic [NOTICE_SLOTS-1:0] skipped_clear;
+  logic [NOTICE_SLOTS-1:0] skipped_set;
+  logic s2_skipped_hit_r;
 
   logic od_push;
   logic od_q_ready;
@@ -172,6 +204,8 @@ module mly_tcpt
     s0_item.disp = i_disp;
     s0_item.rret = i_rret;
     s0_item.now = RTIME_W'(i_disp.desc.pkt.ts >> i_cfg.time_shift);
+    s0_item.seq_end = i_disp.desc.pkt.seq + 32'(i_disp.desc.pkt.pl_len);
+    s0_item.seq_end_fin = i_disp.desc.pkt.seq + 32'(i_disp.desc.pkt.pl_len) + 32'd1;
     if (rret_grant) begin
       s0_item.h2_low = side_h2_r[i_rret.ecell];
       s0_item.bucket = side_bucket_r[i_rret.ecell];
@@ -188,7 +222,11 @@ module mly_tcpt
     end
   end
 
-  assign s0_queue = QUEUE_W'((21'(s0_item.h2_low) * 21'(i_cfg.queue_count)) >> 16);
+  // Records of malformed frames go to queue 0, so their flag is that of queue 0
+  assign s0_malformed = !rret_grant && i_disp.desc.kind == KIND_EXC &&
+      i_disp.desc.pkt.err != PERR_NONE && i_disp.desc.pkt.err != PERR_PROTO;
+  assign s0_queue = s0_malformed ? '0 :
+      QUEUE_W'((21'(s0_item.h2_low) * 21'(i_cfg.queue_count)) >> 16);
   assign s0_side_we = s0_take && !rret_grant && i_disp.desc.kind != KIND_EXC &&
       (i_disp.load == LOAD_RECORD || i_disp.load == LOAD_NEW);
 
@@ -212,7 +250,7 @@ module mly_tcpt
   always_ff @(posedge i_clk) begin
     if (s0_take) begin
       s1_item_r <= s0_item;
-      s1_item_r.queue_full <= i_queue_full[s0_queue];
+      s1_item_r.out_queue <= s0_queue;
     end
   end
 
@@ -230,6 +268,13 @@ module mly_tcpt
       .o_rdata(ram_rdata)
   );
 
+  // The queue flag is read in the decide stage, so that at most the records of the two later
+  // stages and the record queue were decided against an old flag.
+  always_comb begin
+    s1_item = s1_item_r;
+    s1_item.queue_full = i_queue_full[s1_item_r.out_queue];
+  end
+
   // Record select with forwarding from the last write
   assign s1_cell = s1_item_r.is_rret ? s1_item_r.rret.ecell : s1_item_r.disp.ecell;
   assign s1_from_cell = s1_item_r.is_rret || s1_item_r.disp.load == LOAD_JOIN;
@@ -245,40 +290,41 @@ module mly_tcpt
     end
   end
 
-  // Decision: packets of tracked flows, or everything else
-  mly_tcpt_core u_core (
+  // Decide stage: the new record only. The results are built again from the same inputs in the
+  // next stage, which keeps the record loop through the forwarding register short.
+  mly_tcpt_core u_decide_segment (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_valid      (s1_valid_r && s1_is_segment),
       .i_cfg        (i_cfg),
-      .i_item       (s1_item_r),
+      .i_item       (s1_item),
       .i_rec        (s1_rec),
       .i_notice_room(notice_room),
       .o_rec        (segment_rec),
-      .o_res        (segment_res),
+      .o_res        (decide_segment_res),
       .o_notice_keep(segment_notice)
   );
 
-  mly_tcpt_ctl u_ctl (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (s1_valid_r && !s1_is_segment),
-      .i_cfg       (i_cfg),
-      .i_item      (s1_item_r),
-      .i_rec       (s1_rec),
-      .i_notice_hit(notice_hit),
-      .o_rec       (control_rec),
-      .o_rec_we    (control_we),
-      .o_res       (control_res)
+  mly_tcpt_ctl u_decide_control (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (s1_valid_r && !s1_is_segment),
+      .i_cfg        (i_cfg),
+      .i_item       (s1_item),
+      .i_rec        (s1_rec),
+      .i_notice_hit (notice_hit),
+      .i_skipped_hit(skipped_hit),
+      .o_rec        (control_rec),
+      .o_rec_we     (control_we),
+      .o_res        (decide_control_res)
   );
 
   assign s1_is_segment = !s1_item_r.is_rret && s1_item_r.disp.desc.kind == KIND_PKT &&
       s1_item_r.disp.load != LOAD_UNTRACKED;
   assign core_rec = s1_is_segment ? segment_rec : control_rec;
-  assign core_res = s1_is_segment ? segment_res : control_res;
   assign core_we = s1_is_segment || control_we;
 
-  assign s1_adv = s1_valid_r && (!s2_valid_r || s2_done);
+  assign s1_adv = s1_valid_r && s2_free;
   assign s1_free = !s1_valid_r || s1_adv;
   assign cell_we = s1_adv && core_we;
 
@@ -317,6 +363,44 @@ module mly_tcpt
     end
   end
 
+  // Skipped-frame slots. With all four taken, a further skipped frame is not freed.
+  assign skipped_take = s1_item_r.is_rret && s1_item_r.rret.kind == RRET_OUTPUT &&
+      s1_item.queue_full && s1_item_r.rret.odesc.free_frame &&
+      s1_item_r.rret.odesc.src == OSRC_STORE;
+
+  always_comb begin
+    skipped_match = '0;
+    for (int slot = 0; slot < NOTICE_SLOTS; slot++) begin
+      skipped_match[slot] = skipped_valid_r[slot] &&
+          skipped_cell_r[slot] == s1_item_r.rret.ecell &&
+          skipped_frame_r[slot] == s1_item_r.rret.odesc.store_cell;
+    end
+    if (!s1_item_r.is_rret || s1_item_r.rret.kind != RRET_RETIRE) begin
+      skipped_match = '0;
+    end
+  end
+
+  assign skipped_hit   = skipped_match != '0;
+  assign skipped_clear = skipped_match & ~(skipped_match - 1'b1);
+  assign skipped_set   = skipped_take ? (~skipped_valid_r & (skipped_valid_r + 1'b1)) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skipped_valid_r <= '0;
+    end else if (s1_adv) begin
+      skipped_valid_r <= (skipped_valid_r | skipped_set) & ~skipped_clear;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < NOTICE_SLOTS; slot++) begin
+      if (s1_adv && skipped_set[slot]) begin
+        skipped_cell_r[slot]  <= s1_cell;
+        skipped_frame_r[slot] <= s1_item_r.rret.odesc.store_cell;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r <= 1'b0;
@@ -332,53 +416,110 @@ module mly_tcpt
     end
   end
 
-  // Queue stage: one record per cycle, the event, segment and retire alongside
-  assign od_left = s2_od_sent_r != s2_res_r.od_count;
-  assign ev_left = s2_ev_sent_r != s2_res_r.ev_count;
-  assign od_push = s2_valid_r && od_left && od_q_ready;
-  assign ev_push = s2_valid_r && ev_left && ev_q_ready;
-  assign rseg_push = s2_valid_r && s2_res_r.rseg_valid && !s2_rseg_done_r && rseg_q_ready;
-  assign ret_push = s2_valid_r && s2_res_r.ret_valid && !s2_ret_done_r && ret_q_ready;
-  assign s2_done = (!od_left || (od_push && s2_od_sent_r + 1'b1 == s2_res_r.od_count)) &&
-      (!ev_left || (ev_push && s2_ev_sent_r + 1'b1 == s2_res_r.ev_count)) &&
-      (!s2_res_r.rseg_valid || s2_rseg_done_r || rseg_push) &&
-      (!s2_res_r.ret_valid || s2_ret_done_r || ret_push);
-
+  // Build stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
-      s2_first_r <= 1'b0;
-      s2_od_sent_r <= '0;
-      s2_ev_sent_r <= '0;
-      s2_rseg_done_r <= 1'b0;
-      s2_ret_done_r <= 1'b0;
-    end else if (!s2_valid_r || s2_done) begin
+    end else if (s2_free) begin
       s2_valid_r <= s1_adv;
-      s2_first_r <= s1_adv;
-      s2_od_sent_r <= '0;
-      s2_ev_sent_r <= '0;
-      s2_rseg_done_r <= 1'b0;
-      s2_ret_done_r <= 1'b0;
-    end else begin
-      s2_first_r <= 1'b0;
-      s2_od_sent_r <= s2_od_sent_r + OD_CNT_W'(od_push);
-      s2_ev_sent_r <= s2_ev_sent_r + EV_CNT_W'(ev_push);
-      s2_rseg_done_r <= s2_rseg_done_r || rseg_push;
-      s2_ret_done_r <= s2_ret_done_r || ret_push;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s1_adv) begin
-      s2_res_r <= core_res;
+      s2_item_r <= s1_item;
+      s2_rec_r <= s1_rec;
+      s2_rec_new_r <= core_rec;
+      s2_is_segment_r <= s1_is_segment;
+      s2_notice_room_r <= notice_room;
+      s2_notice_hit_r <= notice_hit;
+      s2_skipped_hit_r <= skipped_hit;
+      s2_notice_keep_r <= s1_is_segment && segment_notice;
+    end
+  end
+
+  mly_tcpt_core u_build_segment (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (s2_valid_r && s2_is_segment_r),
+      .i_cfg        (i_cfg),
+      .i_item       (s2_item_r),
+      .i_rec        (s2_rec_r),
+      .i_notice_room(s2_notice_room_r),
+      .o_rec        (build_segment_rec),
+      .o_res        (segment_res),
+      .o_notice_keep(build_notice)
+  );
+
+  mly_tcpt_ctl u_build_control (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (s2_valid_r && !s2_is_segment_r),
+      .i_cfg        (i_cfg),
+      .i_item       (s2_item_r),
+      .i_rec        (s2_rec_r),
+      .i_notice_hit (s2_notice_hit_r),
+      .i_skipped_hit(s2_skipped_hit_r),
+      .o_rec        (build_control_rec),
+      .o_rec_we     (build_control_we),
+      .o_res        (control_res)
+  );
+
+  always_comb begin
+    core_res = s2_is_segment_r ? segment_res : control_res;
+    core_res.ret.rec = s2_rec_new_r;
+  end
+
+  assign s2_adv = s2_valid_r && (!s3_valid_r || s3_done);
+  assign s2_free = !s2_valid_r || s2_adv;
+
+  // Queue stage: one record per cycle, the event, segment and retire alongside
+  assign od_left = s3_od_sent_r != s3_res_r.od_count;
+  assign ev_left = s3_ev_sent_r != s3_res_r.ev_count;
+  assign od_push = s3_valid_r && od_left && od_q_ready;
+  assign ev_push = s3_valid_r && ev_left && ev_q_ready;
+  assign rseg_push = s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r && rseg_q_ready;
+  assign ret_push = s3_valid_r && s3_res_r.ret_valid && !s3_ret_done_r && ret_q_ready;
+  assign s3_done = (!od_left || (od_push && s3_od_sent_r + 1'b1 == s3_res_r.od_count)) &&
+      (!ev_left || (ev_push && s3_ev_sent_r + 1'b1 == s3_res_r.ev_count)) &&
+      (!s3_res_r.rseg_valid || s3_rseg_done_r || rseg_push) &&
+      (!s3_res_r.ret_valid || s3_ret_done_r || ret_push);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+      s3_first_r <= 1'b0;
+      s3_od_sent_r <= '0;
+      s3_ev_sent_r <= '0;
+      s3_rseg_done_r <= 1'b0;
+      s3_ret_done_r <= 1'b0;
+    end else if (!s3_valid_r || s3_done) begin
+      s3_valid_r <= s2_adv;
+      s3_first_r <= s2_adv;
+      s3_od_sent_r <= '0;
+      s3_ev_sent_r <= '0;
+      s3_rseg_done_r <= 1'b0;
+      s3_ret_done_r <= 1'b0;
+    end else begin
+      s3_first_r <= 1'b0;
+      s3_od_sent_r <= s3_od_sent_r + OD_CNT_W'(od_push);
+      s3_ev_sent_r <= s3_ev_sent_r + EV_CNT_W'(ev_push);
+      s3_rseg_done_r <= s3_rseg_done_r || rseg_push;
+      s3_ret_done_r <= s3_ret_done_r || ret_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_adv) begin
+      s3_res_r <= core_res;
     end
   end
 
   // The retire waits for the records and events counted up to its own
   always_comb begin
-    ret_entry.ret = s2_res_r.ret;
-    ret_entry.od_mark = od_push_cnt_r + MARK_W'(s2_res_r.od_count - s2_od_sent_r);
-    ret_entry.ev_mark = ev_push_cnt_r + MARK_W'(s2_res_r.ev_count - s2_ev_sent_r);
+    ret_entry.ret = s3_res_r.ret;
+    ret_entry.od_mark = od_push_cnt_r + MARK_W'(s3_res_r.od_count - s3_od_sent_r);
+    ret_entry.ev_mark = ev_push_cnt_r + MARK_W'(s3_res_r.ev_count - s3_ev_sent_r);
   end
 
   mly_fifo #(
@@ -389,7 +530,7 @@ module mly_tcpt
       .i_rst_n(i_rst_n),
       .i_valid(od_push),
       .o_ready(od_q_ready),
-      .i_data (s2_res_r.od[s2_od_sent_r[OD_CNT_W-2:0]]),
+      .i_data (s3_res_r.od[s3_od_sent_r[OD_IDX_W-1:0]]),
       .o_valid(od_q_valid),
       .i_ready(i_od_ready),
       .o_data (od_q_data),
@@ -404,7 +545,7 @@ module mly_tcpt
       .i_rst_n(i_rst_n),
       .i_valid(ev_push),
       .o_ready(ev_q_ready),
-      .i_data (s2_res_r.ev[s2_ev_sent_r[EV_CNT_W-2:0]]),
+      .i_data (s3_res_r.ev[s3_ev_sent_r[EV_IDX_W-1:0]]),
       .o_valid(ev_q_valid),
       .i_ready(i_evt_ready),
       .o_data (ev_q_data),
@@ -419,7 +560,7 @@ module mly_tcpt
       .i_rst_n(i_rst_n),
       .i_valid(rseg_push),
       .o_ready(rseg_q_ready),
-      .i_data (s2_res_r.rseg),
+      .i_data (s3_res_r.rseg),
       .o_valid(rseg_q_valid),
       .i_ready(i_rseg_ready),
       .o_data (o_rseg),
@@ -478,9 +619,9 @@ module mly_tcpt
   logic skip_owe;
   logic skip_pay;
 
-  assign skip_owe = s2_valid_r && s2_first_r && s2_res_r.skip_extra;
+  assign skip_owe = s3_valid_r && s3_first_r && s3_res_r.skip_extra;
   assign skip_pay = (skip_owed_r != '0)
-      && !(s2_valid_r && s2_first_r && s2_res_r.cnt[CNT_QUEUE_SKIP]);
+      && !(s3_valid_r && s3_first_r && s3_res_r.cnt[CNT_QUEUE_SKIP]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -492,13 +633,13 @@ module mly_tcpt
 
   always_comb begin
     cnt_nxt = '0;
-    if (s2_valid_r && s2_first_r) begin
-      cnt_nxt = s2_res_r.cnt;
+    if (s3_valid_r && s3_first_r) begin
+      cnt_nxt = s3_res_r.cnt;
     end
     if (skip_pay) begin
       cnt_nxt[CNT_QUEUE_SKIP] = 1'b1;
     end
-    if (ev_push && s2_res_r.ev[s2_ev_sent_r[EV_CNT_W-2:0]].body.etype == EVT_FLOW_END) begin
+    if (ev_push && s3_res_r.ev[s3_ev_sent_r[EV_IDX_W-1:0]].body.etype == EVT_FLOW_END) begin
       cnt_nxt[CNT_FLOW_END] = 1'b1;
     end
   end
@@ -577,9 +718,9 @@ module mly_tcpt
     o_rseg_valid && !i_rseg_ready |=> o_rseg_valid && $stable(
       o_rseg
   ));
-  a_s2_counts :
+  a_s3_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r |-> s2_od_sent_r <= s2_res_r.od_count && s2_ev_sent_r <= s2_res_r.ev_count);
+    s3_valid_r |-> s3_od_sent_r <= s3_res_r.od_count && s3_ev_sent_r <= s3_res_r.ev_count);
   a_queue_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(od_q_count) <= OD_DEPTH && 32'(ev_q_count) <= EV_DEPTH &&
@@ -588,7 +729,13 @@ module mly_tcpt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_owe |-> skip_owed_r != '1);
   a_one_retire_per_dispatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_valid_r && !s1_item_r.is_rret |-> core_res.ret_valid != core_res.rseg_valid);
+    s2_valid_r && !s2_item_r.is_rret |-> core_res.ret_valid != core_res.rseg_valid);
+  a_build_same_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> (s2_is_segment_r ? build_segment_rec : build_control_rec) == s2_rec_new_r);
+  a_build_same_notice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r && s2_is_segment_r |-> build_notice == s2_notice_keep_r);
   a_notice_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r && s1_is_segment && segment_notice |-> notice_room);
@@ -600,7 +747,7 @@ module mly_tcpt
   ));
   a_core_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_valid_r |-> 32'(core_res.od_count) <= MAX_OD && 32'(core_res.ev_count) <= MAX_EV);
+    s2_valid_r |-> 32'(core_res.od_count) <= MAX_OD);
 `endif
 
 endmodule

@@ -32,6 +32,11 @@ module mly_tcpt_core
     DISP_ACK_PASS
   } disposition_e;
 
+  function automatic logic port_reuse(input flow_rec_t rec, input kdesc_t desc);
+    return rec.body.key.proto == PROTO_TCP && desc.ho.state == HO_DONE &&
+        (desc.ho.isn_init != rec.body.dirs[0].isn || desc.ho.isn_resp != rec.body.dirs[1].isn);
+  endfunction
+
   // Packet of a tracked flow
   function automatic tstate_t do_packet(input tstate_t st, input titem_t item, input cfg_t cfg,
                                         input logic notice_room);
@@ -42,13 +47,25 @@ module mly_tcpt_core
     id = make_flow_id(item.bucket, item.way, st.rec.body.gen);
 
     if (item.disp.load == LOAD_NEW) begin
-      st.rec   = init_flow(st.rec, item.disp.desc, cfg, item.now);
+      st.rec = init_flow(st.rec, item.disp.desc, cfg, item.now);
+      st.anom_told = '0;
       new_flow = 1'b1;
     end
 
-    // Ended or ending flows only release their frames
+    // Packets behind the end of their flow count as untracked
     st.res.ret.end_flow = !st.rec.body.valid;
-    if (st.rec.body.valid && st.rec.body.state != FST_ENDING) begin
+    if (!st.rec.body.valid || st.rec.body.state == FST_ENDING) begin
+      st = untracked_packet(st, item, cfg);
+    end else if (!new_flow && port_reuse(
+            st.rec, item.disp.desc
+        ) && item.queue_full &&
+            (st.rec.body.dirs[0].rsum.gap_pending || st.rec.body.dirs[1].rsum.gap_pending)) begin
+      // The old flow keeps its final gaps and waits to end, and the packet goes untracked, so the
+      // old stream is still covered exactly once
+      st.rec.body.state = FST_ENDING;
+      st.rec.body.end_reason = END_REUSED;
+      st = untracked_packet(st, item, cfg);
+    end else begin
       st = do_segment(st, item, cfg, new_flow, id, notice_room);
     end
     return st;
@@ -90,29 +107,15 @@ module mly_tcpt_core
     id = id_in;
 
     // Port reuse: a completed handshake with other ISNs starts a new flow in the cell
-    if (!new_flow && st.rec.body.key.proto == PROTO_TCP && desc.ho.state == HO_DONE &&
-        (desc.ho.isn_init != st.rec.body.dirs[0].isn || desc.ho.isn_resp != st.rec.body.dirs[1].isn)) begin
+    if (!new_flow && port_reuse(st.rec, desc)) begin
       flags = flow_flags(st.rec);
       flags.flow_end = 1'b1;
-      if (!queue_full) begin
-        for (int d = 0; d < 2; d++) begin
-          if (st.rec.body.dirs[d].rsum.gap_pending) begin
-            st.res.od[st.res.od_count] = make_gap(
-                id,
-                d[0],
-                st.rec.body.dirs[d].rsum.gap_start,
-                st.rec.body.dirs[d].rcv_nxt,
-                stream_offset(
-                    st.rec.body.dirs[d]
-                ),
-                pkt.ts,
-                flags,
-                item.h2_low
-            );
-            st.res.od_count = st.res.od_count + 1'b1;
-          end
+      for (int d = 0; d < 2; d++) begin
+        if (st.rec.body.dirs[d].rsum.gap_pending) begin
+          st = final_gap(st, d, id, pkt.ts, flags, item.h2_low);
         end
       end
+      st = tell_anomalies(st, id);
       st.res.ev[st.res.ev_count] =
           make_event(EVT_FLOW_END, 8'd0, STATUS_OK, END_REUSED, id, st.rec);
       st.res.ev_count = st.res.ev_count + 1'b1;
@@ -120,6 +123,7 @@ module mly_tcpt_core
       st.rec.body.gen = st.rec.body.gen + 1'b1;
       st.rec = init_flow(st.rec, desc, cfg, item.now);
       st.rec.body.anomalies[ANOM_REUSED] = 1'b1;
+      st.anom_told = '0;
       id.gen = st.rec.body.gen;
       new_flow = 1'b1;
     end
@@ -131,7 +135,7 @@ module mly_tcpt_core
     // Statistics
     st.rec.body.last_seen = item.now;
     st.rec.body.dirs[dir].pkts = st.rec.body.dirs[dir].pkts + 1'b1;
-    st.rec.body.dirs[dir].bytes = st.rec.body.dirs[dir].bytes + 36'(pkt.pl_len);
+    st.rec.body.dirs[dir].bytes = st.rec.body.dirs[dir].bytes + 34'(pkt.pl_len);
 
     // Flow start marker
     if (new_flow && action != ACT_DROP && queue_full) begin
@@ -157,10 +161,10 @@ module mly_tcpt_core
     end
 
     // A direction not seen yet starts at its first segment
-    if (!is_udp && !pkt.flags.syn && st.rec.body.dirs[dir].wscale == WSCALE_UNSET) begin
+    if (!is_udp && !pkt.flags.syn && !st.rec.body.dirs[dir].started) begin
       st.rec.body.dirs[dir].isn = pkt.seq - 32'd1;
       st.rec.body.dirs[dir].rcv_nxt = pkt.seq;
-      st.rec.body.dirs[dir].wscale = WSCALE_MAX;
+      st.rec.body.dirs[dir].started = 1'b1;
       st.rec.body.dirs[dir].hi_ack = pkt.flags.ack ? pkt.ack : 32'd0;
     end
 
@@ -170,7 +174,7 @@ module mly_tcpt_core
     fin = !is_udp && pkt.flags.fin;
     window = scaled_window(reverse);
     rel = seq - prior.rcv_nxt;
-    end_rel = rel + 32'(pkt.pl_len);
+    end_rel = is_udp ? 32'(pkt.pl_len) : item.seq_end - prior.rcv_nxt;
     behind = rel[31];
     ahead = !behind && (rel != '0);
     in_window = (rel == '0) || (rel < window);
@@ -230,13 +234,18 @@ module mly_tcpt_core
         st.res.cnt[CNT_OOW_FIN] = 1'b1;
         st.rec.body.anomalies[ANOM_OOW_FIN] = 1'b1;
       end
-      st = do_accept(st, item, cfg, disp, dir, prior, reverse, id, fin_ok, ack_pass, notice_room);
+      st = do_accept(st, item, cfg, disp, dir, prior, reverse, id, fin_ok, ack_pass, end_rel,
+                     notice_room);
     end
 
     // A skipped flow-start record counts in this cycle unless the data skip already does
     if (st.res.skip_extra && !st.res.cnt[CNT_QUEUE_SKIP]) begin
       st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
       st.res.skip_extra = 1'b0;
+    end
+
+    if (st.rec.body.valid) begin
+      st = tell_anomalies(st, id);
     end
     return st;
   endfunction
@@ -245,7 +254,7 @@ module mly_tcpt_core
   function automatic tstate_t do_accept(
       input tstate_t st, input titem_t item, input cfg_t cfg, input disposition_e disp,
       input logic dir, input dir_state_t prior, input dir_state_t reverse, input flow_id_t id,
-      input logic fin, input logic ack_pass, input logic notice_room);
+      input logic fin, input logic ack_pass, input logic [31:0] end_rel, input logic notice_room);
     kdesc_t desc;
     pdesc_t pkt;
     logic queue_full;
@@ -258,7 +267,7 @@ module mly_tcpt_core
     logic [31:0] avail;
     logic [31:0] rcv_new;
     logic [31:0] rel_old;
-    logic [31:0] rel_new;
+    logic [16:0] advance;
     logic [63:0] offset;
     logic [31:0] len;
     logic [63:0] limit;
@@ -283,16 +292,23 @@ module mly_tcpt_core
       end
     end
 
-    // In-order advance, for every action
-    trim   = behind ? (32'd0 - rel) : 32'd0;
-    avail  = 32'(pkt.pl_len) - trim;
+    // In-order advance, for every action. Trim and the bytes left come from subtractions of their
+    // own rather than from rel, to keep the adders side by side.
+    trim   = behind ? prior.rcv_nxt - seq : 32'd0;
+    avail  = behind ? end_rel : 32'(pkt.pl_len);
     offset = stream_offset(prior);
     if (disp == DISP_INORDER) begin
-      rcv_new = seq + 32'(pkt.pl_len) + 32'(fin);
+      // Sums of the packet alone come from the accept stage to keep them off the record loop
+      if (is_udp) begin
+        rcv_new = prior.rcv_nxt + 32'(pkt.pl_len);
+        advance = 17'(pkt.pl_len);
+      end else begin
+        rcv_new = fin ? item.seq_end_fin : item.seq_end;
+        advance = 17'(item.seq_end - prior.rcv_nxt) + 17'(fin);
+      end
       rel_old = prior.rcv_nxt - prior.isn - 32'd1;
-      rel_new = rcv_new - prior.isn - 32'd1;
       st.rec.body.dirs[dir].rcv_nxt = rcv_new;
-      if (rel_new < rel_old) begin
+      if (offset_carry(rel_old, advance)) begin
         st.rec.body.dirs[dir].wrap = prior.wrap + 1'b1;
       end
       if (fin) begin
@@ -428,6 +444,7 @@ module mly_tcpt_core
     st.rec = i_rec;
     st.res = '0;
     st.notice_keep = 1'b0;
+    st.anom_told = i_rec.body.anomalies;
     st.res.ret_valid = 1'b1;
     st.res.ret.ecell = i_item.is_rret ? i_item.rret.ecell : i_item.disp.ecell;
     st.res.ret.free_frame = 1'b1;
@@ -444,7 +461,7 @@ module mly_tcpt_core
 `ifndef SYNTHESIS
   a_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> 32'(o_res.od_count) <= MAX_OD && 32'(o_res.ev_count) <= MAX_EV);
+    i_valid |-> 32'(o_res.od_count) <= MAX_OD);
   a_retire_or_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> o_res.ret_valid != o_res.rseg_valid);

@@ -15,6 +15,7 @@ module mly_tcpt_ctl
     input  titem_t    i_item,
     input  flow_rec_t i_rec,
     input  logic      i_notice_hit,
+    input  logic      i_skipped_hit,
     output flow_rec_t o_rec,
     output logic      o_rec_we,
     output tres_t     o_res
@@ -58,7 +59,13 @@ module mly_tcpt_ctl
     icmd_t cmd;
     logic [RTIME_W-1:0] idle;
     cmd  = item.disp.desc.cmd;
+
+    // A command may carry a time a little older than the last packet, so a negative idle time
+    // counts as none
     idle = item.now - st.rec.body.last_seen;
+    if (idle[RTIME_W-1]) begin
+      idle = '0;
+    end
     case (cmd.op)
       CMD_QUERY: begin
         st.res.ev[0] = make_event(EVT_QUERY, cmd.tag, STATUS_OK, END_NONE, id, st.rec);
@@ -75,8 +82,7 @@ module mly_tcpt_ctl
       CMD_DELETE, CMD_FLUSH: begin
         st = end_flow(
             st,
-            (st.rec.body.state == FST_ENDING) ? end_reason_e'(st.rec.body.byte_limit[2:0]) :
-                 END_HOST,
+            (st.rec.body.state == FST_ENDING) ? end_reason_e'(st.rec.body.end_reason) : END_HOST,
             cmd.tag,
             id,
             item.queue_full,
@@ -93,7 +99,7 @@ module mly_tcpt_ctl
         if (st.rec.body.state == FST_ENDING) begin
           st = end_flow(
               st,
-              end_reason_e'(st.rec.body.byte_limit[2:0]),
+              end_reason_e'(st.rec.body.end_reason),
               cmd.tag,
               id,
               item.queue_full,
@@ -115,6 +121,42 @@ module mly_tcpt_ctl
     return st;
   endfunction
 
+  // A victim or a flow whose write-back failed ends from the record in the dispatch
+  function automatic tstate_t end_untracked(input tstate_t st, input titem_t item);
+    kdesc_t desc;
+    flow_id_t id;
+    rec_flags_t flags;
+    desc = item.disp.desc;
+    st.rec = item.disp.rec;
+    st.anom_told = item.disp.rec.body.anomalies;
+    id = make_flow_id(item.bucket, item.way, item.disp.rec.body.gen);
+    flags = flow_flags(st.rec);
+    flags.flow_end = 1'b1;
+
+    // The record is not kept, so gaps that find the queue full are lost
+    for (int d = 0; d < 2; d++) begin
+      if (st.rec.body.dirs[d].rsum.gap_pending && item.queue_full) begin
+        st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
+      end else if (st.rec.body.dirs[d].rsum.gap_pending) begin
+        st = final_gap(st, d, id, desc.pkt.ts, flags, item.h2_low);
+      end
+    end
+    st = tell_anomalies(st, id);
+
+    st.res.ev[st.res.ev_count] = make_event(
+        EVT_FLOW_END,
+        desc.cmd.tag,
+        STATUS_OK,
+        (desc.cmd.op == CMD_WERR_END) ? END_WRITE_ERR : END_REPLACED,
+        id,
+        st.rec
+    );
+    st.res.ev[st.res.ev_count].body.anomalies[ANOM_WRITE_ERR] = (desc.cmd.op == CMD_WERR_END);
+    st.res.ev_count = st.res.ev_count + 1'b1;
+    st.res.ret.end_flow = 1'b1;
+    return st;
+  endfunction
+
   // Descriptor without a flow context
   function automatic tstate_t do_untracked(input tstate_t st, input titem_t item, input cfg_t cfg);
     kdesc_t desc;
@@ -125,19 +167,7 @@ module mly_tcpt_ctl
       st.res.ret.free_frame = 1'b0;
       st.res.ret.store_cell = '0;
       if (desc.cmd.op == CMD_VICTIM || desc.cmd.op == CMD_WERR_END) begin
-        st.res.ev[0] = make_event(
-            EVT_FLOW_END,
-            desc.cmd.tag,
-            STATUS_OK,
-            (desc.cmd.op == CMD_WERR_END) ? END_WRITE_ERR : END_REPLACED,
-            make_flow_id(
-                item.bucket, item.way, item.disp.rec.body.gen
-            ),
-            item.disp.rec
-        );
-        st.res.ev[0].body.anomalies[ANOM_WRITE_ERR] = (desc.cmd.op == CMD_WERR_END);
-        st.res.ev_count = 1;
-        st.res.ret.end_flow = 1'b1;
+        st = end_untracked(st, item);
       end else if (desc.cmd.src == CSRC_HOST) begin
         st.res.ev[0] = make_event(
             (desc.cmd.op == CMD_QUERY) ? EVT_QUERY : EVT_CMD_DONE,
@@ -155,60 +185,16 @@ module mly_tcpt_ctl
     return st;
   endfunction
 
-  function automatic tstate_t untracked_packet(input tstate_t st, input titem_t item,
-                                               input cfg_t cfg);
-    kdesc_t desc;
-    logic enable;
-    logic malformed;
-    logic [31:0] len;
-    rec_flags_t flags;
-    odesc_t exc;
-    desc = item.disp.desc;
-    len = (desc.pkt.frame_len > FLEN_W'(EXC_BYTES)) ? 32'(EXC_BYTES) : 32'(desc.pkt.frame_len);
-    flags = '0;
-    malformed = (desc.kind == KIND_EXC) && (desc.pkt.err != PERR_NONE) && (desc.pkt.err != PERR_PROTO);
-    if (desc.kind == KIND_EXC) begin
-      enable = malformed ? cfg.exc_malformed_en : cfg.exc_other_en;
-    end else if (desc.pkt.flags.syn && desc.pkt.proto == PROTO_TCP) begin
-      enable = 1'b0;
-    end else begin
-      st.res.cnt[CNT_UNTRACKED] = 1'b1;
-      flags.untracked = 1'b1;
-      enable = cfg.exc_other_en;
-    end
-
-    if (enable && item.queue_full) begin
-      st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
-    end else if (enable) begin
-      // A malformed frame may have no usable key, so its record goes to queue 0 and names its port
-      exc = make_store_rec(
-          REC_EXCEPTION,
-          '0,
-          desc.pkt.port,
-          64'd0,
-          len,
-          desc.pkt.ts,
-          flags,
-          malformed ? 16'd0 : item.h2_low,
-          desc.pkt.store_cell,
-          '0
-      );
-      exc.hdr.err = desc.pkt.err;
-      st.res.od[0] = exc;
-      st.res.od_count = 1;
-      st.res.ret.free_frame = 1'b0;
-    end
-    return st;
-  endfunction
-
   // Item from the out-of-order path
   function automatic tstate_t do_return(input tstate_t st, input titem_t item,
-                                        input logic notice_hit);
+                                        input logic notice_hit, input logic skipped_hit);
     rret_t rret;
     logic dir;
     logic [31:0] start;
     dir_state_t prior;
+    flow_id_t id;
     rret = item.rret;
+    id = make_flow_id(item.bucket, item.way, st.rec.body.gen);
     dir = rret.dir;
     prior = st.rec.body.dirs[dir];
     st.res.ret_valid = 1'b0;
@@ -217,6 +203,9 @@ module mly_tcpt_ctl
         start = prior.isn + 32'd1 + rret.odesc.hdr.offset[31:0];
         prior.rcv_nxt = start;
         st = deliver(st, dir, prior, 32'd1, rret.odesc, item.queue_full);
+        if (rret.odesc.hdr.rtype == REC_GAP && !item.queue_full) begin
+          st.rec.body.anomalies[ANOM_GAP] = 1'b1;
+        end
       end
       RRET_SUMMARY: begin
         st.rec.body.dirs[dir].rcv_nxt = rret.rcv_nxt;
@@ -241,11 +230,16 @@ module mly_tcpt_ctl
       default: begin
         st.res.ret_valid = 1'b1;
         st.res.ret.end_flow = !st.rec.body.valid;
-        // A notice returns like a pure ACK, but its frame belongs to the record sent ahead of it
-        st.res.ret.free_frame = rret.odesc.free_frame && !notice_hit;
+        // A notice returns like a pure ACK, but its frame belongs to the record sent ahead of it.
+        // The frame of a record skipped for a full queue is freed here instead.
+        st.res.ret.free_frame = (rret.odesc.free_frame && !notice_hit) || skipped_hit;
         st.res.ret.store_cell = rret.odesc.store_cell;
       end
     endcase
+
+    if (st.rec.body.valid) begin
+      st = tell_anomalies(st, id);
+    end
     return st;
   endfunction
 
@@ -254,6 +248,7 @@ module mly_tcpt_ctl
     st.rec = i_rec;
     st.res = '0;
     st.notice_keep = 1'b0;
+    st.anom_told = i_rec.body.anomalies;
     st.res.ret_valid = 1'b1;
     st.res.ret.ecell = i_item.is_rret ? i_item.rret.ecell : i_item.disp.ecell;
     st.res.ret.free_frame = 1'b1;
@@ -261,7 +256,7 @@ module mly_tcpt_ctl
     o_rec_we = 1'b1;
 
     if (i_item.is_rret) begin
-      st = do_return(st, i_item, i_notice_hit);
+      st = do_return(st, i_item, i_notice_hit, i_skipped_hit);
     end else if (i_item.disp.desc.kind == KIND_EXC || i_item.disp.load == LOAD_UNTRACKED) begin
       o_rec_we = 1'b0;
       st = do_untracked(st, i_item, i_cfg);
@@ -280,10 +275,10 @@ module mly_tcpt_ctl
 `ifndef SYNTHESIS
   a_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> 32'(o_res.od_count) <= MAX_OD && 32'(o_res.ev_count) <= MAX_EV);
+    i_valid |-> 32'(o_res.od_count) <= MAX_OD);
   a_return_no_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && i_item.is_rret |-> !o_res.rseg_valid && o_res.ev_count == '0);
+    i_valid && i_item.is_rret |-> !o_res.rseg_valid && o_res.ev_count <= 1);
   a_return_retire_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && i_item.is_rret |-> o_res.ret_valid == (i_item.rret.kind == RRET_RETIRE));

@@ -6,15 +6,16 @@ package mly_tcpt_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
 
   localparam int unsigned MAX_OD = 4;
-  localparam int unsigned MAX_EV = 2;
+  localparam int unsigned MAX_EV = 3;
   localparam int unsigned OD_CNT_W = $clog2(MAX_OD + 1);
   localparam int unsigned EV_CNT_W = $clog2(MAX_EV + 1);
+  localparam int unsigned OD_IDX_W = $clog2(MAX_OD);
+  localparam int unsigned EV_IDX_W = $clog2(MAX_EV);
   localparam int unsigned MARK_W = 8;
   localparam int unsigned NOTICE_SLOTS = 4;
 
-  // Window scale assumed for a picked-up flow, and the code of a direction not yet started
+  // Window scale assumed for a picked-up flow or a direction not yet started
   localparam logic [3:0] WSCALE_MAX = 4'd14;
-  localparam logic [3:0] WSCALE_UNSET = 4'd15;
   localparam logic [7:0] EXC_BYTES = 8'd128;
 
   localparam logic [3:0] STATUS_OK = 4'd0;
@@ -25,11 +26,14 @@ package mly_tcpt_pkg;
     logic is_rret;
     dispatch_t disp;
     rret_t rret;
+    logic [QUEUE_W-1:0] out_queue;
     logic queue_full;
     logic [RTIME_W-1:0] now;
     logic [15:0] h2_low;
     bucket_t bucket;
     way_t way;
+    logic [31:0] seq_end;
+    logic [31:0] seq_end_fin;
   } titem_t;
 
   // Everything one item produces
@@ -46,11 +50,12 @@ package mly_tcpt_pkg;
     logic skip_extra;
   } tres_t;
 
-  // Record and results while an item is decided
+  // Record and results while an item is decided, with the anomaly flags already reported
   typedef struct packed {
     flow_rec_t rec;
     tres_t res;
     logic notice_keep;
+    logic [7:0] anom_told;
   } tstate_t;
 
   // Retire queue entry with the output counts it waits for
@@ -69,6 +74,14 @@ package mly_tcpt_pkg;
 
   function automatic logic seq_gt(logic [31:0] a, logic [31:0] b);
     return seq_lt(b, a);
+  endfunction
+
+  // An in-order advance of adv bytes from offset rel_old carries into the wrap count. The advance
+  // is never above 2^16, so only the low 17 bits need an adder.
+  function automatic logic offset_carry(logic [31:0] rel_old, logic [16:0] adv);
+    logic [17:0] low;
+    low = {1'b0, rel_old[16:0]} + {1'b0, adv};
+    return (&rel_old[31:17]) && low[17];
   endfunction
 
   // Stream offset of a sequence number at or after isn + 1 in the current wrap
@@ -157,9 +170,47 @@ package mly_tcpt_pkg;
     ev.body.anomalies = rec.body.anomalies;
     ev.body.pkts0 = rec.body.dirs[0].pkts;
     ev.body.pkts1 = rec.body.dirs[1].pkts;
-    ev.body.bytes0 = rec.body.dirs[0].bytes;
-    ev.body.bytes1 = rec.body.dirs[1].bytes;
+    ev.body.bytes0 = 36'(rec.body.dirs[0].bytes);
+    ev.body.bytes1 = 36'(rec.body.dirs[1].bytes);
     return ev;
+  endfunction
+
+  // Anomaly event for the flags raised since the last report. The write-error bit only ever
+  // appears in the flow-end event.
+  function automatic tstate_t tell_anomalies(input tstate_t st, input flow_id_t id);
+    logic [7:0] raised;
+    raised = st.rec.body.anomalies & ~st.anom_told;
+    raised[ANOM_WRITE_ERR] = 1'b0;
+    if (raised != '0) begin
+      st.res.ev[st.res.ev_count] = make_event(EVT_ANOMALY, 8'd0, STATUS_OK, END_NONE, id, st.rec);
+      st.res.ev[st.res.ev_count].body.anomalies = raised;
+      st.res.ev_count = st.res.ev_count + 1'b1;
+      st.anom_told = st.rec.body.anomalies;
+    end
+    return st;
+  endfunction
+
+  // Final gap of one direction, up to the last stream byte
+  function automatic tstate_t final_gap(input tstate_t st, input int d, input flow_id_t id,
+                                        input logic [TS_W-1:0] ts, input rec_flags_t flags,
+                                        input logic [15:0] h2_low);
+    // A taken FIN holds the last sequence number but no stream byte
+    st.res.od[st.res.od_count] = make_gap(
+        id,
+        d[0],
+        st.rec.body.dirs[d].rsum.gap_start,
+        st.rec.body.dirs[d].rcv_nxt - 32'(st.rec.body.dirs[d].fin),
+        stream_offset(
+            st.rec.body.dirs[d]
+        ) - 64'(st.rec.body.dirs[d].fin),
+        ts,
+        flags,
+        h2_low
+    );
+    st.res.od_count = st.res.od_count + 1'b1;
+    st.rec.body.dirs[d].rsum.gap_pending = 1'b0;
+    st.rec.body.anomalies[ANOM_GAP] = 1'b1;
+    return st;
   endfunction
 
   // Flow-end with its final gaps, or a deferral while the queue is full
@@ -174,29 +225,15 @@ package mly_tcpt_pkg;
       st.rec.body.state = FST_RESET;
     end
     if ((st.rec.body.dirs[0].rsum.gap_pending || st.rec.body.dirs[1].rsum.gap_pending) && queue_full) begin
-      // The reason waits in byte_limit, which no longer matters once the flow is ending
       st.rec.body.state = FST_ENDING;
-      st.rec.body.byte_limit = 24'(reason);
+      st.rec.body.end_reason = reason;
     end else begin
       for (int d = 0; d < 2; d++) begin
         if (st.rec.body.dirs[d].rsum.gap_pending) begin
-          // A taken FIN holds the last sequence number but no stream byte
-          st.res.od[st.res.od_count] = make_gap(
-              id,
-              d[0],
-              st.rec.body.dirs[d].rsum.gap_start,
-              st.rec.body.dirs[d].rcv_nxt - 32'(st.rec.body.dirs[d].fin),
-              stream_offset(
-                  st.rec.body.dirs[d]
-              ) - 64'(st.rec.body.dirs[d].fin),
-              ts,
-              flags,
-              h2_low
-          );
-          st.res.od_count = st.res.od_count + 1'b1;
-          st.rec.body.dirs[d].rsum.gap_pending = 1'b0;
+          st = final_gap(st, d, id, ts, flags, h2_low);
         end
       end
+      st = tell_anomalies(st, id);
       st.res.ev[st.res.ev_count] = make_event(EVT_FLOW_END, tag, STATUS_OK, reason, id, st.rec);
       st.res.ev_count = st.res.ev_count + 1'b1;
       st.rec.body.valid = 1'b0;
@@ -217,6 +254,7 @@ package mly_tcpt_pkg;
       st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
     end else begin
       if (st.rec.body.dirs[dir].rsum.gap_pending) begin
+        st.rec.body.anomalies[ANOM_GAP] = 1'b1;
         st.res.od[st.res.od_count] = make_gap(
             data.hdr.flow_id,
             dir,
@@ -257,6 +295,7 @@ package mly_tcpt_pkg;
     rec.body.byte_limit = cfg.default_byte_limit;
     rec.body.first_seen = now;
     rec.body.last_seen = now;
+    rec.body.end_reason = END_NONE;
     is_cmd = (desc.kind == KIND_CMD);
     if (is_cmd && desc.cmd.op == CMD_INSERT) begin
       rec.body.action = desc.cmd.action;
@@ -264,21 +303,21 @@ package mly_tcpt_pkg;
     end
     for (int d = 0; d < 2; d++) begin
       rec.body.dirs[d].window = 16'hFFFF;
+      rec.body.dirs[d].wscale = WSCALE_MAX;
     end
 
     if (base.body.key.proto == PROTO_UDP) begin
       rec.body.init_dir = is_cmd ? 1'b0 : desc.dir;
       for (int d = 0; d < 2; d++) begin
         rec.body.dirs[d].isn = 32'hFFFF_FFFF;
+        rec.body.dirs[d].started = 1'b1;
       end
     end else if (is_cmd) begin
       rec.body.pickup = 1'b1;
-      for (int d = 0; d < 2; d++) begin
-        rec.body.dirs[d].wscale = WSCALE_UNSET;
-      end
     end else if (desc.ho.state == HO_DONE) begin
       rec.body.init_dir = desc.ho.init_dir;
-      rec.body.ws_ok = desc.ho.ws_ok;
+      rec.body.dirs[0].started = 1'b1;
+      rec.body.dirs[1].started = 1'b1;
       rec.body.dirs[0].isn = desc.ho.isn_init;
       rec.body.dirs[1].isn = desc.ho.isn_resp;
       rec.body.dirs[0].rcv_nxt = desc.ho.isn_init + 32'd1;
@@ -293,17 +332,62 @@ package mly_tcpt_pkg;
       rec.body.dirs[0].isn = desc.pkt.seq - 32'd1;
       rec.body.dirs[0].rcv_nxt = desc.pkt.seq;
       rec.body.dirs[0].hi_ack = desc.pkt.flags.ack ? desc.pkt.ack : 32'd0;
-      rec.body.dirs[0].wscale = WSCALE_MAX;
+      rec.body.dirs[0].started = 1'b1;
       if (desc.pkt.flags.ack) begin
         rec.body.dirs[1].isn = desc.pkt.ack - 32'd1;
         rec.body.dirs[1].rcv_nxt = desc.pkt.ack;
         rec.body.dirs[1].hi_ack = desc.pkt.seq;
-        rec.body.dirs[1].wscale = WSCALE_MAX;
-      end else begin
-        rec.body.dirs[1].wscale = WSCALE_UNSET;
+        rec.body.dirs[1].started = 1'b1;
       end
     end
     return rec;
+  endfunction
+
+  // Packet without a flow to join: counted, and reported when enabled
+  function automatic tstate_t untracked_packet(input tstate_t st, input titem_t item,
+                                               input cfg_t cfg);
+    kdesc_t desc;
+    logic enable;
+    logic malformed;
+    logic [31:0] len;
+    rec_flags_t flags;
+    odesc_t exc;
+    desc = item.disp.desc;
+    len = (desc.pkt.frame_len > FLEN_W'(EXC_BYTES)) ? 32'(EXC_BYTES) : 32'(desc.pkt.frame_len);
+    flags = '0;
+    malformed = (desc.kind == KIND_EXC) && (desc.pkt.err != PERR_NONE) && (desc.pkt.err != PERR_PROTO);
+    if (desc.kind == KIND_EXC) begin
+      enable = malformed ? cfg.exc_malformed_en : cfg.exc_other_en;
+    end else if (desc.pkt.flags.syn && desc.pkt.proto == PROTO_TCP) begin
+      enable = 1'b0;
+    end else begin
+      st.res.cnt[CNT_UNTRACKED] = 1'b1;
+      flags.untracked = 1'b1;
+      enable = cfg.exc_other_en;
+    end
+
+    if (enable && item.queue_full) begin
+      st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
+    end else if (enable) begin
+      // A malformed frame may have no usable key, so its record goes to queue 0 and names its port
+      exc = make_store_rec(
+          REC_EXCEPTION,
+          '0,
+          desc.pkt.port,
+          64'd0,
+          len,
+          desc.pkt.ts,
+          flags,
+          malformed ? 16'd0 : item.h2_low,
+          desc.pkt.store_cell,
+          '0
+      );
+      exc.hdr.err = desc.pkt.err;
+      st.res.od[st.res.od_count] = exc;
+      st.res.od_count = st.res.od_count + 1'b1;
+      st.res.ret.free_frame = 1'b0;
+    end
+    return st;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -106,6 +106,22 @@ module tb_tcpt;
   int unsigned seen_gaps;
   int want_gaps = -1;
   int want_end[end_reason_e];
+  int seen_evtype[16];
+  int want_evtype[evt_type_e];
+  logic [7:0] seen_anomaly = '0;
+  event_t seen_evs[$];
+
+  typedef struct {
+    bit is_rret;
+    dispatch_t disp;
+    rret_t rret;
+  } pending_t;
+  pending_t decide_q[$];
+  // Same-cell decisions in consecutive cycles, by kind of the second item
+  bit count_b2b = 0;
+  int b2b_kind[3];
+  longint last_decide_cycle = -10;
+  int last_decide_cell = -1;
 
   typedef struct {
     int slot;
@@ -205,11 +221,26 @@ module tb_tcpt;
     cycle++;
     if (!rst_n) begin
       last_progress = cycle;
+      decide_q.delete();
       if (disp_ready || rret_ready) fail("input accepted in reset");
       if (od_valid || ret_valid || evt_valid || rseg_valid) fail("output offered in reset");
     end else begin
+      // The engine reads the queue flags when it decides an item, so the model takes it then
+      if (dut.s1_adv) begin
+        if (count_b2b && last_decide_cycle == cycle - 1 && last_decide_cell == int'(dut.s1_cell))
+          b2b_kind[dut.s1_item_r.is_rret ? 2 : (dut.s1_item_r.disp.desc.kind == KIND_CMD ? 1 : 0)]++;
+        last_decide_cycle = cycle;
+        last_decide_cell = int'(dut.s1_cell);
+        if (decide_q.size() == 0) fail("decided an item that was never accepted");
+        else begin
+          pending_t p;
+          p = decide_q.pop_front();
+          if (p.is_rret) model.give_back(p.rret, queue_full);
+          else model.dispatch(p.disp, queue_full);
+        end
+      end
       if (disp_valid && disp_ready) begin
-        model.dispatch(disp, queue_full);
+        decide_q.push_back('{is_rret: 1'b0, disp: disp, rret: '0});
         if (measure_latency) first_disp_cycle.push_back(cycle);
         if (rate_on) begin
           if (rate_count == 0) rate_first = cycle;
@@ -219,7 +250,7 @@ module tb_tcpt;
         last_progress = cycle;
       end
       if (rret_valid && rret_ready) begin
-        model.give_back(rret, queue_full);
+        decide_q.push_back('{is_rret: 1'b1, disp: '0, rret: rret});
         last_progress = cycle;
       end
       if (ret_valid && ret_ready) begin
@@ -281,6 +312,10 @@ module tb_tcpt;
         seen_ev++;
         last_progress = cycle;
         if (evt.body.etype == EVT_FLOW_END) seen_end[evt.body.reason]++;
+        if (evt.body.etype == EVT_ANOMALY) seen_anomaly |= evt.body.anomalies;
+        seen_evtype[evt.body.etype]++;
+        seen_evs.push_back(evt);
+        if (model.verbose) $display("event %s", ev_str(evt));
         if (model.exp_ev.size() == 0) fail($sformatf("unexpected event %s", ev_str(evt)));
         else begin
           event_t x;
@@ -551,7 +586,7 @@ module tb_tcpt;
     int n;
     n = 0;
     while ((disp_q.size() > 0 || rret_q.size() > 0 || disp_valid || rret_valid ||
-            model.exp_ret.size() > 0 || model.exp_od.size() > 0 || model.exp_ev.size() > 0 ||
+            decide_q.size() > 0 || model.exp_ret.size() > 0 || model.exp_od.size() > 0 || model.exp_ev.size() > 0 ||
             model.exp_rseg.size() > 0) && n < 20000) begin
       @(posedge clk);
       n++;
@@ -624,6 +659,9 @@ module tb_tcpt;
     foreach (want_end[r])
     if (seen_end[r] != want_end[r])
       fail($sformatf("flow ends %s: %0d, expected %0d", r.name(), seen_end[r], want_end[r]));
+    foreach (want_evtype[t])
+    if (seen_evtype[t] != want_evtype[t])
+      fail($sformatf("events %s: %0d, expected %0d", t.name(), seen_evtype[t], want_evtype[t]));
     if (checks == 0) fail("nothing was checked");
     if (measure_latency)
       $display("latency dispatch to record: %0d..%0d cycles", latency_min, latency_max);

@@ -23,6 +23,9 @@ package tcpt_model_pkg;
     // Notices out at mly_reasm whose frame a record holds: cell and frame
     int keep_cell[$];
     int keep_frame[$];
+    // Frames of returned records skipped for a full queue: cell and frame
+    int skip_cell[$];
+    int skip_frame[$];
     localparam int NOTICE_LIMIT = 4;
 
     function new();
@@ -40,6 +43,8 @@ package tcpt_model_pkg;
       n_ev = 0;
       keep_cell.delete();
       keep_frame.delete();
+      skip_cell.delete();
+      skip_frame.delete();
     endfunction
 
     // Helpers
@@ -167,17 +172,22 @@ package tcpt_model_pkg;
       end
       r.body.dirs[0].window = 16'hffff;
       r.body.dirs[1].window = 16'hffff;
+      r.body.dirs[0].wscale = 14;
+      r.body.dirs[1].wscale = 14;
       if (base.body.key.proto == PROTO_UDP) begin
         r.body.init_dir = (k.kind == KIND_CMD) ? 0 : k.dir;
         r.body.dirs[0].isn = '1;
         r.body.dirs[1].isn = '1;
+        r.body.dirs[0].started = 1;
+        r.body.dirs[1].started = 1;
       end else if (k.kind == KIND_CMD) begin
         r.body.pickup = 1;
-        r.body.dirs[0].wscale = 15;
-        r.body.dirs[1].wscale = 15;
       end else if (k.ho.state == HO_DONE) begin
         r.body.init_dir = k.ho.init_dir;
-        r.body.ws_ok = k.ho.ws_ok;
+        r.body.dirs[0].started = 1;
+        r.body.dirs[1].started = 1;
+        r.body.dirs[0].wscale = 0;
+        r.body.dirs[1].wscale = 0;
         r.body.dirs[0].isn = k.ho.isn_init;
         r.body.dirs[0].rcv_nxt = k.ho.isn_init + 1;
         r.body.dirs[0].hi_ack = k.ho.isn_resp + 1;
@@ -193,36 +203,38 @@ package tcpt_model_pkg;
         r.body.init_dir = k.dir;
         r.body.dirs[0].isn = k.pkt.seq - 1;
         r.body.dirs[0].rcv_nxt = k.pkt.seq;
-        r.body.dirs[0].wscale = 14;
+        r.body.dirs[0].started = 1;
         if (k.pkt.flags.ack) begin
           r.body.dirs[0].hi_ack = k.pkt.ack;
           r.body.dirs[1].isn = k.pkt.ack - 1;
           r.body.dirs[1].rcv_nxt = k.pkt.ack;
           r.body.dirs[1].hi_ack = k.pkt.seq;
-          r.body.dirs[1].wscale = 14;
-        end else begin
-          r.body.dirs[1].wscale = 15;
+          r.body.dirs[1].started = 1;
         end
       end
       return r;
     endfunction
 
-    // Ends the flow, or parks it as ending when its final gap cannot go out
-    function automatic void finish_flow(ref flow_rec_t r, ref retire_t rt, input end_reason_e why,
-                                        input logic [7:0] tag, input flow_id_t id, input bit full,
-                                        input logic [63:0] ts, input logic [15:0] h2);
-      rec_flags_t f;
-      bit pending;
-      if (why == END_RST) r.body.state = FST_RESET;
-      pending = r.body.dirs[0].rsum.gap_pending | r.body.dirs[1].rsum.gap_pending;
-      if (pending && full) begin
-        r.body.state = FST_ENDING;
-        r.body.byte_limit = 24'(why);
-        return;
+    // Anomaly flags already reported for the flow of the current item
+    logic [7:0] anom_told;
+
+    function void tell(ref flow_rec_t r, input flow_id_t id);
+      logic [7:0] raised;
+      raised = r.body.anomalies & ~anom_told;
+      raised[ANOM_WRITE_ERR] = 0;
+      if (raised != 0) begin
+        put_ev(EVT_ANOMALY, 0, 0, END_NONE, id, r);
+        exp_ev[$].body.anomalies = raised;
+        anom_told = r.body.anomalies;
       end
+    endfunction
+
+    function void end_gaps(ref flow_rec_t r, input flow_id_t id, input logic [63:0] ts,
+                           input logic [15:0] h2, input bit rst);
+      rec_flags_t f;
       f = base_flags(r);
       f.flow_end = 1;
-      f.rst = (why == END_RST);
+      f.rst = rst;
       for (int d = 0; d < 2; d++) begin
         if (r.body.dirs[d].rsum.gap_pending) begin
           put_od(gap_rec(
@@ -238,8 +250,26 @@ package tcpt_model_pkg;
                  h2
                  ));
           r.body.dirs[d].rsum.gap_pending = 0;
+          r.body.anomalies[ANOM_GAP] = 1;
         end
       end
+    endfunction
+
+    // Ends the flow, or parks it as ending when its final gap cannot go out
+    function automatic void finish_flow(ref flow_rec_t r, ref retire_t rt, input end_reason_e why,
+                                        input logic [7:0] tag, input flow_id_t id, input bit full,
+                                        input logic [63:0] ts, input logic [15:0] h2);
+      rec_flags_t f;
+      bit pending;
+      if (why == END_RST) r.body.state = FST_RESET;
+      pending = r.body.dirs[0].rsum.gap_pending | r.body.dirs[1].rsum.gap_pending;
+      if (pending && full) begin
+        r.body.state = FST_ENDING;
+        r.body.end_reason = why;
+        return;
+      end
+      end_gaps(r, id, ts, h2, why == END_RST);
+      tell(r, id);
       put_ev(EVT_FLOW_END, tag, 0, why, id, r);
       r.body.valid = 0;
       rt.end_flow  = 1;
@@ -257,6 +287,7 @@ package tcpt_model_pkg;
         return;
       end
       if (r.body.dirs[d].rsum.gap_pending) begin
+        r.body.anomalies[ANOM_GAP] = 1;
         put_od(gap_rec(
                o.hdr.flow_id,
                d[0],
@@ -279,6 +310,8 @@ package tcpt_model_pkg;
       bit full;
       item_cnt = '0;
       full = qfull[queue_of(dp.desc.h2[15:0])];
+      if (dp.desc.kind == KIND_EXC && dp.desc.pkt.err != PERR_NONE && dp.desc.pkt.err != PERR_PROTO)
+        full = qfull[0];
       if (dp.desc.kind == KIND_EXC || dp.load == LOAD_UNTRACKED) begin
         untracked(dp, full);
       end else begin
@@ -313,6 +346,12 @@ package tcpt_model_pkg;
           id = dp.flow_id;
           id.gen = dp.rec.body.gen;
           ended = dp.rec;
+          anom_told = ended.body.anomalies;
+          // The record is gone after this, so final gaps that find the queue full are lost
+          if (full && (ended.body.dirs[0].rsum.gap_pending || ended.body.dirs[1].rsum.gap_pending))
+            item_cnt[CNT_QUEUE_SKIP] = 1;
+          else end_gaps(ended, id, k.pkt.ts, k.h2[15:0], 0);
+          tell(ended, id);
           // The anomaly flags of the specification: bit 6 marks a failed write-back
           if (k.cmd.op == CMD_WERR_END) ended.body.anomalies[ANOM_WRITE_ERR] = 1'b1;
           put_ev(EVT_FLOW_END, k.cmd.tag, 0,
@@ -325,6 +364,19 @@ package tcpt_model_pkg;
         put_ret(rt);
         return;
       end
+      untracked_pkt(dp, full, rt);
+      put_ret(rt);
+    endfunction
+
+    // A packet without a flow to join, also one behind the end of its flow
+    function void untracked_pkt(dispatch_t dp, bit full, ref retire_t rt);
+      kdesc_t k;
+      bit want;
+      bit bad;
+      rec_flags_t f;
+      odesc_t o;
+      int unsigned len;
+      k = dp.desc;
       rt.store_cell = k.pkt.store_cell;
       rt.free_frame = 1;
       f = '0;
@@ -360,7 +412,6 @@ package tcpt_model_pkg;
           rt.free_frame = 0;
         end
       end
-      put_ret(rt);
     endfunction
 
     function void command(dispatch_t dp, bit full);
@@ -382,7 +433,9 @@ package tcpt_model_pkg;
       rt.ecell = dp.ecell;
       id = dp.flow_id;
       id.gen = r.body.gen;
+      anom_told = r.body.anomalies;
       quiet = now - r.body.last_seen;
+      if (quiet[31]) quiet = 0;
       if (!r.body.valid) begin
         rt.end_flow = 1;
         if (c.src == CSRC_HOST)
@@ -399,13 +452,13 @@ package tcpt_model_pkg;
           end
           CMD_DELETE, CMD_FLUSH: begin
             if (r.body.state == FST_ENDING)
-              finish_flow(r, rt, end_reason_e'(r.body.byte_limit[2:0]), c.tag, id, full, ts, h2);
+              finish_flow(r, rt, end_reason_e'(r.body.end_reason), c.tag, id, full, ts, h2);
             else finish_flow(r, rt, END_HOST, c.tag, id, full, ts, h2);
             if (c.src == CSRC_HOST) put_ev(EVT_CMD_DONE, c.tag, 0, END_NONE, id, r);
           end
           CMD_AGE: begin
             if (r.body.state == FST_ENDING)
-              finish_flow(r, rt, end_reason_e'(r.body.byte_limit[2:0]), c.tag, id, full, ts, h2);
+              finish_flow(r, rt, end_reason_e'(r.body.end_reason), c.tag, id, full, ts, h2);
             else if ((r.body.state == FST_CLOSED || r.body.state == FST_RESET) &&
                      quiet > cfg.closed_timeout)
               finish_flow(r, rt, END_FIN, c.tag, id, full, ts, h2);
@@ -451,6 +504,7 @@ package tcpt_model_pkg;
       odesc_t o;
       string what;
       int sc;
+      bit reuse;
 
       k = dp.desc;
       p = k.pkt;
@@ -468,34 +522,47 @@ package tcpt_model_pkg;
       id.bucket = side_bucket[dp.ecell];
       id.way = side_way[dp.ecell];
       id.gen = r.body.gen;
+      anom_told = r.body.anomalies;
+      reuse = !fresh && r.body.key.proto == PROTO_TCP && k.ho.state == HO_DONE &&
+          (k.ho.isn_init != r.body.dirs[0].isn || k.ho.isn_resp != r.body.dirs[1].isn);
 
-      if (!r.body.valid) begin
-        rt.end_flow = 1;
-      end else if (r.body.state != FST_ENDING) begin
-        // Port reuse
-        if (!fresh && r.body.key.proto == PROTO_TCP && k.ho.state == HO_DONE &&
-            (k.ho.isn_init != r.body.dirs[0].isn || k.ho.isn_resp != r.body.dirs[1].isn)) begin
+      if (!r.body.valid || r.body.state == FST_ENDING) begin
+        rt.end_flow = !r.body.valid;
+        untracked_pkt(dp, full, rt);
+      end else if (reuse && full &&
+                   (r.body.dirs[0].rsum.gap_pending || r.body.dirs[1].rsum.gap_pending)) begin
+        // The old flow waits to send its final gaps, and the packet is untracked
+        r.body.state = FST_ENDING;
+        r.body.end_reason = END_REUSED;
+        untracked_pkt(dp, full, rt);
+      end else begin
+        // Port reuse ends the old flow with its final gaps
+        if (reuse) begin
           f = base_flags(r);
           f.flow_end = 1;
           for (int x = 0; x < 2; x++)
-          if (!full && r.body.dirs[x].rsum.gap_pending)
+          if (r.body.dirs[x].rsum.gap_pending) begin
             put_od(gap_rec(
                    id,
                    x[0],
                    r.body.dirs[x].rsum.gap_start,
-                   r.body.dirs[x].rcv_nxt,
+                   r.body.dirs[x].rcv_nxt - 32'(r.body.dirs[x].fin),
                    offset_of(
                        r.body.dirs[x]
-                   ),
+                   ) - 64'(r.body.dirs[x].fin),
                    p.ts,
                    f,
                    k.h2[15:0]
                    ));
+            r.body.anomalies[ANOM_GAP] = 1;
+          end
+          tell(r, id);
           put_ev(EVT_FLOW_END, 0, 0, END_REUSED, id, r);
           item_cnt[CNT_REUSED_PORTS] = 1;
           r.body.gen++;
           r = start_flow(r, k, now);
           r.body.anomalies[ANOM_REUSED] = 1;
+          anom_told = 0;
           id.gen = r.body.gen;
           fresh = 1;
         end
@@ -516,10 +583,10 @@ package tcpt_model_pkg;
                  REC_DATA, id, d[0], offset_of(r.body.dirs[d]), 0, p.ts, f, k.h2[15:0], 0, 0));
         end
 
-        if (!udp && !p.flags.syn && r.body.dirs[d].wscale == 15) begin
+        if (!udp && !p.flags.syn && !r.body.dirs[d].started) begin
           r.body.dirs[d].isn = p.seq - 1;
           r.body.dirs[d].rcv_nxt = p.seq;
-          r.body.dirs[d].wscale = 14;
+          r.body.dirs[d].started = 1;
           r.body.dirs[d].hi_ack = p.flags.ack ? p.ack : 0;
         end
 
@@ -666,6 +733,7 @@ package tcpt_model_pkg;
               s.isn = r.body.dirs[d].isn;
               s.overlap_last_wins = cfg.overlap_last_wins;
               exp_rseg.push_back(s);
+              tell(r, id);
               cells[dp.ecell] = r;
               return;
             end
@@ -693,12 +761,14 @@ package tcpt_model_pkg;
                 keep_cell.push_back(dp.ecell);
                 keep_frame.push_back(int'(p.store_cell));
               end
+              tell(r, id);
               cells[dp.ecell] = r;
               return;
             end
           end
           if (what == "rst") finish_flow(r, rt, END_RST, 0, id, full, p.ts, k.h2[15:0]);
         end
+        if (r.body.valid) tell(r, id);
       end
       cells[dp.ecell] = r;
       rt.rec = r;
@@ -714,12 +784,19 @@ package tcpt_model_pkg;
       r = cells[rr.ecell];
       d = rr.dir;
       full = qfull[queue_of(side_h2[rr.ecell])];
+      anom_told = r.body.anomalies;
       case (rr.kind)
         RRET_OUTPUT: begin
           retire_t unused;
           unused = '0;
           emit_bytes(r, unused, d, r.body.dirs[d].isn + 1 + rr.odesc.hdr.offset[31:0], rr.odesc,
                      full);
+          if (rr.odesc.hdr.rtype == REC_GAP && !full) r.body.anomalies[ANOM_GAP] = 1;
+          if (full && rr.odesc.free_frame && rr.odesc.src == OSRC_STORE &&
+              skip_cell.size() < NOTICE_LIMIT) begin
+            skip_cell.push_back(rr.ecell);
+            skip_frame.push_back(int'(rr.odesc.store_cell));
+          end
         end
         RRET_SUMMARY, RRET_HANDBACK: begin
           if (rr.kind == RRET_SUMMARY || rr.processed == r.body.dirs[d].rsum.sent_count) begin
@@ -750,10 +827,25 @@ package tcpt_model_pkg;
               break;
             end
           end
+          foreach (skip_cell[i]) begin
+            if (skip_cell[i] == int'(rr.ecell) && skip_frame[i] == int'(rr.odesc.store_cell)) begin
+              rt.free_frame = 1;
+              skip_cell.delete(i);
+              skip_frame.delete(i);
+              break;
+            end
+          end
           rt.rec = r;
           put_ret(rt);
         end
       endcase
+      if (r.body.valid) begin
+        flow_id_t id;
+        id.bucket = side_bucket[rr.ecell];
+        id.way = side_way[rr.ecell];
+        id.gen = r.body.gen;
+        tell(r, id);
+      end
       cells[rr.ecell] = r;
       close_item();
     endfunction

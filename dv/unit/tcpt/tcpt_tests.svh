@@ -128,6 +128,8 @@ function automatic flow_rec_t made_rec(tflow_t f, logic [31:0] isn0, logic [31:0
   r.body.dirs[1].rcv_nxt = isn1 + 32'd1;
   r.body.dirs[1].window = 16'hffff;
   r.body.dirs[1].wscale = 4'd2;
+  r.body.dirs[0].started = 1'b1;
+  r.body.dirs[1].started = 1'b1;
   return r;
 endfunction
 
@@ -1023,6 +1025,311 @@ task automatic test_acknotice();
   want_cnt[CNT_OOO_SEGMENTS] = 1 + 3 + 4 + 1 + 1;
 endtask
 
+// Back-to-back items of one cell, of every kind the decide stage takes from the last write
+task automatic test_b2b_kinds();
+  tflow_t a;
+  tflow_t p;
+  tflow_t u;
+  logic [63:0] ts;
+  rret_t r;
+  dispatch_t dp;
+  idle_pct = 0;
+  ts = 64'd70000;
+  a = mk_flow(40, 0, 140);
+  p = mk_flow(41, 0, 141);
+  u = mk_flow(42, 1, 142);
+  count_b2b = 1;
+  // Handshake flow: data both ways, a hole, an ACK past it, out-of-window items, a FIN
+  open_flow(a, 32'd5000, 32'd9000, 1'b1, 4'd2, 16'd4000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd5001, 32'd9001, F_PSH_ACK, 100, 16'd4000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd9001, 32'd5101, F_PSH_ACK, 60, 16'd4000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd5201, 32'd9061, F_PSH_ACK, 100, 16'd4000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd5301, 32'd9061, F_PSH_ACK, 100, 16'd4000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd9061, 32'd5150, F_PSH_ACK, 40, 16'd4000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd9001, 32'd5150, F_PSH_ACK, 30, 16'd4000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd90000, 32'd5150, F_PSH_ACK, 30, 16'd4000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd90000, 32'd5150, F_RST, 0, 16'd0, ts));
+  send(mk_cmd(a, LOAD_JOIN, CMD_SET_ACTION, 8'd1, ts));
+  disp_q[$].desc.cmd.action = ACT_BYPASS;
+  disp_q[$].desc.cmd.byte_limit = 24'd120;
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd9101, 32'd5150, F_PSH_ACK, 50, 16'd4000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd9151, 32'd5150, F_PSH_ACK, 50, 16'd4000, ts));
+  send(mk_cmd(a, LOAD_JOIN, CMD_QUERY, 8'd2, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd9201, 32'd5150, F_FIN_ACK, 0, 16'd4000, ts));
+  send(mk_cmd(a, LOAD_JOIN, CMD_AGE, 8'd0, ts + 64'd16));
+  // Pickup flow whose second direction starts on the next item
+  send(mk_pkt(p, LOAD_NEW, 1'b0, 32'd700, 32'd0, 8'h08, 20, 16'd100, ts));
+  send(mk_pkt(p, LOAD_JOIN, 1'b1, 32'd300, 32'd720, F_PSH_ACK, 20, 16'd100, ts));
+  send(mk_pkt(p, LOAD_JOIN, 1'b1, 32'd320, 32'd720, F_PSH_ACK, 20, 16'd100, ts));
+  // UDP datagrams
+  send(mk_pkt(u, LOAD_NEW, 1'b0, 0, 0, 8'h00, 30, 16'd0, ts));
+  for (int i = 0; i < 4; i++) send(mk_pkt(u, LOAD_JOIN, 1'(i), 0, 0, 8'h00, 10 + i, 16'd0, ts));
+  drain();
+  // Return items of one cell back to back, then with dispatches of the same cell between them
+  r = '0;
+  r.ecell = ECELL_W'(a.slot);
+  r.dir = 1'b0;
+  r.kind = RRET_SUMMARY;
+  r.rcv_nxt = 32'd5101;
+  r.rsum.hole_end = 32'd5201;
+  r.rsum.range_count = 4'd2;
+  give(r);
+  r.kind = RRET_OUTPUT;
+  r.odesc.hdr.rtype = REC_GAP;
+  r.odesc.hdr.flow_id = {a.bucket, a.way, a.gen};
+  r.odesc.hdr.offset = 64'd100;
+  r.odesc.hdr.len = 32'd100;
+  r.odesc.h2_low = a.h2[15:0];
+  give(r);
+  r.kind = RRET_OUTPUT;
+  r.odesc.hdr.rtype = REC_DATA;
+  r.odesc.hdr.offset = 64'd200;
+  r.odesc.hdr.len = 32'd200;
+  r.odesc.src = OSRC_SEGMENT;
+  r.odesc.block = 20'd9;
+  give(r);
+  r.odesc = '0;
+  r.kind = RRET_HANDBACK;
+  r.rcv_nxt = 32'd5401;
+  r.processed = model.cells[a.slot].body.dirs[0].rsum.sent_count;
+  give(r);
+  for (int i = 0; i < got_rseg.size(); i++) begin
+    r = '0;
+    r.kind = RRET_RETIRE;
+    r.ecell = got_rseg[i].ecell;
+    r.odesc.store_cell = got_rseg[i].desc.pkt.store_cell;
+    r.odesc.free_frame = 1'b1;
+    give(r);
+    send(mk_cmd(a, LOAD_JOIN, CMD_QUERY, 8'(10 + i), ts));
+  end
+  got_rseg.delete();
+  drain();
+  // Port reuse followed at once by the new flow's data, then a delete and packets behind it
+  dp = mk_pkt(a, LOAD_JOIN, 1'b0, 32'd20001, 32'd30001, F_ACK, 0, 16'd4000, ts);
+  dp.desc.ho = done_note(1'b0, 32'd20000, 32'd30000, 1'b0, 4'd0, 4'd0);
+  send(dp);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd20001, 32'd30001, F_PSH_ACK, 70, 16'd4000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd30001, 32'd20071, F_PSH_ACK, 70, 16'd4000, ts));
+  send(mk_cmd(a, LOAD_JOIN, CMD_DELETE, 8'd3, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd20071, 32'd30071, F_PSH_ACK, 70, 16'd4000, ts));
+  send(mk_cmd(a, LOAD_JOIN, CMD_QUERY, 8'd4, ts));
+  drain();
+  count_b2b = 0;
+  $display("same-cell decisions in consecutive cycles: %0d segments, %0d commands, %0d returns",
+           b2b_kind[0], b2b_kind[1], b2b_kind[2]);
+  if (b2b_kind[0] < 15 || b2b_kind[1] < 4 || b2b_kind[2] < 4)
+    fail("too few back-to-back decisions of one cell");
+endtask
+
+// Flows ended from the record in the dispatch send their pending gaps before the flow end
+task automatic test_endgaps();
+  tflow_t v;
+  tflow_t w;
+  logic [63:0] ts;
+  dispatch_t dp;
+  ts = 64'd80000;
+  v = mk_flow(43, 0, 150);
+  w = mk_flow(44, 0, 151);
+  dp = mk_cmd(v, LOAD_UNTRACKED, CMD_VICTIM, 8'd0, ts);
+  dp.desc.cmd.src = CSRC_CTXM;
+  dp.rec = made_rec(v, 32'd1000, 32'd500, 16'd0, 32'd2000);
+  dp.rec.body.dirs[0].rsum.gap_pending = 1'b1;
+  dp.rec.body.dirs[0].rsum.gap_start = 32'd1301;
+  dp.rec.body.dirs[1].rcv_nxt = 32'd2301;
+  dp.rec.body.dirs[1].rsum.gap_pending = 1'b1;
+  dp.rec.body.dirs[1].rsum.gap_start = 32'd2101;
+  send(dp);
+  dp = mk_cmd(w, LOAD_UNTRACKED, CMD_WERR_END, 8'd0, ts);
+  dp.desc.cmd.src = CSRC_CTXM;
+  dp.rec = made_rec(w, 32'd10, 32'd90, 16'd0, 32'd20);
+  dp.rec.body.dirs[0].rsum.gap_pending = 1'b1;
+  dp.rec.body.dirs[0].rsum.gap_start = 32'd51;
+  dp.rec.body.anomalies[ANOM_GAP] = 1'b1;
+  send(dp);
+  drain();
+  // Offsets worked out by hand
+  want_record(REC_GAP, 64'd300, 32'd200);
+  want_record(REC_GAP, 64'd100, 32'd200);
+  want_record(REC_GAP, 64'd40, 32'd50);
+  want_gaps = 3;
+  want_end[END_REPLACED] = 1;
+  want_end[END_WRITE_ERR] = 1;
+  want_evtype[EVT_ANOMALY] = 1;
+endtask
+
+// A port reuse that meets a full queue while the old flow has a pending gap
+task automatic test_reusefull();
+  tflow_t a;
+  logic [63:0] ts;
+  dispatch_t dp;
+  ts = 64'd90000;
+  a = mk_flow(45, 0, 160);
+  open_flow(a, 32'd100, 32'd200, 1'b0, 4'd0, 16'd5000, ts);
+  drain();
+  queue_full = '1;
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd101, 32'd201, F_PSH_ACK, 80, 16'd5000, ts));
+  dp = mk_pkt(a, LOAD_JOIN, 1'b0, 32'd7001, 32'd8001, F_PSH_ACK, 40, 16'd5000, ts);
+  dp.desc.ho = done_note(1'b0, 32'd7000, 32'd8000, 1'b0, 4'd0, 4'd0);
+  send(dp);
+  drain();
+  queue_full = '0;
+  send(mk_cmd(a, LOAD_JOIN, CMD_AGE, 8'd0, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd7041, 32'd8001, F_PSH_ACK, 40, 16'd5000, ts));
+  drain();
+  want_record(REC_GAP, 64'd0, 32'd80);
+  want_gaps = 1;
+  want_end[END_REUSED] = 1;
+  want_cnt[CNT_REUSED_PORTS] = 0;
+  want_cnt[CNT_UNTRACKED] = 2;
+endtask
+
+// Exception records of malformed frames read the flag of queue 0
+task automatic test_excqueue();
+  tflow_t f;
+  logic [63:0] ts;
+  dispatch_t dp;
+  int exc;
+  ts = 64'd95000;
+  f = mk_flow(46, 0, 170);
+  f.h2 = 32'h0000_8000;
+  cfg.exc_malformed_en = 1'b1;
+  cfg.exc_other_en = 1'b1;
+  model.cfg = cfg;
+  for (int pass = 0; pass < 2; pass++) begin
+    queue_full = (pass == 0) ? 16'h0001 : 16'h0100;
+    dp = mk_pkt(f, LOAD_UNTRACKED, 1'b1, 32'd1, 32'd2, F_PSH_ACK, 300, 16'd0, ts);
+    dp.desc.kind = KIND_EXC;
+    dp.desc.pkt.err = PERR_L4_CSUM;
+    send(dp);
+    dp = mk_pkt(f, LOAD_UNTRACKED, 1'b0, 32'd1, 32'd2, 8'h00, 20, 16'd0, ts);
+    dp.desc.kind = KIND_EXC;
+    dp.desc.pkt.proto = 8'd47;
+    send(dp);
+    drain();
+  end
+  queue_full = '0;
+  // Queue 0 full lets only the other-protocol record out, queue 8 full only the malformed one
+  exc = 0;
+  foreach (seen_ods[i]) begin
+    if (seen_ods[i].hdr.rtype == REC_EXCEPTION) begin
+      if (seen_ods[i].hdr.err != ((exc == 0) ? PERR_NONE : PERR_L4_CSUM))
+        fail($sformatf("exception record %0d has error class %0d", exc, seen_ods[i].hdr.err));
+      exc++;
+    end
+  end
+  if (exc != 2) fail($sformatf("%0d exception records, expected 2", exc));
+  want_cnt[CNT_QUEUE_SKIP] = 2;
+endtask
+
+// Anomaly events: one per flag when it is first raised
+task automatic test_anomaly();
+  tflow_t a;
+  logic [63:0] ts;
+  dispatch_t dp;
+  ts = 64'd99000;
+  a = mk_flow(47, 0, 180);
+  open_flow(a, 32'd1000, 32'd2000, 1'b0, 4'd0, 16'd500, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd9000, 32'd2001, F_RST, 0, 16'd0, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd9001, 32'd2001, F_RST, 0, 16'd0, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd9000, 32'd2001, F_PSH_ACK, 10, 16'd5000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd900, 32'd2001, F_FIN_ACK, 0, 16'd5000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd9000, 32'd2001, F_PSH_ACK, 10, 16'd5000, ts));
+  drain();
+  queue_full = '1;
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1001, 32'd2001, F_PSH_ACK, 50, 16'd5000, ts));
+  drain();
+  queue_full = '0;
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1051, 32'd2001, F_PSH_ACK, 50, 16'd5000, ts));
+  dp = mk_pkt(a, LOAD_JOIN, 1'b0, 32'd4001, 32'd6001, F_ACK, 0, 16'd5000, ts);
+  dp.desc.ho = done_note(1'b0, 32'd4000, 32'd6000, 1'b0, 4'd0, 4'd0);
+  send(dp);
+  drain();
+  if (seen_anomaly != 8'b1010_0111)
+    fail($sformatf("anomaly events raised %b, expected 10100111", seen_anomaly));
+  want_evtype[EVT_ANOMALY] = 5;
+  want_gaps = 1;
+endtask
+
+// The end reason of an ending flow and the directions not started have fields of their own
+task automatic test_endreason();
+  tflow_t a;
+  tflow_t n;
+  logic [63:0] ts;
+  dispatch_t dp;
+  ts = 64'd120000;
+  a = mk_flow(48, 0, 190);
+  n = mk_flow(49, 0, 191);
+  open_flow(a, 32'd100, 32'd200, 1'b0, 4'd0, 16'd5000, ts);
+  send(mk_cmd(a, LOAD_JOIN, CMD_SET_ACTION, 8'd1, ts));
+  disp_q[$].desc.cmd.action = ACT_BYPASS;
+  disp_q[$].desc.cmd.byte_limit = 24'd3000;
+  drain();
+  queue_full = '1;
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd101, 32'd201, F_PSH_ACK, 80, 16'd5000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd181, 32'd201, F_RST, 0, 16'd0, ts));
+  drain();
+  if (seen_rets[$].rec.body.state != FST_ENDING || seen_rets[$].rec.body.end_reason != END_RST ||
+      seen_rets[$].rec.body.byte_limit != 24'd3000)
+    fail("ending flow lost its reason or its byte limit");
+  queue_full = '0;
+  send(mk_cmd(a, LOAD_JOIN, CMD_AGE, 8'd0, ts));
+  // An inserted flow has neither direction started until it sends
+  dp = mk_cmd(n, LOAD_NEW, CMD_INSERT, 8'd5, ts);
+  dp.desc.cmd.action = ACT_REASSEMBLE;
+  send(dp);
+  send(mk_pkt(n, LOAD_JOIN, 1'b1, 32'd4444, 32'd0, 8'h08, 10, 16'd7, ts));
+  drain();
+  if (seen_rets[$].rec.body.dirs[0].started || !seen_rets[$].rec.body.dirs[1].started ||
+      seen_rets[$].rec.body.dirs[0].wscale != 4'd14)
+    fail("direction start markers wrong after the first packet of an inserted flow");
+  want_end[END_RST] = 1;
+endtask
+
+// The frame of a returned record skipped for a full queue is freed by its segment's retire
+task automatic test_skipfree();
+  tflow_t a;
+  logic [63:0] ts;
+  rret_t r;
+  int found;
+  ts = 64'd130000;
+  a = mk_flow(50, 0, 200);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1101, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  r = '0;
+  r.kind = RRET_OUTPUT;
+  r.ecell = ECELL_W'(a.slot);
+  r.dir = 1'b0;
+  r.odesc.hdr.rtype = REC_DATA;
+  r.odesc.hdr.flow_id = {a.bucket, a.way, a.gen};
+  r.odesc.hdr.len = 32'd100;
+  r.odesc.h2_low = a.h2[15:0];
+  r.odesc.src = OSRC_STORE;
+  r.odesc.store_cell = PS_CELL_W'(900);
+  r.odesc.byte_offset = 12'd54;
+  r.odesc.free_frame = 1'b1;
+  queue_full = '1;
+  give(r);
+  drain();
+  queue_full = '0;
+  r = '0;
+  r.kind = RRET_RETIRE;
+  r.ecell = ECELL_W'(a.slot);
+  r.odesc.store_cell = PS_CELL_W'(900);
+  give(r);
+  give(r);
+  drain();
+  found = 0;
+  foreach (seen_rets[i]) begin
+    if (seen_rets[i].store_cell == PS_CELL_W'(900)) begin
+      if (seen_rets[i].free_frame != (found == 0)) fail("skipped frame freed wrongly");
+      found++;
+    end
+  end
+  if (found != 2) fail($sformatf("%0d retires of the skipped frame, expected 2", found));
+  want_cnt[CNT_QUEUE_SKIP] = 1;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "inorder": test_inorder();
@@ -1041,6 +1348,13 @@ task automatic run_test(string name);
     "finwin": test_finwin();
     "werr": test_werr();
     "acknotice": test_acknotice();
+    "b2b_kinds": test_b2b_kinds();
+    "endgaps": test_endgaps();
+    "reusefull": test_reusefull();
+    "excqueue": test_excqueue();
+    "anomaly": test_anomaly();
+    "endreason": test_endreason();
+    "skipfree": test_skipfree();
     "reset": test_reset();
     "latency": test_latency();
     default: $fatal(1, "unknown test %s", name);
