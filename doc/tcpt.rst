@@ -304,10 +304,28 @@ Actions
 Out-of-order path
 -----------------
 
-A segment for mly_reasm leaves as ``rseg_t`` with ``dir`` = the packet's dir, ``rdir = d`` and the
-direction's ``rcv_nxt``, ``wrap`` and ``isn`` after the decision. Its retire comes back as
-``RRET_RETIRE``, so the engine does not retire it. Note that a pure ACK counts in ``sent_count``
-of the reverse direction, whose hole it concerns.
+A segment for mly_reasm leaves as ``rseg_t`` with ``op = ROP_SEGMENT``, ``dir`` = the packet's
+dir, ``rdir = d``, the direction's ``rcv_nxt``, ``wrap`` and ``isn`` after the decision, the same
+three of direction ``!d`` in ``reverse``, and the record's ``rrec_valid`` and ``rrec_block``.
+``fresh`` is set on the segment that sets ``ooo_active`` of a direction where it was clear. Its
+retire comes back as ``RRET_RETIRE``, so the engine does not retire it. Note that a pure ACK counts
+in ``sent_count`` of the reverse direction, whose hole it concerns.
+
+Three more kinds of item go to mly_reasm, each with the positions of direction 0 and its retire
+coming back from there. They count in no ``sent_count``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - sent for
+   * - ``ROP_AGE``
+     - a ``CMD_AGE`` that leaves a flow live with ``ooo_active`` in a direction
+   * - ``ROP_EVICT``
+     - every ``CMD_EVICT`` of a live flow
+   * - ``ROP_END``
+     - every end of a live flow by an RST or a command, when the record has ``rrec_valid`` or
+       ``ooo_active`` in a direction
 
 A hole is abandoned by any acknowledgment past its start, so a segment with payload or FIN whose
 ACK passes ``rcv_nxt`` of a reverse direction with ``ooo_active`` tells mly_reasm as well. When
@@ -338,12 +356,19 @@ with the next pure ACK or notice.
      - ``odesc`` is queued like an in-order record, with the same full-queue and gap handling
        (the start sequence number is ``isn + 1 + hdr.offset[31:0]``)
    * - ``RRET_SUMMARY``
-     - sets ``rcv_nxt``, ``wrap``, ``range_count``, ``hole_end``, ``blocks``, ``at_quota``
+     - sets ``rcv_nxt``, ``wrap``, ``range_count``, ``hole_end``, ``blocks``, ``at_quota``, takes
+       ``fin`` as an in-order FIN does, ORs ``anomalies`` into the record and copies
+       ``rrec_valid`` and ``rrec_block``
    * - ``RRET_HANDBACK``
      - when ``processed == sent_count``: as the summary, and clears ``ooo_active`` and
-       ``sent_count``. Otherwise ignored.
+       ``sent_count``. Otherwise only ``anomalies``, ``rrec_valid`` and ``rrec_block`` apply.
    * - ``RRET_RETIRE``
      - a retire with the cell's current record, ``free_frame`` and ``store_cell`` from ``odesc``
+
+An ``RRET_OUTPUT`` record from the packet store with ``free_frame`` that is skipped for a full
+queue would leave its frame behind, because mly_reasm clears ``free_frame`` on the retire of its
+segment. The engine keeps the cell and frame of up to four such records and sets ``free_frame`` on
+the first ``RRET_RETIRE`` that matches both.
 
 Return items pass the same decide stage as dispatches, in arrival order, so a hand-back is applied
 before the retire that follows it.
@@ -365,7 +390,7 @@ Commands and untracked descriptors
    * - ``CMD_AGE``
      - ends with ``END_FIN`` when the state is ``FST_CLOSED`` or ``FST_RESET`` and ``now -
        last_seen > closed_timeout``, else with ``END_IDLE`` when ``now - last_seen >
-       idle_timeout``. ``now`` is ``desc.pkt.ts >> time_shift``, and a negative ``now -
+       idle_timeout``. ``now`` is ``desc.cmd.ts >> time_shift``, and a negative ``now -
        last_seen`` (bit 31 set) counts as zero.
    * - ``CMD_VICTIM`` (``LOAD_UNTRACKED``)
      - the pending gaps of ``rec`` to the queue of ``desc.h2`` (lost with ``CNT_QUEUE_SKIP`` when
@@ -433,15 +458,18 @@ Known limitations
   records decided before: at most ``OD_DEPTH + 2 * MAX_OD`` (10), and one to three in normal
   traffic. mly_out reserves one record per engine and holds an engine back beyond that, so a
   queue without credits can still hold an engine that had records for it in flight.
-* ``CMD_EVICT`` does nothing in the engine. A port reuse, a victim end and a write-error end do
-  not release the old flow's reassembly state.
+* A port reuse, a victim end and a write-error end do not send ``ROP_END``, so the old flow's
+  buffered data stays with the cell until it drains.
+* With four skipped ``RRET_OUTPUT`` frames outstanding, a further one is not freed.
+* The hole timeout of ``ROP_AGE`` is checked by mly_reasm after the engine has taken its own
+  idle and closed decision on the same command, not before.
 * A victim or write-error end whose queue is full loses its final gaps, because its record is not
   kept. The gaps go to the queue of ``desc.h2``, which the context manager must set to the
   victim's H2.
 * The build stage repeats the decision logic of the decide stage, which costs area.
 * With four notices outstanding whose records hold their frames, the ACK of a further settled
   segment is not passed on.
-* An ``RRET_OUTPUT`` record skipped for a full queue does not free its frame or block.
+* An ``RRET_OUTPUT`` record from segment memory skipped for a full queue does not free its block.
 * The stream offset has 48 significant bits and wraps after 2^48 bytes. ``bytes`` of a direction
   has 34 bits and wraps after 16 GiB.
 
@@ -513,3 +541,8 @@ that makes no progress for 3,000 cycles or runs past 200,000.
      - anomaly events for the first RST, data and FIN out of window, the first gap, a port reuse
    * - ``endreason``
      - an RST end parked for a full queue keeps its byte limit, directions of an inserted flow
+   * - ``skipfree``
+     - the frame of a returned record skipped for a full queue, freed by the next retire
+   * - ``reasmops``
+     - fresh marks and reverse positions, age and eviction items, ends by RST and delete with
+       reassembly state, summary with FIN and anomalies, refused hand-back

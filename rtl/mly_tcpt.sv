@@ -203,7 +203,9 @@ module mly_tcpt
     s0_item.is_rret = rret_grant;
     s0_item.disp = i_disp;
     s0_item.rret = i_rret;
-    s0_item.now = RTIME_W'(i_disp.desc.pkt.ts >> i_cfg.time_shift);
+    // Commands carry their own time
+    s0_item.ts = (i_disp.desc.kind == KIND_CMD) ? i_disp.desc.cmd.ts : i_disp.desc.pkt.ts;
+    s0_item.now = RTIME_W'(s0_item.ts >> i_cfg.time_shift);
     s0_item.seq_end = i_disp.desc.pkt.seq + 32'(i_disp.desc.pkt.pl_len);
     s0_item.seq_end_fin = i_disp.desc.pkt.seq + 32'(i_disp.desc.pkt.pl_len) + 32'd1;
     if (rret_grant) begin

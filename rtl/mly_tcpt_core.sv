@@ -255,6 +255,7 @@ module mly_tcpt_core
       input tstate_t st, input titem_t item, input cfg_t cfg, input disposition_e disp,
       input logic dir, input dir_state_t prior, input dir_state_t reverse, input flow_id_t id,
       input logic fin, input logic ack_pass, input logic [31:0] end_rel, input logic notice_room);
+    flow_rec_t prior_rec;
     kdesc_t desc;
     pdesc_t pkt;
     logic queue_full;
@@ -275,6 +276,7 @@ module mly_tcpt_core
     odesc_t data;
     action_e action;
 
+    prior_rec = st.rec;
     desc = item.disp.desc;
     pkt = desc.pkt;
     queue_full = item.queue_full;
@@ -393,16 +395,9 @@ module mly_tcpt_core
           end
           st.res.cnt[CNT_OOO_SEGMENTS] = 1'b1;
           st.res.rseg_valid = 1'b1;
-          st.res.rseg.ecell = item.disp.ecell;
-          st.res.rseg.flow_id = id;
-          st.res.rseg.dir = desc.dir;
-          st.res.rseg.rdir = dir;
-          st.res.rseg.desc = desc;
+          st.res.rseg = make_rseg(ROP_SEGMENT, st.rec, item, id, dir, cfg);
           st.res.rseg.desc.pkt.flags.fin = fin;
-          st.res.rseg.rcv_nxt = st.rec.body.dirs[dir].rcv_nxt;
-          st.res.rseg.wrap = st.rec.body.dirs[dir].wrap;
-          st.res.rseg.isn = st.rec.body.dirs[dir].isn;
-          st.res.rseg.overlap_last_wins = cfg.overlap_last_wins;
+          st.res.rseg.fresh = (disp == DISP_OOO) && !prior.rsum.ooo_active;
           st.res.ret_valid = 1'b0;
         end
 
@@ -416,17 +411,9 @@ module mly_tcpt_core
           st.rec.body.dirs[!dir].rsum.sent_count = reverse.rsum.sent_count + 1'b1;
           st.res.cnt[CNT_OOO_SEGMENTS] = 1'b1;
           st.res.rseg_valid = 1'b1;
-          st.res.rseg.ecell = item.disp.ecell;
-          st.res.rseg.flow_id = id;
-          st.res.rseg.dir = desc.dir;
-          st.res.rseg.rdir = dir;
-          st.res.rseg.desc = desc;
+          st.res.rseg = make_rseg(ROP_SEGMENT, st.rec, item, id, dir, cfg);
           st.res.rseg.desc.pkt.pl_len = '0;
           st.res.rseg.desc.pkt.flags.fin = 1'b0;
-          st.res.rseg.rcv_nxt = st.rec.body.dirs[dir].rcv_nxt;
-          st.res.rseg.wrap = st.rec.body.dirs[dir].wrap;
-          st.res.rseg.isn = st.rec.body.dirs[dir].isn;
-          st.res.rseg.overlap_last_wins = cfg.overlap_last_wins;
           st.notice_keep = !st.res.ret.free_frame;
           st.res.ret_valid = 1'b0;
         end
@@ -435,6 +422,7 @@ module mly_tcpt_core
 
     if (disp == DISP_RST) begin
       st = end_flow(st, END_RST, 8'd0, id, queue_full, pkt.ts, item.h2_low);
+      st = end_reassembly(st, prior_rec, item, id, cfg);
     end
     return st;
   endfunction

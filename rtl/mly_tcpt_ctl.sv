@@ -26,6 +26,7 @@ module mly_tcpt_ctl
     icmd_t cmd;
     flow_id_t id;
     logic host;
+    flow_rec_t start_rec;
     cmd = item.disp.desc.cmd;
     host = (cmd.src == CSRC_HOST);
     st.res.ret.free_frame = 1'b0;
@@ -49,7 +50,19 @@ module mly_tcpt_ctl
         st.res.ev_count = 1;
       end
     end else begin
+      start_rec = st.rec;
       st = apply_command(st, item, cfg, id);
+      st = end_reassembly(st, start_rec, item, id, cfg);
+
+      // A live flow with holes hears of age checks and evictions, and mly_reasm retires the item
+      if (!st.res.rseg_valid && st.rec.body.valid &&
+          ((cmd.op == CMD_AGE && (st.rec.body.dirs[0].rsum.ooo_active ||
+                                  st.rec.body.dirs[1].rsum.ooo_active)) || cmd.op == CMD_EVICT)) begin
+        st.res.rseg_valid = 1'b1;
+        st.res.rseg =
+            make_rseg((cmd.op == CMD_AGE) ? ROP_AGE : ROP_EVICT, st.rec, item, id, 1'b0, cfg);
+        st.res.ret_valid = 1'b0;
+      end
     end
     return st;
   endfunction
@@ -86,7 +99,7 @@ module mly_tcpt_ctl
             cmd.tag,
             id,
             item.queue_full,
-            item.disp.desc.pkt.ts,
+            item.ts,
             item.h2_low
         );
         if (cmd.src == CSRC_HOST) begin
@@ -103,16 +116,14 @@ module mly_tcpt_ctl
               cmd.tag,
               id,
               item.queue_full,
-              item.disp.desc.pkt.ts,
+              item.ts,
               item.h2_low
           );
         end else if ((st.rec.body.state == FST_CLOSED || st.rec.body.state == FST_RESET) &&
                      idle > cfg.closed_timeout) begin
-          st = end_flow(st, END_FIN, cmd.tag, id, item.queue_full, item.disp.desc.pkt.ts,
-                        item.h2_low);
+          st = end_flow(st, END_FIN, cmd.tag, id, item.queue_full, item.ts, item.h2_low);
         end else if (idle > cfg.idle_timeout) begin
-          st = end_flow(st, END_IDLE, cmd.tag, id, item.queue_full, item.disp.desc.pkt.ts,
-                        item.h2_low);
+          st = end_flow(st, END_IDLE, cmd.tag, id, item.queue_full, item.ts, item.h2_low);
         end
       end
       default: begin
@@ -138,7 +149,7 @@ module mly_tcpt_ctl
       if (st.rec.body.dirs[d].rsum.gap_pending && item.queue_full) begin
         st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
       end else if (st.rec.body.dirs[d].rsum.gap_pending) begin
-        st = final_gap(st, d, id, desc.pkt.ts, flags, item.h2_low);
+        st = final_gap(st, d, id, item.ts, flags, item.h2_low);
       end
     end
     st = tell_anomalies(st, id);
@@ -207,24 +218,26 @@ module mly_tcpt_ctl
           st.rec.body.anomalies[ANOM_GAP] = 1'b1;
         end
       end
-      RRET_SUMMARY: begin
-        st.rec.body.dirs[dir].rcv_nxt = rret.rcv_nxt;
-        st.rec.body.dirs[dir].wrap = rret.wrap;
-        st.rec.body.dirs[dir].rsum.range_count = rret.rsum.range_count;
-        st.rec.body.dirs[dir].rsum.hole_end = rret.rsum.hole_end;
-        st.rec.body.dirs[dir].rsum.blocks = rret.rsum.blocks;
-        st.rec.body.dirs[dir].rsum.at_quota = rret.rsum.at_quota;
-      end
-      RRET_HANDBACK: begin
-        if (rret.processed == prior.rsum.sent_count) begin
+      RRET_SUMMARY, RRET_HANDBACK: begin
+        // Flow-level fields apply even to a hand-back that is refused
+        st.rec.body.anomalies  = st.rec.body.anomalies | rret.anomalies;
+        st.rec.body.rrec_valid = rret.rrec_valid;
+        st.rec.body.rrec_block = rret.rrec_block;
+        if (rret.kind == RRET_SUMMARY || rret.processed == prior.rsum.sent_count) begin
           st.rec.body.dirs[dir].rcv_nxt = rret.rcv_nxt;
           st.rec.body.dirs[dir].wrap = rret.wrap;
           st.rec.body.dirs[dir].rsum.range_count = rret.rsum.range_count;
           st.rec.body.dirs[dir].rsum.hole_end = rret.rsum.hole_end;
           st.rec.body.dirs[dir].rsum.blocks = rret.rsum.blocks;
           st.rec.body.dirs[dir].rsum.at_quota = rret.rsum.at_quota;
-          st.rec.body.dirs[dir].rsum.ooo_active = 1'b0;
-          st.rec.body.dirs[dir].rsum.sent_count = '0;
+          if (rret.fin) begin
+            st.rec.body.dirs[dir].fin = 1'b1;
+            st.rec.body.state = st.rec.body.dirs[!dir].fin ? FST_CLOSED : FST_HALF_CLOSED;
+          end
+          if (rret.kind == RRET_HANDBACK) begin
+            st.rec.body.dirs[dir].rsum.ooo_active = 1'b0;
+            st.rec.body.dirs[dir].rsum.sent_count = '0;
+          end
         end
       end
       default: begin

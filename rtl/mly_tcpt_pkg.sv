@@ -32,6 +32,7 @@ package mly_tcpt_pkg;
     logic [15:0] h2_low;
     bucket_t bucket;
     way_t way;
+    logic [TS_W-1:0] ts;
     logic [31:0] seq_end;
     logic [31:0] seq_end_fin;
   } titem_t;
@@ -173,6 +174,46 @@ package mly_tcpt_pkg;
     ev.body.bytes0 = 36'(rec.body.dirs[0].bytes);
     ev.body.bytes1 = 36'(rec.body.dirs[1].bytes);
     return ev;
+  endfunction
+
+  // Item for the out-of-order path, positions taken from the record after the decision
+  function automatic rseg_t make_rseg(input rop_e op, input flow_rec_t rec, input titem_t item,
+                                      input flow_id_t id, input logic rdir, input cfg_t cfg);
+    rseg_t seg;
+    rpos_t other;
+    seg = '0;
+    seg.op = op;
+    seg.ecell = item.disp.ecell;
+    seg.flow_id = id;
+    seg.dir = item.disp.desc.dir;
+    seg.rdir = rdir;
+    seg.desc = item.disp.desc;
+    seg.desc.pkt.ts = item.ts;
+    seg.rcv_nxt = rec.body.dirs[rdir].rcv_nxt;
+    seg.wrap = rec.body.dirs[rdir].wrap;
+    seg.isn = rec.body.dirs[rdir].isn;
+    other.rcv_nxt = rec.body.dirs[!rdir].rcv_nxt;
+    other.wrap = rec.body.dirs[!rdir].wrap;
+    other.isn = rec.body.dirs[!rdir].isn;
+    seg.reverse = other;
+    seg.overlap_last_wins = cfg.overlap_last_wins;
+    seg.rrec_valid = rec.body.rrec_valid;
+    seg.rrec_block = rec.body.rrec_block;
+    return seg;
+  endfunction
+
+  // A flow that ends with reassembly state tells mly_reasm, whose retire then stands for the item's
+  function automatic tstate_t end_reassembly(input tstate_t st, input flow_rec_t start_rec,
+                                             input titem_t item, input flow_id_t id,
+                                             input cfg_t cfg);
+    if (st.res.ret.end_flow && start_rec.body.valid && !st.res.rseg_valid &&
+        (start_rec.body.rrec_valid || start_rec.body.dirs[0].rsum.ooo_active ||
+         start_rec.body.dirs[1].rsum.ooo_active)) begin
+      st.res.rseg_valid = 1'b1;
+      st.res.rseg = make_rseg(ROP_END, st.rec, item, id, 1'b0, cfg);
+      st.res.ret_valid = 1'b0;
+    end
+    return st;
   endfunction
 
   // Anomaly event for the flags raised since the last report. The write-error bit only ever

@@ -525,6 +525,7 @@ module tb_tcpt;
     dp.desc.key = f.key;
     dp.desc.h2 = f.h2;
     dp.desc.pkt.ts = ts;
+    dp.desc.cmd.ts = ts;
     dp.desc.cmd.op = op;
     dp.desc.cmd.src = (op == CMD_AGE) ? CSRC_AGE : CSRC_HOST;
     dp.desc.cmd.tag = tag;

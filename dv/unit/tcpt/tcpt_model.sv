@@ -215,6 +215,34 @@ package tcpt_model_pkg;
       return r;
     endfunction
 
+    // Item for the out-of-order path, positions from the record after the decision
+    function automatic rseg_t mk_rseg(rop_e op, flow_rec_t r, dispatch_t dp, flow_id_t id, int d,
+                                      logic [63:0] ts);
+      rseg_t s;
+      s = '0;
+      s.op = op;
+      s.ecell = dp.ecell;
+      s.flow_id = id;
+      s.dir = dp.desc.dir;
+      s.rdir = d[0];
+      s.desc = dp.desc;
+      s.desc.pkt.ts = ts;
+      s.rcv_nxt = r.body.dirs[d].rcv_nxt;
+      s.wrap = r.body.dirs[d].wrap;
+      s.isn = r.body.dirs[d].isn;
+      s.reverse.rcv_nxt = r.body.dirs[1-d].rcv_nxt;
+      s.reverse.wrap = r.body.dirs[1-d].wrap;
+      s.reverse.isn = r.body.dirs[1-d].isn;
+      s.overlap_last_wins = cfg.overlap_last_wins;
+      s.rrec_valid = r.body.rrec_valid;
+      s.rrec_block = r.body.rrec_block;
+      return s;
+    endfunction
+
+    function automatic bit has_reasm(flow_rec_t r);
+      return r.body.rrec_valid || r.body.dirs[0].rsum.ooo_active || r.body.dirs[1].rsum.ooo_active;
+    endfunction
+
     // Anomaly flags already reported for the flow of the current item
     logic [7:0] anom_told;
 
@@ -416,6 +444,7 @@ package tcpt_model_pkg;
 
     function void command(dispatch_t dp, bit full);
       flow_rec_t r;
+      flow_rec_t start;
       retire_t rt;
       icmd_t c;
       flow_id_t id;
@@ -424,7 +453,7 @@ package tcpt_model_pkg;
       logic [63:0] ts;
       logic [15:0] h2;
       c   = dp.desc.cmd;
-      ts  = dp.desc.pkt.ts;
+      ts  = c.ts;
       now = 32'(ts >> cfg.time_shift);
       h2  = dp.desc.h2[15:0];
       r   = (dp.load == LOAD_JOIN) ? cells[dp.ecell] : dp.rec;
@@ -436,6 +465,7 @@ package tcpt_model_pkg;
       anom_told = r.body.anomalies;
       quiet = now - r.body.last_seen;
       if (quiet[31]) quiet = 0;
+      start = r;
       if (!r.body.valid) begin
         rt.end_flow = 1;
         if (c.src == CSRC_HOST)
@@ -467,6 +497,18 @@ package tcpt_model_pkg;
           end
           default:   ;
         endcase
+        if (rt.end_flow && has_reasm(start)) begin
+          cells[dp.ecell] = r;
+          exp_rseg.push_back(mk_rseg(ROP_END, r, dp, id, 0, ts));
+          return;
+        end
+        if (r.body.valid && ((c.op == CMD_AGE && (r.body.dirs[0].rsum.ooo_active ||
+                                                  r.body.dirs[1].rsum.ooo_active)) ||
+                             c.op == CMD_EVICT)) begin
+          cells[dp.ecell] = r;
+          exp_rseg.push_back(mk_rseg((c.op == CMD_AGE) ? ROP_AGE : ROP_EVICT, r, dp, id, 0, ts));
+          return;
+        end
       end
       cells[dp.ecell] = r;
       rt.rec = r;
@@ -721,17 +763,9 @@ package tcpt_model_pkg;
                 r.body.dirs[e].rsum.sent_count++;
               end
               item_cnt[CNT_OOO_SEGMENTS] = 1;
-              s = '0;
-              s.ecell = dp.ecell;
-              s.flow_id = id;
-              s.dir = k.dir;
-              s.rdir = d[0];
-              s.desc = k;
+              s = mk_rseg(ROP_SEGMENT, r, dp, id, d, p.ts);
               s.desc.pkt.flags.fin = fin;
-              s.rcv_nxt = r.body.dirs[d].rcv_nxt;
-              s.wrap = r.body.dirs[d].wrap;
-              s.isn = r.body.dirs[d].isn;
-              s.overlap_last_wins = cfg.overlap_last_wins;
+              s.fresh = (what == "ooo") && !old.rsum.ooo_active;
               exp_rseg.push_back(s);
               tell(r, id);
               cells[dp.ecell] = r;
@@ -744,18 +778,9 @@ package tcpt_model_pkg;
               rseg_t s;
               r.body.dirs[e].rsum.sent_count++;
               item_cnt[CNT_OOO_SEGMENTS] = 1;
-              s = '0;
-              s.ecell = dp.ecell;
-              s.flow_id = id;
-              s.dir = k.dir;
-              s.rdir = d[0];
-              s.desc = k;
+              s = mk_rseg(ROP_SEGMENT, r, dp, id, d, p.ts);
               s.desc.pkt.pl_len = 0;
               s.desc.pkt.flags.fin = 0;
-              s.rcv_nxt = r.body.dirs[d].rcv_nxt;
-              s.wrap = r.body.dirs[d].wrap;
-              s.isn = r.body.dirs[d].isn;
-              s.overlap_last_wins = cfg.overlap_last_wins;
               exp_rseg.push_back(s);
               if (!rt.free_frame) begin
                 keep_cell.push_back(dp.ecell);
@@ -766,7 +791,17 @@ package tcpt_model_pkg;
               return;
             end
           end
-          if (what == "rst") finish_flow(r, rt, END_RST, 0, id, full, p.ts, k.h2[15:0]);
+          if (what == "rst") begin
+            bit held;
+            held = has_reasm(r);
+            finish_flow(r, rt, END_RST, 0, id, full, p.ts, k.h2[15:0]);
+            // The end of a flow with reassembly state retires through mly_reasm
+            if (rt.end_flow && held) begin
+              exp_rseg.push_back(mk_rseg(ROP_END, r, dp, id, 0, p.ts));
+              cells[dp.ecell] = r;
+              return;
+            end
+          end
         end
         if (r.body.valid) tell(r, id);
       end
@@ -799,6 +834,9 @@ package tcpt_model_pkg;
           end
         end
         RRET_SUMMARY, RRET_HANDBACK: begin
+          r.body.anomalies |= rr.anomalies;
+          r.body.rrec_valid = rr.rrec_valid;
+          r.body.rrec_block = rr.rrec_block;
           if (rr.kind == RRET_SUMMARY || rr.processed == r.body.dirs[d].rsum.sent_count) begin
             r.body.dirs[d].rcv_nxt = rr.rcv_nxt;
             r.body.dirs[d].wrap = rr.wrap;
@@ -806,6 +844,10 @@ package tcpt_model_pkg;
             r.body.dirs[d].rsum.hole_end = rr.rsum.hole_end;
             r.body.dirs[d].rsum.blocks = rr.rsum.blocks;
             r.body.dirs[d].rsum.at_quota = rr.rsum.at_quota;
+            if (rr.fin) begin
+              r.body.dirs[d].fin = 1;
+              r.body.state = r.body.dirs[1-d].fin ? FST_CLOSED : FST_HALF_CLOSED;
+            end
             if (rr.kind == RRET_HANDBACK) begin
               r.body.dirs[d].rsum.ooo_active = 0;
               r.body.dirs[d].rsum.sent_count = 0;

@@ -1330,6 +1330,76 @@ task automatic test_skipfree();
   want_cnt[CNT_QUEUE_SKIP] = 1;
 endtask
 
+// Items of the out-of-order channel: fresh marks, positions, age, eviction and ends, return fields
+task automatic test_reasmops();
+  tflow_t a;
+  tflow_t b;
+  logic [63:0] ts;
+  rret_t r;
+  int ops[4];
+  int fresh;
+  ts = 64'd140000;
+  a = mk_flow(51, 0, 210);
+  b = mk_flow(52, 0, 211);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1101, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1301, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  send(mk_cmd(a, LOAD_JOIN, CMD_AGE, 8'd0, ts + 64'd32));
+  send(mk_cmd(a, LOAD_JOIN, CMD_EVICT, 8'd0, ts + 64'd32));
+  disp_q[$].desc.cmd.src = CSRC_SBUF;
+  drain();
+  // Summary with a FIN taken by mly_reasm, an anomaly and the reassembly record pointer
+  r = '0;
+  r.kind = RRET_SUMMARY;
+  r.ecell = ECELL_W'(a.slot);
+  r.dir = 1'b0;
+  r.rcv_nxt = 32'd1402;
+  r.fin = 1'b1;
+  r.anomalies = 8'(1 << ANOM_CONFLICT);
+  r.rrec_valid = 1'b1;
+  r.rrec_block = 20'd55;
+  give(r);
+  // A refused hand-back still brings its anomaly flags and pointer
+  r.kind = RRET_HANDBACK;
+  r.processed = 6'd63;
+  r.anomalies = 8'(1 << ANOM_QUOTA);
+  r.rrec_block = 20'd56;
+  give(r);
+  drain();
+  if (model.cells[a.slot].body.state != FST_HALF_CLOSED) fail("FIN of the summary not taken");
+  // An RST ends the flow, which holds a reassembly record
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd3001, 32'd1402, F_RST, 0, 16'd0, ts));
+  // A delete of a flow with a hole
+  open_flow(b, 32'd500, 32'd600, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(b, LOAD_JOIN, 1'b1, 32'd650, 32'd501, F_PSH_ACK, 10, 16'd20000, ts));
+  send(mk_cmd(b, LOAD_JOIN, CMD_DELETE, 8'd7, ts));
+  drain();
+  ops = '{0, 0, 0, 0};
+  fresh = 0;
+  foreach (got_rseg[i]) begin
+    ops[got_rseg[i].op]++;
+    fresh += got_rseg[i].fresh;
+    if (got_rseg[i].op == ROP_SEGMENT && got_rseg[i].reverse.rcv_nxt !=
+        ((got_rseg[i].flow_id.gen == a.gen) ? 32'd3001 : 32'd501))
+      fail("reverse position of a segment");
+  end
+  if (ops[ROP_SEGMENT] != 3 || ops[ROP_AGE] != 1 || ops[ROP_EVICT] != 1 || ops[ROP_END] != 2)
+    fail($sformatf("items to mly_reasm by kind %0d %0d %0d %0d", ops[0], ops[1], ops[2], ops[3]));
+  if (fresh != 2) fail($sformatf("%0d fresh segments, expected 2", fresh));
+  // Their retires come back from mly_reasm
+  foreach (got_rseg[i]) begin
+    r = '0;
+    r.kind = RRET_RETIRE;
+    r.ecell = got_rseg[i].ecell;
+    r.odesc.store_cell = got_rseg[i].desc.pkt.store_cell;
+    r.odesc.free_frame = (got_rseg[i].op == ROP_SEGMENT);
+    give(r);
+  end
+  got_rseg.delete();
+  want_end[END_RST] = 1;
+  want_end[END_HOST] = 1;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "inorder": test_inorder();
@@ -1355,6 +1425,7 @@ task automatic run_test(string name);
     "anomaly": test_anomaly();
     "endreason": test_endreason();
     "skipfree": test_skipfree();
+    "reasmops": test_reasmops();
     "reset": test_reset();
     "latency": test_latency();
     default: $fatal(1, "unknown test %s", name);
