@@ -68,7 +68,7 @@ Ports
      - counter increments, registered
 
 The parameter ``ENGINE`` only names the instance in assertion messages. ``OD_DEPTH`` (2),
-``EV_DEPTH`` (4), ``RSEG_DEPTH`` (2) and ``RET_DEPTH`` (3) size the result queues. The record queue
+``EV_DEPTH`` (4), ``RSEG_DEPTH`` (4) and ``RET_DEPTH`` (3) size the result queues. The record queue
 is kept short on purpose, because every record in it was decided against an older queue flag (see
 the limitations).
 
@@ -116,6 +116,13 @@ while it has more than one record left, or while a queue is full, and the earlie
 when the stage after them does. ``o_disp_ready`` is therefore low while the results back up, and
 also in a cycle given to the return channel. When both inputs wait, the return channel wins every
 other cycle.
+
+A dispatch is taken only while the segment queue has room for one segment from it and from every
+dispatch still in the decide, build and queue stages (the first two counted whether or not they
+will send one). Without that rule the queue stage could wait on mly_reasm, which stops taking
+segments while this engine leaves its return items waiting, and both would hang. While there is no
+room the return channel takes every cycle. Four entries keep the rate at one dispatch per cycle
+when every dispatch goes to mly_reasm.
 
 Latency
 ~~~~~~~
@@ -543,6 +550,8 @@ that makes no progress for 3,000 cycles or runs past 200,000.
      - an RST end parked for a full queue keeps its byte limit, directions of an inserted flow
    * - ``skipfree``
      - the frame of a returned record skipped for a full queue, freed by the next retire
+   * - ``rsegfull``
+     - return items taken while ``i_rseg_ready`` is held low with the segment queue full
    * - ``reasmops``
      - fresh marks and reverse positions, age and eviction items, ends by RST and delete with
        reassembly state, summary with FIN and anomalies, refused hand-back

@@ -10,7 +10,7 @@ module mly_tcpt
     parameter int unsigned ENGINE = 0,
     parameter int unsigned OD_DEPTH = 2,
     parameter int unsigned EV_DEPTH = 4,
-    parameter int unsigned RSEG_DEPTH = 2,
+    parameter int unsigned RSEG_DEPTH = 4,
     parameter int unsigned RET_DEPTH = 3
 ) (
     input  logic                       i_clk,
@@ -99,6 +99,8 @@ module mly_tcpt
 
   logic s0_take;
   logic rret_grant;
+  logic [2:0] rseg_claims;
+  logic rseg_room;
   logic s1_adv;
   logic s1_free;
   logic s2_adv;
@@ -179,9 +181,17 @@ module mly_tcpt
   logic ev_left;
   cnt_inc_t cnt_nxt;
 
+  // A dispatch is taken only while the segment queue has room for every segment that the items
+  // in flight may still push. Otherwise the queue stage could wait on mly_reasm, which waits for
+  // this engine to take its return items, and both would stop.
+  assign rseg_claims = 3'(s1_valid_r && !s1_item_r.is_rret) +
+      3'(s2_valid_r && !s2_item_r.is_rret) +
+      3'(s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r);
+  assign rseg_room = 32'(rseg_q_count) + 32'(rseg_claims) < RSEG_DEPTH;
+
   // Input arbitration: the return channel wins every other contended cycle
-  assign rret_grant = i_rret_valid && (!i_disp_valid || rret_prio_r);
-  assign o_disp_ready = i_rst_n && s1_free && !rret_grant;
+  assign rret_grant = i_rret_valid && (!i_disp_valid || rret_prio_r || !rseg_room);
+  assign o_disp_ready = i_rst_n && s1_free && !rret_grant && rseg_room;
   assign o_rret_ready = i_rst_n && s1_free && rret_grant;
   assign s0_take = (i_disp_valid && o_disp_ready) || (i_rret_valid && o_rret_ready);
 
@@ -689,6 +699,9 @@ module mly_tcpt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r && s1_from_cell && shadow_valid[s1_cell] |-> s1_rec == shadow_rec[s1_cell])
   else $error("mly_tcpt %0d: cell %0d read a stale record", ENGINE, s1_cell);
+  a_rseg_never_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r |-> rseg_q_ready);
   a_one_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_disp_valid && o_disp_ready && i_rret_valid && o_rret_ready));

@@ -85,6 +85,7 @@ module tb_tcpt;
   int evt_stall_pct = 0;
   int qfull_pct = 0;
   bit auto_reasm = 0;
+  bit rseg_hold = 0;
   int next_store_cell = 0;
   dispatch_t disp_q[$];
   rret_t rret_q[$];
@@ -432,7 +433,7 @@ module tb_tcpt;
     od_ready   <= ($urandom_range(0, 99) >= od_stall_pct);
     ret_ready  <= ($urandom_range(0, 99) >= ret_stall_pct);
     evt_ready  <= ($urandom_range(0, 99) >= evt_stall_pct);
-    rseg_ready <= ($urandom_range(0, 99) >= od_stall_pct);
+    rseg_ready <= ($urandom_range(0, 99) >= od_stall_pct) && !rseg_hold;
   end
 
   logic disp_ready_sampled;

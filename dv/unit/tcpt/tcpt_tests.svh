@@ -1400,6 +1400,37 @@ task automatic test_reasmops();
   want_end[END_HOST] = 1;
 endtask
 
+// Return items are still taken while mly_reasm takes no segments and the segment queue is full
+task automatic test_rsegfull();
+  tflow_t a;
+  logic [63:0] ts;
+  rret_t r;
+  int n;
+  ts = 64'd150000;
+  a = mk_flow(53, 0, 220);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  drain();
+  rseg_hold = 1;
+  for (int i = 0; i < 8; i++)
+    send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1101 + 32'(i * 100), 32'd3001, F_PSH_ACK, 50, 16'd20000, ts));
+  repeat (60) @(posedge clk);
+  r = '0;
+  r.kind = RRET_SUMMARY;
+  r.ecell = ECELL_W'(a.slot);
+  r.dir = 1'b0;
+  r.rcv_nxt = 32'd1001;
+  r.rsum.range_count = 4'd1;
+  for (int i = 0; i < 3; i++) give(r);
+  n = 0;
+  while ((rret_q.size() > 0 || rret_valid) && n < 300) begin
+    @(posedge clk);
+    n++;
+  end
+  if (n >= 300) fail("return items not taken while the segment queue is held full");
+  rseg_hold = 0;
+  drain();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "inorder": test_inorder();
@@ -1426,6 +1457,7 @@ task automatic run_test(string name);
     "endreason": test_endreason();
     "skipfree": test_skipfree();
     "reasmops": test_reasmops();
+    "rsegfull": test_rsegfull();
     "reset": test_reset();
     "latency": test_latency();
     default: $fatal(1, "unknown test %s", name);
