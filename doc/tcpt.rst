@@ -83,7 +83,8 @@ Pipeline
    * - accept
      - picks a dispatch or a return item, starts the cell RAM read, computes the record time
        (``ts >> time_shift``), the queue ``(h2_low * queue_count) >> 16`` (queue 0 for a malformed
-       frame) and the sums ``seq + pl_len`` and ``seq + pl_len + 1``
+       frame) and the sums of packet fields that the decision needs (``seq + pl_len``, the same
+       plus one, ``seq - 1``, ``ack - 1`` and both handshake ISNs plus one)
    * - decide
      - selects the record (from the dispatch on ``LOAD_RECORD`` and ``LOAD_NEW``, from the last
        write when the cell matches, otherwise from the RAM), reads ``i_queue_full`` of the item's
@@ -107,7 +108,10 @@ decision functions a second time, on the same record, item, queue flag and notic
 keeps only their results, which synthesis prunes to the output logic. Its record must equal the
 one written, and an assertion checks that. Sums of packet fields are made in the accept stage,
 and the wrap of the stream offset is taken from a 17-bit carry, because an in-order advance is
-never larger than 2^16 + 1 bytes.
+never larger than 2^16 + 1 bytes. The window test ``seq - rcv_nxt < W`` is one three-input
+subtraction ``u = seq - rcv_nxt - W`` in 35 bits. Without a borrow of ``seq - rcv_nxt`` the
+segment is in the window when ``u`` is negative, and with a borrow when ``u`` lies in
+``[-2^33, -2^32)``, which is the pattern ``110`` in its top three bits.
 
 The queue flag is read in the decide stage rather than on acceptance, so that records decided
 against an old flag are at most those of the build and queue stages and the record queue. The

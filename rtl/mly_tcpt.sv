@@ -218,6 +218,10 @@ module mly_tcpt
     s0_item.now = RTIME_W'(s0_item.ts >> i_cfg.time_shift);
     s0_item.seq_end = i_disp.desc.pkt.seq + 32'(i_disp.desc.pkt.pl_len);
     s0_item.seq_end_fin = i_disp.desc.pkt.seq + 32'(i_disp.desc.pkt.pl_len) + 32'd1;
+    s0_item.seq_prev = i_disp.desc.pkt.seq - 32'd1;
+    s0_item.ack_prev = i_disp.desc.pkt.ack - 32'd1;
+    s0_item.isn_init_next = i_disp.desc.ho.isn_init + 32'd1;
+    s0_item.isn_resp_next = i_disp.desc.ho.isn_resp + 32'd1;
     if (rret_grant) begin
       s0_item.h2_low = side_h2_r[i_rret.ecell];
       s0_item.bucket = side_bucket_r[i_rret.ecell];

@@ -47,7 +47,7 @@ module mly_tcpt_core
     id = make_flow_id(item.bucket, item.way, st.rec.body.gen);
 
     if (item.disp.load == LOAD_NEW) begin
-      st.rec = init_flow(st.rec, item.disp.desc, cfg, item.now);
+      st.rec = init_flow(st.rec, item, cfg);
       st.anom_told = '0;
       new_flow = 1'b1;
     end
@@ -121,7 +121,7 @@ module mly_tcpt_core
       st.res.ev_count = st.res.ev_count + 1'b1;
       st.res.cnt[CNT_REUSED_PORTS] = 1'b1;
       st.rec.body.gen = st.rec.body.gen + 1'b1;
-      st.rec = init_flow(st.rec, desc, cfg, item.now);
+      st.rec = init_flow(st.rec, item, cfg);
       st.rec.body.anomalies[ANOM_REUSED] = 1'b1;
       st.anom_told = '0;
       id.gen = st.rec.body.gen;
@@ -162,7 +162,7 @@ module mly_tcpt_core
 
     // A direction not seen yet starts at its first segment
     if (!is_udp && !pkt.flags.syn && !st.rec.body.dirs[dir].started) begin
-      st.rec.body.dirs[dir].isn = pkt.seq - 32'd1;
+      st.rec.body.dirs[dir].isn = item.seq_prev;
       st.rec.body.dirs[dir].rcv_nxt = pkt.seq;
       st.rec.body.dirs[dir].started = 1'b1;
       st.rec.body.dirs[dir].hi_ack = pkt.flags.ack ? pkt.ack : 32'd0;
@@ -177,12 +177,12 @@ module mly_tcpt_core
     end_rel = is_udp ? 32'(pkt.pl_len) : item.seq_end - prior.rcv_nxt;
     behind = rel[31];
     ahead = !behind && (rel != '0);
-    in_window = (rel == '0) || (rel < window);
+    in_window = (rel == '0) || below_window(seq, prior.rcv_nxt, window);
     entirely_before = behind && (end_rel == '0 || end_rel[31]);
     payload = (pkt.pl_len != '0);
 
     // The FIN sits at seq + len and must fall in the window as it was before the segment
-    fin_ok = fin && (end_rel == '0 || end_rel < window);
+    fin_ok = fin && (end_rel == '0 || below_window(item.seq_end, prior.rcv_nxt, window));
     ack_pass = pkt.flags.ack && reverse.rsum.ooo_active && seq_gt(pkt.ack, reverse.rcv_nxt);
 
     // Disposition

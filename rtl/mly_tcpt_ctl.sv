@@ -32,7 +32,7 @@ module mly_tcpt_ctl
     st.res.ret.free_frame = 1'b0;
     st.res.ret.store_cell = '0;
     if (item.disp.load == LOAD_NEW) begin
-      st.rec = init_flow(st.rec, item.disp.desc, cfg, item.now);
+      st.rec = init_flow(st.rec, item, cfg);
     end
     id = make_flow_id(item.bucket, item.way, st.rec.body.gen);
 

@@ -35,6 +35,10 @@ package mly_tcpt_pkg;
     logic [TS_W-1:0] ts;
     logic [31:0] seq_end;
     logic [31:0] seq_end_fin;
+    logic [31:0] seq_prev;
+    logic [31:0] ack_prev;
+    logic [31:0] isn_init_next;
+    logic [31:0] isn_resp_next;
   } titem_t;
 
   // Everything one item produces
@@ -83,6 +87,14 @@ package mly_tcpt_pkg;
     logic [17:0] low;
     low = {1'b0, rel_old[16:0]} + {1'b0, adv};
     return (&rel_old[31:17]) && low[17];
+  endfunction
+
+  // Serial distance from rcv to seq below w, with one three-input subtraction instead of two in a
+  // row. u = seq - rcv - w is exact in 35 bits; when seq - rcv borrows, the distance is u + 2^32.
+  function automatic logic below_window(logic [31:0] seq, logic [31:0] rcv, logic [31:0] w);
+    logic [34:0] u;
+    u = {3'b000, seq} - {3'b000, rcv} - {3'b000, w};
+    return (seq < rcv) ? (u[34:32] == 3'b110) : u[34];
   endfunction
 
   // Stream offset of a sequence number at or after isn + 1 in the current wrap
@@ -321,10 +333,13 @@ package mly_tcpt_pkg;
   endfunction
 
   // Fresh flow state from the first packet, the handshake note or an insert
-  function automatic flow_rec_t init_flow(flow_rec_t base, kdesc_t desc, cfg_t cfg,
-                                          logic [RTIME_W-1:0] now);
+  function automatic flow_rec_t init_flow(flow_rec_t base, titem_t item, cfg_t cfg);
     flow_rec_t rec;
     logic is_cmd;
+    kdesc_t desc;
+    logic [RTIME_W-1:0] now;
+    desc = item.disp.desc;
+    now = item.now;
     rec = '0;
     rec.body.valid = 1'b1;
     rec.body.gen = base.body.gen;
@@ -361,21 +376,21 @@ package mly_tcpt_pkg;
       rec.body.dirs[1].started = 1'b1;
       rec.body.dirs[0].isn = desc.ho.isn_init;
       rec.body.dirs[1].isn = desc.ho.isn_resp;
-      rec.body.dirs[0].rcv_nxt = desc.ho.isn_init + 32'd1;
-      rec.body.dirs[1].rcv_nxt = desc.ho.isn_resp + 32'd1;
-      rec.body.dirs[0].hi_ack = desc.ho.isn_resp + 32'd1;
-      rec.body.dirs[1].hi_ack = desc.ho.isn_init + 32'd1;
+      rec.body.dirs[0].rcv_nxt = item.isn_init_next;
+      rec.body.dirs[1].rcv_nxt = item.isn_resp_next;
+      rec.body.dirs[0].hi_ack = item.isn_resp_next;
+      rec.body.dirs[1].hi_ack = item.isn_init_next;
       rec.body.dirs[0].wscale = desc.ho.ws_ok ? desc.ho.ws_init : 4'd0;
       rec.body.dirs[1].wscale = desc.ho.ws_ok ? desc.ho.ws_resp : 4'd0;
     end else begin
       rec.body.pickup = 1'b1;
       rec.body.init_dir = desc.dir;
-      rec.body.dirs[0].isn = desc.pkt.seq - 32'd1;
+      rec.body.dirs[0].isn = item.seq_prev;
       rec.body.dirs[0].rcv_nxt = desc.pkt.seq;
       rec.body.dirs[0].hi_ack = desc.pkt.flags.ack ? desc.pkt.ack : 32'd0;
       rec.body.dirs[0].started = 1'b1;
       if (desc.pkt.flags.ack) begin
-        rec.body.dirs[1].isn = desc.pkt.ack - 32'd1;
+        rec.body.dirs[1].isn = item.ack_prev;
         rec.body.dirs[1].rcv_nxt = desc.pkt.ack;
         rec.body.dirs[1].hi_ack = desc.pkt.seq;
         rec.body.dirs[1].started = 1'b1;
