@@ -461,8 +461,36 @@ Counters
    * - ``CNT_REUSED_PORTS``
      - once per port reuse
 
+Timing
+------
+
+The figures below are the worst setup slack at the slow corner, from OpenSTA on the netlist of
+``make synth UNIT=mly_tcpt_core`` with the block's constraint file. The core alone is one
+combinational cone, so every path also pays the 40 % input and output budgets (2,222 ps) of the
+constraint file. The decide stage keeps only the cone to ``o_rec``, and the build stage only the
+cone to ``o_res``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cone
+     - single-cycle engine
+     - two decision stages
+   * - ``o_rec`` (decide stage, the record loop)
+     - -3,191 ps
+     - -2,385 ps
+   * - ``o_res`` (build stage)
+     - -3,556 ps
+     - -3,305 ps
+
+Neither stage closes at 360 MHz. The flow maps adders as ripple carry chains of about 45 ps per
+bit, and the worst decide path also crosses a chain of 15 buffers that the synthesized netlist
+puts on the direction select, before any placement repair.
+
 Known limitations
 -----------------
+
+* The decide and build stages do not meet 360 MHz (see Timing).
 
 * The queue flag is sampled when an item is accepted, while the record is offered to mly_out
   three or more cycles later. After a flag rises, an engine can still offer to that queue the
