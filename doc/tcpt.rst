@@ -351,8 +351,8 @@ RST or SYN segments, for ``ACT_HEADERS`` and ``ACT_DROP``, or for ``ACT_BYPASS``
 
 The retire of a pure ACK frees its frame, but the frame of a notice may be held by the data record
 that the engine queued for it, which mly_out frees. The engine keeps the cell and frame of up to
-four such notices (``NOTICE_SLOTS``) and clears ``free_frame`` on the ``RRET_RETIRE`` that matches
-both. Items of one flow return in the order they were sent, so the first match is always the
+four such notices (``NOTICE_SLOTS``) and clears ``free_frame`` on the first ``RRET_RETIRE`` with
+``free_frame`` set that matches both. A retire that frees nothing never takes a notice's slot. Items of one flow return in the order they were sent, so the first match is always the
 notice. A notice whose frame the retire frees (trimmed, dropped for quota, skipped for a full
 queue, or without payload) needs no slot. While all four slots are taken, a segment whose record
 holds its frame sends no notice and retires at once, and mly_reasm sees that direction's progress
@@ -581,7 +581,8 @@ that makes no progress for 3,000 cycles or runs past 200,000.
    * - ``endreason``
      - an RST end parked for a full queue keeps its byte limit, directions of an inserted flow
    * - ``skipfree``
-     - the frame of a returned record skipped for a full queue, freed by the next retire
+     - the frame of a returned record skipped for a full queue, freed by the next retire, and a
+       retire that frees nothing ahead of a notice's own
    * - ``rsegfull``
      - return items taken while ``i_rseg_ready`` is held low with the segment queue full
    * - ``reasmops``

@@ -351,7 +351,9 @@ module mly_tcpt
       notice_match[slot] = notice_valid_r[slot] && notice_cell_r[slot] == s1_item_r.rret.ecell &&
           notice_frame_r[slot] == s1_item_r.rret.odesc.store_cell;
     end
-    if (!s1_item_r.is_rret || s1_item_r.rret.kind != RRET_RETIRE) begin
+    // A retire that frees nothing is never the notice's own
+    if (!s1_item_r.is_rret || s1_item_r.rret.kind != RRET_RETIRE ||
+        !s1_item_r.rret.odesc.free_frame) begin
       notice_match = '0;
     end
   end

@@ -862,7 +862,8 @@ package tcpt_model_pkg;
           rt.free_frame = rr.odesc.free_frame;
           rt.store_cell = rr.odesc.store_cell;
           foreach (keep_cell[i]) begin
-            if (keep_cell[i] == int'(rr.ecell) && keep_frame[i] == int'(rr.odesc.store_cell)) begin
+            if (rr.odesc.free_frame && keep_cell[i] == int'(rr.ecell) &&
+                keep_frame[i] == int'(rr.odesc.store_cell)) begin
               rt.free_frame = 0;
               keep_cell.delete(i);
               keep_frame.delete(i);

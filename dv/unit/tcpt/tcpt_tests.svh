@@ -1327,6 +1327,22 @@ task automatic test_skipfree();
     end
   end
   if (found != 2) fail($sformatf("%0d retires of the skipped frame, expected 2", found));
+  // A notice whose frame a record holds: a retire of the same frame that frees nothing comes first
+  seen_rets.delete();
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd3001, 32'd1050, F_PSH_ACK, 20, 16'd20000, ts));
+  drain();
+  r = '0;
+  r.kind = RRET_RETIRE;
+  r.ecell = ECELL_W'(a.slot);
+  r.odesc.store_cell = got_rseg[$].desc.pkt.store_cell;
+  give(r);
+  r.odesc.free_frame = 1'b1;
+  give(r);
+  drain();
+  foreach (seen_rets[i]) begin
+    if (seen_rets[i].store_cell == r.odesc.store_cell && seen_rets[i].free_frame)
+      fail("a notice frame held by a data record was freed by its retire");
+  end
   want_cnt[CNT_QUEUE_SKIP] = 1;
 endtask
 
