@@ -2,10 +2,11 @@ TCP engine (mly_tcpt)
 =====================
 
 Each of the four engines holds the live flow records of its 64 cells and takes one item per cycle:
-a dispatch from mly_ctxm or an item returned by mly_reasm. The item reads its cell, is decided and
-written back one cycle later, and its results are then queued toward mly_out, the host event
-stream, mly_reasm and the retire channel. A same-flow item in the next cycle is served by
-forwarding from the write stage, so back-to-back segments of one flow never stall.
+a dispatch from mly_ctxm or an item returned by mly_reasm. The item reads its cell, its new record
+is decided and written back one cycle later, its output records, events, segment and retire are
+built in the cycle after that, and then they are queued toward mly_out, the host event stream,
+mly_reasm and the retire channel. A same-flow item in the next cycle takes the record just written
+by forwarding, so back-to-back segments of one flow never stall.
 
 An engine is the only writer of a live record. It tracks per direction the initial sequence number,
 ``rcv_nxt``, the 64-bit stream offset, the highest ACK and the scaled window, in 32-bit
@@ -21,9 +22,9 @@ mly_reasm, whose output comes back through the engine on one ordered channel.
    * - ``mly_tcpt``
      - input arbitration, cell RAM and side state, forwarding, result queues, retire gate
    * - ``mly_tcpt_core``
-     - decision for packets of tracked flows
+     - decision for packets of tracked flows (instantiated twice, see Pipeline)
    * - ``mly_tcpt_ctl``
-     - decision for commands, descriptors without a flow context and returned items
+     - decision for commands, descriptors without a flow context and returned items (twice)
    * - ``mly_tcpt_pkg``
      - internal types and the record builders shared by the two decision modules
 
@@ -67,7 +68,7 @@ Ports
      - counter increments, registered
 
 The parameter ``ENGINE`` only names the instance in assertion messages. ``OD_DEPTH`` (2),
-``EV_DEPTH`` (4), ``RSEG_DEPTH`` (2) and ``RET_DEPTH`` (3) size the result queues. The record queue
+``EV_DEPTH`` (4), ``RSEG_DEPTH`` (4) and ``RET_DEPTH`` (3) size the result queues. The record queue
 is kept short on purpose, because every record in it was decided against an older queue flag (see
 the limitations).
 
@@ -81,11 +82,16 @@ Pipeline
      - work
    * - accept
      - picks a dispatch or a return item, starts the cell RAM read, computes the record time
-       (``ts >> time_shift``) and the queue ``(h2_low * queue_count) >> 16`` and samples
-       ``i_queue_full`` of that queue
+       (``ts >> time_shift``), the queue ``(h2_low * queue_count) >> 16`` (queue 0 for a malformed
+       frame) and the sums of packet fields that the decision needs (``seq + pl_len``, the same
+       plus one, ``seq - 1``, ``ack - 1`` and both handshake ISNs plus one)
    * - decide
      - selects the record (from the dispatch on ``LOAD_RECORD`` and ``LOAD_NEW``, from the last
-       write when the cell matches, otherwise from the RAM), decides, and writes the cell back
+       write when the cell matches, otherwise from the RAM), reads ``i_queue_full`` of the item's
+       queue, decides the new record and writes the cell back
+   * - build
+     - builds the item's records, events, segment and retire from the registered inputs of the
+       decide stage
    * - queue
      - pushes the item's records (one per cycle), events, segment and retire into their queues
 
@@ -96,20 +102,41 @@ cell it names, so forwarding is correct even while the pipeline is stalled. The 
 cell (bucket, way and the low 16 bits of H2) is kept in flops and written on ``LOAD_RECORD`` and
 ``LOAD_NEW``. Items from mly_reasm take their queue and flow location from it.
 
-The queue stage holds an item until all its results are in their queues. It stalls the decide
-stage while it has more than one record left, or while a queue is full, and the accept stage
-takes a new item only when the decide stage moves on. ``o_disp_ready`` is therefore low while the
-results back up, and also in a cycle given to the return channel. When both inputs wait, the
-return channel wins every other cycle.
+The loop from the record register through the decision back into the register must fit in one
+cycle, so the decide stage computes the new record and nothing else. The build stage runs the same
+decision functions a second time, on the same record, item, queue flag and notice-slot state, and
+keeps only their results, which synthesis prunes to the output logic. Its record must equal the
+one written, and an assertion checks that. Sums of packet fields are made in the accept stage,
+and the wrap of the stream offset is taken from a 17-bit carry, because an in-order advance is
+never larger than 2^16 + 1 bytes. The window test ``seq - rcv_nxt < W`` is one three-input
+subtraction ``u = seq - rcv_nxt - W`` in 35 bits. Without a borrow of ``seq - rcv_nxt`` the
+segment is in the window when ``u`` is negative, and with a borrow when ``u`` lies in
+``[-2^33, -2^32)``, which is the pattern ``110`` in its top three bits.
+
+The queue flag is read in the decide stage rather than on acceptance, so that records decided
+against an old flag are at most those of the build and queue stages and the record queue. The
+queue stage holds an item until all its results are in their queues. It stalls the build stage
+while it has more than one record left, or while a queue is full, and the earlier stages move only
+when the stage after them does. ``o_disp_ready`` is therefore low while the results back up, and
+also in a cycle given to the return channel. When both inputs wait, the return channel wins every
+other cycle.
+
+A dispatch is taken only while the segment queue has room for one segment from it and from every
+dispatch still in the decide, build and queue stages (the first two counted whether or not they
+will send one). Without that rule the queue stage could wait on mly_reasm, which stops taking
+segments while this engine leaves its return items waiting, and both would hang. While there is no
+room the return channel takes every cycle. Four entries keep the rate at one dispatch per cycle
+when every dispatch goes to mly_reasm.
 
 Latency
 ~~~~~~~
 
 A dispatch accepted in cycle *c* that produces one record shows it on ``o_od_valid`` in cycle
-*c* + 3, and each further record of the same item follows one cycle later. The retire of that
+*c* + 4, and each further record of the same item follows one cycle later. The retire of that
 dispatch is offered at the earliest one cycle after its last record and event were accepted. The
-unit testbench measures 3 cycles from the dispatch handshake to the record handshake with
-``i_od_ready`` held high, and 52 back-to-back dispatches of two flows in 52 cycles.
+``latency`` run of the unit testbench prints the cycles from the dispatch handshake to the record
+handshake with ``i_od_ready`` held high, and the ``b2b`` run fails unless dispatches are taken at
+one per cycle while nothing pushes back.
 
 Flow state
 ----------
@@ -144,9 +171,9 @@ A new record (``LOAD_NEW``, or a port reuse) is started as follows. Every new re
      - ``pickup = 1``, ``init_dir = 0``, both TCP directions not started, action and limit from
        the command
 
-A direction that is not started has ``wscale = 15``, which no handshake produces. Its first
-segment (other than SYN) starts it with ``isn = seq - 1``, ``rcv_nxt = seq`` and ``wscale = 14``.
-Window checks against it use scale 14. Every segment that is not out of window sets the sender's
+A direction that is not started has ``started = 0`` and ``wscale = 14``. Its first segment (other
+than SYN) starts it with ``isn = seq - 1``, ``rcv_nxt = seq`` and ``started = 1``. Window checks
+against it use scale 14. Every segment that is not out of window sets the sender's
 ``window`` and raises its ``hi_ack`` when the ACK flag is set and ``ack`` is ahead. Every packet of
 a tracked flow counts in ``pkts`` and ``bytes`` of its direction and sets ``last_seen``.
 
@@ -247,10 +274,23 @@ minus the gap length). A header, exception or flow-start record for a full queue
 ``CNT_QUEUE_SKIP``.
 
 A flow that ends sends one final ``REC_GAP`` (``flags.flow_end``) per direction with a pending gap,
-ahead of its flow-end event. If its queue is full then, nothing is sent: the record is kept with
-``state = FST_ENDING`` and the end reason in ``byte_limit`` (the limit no longer matters), and the
-retire leaves without ``end_flow``. The next ``CMD_AGE`` or ``CMD_DELETE`` retries. Packets of an
-ending flow only free their frames.
+ahead of its flow-end event. If its queue is full then, nothing is sent. The record is kept with
+``state = FST_ENDING`` and the reason in ``end_reason``, and the retire leaves without
+``end_flow``. The next ``CMD_AGE``, ``CMD_DELETE`` or ``CMD_FLUSH`` retries. Packets of an ending or
+ended flow are handled as untracked (``CNT_UNTRACKED``, and the untracked exception record when
+``exc_other_en``).
+
+Anomalies
+~~~~~~~~~
+
+Every time an item raises an anomaly flag that the flow's record did not hold, the engine queues
+one ``EVT_ANOMALY`` with the flow ID and the newly raised flags in ``anomalies``, the other fields
+zero. It comes ahead of a flow-end event of the same item. ``ANOM_GAP`` is raised when a gap record
+is queued for the flow, including gaps returned by mly_reasm, and not when a gap is only recorded
+as pending. ``ANOM_WRITE_ERR`` appears only in the flow-end event of ``END_WRITE_ERR`` and never
+gets an anomaly event. For example, a port reuse of a flow that had no anomaly gives
+``EVT_FLOW_END`` (``END_REUSED``) for the old flow and then ``EVT_ANOMALY`` with bit 7 for the
+new one.
 
 Actions
 ~~~~~~~
@@ -275,10 +315,28 @@ Actions
 Out-of-order path
 -----------------
 
-A segment for mly_reasm leaves as ``rseg_t`` with ``dir`` = the packet's dir, ``rdir = d`` and the
-direction's ``rcv_nxt``, ``wrap`` and ``isn`` after the decision. Its retire comes back as
-``RRET_RETIRE``, so the engine does not retire it. Note that a pure ACK counts in ``sent_count``
-of the reverse direction, whose hole it concerns.
+A segment for mly_reasm leaves as ``rseg_t`` with ``op = ROP_SEGMENT``, ``dir`` = the packet's
+dir, ``rdir = d``, the direction's ``rcv_nxt``, ``wrap`` and ``isn`` after the decision, the same
+three of direction ``!d`` in ``reverse``, and the record's ``rrec_valid`` and ``rrec_block``.
+``fresh`` is set on the segment that sets ``ooo_active`` of a direction where it was clear. Its
+retire comes back as ``RRET_RETIRE``, so the engine does not retire it. Note that a pure ACK counts
+in ``sent_count`` of the reverse direction, whose hole it concerns.
+
+Three more kinds of item go to mly_reasm, each with the positions of direction 0 and its retire
+coming back from there. They count in no ``sent_count``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - sent for
+   * - ``ROP_AGE``
+     - a ``CMD_AGE`` that leaves a flow live with ``ooo_active`` in a direction
+   * - ``ROP_EVICT``
+     - every ``CMD_EVICT`` of a live flow
+   * - ``ROP_END``
+     - every end of a live flow by an RST or a command, when the record has ``rrec_valid`` or
+       ``ooo_active`` in a direction
 
 A hole is abandoned by any acknowledgment past its start, so a segment with payload or FIN whose
 ACK passes ``rcv_nxt`` of a reverse direction with ``ooo_active`` tells mly_reasm as well. When
@@ -293,8 +351,8 @@ RST or SYN segments, for ``ACT_HEADERS`` and ``ACT_DROP``, or for ``ACT_BYPASS``
 
 The retire of a pure ACK frees its frame, but the frame of a notice may be held by the data record
 that the engine queued for it, which mly_out frees. The engine keeps the cell and frame of up to
-four such notices (``NOTICE_SLOTS``) and clears ``free_frame`` on the ``RRET_RETIRE`` that matches
-both. Items of one flow return in the order they were sent, so the first match is always the
+four such notices (``NOTICE_SLOTS``) and clears ``free_frame`` on the first ``RRET_RETIRE`` with
+``free_frame`` set that matches both. A retire that frees nothing never takes a notice's slot. Items of one flow return in the order they were sent, so the first match is always the
 notice. A notice whose frame the retire frees (trimmed, dropped for quota, skipped for a full
 queue, or without payload) needs no slot. While all four slots are taken, a segment whose record
 holds its frame sends no notice and retires at once, and mly_reasm sees that direction's progress
@@ -309,12 +367,19 @@ with the next pure ACK or notice.
      - ``odesc`` is queued like an in-order record, with the same full-queue and gap handling
        (the start sequence number is ``isn + 1 + hdr.offset[31:0]``)
    * - ``RRET_SUMMARY``
-     - sets ``rcv_nxt``, ``wrap``, ``range_count``, ``hole_end``, ``blocks``, ``at_quota``
+     - sets ``rcv_nxt``, ``wrap``, ``range_count``, ``hole_end``, ``blocks``, ``at_quota``, takes
+       ``fin`` as an in-order FIN does, ORs ``anomalies`` into the record and copies
+       ``rrec_valid`` and ``rrec_block``
    * - ``RRET_HANDBACK``
      - when ``processed == sent_count``: as the summary, and clears ``ooo_active`` and
-       ``sent_count``. Otherwise ignored.
+       ``sent_count``. Otherwise only ``anomalies``, ``rrec_valid`` and ``rrec_block`` apply.
    * - ``RRET_RETIRE``
      - a retire with the cell's current record, ``free_frame`` and ``store_cell`` from ``odesc``
+
+An ``RRET_OUTPUT`` record from the packet store with ``free_frame`` that is skipped for a full
+queue would leave its frame behind, because mly_reasm clears ``free_frame`` on the retire of its
+segment. The engine keeps the cell and frame of up to four such records and sets ``free_frame`` on
+the first ``RRET_RETIRE`` that matches both.
 
 Return items pass the same decide stage as dispatches, in arrival order, so a hand-back is applied
 before the retire that follows it.
@@ -336,9 +401,12 @@ Commands and untracked descriptors
    * - ``CMD_AGE``
      - ends with ``END_FIN`` when the state is ``FST_CLOSED`` or ``FST_RESET`` and ``now -
        last_seen > closed_timeout``, else with ``END_IDLE`` when ``now - last_seen >
-       idle_timeout``. ``now`` is ``desc.pkt.ts >> time_shift``.
+       idle_timeout``. ``now`` is ``desc.cmd.ts >> time_shift``, and a negative ``now -
+       last_seen`` (bit 31 set) counts as zero.
    * - ``CMD_VICTIM`` (``LOAD_UNTRACKED``)
-     - ``EVT_FLOW_END`` with ``END_REPLACED`` and the counters of ``rec``, ``end_flow``
+     - the pending gaps of ``rec`` to the queue of ``desc.h2`` (lost with ``CNT_QUEUE_SKIP`` when
+       it is full), then ``EVT_FLOW_END`` with ``END_REPLACED`` and the counters of ``rec``,
+       ``end_flow``
    * - ``CMD_WERR_END`` (``LOAD_UNTRACKED``)
      - as ``CMD_VICTIM`` with ``END_WRITE_ERR``, for a flow whose write-back failed while it was
        neither live nor cached
@@ -357,10 +425,12 @@ record and retires with ``end_flow``. Every later descriptor of the cell retires
 as well and emits nothing.
 
 A ``LOAD_RECORD`` or ``LOAD_JOIN`` packet whose ``ho.state`` is ``HO_DONE`` and whose ISNs differ
-from the record's is a port reuse. The old flow sends its pending gaps (when its queue has room)
-and ``EVT_FLOW_END`` with ``END_REUSED``, ``CNT_REUSED_PORTS`` counts, and the cell starts a new
-flow with ``gen + 1`` and ``ANOM_REUSED`` set. The packet is then handled as the first packet of
-that flow.
+from the record's is a port reuse. The old flow sends its pending gaps and ``EVT_FLOW_END`` with
+``END_REUSED``, ``CNT_REUSED_PORTS`` counts, and the cell starts a new flow with ``gen + 1`` and
+``ANOM_REUSED`` set. The packet is then handled as the first packet of that flow. When the old
+flow has a pending gap and the queue is full, the reuse is not taken. The old flow is parked as
+ending with ``END_REUSED`` and the packet is handled as untracked, so the old stream keeps its
+final gap. The new connection is tracked again from a later packet, by pickup or a new handshake.
 
 Retire order
 ------------
@@ -391,21 +461,56 @@ Counters
    * - ``CNT_REUSED_PORTS``
      - once per port reuse
 
+Timing
+------
+
+The figures below are the worst setup slack at the slow corner, from OpenSTA on the netlist of
+``make synth UNIT=mly_tcpt_core`` with the block's constraint file. The core alone is one
+combinational cone, so every path also pays the 40 % input and output budgets (2,222 ps) of the
+constraint file. The decide stage keeps only the cone to ``o_rec``, and the build stage only the
+cone to ``o_res``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cone
+     - single-cycle engine
+     - two decision stages
+   * - ``o_rec`` (decide stage, the record loop)
+     - -3,191 ps
+     - -2,385 ps
+   * - ``o_res`` (build stage)
+     - -3,556 ps
+     - -3,305 ps
+
+Neither stage closes at 360 MHz. The flow maps adders as ripple carry chains of about 45 ps per
+bit, and the worst decide path also crosses a chain of 15 buffers that the synthesized netlist
+puts on the direction select, before any placement repair.
+
 Known limitations
 -----------------
+
+* The decide and build stages do not meet 360 MHz (see Timing).
 
 * The queue flag is sampled when an item is accepted, while the record is offered to mly_out
   three or more cycles later. After a flag rises, an engine can still offer to that queue the
   records decided before: at most ``OD_DEPTH + 2 * MAX_OD`` (10), and one to three in normal
   traffic. mly_out reserves one record per engine and holds an engine back beyond that, so a
   queue without credits can still hold an engine that had records for it in flight.
-* ``CMD_EVICT`` does nothing in the engine. A port reuse, a victim end and a write-error end do
-  not release the old flow's reassembly state, and the pending gap of a victim or write-error end
-  is not sent.
+* A port reuse, a victim end and a write-error end do not send ``ROP_END``, so the old flow's
+  buffered data stays with the cell until it drains.
+* With four skipped ``RRET_OUTPUT`` frames outstanding, a further one is not freed.
+* The hole timeout of ``ROP_AGE`` is checked by mly_reasm after the engine has taken its own
+  idle and closed decision on the same command, not before.
+* A victim or write-error end whose queue is full loses its final gaps, because its record is not
+  kept. The gaps go to the queue of ``desc.h2``, which the context manager must set to the
+  victim's H2.
+* The build stage repeats the decision logic of the decide stage, which costs area.
 * With four notices outstanding whose records hold their frames, the ACK of a further settled
   segment is not passed on.
-* An ``RRET_OUTPUT`` record skipped for a full queue does not free its frame or block.
-* The stream offset has 48 significant bits and wraps after 2^48 bytes.
+* An ``RRET_OUTPUT`` record from segment memory skipped for a full queue does not free its block.
+* The stream offset has 48 significant bits and wraps after 2^48 bytes. ``bytes`` of a direction
+  has 34 bits and wraps after 16 GiB.
 
 Verification
 ------------
@@ -413,7 +518,7 @@ Verification
 The unit testbench (``dv/unit/tcpt``) drives dispatches and return items directly and checks every
 record, event, segment, retire and counter against a transaction-level model written as a
 SystemVerilog class. The model takes each input in the order the engine accepted it, with the
-queue flags of that cycle. Some tests also check hand-counted outcomes. A watchdog fails a run
+queue flags of the cycle in which the engine decided it. Some tests also check hand-counted outcomes. A watchdog fails a run
 that makes no progress for 3,000 cycles or runs past 200,000.
 
 .. list-table::
@@ -461,5 +566,25 @@ that makes no progress for 3,000 cycles or runs past 200,000.
    * - ``acknotice``
      - notices from in-order, trimmed and FIN segments, the frame kept by the first, all slots
        taken, full queue, data and ACK in one segment, hand-back counting the notices
-
-All 19 runs passed with assertions on.
+   * - ``b2b_kinds``
+     - same-cell items in consecutive cycles: in-order, hole, notice, trim, out-of-window, RST,
+       FIN, bypass cut, commands, direction start, UDP, return items, port reuse, delete and
+       packets behind it
+   * - ``endgaps``
+     - victim and write-error ends with pending gaps in both directions
+   * - ``reusefull``
+     - port reuse meeting a full queue with a pending gap, the later age retry
+   * - ``excqueue``
+     - malformed and other-protocol exception records with only queue 0 or only the H2 queue full
+   * - ``anomaly``
+     - anomaly events for the first RST, data and FIN out of window, the first gap, a port reuse
+   * - ``endreason``
+     - an RST end parked for a full queue keeps its byte limit, directions of an inserted flow
+   * - ``skipfree``
+     - the frame of a returned record skipped for a full queue, freed by the next retire, and a
+       retire that frees nothing ahead of a notice's own
+   * - ``rsegfull``
+     - return items taken while ``i_rseg_ready`` is held low with the segment queue full
+   * - ``reasmops``
+     - fresh marks and reverse positions, age and eviction items, ends by RST and delete with
+       reassembly state, summary with FIN and anomalies, refused hand-back
