@@ -243,9 +243,114 @@ Ending a flow
 
 A flow ends on an accepted RST, on the age walk (idle or closed timeout), on a host delete or flush,
 when it is replaced, on a reused handshake, or on a write error. Every end emits one flow-end event
-with the flow's counters and reason, and the flow's place in the table becomes free. A flow whose
-last gap record finds its queue full stays in the table, marked ending, and the next age walk tries
-again. It is never chosen for replacement until its gap is out.
+with the flow's counters and reason, and the flow's place in the table becomes free. A flow that
+ends with buffered out-of-order data first abandons its holes as gaps and delivers the buffered
+bytes, so its streams still cover every offset once.
+
+A flow whose last gap record finds its queue full stays in the table, marked ending (record state 4),
+and keeps its end reason. Every visit of the age walk sends it an age command, whatever its age, and
+the command tries the end again. A delete or flush of an ending flow does the same and reports the
+kept reason. An ending flow is never chosen for replacement, and its packets are handled as
+untracked (``CNT_UNTRACKED``) until the end is out.
+
+Every flow end is counted once by its reason, also when its flow-end event is dropped on a full event
+queue: ``CNT_END_FIN``, ``CNT_END_RST``, ``CNT_END_IDLE`` (idle timeout), ``CNT_END_HOST`` (delete or
+flush), ``CNT_END_REPLACED`` and ``CNT_END_WRITE_ERR``. A closed flow ended by its closed timeout
+reports ``END_FIN``. An end by a reused handshake (``END_REUSED``) is counted in
+``CNT_REUSED_PORTS`` only.
+
+Aging
+~~~~~
+
+The age walk reads the flow table one bucket at a time, from bucket 0 to the last bucket of the
+configured size and then from bucket 0 again. It starts the read of a bucket every ``WALK_INTERVAL``
+cycles while ``CTRL.DP_ENABLE`` is set, and setting ``DP_ENABLE`` restarts it at bucket 0. It never
+makes up a start that it had to delay because eight reads were in flight or its commands had not yet
+entered the merge. A bucket read takes 8 beats, 4 on each table port. At the reset interval of 64
+cycles the walk takes 0.125 of the 2.0 beats per cycle that the two ports give, and one pass over
+4 Mi buckets takes 268 million cycles (0.75 s). ``WALK_INTERVAL = 0`` stops the walk, and flush
+still works.
+
+The block's time is the largest frame timestamp that has passed the direction merge since reset,
+malformed frames included, and 0 before the first frame. Its record time ``now`` is that timestamp
+shifted right by ``TIME_SHIFT``, taken to 32 bits. Every command, from the host or from the walk,
+carries the block's time of the cycle it was made, and a gap or data record made by a command
+carries that time in ``ts``.
+
+For every valid way it reads, the walk sends an age command for the flow when the record read has
+state ending, has out-of-order data buffered in either direction, or when ``now - last_seen`` taken
+as an unsigned 32-bit number is larger than the smallest of ``IDLE_TIMEOUT``, ``CLOSED_TIMEOUT`` and
+``HOLE_TIMEOUT``. The record in the table may be older than the flow's latest state, which can sit
+in an engine or the context cache, but an older copy only has an older ``last_seen``. The walk
+therefore sends a command to every flow that may have timed out, and the command decides on the
+latest state.
+
+An age command reaches the flow's current context in order with its packets, like a host command
+(see Ordering). Let ``idle`` be the command's ``now`` minus the flow's ``last_seen`` in 32-bit serial
+arithmetic, counted as 0 when negative (the flow was seen after the command was made). The command
+then does the following, in order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - condition
+     - outcome
+   * - the flow is ending
+     - the end is tried again, with the kept reason
+   * - a direction has buffered data and its hole age (``now - hole_since``, serial) is greater than
+       ``HOLE_TIMEOUT``
+     - the lowest hole of that direction is abandoned as one gap record up to the first buffered
+       range, the buffered bytes that now follow ``rcv_nxt`` are delivered, ``CNT_HOLE_TIMEOUT``
+       counts and the hole age restarts at ``now``; the flow stays
+   * - the flow is closed (an accepted FIN in both directions) or reset, and ``idle`` is greater than
+       ``CLOSED_TIMEOUT``
+     - the flow ends with ``END_FIN``
+   * - otherwise, ``idle`` is greater than ``IDLE_TIMEOUT``
+     - the flow ends with ``END_IDLE``
+   * - none of these
+     - nothing, and no record or event
+
+A direction's hole age counts from the time it first buffered data while it had none buffered, and
+restarts when the timeout abandons a hole, so a command abandons at most one hole per direction.
+For example, with ``HOLE_TIMEOUT = 100`` a direction that buffered data at time 1000 behind a hole at
+``rcv_nxt = 5000`` and holds ranges from 6000 and from 9000 sends, on the first command after time
+1100, a gap from 5000 to 6000 and the bytes of the first range. The hole before 9000 stays until a
+command comes more than 100 units after that one. A timeout of 2**31 or more never expires. The walk takes no
+decision itself, so a flow ends at the first visit of its bucket after it has timed out. Between
+timing out and ending, a flow waits at most one pass of the walk.
+
+The requirements' corner case is a flow that the walk finds idle while one of its packets waits on a
+table miss. The packet entered the merge before the command, so the command is parked behind it and
+reaches the context after it. The packet's records are delivered and ``last_seen`` moves to the
+packet's time. That time is at most a few cycles older than the command's ``now``, or later, so the
+command finds the flow recently seen and the flow stays. It ends on a later visit only if it is idle
+then.
+
+Flush
+~~~~~
+
+A flush is started by the host command with opcode 5 or by ``CTRL.FLUSH_START``. It runs one pass of
+the walk over every bucket of the configured size, from bucket 0, and sends a flush command to every
+valid way it reads, whatever the flow's age. A flush command ends its flow with ``END_HOST`` (or the
+kept reason of an ending flow), after the flow's packets that entered the merge before it. The pass
+starts reads as fast as the merge takes its commands, with up to eight reads in flight, and the
+periodic walk pauses meanwhile and goes on from where it stopped. A bucket whose read fails is left
+as it is by that pass (``CNT_MEM_RD_ERR``).
+
+``STATUS.FLUSH_BUSY`` is set from the cycle after the start (the ``CTRL`` write, or the command's last
+beat) until the pass has read its last bucket and its last flush command has entered the merge. A
+host flush then sends its completion event (status 0). Flow-end events of the last flows of the pass
+may follow the completion event. A flush requested while a pass runs, or while ``CTRL.DP_ENABLE`` is
+0, waits, and the next pass serves every request made before it starts.
+
+Packets keep flowing during a flush and are handled as usual. A flow whose bucket the pass has not
+read yet ends when its flush command reaches it. A packet that reaches the flow's context after the
+flush command ended it, while that context is still held on chip, is handled as untracked
+(``CNT_UNTRACKED``). Later packets miss the table and may start the flow anew (a completed handshake,
+or mid-stream pickup), and so may the packets of a flow that was inserted into a bucket the pass had
+already read. Such flows are not ended by that flush, so a flush under traffic leaves the table
+holding only flows that started during the pass.
 
 Stream processing
 -----------------
@@ -419,9 +524,12 @@ that name a flow carry its canonical key in beats 1 to 3 (``flow_key_t`` in the 
      - byte limit (insert and set action)
 
 Insert, delete, query and set action carry a key (four beats). Flush has one beat and ends every flow
-in the table. A command is applied to the flow's current context, in order with the flow's packets
-that entered before it. Query produces a query event (status 1 when the flow is not found) and every
-other command a completion event. A delete of a live flow sends the flow-end event first.
+in the table (see Flush). A command is applied to the flow's current context, in order with the
+flow's packets that entered before it. Query produces a query event (status 1 when the flow is not
+found) and every other command a completion event. A delete of a live flow sends the flow-end event
+first. A command with another opcode or another number of beats is rejected with completion status
+4 and does nothing else. The command stream is held off while eight commands wait for their
+responses, and a flush is held off while an earlier host flush has not yet started its pass.
 
 Events
 ------
@@ -444,7 +552,7 @@ first.
    * - 4 query
      - tag, flow ID, counters (status 1 when the flow is not found)
    * - 5 command done
-     - tag and status (0 done, 1 not found, 2 table full)
+     - tag and status (0 done, 1 not found, 2 table full, 4 rejected)
    * - 6 queue overflow
      - queue number in ``offset`` and skipped bytes in ``len``
    * - 7 memory error
@@ -724,7 +832,7 @@ Aging and output
      - ``WALK_INTERVAL``
      - rw
      - 64
-     - ``[15:0]`` cycles between two buckets of the age walk
+     - ``[15:0]`` cycles between two buckets of the age walk, 0 stops the walk
    * - 0x05C
      - ``QUEUE_MARK``
      - rw
@@ -1104,6 +1212,11 @@ Ordering and meeting requests
    * - a packet and a command of one flow
      - applied in the order they leave the merge; a command waiting at the merge is taken within four
        cycles
+   * - a host command and a walk command
+     - taken into the merge in turn while both wait, so either may reach a flow first
+   * - a packet and the walk's read of its flow's bucket
+     - free; the command decides on the flow's state after every packet that entered the merge before
+       it, so a packet that the read missed only delays the flow's end
    * - two flows in one bucket
      - lookups are independent; inserts, deletes and replacements of one bucket are applied in the
        order the last beats of their packets arrived when these are at least 16 cycles apart; closer

@@ -224,6 +224,7 @@ package mly_pkg;
     logic loc_valid;
     bucket_t bucket;
     way_t way;
+    logic [TS_W-1:0] ts;
   } icmd_t;
 
   // Half-open annotation from mly_embr
