@@ -217,8 +217,11 @@ events.
 Age walk to flow table (mly_age to mly_ftab)
 --------------------------------------------
 
-The walk has a port of its own on mly_ftab, beside the one of mly_ctxm, because a walk holds no
-transaction-memory slot and its answers are not for mly_ctxm.
+The walk shares the request port of mly_ftab with mly_ctxm. A small merge, mly_age_tab, sits
+between mly_ctxm and mly_ftab. It passes the requests of mly_ctxm first and puts a walk
+(``FOP_WALK``, tag below eight) in a cycle without one. A walk once offered stays on the port until
+it is taken. Answers whose ``op`` is ``FOP_WALK`` go to mly_age, all others to mly_ctxm, so mly_ctxm
+never sees a walk and its answers are held up only while mly_ftab waits on mly_ctxm itself.
 
 .. list-table::
    :header-rows: 1
@@ -228,17 +231,16 @@ transaction-memory slot and its answers are not for mly_ctxm.
      - meaning
    * - ``o_walk_valid``, ``i_walk_ready``, ``o_walk_bucket`` (``bucket_t``), ``o_walk_tag``
      - age to table
-     - a ``FOP_WALK`` of one bucket, ``tag`` below eight
+     - a ``FOP_WALK`` of one bucket
    * - ``i_walk_rsp_valid``, ``o_walk_rsp_ready``, ``i_walk_rsp`` (``ftab_rsp_t``)
      - table to age
      - one ``FST_HIT`` per valid way that is not bad (way, record), then ``FST_DONE``, or
        ``FST_RD_ERR`` as the last answer of a walk whose read failed
 
 mly_age keeps at most eight walks in flight and has room for every answer they can bring, so it
-takes each answer in the cycle it is offered and a walk never holds up the answers of mly_ctxm.
-mly_ftab orders a walk with the other operations on its bucket like any read. The answers of one walk
-come in order, and those of different walks in any order. mly_ftab counts read errors of walks in
-``CNT_MEM_RD_ERR`` like those of lookups.
+takes each answer in the cycle it is offered. mly_ftab orders a walk with the other operations on
+its bucket like any read. The answers of one walk come in order, and those of different walks in any
+order. Read errors of walks count in ``CNT_MEM_RD_ERR`` like those of lookups.
 
 The walk does not read the context cache. The commands it sends are a superset of those needed (see
 *Aging* in the interface specification), because a stale table copy has an older ``last_seen``.

@@ -47,4 +47,7 @@ rtl/mly_ctxm_rsp.sv
 rtl/mly_ctxm_cells.sv
 rtl/mly_ctxm_treq.sv
 rtl/mly_ctxm.sv
+rtl/mly_age_check.sv
+rtl/mly_age.sv
+rtl/mly_age_tab.sv
 rtl/mly_top.sv

@@ -1,35 +1,50 @@
-// Host command and event streams. Commands arrive as 128-bit beats and leave as internal command
-// descriptors toward the merge. Events from every producer are merged into one FIFO and sent as three
-// 128-bit beats. Command responses have space reserved in that FIFO, so a producer of other events
-// is never held up and such events are dropped and counted when the FIFO is short of room.
+// Host command and event streams. Commands arrive as 128-bit beats and leave, merged round-robin with
+// the commands of the age walk and other units, as internal command descriptors toward mly_key. A
+// flush goes to mly_age, which reports the end of its pass. Events from every producer are merged
+// into one FIFO and sent as three 128-bit beats. Command responses have space reserved in that FIFO,
+// so a producer of other events is never held up and such events are dropped and counted when the
+// FIFO is short of room. Flow ends are counted here by reason.
 module mly_host
   import mly_pkg::*;
 #(
     parameter int unsigned NUM_SRC = 5,
     parameter int unsigned EVT_DEPTH = 32,
-    parameter int unsigned MAX_OUTSTANDING = 8
+    parameter int unsigned MAX_OUTSTANDING = 8,
+    parameter int unsigned NUM_INT_CMD = 1
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Command stream
-    input  logic                   i_cmd_tvalid,
-    output logic                   o_cmd_tready,
-    input  logic     [ HOST_W-1:0] i_cmd_tdata,
-    input  logic                   i_cmd_tlast,
-    // Internal commands
-    output logic                   o_icmd_valid,
-    input  logic                   i_icmd_ready,
-    output icmd_t                  o_icmd,
+    input  logic                       i_cmd_tvalid,
+    output logic                       o_cmd_tready,
+    input  logic     [     HOST_W-1:0] i_cmd_tdata,
+    input  logic                       i_cmd_tlast,
+    // Commands of other units, the age walk first
+    input  logic     [NUM_INT_CMD-1:0] i_int_cmd_valid,
+    output logic     [NUM_INT_CMD-1:0] o_int_cmd_ready,
+    input  icmd_t    [NUM_INT_CMD-1:0] i_int_cmd,
+    // Merged commands toward mly_key
+    output logic                       o_icmd_valid,
+    input  logic                       i_icmd_ready,
+    output icmd_t                      o_icmd,
+    // Flush pass and its end
+    output logic                       o_flush_valid,
+    input  logic                       i_flush_ready,
+    output logic     [            7:0] o_flush_tag,
+    input  logic                       i_flush_done_valid,
+    output logic                       o_flush_done_ready,
+    input  logic     [            7:0] i_flush_done_tag,
+    input  logic     [       TS_W-1:0] i_now_ts,
     // Events from the units
-    input  logic     [NUM_SRC-1:0] i_evt_valid,
-    output logic     [NUM_SRC-1:0] o_evt_ready,
-    input  event_t   [NUM_SRC-1:0] i_evt,
+    input  logic     [    NUM_SRC-1:0] i_evt_valid,
+    output logic     [    NUM_SRC-1:0] o_evt_ready,
+    input  event_t   [    NUM_SRC-1:0] i_evt,
     // Event stream
-    output logic                   o_evt_tvalid,
-    input  logic                   i_evt_tready,
-    output logic     [ HOST_W-1:0] o_evt_tdata,
-    output logic                   o_evt_tlast,
-    output cnt_inc_t               o_cnt_inc
+    output logic                       o_evt_tvalid,
+    input  logic                       i_evt_tready,
+    output logic     [     HOST_W-1:0] o_evt_tdata,
+    output logic                       o_evt_tlast,
+    output cnt_inc_t                   o_cnt_inc
 );
 
   localparam int unsigned KEY_BEATS = 3;
@@ -61,23 +76,29 @@ module mly_host
   logic response_done;
   cmd_op_e header_op;
   logic header_valid_op;
+  logic header_flush;
+  logic host_cmd_valid;
+  logic host_cmd_taken;
+  icmd_t host_icmd;
   logic reject_valid;
   logic reject_ready;
   event_t reject_evt;
 
   assign header_op = cmd_op_e'(cmd_header_r[HDR_OP_LSB+:4]);
 
-  // Every command the datapath takes names a flow, so it has exactly four beats
+  // Commands that name a flow have exactly four beats, and flush has one
   assign header_valid_op = ((header_op == CMD_INSERT) || (header_op == CMD_DELETE) ||
       (header_op == CMD_QUERY) || (header_op == CMD_SET_ACTION)) &&
       (32'(cmd_count_r) == CMD_BEATS);
+  assign header_flush = (header_op == CMD_FLUSH) && (cmd_count_r == 3'd1);
 
   // A command is taken beat by beat while its response is sure of a place in the event FIFO
   assign cmd_room = (32'(outstanding_r) < MAX_OUTSTANDING) &&
       (32'(fifo_count) + 32'(outstanding_r) < EVT_DEPTH);
   assign o_cmd_tready = i_rst_n && !cmd_full_r && cmd_room;
   assign cmd_accept = i_cmd_tvalid && o_cmd_tready;
-  assign cmd_release = (o_icmd_valid && i_icmd_ready) || (reject_valid && reject_ready);
+  assign cmd_release = host_cmd_taken || (o_flush_valid && i_flush_ready) ||
+      (reject_valid && reject_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -108,30 +129,85 @@ module mly_host
     end
   end
 
-  // Internal command descriptor
+  // Host command descriptor, stamped with the block's time
   always_comb begin
-    o_icmd = '0;
-    o_icmd.op = header_op;
-    o_icmd.src = CSRC_HOST;
-    o_icmd.tag = cmd_header_r[HDR_TAG_LSB+:8];
-    o_icmd.action = action_e'(cmd_header_r[HDR_ACTION_LSB+:2]);
-    o_icmd.byte_limit = cmd_header_r[HDR_LIMIT_LSB+:24];
-    o_icmd.key = cmd_key_r;
+    host_icmd = '0;
+    host_icmd.op = header_op;
+    host_icmd.src = CSRC_HOST;
+    host_icmd.tag = cmd_header_r[HDR_TAG_LSB+:8];
+    host_icmd.action = action_e'(cmd_header_r[HDR_ACTION_LSB+:2]);
+    host_icmd.byte_limit = cmd_header_r[HDR_LIMIT_LSB+:24];
+    host_icmd.key = cmd_key_r;
+    host_icmd.ts = i_now_ts;
   end
 
-  assign o_icmd_valid = cmd_full_r && header_valid_op;
+  assign host_cmd_valid = cmd_full_r && header_valid_op;
+  assign o_flush_valid = cmd_full_r && header_flush;
+  assign o_flush_tag = cmd_header_r[HDR_TAG_LSB+:8];
 
-  // Rejection: an unknown opcode, a wrong beat count, or flush, which needs the age walk that this
-  // build does not have
+  // Command merge. A two-entry queue behind the arbiter keeps the output stable while it waits.
+  localparam int unsigned MERGE_N = NUM_INT_CMD + 1;
+  localparam int unsigned MERGE_W = $clog2(MERGE_N);
+
+  logic [MERGE_N-1:0] merge_req;
+  logic [MERGE_N-1:0] merge_grant;
+  logic [MERGE_W-1:0] merge_index;
+  logic merge_any;
+  logic merge_ready;
+  icmd_t [MERGE_N-1:0] merge_cmd;
+
+  assign merge_req = {i_int_cmd_valid, host_cmd_valid};
+  assign merge_cmd = {i_int_cmd, host_icmd};
+
+  mly_rr_arb #(
+      .N(MERGE_N)
+  ) u_merge_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (merge_req),
+      .i_advance(merge_ready),
+      .o_grant  (merge_grant),
+      .o_index  (merge_index),
+      .o_valid  (merge_any)
+  );
+
+  mly_fifo #(
+      .WIDTH($bits(icmd_t)),
+      .DEPTH(2)
+  ) u_merge_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(merge_any && i_rst_n),
+      .o_ready(merge_ready),
+      .i_data (merge_cmd[merge_index]),
+      .o_valid(o_icmd_valid),
+      .i_ready(i_icmd_ready),
+      .o_data (o_icmd),
+      .o_count()
+  );
+
+  assign host_cmd_taken  = merge_grant[0] && merge_ready && i_rst_n;
+  assign o_int_cmd_ready = merge_grant[MERGE_N-1:1] & {NUM_INT_CMD{merge_ready && i_rst_n}};
+
+  // Rejection: an unknown opcode or a wrong beat count
   localparam logic [3:0] STATUS_REJECTED = 4'd4;
 
-  assign reject_valid = cmd_full_r && !header_valid_op;
+  assign reject_valid = cmd_full_r && !header_valid_op && !header_flush;
 
   always_comb begin
     reject_evt = '0;
     reject_evt.body.etype = EVT_CMD_DONE;
     reject_evt.body.tag = cmd_header_r[HDR_TAG_LSB+:8];
     reject_evt.body.status = STATUS_REJECTED;
+  end
+
+  // Completion of a host flush
+  event_t flush_done_evt;
+
+  always_comb begin
+    flush_done_evt = '0;
+    flush_done_evt.body.etype = EVT_CMD_DONE;
+    flush_done_evt.body.tag = i_flush_done_tag;
   end
 
   // Outstanding commands, released when their response enters the event FIFO
@@ -143,8 +219,10 @@ module mly_host
     end
   end
 
-  // Event merge, the rejection path as the last source
-  localparam int unsigned ARB_N = NUM_SRC + 1;
+  // Event merge, the rejection path and the flush completion after the units
+  localparam int unsigned ARB_N = NUM_SRC + 2;
+  localparam int unsigned SRC_REJECT = NUM_SRC;
+  localparam int unsigned SRC_FLUSH = NUM_SRC + 1;
   localparam int unsigned ARB_W = $clog2(ARB_N);
 
   logic [ARB_N-1:0] src_valid;
@@ -159,8 +237,8 @@ module mly_host
   logic [ARB_N-1:0] drop;
   logic push;
 
-  assign src_valid = {reject_valid, i_evt_valid};
-  assign src_evt   = {reject_evt, i_evt};
+  assign src_valid = {i_flush_done_valid, reject_valid, i_evt_valid};
+  assign src_evt   = {flush_done_evt, reject_evt, i_evt};
 
   for (genvar s = 0; s < ARB_N; s++) begin : g_src
     assign is_response[s] = (src_evt[s].body.etype == EVT_QUERY) ||
@@ -176,7 +254,8 @@ module mly_host
   assign push = arb_valid && fifo_in_ready;
   assign response_done = push && is_response[arb_index] && (outstanding_r != '0);
   assign o_evt_ready = arb_grant[NUM_SRC-1:0] & {NUM_SRC{fifo_in_ready}} | drop[NUM_SRC-1:0];
-  assign reject_ready = arb_grant[NUM_SRC] && fifo_in_ready;
+  assign reject_ready = arb_grant[SRC_REJECT] && fifo_in_ready;
+  assign o_flush_done_ready = arb_grant[SRC_FLUSH] && fifo_in_ready;
 
   mly_rr_arb #(
       .N(ARB_N)
@@ -245,10 +324,44 @@ module mly_host
     end
   end
 
+  // Flow ends by reason, from every flow-end event taken, whether queued or dropped
+  localparam int unsigned NUM_REASONS = 8;
+  localparam int unsigned END_ACC_W = 8;
+  localparam int unsigned SRC_CNT_W = $clog2(NUM_SRC + 1);
+
+  logic [NUM_REASONS-1:0][SRC_CNT_W-1:0] ends_now;
+  logic [NUM_REASONS-1:0][END_ACC_W-1:0] ends_pending_r;
+
+  always_comb begin
+    ends_now = '0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (i_evt_valid[s] && o_evt_ready[s] && (i_evt[s].body.etype == EVT_FLOW_END)) begin
+        ends_now[i_evt[s].body.reason] += 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ends_pending_r <= '0;
+    end else begin
+      for (int r = 0; r < NUM_REASONS; r++) begin
+        ends_pending_r[r] <= ends_pending_r[r] + END_ACC_W'(ends_now[r]) -
+            END_ACC_W'(ends_pending_r[r] != '0);
+      end
+    end
+  end
+
   // Counters
   always_comb begin
     o_cnt_inc = '0;
     o_cnt_inc[CNT_EVT_DROP] = (drop_pending_r != '0);
+    o_cnt_inc[CNT_END_FIN] = (ends_pending_r[END_FIN] != '0);
+    o_cnt_inc[CNT_END_RST] = (ends_pending_r[END_RST] != '0);
+    o_cnt_inc[CNT_END_IDLE] = (ends_pending_r[END_IDLE] != '0);
+    o_cnt_inc[CNT_END_HOST] = (ends_pending_r[END_HOST] != '0);
+    o_cnt_inc[CNT_END_REPLACED] = (ends_pending_r[END_REPLACED] != '0);
+    o_cnt_inc[CNT_END_WRITE_ERR] = (ends_pending_r[END_WRITE_ERR] != '0);
   end
 
 `ifndef SYNTHESIS
@@ -271,6 +384,24 @@ module mly_host
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (drop & is_response) == '0);
   a_drop_count_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_pending_r != '1);
+  for (genvar r = 0; r < NUM_REASONS; r++) begin : g_end_check
+    a_end_count_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ends_pending_r[r] != '1);
+  end
+  a_int_cmd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_int_cmd_valid & ~o_int_cmd_ready) != '0 |=> (i_int_cmd_valid & $past(
+      i_int_cmd_valid & ~o_int_cmd_ready
+  )) == $past(
+      i_int_cmd_valid & ~o_int_cmd_ready
+  ));
+  a_flush_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_flush_valid && !i_flush_ready |=> o_flush_valid && $stable(
+      o_flush_tag
+  ));
+  a_no_cmd_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_cmd_tready && (o_int_cmd_ready == '0));
 `endif
 
 endmodule

@@ -2,7 +2,7 @@
 // annotated by the half-open table and matched to their flow context by the context manager, which
 // reads the flow table through mly_ftab. Four engines run the TCP and UDP state and hand records to
 // mly_out, which sends them to the host queues under credits. mly_csr holds the registers and counters,
-// and mly_host the command and event streams.
+// mly_host the command and event streams, and mly_age walks the table for aging and flush.
 module mly_top
   import mly_pkg::*;
 (
@@ -168,10 +168,8 @@ module mly_top
 
   // Registers and counters
   logic init_start;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Flush needs the age walk, which is not in this build
   logic flush_start;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic flush_busy;
   logic init_busy;
   logic init_done;
   logic [16:0] ho_occupancy;
@@ -192,7 +190,7 @@ module mly_top
       .o_flush_start (flush_start),
       .i_init_busy   (init_busy),
       .i_init_done   (init_done),
-      .i_flush_busy  (1'b0),
+      .i_flush_busy  (flush_busy),
       .i_ho_occupancy(ho_occupancy),
       .i_free_blocks ('0),
       .i_cnt_inc     (cnt_inc)
@@ -283,27 +281,47 @@ module mly_top
   logic [NUM_EVT-1:0] evt_valid;
   logic [NUM_EVT-1:0] evt_ready;
   event_t [NUM_EVT-1:0] evt;
+  logic age_cmd_valid;
+  logic age_cmd_ready;
+  icmd_t age_cmd;
+  logic host_flush_valid;
+  logic host_flush_ready;
+  logic [7:0] host_flush_tag;
+  logic host_done_valid;
+  logic host_done_ready;
+  logic [7:0] host_done_tag;
+  logic [TS_W-1:0] now_ts;
 
   mly_host #(
       .NUM_SRC(NUM_EVT)
   ) u_host (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cmd_tvalid(i_cmd_tvalid),
-      .o_cmd_tready(o_cmd_tready),
-      .i_cmd_tdata (i_cmd_tdata),
-      .i_cmd_tlast (i_cmd_tlast),
-      .o_icmd_valid(icmd_valid),
-      .i_icmd_ready(icmd_ready),
-      .o_icmd      (icmd),
-      .i_evt_valid (evt_valid),
-      .o_evt_ready (evt_ready),
-      .i_evt       (evt),
-      .o_evt_tvalid(evt_tvalid),
-      .i_evt_tready(i_evt_tready),
-      .o_evt_tdata (o_evt_tdata),
-      .o_evt_tlast (o_evt_tlast),
-      .o_cnt_inc   (cnt_inc[CNT_SRC_HOST])
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cmd_tvalid      (i_cmd_tvalid),
+      .o_cmd_tready      (o_cmd_tready),
+      .i_cmd_tdata       (i_cmd_tdata),
+      .i_cmd_tlast       (i_cmd_tlast),
+      .i_int_cmd_valid   (age_cmd_valid),
+      .o_int_cmd_ready   (age_cmd_ready),
+      .i_int_cmd         (age_cmd),
+      .o_icmd_valid      (icmd_valid),
+      .i_icmd_ready      (icmd_ready),
+      .o_icmd            (icmd),
+      .o_flush_valid     (host_flush_valid),
+      .i_flush_ready     (host_flush_ready),
+      .o_flush_tag       (host_flush_tag),
+      .i_flush_done_valid(host_done_valid),
+      .o_flush_done_ready(host_done_ready),
+      .i_flush_done_tag  (host_done_tag),
+      .i_now_ts          (now_ts),
+      .i_evt_valid       (evt_valid),
+      .o_evt_ready       (evt_ready),
+      .i_evt             (evt),
+      .o_evt_tvalid      (evt_tvalid),
+      .i_evt_tready      (i_evt_tready),
+      .o_evt_tdata       (o_evt_tdata),
+      .o_evt_tlast       (o_evt_tlast),
+      .o_cnt_inc         (cnt_inc[CNT_SRC_HOST])
   );
 
   // Key, hashes and direction merge
@@ -353,6 +371,12 @@ module mly_top
   logic ftab_rsp_valid;
   logic ftab_rsp_ready;
   ftab_rsp_t ftab_rsp;
+  logic ctxm_req_valid;
+  logic ctxm_req_ready;
+  ftab_req_t ctxm_req;
+  logic ctxm_rsp_valid;
+  logic ctxm_rsp_ready;
+  ftab_rsp_t ctxm_rsp;
   logic [NUM_ENGINES-1:0] disp_valid;
   logic [NUM_ENGINES-1:0] disp_ready;
   dispatch_t [NUM_ENGINES-1:0] disp;
@@ -369,12 +393,12 @@ module mly_top
       .i_desc_valid    (embr_valid),
       .o_desc_ready    (embr_ready),
       .i_desc          (embr_desc),
-      .o_ftab_req_valid(ftab_req_valid),
-      .i_ftab_req_ready(ftab_req_ready),
-      .o_ftab_req      (ftab_req),
-      .i_ftab_rsp_valid(ftab_rsp_valid),
-      .o_ftab_rsp_ready(ftab_rsp_ready),
-      .i_ftab_rsp      (ftab_rsp),
+      .o_ftab_req_valid(ctxm_req_valid),
+      .i_ftab_req_ready(ctxm_req_ready),
+      .o_ftab_req      (ctxm_req),
+      .i_ftab_rsp_valid(ctxm_rsp_valid),
+      .o_ftab_rsp_ready(ctxm_rsp_ready),
+      .i_ftab_rsp      (ctxm_rsp),
       .o_disp_valid    (disp_valid),
       .i_disp_ready    (disp_ready),
       .o_disp          (disp),
@@ -389,6 +413,73 @@ module mly_top
   );
 
   assign init_done = ftab_init_done && ctxm_init_done;
+
+  // Age walk and flush
+  logic walk_valid;
+  logic walk_ready;
+  bucket_t walk_bucket;
+  logic [TM_W-1:0] walk_tag;
+  logic walk_rsp_valid;
+  logic walk_rsp_ready;
+  ftab_rsp_t walk_rsp;
+  logic [1:0] merge_time_valid;
+  logic [1:0][TS_W-1:0] merge_time;
+
+  assign merge_time_valid = pdesc_valid & pdesc_ready;
+  assign merge_time = {pdesc[1].ts, pdesc[0].ts};
+
+  mly_age u_age (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_time_valid      (merge_time_valid),
+      .i_time            (merge_time),
+      .o_now_ts          (now_ts),
+      .i_flush_start     (flush_start),
+      .o_flush_busy      (flush_busy),
+      .i_host_flush_valid(host_flush_valid),
+      .o_host_flush_ready(host_flush_ready),
+      .i_host_flush_tag  (host_flush_tag),
+      .o_host_done_valid (host_done_valid),
+      .i_host_done_ready (host_done_ready),
+      .o_host_done_tag   (host_done_tag),
+      .o_walk_valid      (walk_valid),
+      .i_walk_ready      (walk_ready),
+      .o_walk_bucket     (walk_bucket),
+      .o_walk_tag        (walk_tag),
+      .i_walk_rsp_valid  (walk_rsp_valid),
+      .o_walk_rsp_ready  (walk_rsp_ready),
+      .i_walk_rsp        (walk_rsp),
+      .o_cmd_valid       (age_cmd_valid),
+      .i_cmd_ready       (age_cmd_ready),
+      .o_cmd             (age_cmd)
+  );
+
+  assign cnt_inc[CNT_SRC_AGE] = '0;
+
+  mly_age_tab u_age_tab (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctxm_req_valid(ctxm_req_valid),
+      .o_ctxm_req_ready(ctxm_req_ready),
+      .i_ctxm_req      (ctxm_req),
+      .o_ctxm_rsp_valid(ctxm_rsp_valid),
+      .i_ctxm_rsp_ready(ctxm_rsp_ready),
+      .o_ctxm_rsp      (ctxm_rsp),
+      .i_walk_valid    (walk_valid),
+      .o_walk_ready    (walk_ready),
+      .i_walk_bucket   (walk_bucket),
+      .i_walk_tag      (walk_tag),
+      .o_walk_rsp_valid(walk_rsp_valid),
+      .i_walk_rsp_ready(walk_rsp_ready),
+      .o_walk_rsp      (walk_rsp),
+      .o_req_valid     (ftab_req_valid),
+      .i_req_ready     (ftab_req_ready),
+      .o_req           (ftab_req),
+      .i_rsp_valid     (ftab_rsp_valid),
+      .o_rsp_ready     (ftab_rsp_ready),
+      .i_rsp           (ftab_rsp)
+  );
 
   logic   [1:0] tab_aw_valid;
   logic   [1:0] tab_aw_ready;
@@ -611,10 +702,9 @@ module mly_top
   assign o_out_tvalid = out_tvalid && i_rst_n;
   assign o_evt_tvalid = evt_tvalid && i_rst_n;
 
-  // Units of the out-of-order path, segment buffer and aging are not part of this build
+  // Units of the out-of-order path and segment buffer are not part of this build
   assign cnt_inc[CNT_SRC_REASM] = '0;
   assign cnt_inc[CNT_SRC_SBUF] = '0;
-  assign cnt_inc[CNT_SRC_AGE] = '0;
   assign cnt_inc[NUM_CNT_SRC-1] = '0;
 
   assign o_seg_awvalid = 1'b0;

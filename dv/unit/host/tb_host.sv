@@ -8,6 +8,7 @@ module tb_host;
   localparam int unsigned EVT_DEPTH = 16;
   localparam int unsigned MAX_OUTSTANDING = 4;
   localparam int unsigned CYCLES = 30000;
+  localparam int unsigned NUM_INT_CMD = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -20,6 +21,16 @@ module tb_host;
   logic icmd_valid;
   logic icmd_ready;
   icmd_t icmd;
+  logic [NUM_INT_CMD-1:0] int_valid;
+  logic [NUM_INT_CMD-1:0] int_ready;
+  icmd_t [NUM_INT_CMD-1:0] int_cmd;
+  logic flush_valid;
+  logic flush_ready;
+  logic [7:0] flush_tag;
+  logic done_valid;
+  logic done_ready;
+  logic [7:0] done_tag;
+  logic [TS_W-1:0] now_ts;
   logic [NUM_SRC-1:0] evt_valid;
   logic [NUM_SRC-1:0] evt_ready;
   event_t [NUM_SRC-1:0] evt;
@@ -32,42 +43,67 @@ module tb_host;
   mly_host #(
       .NUM_SRC(NUM_SRC),
       .EVT_DEPTH(EVT_DEPTH),
-      .MAX_OUTSTANDING(MAX_OUTSTANDING)
+      .MAX_OUTSTANDING(MAX_OUTSTANDING),
+      .NUM_INT_CMD(NUM_INT_CMD)
   ) dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_cmd_tvalid(cmd_tvalid),
-      .o_cmd_tready(cmd_tready),
-      .i_cmd_tdata (cmd_tdata),
-      .i_cmd_tlast (cmd_tlast),
-      .o_icmd_valid(icmd_valid),
-      .i_icmd_ready(icmd_ready),
-      .o_icmd      (icmd),
-      .i_evt_valid (evt_valid),
-      .o_evt_ready (evt_ready),
-      .i_evt       (evt),
-      .o_evt_tvalid(evt_tvalid),
-      .i_evt_tready(evt_tready),
-      .o_evt_tdata (evt_tdata),
-      .o_evt_tlast (evt_tlast),
-      .o_cnt_inc   (cnt_inc)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cmd_tvalid      (cmd_tvalid),
+      .o_cmd_tready      (cmd_tready),
+      .i_cmd_tdata       (cmd_tdata),
+      .i_cmd_tlast       (cmd_tlast),
+      .i_int_cmd_valid   (int_valid),
+      .o_int_cmd_ready   (int_ready),
+      .i_int_cmd         (int_cmd),
+      .o_icmd_valid      (icmd_valid),
+      .i_icmd_ready      (icmd_ready),
+      .o_icmd            (icmd),
+      .o_flush_valid     (flush_valid),
+      .i_flush_ready     (flush_ready),
+      .o_flush_tag       (flush_tag),
+      .i_flush_done_valid(done_valid),
+      .o_flush_done_ready(done_ready),
+      .i_flush_done_tag  (done_tag),
+      .i_now_ts          (now_ts),
+      .i_evt_valid       (evt_valid),
+      .o_evt_ready       (evt_ready),
+      .i_evt             (evt),
+      .o_evt_tvalid      (evt_tvalid),
+      .i_evt_tready      (evt_tready),
+      .o_evt_tdata       (evt_tdata),
+      .o_evt_tlast       (evt_tlast),
+      .o_cnt_inc         (cnt_inc)
   );
 
   int unsigned errors = 0;
   int unsigned seed = 1;
   bit slow_host = 0;
   bit reset_mid = 0;
+  bit cmd_good = 0;
 
   // Command beats queued by the driver, and the commands expected at the datapath or rejected
   typedef struct {
     logic [HOST_W-1:0] data;
     logic last;
+    logic good;
   } beat_t;
   beat_t cmd_beats[$];
   icmd_t expect_icmd[$];
   logic [7:0] expect_reject[$];
   int unsigned outstanding = 0;
   bit cmd_taken;
+  bit cmd_taken_good;
+  logic [TS_W-1:0] expect_ts_min[$];
+  icmd_t expect_int[NUM_INT_CMD][$];
+  logic [NUM_INT_CMD-1:0] int_taken;
+  int unsigned int_sent = 0;
+  logic [7:0] expect_flush[$];
+  logic [7:0] flush_running[$];
+  logic [7:0] expect_flush_done[$];
+  int unsigned flush_done_seen = 0;
+  bit done_taken;
+  int unsigned ends_expected[8];
+  int unsigned ends_counted[8];
   event_t answers[$];
   logic [7:0] expect_answer[$];
   logic [NUM_SRC-1:0] evt_taken;
@@ -105,11 +141,11 @@ module tb_host;
     flow_key_t key;
     logic [7:0] tag;
     int beats;
-    kind = $urandom % 8;
+    kind = $urandom % 9;
     key  = random_key();
     tag  = 8'($urandom);
     op   = 4'(1 + $urandom % 4);
-    if (kind == 0) op = 4'd5;
+    if (kind == 0 || kind == 3) op = 4'd5;
     if (kind == 1) op = 4'd9;
     header = '0;
     header[3:0] = op;
@@ -119,11 +155,13 @@ module tb_host;
     header[127:38] = {$urandom, $urandom, $urandom};
     key_bits = 384'(key) | ({$urandom, $urandom} << 320);
     beats = (kind == 2) ? 2 : 4;
-    if (op == 4'd5) beats = 1;
-    cmd_beats.push_back('{header, beats == 1});
+    if (kind == 0) beats = 1;
+    cmd_beats.push_back('{header, beats == 1, beats == 1 && kind > 3});
     for (int i = 1; i < beats; i++)
-      cmd_beats.push_back('{key_bits[128*(i-1)+:128], i == beats - 1});
-    if (kind <= 2) begin
+      cmd_beats.push_back('{key_bits[128*(i-1)+:128], i == beats - 1, i == beats - 1 && kind > 3});
+    if (kind == 0) begin
+      expect_flush.push_back(tag);
+    end else if (kind <= 3) begin
       expect_reject.push_back(tag);
     end else begin
       expected = '0;
@@ -137,6 +175,28 @@ module tb_host;
     end
     commands_sent++;
   endtask
+
+  function automatic icmd_t random_int_cmd(int source);
+    icmd_t c;
+    c = icmd_t'({
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    });
+    c.src = (source == 0) ? CSRC_AGE : CSRC_SBUF;
+    return c;
+  endfunction
 
   function automatic event_t random_event(int source, bit response);
     event_t e;
@@ -166,6 +226,12 @@ module tb_host;
     cmd_tdata = '0;
     cmd_tlast = 0;
     icmd_ready = 0;
+    int_valid = '0;
+    int_cmd = '0;
+    flush_ready = 0;
+    done_valid = 0;
+    done_tag = '0;
+    now_ts = 64'd1000;
     evt_valid = '0;
     evt = '0;
     evt_tready = 0;
@@ -184,6 +250,13 @@ module tb_host;
         answers.delete();
         pending_out.delete();
         for (int s = 0; s < NUM_SRC; s++) expect_evt[s].delete();
+        for (int i = 0; i < NUM_INT_CMD; i++) expect_int[i].delete();
+        expect_ts_min.delete();
+        expect_flush.delete();
+        flush_running.delete();
+        expect_flush_done.delete();
+        int_valid = '0;
+        done_valid = 0;
         evt_valid = '0;
         cmd_tvalid = 0;
         outstanding = 0;
@@ -201,8 +274,24 @@ module tb_host;
         cmd_tvalid = 1;
         cmd_tdata = b.data;
         cmd_tlast = b.last;
+        cmd_good = b.good;
       end
       icmd_ready = 1'($urandom % 3 != 0);
+      now_ts = now_ts + 64'($urandom % 3);
+      for (int i = 0; i < NUM_INT_CMD; i++) begin
+        if (!int_valid[i] && cycle < CYCLES - 2000 && $urandom % 8 == 0) begin
+          int_valid[i] = 1;
+          int_cmd[i]   = random_int_cmd(i);
+          expect_int[i].push_back(int_cmd[i]);
+          int_sent++;
+        end
+      end
+      flush_ready = 1'($urandom % 4 == 0);
+      if (!done_valid && flush_running.size() != 0 && $urandom % 16 == 0) begin
+        done_valid = 1;
+        done_tag   = flush_running.pop_front();
+        expect_flush_done.push_back(done_tag);
+      end
       evt_tready = slow_host ? 1'($urandom % 6 == 0) : 1'($urandom % 4 != 0);
       if (!evt_valid[0] && answers.size() != 0 && $urandom % 4 == 0) begin
         evt_valid[0] = 1;
@@ -219,24 +308,60 @@ module tb_host;
 
       // Checks before the rising edge
       if (rst_n) begin
-        if (icmd_valid && icmd_ready) begin
-          if (expect_icmd.size() == 0) begin
+        if (icmd_valid && icmd_ready && icmd.src == CSRC_HOST) begin
+          if (expect_icmd.size() == 0 || expect_ts_min.size() == 0) begin
             $error("unexpected command %p", icmd);
             errors++;
           end else begin
-            icmd_t  e;
+            icmd_t e;
+            icmd_t seen;
             event_t answer;
+            logic [TS_W-1:0] ts_min;
             e = expect_icmd.pop_front();
+            ts_min = expect_ts_min.pop_front();
             answer = '0;
             answer.body.etype = EVT_CMD_DONE;
             answer.body.tag = icmd.tag;
             answer.body.status = 4'd1;
             answers.push_back(answer);
-            if (icmd !== e) begin
+            // The time is stamped between the last beat and the merge output
+            if (icmd.ts < ts_min || icmd.ts > now_ts) begin
+              $error("command time %0d outside %0d..%0d", icmd.ts, ts_min, now_ts);
+              errors++;
+            end
+            seen = icmd;
+            seen.ts = '0;
+            if (seen !== e) begin
               $error("command mismatch\n seen %p\n expected %p", icmd, e);
               errors++;
             end
           end
+        end else if (icmd_valid && icmd_ready) begin
+          int i;
+          i = (icmd.src == CSRC_AGE) ? 0 : 1;
+          if (icmd.src != CSRC_AGE && icmd.src != CSRC_SBUF || expect_int[i].size() == 0) begin
+            $error("unexpected internal command %p", icmd);
+            errors++;
+          end else if (icmd !== expect_int[i].pop_front()) begin
+            $error("internal command %0d out of order: %p", i, icmd);
+            errors++;
+          end
+        end
+        if (flush_valid && flush_ready) begin
+          if (expect_flush.size() == 0 || expect_flush[0] != flush_tag) begin
+            $error("unexpected flush tag %0d", flush_tag);
+            errors++;
+          end else begin
+            void'(expect_flush.pop_front());
+          end
+          flush_running.push_back(flush_tag);
+        end
+        if (icmd_valid && !icmd_ready && $urandom % 2 == 0) begin
+          // nothing: holding is checked by the design's assertion
+        end
+        for (int s = 0; s < NUM_SRC; s++) begin
+          if (evt_valid[s] && evt_ready[s] && evt[s].body.etype == EVT_FLOW_END)
+            ends_expected[evt[s].body.reason]++;
         end
         for (int s = 0; s < NUM_SRC; s++) begin
           if (evt_valid[s] && evt_ready[s] && evt[s].body.etype == EVT_CMD_DONE) begin
@@ -260,11 +385,17 @@ module tb_host;
       end
 
       cmd_taken = cmd_tvalid && cmd_tready;
+      cmd_taken_good = cmd_taken && cmd_good;
       evt_taken = evt_valid & evt_ready;
+      int_taken = int_valid & int_ready;
+      done_taken = done_valid && done_ready;
+      if (cmd_taken_good) expect_ts_min.push_back(now_ts);
       @(posedge clk);
       #0.1;
       if (cmd_taken) cmd_tvalid = 0;
       evt_valid = evt_valid & ~evt_taken;
+      int_valid = int_valid & ~int_taken;
+      if (done_taken) done_valid = 0;
 
       // Match delivered events: responses by tag, others against the head of some source
       while (pending_out.size() != 0) begin
@@ -276,6 +407,12 @@ module tb_host;
           if (expect_answer.size() != 0 && seen.body.tag == expect_answer[0]) begin
             void'(expect_answer.pop_front());
             delivered_resp++;
+            matched = 1;
+          end
+        end else if (seen.body.etype == EVT_CMD_DONE && seen.body.status == 4'd0) begin
+          if (expect_flush_done.size() != 0 && seen.body.tag == expect_flush_done[0]) begin
+            void'(expect_flush_done.pop_front());
+            flush_done_seen++;
             matched = 1;
           end
         end else if (seen.body.etype == EVT_CMD_DONE) begin
@@ -303,10 +440,42 @@ module tb_host;
     $display("rejects left %0d, icmds left %0d", expect_reject.size(), expect_icmd.size());
     $display("commands %0d, events delivered %0d, dropped %0d, rejections %0d", commands_sent,
              delivered_other, dropped, delivered_resp);
+    $display("flushes completed %0d, internal commands %0d, flow ends by reason %p",
+             flush_done_seen, int_sent, ends_expected);
     // Everything offered was delivered or counted as dropped
     for (int s = 0; s < NUM_SRC; s++) begin
       if (expect_evt[s].size() != 0) begin
         $error("source %0d: %0d events not delivered", s, expect_evt[s].size());
+        errors++;
+      end
+    end
+    for (int i = 0; i < NUM_INT_CMD; i++) begin
+      if (expect_int[i].size() != 0) begin
+        $error("internal source %0d: %0d commands not delivered", i, expect_int[i].size());
+        errors++;
+      end
+    end
+    if (expect_flush.size() != 0 || flush_running.size() != 0 || expect_flush_done.size() != 0) begin
+      $error("flushes not finished: %0d waiting, %0d running, %0d completions missing",
+             expect_flush.size(), flush_running.size(), expect_flush_done.size());
+      errors++;
+    end
+    if (flush_done_seen == 0 || int_sent == 0) begin
+      $error("no flush completed (%0d) or no internal command sent (%0d)", flush_done_seen,
+             int_sent);
+      errors++;
+    end
+    if (!reset_mid) begin
+      int reasons[6] = '{1, 2, 3, 4, 5, 6};
+      foreach (reasons[i]) begin
+        if (ends_counted[reasons[i]] != ends_expected[reasons[i]]) begin
+          $error("flow ends of reason %0d counted %0d, taken %0d", reasons[i],
+                 ends_counted[reasons[i]], ends_expected[reasons[i]]);
+          errors++;
+        end
+      end
+      if (ends_counted[0] + ends_counted[7] != 0) begin
+        $error("reasons without a counter were counted");
         errors++;
       end
     end
@@ -330,6 +499,18 @@ module tb_host;
   // Drop counter pulses match the drops seen
   int unsigned drop_pulses = 0;
   always @(posedge clk) if (rst_n && cnt_inc[CNT_EVT_DROP]) drop_pulses++;
+
+  // Flow-end counter pulses by reason
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cnt_inc[CNT_END_FIN]) ends_counted[END_FIN]++;
+      if (cnt_inc[CNT_END_RST]) ends_counted[END_RST]++;
+      if (cnt_inc[CNT_END_IDLE]) ends_counted[END_IDLE]++;
+      if (cnt_inc[CNT_END_HOST]) ends_counted[END_HOST]++;
+      if (cnt_inc[CNT_END_REPLACED]) ends_counted[END_REPLACED]++;
+      if (cnt_inc[CNT_END_WRITE_ERR]) ends_counted[END_WRITE_ERR]++;
+    end
+  end
   final begin
     if (!reset_mid && drop_pulses != dropped)
       $error("drop counter %0d, drops %0d", drop_pulses, dropped);

@@ -1,0 +1,303 @@
+// Age walk and flush. The walk reads one table bucket every WALK_INTERVAL cycles on its own port of
+// mly_ftab, and mly_age_check turns each way that may have timed out into an age command for the
+// merge. A flush first lets the periodic walk's reads finish, then reads every bucket as fast as the
+// command queue allows, sends a flush command per valid way and reports the end of its pass.
+module mly_age
+  import mly_pkg::*;
+#(
+    parameter int unsigned MAX_WALKS = 8,
+    parameter int unsigned CMD_DEPTH = MAX_WALKS * TAB_WAYS
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the table size, time shift, timeouts, walk interval and enable are used
+    input  cfg_t                           i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Frame time at the merge
+    input  logic      [     1:0]           i_time_valid,
+    input  logic      [     1:0][TS_W-1:0] i_time,
+    output logic      [TS_W-1:0]           o_now_ts,
+    // Flush requests
+    input  logic                           i_flush_start,
+    output logic                           o_flush_busy,
+    input  logic                           i_host_flush_valid,
+    output logic                           o_host_flush_ready,
+    input  logic      [     7:0]           i_host_flush_tag,
+    output logic                           o_host_done_valid,
+    input  logic                           i_host_done_ready,
+    output logic      [     7:0]           o_host_done_tag,
+    // Table walk
+    output logic                           o_walk_valid,
+    input  logic                           i_walk_ready,
+    output bucket_t                        o_walk_bucket,
+    output logic      [TM_W-1:0]           o_walk_tag,
+    input  logic                           i_walk_rsp_valid,
+    output logic                           o_walk_rsp_ready,
+    input  ftab_rsp_t                      i_walk_rsp,
+    // Commands toward the merge
+    output logic                           o_cmd_valid,
+    input  logic                           i_cmd_ready,
+    output icmd_t                          o_cmd
+);
+
+  localparam int unsigned OUT_W = $clog2(MAX_WALKS + 1);
+  localparam int unsigned FREE_W = $clog2(CMD_DEPTH + 3);
+  localparam int unsigned WAIT_W = 16;
+
+  typedef enum logic [2:0] {
+    WALK_AGE,
+    WALK_DRAIN,
+    WALK_FLUSH,
+    WALK_FLUSH_END,
+    WALK_DONE
+  } walk_state_e;
+
+  walk_state_e state_r;
+  logic [1:0] time_valid_r;
+  logic [1:0][TS_W-1:0] time_r;
+  logic latest_valid_r;
+  logic [TS_W-1:0] latest_r;
+  logic [TS_W-1:0] now_ts_r;
+  logic [RTIME_W-1:0] now_rtime_r;
+  logic [RTIME_W-1:0] min_ic_r;
+  logic [RTIME_W-1:0] min_timeout_r;
+  bucket_t mask_r;
+  logic dp_enable_r;
+  bucket_t age_bucket_r;
+  bucket_t flush_bucket_r;
+  logic [WAIT_W-1:0] wait_r;
+  logic [OUT_W-1:0] outstanding_r;
+  logic req_valid_r;
+  bucket_t req_bucket_r;
+  logic pending_csr_r;
+  logic pending_host_r;
+  logic [7:0] pending_tag_r;
+  logic serving_host_r;
+  logic [7:0] serving_tag_r;
+  logic [FREE_W-1:0] check_free;
+  logic check_idle;
+  logic walk_done;
+  logic slot_free;
+  logic room;
+  logic can_issue;
+  logic interval_up;
+  logic issue_age;
+  logic issue_flush;
+  logic issue;
+  logic host_take;
+  logic flush_pending;
+  logic drained;
+
+  // Block time: the largest frame timestamp seen at the merge
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      time_valid_r <= '0;
+      time_r <= '0;
+      latest_valid_r <= 1'b0;
+      latest_r <= '0;
+      now_ts_r <= '0;
+      now_rtime_r <= '0;
+    end else begin
+      time_valid_r <= i_time_valid;
+      time_r <= i_time;
+      latest_valid_r <= |time_valid_r;
+      if (time_valid_r == 2'b11) begin
+        latest_r <= (time_r[1] > time_r[0]) ? time_r[1] : time_r[0];
+      end else begin
+        latest_r <= time_valid_r[1] ? time_r[1] : time_r[0];
+      end
+      if (latest_valid_r && (latest_r > now_ts_r)) begin
+        now_ts_r <= latest_r;
+      end
+      now_rtime_r <= RTIME_W'(now_ts_r >> i_cfg.time_shift);
+    end
+  end
+
+  assign o_now_ts = now_ts_r;
+
+  // Configuration, registered
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      min_ic_r <= '0;
+      min_timeout_r <= '0;
+      mask_r <= '0;
+      dp_enable_r <= 1'b0;
+    end else begin
+      min_ic_r <= (i_cfg.idle_timeout < i_cfg.closed_timeout) ? i_cfg.idle_timeout :
+          i_cfg.closed_timeout;
+      min_timeout_r <= (min_ic_r < i_cfg.hole_timeout) ? min_ic_r : i_cfg.hole_timeout;
+      mask_r <= ~(BUCKET_W'('1) << i_cfg.table_log2);
+      dp_enable_r <= i_cfg.dp_enable;
+    end
+  end
+
+  // Flush requests
+  assign o_host_flush_ready = i_rst_n && !pending_host_r;
+  assign host_take = i_host_flush_valid && o_host_flush_ready;
+  assign flush_pending = pending_csr_r || pending_host_r;
+  assign drained = !req_valid_r && (outstanding_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_csr_r  <= 1'b0;
+      pending_host_r <= 1'b0;
+      pending_tag_r  <= '0;
+    end else begin
+      if (state_r == WALK_DRAIN && drained) begin
+        pending_csr_r  <= i_flush_start;
+        pending_host_r <= host_take;
+      end else begin
+        pending_csr_r  <= pending_csr_r || i_flush_start;
+        pending_host_r <= pending_host_r || host_take;
+      end
+      if (host_take) begin
+        pending_tag_r <= i_host_flush_tag;
+      end
+    end
+  end
+
+  // Walk issue. Each walk in flight keeps room for four commands in the check queue.
+  assign slot_free = (32'(outstanding_r) < MAX_WALKS);
+  assign room = (32'(check_free) >= TAB_WAYS * (32'(outstanding_r) + 1));
+  assign can_issue = (!req_valid_r || i_walk_ready) && slot_free && room;
+  assign interval_up = (i_cfg.walk_interval != '0) && (wait_r >= i_cfg.walk_interval - 1'b1);
+  // A periodic read is not started in the cycle a flush is asked for, so every read that starts
+  // after the request belongs to the flush pass
+  assign issue_age = (state_r == WALK_AGE) && dp_enable_r && !flush_pending && !i_flush_start &&
+      !host_take && interval_up && can_issue;
+  assign issue_flush = (state_r == WALK_FLUSH) && can_issue;
+  assign issue = issue_age || issue_flush;
+  assign walk_done = i_walk_rsp_valid &&
+      ((i_walk_rsp.status == FST_DONE) || (i_walk_rsp.status == FST_RD_ERR));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+      req_bucket_r <= '0;
+      outstanding_r <= '0;
+      wait_r <= '0;
+      age_bucket_r <= '0;
+    end else begin
+      if (issue) begin
+        req_valid_r  <= 1'b1;
+        req_bucket_r <= issue_flush ? flush_bucket_r : (age_bucket_r & mask_r);
+      end else if (i_walk_ready) begin
+        req_valid_r <= 1'b0;
+      end
+      outstanding_r <= outstanding_r + OUT_W'(issue) - OUT_W'(walk_done);
+
+      if (issue_age) begin
+        wait_r <= '0;
+      end else if (wait_r != '1) begin
+        wait_r <= wait_r + 1'b1;
+      end
+
+      // Setting the enable restarts the walk at bucket 0
+      if (i_cfg.dp_enable && !dp_enable_r) begin
+        age_bucket_r <= '0;
+      end else if (issue_age) begin
+        age_bucket_r <= (age_bucket_r + 1'b1) & mask_r;
+      end
+    end
+  end
+
+  assign o_walk_valid = req_valid_r;
+  assign o_walk_bucket = req_bucket_r;
+  assign o_walk_tag = '0;
+  assign o_walk_rsp_ready = i_rst_n;
+
+  // Flush pass
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= WALK_AGE;
+      flush_bucket_r <= '0;
+      serving_host_r <= 1'b0;
+      serving_tag_r <= '0;
+    end else begin
+      case (state_r)
+        WALK_AGE: begin
+          if (flush_pending && dp_enable_r) begin
+            state_r <= WALK_DRAIN;
+          end
+        end
+        WALK_DRAIN: begin
+          if (drained) begin
+            state_r <= WALK_FLUSH;
+            flush_bucket_r <= '0;
+            serving_host_r <= pending_host_r;
+            serving_tag_r <= pending_tag_r;
+          end
+        end
+        WALK_FLUSH: begin
+          if (issue_flush) begin
+            flush_bucket_r <= flush_bucket_r + 1'b1;
+            if ((flush_bucket_r & mask_r) == mask_r) begin
+              state_r <= WALK_FLUSH_END;
+            end
+          end
+        end
+        WALK_FLUSH_END: begin
+          if (drained && check_idle) begin
+            state_r <= serving_host_r ? WALK_DONE : WALK_AGE;
+          end
+        end
+        WALK_DONE: begin
+          if (i_host_done_ready) begin
+            state_r <= WALK_AGE;
+          end
+        end
+        default: state_r <= WALK_AGE;
+      endcase
+    end
+  end
+
+  assign o_host_done_valid = (state_r == WALK_DONE);
+  assign o_host_done_tag = serving_tag_r;
+  assign o_flush_busy = (state_r != WALK_AGE) || flush_pending;
+
+  // Answers
+  mly_age_check #(
+      .DEPTH(CMD_DEPTH)
+  ) u_check (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rsp_valid  (i_walk_rsp_valid),
+      .i_rsp        (i_walk_rsp),
+      .i_flush      (state_r == WALK_FLUSH || state_r == WALK_FLUSH_END),
+      .i_now_ts     (now_ts_r),
+      .i_now_rtime  (now_rtime_r),
+      .i_min_timeout(min_timeout_r),
+      .o_cmd_valid  (o_cmd_valid),
+      .i_cmd_ready  (i_cmd_ready),
+      .o_cmd        (o_cmd),
+      .o_free       (check_free),
+      .o_idle       (check_idle)
+  );
+
+`ifndef SYNTHESIS
+  a_walk_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid && !i_walk_ready |=> o_walk_valid && $stable(
+      o_walk_bucket
+  ));
+  a_outstanding_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= MAX_WALKS);
+  a_answer_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_done |-> outstanding_r != '0);
+  a_bucket_in_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid |-> (o_walk_bucket & ~mask_r) == '0);
+  a_flush_walks_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == WALK_FLUSH_END |-> !issue_age);
+  a_done_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_host_done_valid && !i_host_done_ready |=> o_host_done_valid && $stable(
+      o_host_done_tag
+  ));
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_host_flush_ready && !o_walk_rsp_ready);
+`endif
+
+endmodule
