@@ -293,107 +293,6 @@ Output to packet store and segment memory
 
 mly_out reads frames through ``ps_rd_req_t``/``ps_rd_rsp_t`` (a run of beats of one frame, streamed
 back in order, one beat per cycle) and frees them with ``ps_free_t``. Segment-memory blocks are read
-through mly_sbuf with the same shape of request.
-
-Commands into the merge (mly_host and mly_age to mly_key)
----------------------------------------------------------
-
-mly_key has one command input, ``icmd_t`` valid/ready, and mly_host drives it. mly_host merges its
-own host commands with the internal command sources (``i_int_cmd_valid``, ``o_int_cmd_ready``,
-``i_int_cmd``, one per source, the age walk first) round-robin, one command per transfer. A source
-holds its command stable until it is taken. Every command leaves with ``ts`` set to the block's time
-(``i_now_ts`` from mly_age) in the cycle it enters the merge queue of mly_host, except that a source
-may set ``ts`` itself; mly_age does. ``src`` says who made the command: host commands have
-``CSRC_HOST``, the walk's ``CSRC_AGE``. Only ``CSRC_HOST`` commands produce completion or query
-events.
-
-Age walk to flow table (mly_age to mly_ftab)
---------------------------------------------
-
-The walk shares the request port of mly_ftab with mly_ctxm. A small merge, mly_age_tab, sits
-between mly_ctxm and mly_ftab. It passes the requests of mly_ctxm first and puts a walk
-(``FOP_WALK``, tag below eight) in a cycle without one. A walk once offered stays on the port until
-it is taken. Answers whose ``op`` is ``FOP_WALK`` go to mly_age, all others to mly_ctxm, so mly_ctxm
-never sees a walk and its answers are held up only while mly_ftab waits on mly_ctxm itself.
-
-.. list-table::
-   :header-rows: 1
-
-   * - signal
-     - direction
-     - meaning
-   * - ``o_walk_valid``, ``i_walk_ready``, ``o_walk_bucket`` (``bucket_t``), ``o_walk_tag``
-     - age to table
-     - a ``FOP_WALK`` of one bucket
-   * - ``i_walk_rsp_valid``, ``o_walk_rsp_ready``, ``i_walk_rsp`` (``ftab_rsp_t``)
-     - table to age
-     - one ``FST_HIT`` per valid way that is not bad (way, record), then ``FST_DONE``, or
-       ``FST_RD_ERR`` as the last answer of a walk whose read failed
-
-mly_age keeps at most eight walks in flight and has room for every answer they can bring, so it
-takes each answer in the cycle it is offered. mly_ftab orders a walk with the other operations on
-its bucket like any read. The answers of one walk come in order, and those of different walks in any
-order. Read errors of walks count in ``CNT_MEM_RD_ERR`` like those of lookups.
-
-The walk does not read the context cache. The commands it sends are a superset of those needed (see
-*Aging* in the interface specification), because a stale table copy has an older ``last_seen``.
-
-Age and flush control (mly_csr and mly_host to mly_age)
--------------------------------------------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - signal
-     - direction
-     - meaning
-   * - ``i_flush_start``
-     - csr to age
-     - one-cycle pulse of ``CTRL.FLUSH_START``
-   * - ``o_flush_busy``
-     - age to csr
-     - ``STATUS.FLUSH_BUSY``
-   * - ``i_host_flush_valid``, ``o_host_flush_ready``, ``i_host_flush_tag``
-     - host to age
-     - a host flush command; taken when no host flush waits for its pass
-   * - ``o_host_done_valid``, ``i_host_done_ready``, ``o_host_done_tag``
-     - age to host
-     - the pass that served the host flush is over; mly_host sends the completion event
-   * - ``i_time_valid[1:0]``, ``i_time[1:0]``
-     - merge to age
-     - timestamps of the descriptors mly_key takes from each parser
-   * - ``o_now_ts``
-     - age to host
-     - the block's time, stamped on host commands
-
-mly_host counts the host flush as a command waiting for its response from the last beat on, so the
-completion event always has its reserved place in the event queue.
-
-Age commands in the engines and mly_reasm
------------------------------------------
-
-A walk command is ``CMD_AGE`` (timeouts) or ``CMD_FLUSH`` (end whatever the age) with
-``src = CSRC_AGE``, tag 0, the flow's key, and ``ts`` set when its bucket's answer was checked. It is
-looked up by key like a host command and never inserts. Without a flow it goes to an engine as
-``LOAD_UNTRACKED`` and is retired without an event. mly_key copies ``cmd.ts`` into ``pkt.ts``, so the
-engine's ``now`` is ``pkt.ts >> time_shift`` for commands as for packets.
-
-For ``CMD_AGE`` on a tracked flow the engine hands the command to mly_reasm for every direction
-whose ``rsum.ooo_active`` is set, and mly_reasm applies the hole timeout to that direction as
-*Aging* specifies, returning its records on the ordered return channel. The engine then decides the
-closed and idle timeouts on the record as it stands after those items, in 32-bit serial arithmetic.
-Ends with buffered data release it through mly_reasm first, as for a delete. mly_reasm counts
-``CNT_HOLE_TIMEOUT``.
-
-Flow-end events and their counters
-----------------------------------
-
-Every unit that ends a flow offers an ``EVT_FLOW_END`` event to mly_host. mly_host counts
-``CNT_END_FIN`` to ``CNT_END_WRITE_ERR`` by the event's ``reason`` for every flow-end event it takes
-from a source, whether the event enters the queue or is dropped. Several ends in one cycle are
-queued in small per-reason accumulators and counted one per cycle each. The engines keep counting
-``CNT_FLOW_END``.
-
 through mly_sbuf with the same shape of request:
 
 .. list-table::
@@ -506,3 +405,102 @@ Packet store to segment buffer
 
 mly_pstore has a second read port for mly_sbuf, of the same shape as mly_out's, and the two readers
 take turns per request. mly_sbuf asks only for data it has room for.
+
+Commands into the merge (mly_host and mly_age to mly_key)
+---------------------------------------------------------
+
+mly_key has one command input, ``icmd_t`` valid/ready, and mly_host drives it. mly_host merges its
+own host commands with the internal command sources (``i_int_cmd_valid``, ``o_int_cmd_ready``,
+``i_int_cmd``, one per source, the age walk first) round-robin, one command per transfer. A source
+holds its command stable until it is taken. Every command leaves with ``ts`` set to the block's time
+(``i_now_ts`` from mly_age) in the cycle it enters the merge queue of mly_host, except that a source
+may set ``ts`` itself; mly_age does. ``src`` says who made the command: host commands have
+``CSRC_HOST``, the walk's ``CSRC_AGE``. Only ``CSRC_HOST`` commands produce completion or query
+events.
+
+Age walk to flow table (mly_age to mly_ftab)
+--------------------------------------------
+
+The walk shares the request port of mly_ftab with mly_ctxm. A small merge, mly_age_tab, sits
+between mly_ctxm and mly_ftab. It passes the requests of mly_ctxm first and puts a walk
+(``FOP_WALK``, tag below eight) in a cycle without one. A walk once offered stays on the port until
+it is taken. Answers whose ``op`` is ``FOP_WALK`` go to mly_age, all others to mly_ctxm, so mly_ctxm
+never sees a walk and its answers are held up only while mly_ftab waits on mly_ctxm itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``o_walk_valid``, ``i_walk_ready``, ``o_walk_bucket`` (``bucket_t``), ``o_walk_tag``
+     - age to table
+     - a ``FOP_WALK`` of one bucket
+   * - ``i_walk_rsp_valid``, ``o_walk_rsp_ready``, ``i_walk_rsp`` (``ftab_rsp_t``)
+     - table to age
+     - one ``FST_HIT`` per valid way that is not bad (way, record), then ``FST_DONE``, or
+       ``FST_RD_ERR`` as the last answer of a walk whose read failed
+
+mly_age keeps at most eight walks in flight and has room for every answer they can bring, so it
+takes each answer in the cycle it is offered. mly_ftab orders a walk with the other operations on
+its bucket like any read. The answers of one walk come in order, and those of different walks in any
+order. Read errors of walks count in ``CNT_MEM_RD_ERR`` like those of lookups.
+
+The walk does not read the context cache. The commands it sends are a superset of those needed (see
+*Aging* in the interface specification), because a stale table copy has an older ``last_seen``.
+
+Age and flush control (mly_csr and mly_host to mly_age)
+-------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``i_flush_start``
+     - csr to age
+     - one-cycle pulse of ``CTRL.FLUSH_START``
+   * - ``o_flush_busy``
+     - age to csr
+     - ``STATUS.FLUSH_BUSY``
+   * - ``i_host_flush_valid``, ``o_host_flush_ready``, ``i_host_flush_tag``
+     - host to age
+     - a host flush command; taken when no host flush waits for its pass
+   * - ``o_host_done_valid``, ``i_host_done_ready``, ``o_host_done_tag``
+     - age to host
+     - the pass that served the host flush is over; mly_host sends the completion event
+   * - ``i_time_valid[1:0]``, ``i_time[1:0]``
+     - merge to age
+     - timestamps of the descriptors mly_key takes from each parser
+   * - ``o_now_ts``
+     - age to host
+     - the block's time, stamped on host commands
+
+mly_host counts the host flush as a command waiting for its response from the last beat on, so the
+completion event always has its reserved place in the event queue.
+
+Age commands in the engines and mly_reasm
+-----------------------------------------
+
+A walk command is ``CMD_AGE`` (timeouts) or ``CMD_FLUSH`` (end whatever the age) with
+``src = CSRC_AGE``, tag 0, the flow's key, and ``ts`` set when its bucket's answer was checked. It is
+looked up by key like a host command and never inserts. Without a flow it goes to an engine as
+``LOAD_UNTRACKED`` and is retired without an event. mly_key copies ``cmd.ts`` into ``pkt.ts``, so the
+engine's ``now`` is ``pkt.ts >> time_shift`` for commands as for packets.
+
+For ``CMD_AGE`` on a tracked flow the engine hands the command to mly_reasm for every direction
+whose ``rsum.ooo_active`` is set, and mly_reasm applies the hole timeout to that direction as
+*Aging* specifies, returning its records on the ordered return channel. The engine then decides the
+closed and idle timeouts on the record as it stands after those items, in 32-bit serial arithmetic.
+Ends with buffered data release it through mly_reasm first, as for a delete. mly_reasm counts
+``CNT_HOLE_TIMEOUT``.
+
+Flow-end events and their counters
+----------------------------------
+
+Every unit that ends a flow offers an ``EVT_FLOW_END`` event to mly_host. mly_host counts
+``CNT_END_FIN`` to ``CNT_END_WRITE_ERR`` by the event's ``reason`` for every flow-end event it takes
+from a source, whether the event enters the queue or is dropped. Several ends in one cycle are
+queued in small per-reason accumulators and counted one per cycle each. The engines keep counting
+``CNT_FLOW_END``.
