@@ -494,7 +494,7 @@ whose ``rsum.ooo_active`` is set, and mly_reasm applies the hole timeout to that
 *Aging* specifies, returning its records on the ordered return channel. The engine then decides the
 closed and idle timeouts on the record as it stands after those items, in 32-bit serial arithmetic.
 Ends with buffered data release it through mly_reasm first, as for a delete. mly_reasm counts
-``CNT_HOLE_TIMEOUT``.
+``CNT_HOLE_EXPIRED``.
 
 Flow-end events and their counters
 ----------------------------------

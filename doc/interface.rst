@@ -301,7 +301,7 @@ then does the following, in order:
    * - a direction has buffered data and its hole age (``now - hole_since``, serial) is greater than
        ``HOLE_TIMEOUT``
      - the lowest hole of that direction is abandoned as one gap record up to the first buffered
-       range, the buffered bytes that now follow ``rcv_nxt`` are delivered, ``CNT_HOLE_TIMEOUT``
+       range, the buffered bytes that now follow ``rcv_nxt`` are delivered, ``CNT_HOLE_EXPIRED``
        counts and the hole age restarts at ``now``; the flow stays
    * - the flow is closed (an accepted FIN in both directions) or reset, and ``idle`` is greater than
        ``CLOSED_TIMEOUT``
