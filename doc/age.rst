@@ -30,7 +30,7 @@ A counter runs from the last periodic read. When it reaches ``WALK_INTERVAL`` an
 the bucket goes into the request register and the counter restarts, so a delayed read is never
 made up. A read may start when:
 
-- fewer than eight reads are in flight,
+- fewer than ``MAX_WALKS`` reads are in flight,
 - the request register is free or being taken, and
 - the check queue has room for four commands for every read in flight, the new one included.
 
@@ -48,10 +48,10 @@ the flush.
      - default
      - meaning
    * - ``MAX_WALKS``
-     - 8
+     - 32
      - reads in flight
    * - ``CMD_DEPTH``
-     - 32
+     - 128
      - entries of the check queue, at least ``4 * MAX_WALKS``
 
 Checking the ways
@@ -71,7 +71,9 @@ a hole opened after its last write-back has a table copy older than its hole, so
 soon as the hole can be due. The price is a command per pass for every cached flow whose table copy
 is older than the smallest timeout.
 
-A command holds the key, the time and whether it is a flush. It leaves as ``CMD_AGE`` or
+A queue entry holds the key and whether the pass is a flush. The command takes the block's time in
+the cycle it first offers itself to mly_host and keeps it while it waits, so the time stays stable
+under back-pressure. It leaves as ``CMD_AGE`` or
 ``CMD_FLUSH`` with ``src = CSRC_AGE``, tag 0 and no location, and is looked up by key.
 
 Flush
@@ -120,8 +122,10 @@ once offered it is held until mly_ftab takes it. Answers are split by ``op``. ml
 ready for its answers, so the split never holds up mly_ctxm's answers.
 
 At the reset interval of 64 cycles a read of 8 beats takes 0.125 beats per cycle of the table ports.
-A flush reads as fast as the check queue and the merge allow, at most eight buckets per memory round
-trip.
+A flush reads as fast as the check queue and the merge allow, at most 32 buckets per memory round
+trip. That is nearly all of both table ports (32 reads of 8 beats per 144-cycle round trip is 1.8
+beats per cycle). By that count a pass over 4,096 buckets takes about 19,000 cycles, and lookups
+wait longer meanwhile. We accept that because a flush is rare.
 
 Assertions
 ----------

@@ -441,7 +441,7 @@ never sees a walk and its answers are held up only while mly_ftab waits on mly_c
      - one ``FST_HIT`` per valid way that is not bad (way, record), then ``FST_DONE``, or
        ``FST_RD_ERR`` as the last answer of a walk whose read failed
 
-mly_age keeps at most eight walks in flight and has room for every answer they can bring, so it
+mly_age keeps at most 32 walks in flight and has room for every answer they can bring, so it
 takes each answer in the cycle it is offered. mly_ftab orders a walk with the other operations on
 its bucket like any read. The answers of one walk come in order, and those of different walks in any
 order. Read errors of walks count in ``CNT_MEM_RD_ERR`` like those of lookups.
@@ -484,7 +484,7 @@ Age commands in the engines and mly_reasm
 -----------------------------------------
 
 A walk command is ``CMD_AGE`` (timeouts) or ``CMD_FLUSH`` (end whatever the age) with
-``src = CSRC_AGE``, tag 0, the flow's key, and ``ts`` set when its bucket's answer was checked. It is
+``src = CSRC_AGE``, tag 0, the flow's key, and ``ts`` set as it leaves mly_age. It is
 looked up by key like a host command and never inserts. Without a flow it goes to an engine as
 ``LOAD_UNTRACKED`` and is retired without an event. mly_key copies ``cmd.ts`` into ``pkt.ts``, so the
 engine's ``now`` is ``pkt.ts >> time_shift`` for commands as for packets.

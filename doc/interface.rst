@@ -265,7 +265,7 @@ Aging
 The age walk reads the flow table one bucket at a time, from bucket 0 to the last bucket of the
 configured size and then from bucket 0 again. It starts the read of a bucket every ``WALK_INTERVAL``
 cycles while ``CTRL.DP_ENABLE`` is set, and setting ``DP_ENABLE`` restarts it at bucket 0. It never
-makes up a start that it had to delay because eight reads were in flight or its commands had not yet
+makes up a start that it had to delay because 32 reads were in flight or its commands had not yet
 entered the merge. A bucket read takes 8 beats, 4 on each table port. At the reset interval of 64
 cycles the walk takes 0.125 of the 2.0 beats per cycle that the two ports give, and one pass over
 4 Mi buckets takes 268 million cycles (0.75 s). ``WALK_INTERVAL = 0`` stops the walk, and flush
@@ -274,7 +274,7 @@ still works.
 The block's time is the largest frame timestamp that has passed the direction merge since reset,
 malformed frames included, and 0 before the first frame. Its record time ``now`` is that timestamp
 shifted right by ``TIME_SHIFT``, taken to 32 bits. Every command, from the host or from the walk,
-carries the block's time of the cycle it was made, and a gap or data record made by a command
+carries the block's time of the cycle it was handed to the command merge, and a gap or data record made by a command
 carries that time in ``ts``.
 
 For every valid way it reads, the walk sends an age command for the flow when the record read has
@@ -334,7 +334,7 @@ A flush is started by the host command with opcode 5 or by ``CTRL.FLUSH_START``.
 the walk over every bucket of the configured size, from bucket 0, and sends a flush command to every
 valid way it reads, whatever the flow's age. A flush command ends its flow with ``END_HOST`` (or the
 kept reason of an ending flow), after the flow's packets that entered the merge before it. The pass
-starts reads as fast as the merge takes its commands, with up to eight reads in flight, and the
+starts reads as fast as the merge takes its commands, with up to 32 reads in flight, and the
 periodic walk pauses meanwhile and goes on from where it stopped. A bucket whose read fails is left
 as it is by that pass (``CNT_MEM_RD_ERR``).
 

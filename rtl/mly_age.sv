@@ -5,7 +5,7 @@
 module mly_age
   import mly_pkg::*;
 #(
-    parameter int unsigned MAX_WALKS = 8,
+    parameter int unsigned MAX_WALKS = 32,
     parameter int unsigned CMD_DEPTH = MAX_WALKS * TAB_WAYS
 ) (
     input  logic                           i_clk,

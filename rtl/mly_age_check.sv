@@ -1,6 +1,7 @@
 // Checks the ways that a table walk returns and queues a command for each flow that may need one.
 // The table copy can be older than the flow's latest state, so the check only chooses candidates and
-// the command decides on the latest state in the engine.
+// the command decides on the latest state in the engine. A command takes the block's time as it
+// leaves the queue.
 module mly_age_check
   import mly_pkg::*;
 #(
@@ -30,7 +31,6 @@ module mly_age_check
 
   typedef struct packed {
     logic flush;
-    logic [TS_W-1:0] ts;
     flow_key_t key;
   } cand_t;
 
@@ -58,7 +58,6 @@ module mly_age_check
   always_ff @(posedge i_clk) begin
     if (i_rsp_valid) begin
       cand_r.flush <= i_flush;
-      cand_r.ts <= i_now_ts;
       cand_r.key <= i_rsp.rec.body.key;
       forced_r <= i_flush || (i_rsp.rec.body.state == FST_ENDING) ||
           i_rsp.rec.body.dirs[0].rsum.ooo_active || i_rsp.rec.body.dirs[1].rsum.ooo_active;
@@ -88,7 +87,17 @@ module mly_age_check
   assign o_free = CNT_W'(DEPTH) - fifo_count - CNT_W'(hit_r);
   assign o_idle = !hit_r && (fifo_count == '0);
 
-  // Command
+  // Command, with the time held while it waits
+  logic [TS_W-1:0] ts_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ts_r <= '0;
+    end else if (!(o_cmd_valid && !i_cmd_ready)) begin
+      ts_r <= i_now_ts;
+    end
+  end
+
   assign o_cmd_valid = fifo_valid;
 
   always_comb begin
@@ -96,7 +105,7 @@ module mly_age_check
     o_cmd.op = fifo_out.flush ? CMD_FLUSH : CMD_AGE;
     o_cmd.src = CSRC_AGE;
     o_cmd.key = fifo_out.key;
-    o_cmd.ts = fifo_out.ts;
+    o_cmd.ts = ts_r;
   end
 
 `ifndef SYNTHESIS

@@ -117,6 +117,8 @@ module tb_age;
   int passes_done = 0;
   int rd_errs = 0;
   int skipped = 0;
+  logic [TS_W-1:0] time_hist[16];
+  int cmd_wait = 0;
   bit prev_walk_valid = 0;
   bit prev_walk_taken = 0;
   bit tb_pending = 0;
@@ -188,7 +190,6 @@ module tb_age;
     c.op = flush ? CMD_FLUSH : CMD_AGE;
     c.src = CSRC_AGE;
     c.key = way.key;
-    c.ts = tb_time;
     expect_cmd.push_back(c);
   endfunction
 
@@ -464,6 +465,7 @@ module tb_age;
         in_flight++;
         if (in_flight > int'(MAX_WALKS)) fail("more than eight reads in flight");
       end
+      time_hist[cycle&15] = tb_time;
       cmd_taken = cmd_valid && cmd_ready;
       if (cmd_taken) begin
         cmds_seen++;
@@ -471,7 +473,11 @@ module tb_age;
         else begin
           icmd_t e;
           e = expect_cmd.pop_front();
+          e.ts = cmd.ts;
           if (cmd !== e) fail($sformatf("command\n seen     %p\n expected %p", cmd, e));
+          // The time is the block's time a few cycles ago, or older while the command waited
+          if (cmd.ts > tb_time || (cmd_wait == 0 && cmd.ts < time_hist[(cycle-6)&15]))
+            fail($sformatf("command time %0d, block time %0d", cmd.ts, tb_time));
           if (cmd.op == CMD_FLUSH) flush_cmds++;
           else age_cmds++;
         end
@@ -510,6 +516,7 @@ module tb_age;
         in_pass = 0;
         passes_done++;
       end
+      cmd_wait = (cmd_valid && !cmd_ready) ? cmd_wait + 1 : 0;
       prev_walk_valid = walk_valid;
       prev_walk_taken = walk_taken;
 
