@@ -168,12 +168,105 @@ descriptor's frame when no output record uses it.
 Engines to the out-of-order path (mly_tcpt to mly_reasm)
 --------------------------------------------------------
 
-``rseg_t`` valid/ready from the engine and ``rret_t`` valid/ready back. Every item that mly_reasm
-produces for a flow returns on that one channel, in order: ``RRET_OUTPUT`` (an output descriptor that
-the engine puts into its single output queue), ``RRET_SUMMARY``, ``RRET_HANDBACK`` (with the final
-``rcv_nxt`` and the ``processed`` count) and ``RRET_RETIRE``. The engine accepts a hand-back only
-when ``processed`` equals the direction's ``sent_count``, and applies it before it forwards the retire
+Each engine has an ``rseg_t`` channel to mly_reasm and an ``rret_t`` channel back, both valid/ready.
+mly_reasm takes at most one item per cycle from the four engines together. Its state for a flow is
+kept in the slot of the flow's in-flight entry, ``{engine, ecell}``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``rseg_t`` field
+     - meaning
+   * - ``op``
+     - ``ROP_SEGMENT`` for a segment, a pure ACK or a notice, ``ROP_AGE`` to check the hole
+       timeout of both directions at ``desc.pkt.ts``, ``ROP_EVICT`` to abandon every hole of both
+       directions, ``ROP_END`` when the flow has ended
+   * - ``ecell``, ``flow_id``
+     - the flow's cell and ID
+   * - ``dir``, ``rdir``
+     - the packet's ``dir`` and its record direction ``d``
+   * - ``desc``
+     - the descriptor, with ``pl_len`` zero and FIN clear for a pure ACK or notice, and FIN set only
+       when it is in the window
+   * - ``rcv_nxt``, ``wrap``, ``isn``
+     - direction ``d`` after the engine's decision
+   * - ``reverse``
+     - ``rcv_nxt``, ``wrap`` and ``isn`` of direction ``!d``
+   * - ``fresh``
+     - the segment set ``ooo_active`` of direction ``d``, which was clear before it
+   * - ``overlap_last_wins``
+     - the mode at the engine's decision
+   * - ``rrec_valid``, ``rrec_block``
+     - the flow record's pointer to its reassembly record
+
+A segment with payload or FIN counts in ``sent_count`` of direction ``d``, and a pure ACK or
+notice counts in that of ``!d``. ``ROP_AGE``, ``ROP_EVICT`` and ``ROP_END`` count in neither.
+mly_reasm counts ``processed`` per direction by the same rule, restarting at one on a ``fresh``
+segment, so a hand-back carries the number of items of that direction it has handled. The
+acknowledgment of every ``ROP_SEGMENT`` item with ``flags.ack`` applies to the holes of direction
+``!d``: every hole that starts before ``desc.pkt.ack`` is abandoned.
+
+Every item that mly_reasm produces for a flow returns on the owning engine's channel, in the order
+mly_reasm decided it. Each received item gets exactly one ``RRET_RETIRE``, after every other return
+item that it caused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``rret_t`` kind
+     - fields used
+     - effect in the engine
+   * - ``RRET_OUTPUT``
+     - ``dir``, ``odesc``
+     - queued like an in-order record, with the same full-queue handling. ``flags.fin`` is set on
+       the record that carries the last byte before a buffered FIN, or on a zero-length data record
+       when no byte goes with the FIN.
+   * - ``RRET_SUMMARY``
+     - ``dir``, ``rcv_nxt``, ``wrap``, ``rsum``, ``fin``, ``anomalies``, ``rrec_valid``,
+       ``rrec_block``
+     - sets ``rcv_nxt``, ``wrap``, ``range_count``, ``hole_end``, ``blocks`` and ``at_quota`` of
+       the direction, sets its ``fin`` and the flow state as an in-order FIN does when ``fin`` is
+       set, ORs ``anomalies`` into the record and copies ``rrec_valid`` and ``rrec_block``
+   * - ``RRET_HANDBACK``
+     - as the summary, and ``processed``
+     - when ``processed`` equals ``sent_count``, as the summary, and clears ``ooo_active`` and
+       ``sent_count``. Otherwise only ``anomalies``, ``rrec_valid`` and ``rrec_block`` apply.
+   * - ``RRET_RETIRE``
+     - ``odesc.free_frame``, ``odesc.store_cell``
+     - a retire of the cell with its current record
+
+The engine sends ``ROP_AGE`` for a ``CMD_AGE`` that does not end a flow with ``ooo_active`` in a
+direction, ``ROP_EVICT`` for every ``CMD_EVICT`` of a live flow, and ``ROP_END`` for every end of a
+live flow whose record has ``rrec_valid`` or ``ooo_active`` set. The retires of these items come back
+from mly_reasm. On ``ROP_END`` the buffered data is dropped without records and every block of the
+flow is freed. When the engine skips an ``RRET_OUTPUT`` data record for a full queue, it still frees
+the record's packet-store frame, by setting ``free_frame`` on the ``RRET_RETIRE`` of the same frame
 that follows it.
+
+Out-of-order path to context manager (drain)
+--------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``i_drain_valid``, ``o_drain_ready``, ``i_drain_slot``
+     - mly_ctxm to mly_reasm
+     - the in-flight entry ``{engine, ecell}`` starts draining, sent once per drain when its last
+       reference has retired
+   * - ``o_drain_done_valid``, ``i_drain_done_ready``, ``o_drain_done_slot``,
+       ``o_drain_done_lost``
+     - mly_reasm to mly_ctxm
+     - the reassembly state of that entry is written back, one answer per drain, in any order
+
+mly_ctxm frees an in-flight entry only after it has taken ``o_drain_done_valid`` for that slot and
+its own write-back of the flow record is complete. It writes the flow record back only after the
+drain answer, and when ``o_drain_done_lost`` is set it clears ``rrec_valid`` in the record it
+writes, because the reassembly record could not be written. mly_reasm answers at once for a slot
+that holds no reassembly record, and otherwise once the record's write has been answered. A slot
+is not used again before its answer is taken.
 
 Engines to output (mly_tcpt to mly_out)
 ---------------------------------------
@@ -200,4 +293,105 @@ Output to packet store and segment memory
 
 mly_out reads frames through ``ps_rd_req_t``/``ps_rd_rsp_t`` (a run of beats of one frame, streamed
 back in order, one beat per cycle) and frees them with ``ps_free_t``. Segment-memory blocks are read
-through mly_sbuf with the same shape of request.
+through mly_sbuf with the same shape of request:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``o_sb_req_valid``, ``i_sb_req_ready``, ``o_sb_req`` (``ps_rd_req_t``)
+     - out to sbuf
+     - ``beats`` lines from line ``first_beat`` of one block, ``first_beat + beats`` at most 4
+   * - ``o_sb_req_block``
+     - out to sbuf
+     - the block
+   * - ``o_sb_req_free``
+     - out to sbuf
+     - the block is free once this read is answered
+   * - ``i_sb_rsp_valid``, ``i_sb_rsp`` (``ps_rd_rsp_t``)
+     - sbuf to out
+     - the read data in request order, no back-pressure
+   * - ``i_sb_rsp_err``
+     - sbuf to out
+     - the beat was answered with an error and its bytes are not the block's
+
+mly_out sends a segment read only when its buffer has room for the whole answer. It sets
+``o_sb_req_free`` on the read that ends an ``OSRC_SEGMENT`` record carrying ``free_frame``, so a block
+is returned to the pool only after its last read. A record whose read had an error must not deliver
+those bytes, and is sent as a gap record of the same offset and length.
+
+Out-of-order path to segment buffer (mly_reasm to mly_sbuf)
+-----------------------------------------------------------
+
+Requests ``sb_req_t`` (``i_rq_valid``, ``o_rq_ready``, ``i_rq``) and responses ``sb_rsp_t``
+(``o_rs_valid``, ``i_rs_ready``, ``o_rs``), valid/ready both ways, one of each per cycle. ``tag``
+comes back unchanged, and responses of different requests may come in any order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - request fields used
+     - response
+   * - ``SB_ALLOC``
+     - ``tag``, ``held``, ``src_ipv6``, ``src_addr``, ``record``, and ``owner`` when ``record`` is set
+     - one, within a fixed number of cycles and never waiting for memory: ``SBS_OK`` with ``block``
+       and ``prefix``, or ``SBS_FLOW_QUOTA``, ``SBS_PREFIX_QUOTA``, ``SBS_NO_BLOCK``
+   * - ``SB_FREE``
+     - ``block``, ``prefix``, ``handoff``
+     - none
+   * - ``SB_READ``
+     - ``tag``, ``block``, ``line``, ``count``
+     - ``count + 1`` responses, one per line in order, ``last`` on the final one, ``SBS_OK`` or
+       ``SBS_ERR`` each
+   * - ``SB_WRITE``
+     - ``tag``, ``block``, ``line``, ``count``, ``data``, ``strb``, ``last``
+     - one, ``SBS_OK`` or ``SBS_ERR``, once memory has answered
+   * - ``SB_WRITE_PS``
+     - ``tag``, ``block``, ``offset``, ``len``, ``store_cell``, ``byte_offset``
+     - one, ``SBS_OK`` or ``SBS_ERR``, once memory has answered
+
+``held`` is the number of blocks the flow holds, its reassembly record included, and the
+allocation is refused with ``SBS_FLOW_QUOTA`` when it is ``cfg.quota_flow`` or more. ``src_addr`` is
+the sender of the bytes the block will hold and selects the prefix counter, whose index comes back in
+``prefix``. An allocation with ``record`` set is the flow's reassembly record, and its ``owner``
+(key and flow ID) enters the eviction list. ``SB_FREE`` must carry the ``prefix`` that its allocation
+returned. It gives the quota back at once. With ``handoff`` clear the block returns to the pool after
+every write to it that was accepted earlier has been answered. With ``handoff`` set the block has
+gone to mly_out in a released record, and mly_out frees it after its last read.
+
+An ``SB_WRITE`` of ``count + 1`` lines is sent as that many requests with ascending ``line``, the
+same ``count`` in each, and ``last`` on the final one. ``SB_WRITE_PS`` copies ``len`` bytes (1 to
+256) from byte ``byte_offset`` of the packet-store frame at ``store_cell`` to byte ``offset`` of the
+block, with ``offset + len`` at most 256, and leaves the other bytes of the block as they were.
+
+A read returns every write to its lines whose request was accepted before it, and two writes of one
+line are applied in the order their requests were accepted. mly_reasm never writes or frees a block
+while one of its own reads of that block is unanswered, and never writes a block after freeing it.
+
+Segment buffer to context manager (eviction)
+--------------------------------------------
+
+``o_evict_valid``, ``i_evict_ready``, ``o_evict`` (``icmd_t``). While fewer than ``cfg.low_water``
+blocks are free, mly_sbuf takes the oldest entry of its eviction list and sends a command with
+``op = CMD_EVICT``, ``src = CSRC_SBUF``, ``tag = 0``, the owner's key, and ``loc_valid`` with the
+owner's bucket and way. It joins the host commands in front of mly_key, which takes one command
+stream. The command reaches the flow's current context like any other, and the engine passes it to
+mly_reasm, which abandons the flow's holes as gap records and frees or hands off its blocks. A command
+whose flow no longer holds buffered data, or no longer exists, does nothing and sends no event.
+
+Segment buffer to registers (mly_sbuf to mly_csr)
+-------------------------------------------------
+
+``o_free_blocks`` (``i_free_blocks`` of mly_csr, ``BLOCK_W`` bits) is the number of free blocks, and
+``o_cnt_inc`` counts ``CNT_SEG_ALLOC_FAIL``, ``CNT_SEG_FLOW_QUOTA``, ``CNT_SEG_PREFIX_QUOTA``,
+``CNT_SEG_RD_ERR`` and ``CNT_SEG_WR_ERR``. ``CNT_SEG_EVICT`` is counted by mly_reasm when an
+eviction command finds buffered data.
+
+Packet store to segment buffer
+------------------------------
+
+mly_pstore has a second read port for mly_sbuf, of the same shape as mly_out's, and the two readers
+take turns per request. mly_sbuf asks only for data it has room for.

@@ -456,6 +456,19 @@ package mly_pkg;
   } retire_t;
 
   // Engine to the out-of-order path
+  typedef enum logic [1:0] {
+    ROP_SEGMENT = 2'd0,
+    ROP_AGE = 2'd1,
+    ROP_EVICT = 2'd2,
+    ROP_END = 2'd3
+  } rop_e;
+
+  typedef struct packed {
+    logic [31:0] rcv_nxt;
+    logic [15:0] wrap;
+    logic [31:0] isn;
+  } rpos_t;
+
   typedef struct packed {
     logic [ECELL_W-1:0] ecell;
     flow_id_t flow_id;
@@ -466,6 +479,11 @@ package mly_pkg;
     logic [15:0] wrap;
     logic [31:0] isn;
     logic overlap_last_wins;
+    rop_e op;
+    logic fresh;
+    rpos_t reverse;
+    logic rrec_valid;
+    logic [BLOCK_W-1:0] rrec_block;
   } rseg_t;
 
   // Out-of-order path back to its engine, one ordered channel
@@ -533,7 +551,78 @@ package mly_pkg;
     logic [31:0] rcv_nxt;
     logic [15:0] wrap;
     logic [5:0] processed;
+    logic fin;
+    logic [7:0] anomalies;
+    logic rrec_valid;
+    logic [BLOCK_W-1:0] rrec_block;
   } rret_t;
+
+  // Segment buffer, requests of mly_reasm
+  localparam int unsigned LINES_PER_BLOCK = BLOCK_BYTES / BEAT_BYTES;
+  localparam int unsigned LINE_W = $clog2(LINES_PER_BLOCK);
+  localparam int unsigned BOFF_W = $clog2(BLOCK_BYTES);
+  localparam int unsigned PREFIX_ENTRIES = 1024;
+  localparam int unsigned PREFIX_W = $clog2(PREFIX_ENTRIES);
+  localparam int unsigned SB_TAG_W = 12;
+
+  typedef enum logic [2:0] {
+    SB_ALLOC = 3'd0,
+    SB_FREE = 3'd1,
+    SB_READ = 3'd2,
+    SB_WRITE = 3'd3,
+    SB_WRITE_PS = 3'd4
+  } sb_op_e;
+
+  typedef enum logic [2:0] {
+    SBS_OK = 3'd0,
+    SBS_NO_BLOCK = 3'd1,
+    SBS_FLOW_QUOTA = 3'd2,
+    SBS_PREFIX_QUOTA = 3'd3,
+    SBS_ERR = 3'd4
+  } sb_status_e;
+
+  // Flow behind a reassembly record, kept for eviction
+  typedef struct packed {
+    flow_key_t key;
+    flow_id_t flow_id;
+  } sb_owner_t;
+
+  typedef struct packed {
+    sb_op_e op;
+    logic [SB_TAG_W-1:0] tag;
+    logic [BLOCK_W-1:0] block;
+    // SB_ALLOC
+    logic record;
+    logic [15:0] held;
+    logic src_ipv6;
+    logic [127:0] src_addr;
+    sb_owner_t owner;
+    // SB_FREE
+    logic [PREFIX_W-1:0] prefix;
+    logic handoff;
+    // SB_READ and SB_WRITE
+    logic [LINE_W-1:0] line;
+    logic [LINE_W-1:0] count;
+    logic last;
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] strb;
+    // SB_WRITE_PS
+    logic [BOFF_W-1:0] offset;
+    logic [BOFF_W:0] len;
+    logic [PS_CELL_W-1:0] store_cell;
+    logic [FLEN_W-1:0] byte_offset;
+  } sb_req_t;
+
+  typedef struct packed {
+    sb_op_e op;
+    logic [SB_TAG_W-1:0] tag;
+    sb_status_e status;
+    logic [BLOCK_W-1:0] block;
+    logic [PREFIX_W-1:0] prefix;
+    logic [LINE_W-1:0] line;
+    logic last;
+    logic [DATA_W-1:0] data;
+  } sb_rsp_t;
 
   // Events toward the host, three 128-bit beats each
   typedef enum logic [3:0] {
