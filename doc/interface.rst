@@ -1337,8 +1337,8 @@ A reassembly record (``rrec_t``, one block) is allocated when a flow first buffe
 when both directions are empty. Per direction it holds up to eight buffered ranges as
 ``[start, stop)`` sequence numbers, kept sorted and disjoint, the count of segments processed, the
 window base (the sequence number that slice 0 of the index block maps), the index block, the position
-of a buffered FIN and the time the oldest hole appeared. Range 0 is shown below; ranges 1 to 7 follow
-it downward in the same form.
+of a buffered FIN and the time the oldest hole appeared. Ranges are stored highest index first, so
+range 0 of a direction sits just above its other fields.
 
 .. list-table::
    :header-rows: 1
@@ -1368,19 +1368,33 @@ it downward in the same form.
      - 1289:1288
    * - ``flow_id.gen``
      - 1287:1280
+   * - ``dirs[1].ranges[7].start``
      - 1279:1248
+   * - ``dirs[1].ranges[7].stop``
      - 1247:1216
+   * - ``dirs[1].ranges[6].start``
      - 1215:1184
+   * - ``dirs[1].ranges[6].stop``
      - 1183:1152
+   * - ``dirs[1].ranges[5].start``
      - 1151:1120
+   * - ``dirs[1].ranges[5].stop``
      - 1119:1088
+   * - ``dirs[1].ranges[4].start``
      - 1087:1056
+   * - ``dirs[1].ranges[4].stop``
      - 1055:1024
+   * - ``dirs[1].ranges[3].start``
      - 1023:992
+   * - ``dirs[1].ranges[3].stop``
      - 991:960
+   * - ``dirs[1].ranges[2].start``
      - 959:928
+   * - ``dirs[1].ranges[2].stop``
      - 927:896
+   * - ``dirs[1].ranges[1].start``
      - 895:864
+   * - ``dirs[1].ranges[1].stop``
      - 863:832
    * - ``dirs[1].ranges[0].start``
      - 831:800
@@ -1402,19 +1416,33 @@ it downward in the same form.
      - 703:672
    * - ``dirs[1].hole_since``
      - 671:640
+   * - ``dirs[0].ranges[7].start``
      - 639:608
+   * - ``dirs[0].ranges[7].stop``
      - 607:576
+   * - ``dirs[0].ranges[6].start``
      - 575:544
+   * - ``dirs[0].ranges[6].stop``
      - 543:512
+   * - ``dirs[0].ranges[5].start``
      - 511:480
+   * - ``dirs[0].ranges[5].stop``
      - 479:448
+   * - ``dirs[0].ranges[4].start``
      - 447:416
+   * - ``dirs[0].ranges[4].stop``
      - 415:384
+   * - ``dirs[0].ranges[3].start``
      - 383:352
+   * - ``dirs[0].ranges[3].stop``
      - 351:320
+   * - ``dirs[0].ranges[2].start``
      - 319:288
+   * - ``dirs[0].ranges[2].stop``
      - 287:256
+   * - ``dirs[0].ranges[1].start``
      - 255:224
+   * - ``dirs[0].ranges[1].stop``
      - 223:192
    * - ``dirs[0].ranges[0].start``
      - 191:160
