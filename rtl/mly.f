@@ -47,4 +47,12 @@ rtl/mly_ctxm_rsp.sv
 rtl/mly_ctxm_cells.sv
 rtl/mly_ctxm_treq.sv
 rtl/mly_ctxm.sv
+rtl/mly_sbuf_pool.sv
+rtl/mly_sbuf_quota.sv
+rtl/mly_sbuf_ps.sv
+rtl/mly_sbuf_wr.sv
+rtl/mly_sbuf_rd.sv
+rtl/mly_sbuf_cmp.sv
+rtl/mly_sbuf_evict.sv
+rtl/mly_sbuf.sv
 rtl/mly_top.sv

@@ -570,7 +570,8 @@ package mly_pkg;
     SB_FREE = 3'd1,
     SB_READ = 3'd2,
     SB_WRITE = 3'd3,
-    SB_WRITE_PS = 3'd4
+    SB_WRITE_PS = 3'd4,
+    SB_COMPARE = 3'd5
   } sb_op_e;
 
   typedef enum logic [2:0] {
@@ -598,7 +599,6 @@ package mly_pkg;
     logic [127:0] src_addr;
     sb_owner_t owner;
     // SB_FREE
-    logic [PREFIX_W-1:0] prefix;
     logic handoff;
     // SB_READ and SB_WRITE
     logic [LINE_W-1:0] line;
@@ -606,7 +606,7 @@ package mly_pkg;
     logic last;
     logic [DATA_W-1:0] data;
     logic [KEEP_W-1:0] strb;
-    // SB_WRITE_PS
+    // SB_WRITE_PS and SB_COMPARE
     logic [BOFF_W-1:0] offset;
     logic [BOFF_W:0] len;
     logic [PS_CELL_W-1:0] store_cell;
@@ -622,6 +622,9 @@ package mly_pkg;
     logic [LINE_W-1:0] line;
     logic last;
     logic [DATA_W-1:0] data;
+    logic differ;
+    logic [BOFF_W-1:0] diff_first;
+    logic [BOFF_W-1:0] diff_last;
   } sb_rsp_t;
 
   // Events toward the host, three 128-bit beats each

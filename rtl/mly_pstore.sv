@@ -4,7 +4,8 @@
 module mly_pstore
   import mly_pkg::*;
 #(
-    parameter int unsigned NUM_FREE = 5
+    parameter int unsigned NUM_FREE = 5,
+    parameter int unsigned NUM_RD = 1
 ) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
@@ -13,11 +14,11 @@ module mly_pstore
     output logic       [         1:0]                o_wr_ready,
     input  ps_wr_t     [         1:0]                i_wr,
     output logic       [         1:0][PS_CELL_W-1:0] o_wr_cell,
-    // Reads
-    input  logic                                     i_rd_valid,
-    output logic                                     o_rd_ready,
-    input  ps_rd_req_t                               i_rd,
-    output logic                                     o_rsp_valid,
+    // Reads, taking turns per request; the answer goes to the reader whose valid is set
+    input  logic       [  NUM_RD-1:0]                i_rd_valid,
+    output logic       [  NUM_RD-1:0]                o_rd_ready,
+    input  ps_rd_req_t [  NUM_RD-1:0]                i_rd,
+    output logic       [  NUM_RD-1:0]                o_rsp_valid,
     output ps_rd_rsp_t                               o_rsp,
     // Frees
     input  logic       [NUM_FREE-1:0]                i_free_valid,
@@ -31,6 +32,7 @@ module mly_pstore
   localparam int unsigned LINK_W = IDX_W;
   localparam int unsigned FREE_CNT_W = $clog2(PS_BANK_CELLS + 3);
   localparam int unsigned HEAD_DEPTH = 4;
+  localparam int unsigned RD_IDX_W = (NUM_RD > 1) ? $clog2(NUM_RD) : 1;
 
   typedef logic [IDX_W-1:0] idx_t;
 
@@ -50,6 +52,8 @@ module mly_pstore
   logic rsp_last_r;
   logic rsp_bank_r;
   logic [7:0] rsp_tag_r;
+  logic [RD_IDX_W-1:0] rd_reader_r;
+  logic [RD_IDX_W-1:0] rsp_reader_r;
 
   // Per-bank read data
   logic [1:0][DATA_W-1:0] bank_rdata;
@@ -291,24 +295,50 @@ module mly_pstore
   end
 
   // Reader: skip to the first beat, then one beat per cycle
+  ps_rd_req_t [NUM_RD-1:0] rd_head;
+  logic [NUM_RD-1:0] rd_head_valid;
+  logic [NUM_RD-1:0] rd_grant;
+  logic [RD_IDX_W-1:0] rd_index;
   ps_rd_req_t rd_req;
   logic rd_req_valid;
   logic rd_start;
 
-  mly_fifo #(
-      .WIDTH($bits(ps_rd_req_t)),
-      .DEPTH(2)
-  ) u_rd_req (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_rd_valid),
-      .o_ready(o_rd_ready),
-      .i_data (i_rd),
-      .o_valid(rd_req_valid),
-      .i_ready(rd_start),
-      .o_data (rd_req),
-      .o_count()
-  );
+  for (genvar reader = 0; reader < NUM_RD; reader++) begin : g_reader
+    mly_fifo #(
+        .WIDTH($bits(ps_rd_req_t)),
+        .DEPTH(2)
+    ) u_rd_req (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_rd_valid[reader]),
+        .o_ready(o_rd_ready[reader]),
+        .i_data (i_rd[reader]),
+        .o_valid(rd_head_valid[reader]),
+        .i_ready(rd_start && rd_grant[reader]),
+        .o_data (rd_head[reader]),
+        .o_count()
+    );
+  end
+
+  if (NUM_RD > 1) begin : g_rd_arb
+    mly_rr_arb #(
+        .N(NUM_RD)
+    ) u_rd_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (rd_head_valid),
+        .i_advance(rd_start),
+        .o_grant  (rd_grant),
+        .o_index  (rd_index),
+        .o_valid  (rd_req_valid)
+    );
+  end else begin : g_rd_one
+    assign rd_grant = rd_head_valid;
+    assign rd_index = '0;
+    assign rd_req_valid = rd_head_valid[0];
+  end
+
+  assign rd_req = rd_head[rd_index];
 
   assign rd_start  = rd_req_valid && (!rd_active_r || rd_done);
   assign rd_issue  = rd_active_r;
@@ -336,6 +366,7 @@ module mly_pstore
       rd_skip_r <= rd_req.first_beat;
       rd_left_r <= rd_req.beats;
       rd_tag_r  <= rd_req.tag;
+      rd_reader_r <= rd_index;
     end else if (rd_issue) begin
       if (rd_skip_r != '0) begin
         rd_skip_r <= rd_skip_r - 1'b1;
@@ -359,10 +390,15 @@ module mly_pstore
       rsp_last_r <= rd_done;
       rsp_bank_r <= rd_bank_r;
       rsp_tag_r  <= rd_tag_r;
+      rsp_reader_r <= rd_reader_r;
     end
   end
 
-  assign o_rsp_valid = rsp_valid_r;
+  always_comb begin
+    o_rsp_valid = '0;
+    o_rsp_valid[rsp_reader_r] = rsp_valid_r;
+  end
+
   assign o_rsp.data  = bank_rdata[rsp_bank_r];
   assign o_rsp.last  = rsp_last_r;
   assign o_rsp.tag   = rsp_tag_r;
