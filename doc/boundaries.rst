@@ -327,7 +327,9 @@ Out-of-order path to segment buffer (mly_reasm to mly_sbuf)
 
 Requests ``sb_req_t`` (``i_rq_valid``, ``o_rq_ready``, ``i_rq``) and responses ``sb_rsp_t``
 (``o_rs_valid``, ``i_rs_ready``, ``o_rs``), valid/ready both ways, one of each per cycle. ``tag``
-comes back unchanged, and responses of different requests may come in any order.
+comes back unchanged. Allocations are answered in request order, and so are reads, but the kinds
+are merged in any order. Every answer has its place reserved inside mly_sbuf, so ``i_rs_ready`` may be
+tied high.
 
 .. list-table::
    :header-rows: 1
@@ -340,7 +342,7 @@ comes back unchanged, and responses of different requests may come in any order.
      - one, within a fixed number of cycles and never waiting for memory: ``SBS_OK`` with ``block``
        and ``prefix``, or ``SBS_FLOW_QUOTA``, ``SBS_PREFIX_QUOTA``, ``SBS_NO_BLOCK``
    * - ``SB_FREE``
-     - ``block``, ``prefix``, ``handoff``
+     - ``block``, ``src_ipv6``, ``src_addr``, ``handoff``
      - none
    * - ``SB_READ``
      - ``tag``, ``block``, ``line``, ``count``
@@ -352,13 +354,16 @@ comes back unchanged, and responses of different requests may come in any order.
    * - ``SB_WRITE_PS``
      - ``tag``, ``block``, ``offset``, ``len``, ``store_cell``, ``byte_offset``
      - one, ``SBS_OK`` or ``SBS_ERR``, once memory has answered
+   * - ``SB_COMPARE``
+     - ``tag``, ``block``, ``offset``, ``len``, ``store_cell``, ``byte_offset``
+     - one, ``SBS_OK`` with ``differ``, ``diff_first`` and ``diff_last``, or ``SBS_ERR``
 
 ``held`` is the number of blocks the flow holds, its reassembly record included, and the
 allocation is refused with ``SBS_FLOW_QUOTA`` when it is ``cfg.quota_flow`` or more. ``src_addr`` is
-the sender of the bytes the block will hold and selects the prefix counter, whose index comes back in
-``prefix``. An allocation with ``record`` set is the flow's reassembly record, and its ``owner``
-(key and flow ID) enters the eviction list. ``SB_FREE`` must carry the ``prefix`` that its allocation
-returned. It gives the quota back at once. With ``handoff`` clear the block returns to the pool after
+the sender of the bytes the block will hold and selects the prefix counter (its index comes back in
+``prefix`` for information). An allocation with ``record`` set is the flow's reassembly record, and
+its ``owner`` (key and flow ID) enters the eviction list. ``SB_FREE`` must carry the same source as
+its allocation, and gives the quota back at once. With ``handoff`` clear the block returns to the pool after
 every write to it that was accepted earlier has been answered. With ``handoff`` set the block has
 gone to mly_out in a released record, and mly_out frees it after its last read.
 
@@ -366,10 +371,15 @@ An ``SB_WRITE`` of ``count + 1`` lines is sent as that many requests with ascend
 same ``count`` in each, and ``last`` on the final one. ``SB_WRITE_PS`` copies ``len`` bytes (1 to
 256) from byte ``byte_offset`` of the packet-store frame at ``store_cell`` to byte ``offset`` of the
 block, with ``offset + len`` at most 256, and leaves the other bytes of the block as they were.
+``SB_COMPARE`` takes the same fields and compares those frame bytes with the block's bytes at the
+same place. ``diff_first`` and ``diff_last`` are the first and last differing bytes counted from the
+start of the piece (0 is the byte at ``offset``). The frame is no longer read once a copy or compare
+is answered.
 
 A read returns every write to its lines whose request was accepted before it, and two writes of one
-line are applied in the order their requests were accepted. mly_reasm never writes or frees a block
-while one of its own reads of that block is unanswered, and never writes a block after freeing it.
+line are applied in the order their requests were accepted. A compare reads the block like a read.
+mly_reasm never writes or frees a block while one of its own reads or compares of that block is
+unanswered, and never writes a block after freeing it.
 
 Segment buffer to context manager (eviction)
 --------------------------------------------
