@@ -1,0 +1,7 @@
+rtl/mly_pkg.sv
+rtl/mly_ram_1r1w.sv
+rtl/mly_fifo.sv
+rtl/mly_rr_arb.sv
+rtl/mly_reasm_pkg.sv
+rtl/mly_reasm_ret.sv
+rtl/mly_reasm.sv
