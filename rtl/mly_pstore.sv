@@ -5,7 +5,7 @@ module mly_pstore
   import mly_pkg::*;
 #(
     parameter int unsigned NUM_FREE = 5,
-    parameter int unsigned NUM_RD = 1
+    parameter int unsigned NUM_RD   = 1
 ) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
@@ -340,11 +340,11 @@ module mly_pstore
 
   assign rd_req = rd_head[rd_index];
 
-  assign rd_start  = rd_req_valid && (!rd_active_r || rd_done);
-  assign rd_issue  = rd_active_r;
+  assign rd_start = rd_req_valid && (!rd_active_r || rd_done);
+  assign rd_issue = rd_active_r;
   assign rd_output = rd_active_r && (rd_skip_r == '0);
-  assign rd_done   = rd_output && (rd_left_r == 6'd1);
-  assign rd_cell   = rd_first_r ? rd_head_r : bank_rd_link[rd_bank_r];
+  assign rd_done = rd_output && (rd_left_r == 6'd1);
+  assign rd_cell = rd_first_r ? rd_head_r : bank_rd_link[rd_bank_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -365,7 +365,7 @@ module mly_pstore
       rd_head_r <= rd_req.store_cell[IDX_W-1:0];
       rd_skip_r <= rd_req.first_beat;
       rd_left_r <= rd_req.beats;
-      rd_tag_r  <= rd_req.tag;
+      rd_tag_r <= rd_req.tag;
       rd_reader_r <= rd_index;
     end else if (rd_issue) begin
       if (rd_skip_r != '0) begin
@@ -389,7 +389,7 @@ module mly_pstore
     if (rd_output) begin
       rsp_last_r <= rd_done;
       rsp_bank_r <= rd_bank_r;
-      rsp_tag_r  <= rd_tag_r;
+      rsp_tag_r <= rd_tag_r;
       rsp_reader_r <= rd_reader_r;
     end
   end
@@ -399,9 +399,9 @@ module mly_pstore
     o_rsp_valid[rsp_reader_r] = rsp_valid_r;
   end
 
-  assign o_rsp.data  = bank_rdata[rsp_bank_r];
-  assign o_rsp.last  = rsp_last_r;
-  assign o_rsp.tag   = rsp_tag_r;
+  assign o_rsp.data = bank_rdata[rsp_bank_r];
+  assign o_rsp.last = rsp_last_r;
+  assign o_rsp.tag  = rsp_tag_r;
 
 `ifndef SYNTHESIS
   a_rd_nonzero :

@@ -79,8 +79,8 @@ module mly_sbuf
   assign to_read = i_rq.op == SB_READ;
   assign to_write = i_rq.op == SB_WRITE || i_rq.op == SB_WRITE_PS;
   assign to_compare = i_rq.op == SB_COMPARE;
-  assign o_rq_ready = (to_quota && quota_ready) || (to_read && read_ready) ||
-      (to_write && write_ready) || (to_compare && compare_ready);
+  assign o_rq_ready = i_rst_n && ((to_quota && quota_ready) || (to_read && read_ready) ||
+      (to_write && write_ready) || (to_compare && compare_ready));
 
   // Quotas and pool
   logic avail;
@@ -252,50 +252,50 @@ module mly_sbuf
       .ENTRIES   (WR_ENTRIES),
       .FREE_DEPTH(FREE_DEPTH)
   ) u_wr (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_rq_valid    (i_rq_valid && to_write),
-      .o_rq_ready    (write_ready),
-      .i_rq          (i_rq),
-      .o_rsp_valid   (write_rsp_valid),
-      .i_rsp_ready   (write_rsp_ready),
-      .o_rsp         (write_rsp),
-      .i_spill_valid (spill_valid),
-      .o_spill_ready (spill_ready),
-      .i_spill_addr  (spill_addr),
-      .i_spill_data  (spill_data),
-      .o_spill_done  (spill_done),
-      .o_spill_err   (spill_err),
-      .i_ring_valid  (ring_wr_valid),
-      .o_ring_ready  (ring_wr_ready),
-      .i_ring_addr   (ring_wr_addr),
-      .i_ring_data   (ring_wr_data),
-      .i_free_valid  (free_valid),
-      .i_free_block  (free_block),
-      .o_free_count  (free_count),
-      .o_rel_valid   (pool_free_valid[1]),
-      .i_rel_ready   (pool_free_ready[1]),
-      .o_rel_block   (pool_free_block[1]),
-      .o_tab_valid   (tab_valid),
-      .o_tab_region  (tab_region),
-      .o_tab_first   (tab_first),
-      .o_tab_last    (tab_last),
-      .o_job_valid   (copy_job_valid),
-      .i_job_ready   (job_ready),
-      .i_line_valid  (line_valid[0]),
-      .o_line_pop    (line_pop[0]),
-      .i_line_data   (line_data[0]),
-      .i_line_strb   (line_strb[0]),
-      .o_aw_valid    (o_aw_valid),
-      .i_aw_ready    (i_aw_ready),
-      .o_aw          (o_aw),
-      .o_w_valid     (o_w_valid),
-      .i_w_ready     (i_w_ready),
-      .o_w           (o_w),
-      .i_b_valid     (i_b_valid),
-      .o_b_ready     (o_b_ready),
-      .i_b           (i_b),
-      .o_wr_err      (wr_err)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rq_valid   (i_rq_valid && to_write),
+      .o_rq_ready   (write_ready),
+      .i_rq         (i_rq),
+      .o_rsp_valid  (write_rsp_valid),
+      .i_rsp_ready  (write_rsp_ready),
+      .o_rsp        (write_rsp),
+      .i_spill_valid(spill_valid),
+      .o_spill_ready(spill_ready),
+      .i_spill_addr (spill_addr),
+      .i_spill_data (spill_data),
+      .o_spill_done (spill_done),
+      .o_spill_err  (spill_err),
+      .i_ring_valid (ring_wr_valid),
+      .o_ring_ready (ring_wr_ready),
+      .i_ring_addr  (ring_wr_addr),
+      .i_ring_data  (ring_wr_data),
+      .i_free_valid (free_valid),
+      .i_free_block (free_block),
+      .o_free_count (free_count),
+      .o_rel_valid  (pool_free_valid[1]),
+      .i_rel_ready  (pool_free_ready[1]),
+      .o_rel_block  (pool_free_block[1]),
+      .o_tab_valid  (tab_valid),
+      .o_tab_region (tab_region),
+      .o_tab_first  (tab_first),
+      .o_tab_last   (tab_last),
+      .o_job_valid  (copy_job_valid),
+      .i_job_ready  (job_ready),
+      .i_line_valid (line_valid[0]),
+      .o_line_pop   (line_pop[0]),
+      .i_line_data  (line_data[0]),
+      .i_line_strb  (line_strb[0]),
+      .o_aw_valid   (o_aw_valid),
+      .i_aw_ready   (i_aw_ready),
+      .o_aw         (o_aw),
+      .o_w_valid    (o_w_valid),
+      .i_w_ready    (i_w_ready),
+      .o_w          (o_w),
+      .i_b_valid    (i_b_valid),
+      .o_b_ready    (o_b_ready),
+      .i_b          (i_b),
+      .o_wr_err     (wr_err)
   );
 
   // Compares
@@ -339,6 +339,7 @@ module mly_sbuf
   );
 
   // Reads
+  logic out_ready;
   logic read_rsp_valid;
   logic read_rsp_ready;
   sb_rsp_t read_rsp;
@@ -350,7 +351,7 @@ module mly_sbuf
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_out_valid     (i_out_valid),
-      .o_out_ready     (o_out_ready),
+      .o_out_ready     (out_ready),
       .i_out           (i_out),
       .i_out_block     (i_out_block),
       .i_out_free      (i_out_free),
@@ -401,6 +402,8 @@ module mly_sbuf
       .i_r             (i_r),
       .o_rd_err        (rd_err)
   );
+
+  assign o_out_ready = i_rst_n && out_ready;
 
   // Answers to mly_reasm: allocations first, then writes, compares and read data. A choice offered
   // and not taken is kept, so the answer stays stable while it waits.
@@ -459,7 +462,9 @@ module mly_sbuf
 `ifndef SYNTHESIS
   a_rs_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rs_valid && !i_rs_ready |=> o_rs_valid && $stable(o_rs));
+    o_rs_valid && !i_rs_ready |=> o_rs_valid && $stable(
+      o_rs
+  ));
   a_rq_op_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rq_valid |-> to_quota || to_read || to_write || to_compare);

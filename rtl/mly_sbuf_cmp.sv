@@ -7,46 +7,46 @@ module mly_sbuf_cmp
 #(
     parameter int unsigned JOB_DEPTH = 4
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
     // SB_COMPARE of mly_reasm
-    input  logic                 i_valid,
-    output logic                 o_ready,
+    input  logic                  i_valid,
+    output logic                  o_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the fields of a compare are used
-    input  sb_req_t              i_rq,
+    input  sb_req_t               i_rq,
     /* verilator lint_on UNUSEDSIGNAL */
     // Frame bytes, lined up
-    output logic                 o_job_valid,
-    input  logic                 i_job_ready,
-    input  logic                 i_line_valid,
-    output logic                 o_line_pop,
-    input  logic    [DATA_W-1:0] i_line_data,
-    input  logic    [KEEP_W-1:0] i_line_strb,
+    output logic                  o_job_valid,
+    input  logic                  i_job_ready,
+    input  logic                  i_line_valid,
+    output logic                  o_line_pop,
+    input  logic    [ DATA_W-1:0] i_line_data,
+    input  logic    [ KEEP_W-1:0] i_line_strb,
     // Block lines
-    output logic                 o_rd_valid,
-    input  logic                 i_rd_ready,
+    output logic                  o_rd_valid,
+    input  logic                  i_rd_ready,
     output logic    [BLOCK_W-1:0] o_rd_block,
-    output logic    [LINE_W-1:0] o_rd_first,
-    output logic    [LINE_W-1:0] o_rd_last,
-    input  logic                 i_seg_valid,
-    output logic                 o_seg_pop,
-    input  logic    [DATA_W-1:0] i_seg_data,
-    input  logic                 i_seg_err,
+    output logic    [ LINE_W-1:0] o_rd_first,
+    output logic    [ LINE_W-1:0] o_rd_last,
+    input  logic                  i_seg_valid,
+    output logic                  o_seg_pop,
+    input  logic    [ DATA_W-1:0] i_seg_data,
+    input  logic                  i_seg_err,
     // Answers
-    output logic                 o_rsp_valid,
-    input  logic                 i_rsp_ready,
-    output sb_rsp_t              o_rsp
+    output logic                  o_rsp_valid,
+    input  logic                  i_rsp_ready,
+    output sb_rsp_t               o_rsp
 );
 
   localparam int unsigned SHIFT_W = $clog2(BEAT_BYTES);
 
   typedef struct packed {
     logic [SB_TAG_W-1:0] tag;
-    logic [BLOCK_W-1:0] block;
-    logic [BOFF_W-1:0] offset;
-    logic [LINE_W-1:0] first;
-    logic [LINE_W-1:0] last;
+    logic [BLOCK_W-1:0]  block;
+    logic [BOFF_W-1:0]   offset;
+    logic [LINE_W-1:0]   first;
+    logic [LINE_W-1:0]   last;
   } job_t;
 
   // Entry: the copy path, the block read and the job queue take the request together
@@ -101,7 +101,7 @@ module mly_sbuf_cmp
   assign step = job_valid && i_line_valid && i_seg_valid && rsp_room;
   assign o_line_pop = step;
   assign o_seg_pop = step;
-  assign job_done = step && line_r == job.last;
+  assign job_done = step && job.first + line_r == job.last;
 
   always_comb begin
     for (int b = 0; b < KEEP_W; b++) begin
@@ -141,11 +141,11 @@ module mly_sbuf_cmp
   always_ff @(posedge i_clk) begin
     if (step) begin
       stage_first_r <= line_r == '0;
-      stage_done_r <= job_done;
-      stage_err_r <= i_seg_err;
-      stage_diff_r <= diff;
-      stage_line_r <= job.first + line_r;
-      stage_job_r <= job;
+      stage_done_r  <= job_done;
+      stage_err_r   <= i_seg_err;
+      stage_diff_r  <= diff;
+      stage_line_r  <= job.first + line_r;
+      stage_job_r   <= job;
     end
   end
 
@@ -182,10 +182,10 @@ module mly_sbuf_cmp
 
   always_ff @(posedge i_clk) begin
     if (stage_valid_r) begin
-      any_r <= any;
-      err_r <= err;
+      any_r   <= any;
+      err_r   <= err;
       first_r <= first;
-      last_r <= last;
+      last_r  <= last;
     end
   end
 
@@ -227,7 +227,9 @@ module mly_sbuf_cmp
     i_valid |-> i_rq.len != '0 && 32'(i_rq.offset) + 32'(i_rq.len) <= BLOCK_BYTES);
   a_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(o_rsp));
+    o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+      o_rsp
+  ));
 `endif
 
 endmodule

@@ -11,35 +11,35 @@ module mly_sbuf_evict
     parameter int unsigned EVICT_GAP = 256,
     localparam int unsigned OWNER_CNT_W = $clog2(OWNER_DEPTH + 1)
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only LOW_WATER is used here
-    input  cfg_t                   i_cfg,
+    input  cfg_t                        i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [    BLOCK_W-1:0] i_free_blocks,
+    input  logic      [    BLOCK_W-1:0] i_free_blocks,
     // Owners of new records
-    input  logic                   i_owner_valid,
-    input  sb_owner_t              i_owner,
-    output logic [OWNER_CNT_W-1:0] o_owner_count,
+    input  logic                        i_owner_valid,
+    input  sb_owner_t                   i_owner,
+    output logic      [OWNER_CNT_W-1:0] o_owner_count,
     // Ring writes and reads
-    output logic                   o_wr_valid,
-    input  logic                   i_wr_ready,
-    output logic [ AXI_ADDR_W-1:0] o_wr_addr,
-    output logic [     DATA_W-1:0] o_wr_data,
-    output logic                   o_rd_valid,
-    input  logic                   i_rd_ready,
-    output logic [ AXI_ADDR_W-1:0] o_rd_addr,
-    input  logic                   i_rd_rsp_valid,
+    output logic                        o_wr_valid,
+    input  logic                        i_wr_ready,
+    output logic      [ AXI_ADDR_W-1:0] o_wr_addr,
+    output logic      [     DATA_W-1:0] o_wr_data,
+    output logic                        o_rd_valid,
+    input  logic                        i_rd_ready,
+    output logic      [ AXI_ADDR_W-1:0] o_rd_addr,
+    input  logic                        i_rd_rsp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The line is wider than what it carries
-    input  logic [     DATA_W-1:0] i_rd_rsp_data,
+    input  logic      [     DATA_W-1:0] i_rd_rsp_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                   i_rd_rsp_err,
+    input  logic                        i_rd_rsp_err,
     // Eviction commands
-    output logic                   o_evict_valid,
-    input  logic                   i_evict_ready,
-    output icmd_t                  o_evict
+    output logic                        o_evict_valid,
+    input  logic                        i_evict_ready,
+    output icmd_t                       o_evict
 );
 
   localparam int unsigned POS_W = 32;
@@ -150,7 +150,9 @@ module mly_sbuf_evict
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used) <= RING_ENTRIES);
   a_evict_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_evict_valid && !i_evict_ready |=> o_evict_valid && $stable(o_evict));
+    o_evict_valid && !i_evict_ready |=> o_evict_valid && $stable(
+      o_evict
+  ));
 `endif
 
 endmodule

@@ -10,34 +10,34 @@ module mly_sbuf_pool
     parameter logic [AXI_ADDR_W-1:0] STACK_BASE = 34'h3_0000_0000,
     parameter int unsigned RETRY_WAIT = 1024
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     // Allocation, taken in the cycle it is offered
-    output logic                                 o_avail,
-    output logic            [       BLOCK_W-1:0] o_block,
-    input  logic                                 i_take,
+    output logic                                    o_avail,
+    output logic [        BLOCK_W-1:0]              o_block,
+    input  logic                                    i_take,
     // Frees, in priority order
-    input  logic            [               1:0] i_free_valid,
-    output logic            [               1:0] o_free_ready,
-    input  logic            [1:0][BLOCK_W-1:0]   i_free_block,
+    input  logic [                1:0]              i_free_valid,
+    output logic [                1:0]              o_free_ready,
+    input  logic [                1:0][BLOCK_W-1:0] i_free_block,
     // Spill write of one burst
-    output logic                                 o_spill_valid,
-    input  logic                                 i_spill_ready,
-    output logic            [    AXI_ADDR_W-1:0] o_spill_addr,
-    output logic            [LINES_PER_BLOCK-1:0][DATA_W-1:0] o_spill_data,
-    input  logic                                 i_spill_done,
-    input  logic                                 i_spill_err,
+    output logic                                    o_spill_valid,
+    input  logic                                    i_spill_ready,
+    output logic [     AXI_ADDR_W-1:0]              o_spill_addr,
+    output logic [LINES_PER_BLOCK-1:0][ DATA_W-1:0] o_spill_data,
+    input  logic                                    i_spill_done,
+    input  logic                                    i_spill_err,
     // Refill read of one burst
-    output logic                                 o_refill_valid,
-    input  logic                                 i_refill_ready,
-    output logic            [    AXI_ADDR_W-1:0] o_refill_addr,
-    input  logic                                 i_refill_beat,
-    input  logic            [        LINE_W-1:0] i_refill_line,
-    input  logic            [        DATA_W-1:0] i_refill_data,
-    input  logic                                 i_refill_last,
-    input  logic                                 i_refill_err,
+    output logic                                    o_refill_valid,
+    input  logic                                    i_refill_ready,
+    output logic [     AXI_ADDR_W-1:0]              o_refill_addr,
+    input  logic                                    i_refill_beat,
+    input  logic [         LINE_W-1:0]              i_refill_line,
+    input  logic [         DATA_W-1:0]              i_refill_data,
+    input  logic                                    i_refill_last,
+    input  logic                                    i_refill_err,
     // Status
-    output logic            [       BLOCK_W-1:0] o_free_blocks
+    output logic [        BLOCK_W-1:0]              o_free_blocks
 );
 
   localparam int unsigned NUM_PER_LINE = DATA_W / 32;
@@ -77,6 +77,7 @@ module mly_sbuf_pool
   logic [BLOCK_W-1:0] buf_r[BURST];
   logic [BUF_W-1:0] buf_index_r;
   logic [BUF_W-1:0] buf_held;
+  logic [BUF_W-1:0] buf_room;
   buf_state_e state_r;
   logic refill_err_r;
   logic [WAIT_W-1:0] wait_r;
@@ -105,13 +106,14 @@ module mly_sbuf_pool
   always_comb begin
     case (state_r)
       BUF_SPILL_FILL: buf_held = buf_index_r;
-      BUF_SPILL_REQ, BUF_SPILL_WAIT, BUF_REFILL_REQ, BUF_REFILL_WAIT: buf_held = BUF_W'(BURST);
+      BUF_SPILL_REQ, BUF_SPILL_WAIT, BUF_REFILL_WAIT: buf_held = BUF_W'(BURST);
       BUF_DRAIN: buf_held = buf_index_r;
       default: buf_held = '0;
     endcase
   end
 
-  assign room = (32'(count_r) + 32'(buf_held)) < CACHE_DEPTH;
+  assign buf_room = (state_r == BUF_REFILL_REQ) ? BUF_W'(BURST) : buf_held;
+  assign room = (32'(count_r) + 32'(buf_room)) < CACHE_DEPTH;
 
   // Cache ports: the drain of the buffer goes first, then the frees
   assign pop_move = (state_r == BUF_SPILL_FILL) && !i_take && from_cache;
@@ -241,10 +243,10 @@ module mly_sbuf_pool
   end
 
   // Stack requests
-  assign o_spill_valid = state_r == BUF_SPILL_REQ;
-  assign o_spill_addr = STACK_BASE + AXI_ADDR_W'(mem_count_r) * 4;
+  assign o_spill_valid  = state_r == BUF_SPILL_REQ;
+  assign o_spill_addr   = STACK_BASE + AXI_ADDR_W'(mem_count_r) * 4;
   assign o_refill_valid = state_r == BUF_REFILL_REQ;
-  assign o_refill_addr = STACK_BASE + (AXI_ADDR_W'(mem_count_r) - AXI_ADDR_W'(BURST)) * 4;
+  assign o_refill_addr  = STACK_BASE + (AXI_ADDR_W'(mem_count_r) - AXI_ADDR_W'(BURST)) * 4;
 
   always_comb begin
     o_spill_data = '0;
@@ -290,7 +292,7 @@ module mly_sbuf_pool
     push_drain |-> push_block != '0 && 32'(push_block) <= NUM_BLOCKS && !allocated[push_block]);
   a_cache_bounds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(count_r) + 32'(buf_held) <= CACHE_DEPTH);
+    32'(count_r) + 32'(buf_room) <= CACHE_DEPTH);
   a_spill_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_spill_done |-> state_r == BUF_SPILL_WAIT);

@@ -6,33 +6,33 @@
 module mly_sbuf_ps
   import mly_pkg::*;
 #(
-    parameter int unsigned JOB_DEPTH = 4,
+    parameter int unsigned JOB_DEPTH  = 4,
     parameter int unsigned LINE_DEPTH = 8
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     // Jobs
-    input  logic                    i_job_valid,
-    output logic                    o_job_ready,
-    input  logic      [ BOFF_W-1:0] i_job_offset,
-    input  logic      [   BOFF_W:0] i_job_len,
-    input  logic      [PS_CELL_W-1:0] i_job_cell,
-    input  logic      [  FLEN_W-1:0] i_job_byte_offset,
-    input  logic                    i_job_compare,
+    input  logic                                   i_job_valid,
+    output logic                                   o_job_ready,
+    input  logic       [   BOFF_W-1:0]             i_job_offset,
+    input  logic       [     BOFF_W:0]             i_job_len,
+    input  logic       [PS_CELL_W-1:0]             i_job_cell,
+    input  logic       [   FLEN_W-1:0]             i_job_byte_offset,
+    input  logic                                   i_job_compare,
     // Packet store
-    output logic                    o_ps_valid,
-    input  logic                    i_ps_ready,
-    output ps_rd_req_t              o_ps,
-    input  logic                    i_ps_rsp_valid,
+    output logic                                   o_ps_valid,
+    input  logic                                   i_ps_ready,
+    output ps_rd_req_t                             o_ps,
+    input  logic                                   i_ps_rsp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // One job at a time, so the tag and end mark are not needed
-    input  ps_rd_rsp_t              i_ps_rsp,
+    input  ps_rd_rsp_t                             i_ps_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     // Lines for the write issue and for the compare
-    output logic      [        1:0] o_line_valid,
-    input  logic      [        1:0] i_line_pop,
-    output logic      [1:0][DATA_W-1:0] o_line_data,
-    output logic      [1:0][KEEP_W-1:0] o_line_strb
+    output logic       [          1:0]             o_line_valid,
+    input  logic       [          1:0]             i_line_pop,
+    output logic       [          1:0][DATA_W-1:0] o_line_data,
+    output logic       [          1:0][KEEP_W-1:0] o_line_strb
 );
 
   localparam int unsigned SHIFT_W = $clog2(BEAT_BYTES);
@@ -235,7 +235,9 @@ module mly_sbuf_ps
     32'(held_r[0]) <= LINE_DEPTH && 32'(held_r[1]) <= LINE_DEPTH);
   a_ps_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ps_valid && !i_ps_ready |=> o_ps_valid && $stable(o_ps));
+    o_ps_valid && !i_ps_ready |=> o_ps_valid && $stable(
+      o_ps
+  ));
 `endif
 
 endmodule

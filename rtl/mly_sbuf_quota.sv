@@ -12,34 +12,34 @@ module mly_sbuf_quota
     localparam int unsigned OWNER_CNT_W = $clog2(OWNER_DEPTH + 1),
     localparam int unsigned FREE_CNT_W = $clog2(FREE_DEPTH + 1)
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // Quotas, prefix lengths and the hash key are used here, of the request only the fields of
     // allocations and frees, and of the hash the counter index
-    input  cfg_t                 i_cfg,
+    input  cfg_t                        i_cfg,
     // SB_ALLOC and SB_FREE requests
-    input  logic                 i_valid,
-    output logic                 o_ready,
-    input  sb_req_t              i_req,
+    input  logic                        i_valid,
+    output logic                        o_ready,
+    input  sb_req_t                     i_req,
     /* verilator lint_on UNUSEDSIGNAL */
     // Pool
-    input  logic                 i_avail,
-    input  logic   [BLOCK_W-1:0] i_block,
-    output logic                 o_take,
+    input  logic                        i_avail,
+    input  logic      [    BLOCK_W-1:0] i_block,
+    output logic                        o_take,
     // Answers to allocations
-    output logic                 o_rsp_valid,
-    input  logic                 i_rsp_ready,
-    output sb_rsp_t              o_rsp,
+    output logic                        o_rsp_valid,
+    input  logic                        i_rsp_ready,
+    output sb_rsp_t                     o_rsp,
     // Owners of new reassembly records
-    output logic                 o_owner_valid,
-    input  logic [OWNER_CNT_W-1:0] i_owner_count,
-    output sb_owner_t            o_owner,
+    output logic                        o_owner_valid,
+    input  logic      [OWNER_CNT_W-1:0] i_owner_count,
+    output sb_owner_t                   o_owner,
     // Blocks to return to the pool
-    output logic                 o_free_valid,
-    input  logic [ FREE_CNT_W-1:0] i_free_count,
-    output logic   [BLOCK_W-1:0] o_free_block,
-    output cnt_inc_t             o_cnt_inc
+    output logic                        o_free_valid,
+    input  logic      [ FREE_CNT_W-1:0] i_free_count,
+    output logic      [    BLOCK_W-1:0] o_free_block,
+    output cnt_inc_t                    o_cnt_inc
 );
 
   localparam int unsigned STAGES = HASH_LATENCY + 1;
@@ -86,10 +86,10 @@ module mly_sbuf_quota
 
   // Source prefix
   logic [127:0] v6_mask;
-  logic [31:0] v4_mask;
-  logic [5:0] v4_len;
+  logic [ 31:0] v4_mask;
+  logic [  5:0] v4_len;
 
-  assign v4_len = (i_cfg.prefix_v4 > 6'd32) ? 6'd32 : i_cfg.prefix_v4;
+  assign v4_len  = (i_cfg.prefix_v4 > 6'd32) ? 6'd32 : i_cfg.prefix_v4;
   assign v6_mask = (i_cfg.prefix_v6 == '0) ? '0 : ~(128'(0)) << (8'd128 - 8'(i_cfg.prefix_v6));
   assign v4_mask = (v4_len == '0) ? '0 : ~(32'(0)) << (6'd32 - v4_len);
 
@@ -158,7 +158,7 @@ module mly_sbuf_quota
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      used_r <= '0;
+      used_r  <= '0;
       wr_en_r <= 1'b0;
     end else begin
       if (wr_en) used_r[op.prefix] <= 1'b1;

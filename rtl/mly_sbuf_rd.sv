@@ -5,11 +5,11 @@
 module mly_sbuf_rd
   import mly_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 16,
-    parameter int unsigned OUT_READS = 8,
-    parameter int unsigned RQ_BEATS = 16,
-    parameter int unsigned CMP_BEATS = 8,
-    localparam int unsigned REGION_W = AXI_ADDR_W - $clog2(BLOCK_BYTES)
+    parameter  int unsigned ENTRIES   = 16,
+    parameter  int unsigned OUT_READS = 8,
+    parameter  int unsigned RQ_BEATS  = 16,
+    parameter  int unsigned CMP_BEATS = 8,
+    localparam int unsigned REGION_W  = AXI_ADDR_W - $clog2(BLOCK_BYTES)
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
@@ -19,14 +19,14 @@ module mly_sbuf_rd
     /* verilator lint_off UNUSEDSIGNAL */
     // Requests stay inside one block, and addresses are whole lines
     input  ps_rd_req_t                                i_out,
-    input  logic       [             BLOCK_W-1:0]     i_out_block,
+    input  logic       [   BLOCK_W-1:0]               i_out_block,
     input  logic                                      i_out_free,
     output logic                                      o_out_rsp_valid,
     output ps_rd_rsp_t                                o_out_rsp,
     output logic                                      o_out_rsp_err,
     output logic                                      o_free_valid,
     input  logic                                      i_free_ready,
-    output logic       [             BLOCK_W-1:0]     o_free_block,
+    output logic       [   BLOCK_W-1:0]               o_free_block,
     // SB_READ of mly_reasm
     input  logic                                      i_rq_valid,
     output logic                                      o_rq_ready,
@@ -37,35 +37,35 @@ module mly_sbuf_rd
     // Compare reads
     input  logic                                      i_cmp_valid,
     output logic                                      o_cmp_ready,
-    input  logic       [             BLOCK_W-1:0]     i_cmp_block,
-    input  logic       [              LINE_W-1:0]     i_cmp_first,
-    input  logic       [              LINE_W-1:0]     i_cmp_last,
+    input  logic       [   BLOCK_W-1:0]               i_cmp_block,
+    input  logic       [    LINE_W-1:0]               i_cmp_first,
+    input  logic       [    LINE_W-1:0]               i_cmp_last,
     output logic                                      o_cmp_valid,
     input  logic                                      i_cmp_pop,
-    output logic       [              DATA_W-1:0]     o_cmp_data,
+    output logic       [    DATA_W-1:0]               o_cmp_data,
     output logic                                      o_cmp_err,
     // Free-stack refill
     input  logic                                      i_refill_valid,
     output logic                                      o_refill_ready,
-    input  logic       [          AXI_ADDR_W-1:0]     i_refill_addr,
+    input  logic       [AXI_ADDR_W-1:0]               i_refill_addr,
     output logic                                      o_refill_beat,
-    output logic       [              LINE_W-1:0]     o_refill_line,
-    output logic       [              DATA_W-1:0]     o_refill_data,
+    output logic       [    LINE_W-1:0]               o_refill_line,
+    output logic       [    DATA_W-1:0]               o_refill_data,
     output logic                                      o_refill_last,
     output logic                                      o_refill_err,
     // Eviction list
     input  logic                                      i_ring_valid,
     output logic                                      o_ring_ready,
-    input  logic       [          AXI_ADDR_W-1:0]     i_ring_addr,
+    input  logic       [AXI_ADDR_W-1:0]               i_ring_addr,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                      o_ring_rsp_valid,
-    output logic       [              DATA_W-1:0]     o_ring_rsp_data,
+    output logic       [    DATA_W-1:0]               o_ring_rsp_data,
     output logic                                      o_ring_rsp_err,
     // Write table
-    input  logic       [             ENTRIES-1:0]     i_tab_valid,
-    input  logic       [ENTRIES-1:0][REGION_W-1:0]    i_tab_region,
-    input  logic       [ENTRIES-1:0][  LINE_W-1:0]    i_tab_first,
-    input  logic       [ENTRIES-1:0][  LINE_W-1:0]    i_tab_last,
+    input  logic       [   ENTRIES-1:0]               i_tab_valid,
+    input  logic       [   ENTRIES-1:0][REGION_W-1:0] i_tab_region,
+    input  logic       [   ENTRIES-1:0][  LINE_W-1:0] i_tab_first,
+    input  logic       [   ENTRIES-1:0][  LINE_W-1:0] i_tab_last,
     // Segment port
     output logic                                      o_ar_valid,
     input  logic                                      i_ar_ready,
@@ -89,8 +89,8 @@ module mly_sbuf_rd
 
   typedef struct packed {
     logic [REGION_W-1:0] region;
-    logic [LINE_W-1:0] first;
-    logic [LINE_W-1:0] last;
+    logic [LINE_W-1:0]   first;
+    logic [LINE_W-1:0]   last;
   } span_t;
 
   typedef struct packed {
@@ -102,9 +102,9 @@ module mly_sbuf_rd
   } out_req_t;
 
   typedef struct packed {
-    logic [BLOCK_W-1:0] block;
-    logic [LINE_W-1:0] first;
-    logic [LINE_W-1:0] last;
+    logic [BLOCK_W-1:0]  block;
+    logic [LINE_W-1:0]   first;
+    logic [LINE_W-1:0]   last;
     logic [SB_TAG_W-1:0] tag;
   } rq_req_t;
 
@@ -197,9 +197,21 @@ module mly_sbuf_rd
   logic ring_open_r;
   logic [CMP_CNT_W-1:0] cmp_reserved_r;
 
-  assign span[RD_OUT] = '{region: REGION_W'(out_head.block), first: out_head.first, last: out_head.last};
-  assign span[RD_RQ] = '{region: REGION_W'(rq_head.block), first: rq_head.first, last: rq_head.last};
-  assign span[RD_CMP] = '{region: REGION_W'(cmp_head.block), first: cmp_head.first, last: cmp_head.last};
+  assign span[RD_OUT] = '{
+          region: REGION_W'(out_head.block),
+          first: out_head.first,
+          last: out_head.last
+      };
+  assign span[RD_RQ] = '{
+          region: REGION_W'(rq_head.block),
+          first: rq_head.first,
+          last: rq_head.last
+      };
+  assign span[RD_CMP] = '{
+          region: REGION_W'(cmp_head.block),
+          first: cmp_head.first,
+          last: cmp_head.last
+      };
   assign span[RD_STACK] = '{
           region: i_refill_addr[AXI_ADDR_W-1-:REGION_W],
           first: '0,
@@ -256,9 +268,9 @@ module mly_sbuf_rd
   assign o_ring_ready = load && grant[RD_RING];
 
   always_comb begin
-    ar_nxt.id = AXI_ID_W'(grant_index);
+    ar_nxt.id   = AXI_ID_W'(grant_index);
     ar_nxt.addr = {span[grant_index].region, span[grant_index].first, 6'b0};
-    ar_nxt.len = AXI_LEN_W'(span[grant_index].last - span[grant_index].first);
+    ar_nxt.len  = AXI_LEN_W'(span[grant_index].last - span[grant_index].first);
   end
 
   always_ff @(posedge i_clk) begin
@@ -501,7 +513,9 @@ module mly_sbuf_rd
     i_out_valid |-> i_out.beats != '0 && 32'(i_out.first_beat) + 32'(i_out.beats) <= LINES_PER_BLOCK);
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(o_ar));
+    o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
+      o_ar
+  ));
   // No read is issued while a write of its lines waits for its answer
   a_read_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> (meets & grant) == '0);

@@ -12,60 +12,60 @@ module mly_sbuf_wr
     localparam int unsigned REGION_W = AXI_ADDR_W - $clog2(BLOCK_BYTES),
     localparam int unsigned FREE_CNT_W = $clog2(FREE_DEPTH + 1)
 ) (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
     // SB_WRITE and SB_WRITE_PS of mly_reasm
-    input  logic                                       i_rq_valid,
-    output logic                                       o_rq_ready,
+    input  logic                                        i_rq_valid,
+    output logic                                        o_rq_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the write fields of the request are used here, and addresses are whole lines
-    input  sb_req_t                                    i_rq,
-    output logic                                       o_rsp_valid,
-    input  logic                                       i_rsp_ready,
-    output sb_rsp_t                                    o_rsp,
+    input  sb_req_t                                     i_rq,
+    output logic                                        o_rsp_valid,
+    input  logic                                        i_rsp_ready,
+    output sb_rsp_t                                     o_rsp,
     // Free-stack spill
-    input  logic                                       i_spill_valid,
-    output logic                                       o_spill_ready,
-    input  logic          [          AXI_ADDR_W-1:0]   i_spill_addr,
-    input  logic          [LINES_PER_BLOCK-1:0][DATA_W-1:0] i_spill_data,
-    output logic                                       o_spill_done,
-    output logic                                       o_spill_err,
+    input  logic                                        i_spill_valid,
+    output logic                                        o_spill_ready,
+    input  logic    [     AXI_ADDR_W-1:0]               i_spill_addr,
+    input  logic    [LINES_PER_BLOCK-1:0][  DATA_W-1:0] i_spill_data,
+    output logic                                        o_spill_done,
+    output logic                                        o_spill_err,
     // Eviction list line
-    input  logic                                       i_ring_valid,
-    output logic                                       o_ring_ready,
-    input  logic          [          AXI_ADDR_W-1:0]   i_ring_addr,
+    input  logic                                        i_ring_valid,
+    output logic                                        o_ring_ready,
+    input  logic    [     AXI_ADDR_W-1:0]               i_ring_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [              DATA_W-1:0]   i_ring_data,
+    input  logic    [         DATA_W-1:0]               i_ring_data,
     // Frees waiting for earlier writes
-    input  logic                                       i_free_valid,
-    input  logic          [             BLOCK_W-1:0]   i_free_block,
-    output logic          [          FREE_CNT_W-1:0]   o_free_count,
-    output logic                                       o_rel_valid,
-    input  logic                                       i_rel_ready,
-    output logic          [             BLOCK_W-1:0]   o_rel_block,
+    input  logic                                        i_free_valid,
+    input  logic    [        BLOCK_W-1:0]               i_free_block,
+    output logic    [     FREE_CNT_W-1:0]               o_free_count,
+    output logic                                        o_rel_valid,
+    input  logic                                        i_rel_ready,
+    output logic    [        BLOCK_W-1:0]               o_rel_block,
     // Table seen by the read side
-    output logic          [             ENTRIES-1:0]   o_tab_valid,
-    output logic          [ENTRIES-1:0][REGION_W-1:0]  o_tab_region,
-    output logic          [ENTRIES-1:0][  LINE_W-1:0]  o_tab_first,
-    output logic          [ENTRIES-1:0][  LINE_W-1:0]  o_tab_last,
+    output logic    [        ENTRIES-1:0]               o_tab_valid,
+    output logic    [        ENTRIES-1:0][REGION_W-1:0] o_tab_region,
+    output logic    [        ENTRIES-1:0][  LINE_W-1:0] o_tab_first,
+    output logic    [        ENTRIES-1:0][  LINE_W-1:0] o_tab_last,
     // Packet-store copies
-    output logic                                       o_job_valid,
-    input  logic                                       i_job_ready,
-    input  logic                                       i_line_valid,
-    output logic                                       o_line_pop,
-    input  logic          [              DATA_W-1:0]   i_line_data,
-    input  logic          [              KEEP_W-1:0]   i_line_strb,
+    output logic                                        o_job_valid,
+    input  logic                                        i_job_ready,
+    input  logic                                        i_line_valid,
+    output logic                                        o_line_pop,
+    input  logic    [         DATA_W-1:0]               i_line_data,
+    input  logic    [         KEEP_W-1:0]               i_line_strb,
     // Segment port
-    output logic                                       o_aw_valid,
-    input  logic                                       i_aw_ready,
-    output axi_a_t                                     o_aw,
-    output logic                                       o_w_valid,
-    input  logic                                       i_w_ready,
-    output axi_w_t                                     o_w,
-    input  logic                                       i_b_valid,
-    output logic                                       o_b_ready,
-    input  axi_b_t                                     i_b,
-    output logic                                       o_wr_err
+    output logic                                        o_aw_valid,
+    input  logic                                        i_aw_ready,
+    output axi_a_t                                      o_aw,
+    output logic                                        o_w_valid,
+    input  logic                                        i_w_ready,
+    output axi_w_t                                      o_w,
+    input  logic                                        i_b_valid,
+    output logic                                        o_b_ready,
+    input  axi_b_t                                      i_b,
+    output logic                                        o_wr_err
 );
 
   localparam int unsigned PTR_W = $clog2(ENTRIES);
@@ -151,12 +151,12 @@ module mly_sbuf_wr
       push_entry.tag = i_rq.tag;
       if (rq_write) begin
         push_entry.first = i_rq.line;
-        push_entry.last = i_rq.line + i_rq.count;
-        push_entry.src = SRC_RQ;
+        push_entry.last  = i_rq.line + i_rq.count;
+        push_entry.src   = SRC_RQ;
       end else begin
         push_entry.first = i_rq.offset[BOFF_W-1-:LINE_W];
-        push_entry.last = ps_end[BOFF_W-1-:LINE_W];
-        push_entry.src = SRC_PS;
+        push_entry.last  = ps_end[BOFF_W-1-:LINE_W];
+        push_entry.src   = SRC_PS;
       end
     end
   end
@@ -201,8 +201,8 @@ module mly_sbuf_wr
 
   // Packet-store copies
   assign o_job_valid = rq_accept && !rq_write;
-  assign job_ready = i_job_ready;
-  assign o_line_pop = line_pop;
+  assign job_ready   = i_job_ready;
+  assign o_line_pop  = line_pop;
 
   // Issue in table order
   /* verilator lint_off UNUSEDSIGNAL */
@@ -251,12 +251,12 @@ module mly_sbuf_wr
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      aw_r.id <= '0;
+      aw_r.id   <= '0;
       aw_r.addr <= {next.region, next.first, 6'b0};
-      aw_r.len <= AXI_LEN_W'(next.last - next.first);
-      w_src_r <= next.src;
-      w_line_r <= next.first;
-      w_last_r <= next.last;
+      aw_r.len  <= AXI_LEN_W'(next.last - next.first);
+      w_src_r   <= next.src;
+      w_line_r  <= next.first;
+      w_last_r  <= next.last;
     end else if (w_fire) begin
       w_line_r <= w_line_r + 1'b1;
     end
@@ -267,32 +267,32 @@ module mly_sbuf_wr
 
   always_comb begin
     o_w_valid = 1'b0;
-    o_w.data = '0;
-    o_w.strb = '1;
-    o_w.last = w_line_r == w_last_r;
+    o_w.data  = '0;
+    o_w.strb  = '1;
+    o_w.last  = w_line_r == w_last_r;
     case (w_src_r)
       SRC_RQ: begin
         o_w_valid = w_active_r && data_valid;
-        o_w.data = data_head;
-        o_w.strb = strb_head;
+        o_w.data  = data_head;
+        o_w.strb  = strb_head;
       end
       SRC_PS: begin
         o_w_valid = w_active_r && i_line_valid;
-        o_w.data = i_line_data;
-        o_w.strb = i_line_strb;
+        o_w.data  = i_line_data;
+        o_w.strb  = i_line_strb;
       end
       SRC_STACK: begin
         o_w_valid = w_active_r;
-        o_w.data = i_spill_data[w_line_r];
+        o_w.data  = i_spill_data[w_line_r];
       end
       default: begin
         o_w_valid = w_active_r;
-        o_w.data = ring_data_r;
+        o_w.data  = ring_data_r;
       end
     endcase
   end
 
-  assign w_fire = o_w_valid && i_w_ready;
+  assign w_fire   = o_w_valid && i_w_ready;
   assign data_pop = w_fire && w_src_r == SRC_RQ;
   assign line_pop = w_fire && w_src_r == SRC_PS;
 
@@ -301,10 +301,10 @@ module mly_sbuf_wr
   // Region bits above a block number belong to the stack and ring areas
   entry_t oldest;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic b_fire;
-  logic b_err;
-  logic rsp_ready;
-  logic to_rq;
+  logic   b_fire;
+  logic   b_err;
+  logic   rsp_ready;
+  logic   to_rq;
 
   assign oldest = entry_r[head_r];
   assign to_rq = oldest.src == SRC_RQ || oldest.src == SRC_PS;
@@ -379,8 +379,8 @@ module mly_sbuf_wr
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       o_tab_region[e] = entry_r[e].region;
-      o_tab_first[e] = entry_r[e].first;
-      o_tab_last[e] = entry_r[e].last;
+      o_tab_first[e]  = entry_r[e].first;
+      o_tab_last[e]   = entry_r[e].last;
     end
   end
 
@@ -422,10 +422,14 @@ module mly_sbuf_wr
     i_free_valid |-> 32'(o_free_count) < FREE_DEPTH);
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(o_aw));
+    o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
+      o_aw
+  ));
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_w_valid && !i_w_ready |=> o_w_valid && $stable(o_w));
+    o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+      o_w
+  ));
   // Two issued writes of one line are never in memory at once
   a_one_write_per_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> meets == '0);
