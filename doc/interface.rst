@@ -1328,10 +1328,10 @@ the table writes it, and a write-back leaves it as it is.
 Segment memory
 ~~~~~~~~~~~~~~
 
-Segment memory on ``seg`` is divided into 256-byte blocks, block ``n`` at byte address ``n * 256``.
-A block is a data block, an index block or a reassembly record. The free blocks form a stack of 32-bit
-block numbers in the region from ``0x3_0000_0000``, sixteen numbers per 64-byte line, with the top of
-the stack kept on chip.
+Segment memory on ``seg`` is divided into 256-byte blocks, block ``n`` at byte address ``n * 256``,
+for ``n`` from 1 to 1,048,575. Block 0 is never used. A block is a data block, an index block or a
+reassembly record. Two more regions hold the free stack (from ``0x3_0000_0000``) and the eviction
+list (from ``0x2_0000_0000``). Nothing else on ``seg`` is used.
 
 A reassembly record (``rrec_t``, one block) is allocated when a flow first buffers data and is freed
 when both directions are empty. Per direction it holds up to eight buffered ranges as
@@ -1469,3 +1469,83 @@ An index block holds 64 entries of 32 bits. Entry ``i`` maps the 256 bytes of th
 ``window_base + 256 * i``: bit 31 is set when a data block holds them and bits ``[19:0]`` are its
 number. A data block holds the stream bytes of its slice at their offset inside the slice. Bytes
 beyond the 64 slices of the window are not buffered and count against the quota.
+
+Free blocks
+^^^^^^^^^^^
+
+Free block numbers are kept in three places: a cache of 128 numbers on chip, a stack in segment
+memory below it, and a counter of the blocks not handed out since reset. The stack holds 32-bit
+numbers, entry ``i`` at ``0x3_0000_0000 + 4 * i``, sixteen to a line. When the cache holds 112 numbers
+or more, 64 of them are written to the top of the stack in one 256-byte burst, and when it holds
+fewer than 32 while the stack is not empty, the top 64 are read back. An allocation takes a number
+from the cache, or from the counter when the cache is empty, and is refused when both are empty,
+even while a refill is on its way. After reset every block is free (``FREE_BLOCKS`` reads 1,048,575),
+the stack is empty and the counter starts at block 1, so no set-up pass is needed and an allocation
+in the first cycle after reset is served. The stack contents from before a reset are ignored.
+
+A block is freed only after every write to it that was accepted before the free has been answered,
+and a block read by ``mly_out`` for the last time is freed only after that read was answered. A
+block whose write failed is freed like any other, because a later owner writes it before reading it.
+
+Quotas
+^^^^^^
+
+Each allocation names the flow's current block count, its reassembly record included, and the
+sender of the bytes it will hold. It is refused, in this order of checks, when the flow holds
+``QUOTA_FLOW`` blocks or more (``CNT_SEG_FLOW_QUOTA``), when the sender's prefix counter is at
+``QUOTA_PREFIX`` or more (``CNT_SEG_PREFIX_QUOTA``), or when no block is free
+(``CNT_SEG_ALLOC_FAIL``). Allocations are answered in a fixed number of cycles and never wait for a
+block.
+
+The prefix counters are a table of 1,024 counters of 16 bits, cleared by reset. The sender's
+address is masked to its first ``PREFIX_LEN`` bits (IPv4 length for an IPv4 sender, IPv6 length
+otherwise) and hashed with ``H1_KEY``, using the function of *Key and hashes* on a key whose
+``addr_lo`` is the masked address, whose ``ipv6`` is the sender's family and whose other fields are
+zero. The low 10 bits of that hash select the counter. Prefixes that fall on one counter share one
+quota, so a prefix can be refused before it holds ``QUOTA_PREFIX`` blocks itself, and never after.
+A free counts down the counter of the address it names, and a counter never goes below zero. A
+change of ``PREFIX_LEN`` or ``H1_KEY`` while blocks are held therefore leaves counters too high or
+too low until those blocks are freed.
+
+Eviction
+^^^^^^^^
+
+Every allocation of a reassembly record appends its flow to the eviction list, a ring of 1,048,576
+lines of 64 bytes from ``0x2_0000_0000``. Line ``p mod 1,048,576`` holds the flow's ``flow_id`` in bits
+``[31:0]``, its ``flow_key_t`` in bits ``[340:32]`` and the position ``p`` in bits ``[372:341]``. A full
+ring drops its oldest entry. While ``FREE_BLOCKS`` is below ``LOW_WATER``, the oldest entry is read
+back and its flow gets an eviction command, which abandons the flow's holes with gap records and
+frees or hands off its blocks. Commands are at least 256 cycles apart. An entry whose line does not
+carry its own position (its write failed, or the ring wrapped over it) sends nothing. A command for a
+flow that no longer buffers data, or has ended, does nothing, and ``CNT_SEG_EVICT`` counts only the
+flows that gave up buffered data. An entry is not removed when its flow frees its record, so a flow
+may be named by an older entry of its own.
+
+Segment-port errors
+^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - failed access
+     - outcome
+     - counter
+   * - read of a block for an output record
+     - the record's bytes are not delivered, it goes out as a gap record of the same offset and
+       length, and the block is freed after the read
+     - ``CNT_SEG_RD_ERR``
+   * - read or compare for the out-of-order path, write of a data block, an index block or a
+       reassembly record
+     - answered with an error to the out-of-order path (see *Out-of-order segments*)
+     - ``CNT_SEG_RD_ERR``, ``CNT_SEG_WR_ERR``
+   * - refill of the free stack
+     - the numbers stay in the stack and the refill is tried again 1,024 cycles later
+     - ``CNT_SEG_RD_ERR``
+   * - spill of the free stack
+     - the numbers go back to the cache and are spilled again later
+     - ``CNT_SEG_WR_ERR``
+   * - eviction list
+     - the entry sends no command, and its flow's holes are still abandoned by the hole timeout
+     - ``CNT_SEG_RD_ERR``, ``CNT_SEG_WR_ERR``
+
+Each failed burst counts once.

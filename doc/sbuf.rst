@@ -1,0 +1,199 @@
+Segment buffer (mly_sbuf)
+=========================
+
+mly_sbuf owns the ``seg`` memory port and lends its 256-byte blocks to the out-of-order path.
+mly_reasm allocates and frees blocks, reads and writes their lines, copies packet-store bytes into
+them and compares packet-store bytes with them. mly_out reads released blocks, and the eviction list
+turns memory pressure into eviction commands. The channels are in *Unit boundaries*, and the memory
+layout, quotas and error outcomes in the interface specification under *Segment memory*.
+
+The unit has one AXI ID for all writes, so memory answers them in issue order, and one ID per reader
+(mly_out 0, mly_reasm 1, free-stack refill 2, eviction list 3, compare 4), so each reader's answers
+come back in its own order while different readers overtake each other. Every read has a reserved
+place for its data before it is issued, and ``rready`` is always high.
+
+Submodules
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``mly_sbuf``
+     - request decode, answer merge toward mly_reasm, counters
+   * - ``mly_sbuf_quota``
+     - allocation and free pipeline: prefix hash, counter table, quota checks
+   * - ``mly_sbuf_pool``
+     - free-number cache, fresh counter, spill and refill of the free stack
+   * - ``mly_sbuf_wr``
+     - write table, AW and W issue, write answers, frees waiting for writes
+   * - ``mly_sbuf_rd``
+     - five readers, hazard check against the write table, AR issue, read answers
+   * - ``mly_sbuf_ps``
+     - packet-store reads and byte alignment for copies and compares
+   * - ``mly_sbuf_cmp``
+     - overlap compare of aligned frame bytes against block lines
+   * - ``mly_sbuf_evict``
+     - eviction list in segment memory and eviction commands
+
+Allocation and quotas
+---------------------
+
+Allocations and frees share one pipeline of 12 stages that never stalls. The first stage masks the
+sender address to its prefix and starts the keyed hash (``mly_key_hash`` with ``H1_KEY``, 11 cycles).
+The last stage reads the counter that the hash selects, checks ``held`` against ``QUOTA_FLOW`` and the
+counter against ``QUOTA_PREFIX``, takes a block from the pool and writes the counter back. The counter
+RAM read in the stage before misses a write made in the same cycle, so the last stage forwards the
+value it wrote in the cycle before. A valid bit per counter, cleared by reset, lets the RAM start
+dirty. A request enters only while the answer FIFO, the owner FIFO of the eviction list and the free
+FIFO have room for every request already in the pipeline, so nothing downstream has to stall it.
+
+For example, with ``QUOTA_PREFIX = 5`` and five blocks held by senders in 10.1.2.0/24, the next
+allocation for 10.1.2.9 is answered ``SBS_PREFIX_QUOTA`` 13 cycles after it entered, and the first
+free of one of those blocks lets the allocation after it through.
+
+Free pool
+---------
+
+The cache is a ring of 128 numbers in flops with one pop (allocation) and one push (free) per cycle.
+A 64-number buffer moves a burst between the cache and the stack in memory, one number per cycle
+through the cache's ports, so a move takes 64 cycles plus one memory round trip. Only one move runs at
+a time:
+
+- spill: at 112 numbers or more, 64 are popped into the buffer in cycles without an allocation, then
+  written to the stack top. The stack pointer moves only when the write is answered without error;
+  after an error the buffer drains back into the cache.
+- refill: below 32 numbers, with 64 or more in the stack, the top burst is read into the buffer and
+  drained into the cache after its last beat. A failed beat drops the whole burst, the stack pointer
+  moves back and the refill waits 1,024 cycles.
+
+The numbers held by the buffer, and the 64 places a refill will need, count against the cache, so a
+refill always has room when it lands and frees cannot take it first. Frees that find no room wait in
+their FIFOs. Blocks never handed out since reset come from a counter, which is why the pool is usable
+in the first cycle after reset. The free count is kept in its own register, moved only by frees and
+allocations.
+
+Write table and ordering
+------------------------
+
+A write enters the write table of 16 entries when its request is accepted, before its data is
+complete, and leaves when memory answers. An entry holds the 256-byte region and its first and last
+line. Entries are issued in table order. An entry waits while an issued, unanswered entry covers one
+of its lines, so two writes of one line are never in memory at once. Because the table is searched
+from acceptance on, a read accepted after a write of its lines waits for that write even when the
+write's packet-store bytes have not arrived yet.
+
+Each reader's head request is checked against every table entry in the cycle it competes for the
+address register, and it is held while any entry covers one of its lines. Reads do not enter the
+table, so a write accepted after a read can overtake it. mly_reasm never writes or frees a block
+while its own read of that block is open, and released blocks are never written again, so no
+write-after-read order is needed.
+
+Frees wait in a FIFO with the count of writes accepted before them and return to the pool once that
+many writes have been answered. This is coarser than looking for writes of the same block, and a free
+waits at most one write round trip longer than it must.
+
+Example of design review finding 1: mly_reasm writes segment S2 into block 17 (copy from the packet
+store) and S1 closes the hole in the next cycle, so the block is released and mly_out asks for it. The
+copy sits in the write table from the cycle of its request, the mly_out read finds it there and waits,
+and the read is issued in the cycle after memory answers the write.
+
+Copies and compares
+-------------------
+
+A copy or compare reads the frame beats that hold its bytes from the packet store, through the second
+read port of mly_pstore, and rotates each pair of neighbouring beats into one block line. Jobs run one
+at a time, and a job starts only when its line FIFO (eight lines, one FIFO for copies and one for
+compares) has room for all its lines, because the packet store answers without back-pressure. A copy's
+lines go out as the W data of its table entry, with byte strobes for the bytes of the piece. A compare
+reads the block lines through reader 4 and compares them with the lined-up frame bytes under the same
+strobes, one line per cycle. It answers with the first and last differing byte of the piece.
+
+Eviction list
+-------------
+
+Each reassembly-record allocation writes one 64-byte line of the ring, through the write table. While
+``FREE_BLOCKS`` is below ``LOW_WATER`` the oldest line is read through reader 3 and, when it carries
+its own ring position, becomes a ``CMD_EVICT`` command. After a command is taken the list waits
+``EVICT_GAP`` cycles (256) before the next read, which leaves time for the evicted flow's blocks to
+come back before the next flow is chosen. The list never waits on an allocation and allocations never
+wait on the list, so eviction cannot deadlock against them.
+
+Reset
+-----
+
+Every control register, the write table, the reader queues, the cache and the prefix valid bits are
+reset. AXI transactions in flight are abandoned with the memory model. The free stack and the eviction
+list start empty, so their lines from before the reset are never read as valid, except that an
+eviction-list line whose first write after reset failed can still hold its position from before the
+reset. Its command then names a flow that buffers nothing and does nothing.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``NUM_BLOCKS``
+     - 1,048,575
+     - blocks 1 to ``NUM_BLOCKS``
+   * - ``CACHE_DEPTH``
+     - 128
+     - numbers in the on-chip cache, a power of two and at least 128
+   * - ``RING_ENTRIES``
+     - 1,048,576
+     - lines of the eviction list, a power of two
+   * - ``WR_ENTRIES``
+     - 16
+     - writes accepted and not answered
+   * - ``EVICT_GAP``
+     - 256
+     - cycles between eviction commands
+
+For a proof at sixteen blocks ``NUM_BLOCKS`` is set to 16. The stack then never fills a burst, so a
+proof at that size covers the cache, the fresh counter and the quotas, and not the spill and refill
+paths.
+
+Assertions
+----------
+
+``a_count_kept`` (mly_sbuf_pool) checks that the free count equals the numbers in the cache, the
+buffer, the stack and the fresh counter, so no block is leaked. ``a_take_free_block`` and
+``a_free_allocated`` keep a shadow bit per block and check that an allocation takes a block that is
+not allocated and that a free returns one that is. ``a_granted_in_quota`` (mly_sbuf_quota) checks that
+no granted allocation has a flow at its quota or a prefix counter at its quota.
+``a_read_after_write`` (mly_sbuf_rd) and ``a_one_write_per_line`` (mly_sbuf_wr) check the ordering
+rules. The shadow bits are simulation-only, and a proof needs a one-expression form of the two
+shadow assertions.
+
+Tests
+-----
+
+``make unit U=sbuf`` runs the unit testbench in four runs (seeds 1, 2 with error injection, 3 with a
+reset in mid-traffic, 13 with both). The segment-memory model applies a write only when it answers
+it and takes a read's data when it accepts the address, so a read that overtook an unanswered write
+would return old bytes. It answers reads of different IDs in random order with interleaved beats,
+answers writes 20 to 400 cycles late and reads 1 to 30 cycles late, and injects read and write
+errors at 3 % per burst in the error runs. Expected bytes, quota outcomes and eviction order come from
+the testbench's own model of the requests it sent. The directed cases are:
+
+- an allocation in the first cycle after reset;
+- a read, a compare and an mly_out read right behind a write of the same lines, twenty times, and a
+  copy handed off and read by mly_out with free right after its request;
+- two writes of one line, then a read;
+- flow quota, prefix quota for IPv4 /24 and IPv6 /48, and a free that lets a refused prefix through;
+- every block allocated, a refusal when none is free, a free of the only free block behind a slow
+  write while allocations keep asking, 300 frees past the cache into the stack, and every block
+  allocated again through refills, then a check that no block is missing;
+- eviction: no command without pressure, a ring overfilled by six entries, and 64 commands in ring
+  order, at least ``EVICT_GAP`` cycles apart, once the pressure starts.
+
+Random traffic of 3,000 requests over twelve flows follows, with ``LOW_WATER`` set so that eviction
+runs. At the end every block is freed and ``FREE_BLOCKS`` must equal ``NUM_BLOCKS``. The counters
+must match the refusals and the errors the model saw. A port monitor fails the run when a read is
+issued over an unanswered write or a freed block is handed out again before its last write was
+answered.
