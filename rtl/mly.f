@@ -55,4 +55,8 @@ rtl/mly_sbuf_rd.sv
 rtl/mly_sbuf_cmp.sv
 rtl/mly_sbuf_evict.sv
 rtl/mly_sbuf.sv
+rtl/mly_reasm_pkg.sv
+rtl/mly_reasm_range.sv
+rtl/mly_reasm_ret.sv
+rtl/mly_reasm.sv
 rtl/mly_top.sv

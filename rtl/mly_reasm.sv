@@ -1,14 +1,21 @@
-// Out-of-order path shared by the four engines. Each item from an engine reads the state of its
-// direction in the slot of the flow's in-flight entry, is decided over three stages and returns its
-// records, summary, hand-back and retire on the owning engine's channel. A direction is closed at
-// once: bytes before the segment that were never seen go out as a gap record, the segment's new
-// bytes follow from the packet store, and the direction is handed back.
+// Out-of-order path shared by the four engines. Each item reads the state of its direction in the
+// slot of the flow's in-flight entry and the buffer of ranges that direction holds, is decided over
+// four stages and returns its records, summary, hand-back and retire on the owning engine's channel.
+// Buffered bytes stay in their packet-store frames. A direction that holds ranges keeps the retire
+// of the item that opened its buffer until the buffer empties, so the flow stays live meanwhile.
 module mly_reasm
   import mly_pkg::*;
   import mly_reasm_pkg::*;
-(
+#(
+    parameter  int unsigned BUFFERS = 16,
+    localparam int unsigned BUF_W   = $clog2(BUFFERS),
+    localparam int unsigned HELD_W  = 12,
+    localparam int unsigned TIME_W  = 24
+) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic     [     HELD_W-1:0] i_hold_cells,
+    input  logic     [     TIME_W-1:0] i_hold_cycles,
     input  logic     [NUM_ENGINES-1:0] i_rseg_valid,
     output logic     [NUM_ENGINES-1:0] o_rseg_ready,
     input  rseg_t    [NUM_ENGINES-1:0] i_rseg,
@@ -25,99 +32,168 @@ module mly_reasm
     output cnt_inc_t                   o_cnt_inc
 );
 
-  localparam int unsigned STAGES = 3;
+  localparam int unsigned STAGES = 4;
+  localparam int unsigned REQUESTERS = NUM_ENGINES + 1;
+  localparam int unsigned REQ_W = $clog2(REQUESTERS);
   localparam int unsigned RES_CNT_W = $clog2(RES_DEPTH + 1);
   localparam int unsigned FLIGHT_W = $clog2(STAGES + 1);
+  localparam int unsigned PENDING_W = 8;
 
-  // Pipeline registers. The last stages read only some fields of the item.
+  // Pipeline registers. The later stages read only some fields of the item.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic s1_valid_r;
-  logic s2_valid_r;
-  logic s3_valid_r;
-  ritem_t s1_item_r;
-  ritem_t s2_item_r;
-  ritem_t s3_item_r;
-  logic [STATE_ADDR_W-1:0] s1_addr_r;
-  logic [STATE_ADDR_W-1:0] s2_addr_r;
-  logic [STATE_ADDR_W-1:0] s3_addr_r;
+  logic [STAGES:1] valid_r;
+  ritem_t [STAGES:1] item_r;
+  logic [STAGES:1][STATE_ADDR_W-1:0] addr_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Decision values carried between stages
+  // Stage 2 inputs
   logic s2_known_r;
   logic [31:0] s2_rcv_r;
-  logic [15:0] s2_wrap_r;
-  logic [31:0] s2_rel_r;
-  logic [31:0] s2_base_r;
+  logic [OFFSET_W-1:0] s2_off_r;
   logic [5:0] s2_processed_r;
+  logic [31:0] s2_rel_r;
+  logic [31:0] s2_ack_rel_r;
+  logic s2_buffered_r;
+  logic [BUF_W-1:0] s2_buf_r;
+
+  // Stage 3 inputs
   logic s3_known_r;
   logic [31:0] s3_rcv_r;
-  logic [15:0] s3_wrap_r;
-  logic [31:0] s3_rel_r;
+  logic [OFFSET_W-1:0] s3_off_r;
   logic [5:0] s3_processed_r;
-  logic s3_gap_r;
-  logic [31:0] s3_new_bytes_r;
-  logic s3_fin_take_r;
-  logic [31:0] s3_start_seq_r;
-  logic [OFFSET_W-1:0] s3_base_off_r;
-  logic [OFFSET_W-1:0] s3_start_off_r;
+  logic s3_buffered_r;
+  logic [BUF_W-1:0] s3_buf_r;
+  hrange_t [MAX_RANGES-1:0] s3_ranges_r;
+  logic [RANGE_W-1:0] s3_count_r;
+  logic [MAX_RANGES-1:0][REL_W-1:0] s3_start_rel_r;
+  logic [MAX_RANGES-1:0][REL_W-1:0] s3_stop_rel_r;
+  logic [REL_W-1:0] s3_piece_start_r;
+  logic [REL_W-1:0] s3_piece_stop_r;
+  logic s3_piece_fin_r;
+  logic [FLEN_W-1:0] s3_piece_skip_r;
+  logic [REL_W-1:0] s3_ack_rel_r;
+  logic s3_window_drop_r;
 
-  // Stage inputs
-  logic s2_known_nxt;
-  logic [31:0] s2_rcv_nxt;
-  logic [15:0] s2_wrap_nxt;
-  logic [31:0] s2_rel_nxt;
-  logic [31:0] s2_base_nxt;
-  logic [5:0] s2_processed_nxt;
-  logic s3_gap_nxt;
-  logic [31:0] s3_new_bytes_nxt;
-  logic s3_fin_take_nxt;
-  logic [31:0] s3_start_seq_nxt;
-  logic [OFFSET_W-1:0] s3_base_off_nxt;
-  logic [OFFSET_W-1:0] s3_start_off_nxt;
+  // Stage 4 inputs
+  logic s4_known_r;
+  logic [31:0] s4_rcv_r;
+  logic [OFFSET_W-1:0] s4_off_r;
+  logic [5:0] s4_processed_r;
+  logic s4_buffered_r;
+  logic [BUF_W-1:0] s4_buf_r;
+  logic [RANGE_W-1:0] s4_old_count_r;
+  rout_t [OUTS-1:0] s4_outs_r;
+  hrange_t [MAX_RANGES-1:0] s4_ranges_r;
+  logic [RANGE_W-1:0] s4_count_r;
+  logic [REL_W-1:0] s4_advance_r;
+  logic s4_fin_r;
+  logic s4_inserted_r;
+  logic s4_range_drop_r;
+  logic s4_quota_drop_r;
+  logic [MAX_RANGES-1:0] s4_released_r;
+  logic s4_allocate_r;
 
-  // Slot state
+  // Slot state and buffers
   logic [STATES-1:0] state_valid_r;
   rstate_t state_rdata;
   logic state_we;
   rstate_t state_wdata;
+  logic [BUFFERS-1:0] buf_used_r;
+  logic [BUFFERS-1:0][STATE_ADDR_W-1:0] buf_owner_r;
+  logic [BUFFERS-1:0][RANGE_W-1:0] buf_count_r;
+  hrange_t [BUFFERS-1:0][MAX_RANGES-1:0] buf_ranges_r;
+  logic [BUFFERS-1:0][TIME_W-1:0] buf_since_r;
+  flow_id_t [BUFFERS-1:0] buf_flow_id_r;
+  logic [BUFFERS-1:0][15:0] buf_h2_low_r;
+  logic [BUFFERS-1:0] buf_udp_r;
+  logic [1:0][HELD_W-1:0] held_cells_r;
+  logic [1:0][HELD_W-1:0] held_cells_next;
+  logic [TIME_W-1:0] now_r;
 
   // Input side
-  ritem_t [NUM_ENGINES-1:0] cand;
-  logic [NUM_ENGINES-1:0][STATE_ADDR_W-1:0] cand_addr;
-  logic [NUM_ENGINES-1:0] hazard;
-  logic [NUM_ENGINES-1:0] credit_ok;
-  logic [NUM_ENGINES-1:0] request;
-  logic [NUM_ENGINES-1:0] grant;
-  logic [ENGINE_W-1:0] grant_index;
+  ritem_t [REQUESTERS-1:0] cand;
+  logic [REQUESTERS-1:0][STATE_ADDR_W-1:0] cand_addr;
+  logic [REQUESTERS-1:0] cand_valid;
+  logic [REQUESTERS-1:0] hazard;
+  logic [REQUESTERS-1:0] credit_ok;
+  logic [REQUESTERS-1:0] request;
+  logic [REQUESTERS-1:0] grant;
+  logic [REQ_W-1:0] grant_index;
   logic grant_valid;
   logic take;
-  ritem_t take_item_sel;
-  logic [STATE_ADDR_W-1:0] take_addr;
+  logic [NUM_ENGINES-1:0] ack_part;
+  logic [NUM_ENGINES-1:0] ack_done_r;
   logic [NUM_ENGINES-1:0][FLIGHT_W-1:0] in_flight_r;
   logic [NUM_ENGINES-1:0][RES_CNT_W-1:0] res_count;
+  logic abandon_valid_r;
+  logic [STATE_ADDR_W-1:0] abandon_addr_r;
+  logic [BUF_W-1:0] scan_r;
+
+  // Stage 3 decision
+  rout_t [OUTS-1:0] range_outs;
+  hrange_t [MAX_RANGES-1:0] range_new;
+  logic [RANGE_W-1:0] range_count;
+  logic [REL_W-1:0] range_advance;
+  logic range_fin;
+  logic range_inserted;
+  logic range_drop;
+  logic quota_drop;
+  logic [MAX_RANGES-1:0] range_released;
+  logic can_insert;
+  logic gap_through;
+  logic [BUF_W-1:0] free_buf;
+  logic free_buf_valid;
+  hrange_t new_range;
 
   // Output side
   logic [NUM_ENGINES-1:0] fresh_seen_r;
+  logic [NUM_ENGINES-1:0] res_done;
   logic [NUM_ENGINES-1:0] res_push;
   rres_t result;
+  logic result_empty;
+  logic buffer_freed;
   cnt_inc_t cnt_nxt;
+  logic [PENDING_W-1:0] gaps_pending_r;
+  logic [$clog2(OUTS+1)-1:0] gaps_now;
   logic drain_done_r;
   logic [SLOT_W-1:0] drain_slot_r;
   logic drain_take;
 
-  // Candidates from the four engines
+  // Candidates: the four engines and one abandon of a buffer held too long
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_cand
-    assign cand[engine] = take_item(i_rseg[engine], ENGINE_W'(engine));
-    assign cand_addr[engine] = {ENGINE_W'(engine), cand[engine].ecell, cand[engine].cdir};
-    assign hazard[engine] = (s1_valid_r && s1_addr_r == cand_addr[engine]) ||
-        (s2_valid_r && s2_addr_r == cand_addr[engine]) ||
-        (s3_valid_r && s3_addr_r == cand_addr[engine]);
+    // A data segment with an acknowledgment first passes as an acknowledgment of the other
+    // direction, so that part is done before the segment's retire can let the flow drain
+    assign ack_part[engine] = !ack_done_r[engine] && i_rseg[engine].op == ROP_SEGMENT &&
+        i_rseg[engine].desc.pkt.flags.ack &&
+        (i_rseg[engine].desc.pkt.pl_len != '0 || i_rseg[engine].desc.pkt.flags.fin);
+    assign cand[engine] = take_item(i_rseg[engine], ENGINE_W'(engine), ack_part[engine]);
+    assign cand_valid[engine] = i_rseg_valid[engine];
     assign credit_ok[engine] = 32'(res_count[engine]) + 32'(in_flight_r[engine]) < RES_DEPTH;
-    assign request[engine] = i_rseg_valid[engine] && !hazard[engine] && credit_ok[engine];
+  end
+
+  always_comb begin
+    cand[NUM_ENGINES] = '0;
+    cand[NUM_ENGINES].kind = KIND_ABANDON;
+    cand[NUM_ENGINES].engine = abandon_addr_r[STATE_ADDR_W-1-:ENGINE_W];
+    cand[NUM_ENGINES].ecell = abandon_addr_r[ECELL_W:1];
+    cand[NUM_ENGINES].cdir = abandon_addr_r[0];
+    cand[NUM_ENGINES].rdir = abandon_addr_r[0];
+    cand_valid[NUM_ENGINES] = abandon_valid_r;
+    credit_ok[NUM_ENGINES] = 32'(res_count[cand[NUM_ENGINES].engine]) +
+        32'(in_flight_r[cand[NUM_ENGINES].engine]) < RES_DEPTH;
+  end
+
+  for (genvar source = 0; source < REQUESTERS; source++) begin : g_request
+    assign cand_addr[source] = {cand[source].engine, cand[source].ecell, cand[source].cdir};
+    assign hazard[source] = (valid_r[1] && addr_r[1] == cand_addr[source]) ||
+        (valid_r[2] && addr_r[2] == cand_addr[source]) ||
+        (valid_r[3] && addr_r[3] == cand_addr[source]) ||
+        (valid_r[4] && addr_r[4] == cand_addr[source]);
+    assign request[source] = cand_valid[source] && !hazard[source] && credit_ok[source];
   end
 
   mly_rr_arb #(
-      .N(NUM_ENGINES)
+      .N(REQUESTERS)
   ) u_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -128,19 +204,29 @@ module mly_reasm
       .o_valid  (grant_valid)
   );
 
-  assign o_rseg_ready = i_rst_n ? grant : '0;
   assign take = i_rst_n && grant_valid;
-  assign take_item_sel = cand[grant_index];
-  assign take_addr = cand_addr[grant_index];
 
-  // Items of each engine between acceptance and their result queue
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_ready
+    assign o_rseg_ready[engine] = i_rst_n && grant[engine] && !ack_part[engine];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ack_done_r[engine] <= 1'b0;
+      end else if (take && grant[engine]) begin
+        ack_done_r[engine] <= ack_part[engine];
+      end
+    end
+  end
+
+  // Items of each engine between acceptance and the last stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_flight_r <= '0;
     end else begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
         in_flight_r[engine] <= in_flight_r[engine] +
-            FLIGHT_W'(take && grant_index == ENGINE_W'(engine)) - FLIGHT_W'(res_push[engine]);
+            FLIGHT_W'(take && cand[grant_index].engine == ENGINE_W'(engine)) -
+            FLIGHT_W'(res_done[engine]);
       end
     end
   end
@@ -152,131 +238,246 @@ module mly_reasm
   ) u_state (
       .i_clk  (i_clk),
       .i_we   (state_we),
-      .i_waddr(s3_addr_r),
+      .i_waddr(addr_r[4]),
       .i_wdata(state_wdata),
       .i_re   (take),
-      .i_raddr(take_addr),
+      .i_raddr(cand_addr[grant_index]),
       .o_rdata(state_rdata)
   );
 
-  // Stage 1: state of the direction, then distances from rcv_nxt
-  always_comb begin
+  // Stage 1: which position to trust, and the buffer of the direction
+  always_ff @(posedge i_clk) begin
     logic own;
     logic [31:0] rcv;
-    logic [15:0] wrap;
+    logic [OFFSET_W-1:0] off;
     logic known;
-    own = state_valid_r[s1_addr_r] && state_rdata.flow_id == s1_item_r.flow_id &&
-        s1_item_r.op == ROP_SEGMENT;
-    rcv = s1_item_r.pos.rcv_nxt;
-    wrap = s1_item_r.pos.wrap;
-    known = s1_item_r.data;
-    // A pure ACK trusts only the state kept here, because its reverse position may be unset
-    if (own && !s1_item_r.fresh) begin
+    logic [BUF_W-1:0] index;
+    logic hit;
+    own = state_valid_r[addr_r[1]] &&
+        (state_rdata.flow_id == item_r[1].flow_id || item_r[1].kind == KIND_ABANDON);
+    rcv = item_r[1].pos.rcv_nxt;
+    off = {item_r[1].pos.wrap, item_r[1].pos.rcv_nxt - item_r[1].pos.isn - 32'd1};
+    known = item_r[1].kind == KIND_DATA;
+    // Only a data segment brings a position of its own; the other kinds trust the state kept here
+    if (own && !item_r[1].fresh) begin
       known = 1'b1;
-      if (!s1_item_r.data || !seq_before(state_rdata.rcv_nxt, s1_item_r.pos.rcv_nxt)) begin
-        rcv  = state_rdata.rcv_nxt;
-        wrap = state_rdata.wrap;
+      if (item_r[1].kind != KIND_DATA || !seq_before(
+              state_rdata.rcv_nxt, item_r[1].pos.rcv_nxt
+          )) begin
+        rcv = state_rdata.rcv_nxt;
+        off = state_rdata.offset;
       end
     end
-    s2_known_nxt = known && s1_item_r.op == ROP_SEGMENT;
-    s2_rcv_nxt = rcv;
-    s2_wrap_nxt = wrap;
-    s2_rel_nxt = s1_item_r.seq - rcv;
-    s2_base_nxt = rcv - s1_item_r.pos.isn - 32'd1;
-    s2_processed_nxt = (own && !s1_item_r.fresh) ? state_rdata.processed + 6'd1 : 6'd1;
-  end
-
-  // Stage 2: gap before the segment, new bytes, FIN
-  always_comb begin
-    logic [31:0] end_rel;
-    logic segment;
-    segment = s2_known_r && s2_item_r.data;
-    end_rel = s2_rel_r + 32'(s2_item_r.len);
-    s3_gap_nxt = segment && !s2_rel_r[31] && s2_rel_r != '0;
-    if (!segment) begin
-      s3_new_bytes_nxt = '0;
-    end else if (s2_rel_r[31]) begin
-      s3_new_bytes_nxt = end_rel[31] ? 32'd0 : end_rel;
+    index = '0;
+    hit   = 1'b0;
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (buf_used_r[b] && buf_owner_r[b] == addr_r[1]) begin
+        index = BUF_W'(b);
+        hit   = 1'b1;
+      end
+    end
+    s2_known_r <= known && item_r[1].kind != KIND_RETIRE_ONLY;
+    s2_rcv_r   <= rcv;
+    s2_off_r   <= off;
+    if (own && !item_r[1].fresh) begin
+      s2_processed_r <= state_rdata.processed + 6'(item_r[1].counted);
     end else begin
-      s3_new_bytes_nxt = 32'(s2_item_r.len);
+      s2_processed_r <= 6'd1;
     end
-    s3_fin_take_nxt  = segment && s2_item_r.fin && !end_rel[31];
-    s3_start_seq_nxt = s3_gap_nxt ? s2_item_r.seq : s2_rcv_r;
-    s3_base_off_nxt  = {s2_wrap_r, s2_base_r};
-    s3_start_off_nxt = {s2_wrap_r, s2_base_r} + (s3_gap_nxt ? OFFSET_W'(s2_rel_r) : '0);
+    s2_rel_r <= item_r[1].seq - rcv;
+    s2_ack_rel_r <= item_r[1].ack - rcv;
+    s2_buffered_r <= hit && own && !item_r[1].fresh;
+    s2_buf_r <= index;
   end
 
-  // Stage 3: records, new state and the result for the engine
-  // Only the wrap count of the end offset goes back to the engine
+  // Stage 2: the buffered ranges and the segment, rebased to rcv_nxt. Positions are clamped to the
+  // window, so only their low bits are kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    logic [OFFSET_W-1:0] end_off;
-    logic [31:0] rcv_new;
-    logic [FLEN_W-1:0] trim;
-    rec_flags_t flags;
-    end_off = s3_start_off_r + OFFSET_W'(s3_new_bytes_r) + OFFSET_W'(s3_fin_take_r);
-    rcv_new = s3_start_seq_r + s3_new_bytes_r + 32'(s3_fin_take_r);
-    trim = s3_rel_r[31] ? FLEN_W'(32'd0 - s3_rel_r) : '0;
-    flags = '0;
-    flags.udp = s3_item_r.udp;
-
-    result = '0;
-    result.ecell = s3_item_r.ecell;
-    result.dir = s3_item_r.cdir;
-
-    result.gap_valid = s3_gap_r;
-    result.gap.hdr.rtype = REC_GAP;
-    result.gap.hdr.flow_id = s3_item_r.flow_id;
-    result.gap.hdr.dir = s3_item_r.rdir;
-    result.gap.hdr.offset = 64'(s3_base_off_r);
-    result.gap.hdr.len = s3_rel_r;
-    result.gap.hdr.ts = s3_item_r.ts;
-    result.gap.hdr.flags = flags;
-    result.gap.h2_low = s3_item_r.h2_low;
-    result.gap.src = OSRC_NONE;
-
-    // A FIN that brings no new byte goes out on an empty data record
-    result.data_valid = s3_new_bytes_r != '0 || s3_fin_take_r;
-    result.data.hdr.rtype = REC_DATA;
-    result.data.hdr.flow_id = s3_item_r.flow_id;
-    result.data.hdr.dir = s3_item_r.rdir;
-    result.data.hdr.offset = 64'(s3_start_off_r);
-    result.data.hdr.len = s3_new_bytes_r;
-    result.data.hdr.ts = s3_item_r.ts;
-    result.data.hdr.flags = flags;
-    result.data.hdr.flags.fin = s3_fin_take_r;
-    result.data.h2_low = s3_item_r.h2_low;
-    if (s3_new_bytes_r != '0) begin
-      result.data.src = OSRC_STORE;
-      result.data.store_cell = s3_item_r.store_cell;
-      result.data.byte_offset = s3_item_r.pl_offset + trim;
-      result.data.free_frame = 1'b1;
+  always_ff @(posedge i_clk) begin
+    logic [31:0] seg_end;
+    logic [31:0] start_rel;
+    logic [31:0] stop_rel;
+    logic negative;
+    s3_known_r <= s2_known_r;
+    s3_rcv_r <= s2_rcv_r;
+    s3_off_r <= s2_off_r;
+    s3_processed_r <= s2_processed_r;
+    s3_buffered_r <= s2_buffered_r;
+    s3_buf_r <= s2_buf_r;
+    s3_ranges_r <= buf_ranges_r[s2_buf_r];
+    s3_count_r <= s2_buffered_r ? buf_count_r[s2_buf_r] : '0;
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      s3_start_rel_r[i] <= REL_W'(buf_ranges_r[s2_buf_r][i].start - s2_rcv_r);
+      s3_stop_rel_r[i]  <= REL_W'(buf_ranges_r[s2_buf_r][i].stop - s2_rcv_r);
     end
-
-    result.status_valid = s3_known_r;
-    result.handback_valid = s3_known_r && (fresh_seen_r[s3_item_r.engine] || s3_item_r.fresh);
-    result.rcv_nxt = s3_item_r.data ? rcv_new : s3_rcv_r;
-    result.wrap = s3_item_r.data ? end_off[OFFSET_W-1:32] : s3_wrap_r;
-    result.processed = s3_processed_r;
-    result.fin = s3_fin_take_r;
-    result.anomalies[ANOM_GAP] = s3_gap_r;
-
-    // Commands carry no frame, and a data record frees the segment's own frame
-    result.free_frame = s3_item_r.op == ROP_SEGMENT && s3_new_bytes_r == '0;
-    result.store_cell = s3_item_r.store_cell;
-
-    state_we = s3_valid_r && s3_known_r;
-    state_wdata = '{
-        flow_id: s3_item_r.flow_id,
-        rcv_nxt: result.rcv_nxt,
-        wrap: result.wrap,
-        processed: s3_processed_r
-    };
+    seg_end  = s2_rel_r + 32'(item_r[2].len);
+    negative = s2_rel_r[31];
+    if (negative) begin
+      start_rel = '0;
+    end else if (s2_rel_r > WINDOW) begin
+      start_rel = WINDOW;
+    end else begin
+      start_rel = s2_rel_r;
+    end
+    if (seg_end[31]) begin
+      stop_rel = '0;
+    end else if (seg_end > WINDOW) begin
+      stop_rel = WINDOW;
+    end else begin
+      stop_rel = seg_end;
+    end
+    s3_piece_start_r <= REL_W'(start_rel);
+    s3_piece_stop_r  <= REL_W'(stop_rel);
+    s3_piece_fin_r   <= item_r[2].fin && !seg_end[31] && seg_end <= WINDOW;
+    s3_piece_skip_r  <= negative ? FLEN_W'(32'd0 - s2_rel_r) : '0;
+    s3_window_drop_r <= item_r[2].kind == KIND_DATA && !seg_end[31] && seg_end > WINDOW;
+    if (s2_ack_rel_r[31]) begin
+      s3_ack_rel_r <= '0;
+    end else if (s2_ack_rel_r > WINDOW) begin
+      s3_ack_rel_r <= REL_W'(WINDOW + 1);
+    end else begin
+      s3_ack_rel_r <= REL_W'(s2_ack_rel_r);
+    end
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Stage 3: the range decision, with room for a new range checked against the last stage
+  always_comb begin
+    logic [BUFFERS-1:0] free_mask;
+    logic [ HELD_W-1:0] held;
+    // The item in the last stage is counted as done, so the decision follows the item order
+    free_mask = ~buf_used_r;
+    if (valid_r[4] && s4_allocate_r) begin
+      free_mask[s4_buf_r] = 1'b0;
+    end
+    if (valid_r[4] && buffer_freed) begin
+      free_mask[s4_buf_r] = 1'b1;
+    end
+    free_buf = '0;
+    free_buf_valid = 1'b0;
+    for (int b = BUFFERS - 1; b >= 0; b--) begin
+      if (free_mask[b]) begin
+        free_buf = BUF_W'(b);
+        free_buf_valid = 1'b1;
+      end
+    end
+    held = held_cells_next[item_r[3].bank] + HELD_W'(item_r[3].cells);
+    can_insert = held <= i_hold_cells && (s3_buffered_r || free_buf_valid);
+    gap_through = !s3_buffered_r && !can_insert;
+
+    new_range = '0;
+    new_range.bank = item_r[3].bank;
+    new_range.cells = item_r[3].cells;
+    new_range.store_cell = item_r[3].store_cell;
+    new_range.byte_offset = item_r[3].pl_offset;
+    new_range.ts = item_r[3].ts;
+  end
+
+  mly_reasm_range u_range (
+      .i_kind       (s3_known_r ? item_r[3].kind : KIND_RETIRE_ONLY),
+      .i_ranges     (s3_ranges_r),
+      .i_count      (s3_count_r),
+      .i_start_rel  (s3_start_rel_r),
+      .i_stop_rel   (s3_stop_rel_r),
+      .i_piece_start(s3_piece_start_r),
+      .i_piece_stop (s3_piece_stop_r),
+      .i_piece_fin  (s3_piece_fin_r),
+      .i_piece_skip (s3_piece_skip_r),
+      .i_ack_rel    (s3_ack_rel_r),
+      .i_can_insert (can_insert),
+      .i_gap_through(gap_through),
+      .i_rcv_nxt    (s3_rcv_r),
+      .i_rcv_offset (s3_off_r),
+      .i_new        (new_range),
+      .o_outs       (range_outs),
+      .o_ranges     (range_new),
+      .o_count      (range_count),
+      .o_advance    (range_advance),
+      .o_fin        (range_fin),
+      .o_inserted   (range_inserted),
+      .o_range_drop (range_drop),
+      .o_quota_drop (quota_drop),
+      .o_released   (range_released)
+  );
+
+  always_ff @(posedge i_clk) begin
+    s4_known_r <= s3_known_r;
+    s4_rcv_r <= s3_rcv_r;
+    s4_off_r <= s3_off_r;
+    s4_processed_r <= s3_processed_r;
+    s4_buffered_r <= s3_buffered_r;
+    s4_buf_r <= s3_buffered_r ? s3_buf_r : free_buf;
+    s4_old_count_r <= s3_count_r;
+    s4_outs_r <= range_outs;
+    s4_ranges_r <= range_new;
+    s4_count_r <= range_count;
+    s4_advance_r <= range_advance;
+    s4_fin_r <= range_fin;
+    s4_inserted_r <= range_inserted;
+    s4_range_drop_r <= range_drop;
+    s4_quota_drop_r <= quota_drop || s3_window_drop_r;
+    s4_released_r <= range_released;
+    s4_allocate_r <= range_inserted && !s3_buffered_r;
+  end
+
+  // Stage 4: result for the engine and the new state
+  always_comb begin
+    logic [OFFSET_W-1:0] off_new;
+    logic frame_used;
+    logic changed;
+    off_new = s4_off_r + OFFSET_W'(s4_advance_r);
+    frame_used = (s4_outs_r[0].valid && s4_outs_r[0].len != '0) || s4_inserted_r;
+    changed = s4_advance_r != '0 || s4_inserted_r;
+    buffer_freed = s4_buffered_r && s4_old_count_r != '0 && s4_count_r == '0;
+
+    result = '0;
+    result.ecell = item_r[4].ecell;
+    result.dir = item_r[4].cdir;
+    result.rdir = item_r[4].cdir;
+    result.flow_id = item_r[4].flow_id;
+    result.h2_low = item_r[4].h2_low;
+    result.udp = item_r[4].udp;
+    // An abandon item knows its flow only from the buffer
+    if (item_r[4].kind == KIND_ABANDON) begin
+      result.flow_id = buf_flow_id_r[s4_buf_r];
+      result.h2_low = buf_h2_low_r[s4_buf_r];
+      result.udp = buf_udp_r[s4_buf_r];
+    end
+    result.ts = item_r[4].ts;
+    result.outs = s4_outs_r;
+    result.status_valid = s4_known_r && (item_r[4].counted || changed);
+    result.handback_valid = result.status_valid && s4_count_r == '0 &&
+        (fresh_seen_r[item_r[4].engine] || item_r[4].fresh);
+    result.rcv_nxt = s4_rcv_r + 32'(s4_advance_r);
+    result.wrap = off_new[OFFSET_W-1:32];
+    result.processed = s4_processed_r;
+    result.range_count = s4_count_r;
+    result.hole_end = s4_ranges_r[0].start;
+    result.fin = s4_fin_r;
+    for (int k = 0; k < OUTS; k++) begin
+      result.anomalies[ANOM_GAP] = result.anomalies[ANOM_GAP] ||
+          (s4_outs_r[k].valid && s4_outs_r[k].gap != '0);
+    end
+    result.anomalies[ANOM_QUOTA] = s4_range_drop_r || s4_quota_drop_r;
+    result.held_retire = buffer_freed;
+    result.retire = item_r[4].retire && !s4_allocate_r;
+    result.free_frame = item_r[4].counted && !frame_used;
+    result.store_cell = item_r[4].store_cell;
+    result_empty = !result.status_valid && !result.held_retire && !result.retire &&
+        !result.outs[0].valid && s4_released_r == '0;
+
+    state_we = valid_r[4] && s4_known_r;
+    state_wdata = '{
+        flow_id: result.flow_id,
+        rcv_nxt: result.rcv_nxt,
+        offset: off_new,
+        processed: s4_processed_r
+    };
+  end
+
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_ret
-    assign res_push[engine] = s3_valid_r && s3_item_r.engine == ENGINE_W'(engine);
+    assign res_done[engine] = valid_r[4] && item_r[4].engine == ENGINE_W'(engine);
+    assign res_push[engine] = res_done[engine] && !result_empty;
 
     mly_reasm_ret u_ret (
         .i_clk       (i_clk),
@@ -290,43 +491,22 @@ module mly_reasm
     );
   end
 
-  // Pipeline advance, never stalled because every accepted item has room in its result queue
+  // Pipeline advance, never stalled because every item has room in its result queue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-      s2_valid_r <= 1'b0;
-      s3_valid_r <= 1'b0;
+      valid_r <= '0;
     end else begin
-      s1_valid_r <= take;
-      s2_valid_r <= s1_valid_r;
-      s3_valid_r <= s2_valid_r;
+      valid_r <= {valid_r[STAGES-1:1], take};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_item_r <= take_item_sel;
-    s1_addr_r <= take_addr;
-    s2_item_r <= s1_item_r;
-    s2_addr_r <= s1_addr_r;
-    s2_known_r <= s2_known_nxt;
-    s2_rcv_r <= s2_rcv_nxt;
-    s2_wrap_r <= s2_wrap_nxt;
-    s2_rel_r <= s2_rel_nxt;
-    s2_base_r <= s2_base_nxt;
-    s2_processed_r <= s2_processed_nxt;
-    s3_item_r <= s2_item_r;
-    s3_addr_r <= s2_addr_r;
-    s3_known_r <= s2_known_r;
-    s3_rcv_r <= s2_rcv_r;
-    s3_wrap_r <= s2_wrap_r;
-    s3_rel_r <= s2_rel_r;
-    s3_processed_r <= s2_processed_r;
-    s3_gap_r <= s3_gap_nxt;
-    s3_new_bytes_r <= s3_new_bytes_nxt;
-    s3_fin_take_r <= s3_fin_take_nxt;
-    s3_start_seq_r <= s3_start_seq_nxt;
-    s3_base_off_r <= s3_base_off_nxt;
-    s3_start_off_r <= s3_start_off_nxt;
+    item_r[1] <= cand[grant_index];
+    addr_r[1] <= cand_addr[grant_index];
+    for (int stage = 2; stage <= STAGES; stage++) begin
+      item_r[stage] <= item_r[stage-1];
+      addr_r[stage] <= addr_r[stage-1];
+    end
   end
 
   // Hand-backs wait until the engine has marked a fresh segment. An engine that never marks them
@@ -335,8 +515,79 @@ module mly_reasm
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fresh_seen_r <= '0;
-    end else if (s3_valid_r && s3_item_r.fresh) begin
-      fresh_seen_r[s3_item_r.engine] <= 1'b1;
+    end else if (valid_r[4] && item_r[4].fresh) begin
+      fresh_seen_r[item_r[4].engine] <= 1'b1;
+    end
+  end
+
+  // Buffers and the frame cells they hold
+  always_comb begin
+    held_cells_next = held_cells_r;
+    if (valid_r[4]) begin
+      if (s4_inserted_r) begin
+        held_cells_next[item_r[4].bank] = held_cells_next[item_r[4].bank] +
+            HELD_W'(item_r[4].cells);
+      end
+      for (int i = 0; i < MAX_RANGES; i++) begin
+        if (s4_released_r[i]) begin
+          held_cells_next[buf_ranges_r[s4_buf_r][i].bank] =
+              held_cells_next[buf_ranges_r[s4_buf_r][i].bank] -
+              HELD_W'(buf_ranges_r[s4_buf_r][i].cells);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_used_r   <= '0;
+      held_cells_r <= '0;
+    end else if (valid_r[4]) begin
+      held_cells_r <= held_cells_next;
+      if (s4_allocate_r) begin
+        buf_used_r[s4_buf_r] <= 1'b1;
+      end else if (buffer_freed) begin
+        buf_used_r[s4_buf_r] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[4] && (s4_allocate_r || s4_buffered_r)) begin
+      buf_ranges_r[s4_buf_r] <= s4_ranges_r;
+      buf_count_r[s4_buf_r]  <= s4_count_r;
+      if (s4_allocate_r) begin
+        buf_owner_r[s4_buf_r] <= addr_r[4];
+        buf_flow_id_r[s4_buf_r] <= item_r[4].flow_id;
+        buf_h2_low_r[s4_buf_r] <= item_r[4].h2_low;
+        buf_udp_r[s4_buf_r] <= item_r[4].udp;
+      end
+      if (s4_allocate_r || s4_released_r != '0) begin
+        buf_since_r[s4_buf_r] <= now_r;
+      end
+    end
+  end
+
+  // Hold limit: one buffer is looked at per cycle, and one held too long is abandoned whole
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+      scan_r <= '0;
+      abandon_valid_r <= 1'b0;
+      abandon_addr_r <= '0;
+    end else begin
+      now_r <= now_r + 1'b1;
+      if (abandon_valid_r) begin
+        if (take && grant[NUM_ENGINES]) begin
+          abandon_valid_r <= 1'b0;
+        end
+      end else begin
+        scan_r <= scan_r + 1'b1;
+        if (buf_used_r[scan_r] && now_r - buf_since_r[scan_r] > i_hold_cycles) begin
+          abandon_valid_r <= 1'b1;
+          abandon_addr_r  <= buf_owner_r[scan_r];
+        end
+      end
     end
   end
 
@@ -348,7 +599,7 @@ module mly_reasm
       state_valid_r <= '0;
     end else begin
       if (state_we) begin
-        state_valid_r[s3_addr_r] <= 1'b1;
+        state_valid_r[addr_r[4]] <= 1'b1;
       end
       if (drain_take) begin
         state_valid_r[{i_drain_slot, 1'b0}] <= 1'b0;
@@ -357,7 +608,8 @@ module mly_reasm
     end
   end
 
-  // Drain answer: nothing is kept in segment memory, so every drain is answered at once
+  // Drain answer. A slot that holds ranges keeps a retire, so it never drains, and every drain is
+  // answered at once.
   assign o_drain_ready = i_rst_n && !drain_done_r;
 
   always_ff @(posedge i_clk) begin
@@ -380,17 +632,26 @@ module mly_reasm
   assign o_drain_done_slot  = drain_slot_r;
   assign o_drain_done_lost  = 1'b0;
 
-  // Counters
+  // Counters. Gap records of one item are counted one per cycle.
   always_comb begin
+    gaps_now = '0;
+    for (int k = 0; k < OUTS; k++) begin
+      gaps_now = gaps_now +
+          $bits(gaps_now)'(valid_r[4] && s4_outs_r[k].valid && s4_outs_r[k].gap != '0);
+    end
     cnt_nxt = '0;
-    cnt_nxt[CNT_GAP_RECORDS] = s3_valid_r && s3_gap_r;
+    cnt_nxt[CNT_GAP_RECORDS] = gaps_pending_r != '0;
+    cnt_nxt[CNT_RANGE_DROP] = valid_r[4] && s4_range_drop_r;
+    cnt_nxt[CNT_QUOTA_DROP] = valid_r[4] && s4_quota_drop_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_cnt_inc <= '0;
+      gaps_pending_r <= '0;
     end else begin
       o_cnt_inc <= cnt_nxt;
+      gaps_pending_r <= gaps_pending_r + PENDING_W'(gaps_now) - PENDING_W'(gaps_pending_r != '0);
     end
   end
 
@@ -399,14 +660,12 @@ module mly_reasm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rseg_ready))
   else $error("mly_reasm: more than one engine taken in a cycle");
   a_no_hazard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |-> !(s1_valid_r && s1_addr_r == take_addr) && !(s2_valid_r && s2_addr_r == take_addr) &&
-    !(s3_valid_r && s3_addr_r == take_addr))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !hazard[grant_index])
   else $error("mly_reasm: item taken while its direction is in the pipeline");
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_flight_check
     a_flight_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      res_push[engine] |-> in_flight_r[engine] != '0)
+      res_done[engine] |-> in_flight_r[engine] != '0)
     else $error("mly_reasm: result of engine %0d without an item in flight", engine);
   end
   a_drain_done_stable :
@@ -415,13 +674,20 @@ module mly_reasm
       o_drain_done_slot
   ))
   else $error("mly_reasm: drain answer changed while waiting");
-  a_new_bytes_bound :
+  a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s3_valid_r |-> s3_new_bytes_r <= 32'(s3_item_r.len))
-  else $error("mly_reasm: more new bytes than the segment holds");
-  a_free_once :
+    valid_r[4] |-> s4_count_r <= RANGE_W'(MAX_RANGES))
+  else $error("mly_reasm: more than eight ranges");
+  a_buffer_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s3_valid_r && result.data.free_frame |-> !result.free_frame)
-  else $error("mly_reasm: frame freed by both the record and the retire");
+    valid_r[4] && s4_allocate_r |-> !buf_used_r[s4_buf_r])
+  else $error("mly_reasm: buffer taken twice");
+  a_held_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[4] && s4_inserted_r |-> held_cells_next[item_r[4].bank] <= i_hold_cells)
+  else $error("mly_reasm: more frame cells held than allowed");
+  a_gaps_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gaps_pending_r != '1)
+  else $error("mly_reasm: gap count backlog overflow");
 
 endmodule

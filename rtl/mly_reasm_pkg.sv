@@ -10,20 +10,38 @@ package mly_reasm_pkg;
   localparam int unsigned STATES = 2 * IFT_ENTRIES;
   localparam int unsigned RES_DEPTH = 4;
   localparam int unsigned OFFSET_W = 48;
+  localparam int unsigned RANGE_W = $clog2(MAX_RANGES + 1);
+
+  // Buffered bytes stay within this many bytes of rcv_nxt, and rebased positions fit REL_W bits
+  localparam int unsigned WINDOW = 16384;
+  localparam int unsigned REL_W = 16;
+  localparam int unsigned CELLS_W = 6;
+
+  // Item kinds inside the unit
+  typedef enum logic [1:0] {
+    KIND_DATA = 2'd0,
+    KIND_ACK = 2'd1,
+    KIND_ABANDON = 2'd2,
+    KIND_RETIRE_ONLY = 2'd3
+  } item_kind_e;
 
   // Fields of an rseg_t that the pipeline carries
   typedef struct packed {
+    item_kind_e kind;
     logic [ENGINE_W-1:0] engine;
     logic [ECELL_W-1:0] ecell;
-    rop_e op;
     flow_id_t flow_id;
     logic rdir;
     logic cdir;
-    logic data;
+    logic counted;
+    logic retire;
     logic fresh;
     logic [31:0] seq;
+    logic [31:0] ack;
     logic [15:0] len;
     logic fin;
+    logic bank;
+    logic [CELLS_W-1:0] cells;
     logic [PS_CELL_W-1:0] store_cell;
     logic [FLEN_W-1:0] pl_offset;
     logic [TS_W-1:0] ts;
@@ -32,29 +50,61 @@ package mly_reasm_pkg;
     rpos_t pos;
   } ritem_t;
 
-  // What the pipeline knows of one direction of one slot
+  // What the pipeline keeps of one direction of one slot
   typedef struct packed {
     flow_id_t flow_id;
     logic [31:0] rcv_nxt;
-    logic [15:0] wrap;
+    logic [OFFSET_W-1:0] offset;
     logic [5:0] processed;
   } rstate_t;
 
-  // Everything one item returns to its engine, sent there as up to five return items
+  // One buffered range: bytes [start, stop) held in a packet-store frame
+  typedef struct packed {
+    logic [31:0] start;
+    logic [31:0] stop;
+    logic fin;
+    logic bank;
+    logic [CELLS_W-1:0] cells;
+    logic [PS_CELL_W-1:0] store_cell;
+    logic [FLEN_W-1:0] byte_offset;
+    logic [TS_W-1:0] ts;
+  } hrange_t;
+
+  // A record leaving the unit, optionally after a gap that ends where it starts
+  typedef struct packed {
+    logic valid;
+    logic [REL_W-1:0] gap;
+    logic [OFFSET_W-1:0] offset;
+    logic [REL_W-1:0] len;
+    logic fin;
+    logic [PS_CELL_W-1:0] store_cell;
+    logic [FLEN_W-1:0] byte_offset;
+    logic [TS_W-1:0] ts;
+  } rout_t;
+
+  localparam int unsigned OUTS = MAX_RANGES + 1;
+
+  // Everything one item returns to its engine
   typedef struct packed {
     logic [ECELL_W-1:0] ecell;
     logic dir;
-    logic gap_valid;
-    odesc_t gap;
-    logic data_valid;
-    odesc_t data;
+    logic rdir;
+    flow_id_t flow_id;
+    logic [15:0] h2_low;
+    logic udp;
+    logic [TS_W-1:0] ts;
+    rout_t [OUTS-1:0] outs;
     logic status_valid;
     logic handback_valid;
     logic [31:0] rcv_nxt;
     logic [15:0] wrap;
     logic [5:0] processed;
+    logic [RANGE_W-1:0] range_count;
+    logic [31:0] hole_end;
     logic fin;
     logic [7:0] anomalies;
+    logic held_retire;
+    logic retire;
     logic free_frame;
     logic [PS_CELL_W-1:0] store_cell;
   } rres_t;
@@ -65,29 +115,47 @@ package mly_reasm_pkg;
     return diff[31];
   endfunction
 
-  function automatic ritem_t take_item(rseg_t seg, logic [ENGINE_W-1:0] engine);
+  function automatic logic [CELLS_W-1:0] frame_cells(logic [FLEN_W-1:0] frame_len);
+    return CELLS_W'((32'(frame_len) + 32'd63) >> 6);
+  endfunction
+
+  // Pipeline item of one engine item; a data segment with an acknowledgment is also taken once
+  // before as an acknowledgment of the other direction
+  function automatic ritem_t take_item(rseg_t seg, logic [ENGINE_W-1:0] engine, logic ack_part);
     ritem_t item;
+    logic   data;
+    data = seg.desc.pkt.pl_len != '0 || seg.desc.pkt.flags.fin;
     item.engine = engine;
     item.ecell = seg.ecell;
-    item.op = seg.op;
     item.flow_id = seg.flow_id;
     item.rdir = seg.rdir;
-    item.data = seg.desc.pkt.pl_len != '0 || seg.desc.pkt.flags.fin;
-    item.cdir = item.data ? seg.rdir : !seg.rdir;
-    item.fresh = seg.fresh && item.data;
     item.seq = seg.desc.pkt.seq;
+    item.ack = seg.desc.pkt.ack;
     item.len = seg.desc.pkt.pl_len;
     item.fin = seg.desc.pkt.flags.fin;
+    item.bank = seg.desc.pkt.port;
+    item.cells = frame_cells(seg.desc.pkt.frame_len);
     item.store_cell = seg.desc.pkt.store_cell;
     item.pl_offset = seg.desc.pkt.pl_offset;
     item.ts = seg.desc.pkt.ts;
     item.h2_low = seg.desc.h2[15:0];
     item.udp = seg.desc.key.proto == PROTO_UDP;
-    if (item.data) begin
-      item.pos = '{rcv_nxt: seg.rcv_nxt, wrap: seg.wrap, isn: seg.isn};
+    if (seg.op != ROP_SEGMENT) begin
+      item.kind = KIND_RETIRE_ONLY;
+    end else if (data && !ack_part) begin
+      item.kind = KIND_DATA;
+    end else if (seg.desc.pkt.flags.ack) begin
+      item.kind = KIND_ACK;
     end else begin
-      item.pos = seg.reverse;
+      item.kind = KIND_RETIRE_ONLY;
     end
+    item.cdir = (data && !ack_part) ? seg.rdir : !seg.rdir;
+    item.counted = seg.op == ROP_SEGMENT && !ack_part;
+    item.retire = !ack_part;
+    item.fresh = seg.fresh && data && !ack_part;
+    item.pos = (data && !ack_part) ?
+    '{rcv_nxt: seg.rcv_nxt, wrap: seg.wrap, isn: seg.isn}
+    : seg.reverse;
     return item;
   endfunction
 

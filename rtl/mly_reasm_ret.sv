@@ -1,4 +1,5 @@
-// Return channel of one engine: results of the out-of-order path, one return item per cycle
+// Return channel of one engine: each result leaves as its records, summary, hand-back and retires,
+// one return item per cycle
 module mly_reasm_ret
   import mly_pkg::*;
   import mly_reasm_pkg::*;
@@ -15,22 +16,28 @@ module mly_reasm_ret
     output rret_t             o_rret
 );
 
-  typedef enum logic [2:0] {
-    STEP_GAP,
-    STEP_DATA,
-    STEP_SUMMARY,
-    STEP_HANDBACK,
-    STEP_RETIRE
-  } step_e;
+  // Steps of a result: a gap and a record for each output, then the status items and retires
+  localparam int unsigned STEP_SUMMARY = 2 * OUTS;
+  localparam int unsigned STEP_HANDBACK = STEP_SUMMARY + 1;
+  localparam int unsigned STEP_HELD = STEP_SUMMARY + 2;
+  localparam int unsigned STEP_RETIRE = STEP_SUMMARY + 3;
+  localparam int unsigned STEPS = STEP_SUMMARY + 4;
+  localparam int unsigned STEP_W = $clog2(STEPS);
 
-  logic  head_valid;
+  logic head_valid;
   rres_t head;
-  logic  fifo_ready;
-  logic  pop;
-  step_e step_r;
-  step_e step;
-  step_e next_step;
-  logic  sent;
+  logic fifo_ready;
+  logic pop;
+  logic sent;
+  logic [STEPS-1:0] todo;
+  logic [STEPS-1:0] left;
+  logic [STEPS-1:0] done_r;
+  logic [STEP_W-1:0] step;
+  logic [STEPS-1:0] step_mask;
+  // The valid bit of the selected output is already in the step mask
+  /* verilator lint_off UNUSEDSIGNAL */
+  rout_t out;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mly_fifo #(
       .WIDTH($bits(rres_t)),
@@ -47,22 +54,25 @@ module mly_reasm_ret
       .o_count(o_count)
   );
 
-  // Skip the steps a result does not have
   always_comb begin
-    step = step_r;
-    if (step == STEP_GAP && !head.gap_valid) begin
-      step = STEP_DATA;
+    todo = '0;
+    for (int k = 0; k < OUTS; k++) begin
+      todo[2*k]   = head.outs[k].valid && head.outs[k].gap != '0;
+      todo[2*k+1] = head.outs[k].valid;
     end
-    if (step == STEP_DATA && !head.data_valid) begin
-      step = STEP_SUMMARY;
+    todo[STEP_SUMMARY] = head.status_valid;
+    todo[STEP_HANDBACK] = head.handback_valid;
+    todo[STEP_HELD] = head.held_retire;
+    todo[STEP_RETIRE] = head.retire;
+    left = todo & ~done_r;
+    step = '0;
+    for (int s = STEPS - 1; s >= 0; s--) begin
+      if (left[s]) begin
+        step = STEP_W'(s);
+      end
     end
-    if (step == STEP_SUMMARY && !head.status_valid) begin
-      step = STEP_RETIRE;
-    end
-    if (step == STEP_HANDBACK && !head.handback_valid) begin
-      step = STEP_RETIRE;
-    end
-    next_step = step_e'(step + 1'b1);
+    step_mask = STEPS'(1) << step;
+    out = head.outs[step[STEP_W-1:1]];
   end
 
   always_comb begin
@@ -72,38 +82,58 @@ module mly_reasm_ret
     o_rret.rcv_nxt = head.rcv_nxt;
     o_rret.wrap = head.wrap;
     o_rret.processed = head.processed;
+    o_rret.rsum.range_count = 4'(head.range_count);
+    o_rret.rsum.hole_end = head.hole_end;
     o_rret.fin = head.fin;
     o_rret.anomalies = head.anomalies;
-    case (step)
-      STEP_GAP: begin
-        o_rret.kind  = RRET_OUTPUT;
-        o_rret.odesc = head.gap;
+    o_rret.odesc.hdr.flow_id = head.flow_id;
+    o_rret.odesc.hdr.dir = head.rdir;
+    o_rret.odesc.hdr.flags.udp = head.udp;
+    o_rret.odesc.h2_low = head.h2_low;
+    if (32'(step) < STEP_SUMMARY && !step[0]) begin
+      o_rret.kind = RRET_OUTPUT;
+      o_rret.odesc.hdr.rtype = REC_GAP;
+      o_rret.odesc.hdr.offset = 64'(out.offset - OFFSET_W'(out.gap));
+      o_rret.odesc.hdr.len = 32'(out.gap);
+      o_rret.odesc.hdr.ts = head.ts;
+      o_rret.odesc.src = OSRC_NONE;
+    end else if (32'(step) < STEP_SUMMARY) begin
+      o_rret.kind = RRET_OUTPUT;
+      o_rret.odesc.hdr.rtype = REC_DATA;
+      o_rret.odesc.hdr.offset = 64'(out.offset);
+      o_rret.odesc.hdr.len = 32'(out.len);
+      o_rret.odesc.hdr.ts = out.ts;
+      o_rret.odesc.hdr.flags.fin = out.fin;
+      if (out.len != '0) begin
+        o_rret.odesc.src = OSRC_STORE;
+        o_rret.odesc.store_cell = out.store_cell;
+        o_rret.odesc.byte_offset = out.byte_offset;
+        o_rret.odesc.free_frame = 1'b1;
       end
-      STEP_DATA: begin
-        o_rret.kind  = RRET_OUTPUT;
-        o_rret.odesc = head.data;
-      end
-      STEP_SUMMARY:  o_rret.kind = RRET_SUMMARY;
-      STEP_HANDBACK: o_rret.kind = RRET_HANDBACK;
-      default: begin
-        o_rret.kind = RRET_RETIRE;
-        o_rret.odesc.free_frame = head.free_frame;
-        o_rret.odesc.store_cell = head.store_cell;
-      end
-    endcase
+    end else if (32'(step) == STEP_SUMMARY) begin
+      o_rret.kind = RRET_SUMMARY;
+    end else if (32'(step) == STEP_HANDBACK) begin
+      o_rret.kind = RRET_HANDBACK;
+    end else if (32'(step) == STEP_HELD) begin
+      o_rret.kind = RRET_RETIRE;
+    end else begin
+      o_rret.kind = RRET_RETIRE;
+      o_rret.odesc.free_frame = head.free_frame;
+      o_rret.odesc.store_cell = head.store_cell;
+    end
   end
 
   assign o_rret_valid = i_rst_n && head_valid;
   assign sent = o_rret_valid && i_rret_ready;
-  assign pop = sent && step == STEP_RETIRE;
+  assign pop = sent && (left & ~step_mask) == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_r <= STEP_GAP;
+      done_r <= '0;
     end else if (pop) begin
-      step_r <= STEP_GAP;
+      done_r <= '0;
     end else if (sent) begin
-      step_r <= next_step;
+      done_r <= done_r | step_mask;
     end
   end
 
@@ -117,12 +147,12 @@ module mly_reasm_ret
       o_rret
   ))
   else $error("mly_reasm_ret: return item changed while waiting");
+  a_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> left != '0)
+  else $error("mly_reasm_ret: result with nothing to send");
   a_handback_after_summary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_valid && head.handback_valid |-> head.status_valid)
   else $error("mly_reasm_ret: hand-back without a summary");
-  a_step_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r <= STEP_RETIRE)
-  else $error("mly_reasm_ret: step out of range");
 
 endmodule

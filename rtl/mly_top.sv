@@ -503,18 +503,14 @@ module mly_top
   odesc_t [NUM_ENGINES-1:0] od;
   logic   [ NUM_QUEUES-1:0] queue_full;
 
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the fields that free the segment's frame are used while the out-of-order path is absent
-    rseg_t rseg;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic  rseg_valid;
-    logic  rseg_ready;
-    logic  rret_valid;
-    logic  rret_ready;
-    rret_t rret;
-    rret_t rret_drop;
+  logic   [NUM_ENGINES-1:0] rseg_valid;
+  logic   [NUM_ENGINES-1:0] rseg_ready;
+  rseg_t  [NUM_ENGINES-1:0] rseg;
+  logic   [NUM_ENGINES-1:0] rret_valid;
+  logic   [NUM_ENGINES-1:0] rret_ready;
+  rret_t  [NUM_ENGINES-1:0] rret;
 
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     mly_tcpt #(
         .ENGINE(engine)
     ) u_tcpt (
@@ -531,44 +527,45 @@ module mly_top
         .i_od_ready  (od_ready[engine]),
         .o_od        (od[engine]),
         .i_queue_full(queue_full),
-        .o_rseg_valid(rseg_valid),
-        .i_rseg_ready(rseg_ready),
-        .o_rseg      (rseg),
-        .i_rret_valid(rret_valid),
-        .o_rret_ready(rret_ready),
-        .i_rret      (rret),
+        .o_rseg_valid(rseg_valid[engine]),
+        .i_rseg_ready(rseg_ready[engine]),
+        .o_rseg      (rseg[engine]),
+        .i_rret_valid(rret_valid[engine]),
+        .o_rret_ready(rret_ready[engine]),
+        .i_rret      (rret[engine]),
         .o_evt_valid (evt_valid[engine]),
         .i_evt_ready (evt_ready[engine]),
         .o_evt       (evt[engine]),
         .o_cnt_inc   (cnt_inc[CNT_SRC_TCPT0+engine])
     );
-
-    // The out-of-order path is not in this build: each segment sent there comes straight back as a
-    // retire that frees its frame, so reference counts still reach zero and nothing is delivered
-    always_comb begin
-      rret_drop = '0;
-      rret_drop.kind = RRET_RETIRE;
-      rret_drop.ecell = rseg.ecell;
-      rret_drop.dir = rseg.dir;
-      rret_drop.odesc.free_frame = 1'b1;
-      rret_drop.odesc.store_cell = rseg.desc.pkt.store_cell;
-    end
-
-    mly_fifo #(
-        .WIDTH($bits(rret_t)),
-        .DEPTH(2)
-    ) u_ooo_return (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(rseg_valid),
-        .o_ready(rseg_ready),
-        .i_data (rret_drop),
-        .o_valid(rret_valid),
-        .i_ready(rret_ready),
-        .o_data (rret),
-        .o_count()
-    );
   end
+
+  // Out-of-order path. A flow that holds buffered data keeps a reference, so it never drains with
+  // data in the unit and the context manager's drain handshake is not needed yet. At most a quarter
+  // of each packet-store bank is held, and a buffer is abandoned after about 360 us.
+  localparam logic [11:0] REASM_HOLD_CELLS = 12'(PS_BANK_CELLS / 4);
+  localparam logic [23:0] REASM_HOLD_CYCLES = 24'd131072;
+
+  mly_reasm u_reasm (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_hold_cells      (REASM_HOLD_CELLS),
+      .i_hold_cycles     (REASM_HOLD_CYCLES),
+      .i_rseg_valid      (rseg_valid),
+      .o_rseg_ready      (rseg_ready),
+      .i_rseg            (rseg),
+      .o_rret_valid      (rret_valid),
+      .i_rret_ready      (rret_ready),
+      .o_rret            (rret),
+      .i_drain_valid     (1'b0),
+      .o_drain_ready     (),
+      .i_drain_slot      ('0),
+      .o_drain_done_valid(),
+      .i_drain_done_ready(1'b1),
+      .o_drain_done_slot (),
+      .o_drain_done_lost (),
+      .o_cnt_inc         (cnt_inc[CNT_SRC_REASM])
+  );
 
   // Output
   logic out_tvalid;
@@ -611,8 +608,7 @@ module mly_top
   assign o_out_tvalid = out_tvalid && i_rst_n;
   assign o_evt_tvalid = evt_tvalid && i_rst_n;
 
-  // Units of the out-of-order path, segment buffer and aging are not part of this build
-  assign cnt_inc[CNT_SRC_REASM] = '0;
+  // Units of the segment buffer and aging are not part of this build
   assign cnt_inc[CNT_SRC_SBUF] = '0;
   assign cnt_inc[CNT_SRC_AGE] = '0;
   assign cnt_inc[NUM_CNT_SRC-1] = '0;

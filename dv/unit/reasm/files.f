@@ -3,5 +3,6 @@ rtl/mly_ram_1r1w.sv
 rtl/mly_fifo.sv
 rtl/mly_rr_arb.sv
 rtl/mly_reasm_pkg.sv
+rtl/mly_reasm_range.sv
 rtl/mly_reasm_ret.sv
 rtl/mly_reasm.sv

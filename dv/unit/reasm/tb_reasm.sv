@@ -5,9 +5,13 @@ module tb_reasm;
 
   timeunit 1ns; timeprecision 100ps;
 
-  localparam int unsigned FLOWS = 16;
+  localparam int unsigned FLOWS = 40;
   localparam int unsigned FRAMES = PS_CELLS;
   localparam int unsigned WATCHDOG = 5000;
+  localparam int unsigned TB_BUFFERS = 16;
+  localparam int unsigned WINDOW = mly_reasm_pkg::WINDOW;
+  localparam int WIN = WINDOW;
+  localparam int unsigned MAX_RANGES = mly_pkg::MAX_RANGES;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -33,9 +37,16 @@ module tb_reasm;
   logic drain_done_lost;
   cnt_inc_t cnt_inc;
 
-  mly_reasm u_dut (
+  logic [11:0] hold_cells_in;
+  logic [23:0] hold_cycles_in;
+
+  mly_reasm #(
+      .BUFFERS(TB_BUFFERS)
+  ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
+      .i_hold_cells      (hold_cells_in),
+      .i_hold_cycles     (hold_cycles_in),
       .i_rseg_valid      (rseg_valid),
       .o_rseg_ready      (rseg_ready),
       .i_rseg            (rseg),
@@ -58,6 +69,7 @@ module tb_reasm;
   int unsigned count = 4000;
   int unsigned ready_pct = 70;
   bit no_fresh = 0;
+  int unsigned ack_pct = 20;
   int unsigned errors = 0;
 
   // Engine view of each flow direction, as the flow record holds it
@@ -68,11 +80,25 @@ module tb_reasm;
   logic [5:0] eng_sent[FLOWS][2];
   logic [GEN_W-1:0] gen[FLOWS];
 
-  // Reference model: the true rcv_nxt and its stream offset, and what the unit should know
+  // Reference model: the true rcv_nxt, its stream offset, the buffered ranges and the resources
+  typedef struct {
+    logic [31:0] start;
+    logic [31:0] stop;
+    bit fin;
+    bit bank;
+    int unsigned cells;
+    int unsigned frame;
+    int unsigned byte_offset;
+  } mrange_t;
+
   logic [31:0] mod_rcv[FLOWS][2];
   longint unsigned mod_off[FLOWS][2];
   bit mod_known[FLOWS][2];
   logic [5:0] mod_proc[FLOWS][2];
+  mrange_t mod_ranges[FLOWS][2][$];
+  int unsigned bufs_used = 0;
+  int unsigned held_cells[2];
+  bit fresh_seen[NUM_ENGINES];
 
   // Cover check: next stream offset that a record must start at
   longint unsigned covered[FLOWS][2];
@@ -84,7 +110,6 @@ module tb_reasm;
   int unsigned frame_len[FRAMES];
   int unsigned frame_pl[FRAMES];
   longint unsigned frame_off[FRAMES];
-  bit frame_segment[FRAMES];
   int unsigned next_frame = 0;
 
   // Expected return items per engine, and items each flow has outstanding
@@ -96,11 +121,20 @@ module tb_reasm;
   int unsigned gap_counts = 0;
   int unsigned handbacks_taken = 0;
   int unsigned handbacks_refused = 0;
+  int unsigned inserts = 0;
+  int unsigned releases = 0;
+  int unsigned range_drops = 0;
+  int unsigned quota_drops = 0;
+  int unsigned range_counts = 0;
+  int unsigned quota_counts = 0;
+  bit flushing = 0;
   longint unsigned last_progress = 0;
   bit drain_busy[FLOWS];
-  bit fresh_seen[NUM_ENGINES];
   int unsigned drains = 0;
   int unsigned resets = 0;
+  int unsigned hold_cells = 4000;
+  int unsigned active_flows = 8;
+  int unsigned engines_used = NUM_ENGINES;
 
   function automatic int unsigned engine_of(int unsigned flow);
     return flow % NUM_ENGINES;
@@ -135,7 +169,8 @@ module tb_reasm;
       mod_off[flow][d]   = 0;
       mod_known[flow][d] = 1'b0;
       mod_proc[flow][d]  = '0;
-      covered[flow][d]   = 0;
+      mod_ranges[flow][d].delete();
+      covered[flow][d] = 0;
       // Start close to the end of an offset wrap, so the wrap count moves
       if (near_wrap) begin
         eng_isn[flow][d] = eng_rcv[flow][d] + 32'h0000_2000 - 32'd1;
@@ -168,26 +203,82 @@ module tb_reasm;
     return item;
   endfunction
 
-  // Reference decision for a segment or pure ACK, in the order the unit takes the engine's items
-  function automatic void model_item(int unsigned flow, bit d, bit data, bit fresh,
-                                     logic [31:0] seq, int unsigned len, bit fin,
-                                     int unsigned frame, int unsigned pl);
+  // One record after an optional gap that ends where it starts
+  function automatic void expect_record(int unsigned flow, bit dir, int unsigned gap,
+                                        longint unsigned offset, int unsigned len, bit fin,
+                                        int unsigned frame, int unsigned byte_offset);
+    rret_t item;
+    if (gap != 0) begin
+      item = exp_item(RRET_OUTPUT, flow, dir);
+      item.odesc.hdr.rtype = REC_GAP;
+      item.odesc.hdr.offset = offset - gap;
+      item.odesc.hdr.len = gap;
+      exp_q[engine_of(flow)].push_back(item);
+    end
+    item = exp_item(RRET_OUTPUT, flow, dir);
+    item.odesc.hdr.rtype = REC_DATA;
+    item.odesc.hdr.offset = offset;
+    item.odesc.hdr.len = len;
+    item.odesc.hdr.flags.fin = fin;
+    if (len != 0) begin
+      item.odesc.src = OSRC_STORE;
+      item.odesc.store_cell = PS_CELL_W'(frame);
+      item.odesc.byte_offset = FLEN_W'(byte_offset);
+      item.odesc.free_frame = 1'b1;
+    end
+    exp_q[engine_of(flow)].push_back(item);
+  endfunction
+
+  // Reference decision of one item: a data segment, an acknowledgment (counted as a pure ACK or
+  // not, as the part that goes ahead of a data segment) or an abandon of every hole
+  function automatic void model_item(int unsigned flow, int unsigned kind, bit cdir, bit counted,
+                                     bit retire, bit fresh, logic [31:0] seq, int unsigned len,
+                                     bit fin, logic [31:0] ack, int unsigned frame, int unsigned pl,
+                                     bit bank, int unsigned cells);
     int unsigned engine;
-    bit cdir;
     bit known;
     logic [5:0] proc;
-    int signed rel;
-    int signed end_rel;
-    int unsigned new_bytes;
-    int unsigned trim;
-    bit fin_take;
-    longint unsigned start_off;
+    logic [31:0] r;
+    int unsigned n;
+    int unsigned st[MAX_RANGES];
+    int unsigned sp[MAX_RANGES];
+    bit fin_t[MAX_RANGES];
+    int unsigned en[MAX_RANGES];
+    int signed s;
+    int signed e;
+    int unsigned a;
+    int unsigned b;
+    int unsigned skip;
+    bit fin_ok;
+    bit window_drop;
+    bit piece;
+    int unsigned c;
+    int unsigned d_end;
+    bit can_insert;
+    bit gap_through;
+    bit lead;
+    int unsigned lead_end;
+    bit lead_fin;
+    bit rel[MAX_RANGES];
+    int unsigned released;
+    int unsigned advance;
+    bit adv_fin;
+    bit inserted;
+    bit allocate;
+    bit range_drop;
+    bit quota_drop;
+    bit any_gap;
+    bit frame_used;
+    int unsigned prev;
+    longint unsigned ackc;
+    int signed ack_rel;
     rret_t item;
+    mrange_t fresh_range;
+    int unsigned new_n;
 
     engine = engine_of(flow);
-    cdir   = data ? d : !d;
-    known  = data || mod_known[flow][cdir];
-    if (fresh && data) begin
+    known  = kind == 0 || mod_known[flow][cdir];
+    if (fresh) begin
       if (eng_rcv[flow][cdir] != mod_rcv[flow][cdir]) begin
         $error("tb_reasm: flow %0d dir %0d fresh with rcv_nxt %h, model has %h", flow, cdir,
                eng_rcv[flow][cdir], mod_rcv[flow][cdir]);
@@ -195,72 +286,198 @@ module tb_reasm;
       end
       proc = 6'd1;
     end else if (mod_known[flow][cdir]) begin
-      proc = mod_proc[flow][cdir] + 6'd1;
+      proc = mod_proc[flow][cdir] + 6'(counted);
     end else begin
       proc = 6'd1;
     end
-
-    if (data) begin
-      rel = rel32(seq, mod_rcv[flow][d]);
-      end_rel = rel + int'(len);
-      trim = (rel < 0) ? -rel : 0;
-      new_bytes = (rel >= 0) ? len : ((end_rel > 0) ? end_rel : 0);
-      fin_take = fin && end_rel >= 0;
-      start_off = mod_off[flow][d];
-      if (rel > 0) begin
-        item = exp_item(RRET_OUTPUT, flow, d);
-        item.odesc.hdr.rtype = REC_GAP;
-        item.odesc.hdr.offset = mod_off[flow][d];
-        item.odesc.hdr.len = rel;
-        exp_q[engine].push_back(item);
-        start_off = mod_off[flow][d] + longint'(rel);
-      end
-      if (new_bytes != 0 || fin_take) begin
-        item = exp_item(RRET_OUTPUT, flow, d);
-        item.odesc.hdr.rtype = REC_DATA;
-        item.odesc.hdr.offset = start_off;
-        item.odesc.hdr.len = new_bytes;
-        item.odesc.hdr.flags.fin = fin_take;
-        if (new_bytes != 0) begin
-          item.odesc.src = OSRC_STORE;
-          item.odesc.store_cell = PS_CELL_W'(frame);
-          item.odesc.byte_offset = FLEN_W'(pl + trim);
-          item.odesc.free_frame = 1'b1;
-        end
+    if (!known) begin
+      if (retire) begin
+        item = exp_item(RRET_RETIRE, flow, cdir);
+        item.odesc.free_frame = counted;
+        item.odesc.store_cell = PS_CELL_W'(frame);
         exp_q[engine].push_back(item);
       end
-      if (rel > 0 || new_bytes != 0 || fin_take) begin
-        mod_off[flow][d] = start_off + new_bytes + fin_take;
-        mod_rcv[flow][d] = (rel > 0 ? seq : mod_rcv[flow][d]) + new_bytes + fin_take;
-      end
+      return;
     end
 
-    if (known) begin
-      mod_known[flow][cdir] = 1'b1;
-      mod_proc[flow][cdir] = proc;
+    r = mod_rcv[flow][cdir];
+    n = mod_ranges[flow][cdir].size();
+    for (int i = 0; i < n; i++) begin
+      st[i] = mod_ranges[flow][cdir][i].start - r;
+      sp[i] = mod_ranges[flow][cdir][i].stop - r;
+    end
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      rel[i] = 1'b0;
+    end
+    lead = 1'b0;
+    lead_end = 0;
+    lead_fin = 1'b0;
+    inserted = 1'b0;
+    allocate = 1'b0;
+    range_drop = 1'b0;
+    quota_drop = 1'b0;
+    window_drop = 1'b0;
+    piece = 1'b0;
+    c = 0;
+    a = 0;
+    skip = 0;
+
+    if (kind == 0) begin
+      s = rel32(seq, r);
+      e = s + int'(len);
+      a = (s < 0) ? 0 : ((s > WIN) ? WIN : s);
+      b = (e < 0) ? 0 : ((e > WIN) ? WIN : e);
+      skip = (s < 0) ? -s : 0;
+      fin_ok = fin && e >= 0 && e <= WIN;
+      window_drop = e > WIN;
+      // Lowest byte of the segment that no range holds
+      for (int k = 0; k <= n && !piece; k++) begin
+        int unsigned x;
+        bit held;
+        x = (k == 0) ? a : sp[k-1];
+        held = 1'b0;
+        for (int j = 0; j < n; j++) begin
+          held = held || (st[j] <= x && x < sp[j]);
+        end
+        if (x >= a && x < b && !held) begin
+          piece = 1'b1;
+          c = x;
+        end
+      end
+      d_end = b;
+      for (int j = 0; j < n; j++) begin
+        if (piece && st[j] > c && st[j] < d_end) begin
+          d_end = st[j];
+        end
+      end
+      can_insert = held_cells[bank] + cells <= hold_cells && (n > 0 || bufs_used < TB_BUFFERS);
+      gap_through = n == 0 && !can_insert;
+      lead = piece ? (c == 0 || gap_through) : (fin_ok && a == 0 && b == 0);
+      lead_end = piece ? d_end : 0;
+      lead_fin = lead && fin_ok && lead_end == b && !(n > 0 && st[0] == lead_end);
+      if (lead) begin
+        rel[0] = n > 0 && st[0] == lead_end + lead_fin;
+      end
+      if (piece && !lead) begin
+        if (can_insert && n < MAX_RANGES) begin
+          inserted = 1'b1;
+          allocate = n == 0;
+        end else if (can_insert) begin
+          range_drop = 1'b1;
+        end else begin
+          quota_drop = 1'b1;
+        end
+      end
+    end else begin
+      ack_rel = rel32(ack, r);
+      ackc = (kind == 2) ? WINDOW + 1 : ((ack_rel < 0) ? 0 : ((ack_rel > WIN) ? WINDOW + 1 :
+                                                                 ack_rel));
+      if (n > 0) begin
+        rel[0] = ackc > 0;
+      end
+    end
+    // A FIN at the start of the next range is not taken
+    for (int i = 0; i < n; i++) begin
+      fin_t[i] = mod_ranges[flow][cdir][i].fin && !(i + 1 < n && st[i+1] == sp[i]);
+      en[i] = sp[i] + fin_t[i];
+    end
+    for (int i = 1; i < n; i++) begin
+      rel[i] = rel[i-1] && (st[i] == en[i-1] || (kind != 0 && ackc > sp[i-1]));
+    end
+
+    // Records
+    any_gap = 1'b0;
+    if (lead) begin
+      expect_record(flow, cdir, c, mod_off[flow][cdir] + c, lead_end - c, lead_fin, frame,
+                    pl + skip + (c - a));
+      any_gap = c != 0;
+    end
+    advance = lead ? lead_end + lead_fin : 0;
+    adv_fin = lead_fin;
+    prev = lead_end + lead_fin;
+    released = 0;
+    for (int i = 0; i < n; i++) begin
+      if (rel[i]) begin
+        expect_record(flow, cdir, st[i] - prev, mod_off[flow][cdir] + st[i], sp[i] - st[i],
+                      fin_t[i], mod_ranges[flow][cdir][i].frame,
+                      mod_ranges[flow][cdir][i].byte_offset);
+        any_gap = any_gap || st[i] != prev;
+        advance = en[i];
+        adv_fin = fin_t[i];
+        held_cells[mod_ranges[flow][cdir][i].bank] -= mod_ranges[flow][cdir][i].cells;
+        released++;
+      end
+      prev = en[i];
+    end
+    for (int i = 0; i < released; i++) begin
+      void'(mod_ranges[flow][cdir].pop_front());
+      releases++;
+    end
+    if (inserted) begin
+      int unsigned at;
+      fresh_range.start = r + c;
+      fresh_range.stop = r + d_end;
+      fresh_range.fin = fin_ok && d_end == b;
+      fresh_range.bank = bank;
+      fresh_range.cells = cells;
+      fresh_range.frame = frame;
+      fresh_range.byte_offset = pl + skip + (c - a);
+      at = 0;
+      for (int j = 0; j < n; j++) begin
+        at += (st[j] < c);
+      end
+      mod_ranges[flow][cdir].insert(at, fresh_range);
+      held_cells[bank] += cells;
+      inserts++;
+    end
+    range_drops += range_drop;
+    quota_drops += quota_drop || window_drop;
+    new_n = mod_ranges[flow][cdir].size();
+    if (n == 0 && new_n != 0) begin
+      bufs_used++;
+    end
+    if (n != 0 && new_n == 0) begin
+      bufs_used--;
+    end
+    frame_used = (lead && lead_end > c) || inserted;
+
+    mod_rcv[flow][cdir] = r + advance;
+    mod_off[flow][cdir] += advance;
+    mod_known[flow][cdir] = 1'b1;
+    mod_proc[flow][cdir]  = proc;
+
+    // Status items and retires
+    if (counted || advance != 0 || inserted) begin
       item = exp_item(RRET_SUMMARY, flow, cdir);
       item.rcv_nxt = mod_rcv[flow][cdir];
       item.wrap = mod_off[flow][cdir][47:32];
       item.processed = proc;
-      item.fin = data && fin_take;
-      item.anomalies[ANOM_GAP] = data && rel > 0;
+      item.rsum.range_count = 4'(new_n);
+      item.rsum.hole_end = (new_n != 0) ? mod_ranges[flow][cdir][0].start : '0;
+      item.fin = adv_fin;
+      item.anomalies[ANOM_GAP] = any_gap;
+      item.anomalies[ANOM_QUOTA] = range_drop || quota_drop || window_drop;
       exp_q[engine].push_back(item);
-      fresh_seen[engine] = fresh_seen[engine] || (fresh && data);
-      if (fresh_seen[engine]) begin
+      fresh_seen[engine] = fresh_seen[engine] || fresh;
+      if (new_n == 0 && fresh_seen[engine]) begin
         item.kind = RRET_HANDBACK;
         exp_q[engine].push_back(item);
       end
     end
-
-    item = exp_item(RRET_RETIRE, flow, cdir);
-    item.odesc.free_frame = !(data && new_bytes != 0);
-    item.odesc.store_cell = PS_CELL_W'(frame);
-    exp_q[engine].push_back(item);
+    if (n != 0 && new_n == 0) begin
+      exp_q[engine].push_back(exp_item(RRET_RETIRE, flow, cdir));
+    end
+    if (retire && !allocate) begin
+      item = exp_item(RRET_RETIRE, flow, cdir);
+      item.odesc.free_frame = counted && !frame_used;
+      item.odesc.store_cell = PS_CELL_W'(frame);
+      exp_q[engine].push_back(item);
+    end
   endfunction
 
   // Engine decision for one new segment or pure ACK of a flow: returns 1 and fills the item when it
   // goes to the unit
-  function automatic bit engine_item(int unsigned flow, output rseg_t item);
+  function automatic bit engine_item(int unsigned flow, bit flush, output rseg_t item);
     bit d;
     bit data;
     bit fin;
@@ -268,8 +485,11 @@ module tb_reasm;
     int unsigned pl;
     int unsigned frame;
     int unsigned kind;
+    int unsigned cells;
+    bit bank;
     int signed rel;
     logic [31:0] seq;
+    logic [31:0] ack;
     logic [31:0] r;
     bit fresh;
     rpos_t other;
@@ -277,8 +497,12 @@ module tb_reasm;
     item = '0;
     d = 1'($urandom_range(0, 1));
     kind = $urandom_range(0, 99);
-    data = kind >= 10;
-    r = mod_rcv[flow][d];
+    data = kind >= 10 && !flush;
+    if (flush) begin
+      // An acknowledgment far ahead abandons every hole of the other direction
+      d = mod_ranges[flow][0].size() != 0;
+    end
+    r   = mod_rcv[flow][d];
     len = $urandom_range(1, 1460);
     fin = data && $urandom_range(0, 99) < 3;
     if (test == "b2b" && $urandom_range(0, 1)) begin
@@ -286,14 +510,26 @@ module tb_reasm;
     end else if (kind < 45) begin
       seq = r - 32'($urandom_range(0, 100));
     end else if (kind < 80) begin
-      seq = r + 32'($urandom_range(1, 3000));
+      seq = r + 32'($urandom_range(1, 6000));
     end else begin
       seq = r - 32'(len) - 32'($urandom_range(0, 2000));
+    end
+    if ($urandom_range(0, 99) < 3) begin
+      seq = r + 32'($urandom_range(WINDOW - 1000, WINDOW + 1000));
     end
     if (!data) begin
       len = 0;
     end
+    if (flush) begin
+      ack = mod_rcv[flow][!d] + 32'(WINDOW + 5000);
+    end else if ($urandom_range(0, 99) < ack_pct) begin
+      ack = mod_rcv[flow][!d] + 32'($urandom_range(1, 5000));
+    end else begin
+      ack = mod_rcv[flow][!d] - 32'($urandom_range(0, 500));
+    end
     pl = $urandom_range(54, 90);
+    bank = 1'($urandom_range(0, 1));
+    cells = (pl + len + 4 + 63) / 64;
 
     if (data) begin
       rel = rel32(seq, eng_rcv[flow][d]);
@@ -329,7 +565,6 @@ module tb_reasm;
     frame_dir[frame] = d;
     frame_len[frame] = len;
     frame_pl[frame] = pl;
-    frame_segment[frame] = data;
     frame_off[frame] = mod_off[flow][d] + longint'(rel32(seq, mod_rcv[flow][d]));
 
     item.op = ROP_SEGMENT;
@@ -341,8 +576,10 @@ module tb_reasm;
     item.desc.kind = KIND_PKT;
     item.desc.h2 = 32'(flow * 977);
     item.desc.key.proto = PROTO_TCP;
+    item.desc.pkt.port = bank;
+    item.desc.pkt.frame_len = FLEN_W'(pl + len + 4);
     item.desc.pkt.seq = seq;
-    item.desc.pkt.ack = $urandom;
+    item.desc.pkt.ack = ack;
     item.desc.pkt.flags.ack = 1'b1;
     item.desc.pkt.flags.fin = fin;
     item.desc.pkt.pl_len = 16'(len);
@@ -356,7 +593,13 @@ module tb_reasm;
     other.wrap = eng_wrap[flow][!d];
     other.isn = eng_isn[flow][!d];
     item.reverse = other;
-    model_item(flow, d, data, no_fresh ? 1'b0 : fresh, seq, len, fin, frame, pl);
+    if (data) begin
+      model_item(flow, 1, !d, 1'b0, 1'b0, 1'b0, seq, 0, 1'b0, ack, frame, pl, bank, cells);
+      model_item(flow, 0, d, 1'b1, 1'b1, no_fresh ? 1'b0 : fresh, seq, len, fin, ack, frame, pl,
+                 bank, cells);
+    end else begin
+      model_item(flow, 1, !d, 1'b1, 1'b1, 1'b0, seq, 0, 1'b0, ack, frame, pl, bank, cells);
+    end
     outstanding[flow]++;
     sent_items++;
     return 1'b1;
@@ -375,14 +618,25 @@ module tb_reasm;
           continue;
         end
         rseg_valid[engine] <= 1'b0;
-        if (to_send != 0 && $urandom_range(0, 99) < 80) begin
+        if (flushing) begin
+          rseg_t item;
+          for (int flow = engine; flow < FLOWS; flow += NUM_ENGINES) begin
+            if ((mod_ranges[flow][0].size() != 0 || mod_ranges[flow][1].size() != 0) && engine_item(
+                    flow, 1'b1, item
+                )) begin
+              rseg[engine] <= item;
+              rseg_valid[engine] <= 1'b1;
+              break;
+            end
+          end
+        end else if (to_send != 0 && $urandom_range(0, 99) < 80) begin
           rseg_t item;
           int unsigned flow;
-          flow = engine + NUM_ENGINES * $urandom_range(0, FLOWS / NUM_ENGINES - 1);
+          flow = engine + NUM_ENGINES * $urandom_range(0, active_flows / NUM_ENGINES - 1);
           if (test == "b2b") begin
             flow = engine;
           end
-          if (!drain_busy[flow] && engine_item(flow, item)) begin
+          if (engine < engines_used && !drain_busy[flow] && engine_item(flow, 1'b0, item)) begin
             rseg[engine] <= item;
             rseg_valid[engine] <= 1'b1;
             to_send--;
@@ -429,7 +683,9 @@ module tb_reasm;
       RRET_SUMMARY, RRET_HANDBACK: begin
         ok = ok && got.rcv_nxt == want.rcv_nxt && got.wrap == want.wrap &&
             got.processed == want.processed && got.fin == want.fin &&
-            got.anomalies == want.anomalies;
+            got.anomalies == want.anomalies &&
+            got.rsum.range_count == want.rsum.range_count &&
+            (want.rsum.range_count == 0 || got.rsum.hole_end == want.rsum.hole_end);
       end
       default: begin
         ok = ok && got.odesc.free_frame == want.odesc.free_frame &&
@@ -437,6 +693,9 @@ module tb_reasm;
       end
     endcase
     if (!ok) begin
+      $display("  ranges %0d/%0d hole_end %h/%h anomalies %b/%b fin %0d/%0d", got.rsum.range_count,
+               want.rsum.range_count, got.rsum.hole_end, want.rsum.hole_end, got.anomalies,
+               want.anomalies, got.fin, want.fin);
       $error(
           "tb_reasm: engine %0d cycle %0d got %s cell %0d dir %0d off %0d len %0d rcv %h wrap %0d proc %0d free %0d, want %s dir %0d off %0d len %0d rcv %h wrap %0d proc %0d free %0d",
           engine, cycle, got.kind.name(), got.ecell, got.dir, got.odesc.hdr.offset,
@@ -529,9 +788,9 @@ module tb_reasm;
           endcase
         end
       end
-      if (cnt_inc[CNT_GAP_RECORDS]) begin
-        gap_counts++;
-      end
+      gap_counts += cnt_inc[CNT_GAP_RECORDS];
+      range_counts += cnt_inc[CNT_RANGE_DROP];
+      quota_counts += cnt_inc[CNT_QUOTA_DROP];
     end
   end
 
@@ -540,7 +799,9 @@ module tb_reasm;
   task automatic drain_flow(int unsigned flow, bit new_flow);
     drain_busy[flow] = 1'b1;
     repeat (4) @(posedge clk);
-    if (outstanding[flow] != 0 || rseg_valid[engine_of(flow)]) begin
+    if (outstanding[flow] != 0 || rseg_valid[engine_of(
+            flow
+        )] || mod_ranges[flow][0].size() != 0 || mod_ranges[flow][1].size() != 0) begin
       drain_busy[flow] = 1'b0;
       return;
     end
@@ -579,6 +840,9 @@ module tb_reasm;
       start_flow(flow, 1'b0);
     end
     sent_items = returned;
+    bufs_used = 0;
+    held_cells[0] = 0;
+    held_cells[1] = 0;
     resets++;
     // The engines offer again while the unit is still in reset, so its first cycle out of reset
     // can take an item
@@ -593,6 +857,16 @@ module tb_reasm;
     void'($value$plusargs("count=%d", count));
     void'($value$plusargs("ready=%d", ready_pct));
     no_fresh = $test$plusargs("nofresh");
+    void'($value$plusargs("acks=%d", ack_pct));
+    void'($value$plusargs("hold=%d", hold_cells));
+    if (test == "quota") begin
+      engines_used = 1;
+      active_flows = FLOWS;
+    end
+    hold_cells_in  = 12'(hold_cells);
+    hold_cycles_in = '1;
+    held_cells[0]  = 0;
+    held_cells[1]  = 0;
     void'($urandom(seed));
     reset_now = 1'b1;
     drain_valid = 1'b0;
@@ -627,7 +901,16 @@ module tb_reasm;
         end
       end
       begin
-        while (to_send != 0 || returned != sent_items) begin
+        while (to_send != 0) begin
+          @(posedge clk);
+        end
+        // Abandon what is still buffered, so every frame and retire comes back
+        flushing = 1'b1;
+        while (bufs_used != 0 && cycle - last_progress < WATCHDOG) begin
+          @(posedge clk);
+        end
+        flushing = 1'b0;
+        while (returned != sent_items) begin
           @(posedge clk);
           if (cycle - last_progress > WATCHDOG && (returned != sent_items)) begin
             $error("tb_reasm: no return item for %0d cycles, %0d of %0d retired", WATCHDOG,
@@ -667,9 +950,17 @@ module tb_reasm;
       $error("tb_reasm: %0d gap records, %0d counted", gaps_seen, gap_counts);
       errors++;
     end
-    $display(
-        "tb_reasm: %s items %0d retired %0d gaps %0d hand-backs %0d taken %0d refused drains %0d resets %0d",
-        test, sent_items, returned, gaps_seen, handbacks_taken, handbacks_refused, drains, resets);
+    // At a reset the model has counted the drops of items that the unit never took
+    if (test == "reset" ? (range_counts > range_drops || quota_counts > quota_drops) :
+        (range_counts != range_drops || quota_counts != quota_drops)) begin
+      $error("tb_reasm: drops %0d and %0d, counted %0d and %0d", range_drops, quota_drops,
+             range_counts, quota_counts);
+      errors++;
+    end
+    $display("tb_reasm: %s items %0d retired %0d gaps %0d inserts %0d releases %0d drops %0d %0d",
+             test, sent_items, returned, gaps_seen, inserts, releases, range_drops, quota_drops);
+    $display("tb_reasm: hand-backs %0d taken %0d refused, drains %0d, resets %0d", handbacks_taken,
+             handbacks_refused, drains, resets);
     if (errors == 0 && sent_items > count / 4) begin
       $display("TEST PASSED");
     end else begin
