@@ -61,7 +61,7 @@ module mly_sbuf_evict
   sb_owner_t owner;
   logic [POS_W-1:0] head_r;
   logic [POS_W-1:0] tail_r;
-  logic [POS_W-1:0] used;
+  logic [POS_W-1:0] used_r;
   logic full;
   logic drop;
   logic wr_fire;
@@ -83,8 +83,7 @@ module mly_sbuf_evict
   );
 
   // Appending. A full ring forgets its oldest flow to take the new one.
-  assign used = head_r - tail_r;
-  assign full = used == POS_W'(RING_ENTRIES);
+  assign full = used_r == POS_W'(RING_ENTRIES);
   assign o_wr_valid = owner_valid && !full;
   assign o_wr_addr = RING_BASE + AXI_ADDR_W'({head_r[RING_W-1:0], 6'b0});
   assign o_wr_data = DATA_W'(line_t'{pos: head_r, owner: owner});
@@ -101,7 +100,7 @@ module mly_sbuf_evict
   line_t line;
 
   assign pressure = i_free_blocks < i_cfg.low_water;
-  assign o_rd_valid = pressure && used != '0 && !wait_r && !cmd_valid_r && gap_r == '0;
+  assign o_rd_valid = pressure && used_r != '0 && !wait_r && !cmd_valid_r && gap_r == '0;
   assign o_rd_addr = RING_BASE + AXI_ADDR_W'({tail_r[RING_W-1:0], 6'b0});
   assign rd_fire = o_rd_valid && i_rd_ready;
   assign line = line_t'(i_rd_rsp_data[$bits(line_t)-1:0]);
@@ -110,12 +109,14 @@ module mly_sbuf_evict
     if (!i_rst_n) begin
       head_r <= '0;
       tail_r <= '0;
+      used_r <= '0;
       wait_r <= 1'b0;
       gap_r <= '0;
       cmd_valid_r <= 1'b0;
     end else begin
       if (wr_fire) head_r <= head_r + 1'b1;
       if (rd_fire || drop) tail_r <= tail_r + 1'b1;
+      used_r <= used_r + POS_W'(wr_fire) - POS_W'(rd_fire || drop);
       if (rd_fire) wait_r <= 1'b1;
       else if (i_rd_rsp_valid) wait_r <= 1'b0;
       if (i_rd_rsp_valid && !i_rd_rsp_err && line.pos == expect_r) cmd_valid_r <= 1'b1;
@@ -147,7 +148,8 @@ module mly_sbuf_evict
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> wait_r);
   a_ring_bounds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used) <= RING_ENTRIES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(used_r) <= RING_ENTRIES && used_r == head_r - tail_r);
   a_evict_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_evict_valid && !i_evict_ready |=> o_evict_valid && $stable(

@@ -6,6 +6,7 @@ module tb_pstore;
 
   localparam int unsigned NUM_FREE = 5;
   localparam int unsigned FRAMES = 4000;
+  localparam int unsigned NUM_RD = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -15,10 +16,10 @@ module tb_pstore;
   logic [1:0] wr_ready;
   ps_wr_t [1:0] wr;
   logic [1:0][PS_CELL_W-1:0] wr_cell;
-  logic rd_valid;
-  logic rd_ready;
-  ps_rd_req_t rd;
-  logic rsp_valid;
+  logic [NUM_RD-1:0] rd_valid;
+  logic [NUM_RD-1:0] rd_ready;
+  ps_rd_req_t [NUM_RD-1:0] rd;
+  logic [NUM_RD-1:0] rsp_valid;
   ps_rd_rsp_t rsp;
   logic [NUM_FREE-1:0] free_valid;
   logic [NUM_FREE-1:0] free_ready;
@@ -26,7 +27,8 @@ module tb_pstore;
   logic [1:0][PS_CELL_W-1:0] free_cells;
 
   mly_pstore #(
-      .NUM_FREE(NUM_FREE)
+      .NUM_FREE(NUM_FREE),
+      .NUM_RD  (NUM_RD)
   ) dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
@@ -61,9 +63,10 @@ module tb_pstore;
   frame_t to_free[$];
 
   // Reads in flight: expected beats in order
-  beat_t expect_rsp[$];
-  logic [7:0] expect_tag[$];
-  bit expect_last[$];
+  beat_t expect_rsp[NUM_RD][$];
+  logic [7:0] expect_tag[NUM_RD][$];
+  bit expect_last[NUM_RD][$];
+  int unsigned readers = 1;
 
   int unsigned errors = 0;
   int unsigned seed = 1;
@@ -88,6 +91,11 @@ module tb_pstore;
     writing_len[bank] = len;
   endtask
 
+  function automatic bit expecting();
+    for (int r = 0; r < NUM_RD; r++) if (expect_rsp[r].size() != 0) return 1;
+    return 0;
+  endfunction
+
   task automatic clear_all();
     for (int b = 0; b < 2; b++) begin
       writing[b].delete();
@@ -95,19 +103,22 @@ module tb_pstore;
     end
     stored.delete();
     to_free.delete();
-    expect_rsp.delete();
-    expect_tag.delete();
-    expect_last.delete();
+    for (int r = 0; r < NUM_RD; r++) begin
+      expect_rsp[r].delete();
+      expect_tag[r].delete();
+      expect_last[r].delete();
+    end
   endtask
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
     busy = $test$plusargs("busy");
     reset_mid = $test$plusargs("reset_mid");
+    void'($value$plusargs("readers=%d", readers));
     void'($urandom(seed));
     wr_valid = '0;
     wr = '0;
-    rd_valid = 0;
+    rd_valid = '0;
     rd = '0;
     free_valid = '0;
     free = '0;
@@ -117,15 +128,15 @@ module tb_pstore;
     #0.1 rst_n = 1;
 
     while (frames_done < FRAMES || stored.size() != 0 || to_free.size() != 0 ||
-           expect_rsp.size() != 0 || free_valid != '0) begin
+           expecting() || free_valid != '0) begin
       bit [1:0] wr_taken;
-      bit rd_taken;
+      logic [NUM_RD-1:0] rd_taken;
       logic [NUM_FREE-1:0] free_taken;
 
       if (reset_mid && frames_done == FRAMES / 2 && rst_n) begin
         rst_n = 0;
         wr_valid = '0;
-        rd_valid = 0;
+        rd_valid = '0;
         free_valid = '0;
         clear_all();
         frames_done++;
@@ -147,34 +158,36 @@ module tb_pstore;
         end
       end
 
-      // A read of a random run of a stored frame
-      if (!rd_valid && stored.size() != 0 && $urandom % 2 == 0) begin
-        int pick;
-        int first;
-        int count;
-        pick = $urandom % stored.size();
-        first = $urandom % stored[pick].beats.size();
-        count = 1 + $urandom % (stored[pick].beats.size() - first);
-        rd_valid = 1;
-        rd.store_cell = stored[pick].head;
-        rd.first_beat = 5'(first);
-        rd.beats = 6'(count);
-        rd.tag = 8'($urandom);
-        for (int i = 0; i < count; i++) begin
-          expect_rsp.push_back(stored[pick].beats[first+i]);
-          expect_tag.push_back(rd.tag);
-          expect_last.push_back(i == count - 1);
-        end
-        stored[pick].reads_left--;
-        if (stored[pick].reads_left == 0) begin
-          to_free.push_back(stored[pick]);
-          stored.delete(pick);
+      // A read of a random run of a stored frame, from each reader in use
+      for (int r = 0; r < int'(readers); r++) begin
+        if (!rd_valid[r] && stored.size() != 0 && $urandom % 2 == 0) begin
+          int pick;
+          int first;
+          int count;
+          pick = $urandom % stored.size();
+          first = $urandom % stored[pick].beats.size();
+          count = 1 + $urandom % (stored[pick].beats.size() - first);
+          rd_valid[r] = 1;
+          rd[r].store_cell = stored[pick].head;
+          rd[r].first_beat = 5'(first);
+          rd[r].beats = 6'(count);
+          rd[r].tag = 8'($urandom);
+          for (int i = 0; i < count; i++) begin
+            expect_rsp[r].push_back(stored[pick].beats[first+i]);
+            expect_tag[r].push_back(rd[r].tag);
+            expect_last[r].push_back(i == count - 1);
+          end
+          stored[pick].reads_left--;
+          if (stored[pick].reads_left == 0) begin
+            to_free.push_back(stored[pick]);
+            stored.delete(pick);
+          end
         end
       end
 
       // Frees from random sources once the frame's reads have been answered
       for (int s = 0; s < NUM_FREE; s++) begin
-        if (!free_valid[s] && to_free.size() != 0 && expect_rsp.size() == 0 && $urandom % 3 == 0) begin
+        if (!free_valid[s] && to_free.size() != 0 && !expecting() && $urandom % 3 == 0) begin
           free_valid[s] = 1;
           free[s] = to_free[0].head;
           void'(to_free.pop_front());
@@ -183,21 +196,27 @@ module tb_pstore;
       #0.5;
 
       // Checks before the edge
-      if (rsp_valid) begin
-        if (expect_rsp.size() == 0) begin
-          $error("response with nothing expected");
-          errors++;
-        end else begin
-          beat_t e;
-          e = expect_rsp.pop_front();
-          if (rsp.data !== e || rsp.tag !== expect_tag[0] || rsp.last !== expect_last[0]) begin
-            $error("read data mismatch (tag %h/%h last %b/%b)", rsp.tag, expect_tag[0], rsp.last,
-                   expect_last[0]);
+      if ($countones(rsp_valid) > 1) begin
+        $error("one response to two readers");
+        errors++;
+      end
+      for (int r = 0; r < NUM_RD; r++) begin
+        if (rsp_valid[r]) begin
+          if (expect_rsp[r].size() == 0) begin
+            $error("response with nothing expected");
             errors++;
+          end else begin
+            beat_t e;
+            e = expect_rsp[r].pop_front();
+            if (rsp.data !== e || rsp.tag !== expect_tag[r][0] || rsp.last !== expect_last[r][0]) begin
+              $error("reader %0d data mismatch (tag %h/%h last %b/%b)", r, rsp.tag,
+                     expect_tag[r][0], rsp.last, expect_last[r][0]);
+              errors++;
+            end
+            void'(expect_tag[r].pop_front());
+            void'(expect_last[r].pop_front());
+            beats_read++;
           end
-          void'(expect_tag.pop_front());
-          void'(expect_last.pop_front());
-          beats_read++;
         end
       end
       wr_taken = wr_valid & wr_ready;
@@ -210,7 +229,7 @@ module tb_pstore;
           if (writing_pos[b] == 0) writing_head[b] = wr_cell[b];
         end
       end
-      rd_taken   = rd_valid && rd_ready;
+      rd_taken   = rd_valid & rd_ready;
       free_taken = free_valid & free_ready;
 
       @(posedge clk);
@@ -230,7 +249,7 @@ module tb_pstore;
           end
         end
       end
-      if (rd_taken) rd_valid = 0;
+      rd_valid   = rd_valid & ~rd_taken;
       free_valid = free_valid & ~free_taken;
       frees_done += $countones(free_taken);
     end
