@@ -287,6 +287,38 @@ older than ``HOLE_TIMEOUT``, or when its blocks are evicted. The acknowledgment 
 counts, whatever it carries, except that of an RST, a SYN or a segment outside the window. A ninth range or a segment over quota is
 dropped (``CNT_RANGE_DROP``, ``CNT_QUOTA_DROP``) and its bytes end up inside a gap.
 
+Buffered data is kept in segment memory in slices of 256 stream bytes. When a direction first
+buffers data, its window base is the stream offset of ``rcv_nxt`` rounded down to a multiple of 256,
+and it moves up by whole slices once no buffered byte is left below it. The blocks a flow holds are
+its reassembly record, one index block per direction that buffers data, and one data block for each
+slice that holds a buffered byte. A data block is freed when its last buffered byte is released or
+dropped. A segment whose kept bytes need more blocks than it can get keeps none of them
+(``CNT_QUOTA_DROP`` once), and the blocks it did get are freed. A segment that fills the lowest hole
+is delivered from the packet store and needs no block for those bytes. Released records carry the
+timestamp of the frame that brought their bytes, and ``flags.conflict`` is set on every record
+released from a range into which a conflicting overlap was merged.
+
+A failed segment-memory access never delivers wrong bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - failed access
+     - outcome
+   * - copy of segment bytes into a data block
+     - those bytes are not buffered, as if dropped at the quota, and the block is freed
+   * - read of buffered bytes for the overlap compare
+     - no compare is made and no conflict event is sent, and the overlap policy applies as usual
+   * - read of a block for an output record
+     - a gap record of the same offset and length goes out instead
+   * - load of a reassembly record or an index block
+     - the direction's buffered bytes are lost. The direction goes on with nothing buffered, and
+       every later acknowledgment past ``rcv_nxt`` sends a gap up to the acknowledged sequence
+       number. Blocks that only the unreadable block named stay allocated until reset.
+   * - write-back of a reassembly record or an index block at a drain
+     - the drain is answered with ``lost``, every block of the flow is freed, and the flow record
+       is written with ``rrec_valid`` clear, so the direction goes on as after a failed load
+
 RST and FIN window
 ~~~~~~~~~~~~~~~~~~
 

@@ -14,6 +14,10 @@ module mly_reasm
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the hole timeout and the time shift are used here
+    input  cfg_t                       i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [     HELD_W-1:0] i_hold_cells,
     input  logic     [     TIME_W-1:0] i_hold_cycles,
     input  logic     [NUM_ENGINES-1:0] i_rseg_valid,
@@ -73,6 +77,10 @@ module mly_reasm
   logic [FLEN_W-1:0] s3_piece_skip_r;
   logic [REL_W-1:0] s3_ack_rel_r;
   logic s3_window_drop_r;
+  logic [RTIME_W-1:0] item_time;
+  logic [RTIME_W-1:0] age_wait;
+  logic [RTIME_W-1:0] s3_time_r;
+  logic [RTIME_W-1:0] s4_time_r;
 
   // Stage 4 inputs
   logic s4_known_r;
@@ -103,6 +111,7 @@ module mly_reasm
   logic [BUFFERS-1:0][RANGE_W-1:0] buf_count_r;
   hrange_t [BUFFERS-1:0][MAX_RANGES-1:0] buf_ranges_r;
   logic [BUFFERS-1:0][TIME_W-1:0] buf_since_r;
+  logic [BUFFERS-1:0][RTIME_W-1:0] buf_hole_since_r;
   flow_id_t [BUFFERS-1:0] buf_flow_id_r;
   logic [BUFFERS-1:0][15:0] buf_h2_low_r;
   logic [BUFFERS-1:0] buf_udp_r;
@@ -121,8 +130,8 @@ module mly_reasm
   logic [REQ_W-1:0] grant_index;
   logic grant_valid;
   logic take;
-  logic [NUM_ENGINES-1:0] ack_part;
-  logic [NUM_ENGINES-1:0] ack_done_r;
+  logic [NUM_ENGINES-1:0] first_part;
+  logic [NUM_ENGINES-1:0] part_done_r;
   logic [NUM_ENGINES-1:0][FLIGHT_W-1:0] in_flight_r;
   logic [NUM_ENGINES-1:0][RES_CNT_W-1:0] res_count;
   logic abandon_valid_r;
@@ -161,12 +170,10 @@ module mly_reasm
 
   // Candidates: the four engines and one abandon of a buffer held too long
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_cand
-    // A data segment with an acknowledgment first passes as an acknowledgment of the other
-    // direction, so that part is done before the segment's retire can let the flow drain
-    assign ack_part[engine] = !ack_done_r[engine] && i_rseg[engine].op == ROP_SEGMENT &&
-        i_rseg[engine].desc.pkt.flags.ack &&
-        (i_rseg[engine].desc.pkt.pl_len != '0 || i_rseg[engine].desc.pkt.flags.fin);
-    assign cand[engine] = take_item(i_rseg[engine], ENGINE_W'(engine), ack_part[engine]);
+    // The first part of a two-part item goes before the part that carries the retire, which may
+    // be the flow's last reference
+    assign first_part[engine] = !part_done_r[engine] && two_parts(i_rseg[engine]);
+    assign cand[engine] = take_item(i_rseg[engine], ENGINE_W'(engine), first_part[engine]);
     assign cand_valid[engine] = i_rseg_valid[engine];
     assign credit_ok[engine] = 32'(res_count[engine]) + 32'(in_flight_r[engine]) < RES_DEPTH;
   end
@@ -174,6 +181,7 @@ module mly_reasm
   always_comb begin
     cand[NUM_ENGINES] = '0;
     cand[NUM_ENGINES].kind = KIND_ABANDON;
+    cand[NUM_ENGINES].internal = 1'b1;
     cand[NUM_ENGINES].engine = abandon_addr_r[STATE_ADDR_W-1-:ENGINE_W];
     cand[NUM_ENGINES].ecell = abandon_addr_r[ECELL_W:1];
     cand[NUM_ENGINES].cdir = abandon_addr_r[0];
@@ -207,13 +215,13 @@ module mly_reasm
   assign take = i_rst_n && grant_valid;
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_ready
-    assign o_rseg_ready[engine] = i_rst_n && grant[engine] && !ack_part[engine];
+    assign o_rseg_ready[engine] = i_rst_n && grant[engine] && !first_part[engine];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        ack_done_r[engine] <= 1'b0;
+        part_done_r[engine] <= 1'b0;
       end else if (take && grant[engine]) begin
-        ack_done_r[engine] <= ack_part[engine];
+        part_done_r[engine] <= first_part[engine];
       end
     end
   end
@@ -254,7 +262,7 @@ module mly_reasm
     logic [BUF_W-1:0] index;
     logic hit;
     own = state_valid_r[addr_r[1]] &&
-        (state_rdata.flow_id == item_r[1].flow_id || item_r[1].kind == KIND_ABANDON);
+        (state_rdata.flow_id == item_r[1].flow_id || item_r[1].internal);
     rcv = item_r[1].pos.rcv_nxt;
     off = {item_r[1].pos.wrap, item_r[1].pos.rcv_nxt - item_r[1].pos.isn - 32'd1};
     known = item_r[1].kind == KIND_DATA;
@@ -290,6 +298,9 @@ module mly_reasm
     s2_buf_r <= index;
   end
 
+  assign item_time = RTIME_W'(item_r[2].ts >> i_cfg.time_shift);
+  assign age_wait  = item_time - buf_hole_since_r[s2_buf_r];
+
   // Stage 2: the buffered ranges and the segment, rebased to rcv_nxt. Positions are clamped to the
   // window, so only their low bits are kept.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -299,6 +310,7 @@ module mly_reasm
     logic [31:0] stop_rel;
     logic negative;
     s3_known_r <= s2_known_r;
+    s3_time_r <= item_time;
     s3_rcv_r <= s2_rcv_r;
     s3_off_r <= s2_off_r;
     s3_processed_r <= s2_processed_r;
@@ -331,7 +343,11 @@ module mly_reasm
     s3_piece_fin_r   <= item_r[2].fin && !seg_end[31] && seg_end <= WINDOW;
     s3_piece_skip_r  <= negative ? FLEN_W'(32'd0 - s2_rel_r) : '0;
     s3_window_drop_r <= item_r[2].kind == KIND_DATA && !seg_end[31] && seg_end > WINDOW;
-    if (s2_ack_rel_r[31]) begin
+    // An age check past the hole timeout abandons the lowest hole, as an acknowledgment of its first
+    // byte would
+    if (item_r[2].kind == KIND_AGE) begin
+      s3_ack_rel_r <= REL_W'(s2_buffered_r && !age_wait[31] && age_wait > i_cfg.hole_timeout);
+    end else if (s2_ack_rel_r[31]) begin
       s3_ack_rel_r <= '0;
     end else if (s2_ack_rel_r > WINDOW) begin
       s3_ack_rel_r <= REL_W'(WINDOW + 1);
@@ -402,6 +418,7 @@ module mly_reasm
 
   always_ff @(posedge i_clk) begin
     s4_known_r <= s3_known_r;
+    s4_time_r <= s3_time_r;
     s4_rcv_r <= s3_rcv_r;
     s4_off_r <= s3_off_r;
     s4_processed_r <= s3_processed_r;
@@ -437,8 +454,8 @@ module mly_reasm
     result.flow_id = item_r[4].flow_id;
     result.h2_low = item_r[4].h2_low;
     result.udp = item_r[4].udp;
-    // An abandon item knows its flow only from the buffer
-    if (item_r[4].kind == KIND_ABANDON) begin
+    // The internal abandon item knows its flow only from the buffer
+    if (item_r[4].internal) begin
       result.flow_id = buf_flow_id_r[s4_buf_r];
       result.h2_low = buf_h2_low_r[s4_buf_r];
       result.udp = buf_udp_r[s4_buf_r];
@@ -564,6 +581,7 @@ module mly_reasm
       end
       if (s4_allocate_r || s4_released_r != '0) begin
         buf_since_r[s4_buf_r] <= now_r;
+        buf_hole_since_r[s4_buf_r] <= s4_time_r;
       end
     end
   end
@@ -643,6 +661,7 @@ module mly_reasm
     cnt_nxt[CNT_GAP_RECORDS] = gaps_pending_r != '0;
     cnt_nxt[CNT_RANGE_DROP] = valid_r[4] && s4_range_drop_r;
     cnt_nxt[CNT_QUOTA_DROP] = valid_r[4] && s4_quota_drop_r;
+    cnt_nxt[CNT_HOLE_EXPIRED] = valid_r[4] && item_r[4].kind == KIND_AGE && s4_released_r != '0;
   end
 
   always_ff @(posedge i_clk) begin

@@ -18,16 +18,18 @@ package mly_reasm_pkg;
   localparam int unsigned CELLS_W = 6;
 
   // Item kinds inside the unit
-  typedef enum logic [1:0] {
-    KIND_DATA = 2'd0,
-    KIND_ACK = 2'd1,
-    KIND_ABANDON = 2'd2,
-    KIND_RETIRE_ONLY = 2'd3
+  typedef enum logic [2:0] {
+    KIND_DATA = 3'd0,
+    KIND_ACK = 3'd1,
+    KIND_ABANDON = 3'd2,
+    KIND_RETIRE_ONLY = 3'd3,
+    KIND_AGE = 3'd4
   } item_kind_e;
 
   // Fields of an rseg_t that the pipeline carries
   typedef struct packed {
     item_kind_e kind;
+    logic internal;
     logic [ENGINE_W-1:0] engine;
     logic [ECELL_W-1:0] ecell;
     flow_id_t flow_id;
@@ -119,12 +121,20 @@ package mly_reasm_pkg;
     return CELLS_W'((32'(frame_len) + 32'd63) >> 6);
   endfunction
 
-  // Pipeline item of one engine item; a data segment with an acknowledgment is also taken once
-  // before as an acknowledgment of the other direction
-  function automatic ritem_t take_item(rseg_t seg, logic [ENGINE_W-1:0] engine, logic ack_part);
+  // An engine item that touches two directions is taken twice: a data segment first as the
+  // acknowledgment of the other direction, and a command once per direction
+  function automatic logic two_parts(rseg_t seg);
+    logic data;
+    data = seg.desc.pkt.pl_len != '0 || seg.desc.pkt.flags.fin;
+    return seg.op != ROP_SEGMENT || (data && seg.desc.pkt.flags.ack);
+  endfunction
+
+  // Pipeline item of an engine item, or of its first part
+  function automatic ritem_t take_item(rseg_t seg, logic [ENGINE_W-1:0] engine, logic first);
     ritem_t item;
     logic   data;
     data = seg.desc.pkt.pl_len != '0 || seg.desc.pkt.flags.fin;
+    item.internal = 1'b0;
     item.engine = engine;
     item.ecell = seg.ecell;
     item.flow_id = seg.flow_id;
@@ -140,22 +150,24 @@ package mly_reasm_pkg;
     item.ts = seg.desc.pkt.ts;
     item.h2_low = seg.desc.h2[15:0];
     item.udp = seg.desc.key.proto == PROTO_UDP;
+    item.retire = !first;
+    item.fresh = seg.op == ROP_SEGMENT && seg.fresh && data && !first;
+    item.counted = seg.op == ROP_SEGMENT && !first;
+    item.pos = seg.reverse;
     if (seg.op != ROP_SEGMENT) begin
-      item.kind = KIND_RETIRE_ONLY;
-    end else if (data && !ack_part) begin
+      item.kind = (seg.op == ROP_AGE) ? KIND_AGE : KIND_ABANDON;
+      item.cdir = !first;
+    end else if (data && !first) begin
       item.kind = KIND_DATA;
+      item.cdir = seg.rdir;
+      item.pos  = '{rcv_nxt: seg.rcv_nxt, wrap: seg.wrap, isn: seg.isn};
     end else if (seg.desc.pkt.flags.ack) begin
       item.kind = KIND_ACK;
+      item.cdir = !seg.rdir;
     end else begin
       item.kind = KIND_RETIRE_ONLY;
+      item.cdir = !seg.rdir;
     end
-    item.cdir = (data && !ack_part) ? seg.rdir : !seg.rdir;
-    item.counted = seg.op == ROP_SEGMENT && !ack_part;
-    item.retire = !ack_part;
-    item.fresh = seg.fresh && data && !ack_part;
-    item.pos = (data && !ack_part) ?
-    '{rcv_nxt: seg.rcv_nxt, wrap: seg.wrap, isn: seg.isn}
-    : seg.reverse;
     return item;
   endfunction
 

@@ -120,11 +120,12 @@ module mly_reasm_range
     if (i == 0) begin : g_first
       assign adjacent[i] = valid[0] && i_start_rel[0] == lead_end + REL_W'(lead_fin);
       assign abandon[i] = valid[i] && (i_kind == KIND_ABANDON ||
-                                       (i_kind == KIND_ACK && i_ack_rel > '0));
+                                       ((i_kind == KIND_ACK || i_kind == KIND_AGE) && i_ack_rel > '0));
     end else begin : g_next
       assign adjacent[i] = valid[i] && i_start_rel[i] == end_rel[i-1];
       assign abandon[i] = valid[i] && (i_kind == KIND_ABANDON ||
-                                       (i_kind == KIND_ACK && i_ack_rel > i_stop_rel[i-1]));
+                                       ((i_kind == KIND_ACK || i_kind == KIND_AGE) &&
+                                        i_ack_rel > i_stop_rel[i-1]));
     end
   end
 

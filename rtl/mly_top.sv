@@ -549,6 +549,7 @@ module mly_top
   mly_reasm u_reasm (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
       .i_hold_cells      (REASM_HOLD_CELLS),
       .i_hold_cycles     (REASM_HOLD_CYCLES),
       .i_rseg_valid      (rseg_valid),

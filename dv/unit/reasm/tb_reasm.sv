@@ -37,6 +37,7 @@ module tb_reasm;
   logic drain_done_lost;
   cnt_inc_t cnt_inc;
 
+  cfg_t cfg;
   logic [11:0] hold_cells_in;
   logic [23:0] hold_cycles_in;
 
@@ -45,6 +46,7 @@ module tb_reasm;
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
       .i_hold_cells      (hold_cells_in),
       .i_hold_cycles     (hold_cycles_in),
       .i_rseg_valid      (rseg_valid),
@@ -70,6 +72,7 @@ module tb_reasm;
   int unsigned ready_pct = 70;
   bit no_fresh = 0;
   int unsigned ack_pct = 20;
+  int unsigned cmd_pct = 2;
   int unsigned errors = 0;
 
   // Engine view of each flow direction, as the flow record holds it
@@ -96,6 +99,9 @@ module tb_reasm;
   bit mod_known[FLOWS][2];
   logic [5:0] mod_proc[FLOWS][2];
   mrange_t mod_ranges[FLOWS][2][$];
+  logic [31:0] mod_since[FLOWS][2];
+  int unsigned expired = 0;
+  int unsigned expired_counts = 0;
   int unsigned bufs_used = 0;
   int unsigned held_cells[2];
   bit fresh_seen[NUM_ENGINES];
@@ -234,7 +240,7 @@ module tb_reasm;
   function automatic void model_item(int unsigned flow, int unsigned kind, bit cdir, bit counted,
                                      bit retire, bit fresh, logic [31:0] seq, int unsigned len,
                                      bit fin, logic [31:0] ack, int unsigned frame, int unsigned pl,
-                                     bit bank, int unsigned cells);
+                                     bit bank, int unsigned cells, logic [31:0] now);
     int unsigned engine;
     bit known;
     logic [5:0] proc;
@@ -368,6 +374,14 @@ module tb_reasm;
           quota_drop = 1'b1;
         end
       end
+    end else if (kind == 4) begin
+      // Age check: the lowest hole goes when it has waited past the timeout
+      logic [31:0] wait_time;
+      wait_time = seq - mod_since[flow][cdir];
+      ackc = (n > 0 && !wait_time[31] && wait_time > cfg.hole_timeout) ? 1 : 0;
+      if (n > 0) begin
+        rel[0] = ackc > 0;
+      end
     end else begin
       ack_rel = rel32(ack, r);
       ackc = (kind == 2) ? WINDOW + 1 : ((ack_rel < 0) ? 0 : ((ack_rel > WIN) ? WINDOW + 1 :
@@ -383,6 +397,9 @@ module tb_reasm;
     end
     for (int i = 1; i < n; i++) begin
       rel[i] = rel[i-1] && (st[i] == en[i-1] || (kind != 0 && ackc > sp[i-1]));
+    end
+    if (kind == 4 && rel[0]) begin
+      expired++;
     end
 
     // Records
@@ -412,6 +429,9 @@ module tb_reasm;
     for (int i = 0; i < released; i++) begin
       void'(mod_ranges[flow][cdir].pop_front());
       releases++;
+    end
+    if (allocate || released != 0) begin
+      mod_since[flow][cdir] = (kind == 4) ? seq : now;
     end
     if (inserted) begin
       int unsigned at;
@@ -495,6 +515,24 @@ module tb_reasm;
     rpos_t other;
 
     item = '0;
+    if (!flush && $urandom_range(0, 99) < cmd_pct) begin
+      // Age, eviction or end of the flow: one part per direction, the retire with the second
+      int unsigned op;
+      op = $urandom_range(0, 3);
+      item.op = (op < 2) ? ROP_AGE : ((op == 2) ? ROP_EVICT : ROP_END);
+      item.ecell = cell_of(flow);
+      item.flow_id = id_of(flow);
+      item.desc.kind = KIND_CMD;
+      item.desc.h2 = 32'(flow * 977);
+      item.desc.pkt.ts = 64'(cycle);
+      for (int part = 0; part < 2; part++) begin
+        model_item(flow, (item.op == ROP_AGE) ? 4 : 2, part[0], 1'b0, part == 1, 1'b0, 32'(cycle),
+                   0, 1'b0, '0, 0, 0, 1'b0, 0, 32'(cycle));
+      end
+      outstanding[flow]++;
+      sent_items++;
+      return 1'b1;
+    end
     d = 1'($urandom_range(0, 1));
     kind = $urandom_range(0, 99);
     data = kind >= 10 && !flush;
@@ -594,11 +632,13 @@ module tb_reasm;
     other.isn = eng_isn[flow][!d];
     item.reverse = other;
     if (data) begin
-      model_item(flow, 1, !d, 1'b0, 1'b0, 1'b0, seq, 0, 1'b0, ack, frame, pl, bank, cells);
+      model_item(flow, 1, !d, 1'b0, 1'b0, 1'b0, seq, 0, 1'b0, ack, frame, pl, bank, cells,
+                 32'(cycle));
       model_item(flow, 0, d, 1'b1, 1'b1, no_fresh ? 1'b0 : fresh, seq, len, fin, ack, frame, pl,
-                 bank, cells);
+                 bank, cells, 32'(cycle));
     end else begin
-      model_item(flow, 1, !d, 1'b1, 1'b1, 1'b0, seq, 0, 1'b0, ack, frame, pl, bank, cells);
+      model_item(flow, 1, !d, 1'b1, 1'b1, 1'b0, seq, 0, 1'b0, ack, frame, pl, bank, cells,
+                 32'(cycle));
     end
     outstanding[flow]++;
     sent_items++;
@@ -791,6 +831,7 @@ module tb_reasm;
       gap_counts += cnt_inc[CNT_GAP_RECORDS];
       range_counts += cnt_inc[CNT_RANGE_DROP];
       quota_counts += cnt_inc[CNT_QUOTA_DROP];
+      expired_counts += cnt_inc[CNT_HOLE_EXPIRED];
     end
   end
 
@@ -859,6 +900,9 @@ module tb_reasm;
     no_fresh = $test$plusargs("nofresh");
     void'($value$plusargs("acks=%d", ack_pct));
     void'($value$plusargs("hold=%d", hold_cells));
+    void'($value$plusargs("cmds=%d", cmd_pct));
+    cfg = '0;
+    cfg.hole_timeout = 32'($urandom_range(100, 600));
     if (test == "quota") begin
       engines_used = 1;
       active_flows = FLOWS;
@@ -957,8 +1001,13 @@ module tb_reasm;
              range_counts, quota_counts);
       errors++;
     end
+    if (test != "reset" && expired_counts != expired) begin
+      $error("tb_reasm: %0d holes expired, %0d counted", expired, expired_counts);
+      errors++;
+    end
     $display("tb_reasm: %s items %0d retired %0d gaps %0d inserts %0d releases %0d drops %0d %0d",
              test, sent_items, returned, gaps_seen, inserts, releases, range_drops, quota_drops);
+    $display("tb_reasm: holes expired %0d", expired);
     $display("tb_reasm: hand-backs %0d taken %0d refused, drains %0d, resets %0d", handbacks_taken,
              handbacks_refused, drains, resets);
     if (errors == 0 && sent_items > count / 4) begin
