@@ -238,8 +238,10 @@ item that it caused.
 The engine sends ``ROP_AGE`` for a ``CMD_AGE`` that does not end a flow with ``ooo_active`` in a
 direction, ``ROP_EVICT`` for every ``CMD_EVICT`` of a live flow, and ``ROP_END`` for every end of a
 live flow whose record has ``rrec_valid`` or ``ooo_active`` set. The retires of these items come back
-from mly_reasm. On ``ROP_END`` the buffered data is dropped without records and every block of the
-flow is freed. When the engine skips an ``RRET_OUTPUT`` data record for a full queue, it still frees
+from mly_reasm. ``ROP_EVICT`` and ``ROP_END`` abandon every hole of both directions, so the buffered
+data is delivered behind gap records before the flow's end, and every block of the flow is freed.
+While a direction holds buffered data in packet-store frames, mly_reasm keeps back the retire of the
+item that opened its buffer, so the flow cannot drain until the buffer is empty. When the engine skips an ``RRET_OUTPUT`` data record for a full queue, it still frees
 the record's packet-store frame, by setting ``free_frame`` on the ``RRET_RETIRE`` of the same frame
 that follows it.
 

@@ -42,8 +42,9 @@ and an engine is served only while its queue has room for everything it has in f
 never stalls. A result leaves as up to 22 return items, one per cycle (``mly_reasm_ret``).
 
 A data segment that also carries an acknowledgment is taken twice: first as an acknowledgment of
-the other direction, without a retire, then as the segment. The acknowledgment part goes first
-because the segment's retire may be the flow's last reference.
+the other direction, without a retire, then as the segment. A command (``ROP_AGE``, ``ROP_EVICT``,
+``ROP_END``) is taken once per direction. The part that carries the retire always goes last,
+because that retire may be the flow's last reference.
 
 .. list-table::
    :header-rows: 1
@@ -82,8 +83,13 @@ segment that finds no room is dropped (``CNT_QUOTA_DROP``). When the direction h
 such a segment instead abandons its hole at once: a gap up to the segment, then the segment.
 
 An acknowledgment abandons every hole that starts before it: a gap record covers the hole and the
-range behind it is released, and so on up the list. A buffer whose oldest hole has waited more than
-``i_hold_cycles`` (131,072 cycles in mly_top, about 360 us) is abandoned whole by an internal item.
+range behind it is released, and so on up the list. ``ROP_EVICT`` and ``ROP_END`` abandon every hole
+of both directions, so the buffered data is delivered before the flow's end. ``ROP_AGE`` abandons the
+lowest hole of a direction when ``now - hole_since`` is positive and above ``HOLE_TIMEOUT``, where
+``now`` is ``desc.pkt.ts >> TIME_SHIFT`` and ``hole_since`` is the record time of the item that
+opened the buffer or last released from it (``CNT_HOLE_EXPIRED``). As a safety net, a buffer that
+has not moved for ``i_hold_cycles`` (131,072 cycles in mly_top, about 360 us) is abandoned whole by
+an internal item, so a flow whose engine never sends a command cannot hold its cells for ever.
 
 A FIN is buffered with the range that ends at it and counts as one stream offset when it is
 released. Bytes that arrive at the sequence number of a buffered FIN win over the FIN, so no range
@@ -113,6 +119,8 @@ Counters
      - a kept run that found eight ranges
    * - ``CNT_QUOTA_DROP``
      - a kept run that found no room, or bytes beyond the window
+   * - ``CNT_HOLE_EXPIRED``
+     - an age check that abandoned a hole
 
 Verification
 ------------
@@ -147,8 +155,11 @@ the counters must match. Each run ends by acknowledging past every hole, so all 
      - one flow per engine, back-to-back segments of one direction
    * - ``quota``
      - one engine, 20 directions, a cell limit of 80, so the buffers and cells run out
+   * - ``random +cmds=10``
+     - one item in ten an age check, eviction or end, with a hole timeout of 100 to 600 cycles
 
-All ten runs passed with assertions on (``make unit U=reasm``).
+Commands are 2 % of the items in the other runs. All eleven runs passed with assertions on
+(``make unit U=reasm``).
 
 Limitations
 -----------
@@ -158,6 +169,8 @@ Limitations
 * Overlaps are always first-wins. ``overlap_last_wins`` is not applied, overlapping bytes are not
   compared, and no conflict event is sent.
 * A segment keeps only its lowest new run of bytes.
-* ``ROP_AGE``, ``ROP_EVICT`` and ``ROP_END`` only retire. Holes time out on the internal hold limit,
-  not on ``HOLE_TIMEOUT``, and a flow that ends with buffered data keeps it until that limit.
+* The engines do not send ``ROP_AGE``, ``ROP_EVICT`` and ``ROP_END`` yet, so at the top level holes
+  time out only on the internal hold limit, and a flow that ends with buffered data keeps it until
+  then. ``CNT_SEG_EVICT`` is not counted.
+* The tests do not reach the internal hold limit.
 * Segment-memory errors do not arise, because segment memory is not used.
