@@ -131,6 +131,8 @@ module mly_reasm
   logic grant_valid;
   logic take;
   logic [NUM_ENGINES-1:0] first_part;
+  logic [NUM_ENGINES-1:0] other_busy;
+  logic [NUM_ENGINES-1:0][STATE_ADDR_W-1:0] other_addr;
   logic [NUM_ENGINES-1:0] part_done_r;
   logic [NUM_ENGINES-1:0][FLIGHT_W-1:0] in_flight_r;
   logic [NUM_ENGINES-1:0][RES_CNT_W-1:0] res_count;
@@ -172,7 +174,19 @@ module mly_reasm
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_cand
     // The first part of a two-part item goes before the part that carries the retire, which may
     // be the flow's last reference
-    assign first_part[engine] = !part_done_r[engine] && two_parts(i_rseg[engine]);
+    assign other_addr[engine] = {ENGINE_W'(engine), i_rseg[engine].ecell, !i_rseg[engine].rdir};
+    always_comb begin
+      other_busy[engine] = (valid_r[1] && addr_r[1] == other_addr[engine]) ||
+          (valid_r[2] && addr_r[2] == other_addr[engine]) ||
+          (valid_r[3] && addr_r[3] == other_addr[engine]) ||
+          (valid_r[4] && addr_r[4] == other_addr[engine]);
+      for (int b = 0; b < BUFFERS; b++) begin
+        other_busy[engine] = other_busy[engine] || (buf_used_r[b] && buf_owner_r[b] == other_addr[engine]);
+      end
+    end
+    assign first_part[engine] = !part_done_r[engine] && two_parts(
+        i_rseg[engine], other_busy[engine]
+    );
     assign cand[engine] = take_item(i_rseg[engine], ENGINE_W'(engine), first_part[engine]);
     assign cand_valid[engine] = i_rseg_valid[engine];
     assign credit_ok[engine] = 32'(res_count[engine]) + 32'(in_flight_r[engine]) < RES_DEPTH;

@@ -122,11 +122,12 @@ package mly_reasm_pkg;
   endfunction
 
   // An engine item that touches two directions is taken twice: a data segment first as the
-  // acknowledgment of the other direction, and a command once per direction
-  function automatic logic two_parts(rseg_t seg);
+  // acknowledgment of the other direction when that one holds or may hold ranges, and a command
+  // once per direction
+  function automatic logic two_parts(rseg_t seg, logic other_busy);
     logic data;
     data = seg.desc.pkt.pl_len != '0 || seg.desc.pkt.flags.fin;
-    return seg.op != ROP_SEGMENT || (data && seg.desc.pkt.flags.ack);
+    return seg.op != ROP_SEGMENT || (data && seg.desc.pkt.flags.ack && other_busy);
   endfunction
 
   // Pipeline item of an engine item, or of its first part

@@ -989,8 +989,8 @@ module tb_reasm;
         break;
       end
     end
-    // Gaps still queued at a reset were counted when they were made
-    if (test == "reset" ? gap_counts < gaps_seen : gap_counts != gaps_seen) begin
+    // A reset loses gaps that were made but not sent, and counts that were still owed
+    if (test != "reset" && gap_counts != gaps_seen) begin
       $error("tb_reasm: %0d gap records, %0d counted", gaps_seen, gap_counts);
       errors++;
     end
