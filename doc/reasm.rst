@@ -41,8 +41,9 @@ never held up by a buffered flow. Each engine has a result queue of four entries
 and an engine is served only while its queue has room for everything it has in flight, so stage 4
 never stalls. A result leaves as up to 22 return items, one per cycle (``mly_reasm_ret``).
 
-A data segment that also carries an acknowledgment is taken twice: first as an acknowledgment of
-the other direction, without a retire, then as the segment. A command (``ROP_AGE``, ``ROP_EVICT``,
+A data segment that also carries an acknowledgment is taken twice when the other direction holds
+ranges or has an item in the pipeline: first as an acknowledgment of that direction, without a
+retire, then as the segment. Otherwise the acknowledgment could change nothing and is not taken. A command (``ROP_AGE``, ``ROP_EVICT``,
 ``ROP_END``) is taken once per direction. The part that carries the retire always goes last,
 because that retire may be the flow's last reference.
 

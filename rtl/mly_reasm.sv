@@ -688,6 +688,7 @@ module mly_reasm
     end
   end
 
+`ifndef SYNTHESIS
   // Assertions
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rseg_ready))
@@ -722,5 +723,6 @@ module mly_reasm
   a_gaps_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gaps_pending_r != '1)
   else $error("mly_reasm: gap count backlog overflow");
+`endif
 
 endmodule

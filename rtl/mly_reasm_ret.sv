@@ -137,6 +137,7 @@ module mly_reasm_ret
     end
   end
 
+`ifndef SYNTHESIS
   // Assertions
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> fifo_ready)
@@ -154,5 +155,6 @@ module mly_reasm_ret
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_valid && head.handback_valid |-> head.status_valid)
   else $error("mly_reasm_ret: hand-back without a summary");
+`endif
 
 endmodule
