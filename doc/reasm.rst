@@ -158,8 +158,11 @@ the counters must match. Each run ends by acknowledging past every hole, so all 
      - one engine, 20 directions, a cell limit of 80, so the buffers and cells run out
    * - ``random +cmds=10``
      - one item in ten an age check, eviction or end, with a hole timeout of 100 to 600 cycles
+   * - ``hold``
+     - one buffered direction, a hold limit of 400 cycles and pauses of 800, so the unit abandons
+       the buffer itself
 
-Commands are 2 % of the items in the other runs. All eleven runs passed with assertions on
+Commands are 2 % of the items in the other runs. All twelve runs passed with assertions on
 (``make unit U=reasm``).
 
 Limitations
@@ -173,5 +176,4 @@ Limitations
 * The engines do not send ``ROP_AGE``, ``ROP_EVICT`` and ``ROP_END`` yet, so at the top level holes
   time out only on the internal hold limit, and a flow that ends with buffered data keeps it until
   then. ``CNT_SEG_EVICT`` is not counted.
-* The tests do not reach the internal hold limit.
 * Segment-memory errors do not arise, because segment memory is not used.

@@ -9,6 +9,7 @@ module tb_reasm;
   localparam int unsigned FRAMES = PS_CELLS;
   localparam int unsigned WATCHDOG = 5000;
   localparam int unsigned TB_BUFFERS = 16;
+  localparam int unsigned HOLD_LIMIT = 400;
   localparam int unsigned WINDOW = mly_reasm_pkg::WINDOW;
   localparam int WIN = WINDOW;
   localparam int unsigned MAX_RANGES = mly_pkg::MAX_RANGES;
@@ -138,6 +139,8 @@ module tb_reasm;
   bit drain_busy[FLOWS];
   int unsigned drains = 0;
   int unsigned resets = 0;
+  int unsigned holds = 0;
+  bit paused = 1'b0;
   int unsigned hold_cells = 4000;
   int unsigned active_flows = 8;
   int unsigned engines_used = NUM_ENGINES;
@@ -536,6 +539,10 @@ module tb_reasm;
     d = 1'($urandom_range(0, 1));
     kind = $urandom_range(0, 99);
     data = kind >= 10 && !flush;
+    // One buffered direction only, so the order of the unit's own abandons is known
+    if (test == "hold" && data) begin
+      d = 1'b0;
+    end
     if (flush) begin
       // An acknowledgment far ahead abandons every hole of the other direction
       d = mod_ranges[flow][0].size() != 0;
@@ -669,7 +676,7 @@ module tb_reasm;
               break;
             end
           end
-        end else if (to_send != 0 && $urandom_range(0, 99) < 80) begin
+        end else if (to_send != 0 && !paused && $urandom_range(0, 99) < 80) begin
           rseg_t item;
           int unsigned flow;
           flow = engine + NUM_ENGINES * $urandom_range(0, active_flows / NUM_ENGINES - 1);
@@ -864,6 +871,25 @@ module tb_reasm;
     drain_busy[flow] = 1'b0;
   endtask
 
+  // Pause long enough for the hold limit: every buffer still held is abandoned whole by the unit
+  task automatic hold_pause();
+    paused = 1'b1;
+    while (rseg_valid != '0 || exp_q[0].size() != 0 || exp_q[1].size() != 0 ||
+           exp_q[2].size() != 0 || exp_q[3].size() != 0) begin
+      @(posedge clk);
+    end
+    for (int flow = 0; flow < FLOWS; flow ++) begin
+      for (int d = 0; d < 2; d++) begin
+        if (mod_ranges[flow][d].size() != 0) begin
+          model_item(flow, 2, d[0], 1'b0, 1'b0, 1'b0, '0, 0, 1'b0, '0, 0, 0, 1'b0, 0, 32'(cycle));
+          holds++;
+        end
+      end
+    end
+    repeat (2 * HOLD_LIMIT) @(posedge clk);
+    paused = 1'b0;
+  endtask
+
   // Reset in mid-traffic: the unit loses everything, and every flow starts again
   task automatic reset_mid_traffic();
     reset_now = 1'b1;
@@ -908,9 +934,15 @@ module tb_reasm;
       active_flows = FLOWS;
     end
     hold_cells_in  = 12'(hold_cells);
-    hold_cycles_in = '1;
-    held_cells[0]  = 0;
-    held_cells[1]  = 0;
+    hold_cycles_in = (test == "hold") ? 24'(HOLD_LIMIT) : '1;
+    if (test == "hold") begin
+      engines_used = 1;
+      active_flows = NUM_ENGINES;
+      ack_pct = 0;
+      cmd_pct = 0;
+    end
+    held_cells[0] = 0;
+    held_cells[1] = 0;
     void'($urandom(seed));
     reset_now = 1'b1;
     drain_valid = 1'b0;
@@ -939,6 +971,8 @@ module tb_reasm;
           repeat ($urandom_range(50, 300)) @(posedge clk);
           if (test == "drain") begin
             drain_flow($urandom_range(0, FLOWS - 1), $urandom_range(0, 1));
+          end else if (test == "hold") begin
+            hold_pause();
           end else if (test == "reset" && $urandom_range(0, 3) == 0) begin
             reset_mid_traffic();
           end
@@ -1007,7 +1041,7 @@ module tb_reasm;
     end
     $display("tb_reasm: %s items %0d retired %0d gaps %0d inserts %0d releases %0d drops %0d %0d",
              test, sent_items, returned, gaps_seen, inserts, releases, range_drops, quota_drops);
-    $display("tb_reasm: holes expired %0d", expired);
+    $display("tb_reasm: holes expired %0d, held buffers abandoned %0d", expired, holds);
     $display("tb_reasm: hand-backs %0d taken %0d refused, drains %0d, resets %0d", handbacks_taken,
              handbacks_refused, drains, resets);
     if (errors == 0 && sent_items > count / 4) begin
