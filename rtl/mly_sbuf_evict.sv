@@ -51,9 +51,8 @@ module mly_sbuf_evict
     sb_owner_t owner;
   } line_t;
 
-  initial begin
-    assert ((1 << RING_W) == RING_ENTRIES)
-    else $error("mly_sbuf_evict: ring size must be a power of two");
+  if ((1 << RING_W) != RING_ENTRIES) begin : g_ring_pow2
+    $error("mly_sbuf_evict: ring size must be a power of two");
   end
 
   logic owner_valid;

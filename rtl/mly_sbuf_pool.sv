@@ -60,11 +60,15 @@ module mly_sbuf_pool
     BUF_DRAIN
   } buf_state_e;
 
-  initial begin
-    assert (BURST <= CACHE_DEPTH / 2)
-    else $error("mly_sbuf_pool: cache too small for a burst");
-    assert ((1 << PTR_W) == CACHE_DEPTH)
-    else $error("mly_sbuf_pool: cache depth must be a power of two");
+  // A pool smaller than one burst never uses the stack, so its cache need only hold every block
+  if (NUM_BLOCKS >= BURST && BURST > CACHE_DEPTH / 2) begin : g_cache_small
+    $error("mly_sbuf_pool: cache too small for a burst");
+  end
+  if (NUM_BLOCKS < BURST && CACHE_DEPTH < NUM_BLOCKS) begin : g_cache_few
+    $error("mly_sbuf_pool: cache too small for a pool without stack");
+  end
+  if ((1 << PTR_W) != CACHE_DEPTH) begin : g_cache_pow2
+    $error("mly_sbuf_pool: cache depth must be a power of two");
   end
 
   logic [BLOCK_W-1:0] cache_r[CACHE_DEPTH];
