@@ -83,7 +83,6 @@ module mly_top
     input  logic [           1:0] i_tab1_rresp,
     input  logic                  i_tab1_rlast,
     // Segment memory; its unit, mly_sbuf, is not in this build, so the inputs are unused
-    /* verilator lint_off UNUSEDSIGNAL */
     output logic                  o_seg_awvalid,
     input  logic                  i_seg_awready,
     output logic [  AXI_ID_W-1:0] o_seg_awid,
@@ -113,7 +112,6 @@ module mly_top
     input  logic [    DATA_W-1:0] i_seg_rdata,
     input  logic [           1:0] i_seg_rresp,
     input  logic                  i_seg_rlast,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Output records
     output logic                  o_out_tvalid,
     input  logic                  i_out_tready,
@@ -159,12 +157,16 @@ module mly_top
   localparam int unsigned NUM_FREE = 2;
   localparam int unsigned FREE_OUT = 0;
   localparam int unsigned FREE_CTXM = 1;
+  localparam int unsigned PS_READERS = 2;
+  localparam int unsigned PS_RD_OUT = 0;
+  localparam int unsigned PS_RD_SBUF = 1;
   localparam int unsigned NUM_EVT = NUM_ENGINES;
   localparam logic [2:0] AXI_SIZE_64 = 3'd6;
   localparam logic [1:0] AXI_BURST_INCR = 2'd1;
 
   cfg_t cfg;
   cnt_inc_t cnt_inc[NUM_CNT_SRC];
+  logic [BLOCK_W-1:0] free_blocks;
 
   // Registers and counters
   logic init_start;
@@ -194,7 +196,7 @@ module mly_top
       .i_init_done   (init_done),
       .i_flush_busy  (1'b0),
       .i_ho_occupancy(ho_occupancy),
-      .i_free_blocks ('0),
+      .i_free_blocks (free_blocks),
       .i_cnt_inc     (cnt_inc)
   );
 
@@ -245,18 +247,19 @@ module mly_top
     );
   end
 
-  // Packet store
-  logic ps_rd_valid;
-  logic ps_rd_ready;
-  ps_rd_req_t ps_rd;
-  logic ps_rsp_valid;
+  // Packet store, read by mly_out and mly_sbuf
+  logic [PS_READERS-1:0] ps_rd_valid;
+  logic [PS_READERS-1:0] ps_rd_ready;
+  ps_rd_req_t [PS_READERS-1:0] ps_rd;
+  logic [PS_READERS-1:0] ps_rsp_valid;
   ps_rd_rsp_t ps_rsp;
   logic [NUM_FREE-1:0] ps_free_valid;
   logic [NUM_FREE-1:0] ps_free_ready;
   ps_free_t [NUM_FREE-1:0] ps_free;
 
   mly_pstore #(
-      .NUM_FREE(NUM_FREE)
+      .NUM_FREE(NUM_FREE),
+      .NUM_RD  (PS_READERS)
   ) u_pstore (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -568,8 +571,14 @@ module mly_top
       .o_cnt_inc         (cnt_inc[CNT_SRC_REASM])
   );
 
-  // Output
+  // Output, with its segment-memory reads through mly_sbuf
   logic out_tvalid;
+  logic sb_out_valid;
+  logic sb_out_ready;
+  ps_rd_req_t sb_out;
+  logic [BLOCK_W-1:0] sb_out_block;
+  logic sb_out_rsp_valid;
+  ps_rd_rsp_t sb_out_rsp;
 
   mly_out u_out (
       .i_clk          (i_clk),
@@ -579,20 +588,20 @@ module mly_top
       .o_od_ready     (od_ready),
       .i_od           (od),
       .o_queue_full   (queue_full),
-      .o_ps_req_valid (ps_rd_valid),
-      .i_ps_req_ready (ps_rd_ready),
-      .o_ps_req       (ps_rd),
-      .i_ps_rsp_valid (ps_rsp_valid),
+      .o_ps_req_valid (ps_rd_valid[PS_RD_OUT]),
+      .i_ps_req_ready (ps_rd_ready[PS_RD_OUT]),
+      .o_ps_req       (ps_rd[PS_RD_OUT]),
+      .i_ps_rsp_valid (ps_rsp_valid[PS_RD_OUT]),
       .i_ps_rsp       (ps_rsp),
       .o_ps_free_valid(ps_free_valid[FREE_OUT]),
       .i_ps_free_ready(ps_free_ready[FREE_OUT]),
       .o_ps_free      (ps_free[FREE_OUT]),
-      .o_sb_req_valid (),
-      .i_sb_req_ready (1'b0),
-      .o_sb_req       (),
-      .o_sb_req_block (),
-      .i_sb_rsp_valid (1'b0),
-      .i_sb_rsp       ('0),
+      .o_sb_req_valid (sb_out_valid),
+      .i_sb_req_ready (sb_out_ready),
+      .o_sb_req       (sb_out),
+      .o_sb_req_block (sb_out_block),
+      .i_sb_rsp_valid (sb_out_rsp_valid),
+      .i_sb_rsp       (sb_out_rsp),
       .o_tvalid       (out_tvalid),
       .i_tready       (i_out_tready),
       .o_tdata        (o_out_tdata),
@@ -609,28 +618,84 @@ module mly_top
   assign o_out_tvalid = out_tvalid && i_rst_n;
   assign o_evt_tvalid = evt_tvalid && i_rst_n;
 
-  // Units of the segment buffer and aging are not part of this build
-  assign cnt_inc[CNT_SRC_SBUF] = '0;
-  assign cnt_inc[CNT_SRC_AGE] = '0;
-  assign cnt_inc[NUM_CNT_SRC-1] = '0;
+  // Segment buffer. The out-of-order path keeps its bytes in packet-store frames and sends it no
+  // request yet, so no block is taken and no eviction command can arise; the eviction output is not
+  // merged into the command stream.
+  logic   seg_aw_valid;
+  axi_a_t seg_aw;
+  logic   seg_w_valid;
+  axi_w_t seg_w;
+  logic   seg_b_ready;
+  logic   seg_ar_valid;
+  axi_a_t seg_ar;
+  logic   seg_r_ready;
 
-  assign o_seg_awvalid = 1'b0;
-  assign o_seg_awid = '0;
-  assign o_seg_awaddr = '0;
-  assign o_seg_awlen = '0;
+  mly_sbuf u_sbuf (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (cfg),
+      .i_rq_valid     (1'b0),
+      .o_rq_ready     (),
+      .i_rq           ('0),
+      .o_rs_valid     (),
+      .i_rs_ready     (1'b1),
+      .o_rs           (),
+      .i_out_valid    (sb_out_valid),
+      .o_out_ready    (sb_out_ready),
+      .i_out          (sb_out),
+      .i_out_block    (sb_out_block),
+      .i_out_free     (1'b0),
+      .o_out_rsp_valid(sb_out_rsp_valid),
+      .o_out_rsp      (sb_out_rsp),
+      .o_out_rsp_err  (),
+      .o_ps_valid     (ps_rd_valid[PS_RD_SBUF]),
+      .i_ps_ready     (ps_rd_ready[PS_RD_SBUF]),
+      .o_ps           (ps_rd[PS_RD_SBUF]),
+      .i_ps_rsp_valid (ps_rsp_valid[PS_RD_SBUF]),
+      .i_ps_rsp       (ps_rsp),
+      .o_evict_valid  (),
+      .i_evict_ready  (1'b0),
+      .o_evict        (),
+      .o_aw_valid     (seg_aw_valid),
+      .i_aw_ready     (i_seg_awready),
+      .o_aw           (seg_aw),
+      .o_w_valid      (seg_w_valid),
+      .i_w_ready      (i_seg_wready),
+      .o_w            (seg_w),
+      .i_b_valid      (i_seg_bvalid),
+      .o_b_ready      (seg_b_ready),
+      .i_b            ('{id: i_seg_bid, resp: i_seg_bresp}),
+      .o_ar_valid     (seg_ar_valid),
+      .i_ar_ready     (i_seg_arready),
+      .o_ar           (seg_ar),
+      .i_r_valid      (i_seg_rvalid),
+      .o_r_ready      (seg_r_ready),
+      .i_r            ('{id: i_seg_rid, data: i_seg_rdata, resp: i_seg_rresp, last: i_seg_rlast}),
+      .o_free_blocks  (free_blocks),
+      .o_cnt_inc      (cnt_inc[CNT_SRC_SBUF])
+  );
+
+  assign o_seg_awvalid = seg_aw_valid && i_rst_n;
+  assign o_seg_awid = seg_aw.id;
+  assign o_seg_awaddr = seg_aw.addr;
+  assign o_seg_awlen = seg_aw.len;
   assign o_seg_awsize = AXI_SIZE_64;
   assign o_seg_awburst = AXI_BURST_INCR;
-  assign o_seg_wvalid = 1'b0;
-  assign o_seg_wdata = '0;
-  assign o_seg_wstrb = '0;
-  assign o_seg_wlast = 1'b0;
-  assign o_seg_bready = i_rst_n;
-  assign o_seg_arvalid = 1'b0;
-  assign o_seg_arid = '0;
-  assign o_seg_araddr = '0;
-  assign o_seg_arlen = '0;
+  assign o_seg_wvalid = seg_w_valid && i_rst_n;
+  assign o_seg_wdata = seg_w.data;
+  assign o_seg_wstrb = seg_w.strb;
+  assign o_seg_wlast = seg_w.last;
+  assign o_seg_bready = seg_b_ready && i_rst_n;
+  assign o_seg_arvalid = seg_ar_valid && i_rst_n;
+  assign o_seg_arid = seg_ar.id;
+  assign o_seg_araddr = seg_ar.addr;
+  assign o_seg_arlen = seg_ar.len;
   assign o_seg_arsize = AXI_SIZE_64;
   assign o_seg_arburst = AXI_BURST_INCR;
-  assign o_seg_rready = i_rst_n;
+  assign o_seg_rready = seg_r_ready && i_rst_n;
+
+  // Aging is not part of this build
+  assign cnt_inc[CNT_SRC_AGE] = '0;
+  assign cnt_inc[NUM_CNT_SRC-1] = '0;
 
 endmodule
