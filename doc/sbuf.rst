@@ -154,9 +154,9 @@ Parameters
      - 256
      - cycles between eviction commands
 
-For a proof at sixteen blocks ``NUM_BLOCKS`` is set to 16. The stack then never fills a burst, so a
-proof at that size covers the cache, the fresh counter and the quotas, and not the spill and refill
-paths.
+A pool of fewer than 64 blocks never uses the stack, and its cache may then be as small as the
+pool. The proof setting is ``NUM_BLOCKS = 16`` with ``CACHE_DEPTH = 16``, which covers the cache and
+the fresh counter but not the spill and refill paths.
 
 Assertions
 ----------
@@ -167,8 +167,15 @@ buffer, the stack and the fresh counter, so no block is leaked. ``a_take_free_bl
 not allocated and that a free returns one that is. ``a_granted_in_quota`` (mly_sbuf_quota) checks that
 no granted allocation has a flow at its quota or a prefix counter at its quota.
 ``a_read_after_write`` (mly_sbuf_rd) and ``a_one_write_per_line`` (mly_sbuf_wr) check the ordering
-rules. The shadow bits are simulation-only, and a proof needs a one-expression form of the two
-shadow assertions.
+rules. The shadow bits are simulation-only.
+
+``dv/unit/sbuf/fv_sbuf_pool.sby`` checks the pool at sixteen blocks with SymbiYosys: a harness keeps
+its own set of held blocks and asserts, in one-expression form, that an allocation never takes a
+held block or one out of range, that ``o_free_blocks`` plus the held blocks is always 16, and that a
+block is available whenever one is free. It is a bounded check of 12 cycles from reset
+(``sby -f fv_sbuf_pool.sby`` in that folder, about three minutes, not in any make target), which is too
+short to hand out all sixteen blocks. Deeper runs and an unbounded ``abc pdr`` run did not finish
+within 20 minutes.
 
 Tests
 -----

@@ -897,7 +897,6 @@ module tb_sbuf;
   endtask
 
   task automatic case_quota();
-    int unsigned ok_before;
     cfg.quota_flow   = 3;
     cfg.quota_prefix = 5;
     // Flow quota
@@ -907,7 +906,6 @@ module tb_sbuf;
     end
     if (flow_held[0] != 3) fail($sformatf("flow quota let %0d blocks through", flow_held[0]));
     // Prefix quota: flows 1 to 6 share a /24, flow 7 has its own, flows 8 and 9 share a /48
-    ok_before = seen_ok;
     for (int f = 1; f <= 9; f++) begin
       alloc(f, 0);
       wait_idle();
@@ -935,7 +933,6 @@ module tb_sbuf;
 
   task automatic case_pool_edges();
     // Every block out, then back in bursts past the cache, then out again through refills
-    int unsigned got;
     strict_no_block = 1;
     for (int n = 0; n < NB; n++) begin
       alloc(n % FLOWS, 0);
@@ -977,7 +974,6 @@ module tb_sbuf;
     if (u_mem.stack_writes == 0) fail("the cache never spilled");
     if (int'(free_blocks) != NB - owned_count) fail("free count wrong after the frees");
     strict_no_block = 0;
-    got = 0;
     for (int tries = 0; tries < 3000 && owned_count < NB; tries++) begin
       alloc(tries % FLOWS, 0);
       wait_idle(2000);

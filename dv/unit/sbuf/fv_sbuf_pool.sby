@@ -1,0 +1,15 @@
+[options]
+mode bmc
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS --top fv_sbuf_pool mly_pkg.sv mly_sbuf_pool.sv fv_sbuf_pool.sv
+prep -top fv_sbuf_pool
+
+[files]
+../../../rtl/mly_pkg.sv
+../../../rtl/mly_sbuf_pool.sv
+fv_sbuf_pool.sv
