@@ -88,7 +88,7 @@ range behind it is released, and so on up the list. ``ROP_EVICT`` and ``ROP_END`
 of both directions, so the buffered data is delivered before the flow's end. ``ROP_AGE`` abandons the
 lowest hole of a direction when ``now - hole_since`` is positive and above ``HOLE_TIMEOUT``, where
 ``now`` is ``desc.pkt.ts >> TIME_SHIFT`` and ``hole_since`` is the record time of the item that
-opened the buffer or last released from it (``CNT_HOLE_EXPIRED``). As a safety net, a buffer that
+opened the buffer, or of the last age check that abandoned a hole in it (``CNT_HOLE_EXPIRED``). As a safety net, a buffer that
 has not moved for ``i_hold_cycles`` (131,072 cycles in mly_top, about 360 us) is abandoned whole by
 an internal item, so a flow whose engine never sends a command cannot hold its cells for ever.
 

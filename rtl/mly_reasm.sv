@@ -595,6 +595,8 @@ module mly_reasm
       end
       if (s4_allocate_r || s4_released_r != '0) begin
         buf_since_r[s4_buf_r] <= now_r;
+      end
+      if (s4_allocate_r || (item_r[4].kind == KIND_AGE && s4_released_r != '0)) begin
         buf_hole_since_r[s4_buf_r] <= s4_time_r;
       end
     end

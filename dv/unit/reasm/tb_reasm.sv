@@ -433,8 +433,8 @@ module tb_reasm;
       void'(mod_ranges[flow][cdir].pop_front());
       releases++;
     end
-    if (allocate || released != 0) begin
-      mod_since[flow][cdir] = (kind == 4) ? seq : now;
+    if (allocate || (kind == 4 && released != 0)) begin
+      mod_since[flow][cdir] = now;
     end
     if (inserted) begin
       int unsigned at;
