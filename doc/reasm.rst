@@ -9,10 +9,11 @@ records, a summary of the direction, a hand-back when the direction holds nothin
 retire for each item it took. The channels are described in *Unit boundaries*.
 
 In this version the buffered bytes stay in their packet-store frames, and the range list of each
-buffered direction is kept on chip. Segment memory and mly_sbuf are not used yet. A direction that
-holds ranges keeps back the retire of the item that opened its buffer, so the flow stays live in its
-engine, and its slot can never drain with data in the unit. That is why the drain handshake with
-mly_ctxm is answered at once and is not wired in mly_top.
+buffered direction is kept on chip. Segment memory and mly_sbuf are not used yet. The retire of a
+segment whose bytes became a range is kept back until that range is released, and then follows the
+range's record, so the flow stays live in its engine and its slot can never drain with data in the
+unit. That is why the drain handshake with mly_ctxm is answered at once and is not wired in mly_top.
+It also lets the engine free the frame of a released record that it skips for a full queue.
 
 Pipeline
 --------
@@ -39,7 +40,7 @@ An item whose direction is in stages 1 to 4 waits at acceptance, so back-to-back
 direction are taken five cycles apart, while other directions go on every cycle. Items of other flows are
 never held up by a buffered flow. Each engine has a result queue of four entries (``RES_DEPTH``),
 and an engine is served only while its queue has room for everything it has in flight, so stage 4
-never stalls. A result leaves as up to 22 return items, one per cycle (``mly_reasm_ret``).
+never stalls. A result leaves as up to 29 return items, one per cycle (``mly_reasm_ret``).
 
 A data segment that also carries an acknowledgment is taken twice when the other direction holds
 ranges or has an item in the pipeline: first as an acknowledgment of that direction, without a

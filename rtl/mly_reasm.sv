@@ -490,11 +490,11 @@ module mly_reasm
           (s4_outs_r[k].valid && s4_outs_r[k].gap != '0);
     end
     result.anomalies[ANOM_QUOTA] = s4_range_drop_r || s4_quota_drop_r;
-    result.held_retire = buffer_freed;
-    result.retire = item_r[4].retire && !s4_allocate_r;
+    result.range_retire = s4_released_r;
+    result.retire = item_r[4].retire && !s4_inserted_r;
     result.free_frame = item_r[4].counted && !frame_used;
     result.store_cell = item_r[4].store_cell;
-    result_empty = !result.status_valid && !result.held_retire && !result.retire &&
+    result_empty = !result.status_valid && !result.retire &&
         !result.outs[0].valid && s4_released_r == '0;
 
     state_we = valid_r[4] && s4_known_r;

@@ -105,7 +105,7 @@ package mly_reasm_pkg;
     logic [31:0] hole_end;
     logic fin;
     logic [7:0] anomalies;
-    logic held_retire;
+    logic [MAX_RANGES-1:0] range_retire;
     logic retire;
     logic free_frame;
     logic [PS_CELL_W-1:0] store_cell;

@@ -19,9 +19,9 @@ module mly_reasm_ret
   // Steps of a result: a gap and a record for each output, then the status items and retires
   localparam int unsigned STEP_SUMMARY = 2 * OUTS;
   localparam int unsigned STEP_HANDBACK = STEP_SUMMARY + 1;
-  localparam int unsigned STEP_HELD = STEP_SUMMARY + 2;
-  localparam int unsigned STEP_RETIRE = STEP_SUMMARY + 3;
-  localparam int unsigned STEPS = STEP_SUMMARY + 4;
+  localparam int unsigned STEP_RANGE = STEP_SUMMARY + 2;
+  localparam int unsigned STEP_RETIRE = STEP_RANGE + MAX_RANGES;
+  localparam int unsigned STEPS = STEP_RETIRE + 1;
   localparam int unsigned STEP_W = $clog2(STEPS);
 
   logic head_valid;
@@ -60,9 +60,11 @@ module mly_reasm_ret
       todo[2*k]   = head.outs[k].valid && head.outs[k].gap != '0;
       todo[2*k+1] = head.outs[k].valid;
     end
-    todo[STEP_SUMMARY] = head.status_valid;
+    todo[STEP_SUMMARY]  = head.status_valid;
     todo[STEP_HANDBACK] = head.handback_valid;
-    todo[STEP_HELD] = head.held_retire;
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      todo[STEP_RANGE+i] = head.range_retire[i];
+    end
     todo[STEP_RETIRE] = head.retire;
     left = todo & ~done_r;
     step = '0;
@@ -114,8 +116,11 @@ module mly_reasm_ret
       o_rret.kind = RRET_SUMMARY;
     end else if (32'(step) == STEP_HANDBACK) begin
       o_rret.kind = RRET_HANDBACK;
-    end else if (32'(step) == STEP_HELD) begin
+    end else if (32'(step) < STEP_RETIRE) begin
+      // The retire of the item that brought a released range follows its record, so the engine
+      // can free the frame of a record it skipped
       o_rret.kind = RRET_RETIRE;
+      o_rret.odesc.store_cell = head.outs[32'(step)-STEP_RANGE+1].store_cell;
     end else begin
       o_rret.kind = RRET_RETIRE;
       o_rret.odesc.free_frame = head.free_frame;

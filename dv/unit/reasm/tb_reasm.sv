@@ -270,6 +270,7 @@ module tb_reasm;
     bit lead_fin;
     bit rel[MAX_RANGES];
     int unsigned released;
+    int unsigned rel_frames[MAX_RANGES];
     int unsigned advance;
     bit adv_fin;
     bit inserted;
@@ -425,6 +426,7 @@ module tb_reasm;
         advance = en[i];
         adv_fin = fin_t[i];
         held_cells[mod_ranges[flow][cdir][i].bank] -= mod_ranges[flow][cdir][i].cells;
+        rel_frames[released] = mod_ranges[flow][cdir][i].frame;
         released++;
       end
       prev = en[i];
@@ -487,10 +489,13 @@ module tb_reasm;
         exp_q[engine].push_back(item);
       end
     end
-    if (n != 0 && new_n == 0) begin
-      exp_q[engine].push_back(exp_item(RRET_RETIRE, flow, cdir));
+    // The retire of each released range's segment, then the item's own unless it was buffered
+    for (int i = 0; i < released; i++) begin
+      item = exp_item(RRET_RETIRE, flow, cdir);
+      item.odesc.store_cell = PS_CELL_W'(rel_frames[i]);
+      exp_q[engine].push_back(item);
     end
-    if (retire && !allocate) begin
+    if (retire && !inserted) begin
       item = exp_item(RRET_RETIRE, flow, cdir);
       item.odesc.free_frame = counted && !frame_used;
       item.odesc.store_cell = PS_CELL_W'(frame);
@@ -736,7 +741,7 @@ module tb_reasm;
       end
       default: begin
         ok = ok && got.odesc.free_frame == want.odesc.free_frame &&
-            (!want.odesc.free_frame || got.odesc.store_cell == want.odesc.store_cell);
+            got.odesc.store_cell == want.odesc.store_cell;
       end
     endcase
     if (!ok) begin
