@@ -241,7 +241,7 @@ live flow whose record has ``rrec_valid`` or ``ooo_active`` set. The retires of 
 from mly_reasm. ``ROP_EVICT`` and ``ROP_END`` abandon every hole of both directions, so the buffered
 data is delivered behind gap records before the flow's end, and every block of the flow is freed.
 While mly_reasm holds a segment's bytes in its packet-store frame, it keeps back that segment's
-``RRET_RETIRE`` and sends it, with ``store_cell`` of the frame and ``free_frame`` clear, right after
+``RRET_RETIRE`` and sends it, with ``store_cell`` of the frame and ``free_frame`` clear, after
 the record that releases the bytes. So the flow cannot drain while bytes are buffered. When the engine skips an ``RRET_OUTPUT`` data record for a full queue, it still frees
 the record's packet-store frame, by setting ``free_frame`` on the ``RRET_RETIRE`` of the same frame
 that follows it.
