@@ -180,8 +180,8 @@ within 20 minutes.
 Tests
 -----
 
-``make unit U=sbuf`` runs the unit testbench in four runs (seeds 1, 2 with error injection, 3 with a
-reset in mid-traffic, 13 with both). The segment-memory model applies a write only when it answers
+``make unit U=sbuf`` runs the unit testbench in five runs (seeds 1, 2 with error injection, 3 with a
+reset in mid-traffic, 13 with both, and 5 with errors while mly_reasm takes only one answer in five). The segment-memory model applies a write only when it answers
 it and takes a read's data when it accepts the address, so a read that overtook an unanswered write
 would return old bytes. It answers reads of different IDs in random order with interleaved beats,
 answers writes 20 to 400 cycles late and reads 1 to 30 cycles late, and injects read and write

@@ -198,6 +198,7 @@ module tb_sbuf;
   logic [127:0] flow_src[FLOWS];
   bit flow_v6[FLOWS];
   int unsigned owned_count = 0;
+  int unsigned allocs_open = 0;
 
   // Requests
   sb_req_t rq_q[$];
@@ -304,6 +305,7 @@ module tb_sbuf;
     q.record = record;
     q.owner = owner_of(flow);
     flow_busy[flow] = 1;
+    allocs_open++;
     qops.push_back('{alloc: 1, flow : flow, source: source_of(flow), held: flow_held[flow],
                    record: record});
     rq_q.push_back(q);
@@ -500,12 +502,14 @@ module tb_sbuf;
 
   // Writes as seen at the port: accepted, issued, answered
   int unsigned aw_blocks[$];
+  axi_a_t aw_seen[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (aw_valid && aw_ready) begin
         automatic int unsigned blk = int'(aw.addr >> 8);
         aw_blocks.push_back(blk);
+        aw_seen.push_back(aw);
         if (aw.addr < 34'h2_0000_0000 && blk <= NB) begin
           if (staged[blk] == 0)
             fail($sformatf(
@@ -516,7 +520,16 @@ module tb_sbuf;
       end
       if (b_valid && b_ready) begin
         automatic int unsigned blk = aw_blocks.pop_front();
+        automatic axi_a_t a = aw_seen.pop_front();
         if (blk <= NB && at_port[blk] != 0) at_port[blk]--;
+        // A failed write leaves its lines unknown from the moment memory answers
+        if (b.resp != AXI_OKAY && a.addr < 34'h2_0000_0000 && blk <= NB) begin
+          for (int k = 0; k <= int'(a.len); k++) begin
+            automatic int unsigned line = int'(a.addr >> 6) + k;
+            err_gen[line]++;
+            exp_known[line] = '0;
+          end
+        end
       end
       // Finding 1 at the port: no read overlaps a write that memory has not answered
       if (ar_valid && ar_ready) begin
@@ -527,6 +540,7 @@ module tb_sbuf;
       end
     end else begin
       aw_blocks.delete();
+      aw_seen.delete();
     end
   end
 
@@ -563,6 +577,7 @@ module tb_sbuf;
           return;
         end
         op = qops.pop_front();
+        allocs_open--;
         if (prefix_index_of.exists(op.source) && prefix_index_of[op.source] != int'(index)) begin
           fail("one prefix answered with two counter indexes");
         end
@@ -633,14 +648,7 @@ module tb_sbuf;
           fail("write answer without a request");
           return;
         end
-        if (a.status == SBS_ERR) begin
-          seen_wr_err++;
-          for (int l = wr_q[found].first; l <= wr_q[found].last; l++) begin
-            int unsigned line = wr_q[found].block * LINES_PER_BLOCK + l;
-            err_gen[line]++;
-            exp_known[line] = '0;
-          end
-        end
+        if (a.status == SBS_ERR) seen_wr_err++;
         wr_q.delete(found);
       end
       SB_COMPARE: begin
@@ -755,7 +763,7 @@ module tb_sbuf;
     int unsigned n = 0;
     while ((rq_q.size() != 0 || rq_valid || rd_q.size() != 0 || wr_q.size() != 0 ||
             cmp_q.size() != 0 || out_q.size() != 0 || out_pending.size() != 0 ||
-            !u_mem.idle() || any_busy()) && n < limit) begin
+            !u_mem.idle() || allocs_open != 0) && n < limit) begin
       @(posedge clk);
       n++;
     end
@@ -763,10 +771,6 @@ module tb_sbuf;
     if (n >= limit) fail("traffic did not drain");
   endtask
 
-  function automatic bit any_busy();
-    for (int f = 0; f < FLOWS; f++) if (flow_busy[f]) return 1;
-    return 0;
-  endfunction
 
   task automatic reset_model();
     rq_q.delete();
@@ -793,6 +797,7 @@ module tb_sbuf;
       flow_busy[f] = 0;
     end
     owned_count = 0;
+    allocs_open = 0;
   endtask
 
   task automatic do_reset(int unsigned cycles);
@@ -1079,6 +1084,7 @@ module tb_sbuf;
     void'($value$plusargs("seed=%d", seed));
     err_mode  = $test$plusargs("err");
     reset_mid = $test$plusargs("reset_mid");
+    void'($value$plusargs("rs_ready=%d", rs_ready_percent));
     void'($urandom(seed));
     cfg = '0;
     cfg.quota_flow = 16'hffff;
