@@ -174,6 +174,8 @@ Limitations
 * Overlaps are always first-wins. ``overlap_last_wins`` is not applied, overlapping bytes are not
   compared, and no conflict event is sent.
 * A segment keeps only its lowest new run of bytes.
+* Released data goes out as one record per frame, so contiguous bytes of several segments are never
+  merged into one record.
 * The engines do not send ``ROP_AGE``, ``ROP_EVICT`` and ``ROP_END`` yet, so at the top level holes
   time out only on the internal hold limit, and a flow that ends with buffered data keeps it until
   then. ``CNT_SEG_EVICT`` is not counted.
