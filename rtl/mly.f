@@ -52,4 +52,16 @@ rtl/mly_ctxm.sv
 rtl/mly_age_check.sv
 rtl/mly_age.sv
 rtl/mly_age_tab.sv
+rtl/mly_sbuf_pool.sv
+rtl/mly_sbuf_quota.sv
+rtl/mly_sbuf_ps.sv
+rtl/mly_sbuf_wr.sv
+rtl/mly_sbuf_rd.sv
+rtl/mly_sbuf_cmp.sv
+rtl/mly_sbuf_evict.sv
+rtl/mly_sbuf.sv
+rtl/mly_reasm_pkg.sv
+rtl/mly_reasm_range.sv
+rtl/mly_reasm_ret.sv
+rtl/mly_reasm.sv
 rtl/mly_top.sv

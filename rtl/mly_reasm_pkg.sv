@@ -1,0 +1,177 @@
+// Types internal to the out-of-order path
+package mly_reasm_pkg;
+  import mly_pkg::*;
+
+  // The helpers below take whole descriptors and read a few fields of them
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam int unsigned SLOT_W = IFT_W;
+  localparam int unsigned STATE_ADDR_W = SLOT_W + 1;
+  localparam int unsigned STATES = 2 * IFT_ENTRIES;
+  localparam int unsigned RES_DEPTH = 4;
+  localparam int unsigned OFFSET_W = 48;
+  localparam int unsigned RANGE_W = $clog2(MAX_RANGES + 1);
+
+  // Buffered bytes stay within this many bytes of rcv_nxt, and rebased positions fit REL_W bits
+  localparam int unsigned WINDOW = 16384;
+  localparam int unsigned REL_W = 16;
+  localparam int unsigned CELLS_W = 6;
+
+  // Item kinds inside the unit
+  typedef enum logic [2:0] {
+    KIND_DATA = 3'd0,
+    KIND_ACK = 3'd1,
+    KIND_ABANDON = 3'd2,
+    KIND_RETIRE_ONLY = 3'd3,
+    KIND_AGE = 3'd4
+  } item_kind_e;
+
+  // Fields of an rseg_t that the pipeline carries
+  typedef struct packed {
+    item_kind_e kind;
+    logic internal;
+    logic [ENGINE_W-1:0] engine;
+    logic [ECELL_W-1:0] ecell;
+    flow_id_t flow_id;
+    logic rdir;
+    logic cdir;
+    logic counted;
+    logic retire;
+    logic fresh;
+    logic [31:0] seq;
+    logic [31:0] ack;
+    logic [15:0] len;
+    logic fin;
+    logic bank;
+    logic [CELLS_W-1:0] cells;
+    logic [PS_CELL_W-1:0] store_cell;
+    logic [FLEN_W-1:0] pl_offset;
+    logic [TS_W-1:0] ts;
+    logic [15:0] h2_low;
+    logic udp;
+    rpos_t pos;
+  } ritem_t;
+
+  // What the pipeline keeps of one direction of one slot
+  typedef struct packed {
+    flow_id_t flow_id;
+    logic [31:0] rcv_nxt;
+    logic [OFFSET_W-1:0] offset;
+    logic [5:0] processed;
+  } rstate_t;
+
+  // One buffered range: bytes [start, stop) held in a packet-store frame
+  typedef struct packed {
+    logic [31:0] start;
+    logic [31:0] stop;
+    logic fin;
+    logic bank;
+    logic [CELLS_W-1:0] cells;
+    logic [PS_CELL_W-1:0] store_cell;
+    logic [FLEN_W-1:0] byte_offset;
+    logic [TS_W-1:0] ts;
+  } hrange_t;
+
+  // A record leaving the unit, optionally after a gap that ends where it starts
+  typedef struct packed {
+    logic valid;
+    logic [REL_W-1:0] gap;
+    logic [OFFSET_W-1:0] offset;
+    logic [REL_W-1:0] len;
+    logic fin;
+    logic [PS_CELL_W-1:0] store_cell;
+    logic [FLEN_W-1:0] byte_offset;
+    logic [TS_W-1:0] ts;
+  } rout_t;
+
+  localparam int unsigned OUTS = MAX_RANGES + 1;
+
+  // Everything one item returns to its engine
+  typedef struct packed {
+    logic [ECELL_W-1:0] ecell;
+    logic dir;
+    logic rdir;
+    flow_id_t flow_id;
+    logic [15:0] h2_low;
+    logic udp;
+    logic [TS_W-1:0] ts;
+    rout_t [OUTS-1:0] outs;
+    logic status_valid;
+    logic handback_valid;
+    logic [31:0] rcv_nxt;
+    logic [15:0] wrap;
+    logic [5:0] processed;
+    logic [RANGE_W-1:0] range_count;
+    logic [31:0] hole_end;
+    logic fin;
+    logic [7:0] anomalies;
+    logic [MAX_RANGES-1:0] range_retire;
+    logic retire;
+    logic free_frame;
+    logic [PS_CELL_W-1:0] store_cell;
+  } rres_t;
+
+  function automatic logic seq_before(logic [31:0] a, logic [31:0] b);
+    logic [31:0] diff;
+    diff = a - b;
+    return diff[31];
+  endfunction
+
+  function automatic logic [CELLS_W-1:0] frame_cells(logic [FLEN_W-1:0] frame_len);
+    return CELLS_W'((32'(frame_len) + 32'd63) >> 6);
+  endfunction
+
+  // An engine item that touches two directions is taken twice: a data segment first as the
+  // acknowledgment of the other direction when that one holds or may hold ranges, and a command
+  // once per direction
+  function automatic logic two_parts(rseg_t seg, logic other_busy);
+    logic data;
+    data = seg.desc.pkt.pl_len != '0 || seg.desc.pkt.flags.fin;
+    return seg.op != ROP_SEGMENT || (data && seg.desc.pkt.flags.ack && other_busy);
+  endfunction
+
+  // Pipeline item of an engine item, or of its first part
+  function automatic ritem_t take_item(rseg_t seg, logic [ENGINE_W-1:0] engine, logic first);
+    ritem_t item;
+    logic   data;
+    data = seg.desc.pkt.pl_len != '0 || seg.desc.pkt.flags.fin;
+    item.internal = 1'b0;
+    item.engine = engine;
+    item.ecell = seg.ecell;
+    item.flow_id = seg.flow_id;
+    item.rdir = seg.rdir;
+    item.seq = seg.desc.pkt.seq;
+    item.ack = seg.desc.pkt.ack;
+    item.len = seg.desc.pkt.pl_len;
+    item.fin = seg.desc.pkt.flags.fin;
+    item.bank = seg.desc.pkt.port;
+    item.cells = frame_cells(seg.desc.pkt.frame_len);
+    item.store_cell = seg.desc.pkt.store_cell;
+    item.pl_offset = seg.desc.pkt.pl_offset;
+    item.ts = seg.desc.pkt.ts;
+    item.h2_low = seg.desc.h2[15:0];
+    item.udp = seg.desc.key.proto == PROTO_UDP;
+    item.retire = !first;
+    item.fresh = seg.op == ROP_SEGMENT && seg.fresh && data && !first;
+    item.counted = seg.op == ROP_SEGMENT && !first;
+    item.pos = seg.reverse;
+    if (seg.op != ROP_SEGMENT) begin
+      item.kind = (seg.op == ROP_AGE) ? KIND_AGE : KIND_ABANDON;
+      item.cdir = !first;
+    end else if (data && !first) begin
+      item.kind = KIND_DATA;
+      item.cdir = seg.rdir;
+      item.pos  = '{rcv_nxt: seg.rcv_nxt, wrap: seg.wrap, isn: seg.isn};
+    end else if (seg.desc.pkt.flags.ack) begin
+      item.kind = KIND_ACK;
+      item.cdir = !seg.rdir;
+    end else begin
+      item.kind = KIND_RETIRE_ONLY;
+      item.cdir = !seg.rdir;
+    end
+    return item;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
