@@ -40,8 +40,8 @@ module mly_axi_mem
     logic [MAX_BEATS-1:0][DATA_W-1:0] data;
   } burst_t;
 
-  // Storage and error sets, open to the testbench
-  logic [7:0] mem[addr_t];
+  // Storage by 64-byte line and error sets, open to the testbench
+  logic [DATA_W-1:0] mem[addr_t];
   bit rd_err_at[addr_t];
   bit wr_err_at[addr_t];
   int unsigned rd_err_permille = 0;
@@ -118,18 +118,14 @@ module mly_axi_mem
         w_q.size() == 0 && !o_b_valid;
   endfunction
 
+  // Beats are 64-byte aligned on every port
   function automatic logic [DATA_W-1:0] peek_beat(addr_t addr);
-    logic [DATA_W-1:0] data;
-    for (int i = 0; i < BEAT_BYTES; i++) begin
-      data[8*i+:8] = mem.exists(addr + addr_t'(i)) ? mem[addr+addr_t'(i)] : 8'h00;
-    end
-    return data;
+    addr_t line = addr / addr_t'(BEAT_BYTES);
+    return mem.exists(line) ? mem[line] : '0;
   endfunction
 
   function automatic void poke_beat(addr_t addr, logic [DATA_W-1:0] data);
-    for (int i = 0; i < BEAT_BYTES; i++) begin
-      mem[addr+addr_t'(i)] = data[8*i+:8];
-    end
+    mem[addr/addr_t'(BEAT_BYTES)] = data;
   endfunction
 
   function automatic logic beat_rd_err(addr_t addr);
@@ -278,11 +274,12 @@ module mly_axi_mem
           wr_q.delete(k);
           if (!b.err) begin
             for (int i = 0; i <= int'(b.len) && i < MAX_BEATS; i++) begin
-              for (int j = 0; j < BEAT_BYTES; j++) begin
-                if (b.strb[i][j]) begin
-                  mem[addr_t'(b.addr)+addr_t'(i*BEAT_BYTES+j)] = b.data[i][8*j+:8];
-                end
-              end
+              addr_t addr;
+              logic [DATA_W-1:0] data;
+              addr = addr_t'(b.addr) + addr_t'(i * BEAT_BYTES);
+              data = peek_beat(addr);
+              for (int j = 0; j < BEAT_BYTES; j++) if (b.strb[i][j]) data[8*j+:8] = b.data[i][8*j+:8];
+              poke_beat(addr, data);
             end
           end
           if (b.err) wr_err_count++;

@@ -103,6 +103,7 @@ typedef struct {
   uint32_t last_flow_id;
   cache_way_t cache[MLY_CACHE_SETS][MLY_CACHE_WAYS];
   uint64_t cache_clock;
+  uint64_t now_ts;
 } model_t;
 
 /* Two instances, so a behavioural stand-in of the block can run beside the reference */
@@ -783,6 +784,15 @@ static void end_flow(fref_t *fr, unsigned reason, uint64_t ts) {
   }
   post_event(&e);
   m.counters[MLY_CNT_FLOW_END]++;
+  switch (reason) {
+    case MLY_END_FIN: m.counters[MLY_CNT_END_FIN]++; break;
+    case MLY_END_RST: m.counters[MLY_CNT_END_RST]++; break;
+    case MLY_END_IDLE: m.counters[MLY_CNT_END_IDLE]++; break;
+    case MLY_END_HOST: m.counters[MLY_CNT_END_HOST]++; break;
+    case MLY_END_REPLACED: m.counters[MLY_CNT_END_REPLACED]++; break;
+    case MLY_END_WRITE_ERR: m.counters[MLY_CNT_END_WRITE_ERR]++; break;
+    default: break;
+  }
   clear_flow(f);
 }
 
@@ -891,6 +901,15 @@ static void ho_expire(ho_t *set, uint32_t now) {
   }
 }
 
+/* The half-open sweep: every set visited at the time of the last descriptor. The block walks the
+   sets one at a time, so a test calls this only after the input was idle for two whole passes. */
+void mly_model_ho_sweep(uint64_t ts) {
+  unsigned set;
+  for (set = 0; set < MLY_HO_SETS; set++) ho_expire(&m.ho[set * MLY_HO_WAYS], rtime(ts));
+}
+
+unsigned mly_model_ho_occupancy(void) { return m.ho_count; }
+
 static ho_t *ho_find(ho_t *set, const mly_key_t *k) {
   int i;
   for (i = 0; i < MLY_HO_WAYS; i++)
@@ -984,6 +1003,9 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
   uint32_t len = (uint32_t)desc->pl_len;
   int fin = (desc->tcp_flags & MLY_TCP_FIN) != 0;
   int fin_ok = 0;
+  int fin_in_window;
+  uint64_t window;
+  uint32_t next;
 
   f->last_seen = rtime(ts);
   d->pkts++;
@@ -995,11 +1017,16 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
     emit_flow(fr, MLY_REC_HEADER, rdir, 0, (uint32_t)desc->pl_offset, ts, 0, frame, (uint32_t)desc->pl_offset);
   if (f->action == MLY_ACT_DROP) m.counters[MLY_CNT_ACTION_DROP]++;
 
+  /* Receive window as it stood before the segment. A taken FIN holds a sequence number of its own,
+     which d->rcv_nxt leaves out, so the window starts one later. */
+  window = d->window_seen ? (uint64_t)d->window << f->dirs[rdir ^ 1].wscale : 0;
+  next = d->rcv_nxt + (uint32_t)d->fin;
+  fin_in_window = fin && ((uint64_t)(uint32_t)(desc->seq + len - next) < window || desc->seq + len == next);
+
   /* Reset in the receive window */
   if (desc->tcp_flags & MLY_TCP_RST) {
-    uint64_t window = d->window_seen ? (uint64_t)d->window << f->dirs[rdir ^ 1].wscale : 0;
-    uint32_t off = desc->seq - d->rcv_nxt;
-    int accept = window == 0 ? desc->seq == d->rcv_nxt : off < window;
+    uint32_t off = desc->seq - next;
+    int accept = window == 0 ? desc->seq == next : off < window;
     if (!accept) {
       m.counters[MLY_CNT_OOW_RST]++;
       anomaly(f, MLY_ANOM_OOW_RST);
@@ -1023,7 +1050,7 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
     uint32_t end = desc->seq + len;
     if (SEQ_LEQ(end, d->rcv_nxt)) {
       m.counters[MLY_CNT_RETRANS_TRIM]++;
-      if (fin && !d->fin && end == d->rcv_nxt) {
+      if (fin_in_window && !d->fin && end == d->rcv_nxt) {
         d->fin = 1;
         fin_ok = 1;
       }
@@ -1032,7 +1059,7 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
       uint64_t offset = d->off_nxt;
       d->rcv_nxt = end;
       d->off_nxt += len - skip;
-      if (fin && !d->fin) {
+      if (fin_in_window && !d->fin) {
         d->fin = 1;
         fin_ok = 1;
       }
@@ -1041,8 +1068,8 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
   } else if (len > 0) {
     uint64_t start = d->off_nxt + (uint64_t)(int64_t)(int32_t)(desc->seq - d->rcv_nxt);
     if (m.cfg.reasm_model) {
-      ooo_segment(fr, rdir, start, payload, len, fin, ts);
-      fin_ok = fin;
+      ooo_segment(fr, rdir, start, payload, len, fin_in_window && !d->fin, ts);
+      fin_ok = fin_in_window && !d->fin;
     } else {
       m.counters[MLY_CNT_OOO_DROP]++;
     }
@@ -1050,13 +1077,11 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
     if (desc->seq == d->rcv_nxt && d->nranges == 0) {
       d->fin = 1;
       fin_ok = 1;
-    } else if (m.cfg.reasm_model && d->nranges && SEQ_LT(d->rcv_nxt, desc->seq)) {
+    } else if (m.cfg.reasm_model && d->nranges && SEQ_LT(d->rcv_nxt, desc->seq) && fin_in_window) {
       d->fin_buffered = 1;
       d->fin_off = d->off_nxt + (desc->seq - d->rcv_nxt);
       fin_ok = 1;
     }
-  } else if (fin) {
-    fin_ok = 1;
   }
   if (fin && !fin_ok) {
     m.counters[MLY_CNT_OOW_FIN]++;
@@ -1096,6 +1121,41 @@ static void pickup_start(flow_t *f, int cdir, const mly_desc_t *desc) {
   if (desc->tcp_flags & MLY_TCP_ACK) start_dir(&f->dirs[1], desc->ack);
 }
 
+/* An established flow written straight into the table at its home way, generation 1, as a
+   testbench preloads the table memory. The frame is one of the initiator's. */
+uint32_t mly_model_preload(const uint8_t *bytes, int len, uint32_t isn0, uint32_t isn1, unsigned wscale) {
+  mly_desc_t desc;
+  mly_key_t key;
+  int cdir;
+  uint32_t h1;
+  uint32_t h2;
+  uint32_t bucket;
+  flow_t *f;
+  int rdir;
+  mly_model_parse(bytes, len, 0, &desc);
+  mly_model_key(&desc, &key, &cdir);
+  mly_model_hash(&key, &h1, &h2);
+  bucket = h1 & (((uint32_t)1 << m.buckets_log2) - 1);
+  f = &bucket_ways(bucket)[h2 & 3];
+  clear_flow(f);
+  f->valid = 1;
+  f->gen = 1;
+  f->key = key;
+  f->h2 = h2;
+  f->init_cdir = cdir;
+  f->ws_ok = 1;
+  f->action = m.cfg.default_action;
+  f->byte_limit = m.cfg.default_byte_limit;
+  start_dir(&f->dirs[0], isn0 + 1);
+  start_dir(&f->dirs[1], isn1 + 1);
+  for (rdir = 0; rdir < 2; rdir++) {
+    f->dirs[rdir].wscale = wscale;
+    f->dirs[rdir].window = 0xffff;
+    f->dirs[rdir].window_seen = 1;
+  }
+  return flow_id_of(bucket, h2 & 3, 1);
+}
+
 /* The table read of the next frame's lookup fails: its packet is dropped and no context is built */
 static int read_error_pending;
 
@@ -1125,7 +1185,16 @@ uint32_t mly_model_write_error(const mly_key_t *key) {
 }
 
 /* One frame through the whole block */
+static void frame_body(int port, uint64_t ts, unsigned status, const uint8_t *bytes, int len);
+
+/* With the age walk running, a timed-out flow ends at the first frame time past its timeout. The
+   block may end it up to one walk pass later, which a test must leave room for. */
 void mly_model_frame(int port, uint64_t ts, unsigned status, const uint8_t *bytes, int len) {
+  frame_body(port, ts, status, bytes, len);
+  if (m.cfg.age_each_frame && m.cfg.dp_enable) mly_model_age(m.now_ts);
+}
+
+static void frame_body(int port, uint64_t ts, unsigned status, const uint8_t *bytes, int len) {
   mly_desc_t desc;
   mly_key_t key;
   int cdir = 0;
@@ -1142,6 +1211,7 @@ void mly_model_frame(int port, uint64_t ts, unsigned status, const uint8_t *byte
     m.counters[MLY_CNT_RX_DISABLED]++;
     return;
   }
+  if (ts > m.now_ts) m.now_ts = ts;
 
   err = mly_model_parse(bytes, len, status, &desc);
   if (desc.key_formed) {
@@ -1297,7 +1367,7 @@ void mly_model_command(const uint8_t *beats, int nbeats) {
   fref_t fr;
   int hit = 0;
 
-  if (op == 5) {
+  if (op == 5 && nbeats == 1) {
     size_t n = (size_t)1 << m.buckets_log2;
     size_t b;
     for (b = 0; b < n; b++) {
@@ -1307,13 +1377,16 @@ void mly_model_command(const uint8_t *beats, int nbeats) {
         if (!m.buckets[b][w].valid) continue;
         fr.f = &m.buckets[b][w];
         fr.id = flow_id_of((uint32_t)b, (unsigned)w, fr.f->gen);
-        end_flow(&fr, MLY_END_HOST, 0);
+        end_flow(&fr, MLY_END_HOST, m.now_ts);
       }
     }
     cmd_done(tag, 0);
     return;
   }
-  if (nbeats < 4) return;
+  if (op < 1 || op > 5 || nbeats != 4) {
+    cmd_done(tag, 4);
+    return;
+  }
 
   /* Key in the low 309 bits of beats 1 to 3 */
   {
@@ -1334,7 +1407,7 @@ void mly_model_command(const uint8_t *beats, int nbeats) {
   switch (op) {
     case 1:
       if (!hit) {
-        if (!insert(&key, h1, h2, 0, &fr)) {
+        if (!insert(&key, h1, h2, m.now_ts, &fr)) {
           cmd_done(tag, 2);
           return;
         }
@@ -1346,7 +1419,7 @@ void mly_model_command(const uint8_t *beats, int nbeats) {
       cmd_done(tag, 0);
       break;
     case 2:
-      if (hit) end_flow(&fr, MLY_END_HOST, 0);
+      if (hit) end_flow(&fr, MLY_END_HOST, m.now_ts);
       cmd_done(tag, hit ? 0 : 1);
       break;
     case 3: {
@@ -1379,6 +1452,12 @@ void mly_model_command(const uint8_t *beats, int nbeats) {
   }
 }
 
+/* A timeout of 2**31 or more never expires, and an age that is negative in serial arithmetic is 0 */
+static int timed_out(uint32_t now, uint32_t since, uint32_t timeout) {
+  int32_t age = (int32_t)(now - since);
+  return timeout < 0x80000000u && age > 0 && (uint32_t)age > timeout;
+}
+
 /* Age walk at time ts over every flow */
 void mly_model_age(uint64_t ts) {
   uint32_t now = rtime(ts);
@@ -1395,16 +1474,17 @@ void mly_model_age(uint64_t ts) {
       fr.f = f;
       fr.id = flow_id_of((uint32_t)b, (unsigned)w, f->gen);
       for (rdir = 0; rdir < 2; rdir++)
-        if (f->dirs[rdir].nranges && now - f->dirs[rdir].hole_since > m.cfg.hole_timeout) {
+        if (f->dirs[rdir].nranges && timed_out(now, f->dirs[rdir].hole_since, m.cfg.hole_timeout)) {
           dir_t *d = &f->dirs[rdir];
           uint64_t to = d->ranges[0].start;
+          m.counters[MLY_CNT_HOLE_TIMEOUT]++;
           gap(&fr, rdir, d->off_nxt, to - d->off_nxt, ts, 0);
           set_rcv_to(d, to);
           release(&fr, rdir, ts, 0);
           d->hole_since = now;
         }
-      if (is_closed(f) && now - f->last_seen > m.cfg.closed_timeout) end_flow(&fr, MLY_END_FIN, ts);
-      else if (now - f->last_seen > m.cfg.idle_timeout) end_flow(&fr, MLY_END_IDLE, ts);
+      if (is_closed(f) && timed_out(now, f->last_seen, m.cfg.closed_timeout)) end_flow(&fr, MLY_END_FIN, ts);
+      else if (timed_out(now, f->last_seen, m.cfg.idle_timeout)) end_flow(&fr, MLY_END_IDLE, ts);
     }
   }
 }
@@ -1500,6 +1580,7 @@ static void cfg_defaults(void) {
 void mly_model_reset(int keep_table) {
   drop_outputs();
   memset(m.counters, 0, sizeof(m.counters));
+  m.now_ts = 0;
   memset(m.ho, 0, (size_t)MLY_HO_SETS * MLY_HO_WAYS * sizeof(ho_t));
   m.ho_count = 0;
   if (keep_table) {
@@ -1585,6 +1666,7 @@ int mly_model_set(const char *name, uint64_t v) {
     if (word < 0 || word > 3) return 0;
     for (i = 0; i < 4; i++) key[15 - (word * 4 + i)] = (uint8_t)(v >> (8 * i));
   } else if (!strcmp(name, "REASM_MODEL")) c->reasm_model = (int)v;
+  else if (!strcmp(name, "AGE_EACH_FRAME")) c->age_each_frame = (int)v;
   else return 0;
   return 1;
 }

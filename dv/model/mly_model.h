@@ -158,6 +158,7 @@ typedef struct {
 
   /* Model options, not registers */
   int reasm_model;
+  int age_each_frame;
 } mly_cfg_t;
 
 /* Parsed frame */
@@ -202,10 +203,13 @@ void mly_model_table_init(void);
 void mly_model_frame(int port, uint64_t ts, unsigned status, const uint8_t *bytes, int len);
 void mly_model_command(const uint8_t *beats, int nbeats);
 void mly_model_age(uint64_t ts);
+void mly_model_ho_sweep(uint64_t ts);
+unsigned mly_model_ho_occupancy(void);
 void mly_model_read_error(void);
 uint32_t mly_model_flow_of(const mly_key_t *key);
 uint32_t mly_model_write_error(const mly_key_t *key);
 void mly_model_cache_forget(void);
+uint32_t mly_model_preload(const uint8_t *bytes, int len, uint32_t isn0, uint32_t isn1, unsigned wscale);
 
 /* Expected results */
 int mly_model_next_record(int queue, mly_hdr_t *hdr, uint8_t *payload, int max);

@@ -142,6 +142,12 @@ void mly_dpi_age(unsigned long long ts) { mly_model_age(ts); }
 
 void mly_dpi_read_error(void) { mly_model_read_error(); }
 
+unsigned mly_dpi_last_flow_id(void) { return mly_model_last_flow_id(); }
+
+void mly_dpi_ho_sweep(unsigned long long ts) { mly_model_ho_sweep(ts); }
+
+unsigned mly_dpi_ho_occupancy(void) { return mly_model_ho_occupancy(); }
+
 /* Key of a frame for the calls below; returns 0 when the frame forms no key */
 static int key_of_frame(const svOpenArrayHandle bytes, int len, mly_key_t *key) {
   mly_desc_t d;
@@ -159,6 +165,14 @@ static int key_of_frame(const svOpenArrayHandle bytes, int len, mly_key_t *key) 
 unsigned mly_dpi_flow_of(const svOpenArrayHandle bytes, int len) {
   mly_key_t key;
   return key_of_frame(bytes, len, &key) ? mly_model_flow_of(&key) : 0;
+}
+
+/* Established flow of the frame's key placed in its home way, as the testbench preloads the table */
+unsigned mly_dpi_preload(const svOpenArrayHandle bytes, int len, unsigned isn0, unsigned isn1, int wscale) {
+  int i;
+  if (len > (int)sizeof(frame_bytes)) len = (int)sizeof(frame_bytes);
+  for (i = 0; i < len; i++) frame_bytes[i] = *(const uint8_t *)svGetArrElemPtr1(bytes, i);
+  return mly_model_preload(frame_bytes, len, isn0, isn1, (unsigned)wscale);
 }
 
 /* Failed write-back of the frame's flow; returns the ended flow's ID, 0 when absent */

@@ -11,3 +11,4 @@ dv/model/mly_hash.c
 dv/model/mly_pcap.c
 dv/model/mly_model_dpi.c
 dv/common/mly_traffic.c
+dv/common/mly_target.c

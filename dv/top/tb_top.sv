@@ -321,6 +321,13 @@ module tb_top;
   int overflow_gaps = 0;
   string counters_ignored[$];
   bit event_tolerated[16];
+
+  // Released out-of-order data may be cut into records at other places than the model cuts it, and
+  // its ts may come from another frame of the range. With stream_compare set, data records are
+  // checked byte by byte against the stream, and FIN is checked by the offset it ends.
+  bit stream_compare = 1'b0;
+  longint unsigned fin_want_at[string];
+  longint unsigned fin_seen_at[string];
   int default_byte_limit = -1;
 
   byte unsigned frame_buf[MODEL_BUF_BYTES];
@@ -336,12 +343,28 @@ module tb_top;
     return $sformatf("%08h.%0d", hdr.flow_id, hdr.dir);
   endfunction
 
+  // Flow ID the model gave each key, for tests that name streams by key
+  bit flow_of_key_on = 1'b0;
+  int unsigned flow_of_key[string];
+
+  function automatic void note_flow_of_key(int len);
+    bit [KEY_W-1:0] key;
+    int unsigned h1;
+    int unsigned h2;
+    int unsigned id = mly_dpi_last_flow_id();
+    string name;
+    if (id == 0 || mly_dpi_frame_key(frame_buf, len, key, h1, h2) == 0) return;
+    name = $sformatf("%h", key);
+    if (!flow_of_key.exists(name)) flow_of_key[name] = id;
+  endfunction
+
   // Model feed: frames in the order their last beats were taken, rx0 first within a cycle
   function automatic void feed_frame(int port, mly_frame frame);
     longint unsigned bucket;
     for (int i = 0; i < frame.bytes.size() && i < MODEL_BUF_BYTES; i++)
     frame_buf[i] = frame.bytes[i];
     mly_dpi_frame(port, frame.ts, int'(frame.status), frame_buf, frame.bytes.size());
+    if (flow_of_key_on) note_flow_of_key(frame.bytes.size());
     if (frame_bucket(frame.bytes.size(), bucket)) begin
       longint unsigned slot = bucket * 2 + longint'(port);
       bucket_last_port[bucket] = port;
@@ -389,6 +412,45 @@ module tb_top;
 
   function automatic bit same_record(mly_out_record seen, mly_out_record want);
     return seen.hdr == want.hdr && seen.queue_index == want.queue_index && seen.bytes == want.bytes;
+  endfunction
+
+  // Header fields that stream_compare keeps
+  function automatic bit same_stream_fields(mly_out_record seen, mly_out_record want);
+    return seen.queue_index == want.queue_index && seen.hdr.rtype == want.hdr.rtype &&
+        seen.hdr.flow_id == want.hdr.flow_id && seen.hdr.dir == want.hdr.dir &&
+        seen.hdr.flags.udp == want.hdr.flags.udp && seen.hdr.flags.pickup == want.hdr.flags.pickup &&
+        seen.hdr.flags.flow_start == want.hdr.flags.flow_start &&
+        seen.hdr.flags.flow_end == want.hdr.flags.flow_end && seen.hdr.flags.rst == want.hdr.flags.rst;
+  endfunction
+
+  // The data record seen takes its bytes from the head of the expected stream, splitting or joining
+  // expected records as needed
+  function automatic bit consume_stream(string key, mly_out_record seen);
+    int taken = 0;
+    if (seen.hdr.flags.fin) fin_seen_at[key] = seen.hdr.offset + 64'(seen.hdr.len);
+    if (seen.hdr.len == 0 && !seen.hdr.flags.flow_start) return seen.hdr.flags.fin;
+    while (taken < int'(seen.hdr.len) || (taken == 0 && seen.hdr.len == 0)) begin
+      mly_out_record want;
+      int n;
+      if (expected[key].size() == 0) return 1'b0;
+      want = expected[key][0];
+      if (want.hdr.rtype != REC_DATA || !same_stream_fields(seen, want) ||
+          want.hdr.offset != seen.hdr.offset + 64'(taken))
+        return 1'b0;
+      n = int'(want.hdr.len) < int'(seen.hdr.len) - taken ? int'(want.hdr.len) : int'(seen.hdr.len) - taken;
+      for (int i = 0; i < n; i++) if (seen.bytes[taken+i] != want.bytes[i]) return 1'b0;
+      if (n == int'(want.hdr.len)) begin
+        if (want.hdr.flags.fin) fin_want_at[key] = want.hdr.offset + 64'(want.hdr.len);
+        void'(expected[key].pop_front());
+      end else begin
+        want.bytes = want.bytes[n:$];
+        want.hdr.offset += 64'(n);
+        want.hdr.len -= 32'(n);
+      end
+      taken += n;
+      if (seen.hdr.len == 0) break;
+    end
+    return 1'b1;
   endfunction
 
   // A skipped record leaves a gap, which covers whole expected records of its stream
@@ -455,6 +517,13 @@ module tb_top;
         for (int i = 0; i < expected[key].size() && i < 3; i++)
         $display("  expected next %s", hdr_string(expected[key][i].hdr));
       end
+      return;
+    end
+    if (stream_compare && seen.hdr.rtype == REC_DATA && consume_stream(key, seen)) return;
+    if (stream_compare && seen.hdr.rtype == REC_GAP && expected[key][0].hdr.rtype == REC_GAP &&
+        seen.queue_index == expected[key][0].queue_index && seen.hdr.offset == expected[key][0].hdr.offset &&
+        seen.hdr.len == expected[key][0].hdr.len && seen.hdr.flow_id == expected[key][0].hdr.flow_id) begin
+      void'(expected[key].pop_front());
       return;
     end
     begin
@@ -684,6 +753,11 @@ module tb_top;
   endtask
 
   int table_log2 = 12;
+
+  // A table larger than any test can initialize in simulation is initialized at table_log2 and then
+  // grown to table_log2_run before the datapath is enabled. Its memory reads as zero, which is what
+  // initialization writes.
+  int table_log2_run = 0;
   int queue_count = 16;
   int time_shift = 4;
 
@@ -720,6 +794,11 @@ module tb_top;
     )) == 0 && polls < 100000);
     if ((value & mly_dpi_field("INIT_DONE")) == 0) fail("table initialization never finished");
     mly_dpi_table_init();
+    if (table_log2_run > 0) begin
+      config_write("TABLE_LOG2", 32'(table_log2_run));
+      mly_dpi_table_init();
+      table_log2 = table_log2_run;
+    end
     wait_inputs_idle();
     reg_write("CTRL", mly_dpi_field("DP_ENABLE"));
     void'(mly_dpi_set("DP_ENABLE", 1));
@@ -889,6 +968,11 @@ module tb_top;
            expected_events[i].body.flow_id,
            expected_events[i].body.tag
            ));
+    foreach (fin_want_at[k])
+      if (!fin_seen_at.exists(k) || fin_seen_at[k] != fin_want_at[k])
+        fail($sformatf("stream %s: FIN expected after offset %0d", k, fin_want_at[k]));
+    foreach (fin_seen_at[k])
+      if (!fin_want_at.exists(k)) fail($sformatf("stream %s: FIN not expected", k));
     check_counters();
     if (host.protocol_errors != 0)
       fail($sformatf("%0d output protocol errors", host.protocol_errors));
@@ -920,6 +1004,22 @@ module tb_top;
     mly_gen_config("FLOW_BASE", 0);
     mly_gen_config("WRAP", 0);
   endfunction
+
+  // Table reads in flight on both table ports, sampled every cycle while a run measures
+  bit reads_sampling = 1'b0;
+  longint unsigned reads_sum = 0;
+  longint unsigned reads_samples = 0;
+  int unsigned reads_max = 0;
+
+  always @(negedge clk) begin
+    if (reads_sampling) begin
+      int unsigned open;
+      open = u_tab0_mem.rd_open + u_tab1_mem.rd_open;
+      reads_sum += longint'(open);
+      reads_samples++;
+      if (open > reads_max) reads_max = open;
+    end
+  end
 
   `include "tb_top_tests.svh"
 

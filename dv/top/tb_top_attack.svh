@@ -28,6 +28,9 @@ typedef struct {
 
 conn_t conns[int];
 
+// Window field of every TCP frame built here
+bit [15:0] frame_window = 16'hffff;
+
 // Frame assembly
 function automatic void put16(ref byte unsigned frame[$], input bit [15:0] value);
   frame.push_back(value[15:8]);
@@ -91,7 +94,7 @@ function automatic void build_frame(
     put32(frame, seq);
     put32(frame, ack);
     put16(frame, {4'((20 + options) / 4), 4'h0, flags});
-    put16(frame, 16'hffff);
+    put16(frame, frame_window);
     put32(frame, 32'h0000_0000);
     if (options >= 4) put32(frame, 32'h0204_05b4);
     if (options >= 8) put32(frame, 32'h0103_0307);
@@ -251,6 +254,9 @@ byte unsigned seen_bytes[string][$];
 int seen_gaps[string];
 int seen_faults[string];
 bit seen_pickup[string];
+bit seen_by_offset = 1'b0;
+longint unsigned seen_at;
+byte unsigned seen_byte_at[string][longint unsigned];
 int seen_records[NUM_QUEUES];
 string seen_tagged[int][$];
 
@@ -272,9 +278,14 @@ function automatic void seen_beat();
       seen_next[key] = hdr.offset + 64'(hdr.len);
     end
   end
+  if (!seen_inside) seen_at = hdr.offset;
   if (hdr.rtype == REC_DATA)
     for (int i = 0; i < 64; i++)
-    if (out_if.tkeep[i]) seen_bytes[key].push_back(out_if.tdata[8*i+:8]);
+    if (out_if.tkeep[i]) begin
+      seen_bytes[key].push_back(out_if.tdata[8*i+:8]);
+      if (seen_by_offset) seen_byte_at[key][seen_at] = out_if.tdata[8*i+:8];
+      seen_at++;
+    end
   seen_inside = !out_if.tlast;
 endfunction
 

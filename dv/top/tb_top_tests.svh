@@ -445,8 +445,10 @@ task automatic test_throughput(int seed);
   int flows = 1024;
   int frames = 20000;
   int displace = 0;
+  int sent = 0;
   longint unsigned start;
   longint unsigned stop;
+  longint unsigned offered_end;
   real rate;
   int port;
   int flow;
@@ -487,22 +489,32 @@ task automatic test_throughput(int seed);
   mac[0].clear_stats();
   mac[1].clear_stats();
   start = cycle;
+  reads_sampling = 1'b1;
   for (int n = 0; n < frames; n++) begin
     while (real'(cycle - start) < real'(n) / LINE_RATE) @(negedge clk);
     gen_frame(port, flow, len, ok);
     if (!ok) break;
     send_frame(port, flow, len, 0);
+    sent++;
   end
+  offered_end = cycle;
   wait_inputs_idle();
   stop = cycle;
+  reads_sampling = 1'b0;
   rate = real'(mac[0].frames_sent + mac[1].frames_sent) / real'(stop - start);
   $display(
-      "TARGET1 packets_per_cycle=%.3f offered=%.3f longest_hold=%0d beats frames=%0d flows=%0d",
+      "TARGET1 packets_per_cycle=%.3f offered=%.3f longest_hold=%0d beats frames=%0d flows=%0d table_reads_in_flight avg=%.1f max=%0d",
       rate, LINE_RATE,
       mac[0].longest_hold > mac[1].longest_hold ? mac[0].longest_hold : mac[1].longest_hold,
-      frames, flows);
-  if (rate < 0.99 * LINE_RATE)
-    fail($sformatf("sustained %.3f packets per cycle, offered %.3f", rate, LINE_RATE));
+      frames, flows, real'(reads_sum) / real'(reads_samples), reads_max);
+  // The frames were offered at line rate, so the accepted rate is the offered one when the inputs
+  // kept pace with the schedule
+  if (offered_end - start > longint'(real'(sent) / LINE_RATE) + HOLD_LIMIT)
+    fail($sformatf("the offered frames took %0d cycles, %0d at line rate", offered_end - start,
+                   longint'(real'(sent) / LINE_RATE)));
+  if (stop - offered_end > 2 * HOLD_LIMIT)
+    fail($sformatf("the inputs took the last frames %0d cycles after they were offered",
+                   stop - offered_end));
   if (mac[0].longest_hold > int'(HOLD_LIMIT) || mac[1].longest_hold > int'(HOLD_LIMIT))
     fail($sformatf("input held off %0d/%0d beats", mac[0].longest_hold, mac[1].longest_hold));
 endtask
@@ -540,6 +552,7 @@ task automatic test_aging(int seed);
   config_write("IDLE_TIMEOUT", 400);
   config_write("CLOSED_TIMEOUT", 200);
   config_write("WALK_INTERVAL", 4);
+  void'(mly_dpi_set("AGE_EACH_FRAME", 1));
   grant_credits(256);
   mly_gen_start();
   send_generated(64'hffff_ffff, 1);
@@ -796,6 +809,8 @@ task automatic test_full_bucket(int seed);
 endtask
 
 `include "tb_top_attack.svh"
+`include "tb_top_ooo.svh"
+`include "tb_top_target.svh"
 
 task automatic run_test(string name, int seed);
   // Builds sit two or three levels below the repository
@@ -846,6 +861,25 @@ task automatic run_test(string name, int seed);
     "replace_closed": test_replace_closed();
     "bucket_inserts": test_bucket_inserts();
     "mem_wr_error": test_mem_wr_error(seed);
+    "fin_window": test_fin_window();
+    "window_unseen": test_window_unseen();
+    "half_open_age": test_half_open_age();
+    "ooo_ranges": test_ooo_ranges();
+    "handback": test_handback();
+    "hole_latency": test_hole_latency();
+    "long_release": test_long_release();
+    "wrap_hole": test_wrap_hole();
+    "conflict_span": test_conflict_span();
+    "full_bucket_tcp": test_full_bucket_tcp();
+    "age_kinds": test_age_kinds();
+    "age_miss": test_age_miss();
+    "flush_traffic": test_flush_traffic(seed);
+    "target1": test_target1(seed);
+    "target4": test_target4();
+    "tshark": test_tshark();
+    "seg_pressure": test_seg_pressure();
+    "seg_quota": test_seg_quota();
+    "seg_prefix": test_seg_prefix();
     default: $fatal(1, "unknown test %s", name);
   endcase
   finish_test();

@@ -1,0 +1,240 @@
+// Targets 1 and 4 at the top level
+
+import "DPI-C" function int mly_t1_setup(
+  input int flows,
+  input int table_log2,
+  input int seed,
+  input int packets,
+  input int displace_pct
+);
+import "DPI-C" function int mly_t1_touched(input int flow);
+import "DPI-C" function int unsigned mly_t1_isn(
+  input int flow,
+  input int dir
+);
+import "DPI-C" function int mly_t1_flow_frame(
+  input int flow,
+  output byte unsigned bytes[]
+);
+import "DPI-C" function int mly_t1_frame(
+  input int n,
+  output byte unsigned bytes[],
+  output int port,
+  output int flow
+);
+
+localparam int unsigned PRELOAD_WSCALE = 7;
+
+
+// Packet dir of the IPv4 frame in frame_buf: 1 when its sender is the hi endpoint of the key
+function automatic bit initiator_dir();
+  bit [31:0] src = {frame_buf[26], frame_buf[27], frame_buf[28], frame_buf[29]};
+  bit [31:0] dst = {frame_buf[30], frame_buf[31], frame_buf[32], frame_buf[33]};
+  bit [15:0] sport = {frame_buf[34], frame_buf[35]};
+  bit [15:0] dport = {frame_buf[36], frame_buf[37]};
+  return src > dst || (src == dst && sport > dport);
+endfunction
+
+// An established flow written into its home way, as table initialization would leave it after its
+// handshake
+task automatic preload_flow(int flow);
+  flow_rec_t rec = '0;
+  bit [KEY_W-1:0] key;
+  int unsigned h1;
+  int unsigned h2;
+  int len;
+  longint unsigned bucket;
+  int way;
+  longint unsigned addr;
+  len = mly_t1_flow_frame(flow, frame_buf);
+  void'(mly_dpi_frame_key(frame_buf, len, key, h1, h2));
+  void'(mly_dpi_preload(frame_buf, len, mly_t1_isn(flow, 0), mly_t1_isn(flow, 1), PRELOAD_WSCALE));
+  bucket = bucket_of(h1);
+  way = int'(h2 & 3);
+  rec.body.valid = 1'b1;
+  rec.body.gen = 1;
+  rec.body.state = FST_OPEN;
+  rec.body.key = flow_key_t'(key);
+  rec.body.ws_ok = 1'b1;
+  for (int d = 0; d < 2; d++) begin
+    rec.body.dirs[d].isn = mly_t1_isn(flow, d);
+    rec.body.dirs[d].rcv_nxt = mly_t1_isn(flow, d) + 1;
+    rec.body.dirs[d].hi_ack = mly_t1_isn(flow, d ^ 1) + 1;
+    rec.body.dirs[d].window = 16'hffff;
+    rec.body.dirs[d].wscale = 4'(PRELOAD_WSCALE);
+  end
+  rec.body.init_dir = initiator_dir();
+  addr = bucket * 256 + longint'(way % 2) * 128;
+  if (way < 2) begin
+    u_tab0_mem.poke_beat(addr, rec[511:0]);
+    u_tab0_mem.poke_beat(addr + 64, rec[1023:512]);
+  end else begin
+    u_tab1_mem.poke_beat(addr, rec[511:0]);
+    u_tab1_mem.poke_beat(addr + 64, rec[1023:512]);
+  end
+endtask
+
+
+// Target 1: established flows drawn uniformly, both directions at 64-byte frames, 400 ns memory.
+// The table and the model are preloaded with the flows that get packets.
+task automatic test_target1(int seed);
+  int flows = 65536;
+  int packets = 20000;
+  int displace = 2;
+  int walk = 0;
+  int touched;
+  int sent = 0;
+  longint unsigned start;
+  longint unsigned stop;
+  longint unsigned offered_end;
+  real rate;
+  real offered;
+  int held;
+  void'($value$plusargs("flows=%d", flows));
+  void'($value$plusargs("packets=%d", packets));
+  void'($value$plusargs("displace=%d", displace));
+  void'($value$plusargs("walk=%d", walk));
+  table_log2 = 4;
+  table_log2_run = 18;
+  void'($value$plusargs("table_log2=%d", table_log2_run));
+  pace_limit = 0;
+  u_tab0_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
+  u_tab1_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
+  u_seg_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
+  configure();
+  config_write("WALK_INTERVAL", walk);
+  grant_credits(65535);
+  touched = mly_t1_setup(flows, table_log2, seed, packets, displace);
+  for (int f = 0; f < flows; f++) if (mly_t1_touched(f) != 0) preload_flow(f);
+  $display("target1: %0d flows drawn in %0d buckets, %0d of them get packets, walk interval %0d",
+           flows, 1 << table_log2, touched, walk);
+
+  // Frames offered at line rate over both inputs
+  serial_ports = 1'b0;
+  mac[0].clear_stats();
+  mac[1].clear_stats();
+  start = cycle;
+  reads_sampling = 1'b1;
+  for (int n = 0; n < packets; n++) begin
+    int port;
+    int flow;
+    int len;
+    while (real'(cycle - start) < real'(n) / LINE_RATE) @(negedge clk);
+    len = mly_t1_frame(n, frame_buf, port, flow);
+    if (len == 0) break;
+    send_frame(port, -1, len, 0);
+    sent++;
+  end
+  offered_end = cycle;
+  wait_inputs_idle();
+  stop = cycle;
+  reads_sampling = 1'b0;
+  held = mac[0].longest_hold > mac[1].longest_hold ? mac[0].longest_hold : mac[1].longest_hold;
+  rate = real'(mac[0].frames_sent + mac[1].frames_sent) / real'(stop - start);
+  offered = real'(sent) / (real'(sent) / LINE_RATE);
+  $display(
+      "TARGET1 packets_per_cycle=%.4f offered=%.4f longest_hold=%0d beats frames=%0d flows=%0d lookups_in_flight avg=%.1f max=%0d",
+      rate, offered, held, sent, flows, real'(reads_sum) / real'(reads_samples), reads_max);
+  if (offered_end - start > longint'(real'(sent) / LINE_RATE) + HOLD_LIMIT)
+    fail($sformatf("the offered frames took %0d cycles, %0d at line rate", offered_end - start,
+                   longint'(real'(sent) / LINE_RATE)));
+  if (stop - offered_end > 2 * HOLD_LIMIT)
+    fail($sformatf("the inputs took the last frames %0d cycles after they were offered",
+                   stop - offered_end));
+  if (held > int'(HOLD_LIMIT)) fail($sformatf("input held off %0d beats", held));
+endtask
+
+// Target 4: attacker flows each hold a hole at their quota while legitimate flows, reordered up to
+// eight segments deep, must come out byte-exact. The streams are checked against the bytes sent.
+task automatic test_target4();
+  int attackers = 300;
+  int legit = 40;
+  int depth = 8;
+  int quota = 40;
+  int segments = 16;
+  int size = 900;
+  int delivered = 0;
+  int order[int][$];
+  bit [31:0] free_blocks;
+  longint unsigned start;
+  longint unsigned quiet = 0;
+  longint unsigned seg_beats;
+  void'($value$plusargs("attackers=%d", attackers));
+  void'($value$plusargs("legit=%d", legit));
+  void'($value$plusargs("quota=%d", quota));
+  mode_pickup = 1;
+  pace_limit = 0;
+  table_log2 = 4;
+  table_log2_run = 16;
+  u_tab0_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
+  u_tab1_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
+  u_seg_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
+  configure();
+  config_write("QUOTA_FLOW", quota);
+  grant_credits(65535);
+  reg_read("FREE_BLOCKS", free_blocks);
+  $display("target4: %0d free segment blocks, quota %0d blocks per flow", free_blocks, quota);
+  scoreboard_on = 1'b0;
+  seen_on = 1'b1;
+
+  // Legitimate connections
+  for (int c = 0; c < legit; c++) begin
+    conn_new(c, 1'b0, c % 2, 32'h0a46_0000 | 32'(c + 1), 16'(20000 + c), OOO_SERVER, 16'd80);
+    conn_open(c);
+  end
+
+  // Attackers, picked up from their first segment, then a hole and segments up to the quota
+  for (int a = 0; a < attackers; a++) begin
+    int c = 100000 + a;
+    conn_new(c, 1'b0, a % 2, 32'hac10_0000 + 32'(a) * 32'd257, 16'(1024 + a % 60000), OOO_SERVER,
+             16'd80);
+    seg_burst(c, 0, 0, 100);
+    for (int k = 0; k <= (quota - 2) / 4; k++) seg_burst(c, 0, 300 + 1024 * k, 1024);
+  end
+  wait_inputs_idle();
+
+  // Each legitimate stream in blocks of depth + 1 segments, shuffled within the block
+  for (int c = 0; c < legit; c++) begin
+    for (int b = 0; b < segments; b += depth + 1) begin
+      int block[$];
+      for (int i = b; i < b + depth + 1 && i < segments; i++) block.push_back(i);
+      block.shuffle();
+      foreach (block[i]) order[c].push_back(block[i]);
+    end
+  end
+
+  // Legitimate segments in turn, each followed by a 64-byte attacker segment beyond its hole
+  start = cycle;
+  for (int step = 0; step < segments; step++) begin
+    for (int c = 0; c < legit; c++) begin
+      int a = $urandom_range(0, attackers - 1);
+      seg_burst(c, 0, order[c][step] * size, size);
+      seg_burst(100000 + a, 0, 300 + 1024 * quota + 64 * step, 10);
+    end
+  end
+  for (int c = 0; c < legit; c++) seg_acked(c, 0, segments * size);
+  for (int c = 0; c < legit; c++) conn_close(c);
+  while (quiet < 20000) begin
+    int waiting = host.records.size();
+    @(negedge clk);
+    quiet = host.records.size() == waiting ? quiet + 1 : 0;
+    host.records.delete();
+  end
+  seg_beats = u_seg_mem.rd_beats + u_seg_mem.wr_beats;
+
+  seen_index();
+  for (int c = 0; c < legit; c++) begin
+    string verdict = conn_verdict(c, 0);
+    if (verdict == "") delivered++;
+    else $display("target4 miss: connection %0d (%s): %s", c, conn_name(c), verdict);
+  end
+  $display("TARGET4 delivered=%0d of %0d legitimate flows (%.1f %%) attackers=%0d quota=%0d segment_port_beats_per_cycle=%.3f",
+           delivered, legit, 100.0 * real'(delivered) / real'(legit), attackers, quota,
+           real'(seg_beats) / real'(cycle - start));
+  if (delivered * 100 < legit * 99)
+    fail($sformatf("%0d of %0d legitimate flows delivered byte-exact, target 99%%", delivered, legit));
+  while (host.events.size() > 0) void'(host.events.pop_front());
+  if (errors != 0) $fatal(1, "target4: %0d errors", errors);
+  $display("TEST PASSED");
+  $finish;
+endtask
