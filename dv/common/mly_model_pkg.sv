@@ -45,13 +45,6 @@ package mly_model_pkg;
   import "DPI-C" function void mly_dpi_age(input longint unsigned ts);
   import "DPI-C" function void mly_dpi_read_error();
   import "DPI-C" function int unsigned mly_dpi_last_flow_id();
-  import "DPI-C" function int unsigned mly_dpi_preload(
-    input byte unsigned bytes[],
-    input int len,
-    input int unsigned isn0,
-    input int unsigned isn1,
-    input int wscale
-  );
   import "DPI-C" function void mly_dpi_ho_sweep(input longint unsigned ts);
   import "DPI-C" function int unsigned mly_dpi_ho_occupancy();
   import "DPI-C" function int unsigned mly_dpi_flow_of(

@@ -3,7 +3,6 @@
 #include <stdlib.h>
 #include <string.h>
 
-#include "mly_model.h"
 #include "svdpi.h"
 
 #ifdef __cplusplus
@@ -63,8 +62,8 @@ static unsigned fold16(uint32_t sum) {
   return ~sum & 0xffff;
 }
 
-/* 60-byte IPv4 TCP frame with six payload bytes, 64 bytes on the wire with its FCS */
-static int tbuild(const tflow_t *f, int dir, uint32_t offset, uint32_t ack_offset) {
+/* 60-byte IPv4 TCP frame, 64 bytes on the wire with its FCS, with six payload bytes or none */
+static int tframe_of(const tflow_t *f, int dir, uint32_t seq, uint32_t ack, unsigned flags, int payload) {
   uint8_t *ip = tframe + 14;
   uint8_t *tcp = ip + 20;
   uint32_t sum;
@@ -76,7 +75,7 @@ static int tbuild(const tflow_t *f, int dir, uint32_t offset, uint32_t ack_offse
   wr16(tframe + 10, 2);
   wr16(tframe + 12, 0x0800);
   ip[0] = 0x45;
-  wr16(ip + 2, 20 + 20 + PAYLOAD);
+  wr16(ip + 2, (unsigned)(20 + 20 + payload));
   ip[8] = 64;
   ip[9] = 6;
   wr32(ip + 12, f->addr[dir]);
@@ -84,52 +83,38 @@ static int tbuild(const tflow_t *f, int dir, uint32_t offset, uint32_t ack_offse
   wr16(ip + 10, fold16(add16(0, ip, 20)));
   wr16(tcp, f->port[dir]);
   wr16(tcp + 2, f->port[dir ^ 1]);
-  wr32(tcp + 4, f->isn[dir] + 1 + offset);
-  wr32(tcp + 8, f->isn[dir ^ 1] + 1 + ack_offset);
+  wr32(tcp + 4, seq);
+  wr32(tcp + 8, ack);
   tcp[12] = 5 << 4;
-  tcp[13] = 0x18;
+  tcp[13] = (uint8_t)flags;
   wr16(tcp + 14, 1024);
-  for (i = 0; i < PAYLOAD; i++) tcp[20 + i] = (uint8_t)((offset + (uint32_t)i) * 131u + (uint32_t)dir * 7u + f->port[0]);
-  sum = add16(0, ip + 12, 8) + 6 + 20 + PAYLOAD;
-  sum = add16(sum, tcp, 20 + PAYLOAD);
+  for (i = 0; i < payload; i++) tcp[20 + i] = (uint8_t)((seq + (uint32_t)i) * 131u + (uint32_t)dir * 7u);
+  sum = add16(0, ip + 12, 8) + 6 + 20 + (uint32_t)payload;
+  sum = add16(sum, tcp, 20 + payload);
   wr16(tcp + 16, fold16(sum));
   return 60;
 }
 
-/* Flows sit in their home way, one per (bucket, way), so no hint bit is needed after the preload */
-int mly_t1_setup(int flows, int table_log2, int seed, int packets, int displace_pct) {
-  uint32_t mask = (1u << table_log2) - 1;
-  uint8_t *used = (uint8_t *)calloc(((size_t)mask + 1) * 4 / 8 + 1, 1);
-  int n = 0;
+static int tbuild(const tflow_t *f, int dir, uint32_t offset, uint32_t ack_offset) {
+  return tframe_of(f, dir, f->isn[dir] + 1 + offset, f->isn[dir ^ 1] + 1 + ack_offset, 0x18, PAYLOAD);
+}
+
+int mly_t1_setup(int flows, int seed, int packets, int displace_pct) {
   int i;
   int touched = 0;
   free(tflows);
   free(tpkts);
   trng = (uint32_t)seed * 2654435761u + 1;
   tflows = (tflow_t *)calloc((size_t)flows, sizeof(tflow_t));
-  while (n < flows) {
-    tflow_t *f = &tflows[n];
-    mly_desc_t d;
-    mly_key_t k;
-    int cdir;
-    uint32_t h1;
-    uint32_t h2;
-    size_t slot;
+  for (i = 0; i < flows; i++) {
+    tflow_t *f = &tflows[i];
     f->addr[0] = 0x0a000000u | (trand() & 0xffffff);
     f->addr[1] = 0xc0a80000u | (trand() & 0xffff);
     f->port[0] = (uint16_t)(1024 + trand() % 60000);
     f->port[1] = 443;
     f->isn[0] = trand();
     f->isn[1] = trand();
-    mly_model_parse(tframe, tbuild(f, 0, 0, 0), 0, &d);
-    mly_model_key(&d, &k, &cdir);
-    mly_model_hash(&k, &h1, &h2);
-    slot = (size_t)(h1 & mask) * 4 + (h2 & 3);
-    if (used[slot / 8] & (1u << (slot % 8))) continue;
-    used[slot / 8] |= (uint8_t)(1u << (slot % 8));
-    n++;
   }
-  free(used);
   tflow_count = flows;
 
   /* Packets drawn uniformly over the flows, each taking the next offset of its direction */
@@ -161,17 +146,20 @@ int mly_t1_setup(int flows, int table_log2, int seed, int packets, int displace_
 
 int mly_t1_touched(int flow) { return flow < tflow_count && tflows[flow].touched; }
 
-unsigned mly_t1_isn(int flow, int dir) { return tflows[flow].isn[dir]; }
-
 static void copy_frame(const svOpenArrayHandle bytes, int len) {
   int i;
   for (i = 0; i < len; i++) *(uint8_t *)svGetArrElemPtr1(bytes, i) = tframe[i];
 }
 
-/* A frame of the flow from its initiator, for its key */
-int mly_t1_flow_frame(int flow, const svOpenArrayHandle bytes) {
-  int len = tbuild(&tflows[flow], 0, 0, 0);
+/* Handshake of a flow: step 0 the SYN, 1 the SYN-ACK, 2 the completing ACK */
+int mly_t1_handshake(int flow, int step, const svOpenArrayHandle bytes, int *port) {
+  const tflow_t *f = &tflows[flow];
+  int len;
+  if (step == 0) len = tframe_of(f, 0, f->isn[0], 0, 0x02, 0);
+  else if (step == 1) len = tframe_of(f, 1, f->isn[1], f->isn[0] + 1, 0x12, 0);
+  else len = tframe_of(f, 0, f->isn[0] + 1, f->isn[1] + 1, 0x10, 0);
   copy_frame(bytes, len);
+  *port = step == 1;
   return len;
 }
 

@@ -1017,9 +1017,10 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
     emit_flow(fr, MLY_REC_HEADER, rdir, 0, (uint32_t)desc->pl_offset, ts, 0, frame, (uint32_t)desc->pl_offset);
   if (f->action == MLY_ACT_DROP) m.counters[MLY_CNT_ACTION_DROP]++;
 
-  /* Receive window as it stood before the segment. A taken FIN holds a sequence number of its own,
-     which d->rcv_nxt leaves out, so the window starts one later. */
-  window = d->window_seen ? (uint64_t)d->window << f->dirs[rdir ^ 1].wscale : 0;
+  /* Receive window as it stood before the segment. The windows of the SYN and the SYN-ACK are not
+     kept, so it is 65,535 scaled until the other side has sent a segment. A taken FIN holds a
+     sequence number of its own, which d->rcv_nxt leaves out, so the window starts one later. */
+  window = (uint64_t)(d->window_seen ? d->window : 0xffffu) << f->dirs[rdir ^ 1].wscale;
   next = d->rcv_nxt + (uint32_t)d->fin;
   fin_in_window = fin && ((uint64_t)(uint32_t)(desc->seq + len - next) < window || desc->seq + len == next);
 
@@ -1034,6 +1035,17 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
     }
     f->state = ST_RESET;
     end_flow(fr, MLY_END_RST, ts);
+    return;
+  }
+
+  /* Payload that starts the window or more ahead */
+  if (len > 0 && SEQ_LT(next, desc->seq) && (uint64_t)(uint32_t)(desc->seq - next) >= window) {
+    m.counters[MLY_CNT_OOW_DATA]++;
+    anomaly(f, MLY_ANOM_OOW_DATA);
+    if (fin) {
+      m.counters[MLY_CNT_OOW_FIN]++;
+      anomaly(f, MLY_ANOM_OOW_FIN);
+    }
     return;
   }
 
@@ -1119,41 +1131,6 @@ static void pickup_start(flow_t *f, int cdir, const mly_desc_t *desc) {
   f->dirs[1].wscale = 14;
   start_dir(&f->dirs[0], desc->seq);
   if (desc->tcp_flags & MLY_TCP_ACK) start_dir(&f->dirs[1], desc->ack);
-}
-
-/* An established flow written straight into the table at its home way, generation 1, as a
-   testbench preloads the table memory. The frame is one of the initiator's. */
-uint32_t mly_model_preload(const uint8_t *bytes, int len, uint32_t isn0, uint32_t isn1, unsigned wscale) {
-  mly_desc_t desc;
-  mly_key_t key;
-  int cdir;
-  uint32_t h1;
-  uint32_t h2;
-  uint32_t bucket;
-  flow_t *f;
-  int rdir;
-  mly_model_parse(bytes, len, 0, &desc);
-  mly_model_key(&desc, &key, &cdir);
-  mly_model_hash(&key, &h1, &h2);
-  bucket = h1 & (((uint32_t)1 << m.buckets_log2) - 1);
-  f = &bucket_ways(bucket)[h2 & 3];
-  clear_flow(f);
-  f->valid = 1;
-  f->gen = 1;
-  f->key = key;
-  f->h2 = h2;
-  f->init_cdir = cdir;
-  f->ws_ok = 1;
-  f->action = m.cfg.default_action;
-  f->byte_limit = m.cfg.default_byte_limit;
-  start_dir(&f->dirs[0], isn0 + 1);
-  start_dir(&f->dirs[1], isn1 + 1);
-  for (rdir = 0; rdir < 2; rdir++) {
-    f->dirs[rdir].wscale = wscale;
-    f->dirs[rdir].window = 0xffff;
-    f->dirs[rdir].window_seen = 1;
-  }
-  return flow_id_of(bucket, h2 & 3, 1);
 }
 
 /* The table read of the next frame's lookup fails: its packet is dropped and no context is built */

@@ -209,7 +209,6 @@ void mly_model_read_error(void);
 uint32_t mly_model_flow_of(const mly_key_t *key);
 uint32_t mly_model_write_error(const mly_key_t *key);
 void mly_model_cache_forget(void);
-uint32_t mly_model_preload(const uint8_t *bytes, int len, uint32_t isn0, uint32_t isn1, unsigned wscale);
 
 /* Expected results */
 int mly_model_next_record(int queue, mly_hdr_t *hdr, uint8_t *payload, int max);

@@ -167,14 +167,6 @@ unsigned mly_dpi_flow_of(const svOpenArrayHandle bytes, int len) {
   return key_of_frame(bytes, len, &key) ? mly_model_flow_of(&key) : 0;
 }
 
-/* Established flow of the frame's key placed in its home way, as the testbench preloads the table */
-unsigned mly_dpi_preload(const svOpenArrayHandle bytes, int len, unsigned isn0, unsigned isn1, int wscale) {
-  int i;
-  if (len > (int)sizeof(frame_bytes)) len = (int)sizeof(frame_bytes);
-  for (i = 0; i < len; i++) frame_bytes[i] = *(const uint8_t *)svGetArrElemPtr1(bytes, i);
-  return mly_model_preload(frame_bytes, len, isn0, isn1, (unsigned)wscale);
-}
-
 /* Failed write-back of the frame's flow; returns the ended flow's ID, 0 when absent */
 unsigned mly_dpi_write_error(const svOpenArrayHandle bytes, int len) {
   mly_key_t key;

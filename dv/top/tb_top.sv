@@ -924,6 +924,7 @@ module tb_top;
       else if (name == "GAP_RECORDS") want = mly_dpi_counter(i) + longint'(overflow_gaps);
       else want = mly_dpi_counter(i);
       if (value != want) fail($sformatf("counter %s = %0d, expected %0d", name, value, want));
+      else if (value != 0) $display("counter %s = %0d, as the model counts", name, value);
     end
   endtask
 
@@ -1087,11 +1088,9 @@ module tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     verbose = $test$plusargs("verbose");
 
-    // Nothing in the specification says when an anomaly event is sent, and data outside the window
-    // is not defined, so neither is predicted
+    // The model does not post anomaly and queue-overflow events yet, so they are not checked
     event_tolerated[EVT_ANOMALY] = 1'b1;
     event_tolerated[EVT_QUEUE_OVERFLOW] = 1'b1;
-    counters_ignored.push_back("OOW_DATA");
 
     mac[0] = new(rx0_if, 0);
     mac[1] = new(rx1_if, 1);

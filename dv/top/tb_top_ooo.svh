@@ -124,6 +124,8 @@ task automatic test_fin_window();
   seg_send(1, 1, 0, 100);
   seg_acked(1, 1, 100);
   seg_send(1, 1, 99, 0, 8'h11);
+  seg_send(1, 1, 100 + 1024, 50);
+  expect_model_count("OOW_DATA", 1);
   seg_send(1, 1, 100 + 1024, 0, 8'h04);
   expect_model_count("OOW_RST", 1);
   seg_send(1, 1, 100 + 1023, 0, 8'h04);
@@ -132,9 +134,10 @@ task automatic test_fin_window();
   drain();
 endtask
 
-// A side whose peer has sent nothing since the handshake has no window yet, so only a FIN or an RST
-// exactly at rcv_nxt is taken
+// Until the peer has sent a segment after the handshake, its window counts as 65,535 shifted by its
+// scale (7 here), whatever the SYN-ACK advertised
 task automatic test_window_unseen();
+  int edge = 65535 * 128;
   configure();
   grant_credits(512);
   conn_new(2, 1'b0, 1, 32'h0a50_0002, 16'd41002, OOO_SERVER, 16'd80);
@@ -143,13 +146,22 @@ task automatic test_window_unseen();
   conn_send(2, STEP_ACK, 0);
   seg_send(2, 0, 0, 200, 8'h19);
   seg_acked(2, 0, 200);
-  seg_send(2, 0, 201, 0, 8'h04);
-  expect_model_count("OOW_FIN", 1);
+  conns[2].fin[0] = 1'b1;
+  expect_model_count("OOW_FIN", 0);
+  seg_send(2, 0, 201 + edge, 0, 8'h04);
   expect_model_count("OOW_RST", 1);
-  seg_send(2, 0, 200, 0, 8'h11);
-  seg_send(2, 0, 201, 0, 8'h04);
-  expect_model_count("OOW_FIN", 1);
+  seg_send(2, 0, 200 + edge, 0, 8'h04);
   expect_model_count("END_RST", 1);
+
+  // Payload that starts exactly one window ahead is dropped
+  conn_new(3, 1'b0, 0, 32'h0a50_0003, 16'd41003, OOO_SERVER, 16'd80);
+  conn_send(3, STEP_SYN);
+  conn_send(3, STEP_SYNACK);
+  conn_send(3, STEP_ACK, 0);
+  seg_send(3, 0, edge, 10);
+  expect_model_count("OOW_DATA", 1);
+  seg_send(3, 0, 0, 100);
+  seg_acked(3, 0, 100);
   drain();
 endtask
 
@@ -882,5 +894,66 @@ task automatic test_seg_prefix();
   seg_finish(1, 6);
   seg_counter("SEG_PREFIX_QUOTA", refused);
   if (refused == 0) fail("no allocation was refused by the prefix quota");
+  seg_done();
+endtask
+
+// A ninth range is dropped, and its bytes come out inside a gap once the other side acknowledges
+// past the hole
+task automatic test_ninth_range();
+  int size = 100;
+  configure();
+  grant_credits(2048);
+  ooo_setup();
+  conn_new(1, 1'b0, 0, 32'h0a67_0001, 16'd55001, OOO_SERVER, 16'd80);
+  conn_open(1);
+  seg_send(1, 0, 0, size);
+  seg_acked(1, 0, size);
+  for (int i = 1; i <= 9; i++) seg_send(1, 0, 2 * i * size, size);
+  expect_model_count("RANGE_DROP", 1);
+  for (int i = 1; i <= 8; i++) seg_send(1, 0, (2 * i - 1) * size, size);
+  seg_acked(1, 0, 17 * size);
+  seg_send(1, 0, 19 * size, size);
+  seg_acked(1, 0, 20 * size);
+  seg_send(1, 1, 0, 50);
+  seg_acked(1, 1, 50);
+  expect_model_count("GAP_RECORDS", 1);
+  drain();
+endtask
+
+// Errors on the segment port: no wrong byte is delivered, no block is lost, and every stream is
+// still covered once
+task automatic test_seg_errors();
+  bit [31:0] total;
+  bit [31:0] free_blocks;
+  longint unsigned read_errors;
+  longint unsigned write_errors;
+  int size = 300;
+  seg_setup();
+  reg_read("FREE_BLOCKS", total);
+  u_seg_mem.rd_err_permille = 30;
+  u_seg_mem.wr_err_permille = 30;
+  for (int c = 1; c <= 12; c++) begin
+    conn_new(c, 1'b0, c % 2, 32'h0a68_0000 | 32'(c), 16'(56000 + c), OOO_SERVER, 16'd80);
+    conn_open(c);
+    seg_send(c, 0, 0, size);
+    seg_acked(c, 0, size);
+    for (int k = 5; k > 1; k--) seg_send(c, 0, k * size, size);
+    seg_send(c, 0, 3 * size - 50, 100);
+    seg_send(c, 0, size, size);
+    seg_acked(c, 0, 6 * size);
+    seg_send(c, 0, 6 * size, size);
+    seg_acked(c, 0, 7 * size);
+    conn_send(c, STEP_ACK, 1);
+    conn_close(c);
+  end
+  seg_finish(1, 12);
+  u_seg_mem.rd_err_permille = 0;
+  u_seg_mem.wr_err_permille = 0;
+  seg_counter("SEG_RD_ERR", read_errors);
+  seg_counter("SEG_WR_ERR", write_errors);
+  if (read_errors + write_errors == 0) fail("no segment-port error was counted");
+  repeat (2000) @(negedge clk);
+  reg_read("FREE_BLOCKS", free_blocks);
+  if (free_blocks != total) fail($sformatf("%0d of %0d blocks free at the end", free_blocks, total));
   seg_done();
 endtask

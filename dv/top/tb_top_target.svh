@@ -2,19 +2,16 @@
 
 import "DPI-C" function int mly_t1_setup(
   input int flows,
-  input int table_log2,
   input int seed,
   input int packets,
   input int displace_pct
 );
 import "DPI-C" function int mly_t1_touched(input int flow);
-import "DPI-C" function int unsigned mly_t1_isn(
+import "DPI-C" function int mly_t1_handshake(
   input int flow,
-  input int dir
-);
-import "DPI-C" function int mly_t1_flow_frame(
-  input int flow,
-  output byte unsigned bytes[]
+  input int step,
+  output byte unsigned bytes[],
+  output int port
 );
 import "DPI-C" function int mly_t1_frame(
   input int n,
@@ -23,60 +20,11 @@ import "DPI-C" function int mly_t1_frame(
   output int flow
 );
 
-localparam int unsigned PRELOAD_WSCALE = 7;
-
-
-// Packet dir of the IPv4 frame in frame_buf: 1 when its sender is the hi endpoint of the key
-function automatic bit initiator_dir();
-  bit [31:0] src = {frame_buf[26], frame_buf[27], frame_buf[28], frame_buf[29]};
-  bit [31:0] dst = {frame_buf[30], frame_buf[31], frame_buf[32], frame_buf[33]};
-  bit [15:0] sport = {frame_buf[34], frame_buf[35]};
-  bit [15:0] dport = {frame_buf[36], frame_buf[37]};
-  return src > dst || (src == dst && sport > dport);
-endfunction
-
-// An established flow written into its home way, as table initialization would leave it after its
-// handshake
-task automatic preload_flow(int flow);
-  flow_rec_t rec = '0;
-  bit [KEY_W-1:0] key;
-  int unsigned h1;
-  int unsigned h2;
-  int len;
-  longint unsigned bucket;
-  int way;
-  longint unsigned addr;
-  len = mly_t1_flow_frame(flow, frame_buf);
-  void'(mly_dpi_frame_key(frame_buf, len, key, h1, h2));
-  void'(mly_dpi_preload(frame_buf, len, mly_t1_isn(flow, 0), mly_t1_isn(flow, 1), PRELOAD_WSCALE));
-  bucket = bucket_of(h1);
-  way = int'(h2 & 3);
-  rec.body.valid = 1'b1;
-  rec.body.gen = 1;
-  rec.body.state = FST_OPEN;
-  rec.body.key = flow_key_t'(key);
-  rec.body.ws_ok = 1'b1;
-  for (int d = 0; d < 2; d++) begin
-    rec.body.dirs[d].isn = mly_t1_isn(flow, d);
-    rec.body.dirs[d].rcv_nxt = mly_t1_isn(flow, d) + 1;
-    rec.body.dirs[d].hi_ack = mly_t1_isn(flow, d ^ 1) + 1;
-    rec.body.dirs[d].window = 16'hffff;
-    rec.body.dirs[d].wscale = 4'(PRELOAD_WSCALE);
-  end
-  rec.body.init_dir = initiator_dir();
-  addr = bucket * 256 + longint'(way % 2) * 128;
-  if (way < 2) begin
-    u_tab0_mem.poke_beat(addr, rec[511:0]);
-    u_tab0_mem.poke_beat(addr + 64, rec[1023:512]);
-  end else begin
-    u_tab1_mem.poke_beat(addr, rec[511:0]);
-    u_tab1_mem.poke_beat(addr + 64, rec[1023:512]);
-  end
-endtask
-
+localparam int unsigned HANDSHAKE_BATCH = 4096;
 
 // Target 1: established flows drawn uniformly, both directions at 64-byte frames, 400 ns memory.
-// The table and the model are preloaded with the flows that get packets.
+// Only the flows that get packets are set up, by handshakes in batches that the half-open table
+// holds, and the block places them in the table itself.
 task automatic test_target1(int seed);
   int flows = 65536;
   int packets = 20000;
@@ -104,8 +52,23 @@ task automatic test_target1(int seed);
   configure();
   config_write("WALK_INTERVAL", walk);
   grant_credits(65535);
-  touched = mly_t1_setup(flows, table_log2, seed, packets, displace);
-  for (int f = 0; f < flows; f++) if (mly_t1_touched(f) != 0) preload_flow(f);
+  touched = mly_t1_setup(flows, seed, packets, displace);
+  begin
+    int batch[$];
+    for (int f = 0; f < flows; f++) begin
+      if (mly_t1_touched(f) != 0) batch.push_back(f);
+      if (batch.size() == HANDSHAKE_BATCH || (f == flows - 1 && batch.size() > 0)) begin
+        for (int step = 0; step < 3; step++)
+          foreach (batch[i]) begin
+            int port;
+            int len = mly_t1_handshake(batch[i], step, frame_buf, port);
+            send_frame(port, batch[i], len, 0);
+          end
+        batch.delete();
+      end
+    end
+  end
+  drain();
   $display("target1: %0d flows drawn in %0d buckets, %0d of them get packets, walk interval %0d",
            flows, 1 << table_log2, touched, walk);
 

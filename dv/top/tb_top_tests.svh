@@ -880,6 +880,8 @@ task automatic run_test(string name, int seed);
     "seg_pressure": test_seg_pressure();
     "seg_quota": test_seg_quota();
     "seg_prefix": test_seg_prefix();
+    "ninth_range": test_ninth_range();
+    "seg_errors": test_seg_errors();
     default: $fatal(1, "unknown test %s", name);
   endcase
   finish_test();
