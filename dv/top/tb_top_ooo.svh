@@ -137,7 +137,7 @@ endtask
 // Until the peer has sent a segment after the handshake, its window counts as 65,535 shifted by its
 // scale (7 here), whatever the SYN-ACK advertised
 task automatic test_window_unseen();
-  int edge = 65535 * 128;
+  int right_edge = 65535 * 128;
   configure();
   grant_credits(512);
   conn_new(2, 1'b0, 1, 32'h0a50_0002, 16'd41002, OOO_SERVER, 16'd80);
@@ -148,9 +148,9 @@ task automatic test_window_unseen();
   seg_acked(2, 0, 200);
   conns[2].fin[0] = 1'b1;
   expect_model_count("OOW_FIN", 0);
-  seg_send(2, 0, 201 + edge, 0, 8'h04);
+  seg_send(2, 0, 201 + right_edge, 0, 8'h04);
   expect_model_count("OOW_RST", 1);
-  seg_send(2, 0, 200 + edge, 0, 8'h04);
+  seg_send(2, 0, 200 + right_edge, 0, 8'h04);
   expect_model_count("END_RST", 1);
 
   // Payload that starts exactly one window ahead is dropped
@@ -158,7 +158,7 @@ task automatic test_window_unseen();
   conn_send(3, STEP_SYN);
   conn_send(3, STEP_SYNACK);
   conn_send(3, STEP_ACK, 0);
-  seg_send(3, 0, edge, 10);
+  seg_send(3, 0, right_edge, 10);
   expect_model_count("OOW_DATA", 1);
   seg_send(3, 0, 0, 100);
   seg_acked(3, 0, 100);
