@@ -244,7 +244,10 @@ package mly_host_bfm_pkg;
       vif.penable = 1'b1;
       do @(posedge vif.clk); while (!vif.pready);
       rdata = vif.prdata;
-      if (vif.pslverr) slverr_count++;
+      if (vif.pslverr) begin
+        slverr_count++;
+        $display("APB error: %s of address %h", write ? "write" : "read", 16'(address));
+      end
       @(negedge vif.clk);
       vif.psel = 1'b0;
       vif.penable = 1'b0;

@@ -913,10 +913,14 @@ module tb_top;
     return 1'b0;
   endfunction
 
+  // +counters=N checks only the first N counters, for a build whose register block does not serve
+  // the later ones yet
   task automatic check_counters();
     longint unsigned value;
     longint unsigned want;
-    for (int i = 0; i < int'(NUM_COUNTERS); i++) begin
+    int count = int'(NUM_COUNTERS);
+    void'($value$plusargs("counters=%d", count));
+    for (int i = 0; i < count; i++) begin
       string name = mly_dpi_counter_name(i);
       if (counter_ignored(name)) continue;
       counter_read(i, value);

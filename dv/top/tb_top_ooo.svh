@@ -78,7 +78,10 @@ function automatic void conn_in_bucket(int c, longint unsigned bucket, bit [31:0
   end while (bucket_of(h1) != bucket);
 endfunction
 
+// How many segments reach the out-of-order path depends on when the hand-back comes, so the
+// count is not predicted
 function automatic void ooo_setup();
+  counters_ignored.push_back("OOO_SEGMENTS");
   overflow_ok = 1'b0;
   stream_compare = 1'b1;
   seen_on = 1'b1;
