@@ -224,6 +224,7 @@ package mly_pkg;
     logic loc_valid;
     bucket_t bucket;
     way_t way;
+    logic [TS_W-1:0] ts;
   } icmd_t;
 
   // Half-open annotation from mly_embr
@@ -726,7 +727,7 @@ package mly_pkg;
     CNT_SEG_EVICT,
     CNT_SEG_RD_ERR,
     CNT_SEG_WR_ERR,
-    CNT_HOLE_TIMEOUT,
+    CNT_HOLE_EXPIRED,
     CNT_END_FIN,
     CNT_END_RST,
     CNT_END_IDLE,
