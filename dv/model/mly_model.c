@@ -1454,7 +1454,7 @@ void mly_model_age(uint64_t ts) {
         if (f->dirs[rdir].nranges && timed_out(now, f->dirs[rdir].hole_since, m.cfg.hole_timeout)) {
           dir_t *d = &f->dirs[rdir];
           uint64_t to = d->ranges[0].start;
-          m.counters[MLY_CNT_HOLE_TIMEOUT]++;
+          m.counters[MLY_CNT_HOLE_EXPIRED]++;
           gap(&fr, rdir, d->off_nxt, to - d->off_nxt, ts, 0);
           set_rcv_to(d, to);
           release(&fr, rdir, ts, 0);

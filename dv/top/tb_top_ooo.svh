@@ -490,7 +490,7 @@ task automatic test_age_kinds();
     repeat (400) @(negedge clk);
     keepalive(99, ts);
   end
-  expect_model_count("HOLE_TIMEOUT", 2);
+  expect_model_count("HOLE_EXPIRED", 2);
   expect_model_count("END_IDLE", 2);
   expect_model_count("END_FIN", 1);
   drain();
