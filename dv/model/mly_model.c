@@ -570,14 +570,53 @@ static void flush_ranges(fref_t *fr, int rdir, uint64_t ts) {
   }
 }
 
-static unsigned blocks_used(const flow_t *f) {
-  unsigned blocks = 0;
-  int rdir;
+/* Slices of 256 stream bytes that hold a buffered byte of a direction, counting [lo, hi) as buffered
+   too. The window base is rounded down to 256, so slices are aligned on stream offsets. */
+static unsigned slices_of(const dir_t *d, uint64_t lo, uint64_t hi) {
+  uint64_t starts[MLY_MAX_RANGES + 1];
+  uint64_t stops[MLY_MAX_RANGES + 1];
+  int n = 0;
   int i;
-  for (rdir = 0; rdir < 2; rdir++)
-    for (i = 0; i < f->dirs[rdir].nranges; i++)
-      blocks += (unsigned)((f->dirs[rdir].ranges[i].stop - f->dirs[rdir].ranges[i].start + 255) / 256);
-  return blocks;
+  unsigned slices = 0;
+  int64_t last = -1;
+  for (i = 0; i < d->nranges; i++) {
+    if (hi > lo && lo < d->ranges[i].start && n == i) {
+      starts[n] = lo;
+      stops[n++] = hi;
+    }
+    starts[n] = d->ranges[i].start;
+    stops[n++] = d->ranges[i].stop;
+  }
+  if (hi > lo && n == d->nranges) {
+    starts[n] = lo;
+    stops[n++] = hi;
+  }
+  for (i = 0; i < n; i++) {
+    int64_t first = (int64_t)(starts[i] / 256);
+    int64_t final = (int64_t)((stops[i] - 1) / 256);
+    if (first <= last) first = last + 1;
+    if (final >= first) slices += (unsigned)(final - first + 1);
+    if (final > last) last = final;
+  }
+  return slices;
+}
+
+/* Blocks a flow holds: its reassembly record, an index block per buffering direction and a data
+   block per slice, with [lo, hi) of direction rdir counted as buffered */
+static unsigned blocks_held(const flow_t *f, int rdir, uint64_t lo, uint64_t hi) {
+  unsigned blocks = 0;
+  int x;
+  for (x = 0; x < 2; x++) {
+    const dir_t *d = &f->dirs[x];
+    int with = x == rdir && hi > lo;
+    if (d->nranges || with) blocks += 1 + slices_of(d, with ? lo : 0, with ? hi : 0);
+  }
+  return blocks ? blocks + 1 : 0;
+}
+
+static void quota_drop(flow_t *f) {
+  m.counters[MLY_CNT_QUOTA_DROP]++;
+  anomaly(f, MLY_ANOM_QUOTA);
 }
 
 static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *bytes, uint32_t len, int fin,
@@ -600,10 +639,25 @@ static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *byt
     m.counters[MLY_CNT_RETRANS_TRIM]++;
     return;
   }
-  if (m.cfg.quota_flow && start > d->off_nxt && blocks_used(f) >= m.cfg.quota_flow) {
-    m.counters[MLY_CNT_QUOTA_DROP]++;
-    anomaly(f, MLY_ANOM_QUOTA);
-    return;
+  /* At quota, a segment from the lowest buffered range on is dropped before the out-of-order path.
+     Beyond the hole, a segment must fit in the 64 slices of the window and get every block it needs,
+     or it keeps none. The hole filler needs no block. */
+  if (start > d->off_nxt) {
+    unsigned held = blocks_held(f, rdir, 0, 0);
+    unsigned need = blocks_held(f, rdir, start, stop);
+    if (m.cfg.quota_flow && held >= m.cfg.quota_flow && d->nranges && start >= d->ranges[0].start) {
+      quota_drop(f);
+      return;
+    }
+    if (stop > (d->off_nxt & ~(uint64_t)255) + 64 * 256) {
+      quota_drop(f);
+      return;
+    }
+    if (m.cfg.quota_flow && need > held && need > m.cfg.quota_flow) {
+      m.counters[MLY_CNT_SEG_FLOW_QUOTA]++;
+      quota_drop(f);
+      return;
+    }
   }
   if (start < d->off_nxt) {
     bytes += d->off_nxt - start;
