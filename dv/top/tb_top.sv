@@ -309,6 +309,7 @@ module tb_top;
   longint unsigned frame_end[longint unsigned];
   longint unsigned latency_of[longint unsigned];
   int records_checked = 0;
+  int records_unchecked = 0;
   int events_checked = 0;
   int skipped_expected = 0;
 
@@ -661,6 +662,15 @@ module tb_top;
         collect_model();
         while (host.records.size() > 0) check_record(host.records.pop_front());
         while (host.events.size() > 0) check_event(host.events.pop_front());
+      end else if (mac[0] != null) begin
+        // Without the scoreboard, frames taken and records seen still count as progress
+        for (int p = 0; p < 2; p++)
+        while (mac[p].done.size() > 0) begin
+          void'(mac[p].done.pop_front());
+          last_progress = cycle;
+        end
+        if (host.records.size() != records_unchecked) last_progress = cycle;
+        records_unchecked = host.records.size();
       end
     end
   end

@@ -80,6 +80,12 @@ endfunction
 
 // How many segments reach the out-of-order path depends on when the hand-back comes, so the
 // count is not predicted
+// After reset the half-open table clears its sets for 16,384 cycles and holds the descriptors
+// meanwhile. Runs that time frames against the block wait for it.
+task automatic settle_after_reset();
+  repeat (HO_SWEEP_CYCLES + 1000) @(negedge clk);
+endtask
+
 function automatic void ooo_setup();
   counters_ignored.push_back("OOO_SEGMENTS");
   overflow_ok = 1'b0;
@@ -472,6 +478,7 @@ task automatic test_age_kinds();
   void'(mly_dpi_set("AGE_EACH_FRAME", 1));
   grant_credits(2048);
   ooo_setup();
+  settle_after_reset();
   conn_new(1, 1'b0, 0, 32'h0a60_0001, 16'd51001, OOO_SERVER, 16'd80);
   conn_open(1);
   seg_send(1, 0, 0, 300);
@@ -510,6 +517,7 @@ task automatic test_age_miss();
   config_write("IDLE_TIMEOUT", 500);
   grant_credits(2048);
   ooo_setup();
+  settle_after_reset();
   conn_in_bucket(1, bucket, 32'h0a61_0000);
   conn_open(1);
   seg_send(1, 0, 0, 200);
