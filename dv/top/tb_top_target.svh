@@ -42,9 +42,10 @@ task automatic test_target1(int seed);
   void'($value$plusargs("packets=%d", packets));
   void'($value$plusargs("displace=%d", displace));
   void'($value$plusargs("walk=%d", walk));
-  table_log2 = 4;
-  table_log2_run = 18;
-  void'($value$plusargs("table_log2=%d", table_log2_run));
+  // The scaled run initializes its whole table. +grow=N initializes 16 buckets and then grows the
+  // table to 2**N buckets, for sizes whose initialization takes too long to simulate.
+  table_log2 = 16;
+  if ($value$plusargs("grow=%d", table_log2_run)) table_log2 = 4;
   pace_limit = 0;
   u_tab0_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
   u_tab1_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
@@ -127,8 +128,8 @@ task automatic test_target4();
   void'($value$plusargs("quota=%d", quota));
   mode_pickup = 1;
   pace_limit = 0;
-  table_log2 = 4;
-  table_log2_run = 16;
+  table_log2 = 12;
+  void'($value$plusargs("table_log2=%d", table_log2));
   u_tab0_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
   u_tab1_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
   u_seg_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
