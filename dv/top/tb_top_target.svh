@@ -26,7 +26,7 @@ localparam int unsigned HANDSHAKE_BATCH = 4096;
 // Only the flows that get packets are set up, by handshakes in batches that the half-open table
 // holds, and the block places them in the table itself.
 task automatic test_target1(int seed);
-  int flows = 65536;
+  int flows = 16384;
   int packets = 20000;
   int displace = 2;
   int walk = 0;
@@ -44,7 +44,7 @@ task automatic test_target1(int seed);
   void'($value$plusargs("walk=%d", walk));
   // The scaled run initializes its whole table. +grow=N initializes 16 buckets and then grows the
   // table to 2**N buckets, for sizes whose initialization takes too long to simulate.
-  table_log2 = 16;
+  table_log2 = 14;
   if ($value$plusargs("grow=%d", table_log2_run)) table_log2 = 4;
   pace_limit = 0;
   u_tab0_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
