@@ -360,12 +360,12 @@ module tb_top;
   endfunction
 
   // Model feed: frames in the order their last beats were taken, rx0 first within a cycle
-  function automatic void feed_frame(int port, mly_frame frame);
+  function automatic void feed_frame(int port, mly_frame frame, bit to_model = 1'b1);
     longint unsigned bucket;
     for (int i = 0; i < frame.bytes.size() && i < MODEL_BUF_BYTES; i++)
     frame_buf[i] = frame.bytes[i];
-    mly_dpi_frame(port, frame.ts, int'(frame.status), frame_buf, frame.bytes.size());
-    if (flow_of_key_on) note_flow_of_key(frame.bytes.size());
+    if (to_model) mly_dpi_frame(port, frame.ts, int'(frame.status), frame_buf, frame.bytes.size());
+    if (to_model && flow_of_key_on) note_flow_of_key(frame.bytes.size());
     if (frame_bucket(frame.bytes.size(), bucket)) begin
       longint unsigned slot = bucket * 2 + longint'(port);
       bucket_last_port[bucket] = port;
@@ -663,12 +663,10 @@ module tb_top;
         while (host.records.size() > 0) check_record(host.records.pop_front());
         while (host.events.size() > 0) check_event(host.events.pop_front());
       end else if (mac[0] != null) begin
-        // Without the scoreboard, frames taken and records seen still count as progress
+        // Without the scoreboard, frames still free their flows and buckets for the next frame,
+        // and frames taken and records seen count as progress
         for (int p = 0; p < 2; p++)
-        while (mac[p].done.size() > 0) begin
-          void'(mac[p].done.pop_front());
-          last_progress = cycle;
-        end
+        while (mac[p].done.size() > 0) feed_frame(p, mac[p].done.pop_front(), 1'b0);
         if (host.records.size() != records_unchecked) last_progress = cycle;
         records_unchecked = host.records.size();
       end
