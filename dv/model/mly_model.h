@@ -158,6 +158,7 @@ typedef struct {
 
   /* Model options, not registers */
   int reasm_model;
+  int age_each_frame;
 } mly_cfg_t;
 
 /* Parsed frame */
@@ -202,6 +203,8 @@ void mly_model_table_init(void);
 void mly_model_frame(int port, uint64_t ts, unsigned status, const uint8_t *bytes, int len);
 void mly_model_command(const uint8_t *beats, int nbeats);
 void mly_model_age(uint64_t ts);
+void mly_model_ho_sweep(uint64_t ts);
+unsigned mly_model_ho_occupancy(void);
 void mly_model_read_error(void);
 uint32_t mly_model_flow_of(const mly_key_t *key);
 uint32_t mly_model_write_error(const mly_key_t *key);

@@ -142,6 +142,12 @@ void mly_dpi_age(unsigned long long ts) { mly_model_age(ts); }
 
 void mly_dpi_read_error(void) { mly_model_read_error(); }
 
+unsigned mly_dpi_last_flow_id(void) { return mly_model_last_flow_id(); }
+
+void mly_dpi_ho_sweep(unsigned long long ts) { mly_model_ho_sweep(ts); }
+
+unsigned mly_dpi_ho_occupancy(void) { return mly_model_ho_occupancy(); }
+
 /* Key of a frame for the calls below; returns 0 when the frame forms no key */
 static int key_of_frame(const svOpenArrayHandle bytes, int len, mly_key_t *key) {
   mly_desc_t d;
