@@ -390,20 +390,22 @@ unsigned mly_model_parse(const uint8_t *f, int len, unsigned status, mly_desc_t 
 
 /* Canonical key: lo endpoint has the lower address, or the lower port */
 void mly_model_key(const mly_desc_t *d, mly_key_t *k, int *dir) {
-  int c = memcmp(d->src, d->dst, 16);
+  /* An IPv6 routing header with segments left keys on its final destination */
+  const uint8_t *dst = d->ipv6 ? d->final_dst : d->dst;
+  int c = memcmp(d->src, dst, 16);
   int src_is_hi = c > 0 || (c == 0 && d->sport > d->dport);
   memset(k, 0, sizeof(*k));
   k->ipv6 = d->ipv6;
   k->proto = d->proto;
   k->vid = d->vid;
   if (src_is_hi) {
-    memcpy(k->addr_lo, d->dst, 16);
+    memcpy(k->addr_lo, dst, 16);
     memcpy(k->addr_hi, d->src, 16);
     k->port_lo = d->dport;
     k->port_hi = d->sport;
   } else {
     memcpy(k->addr_lo, d->src, 16);
-    memcpy(k->addr_hi, d->dst, 16);
+    memcpy(k->addr_hi, dst, 16);
     k->port_lo = d->sport;
     k->port_hi = d->dport;
   }

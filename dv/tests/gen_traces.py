@@ -285,27 +285,37 @@ def ones_complement(data):
     return ~total & 0xffff
 
 
+ROUTING_HOP = "2001:db8:1ff::1"
+
+
 def routed(frame, header, right=True):
     """Puts a routing header after the IPv6 header and sets the TCP or UDP checksum over a pseudo-header
-    whose destination is the final one (or, with right=False, the IPv6 destination)."""
+    whose destination is the final one (or, with right=False, the IPv6 destination). With segments left,
+    the frame's own destination becomes the routing header's final address and the IPv6 header names a
+    hop, so both directions of a connection keep their endpoints."""
     ip = frame[IPv6]
     upper = ip.payload.copy()
     upper.chksum = 0
-    packet = Ether(src=frame[Ether].src, dst=frame[Ether].dst) / IPv6(src=ip.src, dst=ip.dst) / header / upper
+    hop = ip.dst
+    if header.segleft:
+        addresses = list(header.addresses)
+        last = len(addresses) - 1 if header.type == 0 else 0
+        hop = addresses[1] if len(addresses) > 1 and last == 0 else (addresses[0] if last else ROUTING_HOP)
+        addresses[last] = ip.dst
+        header.addresses = addresses
+    packet = Ether(src=frame[Ether].src, dst=frame[Ether].dst) / IPv6(src=ip.src, dst=hop) / header / upper
     packet = Ether(bytes(packet))
     rh = packet[IPv6].payload
     final = ip.dst
-    if rh.segleft:
-        final = rh.addresses[-1] if rh.type == 0 else rh.addresses[0]
     layer = rh.payload
     data = bytes(layer)
-    pseudo = (inet_pton(socket.AF_INET6, ip.src) + inet_pton(socket.AF_INET6, final if right else ip.dst) +
+    pseudo = (inet_pton(socket.AF_INET6, ip.src) + inet_pton(socket.AF_INET6, final if right else hop) +
               len(data).to_bytes(4, "big") + bytes(3) + bytes([rh.nh]))
     check = ones_complement(pseudo + data) or 0xffff
     if right:
         # Scapy takes the same final destination for these routing types
         assert check == in6_chksum(rh.nh, layer, data)
-    elif final != ip.dst:
+    elif final != hop:
         # The two destinations must not give the same sum, or the frame would not be malformed
         assert check != in6_chksum(rh.nh, layer, data)
     layer.chksum = check
