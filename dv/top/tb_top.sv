@@ -621,6 +621,10 @@ module tb_top;
     foreach (expected_events[i]) begin
       event_body_t w = listed_fields(expected_events[i].body);
       if (w.etype == s.etype && w.flow_id == s.flow_id && w.tag == s.tag && w.reason == s.reason) begin
+        // The model does not see queue overflow, so a gap it caused may raise the gap-sent flag
+        if (overflow_ok && overflow_gaps > 0 && s.etype == EVT_FLOW_END) begin
+          w.anomalies[ANOM_GAP] = s.anomalies[ANOM_GAP];
+        end
         if (w != s)
           fail($sformatf(
                "event type %0d flow %08h: fields differ (seen %h, expected %h)",
