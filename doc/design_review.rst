@@ -22,22 +22,26 @@ run that covers it. A row whose test does not exist yet says so.
      - high
      - mly_sbuf holds a read or a second write of a line until the line's write is answered, and
        frees a block or refills a stack line only after that answer.
-     - not written yet, because mly_sbuf is not built
+     - ``make unit U=sbuf`` (every run: reads, compares and output reads right behind unanswered
+       writes of the same lines, with a memory model that answers writes late); no top-level run,
+       because the out-of-order path does not yet keep its bytes in segment memory
    * - 2
      - A hole is filled with eight ranges behind it, and the next in-order segment reaches mly_out
        ahead of the released ranges because the two took different paths.
      - high
      - Everything mly_reasm produces returns through the owning engine on one ordered channel, and the
        engine has a single output queue.
-     - ``make unit U=tcpt`` run ``reasm`` (return channel into the single output queue); the
-       top-level test with eight ranges needs mly_reasm and is not written yet
+     - ``make unit U=tcpt`` run ``reasm`` (return channel into the single output queue); ``make unit
+       U=top`` run ``ooo_ranges`` (a known failure: the released ranges leave as one record per frame
+       where the model expects one merged record)
    * - 3
      - The hole filler is the flow's only descriptor in flight. It retires, the cell drains with the
        old ``rcv_nxt``, and the hand-back arrives at a freed or reused cell.
      - high
      - mly_reasm retires through the engine, which applies the hand-back before it forwards the
        retire.
-     - ``make unit U=tcpt`` run ``reasm`` (hand-back before retire, count mismatch)
+     - ``make unit U=tcpt`` run ``reasm`` (hand-back before retire, count mismatch); ``make unit
+       U=reasm`` run ``handback``; ``make unit U=top`` run ``handback``
    * - 4
      - A full bucket replaces a flow whose latest record is in the cache. Its later write-back
        overwrites the new flow.
@@ -75,23 +79,24 @@ run that covers it. A row whose test does not exist yet says so.
      - high
      - The record is one 256-byte block allocated on demand, pointed to by the flow record and charged
        to the quota.
-     - elaboration-time size check of ``rrec_t`` in ``mly_top`` (``make lint``); the quota test needs
-       mly_sbuf and is not written yet
+     - elaboration-time size check of ``rrec_t`` in ``mly_top`` (``make lint``); ``make unit U=top``
+       run ``seg_quota`` (a known failure: the out-of-order path does not allocate blocks yet)
    * - 9
      - Every visit of a flow with a hole loads its reassembly record, which exceeds the segment port
        under target 4 and breaks target 2 for a cache hit whose reverse direction has a hole.
      - high
      - The flow record keeps a per-direction summary and the record is loaded only for segments that
        add, compare or release bytes.
-     - the engine's summary rules are in ``make unit U=tcpt``; the target 4 run needs mly_reasm and is
-       not written yet
+     - the engine's summary rules are in ``make unit U=tcpt``; ``make unit U=top`` run
+       ``hole_latency`` (43 cycles against 64); the ``target4`` run is a known failure
    * - 10
      - Releasing a long range walks a chain of blocks one round trip each, overrunning the packet
        store.
      - high
      - Each direction has an index block mapping every 256-byte slice of its window to its data
        block.
-     - not written yet, because mly_reasm is not built
+     - ``make unit U=top`` run ``long_release`` (a known failure: the index block is not built, and
+       the range is released from packet-store frames)
    * - 11
      - A flow outside its home way, and every new flow, need a second dependent table read.
      - medium
@@ -137,7 +142,8 @@ run that covers it. A row whose test does not exist yet says so.
        payload behind a full quota.
      - high
      - At quota only segments that start beyond the lowest hole are dropped.
-     - rule in mly_tcpt; no test yet, because the quota comes from mly_sbuf, which is not built
+     - rule in mly_tcpt, and ``make unit U=reasm`` run ``quota``; no top-level run, because the
+       out-of-order path does not charge segment blocks yet
    * - R2-5
      - A new connection on the ports of a closed one hits the old record and its data is trimmed as
        already delivered.
@@ -151,4 +157,5 @@ run that covers it. A row whose test does not exist yet says so.
      - high
      - The record stays in the table marked ending, the command retires, and the age walk retries; such
        records are never replaced.
-     - ``make unit U=tcpt`` run ``qfull``; the retry needs mly_age, which is not built
+     - ``make unit U=tcpt`` run ``qfull``; ``make unit U=age`` (retries of ending flows); ``make unit
+       U=top`` runs ``aging`` and ``age_miss``

@@ -6,13 +6,16 @@ and hands each flow's bytes to 16 host queues as ordered data records, on one 36
 written in SystemVerilog for an ASIC and verified with Verilator.
 
 ```
- rx0 -> mly_parse --+--> mly_pstore (packet store, 64 KiB) <-------------------+
-                    |                                                         |
- rx1 -> mly_parse --+--> mly_key --> mly_embr --> mly_ctxm <--> mly_tcpt x4 --> mly_out --> out
-                          ^            (half-     |   ^   (context   (engines)      ^  (16 queues,
-                          |            open)      |   |   manager)                  |   credits)
- cmd/evt <--> mly_host ---+                     mly_ftab                         credits
-                                               tab0   tab1 (flow table in HBM)
+ rx0 -> mly_parse --+--> mly_pstore (packet store, 64 KiB) <-------------------------+
+                    |                                                               |
+ rx1 -> mly_parse --+--> mly_key --> mly_embr --> mly_ctxm <--> mly_tcpt x4 ----------+--> mly_out --> out
+                          ^            (half-     |   ^   (context   (engines)   ^    |   (16 queues,
+                          |            open)      |   |   manager)       |       |    |    credits)
+ cmd/evt <--> mly_host ---+                     mly_ftab               mly_reasm  |    |
+                 ^                             tab0   tab1          (out-of-order)|    |
+                 |                         (flow table in HBM)                    |    |
+              mly_age (age walk, flush) ------> mly_ftab             mly_sbuf <---+----+
+                                                                 (segment memory, seg port)
  APB <--> mly_csr (registers and counters of every unit)
 ```
 
@@ -25,17 +28,19 @@ the registers through `include/mly_regs.h`.
 
 | feature | state |
 |---|---|
-| Ethernet with up to two VLAN tags, IPv4 with options, IPv6 with extension headers, TCP options, UDP, all checks at line rate (mly_parse) | built, unit tested |
+| Ethernet with up to two VLAN tags, IPv4 with options, IPv6 with extension headers, TCP options, UDP, all checks at line rate; IPv6 flows keyed on a routing header's final destination (mly_parse) | built, unit tested |
 | Canonical flow key, two keyed hashes, merge of both directions and commands (mly_key) | built, unit tested |
 | 65,536-entry half-open table with SYN-flood eviction rules and shrinking timeout (mly_embr) | built, unit tested |
-| Packet store of 1,024 linked 64-byte cells (mly_pstore) | built, unit tested |
-| Flow table with hint array, four ways on two ports, serialized buckets, bad-place table (mly_ftab) | built, unit tested |
-| Context manager with in-flight table, transaction memory and context cache (mly_ctxm) | built, unit tested |
-| Four TCP/UDP engines with in-order path, window checks, actions and commands (mly_tcpt) | built, unit tested |
-| Output with 16 queues, credits, fill marks and cell limits (mly_out) | built, unit tested |
+| Packet store of 1,024 linked 64-byte cells with two readers (mly_pstore) | built, unit tested |
+| Flow table with hint array, four ways on two ports, serialized buckets, bad places per bucket with a full-table filter (mly_ftab) | built, unit tested |
+| Context manager with in-flight table, transaction memory, context cache, retry of signature collisions and write-back credits (mly_ctxm) | built, unit tested |
+| Four TCP/UDP engines in four pipeline stages, with in-order path, window checks, actions, commands and anomaly events (mly_tcpt) | built, unit tested |
+| Out-of-order reassembly (mly_reasm) | built in a reduced form: up to eight ranges per direction kept in their packet-store frames, first-wins only, no segment memory (see known issues); unit tested, at the top level |
+| Segment buffer with write ordering, free-block stack, quotas and eviction (mly_sbuf) | built, unit tested; wired to the seg port but idle, because mly_reasm sends it no request yet |
+| Age walk, idle and closed timeouts, hole-timeout commands and flush (mly_age) | built, unit tested, at the top level |
+| Output with 16 queues, credits, fill marks, cell limits and queue-overflow events (mly_out) | built, unit tested |
 | Registers with atomic 64-bit counters (mly_csr) | built, unit tested |
-| Host command and event streams (mly_host) | built, unit tested |
-| Out-of-order reassembly (mly_reasm), segment buffer (mly_sbuf), aging (mly_age) | not built |
+| Host command and event streams, command merge with the age walk, flow ends counted by reason (mly_host) | built, unit tested |
 
 ## Building and testing
 
@@ -49,108 +54,139 @@ make lint elab test mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build; waivers with reasons in `rtl/mly.vlt` |
 | `make elab` | Yosys reads the design and fails on latches, combinational loops, undriven or multiply driven nets |
-| `make test` | every unit testbench in `dv/unit/` and the top-level testbench in `dv/top/`, on fixed seeds |
-| `make unit U=<unit>` | one testbench |
+| `make test` | every unit testbench in `dv/unit/` and the top-level testbench in `dv/top/`, on fixed seeds, built and run in parallel within `JOBS` |
+| `make unit U=<unit>` | one testbench (`RUNS=<file>` takes another list of runs) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL |
+| `make targets` | the full-size target runs of `dv/top/runs_targets` (outside CI) |
 | `make model` | the Murphi models of the context protocol (outside CI) |
-| `make synth UNIT=<module>`, `make pnr UNIT=<module>` | the OpenROAD flow on one unit (outside CI) |
+| `make synth [UNIT=<module>]` | the OpenROAD flow's synthesis of `mly_top` or one unit at full size, then slow-corner timing of the netlist (outside CI) |
+| `make pnr UNIT=<module>` | layout of one unit (outside CI) |
 
 ## Measured results
 
-Every figure below was printed by the named make target in this landing. Target 4 needs the
-out-of-order path and was not measured.
+Every figure below was printed by the named make target in this landing, unless the row says
+otherwise.
 
 | figure | requirement | measured | make target (run) |
 |---|---|---|---|
-| Target 1, scaled: 1,024 flows, 20,000 frames of 64 bytes over both inputs, in order, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.827 frames per cycle, input never held off | `make unit U=top` (`+test=throughput`) |
-| Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 42 cycles | `make unit U=top` (`+test=latency`) |
-| Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 210 cycles | 196 cycles | `make unit U=top` (`+test=latency`) |
-| Target 2: first segment of a new flow (insert), 144-cycle memory | 210 cycles | 194 cycles | `make unit U=top` (`+test=latency`) |
-| Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections (SYN-ACK 10 us after its SYN) | 99 % delivered byte-exact | 1,999 of 2,000 delivered; the miss is printed | `make unit U=top` (`+test=syn_flood`) |
+| Target 1, scaled: 1,024 flows, 20,000 frames of 64 bytes over both inputs, in order, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.827 frames per cycle, input never held off; the cache holds these flows, so this is not target 1 | `make unit U=top` (`+test=throughput`) |
+| Target 1 as stated (1,000,000 flows, 2 % displaced) | 0.827 frames per cycle, input held off at most 16 beats | not met: the scaled run `target1` stops with rx0 held off (see known issues) | `make unit U=top` (`+test=target1`) |
+| Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 43 cycles | `make unit U=top` (`+test=latency`) |
+| Target 2: cache hit whose reverse direction has a hole | 64 cycles | 43 cycles | `make unit U=top` (`+test=hole_latency`) |
+| Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 197 cycles | `make unit U=top` (`+test=latency`) |
+| Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 195 cycles | `make unit U=top` (`+test=latency`) |
+| Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 2,000 of 2,000 | `make unit U=top` (`+test=syn_flood`) |
+| Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000 in a run by hand before this landing's merge | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
+| Input hold-off during target 3 | at most 16 beats | 75 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
+| Target 4 | 99 % of legitimate flows byte-exact | not met: 0 of 40 in the scaled run (see known issues) | `make unit U=top` (`+test=target4`) |
 | Flow-table lookups at full size: 1,000,000 flows in 4 Mi buckets, 0.83 offered per cycle, 144-cycle memory | 0.827 per cycle, 119 in flight | 0.829 per cycle, 131.7 in flight on average (161 at most), 2.151 beats per lookup | `make unit U=ftab` (`+test=full_size`) |
-| Flow-table lookups at 0.83 offered per cycle, 2,000 flows in 8 Ki buckets | 0.827 per cycle, 119 in flight | 0.823 per cycle, 130.0 in flight on average (149 at most), 2.157 beats per lookup | `make unit U=ftab` (run 11) |
-| Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7, miss 10; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
+| Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
-| Output latency, descriptor accepted to first beat, store latency 1 | | 8 cycles | `make unit U=out` (run 5) |
-| Engine latency, dispatch to output descriptor | | 3 cycles | `make unit U=tcpt` (run 16) |
-| Parser latency, last beat to descriptor | | 8 cycles | `make unit U=parse` (run 1) |
-| Murphi message model of context ownership | no error | 5,181,657 states, no error, 51 s | `make model` |
-| Murphi cycle model of the lookup pipeline | no error | 811,717 states, no error, 43 s | `make model` |
-| Unit and top-level test runs | all pass | 151 pass; 5 top-level runs fail and are listed below | `make test` |
-| Mutants (deliberate test bugs, one-line, each on a copy) | 30 killed, at most two waived | 28 killed, 2 waived as equivalent (M001, M008), none survived | `make mutants` |
+| Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
+| Unit and top-level test runs | all pass | 19 top-level runs fail and are listed below; every other run passes | `make test` |
+| Murphi message model and cycle model of the context protocol | no error | not run in this landing (the models did not change) | `make model` |
 
-No synthesis or layout of the whole block was run in this landing. One parser instance was
-synthesized for ASAP7 at the slow corner without placement while it was written: 181,061 cells,
-+242 ps worst setup slack (on the `dp_enable` to `o_rx_tready` path) and +751 ps worst
-register-to-register slack. No make target repeats that run.
+### Synthesis
+
+No synthesis of the whole block was run: the machine's 23 GB were shared with the other builds of
+this landing, and one large unit took up to 45 minutes. Units were synthesized one at a time at full
+size with `syn/config.mk` and `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate
+maximum and minimum delays of 1,111 ps and 20 ps on every port), and the netlist was timed at the
+slow corner before placement. Port-to-port paths of a unit run get only 506 ps, so the
+register-to-register column is the one that holds inside the block.
+
+| unit | cells | area (um2) | worst slack (ps) | register to register (ps) | make target |
+|---|---|---|---|---|---|
+| mly_parse (one instance, before this landing's parser changes) | 181,498 | 24,298 | +242 | +673 | `make synth UNIT=mly_parse` |
+| mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | `make synth UNIT=mly_ctxm_ift` |
+| mly_out (before this landing's fill-flag change) | 138,806 | 32,849 | -830 | -830 | `make synth UNIT=mly_out` |
+| mly_csr | 41,265 | 5,696 | +345 | +1,981 | `make synth UNIT=mly_csr` |
+| mly_tcpt_core (combinational, before the engine pipeline) | 21,764 | 2,122 | -3,556 | none | `make synth UNIT=mly_tcpt_core` |
+| mly_host | 7,585 | 2,436 | +183 | +1,972 | `make synth UNIT=mly_host` |
+
+With the engine in four stages, the decide cone of mly_tcpt_core (the record loop) has -2,385 ps and
+the build cone -3,305 ps under the unit SDC, against -3,191 ps and -3,556 ps before; each figure
+includes 2,222 ps of port budget. Every array over 4,096 bits maps to the kit's macros through the
+RAM wrappers under `MLY_ASAP7_MACROS`, checked against a reference memory by `make unit U=ram`.
 
 ## Known issues
 
 Each line is a failing test, a missed target, a feature not built or a weakness found by a test or
 a reading of the code, with its reason.
 
-- **Out-of-order path, segment buffer and aging not built.** mly_reasm, mly_sbuf and mly_age are not
-  in this build. A segment that starts beyond `rcv_nxt` is handed to the out-of-order path, which here
-  returns it at once (counted in `CNT_OOO_SEGMENTS`); its bytes are not delivered, its direction stays
-  on that path so no later data of the direction is delivered, and no gap record covers the bytes.
-  The segment-memory port stays idle. Flows never age out, and the flush command is rejected with
-  completion status 4. This is known data loss for any reordered stream. Target 4 is not measured.
+- **Out-of-order path in a reduced form.** mly_reasm keeps up to eight ranges per direction in their
+  packet-store frames (at most 128 cells per bank and sixteen buffered directions at a time) instead
+  of segment memory. Record, index and data blocks through mly_sbuf, the overlap compare, conflict
+  events and `MODE.OVERLAP_LAST_WINS` are not built, so overlaps are always first-wins and never
+  compared. A segment keeps only its lowest new run of bytes, and bytes beyond the first buffered
+  range it meets end inside a gap unless they are sent again. A buffer that has not moved for 131,072
+  cycles is abandoned whole as a guard. Segment-memory error handling is specified but not built.
+- **Segment buffer idle.** mly_sbuf is wired to the seg port, mly_out's segment reads and the
+  registers, but receives no request, and its eviction commands are not merged into the command
+  stream. mly_out does not yet return released blocks nor turn a failed segment read into a gap.
+  `FREE_BLOCKS` reads 1,048,575 after reset, while the register table gives 0.
 - **Known failing top-level runs** (listed in `dv/known_failures`, so they do not fail `make test`):
-  - `top.26` and `top.28` (reordered traces) and `top.29` (throughput with displaced segments): the
-    out-of-order path is not built. `top.29` reaches the offered rate and fails on the undelivered
-    displaced segments.
-  - `top.31` (aging): mly_age is not built.
-  - `top.30` (commands): flush is rejected as above, so the flow-end events the flush should cause
-    never come.
-- **Events not sent.** Anomaly events (type 3) and memory-error events (type 7) are specified but no
-  unit sends them. Table errors show in the counters and, for a failed write-back, in the flow-end
-  event with `END_WRITE_ERR` and anomaly bit 6. Anomaly bit 5 (gap sent) is raised by the reference
-  model but not by the engines; the top-level runs that compare it send no gap before a flow-end.
-- **Flow-table write errors.** The bad-place table holds 16 places. When it is full, a further failed
-  write is counted but its place reads as its old record, and no counter or status shows the drop. A
-  failed table initialization write is not marked bad. A failed delete is not retried, so its place
-  stays bad until a write to it succeeds. Five failed write-backs close together, while mly_ftab holds
-  its requests behind one of them, can still deadlock mly_ctxm, whose queue for them is four deep.
-- **Half-open table capacity under target 3.** With the SYN-ACK 100 us after its SYN instead of 10 us,
-  1,957 of 2,000 legitimate connections were delivered (97.9 %) in a run of `+test=syn_flood
-  +answer=36000`, with the reference model agreeing record for record. Four flood SYNs reach a set in
-  about 440 us on average, so the 99 % holds only while the SYN-ACK follows within about 90 us.
-- **Timing and area not checked.** No synthesis of the whole block was run. Paths likely to be long
-  at 360 MHz: the engine's one-cycle TCP decision, the context manager's 256-entry CAM with its set
-  compare, and mly_out's credit compare into the queue-full flags. The 1R1W RAM wrapper has no macro
-  mapping because the kit has no two-port macro, so the half-open table (12.6 Mbit), the flow-table
-  tracking storage and the packet store cannot be synthesized at full size.
-- **Coverage and formal are not in CI yet.** They join once every unit runs at the top level.
-- **Mutant table.** The rows were drawn by unit, each draw rounding its control share up, so 20 rows
-  are control and 10 datapath rather than half and half. Row M016 left the table because its line is
-  gone, and M031 was drawn for the engines in its place. Rows M001 and M008 are waived in
-  `dv/mutants/waivers.tsv` as equivalent, each with its reason; neither was proved with eqy.
-- **Record fields without spare bits.** While a flow is ending its end reason is kept in
-  `byte_limit`, and window scale 15 marks a direction that has sent nothing yet.
-- **Engine gaps.** A victim or write-error end does not send the flow's pending gaps, and
-  `CMD_EVICT` does nothing in the engine. An engine keeps at most four ACK notices from data segments
-  whose records still hold their frames; the ACK of a further such segment is not passed to the
-  out-of-order path. A segment that goes to the out-of-order path for its own bytes and also
-  acknowledges past a hole of the reverse direction counts only in its own direction. When the
-  queue is full at a port reuse, the old flow's pending gaps are dropped uncounted, so that stream's
-  offsets are never fully covered. Exception records go to queue 0, but the engine reads the full
-  flag of the queue chosen by the descriptor's H2, so it can offer to a full queue 0 or skip while
-  queue 0 has room.
-- **Parser.** The flow key keeps the IPv6 header's addresses, so a connection whose packets carry a
-  routing header with segments left gets different keys for its two directions. Home Address options
-  are not read.
+  - `top.26`, `top.28`, `top.63` (reordered trace, reorder, tshark on the reordered trace) and
+    `top.46` (`ooo_ranges`): the released bytes leave as one record per frame where the reference
+    model merges them into one record.
+  - `top.29` (throughput with displaced segments): reaches the offered rate but differs from the
+    model in record cuts and gap records, not analysed.
+  - `top.49` (`long_release`), `top.50` (`wrap_hole`), `top.70` (`ninth_range`): one gap record more
+    than the model, because of the reduced out-of-order path.
+  - `top.51`, `top.52` (`conflict_span`, both policies): no overlap compare, so no conflict event.
+  - `top.53` (`full_bucket_tcp`): unexpected exception records of untracked packets, not analysed.
+  - `top.54` (`age_kinds`): one gap record more than the model for a hole timeout.
+  - `top.57`, `top.58` (`target1`, with and without the walk): rx0 is held off for 200,000 cycles
+    during the run's set-up, not analysed.
+  - `top.59` (`target4`): 0 of 40 legitimate flows delivered byte-exact in the scaled run.
+  - `top.67` to `top.69`, `top.71` (`seg_pressure`, `seg_quota`, `seg_prefix`, `seg_errors`): no
+    segment memory is used.
+- **Timing.** The engine's record loop misses 360 MHz by about 2.4 ns under the unit SDC (the flow
+  maps adders as ripple carry, about 1.45 ns per 32-bit add), and its build stage repeats the decision
+  logic. mly_out missed by 830 ps before its fill-flag change, which was not synthesized again.
+  mly_ctxm_ift fails on port-to-port reads only; the whole mly_ctxm, mly_tcpt, mly_embr, mly_ftab,
+  mly_pstore, mly_reasm, mly_sbuf and mly_age were not synthesized. mly_tcpt cannot be synthesized at
+  full size, because its 64 x 1,024-bit cell RAM exceeds the flow's memory limit. The macro models in
+  `syn/macro_models.sv` assume read data that changes only on a read and old data on a same-address
+  read and write. The half-open table maps to 1,536 register-file tiles (about 0.42 mm2).
+- **Input hold-off under target 3.** rx0 is held off up to 75 beats against 16. Every held cycle past
+  the 16th was traced to mly_ctxm admission while mly_ftab holds its request queue behind a busy
+  bucket.
+- **Events.** Memory-error events (type 7) from mly_ftab are built but tied off in `mly_top`, because
+  the reference model does not predict them yet. Queue-overflow events (type 6) are built in mly_out,
+  but the engines do not drive its skip-report ports, so none is sent. The reference model posts no
+  anomaly or queue-overflow events, and the testbench tolerates them.
+- **Engines.** Victim and write-error final gaps go to queue 0, because mly_ctxm keeps no H2 for a
+  victim, and are lost when that queue is full. A port reuse, a victim end or a write-error end sends
+  no end item to mly_reasm. An age command's idle decision is taken before mly_reasm's hole-timeout
+  items. Only four frames of skipped returned records are tracked, so a fifth is never freed. Byte
+  counters of the flow record are 34 bits and wrap after 16 GiB per direction.
+- **Aging.** The walk reads the table, not the context cache, so it sends a command to every cached
+  flow whose table copy is older than the smallest timeout. A flush completion event may come before
+  the flow-end events of the last flows of its pass. A flush takes about 1.8 of the 2.0 table beats per
+  cycle while it runs.
+- **Flow table.** A failed place that finds the bad-place table full takes its bucket and every
+  bucket equal to it modulo 1,024 out of use until table initialization. The fix for the write-back
+  deadlock is shown by the assertion `a_werr_room` and by construction; no run failed before it.
+  The signature-collision retry is covered by the `ctxm_sig` unit build, not by the Murphi models.
+- **Reference model.** It does not model segment memory, eviction or the prefix quota, so the
+  segment-buffer runs check each stream against the bytes sent. Its context cache evicts the least
+  recently used flow where the specification says round robin. `CNT_OOO_SEGMENTS` is not predicted in
+  out-of-order runs. `CNT_QUOTA_DROP`, `CNT_OOO_DROP`, `CNT_EVT_DROP`, `CNT_SEG_ALLOC_FAIL` and
+  `CNT_BAD_PLACE_FULL` are incremented by no top-level run.
+- **Parser and key.** Home Address options are not read. One parser instance was 181,498 cells, of
+  which about 37 % is the TCP option walk. mly_key carries each descriptor through a delay line of
+  16,291 flops.
 - **Merge order.** The merge orders the two inputs by 16-bit cycle stamps, which is exact only while
   neither descriptor has waited 32,768 cycles.
 - **Hash.** H1 and H2 are keyed ARX mixes with fewer rounds than a published PRF; after reset the
-  keys are zero until software writes them.
-- **Context manager.** A signature collision (about one in 3 x 10^7 lookups) makes a descriptor
-  untracked. No unit test checks that mly_ctxm sends the inserts of one bucket in packet arrival
-  order; only the top-level runs `bucket_inserts` and `engine_move +nosettle` see it.
+  keys are fixed constants until software writes them.
 - **Half-open table.** It spends 16,384 cycles clearing its sets after reset, during which it holds
-  its input. With a small flow table, whose initialization ends first, frames sent at once after the
-  datapath is enabled wait behind it.
-- **Reference model differences found by reading.** The C model accepts the FIN of in-order or
-  overlapping data without a window check, does not count a repeated pure FIN after the FIN was taken
-  (the engine counts `CNT_OOW_FIN`), does not refresh a half-open entry's age on the SYN-ACK (the
-  half-open table does), and counts half-open expiry only when a set is visited (the design also
-  expires entries in a sweep). None showed in the passing runs.
+  its input.
+- **Mutant table.** Rows were drawn by unit as each unit's tests first passed, each draw rounding its
+  control share up, so the table has 36 rows (23 control, 13 datapath) rather than 30 split half and
+  half. Rows M001 and M008 are waived in `dv/mutants/waivers.tsv` as equivalent, argued from the
+  code and not proved with eqy. Formal proofs and coverage are not in CI yet, because mly_reasm and
+  mly_sbuf do not yet run at the top level as specified.
+- **CI time.** `make elab` and `make test` are long on this design; the last full `make test` in this
+  landing ran while other builds shared the machine, so no CI time is given.
