@@ -136,11 +136,19 @@ a reading of the code, with its reason.
   - `top.51`, `top.52` (`conflict_span`, both policies): no overlap compare, so no conflict event.
   - `top.53` (`full_bucket_tcp`): unexpected exception records of untracked packets, not analysed.
   - `top.54` (`age_kinds`): one gap record more than the model for a hole timeout.
-  - `top.57`, `top.58` (`target1`, with and without the walk): rx0 is held off for 200,000 cycles
-    during the run's set-up, not analysed.
+  - `top.57`, `top.58` (`target1`, with and without the walk): the block deadlocks during the run's
+    set-up of 16,384 handshakes (see the next item).
   - `top.59` (`target4`): 0 of 40 legitimate flows delivered byte-exact in the scaled run.
   - `top.67` to `top.69`, `top.71` (`seg_pressure`, `seg_quota`, `seg_prefix`, `seg_errors`): no
     segment memory is used.
+- **Deadlock between mly_ctxm, mly_ftab and the engines.** Found by `+test=target1` and traced in a
+  waveform: mly_ftab holds its whole request queue behind one insert whose bucket has a write in
+  flight, that write's completion waits for mly_ctxm to take table answers, mly_ctxm's answer jobs
+  wait for engine dispatch room, the engines wait for their retires, and retires wait for a drain
+  whose cache victim sits in the hold register behind the full request queue to mly_ftab. Every link
+  is a small FIFO, so no depth change breaks the cycle. A fix needs either a busy bucket that never
+  blocks other requests in mly_ftab, or a path with its own room for write-backs and deletes in
+  mly_ctxm. The same blocking of mly_ftab's queue causes the input hold-off under target 3.
 - **Timing.** The engine's record loop misses 360 MHz by about 2.4 ns under the unit SDC (the flow
   maps adders as ripple carry, about 1.45 ns per 32-bit add), and its build stage repeats the decision
   logic. mly_out missed by 830 ps before its fill-flag change, which was not synthesized again.
@@ -185,7 +193,8 @@ a reading of the code, with its reason.
   its input.
 - **Mutant table.** Rows were drawn by unit as each unit's tests first passed, each draw rounding its
   control share up, so the table has 36 rows (23 control, 13 datapath) rather than 30 split half and
-  half. Rows M001 and M008 are waived in `dv/mutants/waivers.tsv` as equivalent, argued from the
+  half. Row M017 (the byte limit of the bypass action) is no longer caught by its first test, random
+  seed 1, since the engine pipeline changed the random stream, and names run `actions` instead. Rows M001 and M008 are waived in `dv/mutants/waivers.tsv` as equivalent, argued from the
   code and not proved with eqy. Formal proofs and coverage are not in CI yet, because mly_reasm and
   mly_sbuf do not yet run at the top level as specified.
 - **CI time.** `make elab` and `make test` are long on this design; the last full `make test` in this
