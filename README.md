@@ -194,7 +194,8 @@ a reading of the code, with its reason.
 - **Mutant table.** Rows were drawn by unit as each unit's tests first passed, each draw rounding its
   control share up, so the table has 36 rows (23 control, 13 datapath) rather than 30 split half and
   half. Row M017 (the byte limit of the bypass action) is no longer caught by its first test, random
-  seed 1, since the engine pipeline changed the random stream, and names run `actions` instead. Rows M001 and M008 are waived in `dv/mutants/waivers.tsv` as equivalent, argued from the
+  seed 1, since the engine pipeline changed the random stream, and names run `actions` instead. Row M032 (the hold-limit abandon of mly_reasm) names run `hold`,
+  because the first random run never reaches the hold limit. Rows M001 and M008 are waived in `dv/mutants/waivers.tsv` as equivalent, argued from the
   code and not proved with eqy. Formal proofs and coverage are not in CI yet, because mly_reasm and
   mly_sbuf do not yet run at the top level as specified.
 - **CI time.** `make elab` and `make test` are long on this design; the last full `make test` in this
