@@ -198,5 +198,7 @@ a reading of the code, with its reason.
   because the first random run never reaches the hold limit. Rows M001 and M008 are waived in `dv/mutants/waivers.tsv` as equivalent, argued from the
   code and not proved with eqy. Formal proofs and coverage are not in CI yet, because mly_reasm and
   mly_sbuf do not yet run at the top level as specified.
-- **CI time.** `make elab` and `make test` are long on this design; the last full `make test` in this
-  landing ran while other builds shared the machine, so no CI time is given.
+- **CI time.** A full `.ci/run` on this landing's sources spent 43 minutes in `make lint`, `make
+  elab` and `make test` on an 8-core machine that a second mutant run shared (`make elab` alone about
+  19 minutes and 11 GB, because Yosys checks the flattened design), and a separate `make mutants` with
+  five jobs took 27 minutes. This is over the ten-minute aim for lint, elab and test.
