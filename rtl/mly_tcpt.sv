@@ -13,34 +13,38 @@ module mly_tcpt
     parameter int unsigned RSEG_DEPTH = 4,
     parameter int unsigned RET_DEPTH = 3
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  cfg_t                       i_cfg,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  cfg_t                         i_cfg,
     // Dispatch from the context manager
-    input  logic                       i_disp_valid,
-    output logic                       o_disp_ready,
-    input  dispatch_t                  i_disp,
+    input  logic                         i_disp_valid,
+    output logic                         o_disp_ready,
+    input  dispatch_t                    i_disp,
     // Retire to the context manager
-    output logic                       o_ret_valid,
-    input  logic                       i_ret_ready,
-    output retire_t                    o_ret,
+    output logic                         o_ret_valid,
+    input  logic                         i_ret_ready,
+    output retire_t                      o_ret,
     // Output descriptors
-    output logic                       o_od_valid,
-    input  logic                       i_od_ready,
-    output odesc_t                     o_od,
-    input  logic      [NUM_QUEUES-1:0] i_queue_full,
+    output logic                         o_od_valid,
+    input  logic                         i_od_ready,
+    output odesc_t                       o_od,
+    input  logic      [  NUM_QUEUES-1:0] i_queue_full,
     // Out-of-order path
-    output logic                       o_rseg_valid,
-    input  logic                       i_rseg_ready,
-    output rseg_t                      o_rseg,
-    input  logic                       i_rret_valid,
-    output logic                       o_rret_ready,
-    input  rret_t                      i_rret,
+    output logic                         o_rseg_valid,
+    input  logic                         i_rseg_ready,
+    output rseg_t                        o_rseg,
+    input  logic                         i_rret_valid,
+    output logic                         o_rret_ready,
+    input  rret_t                        i_rret,
     // Events
-    output logic                       o_evt_valid,
-    input  logic                       i_evt_ready,
-    output event_t                     o_evt,
-    output cnt_inc_t                   o_cnt_inc
+    output logic                         o_evt_valid,
+    input  logic                         i_evt_ready,
+    output event_t                       o_evt,
+    output cnt_inc_t                     o_cnt_inc,
+    // Payload bytes of data records skipped for a full queue
+    output logic                         o_skip_valid,
+    output logic      [     QUEUE_W-1:0] o_skip_queue,
+    output logic      [SKIP_BYTES_W-1:0] o_skip_bytes
 );
 
   localparam int unsigned OD_W = $bits(odesc_t);
@@ -86,10 +90,8 @@ module mly_tcpt
   logic [ECELL_W-1:0] notice_cell_r[NOTICE_SLOTS];
   logic [PS_CELL_W-1:0] notice_frame_r[NOTICE_SLOTS];
 
-  // Frames of returned records skipped for a full queue, freed by the retire of their segment
-  logic [NOTICE_SLOTS-1:0] skipped_valid_r;
-  logic [ECELL_W-1:0] skipped_cell_r[NOTICE_SLOTS];
-  logic [PS_CELL_W-1:0] skipped_frame_r[NOTICE_SLOTS];
+  // Frames owed a free by the next retire from mly_reasm that names them, by first cell
+  logic [PS_CELLS-1:0] owed_frame_r;
 
   // Output counts for the retire gate
   logic [MARK_W-1:0] od_push_cnt_r;
@@ -134,9 +136,17 @@ module mly_tcpt
   flow_rec_t build_segment_rec;
   flow_rec_t build_control_rec;
   logic build_notice;
+  logic build_owed;
   logic build_control_we;
   logic s2_notice_keep_r;
+  tpre_t build_segment_pre;
+  tpre_t build_control_pre;
   /* verilator lint_on UNUSEDSIGNAL */
+  tpre_t segment_pre;
+  tpre_t control_pre;
+  tpre_t s2_pre_r;
+  logic segment_owed;
+  logic s1_forward_r;
   logic cell_we;
   logic notice_room;
   logic segment_notice;
@@ -145,11 +155,11 @@ module mly_tcpt
   logic [NOTICE_SLOTS-1:0] notice_clear;
   logic [NOTICE_SLOTS-1:0] notice_set;
   logic skipped_take;
-  logic skipped_hit;
-  logic [NOTICE_SLOTS-1:0] skipped_match;
-  logic [NOTICE_SLOTS-1:0] skipped_clear;
-  logic [NOTICE_SLOTS-1:0] skipped_set;
-  logic s2_skipped_hit_r;
+  logic end_take;
+  logic owed_hit;
+  logic [PS_CELL_W-1:0] return_frame;
+  logic [PS_CELL_W-1:0] dispatch_frame;
+  logic s2_owed_hit_r;
 
   logic od_push;
   logic od_q_ready;
@@ -294,7 +304,17 @@ module mly_tcpt
   // Record select with forwarding from the last write
   assign s1_cell = s1_item_r.is_rret ? s1_item_r.rret.ecell : s1_item_r.disp.ecell;
   assign s1_from_cell = s1_item_r.is_rret || s1_item_r.disp.load == LOAD_JOIN;
-  assign s1_forward = wr_valid_r && wr_cell_r == s1_cell;
+  assign s1_forward = s1_forward_r;
+
+  // The forwarding match is found while the item waits for its read, against the cell that the
+  // write register will hold when the item decides
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_forward_r <= 1'b0;
+    end else if (s1_free) begin
+      s1_forward_r <= cell_we ? (s0_cell == s1_cell) : (wr_valid_r && s0_cell == wr_cell_r);
+    end
+  end
 
   always_comb begin
     if (!s1_from_cell) begin
@@ -306,33 +326,43 @@ module mly_tcpt
     end
   end
 
-  // Decide stage: the new record only. The results are built again from the same inputs in the
-  // next stage, which keeps the record loop through the forwarding register short.
-  mly_tcpt_core u_decide_segment (
+  // Decide stage: the new record, and the compares and sums that the build stage needs
+  mly_tcpt_core #(
+      .BUILD(1'b0)
+  ) u_decide_segment (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_valid      (s1_valid_r && s1_is_segment),
       .i_cfg        (i_cfg),
       .i_item       (s1_item),
       .i_rec        (s1_rec),
+      .i_rec_new    ('0),
       .i_notice_room(notice_room),
+      .i_pre        ('0),
       .o_rec        (segment_rec),
       .o_res        (decide_segment_res),
-      .o_notice_keep(segment_notice)
+      .o_notice_keep(segment_notice),
+      .o_free_owed  (segment_owed),
+      .o_pre        (segment_pre)
   );
 
-  mly_tcpt_ctl u_decide_control (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (s1_valid_r && !s1_is_segment),
-      .i_cfg        (i_cfg),
-      .i_item       (s1_item),
-      .i_rec        (s1_rec),
-      .i_notice_hit (notice_hit),
-      .i_skipped_hit(skipped_hit),
-      .o_rec        (control_rec),
-      .o_rec_we     (control_we),
-      .o_res        (decide_control_res)
+  mly_tcpt_ctl #(
+      .BUILD(1'b0)
+  ) u_decide_control (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (s1_valid_r && !s1_is_segment),
+      .i_cfg       (i_cfg),
+      .i_item      (s1_item),
+      .i_rec       (s1_rec),
+      .i_rec_new   ('0),
+      .i_notice_hit(notice_hit),
+      .i_owed_hit  (owed_hit),
+      .i_pre       ('0),
+      .o_rec       (control_rec),
+      .o_rec_we    (control_we),
+      .o_res       (decide_control_res),
+      .o_pre       (control_pre)
   );
 
   assign s1_is_segment = !s1_item_r.is_rret && s1_item_r.disp.desc.kind == KIND_PKT &&
@@ -381,41 +411,27 @@ module mly_tcpt
     end
   end
 
-  // Skipped-frame slots. With all four taken, a further skipped frame is not freed.
+  // Owed frames. The frame of a returned record skipped for a full queue, and that of a packet
+  // whose retire is replaced by an end item, would never be freed, because mly_reasm's retire that
+  // follows frees nothing. One bit per packet-store cell keeps every such frame.
+  assign return_frame = s1_item_r.rret.odesc.store_cell;
+  assign dispatch_frame = s1_item_r.disp.desc.pkt.store_cell;
   assign skipped_take = s1_item_r.is_rret && s1_item_r.rret.kind == RRET_OUTPUT &&
       s1_item.queue_full && s1_item_r.rret.odesc.free_frame &&
       s1_item_r.rret.odesc.src == OSRC_STORE;
-
-  always_comb begin
-    skipped_match = '0;
-    for (int slot = 0; slot < NOTICE_SLOTS; slot++) begin
-      skipped_match[slot] = skipped_valid_r[slot] &&
-          skipped_cell_r[slot] == s1_item_r.rret.ecell &&
-          skipped_frame_r[slot] == s1_item_r.rret.odesc.store_cell;
-    end
-    if (!s1_item_r.is_rret || s1_item_r.rret.kind != RRET_RETIRE) begin
-      skipped_match = '0;
-    end
-  end
-
-  assign skipped_hit   = skipped_match != '0;
-  assign skipped_clear = skipped_match & ~(skipped_match - 1'b1);
-  assign skipped_set   = skipped_take ? (~skipped_valid_r & (skipped_valid_r + 1'b1)) : '0;
+  assign end_take = s1_is_segment && segment_owed;
+  assign owed_hit = s1_item_r.is_rret && s1_item_r.rret.kind == RRET_RETIRE &&
+      owed_frame_r[return_frame];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      skipped_valid_r <= '0;
-    end else if (s1_adv) begin
-      skipped_valid_r <= (skipped_valid_r | skipped_set) & ~skipped_clear;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < NOTICE_SLOTS; slot++) begin
-      if (s1_adv && skipped_set[slot]) begin
-        skipped_cell_r[slot]  <= s1_cell;
-        skipped_frame_r[slot] <= s1_item_r.rret.odesc.store_cell;
-      end
+      owed_frame_r <= '0;
+    end else if (s1_adv && skipped_take) begin
+      owed_frame_r[return_frame] <= 1'b1;
+    end else if (s1_adv && end_take) begin
+      owed_frame_r[dispatch_frame] <= 1'b1;
+    end else if (s1_adv && owed_hit) begin
+      owed_frame_r[return_frame] <= 1'b0;
     end
   end
 
@@ -451,36 +467,49 @@ module mly_tcpt
       s2_is_segment_r <= s1_is_segment;
       s2_notice_room_r <= notice_room;
       s2_notice_hit_r <= notice_hit;
-      s2_skipped_hit_r <= skipped_hit;
+      s2_owed_hit_r <= owed_hit;
       s2_notice_keep_r <= s1_is_segment && segment_notice;
+      s2_pre_r <= s1_is_segment ? segment_pre : control_pre;
     end
   end
 
-  mly_tcpt_core u_build_segment (
+  // Build stage: the results, from the decisions carried in s2_pre_r and the record written
+  mly_tcpt_core #(
+      .BUILD(1'b1)
+  ) u_build_segment (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_valid      (s2_valid_r && s2_is_segment_r),
       .i_cfg        (i_cfg),
       .i_item       (s2_item_r),
       .i_rec        (s2_rec_r),
+      .i_rec_new    (s2_rec_new_r),
       .i_notice_room(s2_notice_room_r),
+      .i_pre        (s2_pre_r),
       .o_rec        (build_segment_rec),
       .o_res        (segment_res),
-      .o_notice_keep(build_notice)
+      .o_notice_keep(build_notice),
+      .o_free_owed  (build_owed),
+      .o_pre        (build_segment_pre)
   );
 
-  mly_tcpt_ctl u_build_control (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (s2_valid_r && !s2_is_segment_r),
-      .i_cfg        (i_cfg),
-      .i_item       (s2_item_r),
-      .i_rec        (s2_rec_r),
-      .i_notice_hit (s2_notice_hit_r),
-      .i_skipped_hit(s2_skipped_hit_r),
-      .o_rec        (build_control_rec),
-      .o_rec_we     (build_control_we),
-      .o_res        (control_res)
+  mly_tcpt_ctl #(
+      .BUILD(1'b1)
+  ) u_build_control (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (s2_valid_r && !s2_is_segment_r),
+      .i_cfg       (i_cfg),
+      .i_item      (s2_item_r),
+      .i_rec       (s2_rec_r),
+      .i_rec_new   (s2_rec_new_r),
+      .i_notice_hit(s2_notice_hit_r),
+      .i_owed_hit  (s2_owed_hit_r),
+      .i_pre       (s2_pre_r),
+      .o_rec       (build_control_rec),
+      .o_rec_we    (build_control_we),
+      .o_res       (control_res),
+      .o_pre       (build_control_pre)
   );
 
   always_comb begin
@@ -670,6 +699,17 @@ module mly_tcpt
     end
   end
 
+  // Skip reports, one per item with skipped payload
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_skip_valid <= 1'b0;
+    end else begin
+      o_skip_valid <= s3_valid_r && s3_first_r && s3_res_r.skip_bytes != '0;
+    end
+    o_skip_queue <= s3_res_r.skip_queue;
+    o_skip_bytes <= s3_res_r.skip_bytes;
+  end
+
 `ifndef SYNTHESIS
   // Reference copy of every cell for the forwarding check
   flow_rec_t shadow_rec[CELLS_PER_ENGINE];
@@ -760,6 +800,24 @@ module mly_tcpt
   a_notice_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r && s1_is_segment && segment_notice |-> notice_room);
+  a_owed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_adv && skipped_take |-> !owed_frame_r[return_frame])
+  else $error("mly_tcpt %0d: frame %0d owed twice", ENGINE, return_frame);
+  a_owed_end_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_adv && end_take |-> !owed_frame_r[dispatch_frame])
+  else $error("mly_tcpt %0d: frame %0d owed twice", ENGINE, dispatch_frame);
+  a_owed_not_reused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_disp_valid && o_disp_ready && i_disp.desc.kind != KIND_CMD |->
+      !owed_frame_r[i_disp.desc.pkt.store_cell])
+  else
+    $error(
+        "mly_tcpt %0d: frame %0d arrived again while owed a free",
+        ENGINE,
+        i_disp.desc.pkt.store_cell
+    );
   a_notice_one_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       notice_set

@@ -1,11 +1,15 @@
 // Segment decision of the TCP engine, for packets of tracked flows.
-// It takes the cell record as selected by the read stage and gives the record to write back plus
-// every output descriptor, event, out-of-order segment and retire that the packet produces. All of
-// it is combinational, so a same-flow item in the next cycle sees the written record.
+// The decide copy (BUILD = 0) maps the cell record to the record to write back and passes its
+// compares and sums on in o_pre. Those compares are made for the record as read, for a direction
+// that starts with this segment and for a new flow side by side, and the flow's case picks one late,
+// which keeps the record loop short. The build copy (BUILD = 1) takes them from i_pre a cycle later
+// and gives the output descriptors, events, out-of-order segment and retire.
 module mly_tcpt_core
   import mly_pkg::*;
   import mly_tcpt_pkg::*;
-(
+#(
+    parameter bit BUILD = 1'b0
+) (
     // Clock, reset and valid serve the assertions only
     input  logic      i_clk,
     input  logic      i_rst_n,
@@ -15,27 +19,125 @@ module mly_tcpt_core
     input  cfg_t      i_cfg,
     input  titem_t    i_item,
     input  flow_rec_t i_rec,
+    input  flow_rec_t i_rec_new,
     input  logic      i_notice_room,
+    input  tpre_t     i_pre,
     output flow_rec_t o_rec,
     output tres_t     o_res,
-    output logic      o_notice_keep
+    output logic      o_notice_keep,
+    output logic      o_free_owed,
+    output tpre_t     o_pre
 );
-
-  typedef enum logic [2:0] {
-    DISP_FREE,
-    DISP_OOW,
-    DISP_TRIM,
-    DISP_RST,
-    DISP_INORDER,
-    DISP_OOO,
-    DISP_QUOTA,
-    DISP_ACK_PASS
-  } disposition_e;
 
   function automatic logic port_reuse(input flow_rec_t rec, input kdesc_t desc);
     return rec.body.key.proto == PROTO_TCP && desc.ho.state == HO_DONE &&
         (desc.ho.isn_init != rec.body.dirs[0].isn || desc.ho.isn_resp != rec.body.dirs[1].isn);
   endfunction
+
+  // First segment of a direction not seen yet
+  function automatic dir_state_t start_direction(input dir_state_t prior, input titem_t item);
+    pdesc_t pkt;
+    pkt = item.disp.desc.pkt;
+    prior.isn = item.seq_prev;
+    prior.rcv_nxt = pkt.seq;
+    prior.started = 1'b1;
+    prior.hi_ack = pkt.flags.ack ? pkt.ack : 32'd0;
+    return prior;
+  endfunction
+
+  function automatic logic starts_direction(input dir_state_t prior, input titem_t item,
+                                            input logic is_udp);
+    return !is_udp && !item.disp.desc.pkt.flags.syn && !prior.started;
+  endfunction
+
+  // Compares and sums of a segment against one candidate record
+  function automatic tcheck_t check_segment(input flow_rec_t rec, input titem_t item);
+    tcheck_t check;
+    pdesc_t pkt;
+    logic dir;
+    logic is_udp;
+    logic fin;
+    dir_state_t prior;
+    dir_state_t reverse;
+    logic [31:0] window;
+    logic [31:0] rel;
+    logic [31:0] end_rel;
+    logic [16:0] advance;
+    logic [16:0] advance_fin;
+
+    pkt = item.disp.desc.pkt;
+    is_udp = (rec.body.key.proto == PROTO_UDP);
+    dir = item.disp.desc.dir ^ rec.body.init_dir;
+    prior = rec.body.dirs[dir];
+    reverse = rec.body.dirs[!dir];
+    fin = !is_udp && pkt.flags.fin;
+    window = scaled_window(reverse);
+    rel = pkt.seq - prior.rcv_nxt;
+    end_rel = item.seq_end - prior.rcv_nxt;
+    advance = 17'(item.seq_end - prior.rcv_nxt);
+    advance_fin = 17'(item.seq_end_fin - prior.rcv_nxt);
+
+    check.behind = rel[31];
+    check.ahead = !rel[31] && (rel != '0);
+    check.in_window = (rel == '0) || below_window(pkt.seq, prior.rcv_nxt, window);
+    check.entirely_before = rel[31] && (end_rel == '0 || end_rel[31]);
+    check.fin_ok = fin && (end_rel == '0 || below_window(item.seq_end, prior.rcv_nxt, window));
+    check.ack_pass = pkt.flags.ack && reverse.rsum.ooo_active && seq_gt(pkt.ack, reverse.rcv_nxt);
+    check.hole_pass = !seq_lt(pkt.seq, prior.rsum.hole_end);
+    check.ack_ahead = seq_gt(pkt.ack, prior.hi_ack);
+    check.trim = rel[31] ? prior.rcv_nxt - pkt.seq : 32'd0;
+    check.avail = rel[31] ? end_rel : 32'(pkt.pl_len);
+
+    // A UDP datagram always sits at rcv_nxt
+    if (is_udp) begin
+      check.behind = 1'b0;
+      check.ahead = 1'b0;
+      check.in_window = 1'b1;
+      check.entirely_before = 1'b0;
+      check.trim = '0;
+      check.avail = 32'(pkt.pl_len);
+      advance = 17'(pkt.pl_len);
+      advance_fin = 17'(pkt.pl_len);
+    end
+
+    check.offset = {prior.wrap, prior.rcv_nxt - prior.isn - 32'd1};
+    check.past_limit = offset_past(prior.rcv_nxt, prior.isn, prior.wrap, rec.body.byte_limit);
+    check.room = 32'(rec.body.byte_limit) + prior.isn + 32'd1 - prior.rcv_nxt;
+    // Both advances are tried, and the FIN check picks one
+    check.carry = check.fin_ok ? offset_carry(prior.rcv_nxt, prior.isn, advance_fin) :
+        offset_carry(prior.rcv_nxt, prior.isn, advance);
+    return check;
+  endfunction
+
+  // Candidates: the record as read, the same with this segment's direction started, a new flow
+  flow_rec_t start_rec;
+  flow_rec_t new_rec;
+  tcheck_t check_read;
+  tcheck_t check_start;
+  tcheck_t check_new;
+  logic read_dir;
+  logic [1:0][31:0] pkts_plus;
+  logic [1:0][33:0] bytes_plus;
+  logic [1:0][31:0] udp_rcv_plus;
+
+  assign read_dir = i_item.disp.desc.dir ^ i_rec.body.init_dir;
+
+  always_comb begin
+    start_rec = i_rec;
+    start_rec.body.dirs[read_dir] = start_direction(i_rec.body.dirs[read_dir], i_item);
+    new_rec = init_flow(i_rec, i_item, i_cfg);
+  end
+
+  assign check_read  = check_segment(i_rec, i_item);
+  assign check_start = check_segment(start_rec, i_item);
+  assign check_new   = check_segment(new_rec, i_item);
+
+  // Counter sums of the record as read, so that a new flow only selects
+  for (genvar d = 0; d < 2; d++) begin : g_sums
+    assign pkts_plus[d] = i_rec.body.dirs[d].pkts + 32'd1;
+    assign bytes_plus[d] = i_rec.body.dirs[d].bytes + 34'(i_item.disp.desc.pkt.pl_len);
+    assign udp_rcv_plus[d] = i_rec.body.dirs[d].rcv_nxt + 32'(i_item.disp.desc.pkt.pl_len);
+  end
 
   // Packet of a tracked flow
   function automatic tstate_t do_packet(input tstate_t st, input titem_t item, input cfg_t cfg,
@@ -56,10 +158,8 @@ module mly_tcpt_core
     st.res.ret.end_flow = !st.rec.body.valid;
     if (!st.rec.body.valid || st.rec.body.state == FST_ENDING) begin
       st = untracked_packet(st, item, cfg);
-    end else if (!new_flow && port_reuse(
-            st.rec, item.disp.desc
-        ) && item.queue_full &&
-            (st.rec.body.dirs[0].rsum.gap_pending || st.rec.body.dirs[1].rsum.gap_pending)) begin
+    end else if (st.pre.reuse && item.queue_full &&
+                 (st.rec.body.dirs[0].rsum.gap_pending || st.rec.body.dirs[1].rsum.gap_pending)) begin
       // The old flow keeps its final gaps and waits to end, and the packet goes untracked, so the
       // old stream is still covered exactly once
       st.rec.body.state = FST_ENDING;
@@ -82,20 +182,12 @@ module mly_tcpt_core
     logic new_flow;
     logic dir;
     logic is_udp;
+    logic started;
     dir_state_t prior;
     dir_state_t reverse;
-    logic [31:0] seq;
-    logic [31:0] window;
-    logic [31:0] rel;
-    logic [31:0] end_rel;
-    logic behind;
-    logic ahead;
-    logic in_window;
-    logic entirely_before;
     logic payload;
     logic fin;
-    logic fin_ok;
-    logic ack_pass;
+    tcheck_t check;
     disposition_e disp;
     rec_flags_t flags;
     action_e action;
@@ -107,7 +199,7 @@ module mly_tcpt_core
     id = id_in;
 
     // Port reuse: a completed handshake with other ISNs starts a new flow in the cell
-    if (!new_flow && port_reuse(st.rec, desc)) begin
+    if (st.pre.reuse) begin
       flags = flow_flags(st.rec);
       flags.flow_end = 1'b1;
       for (int d = 0; d < 2; d++) begin
@@ -120,8 +212,20 @@ module mly_tcpt_core
           make_event(EVT_FLOW_END, 8'd0, STATUS_OK, END_REUSED, id, st.rec);
       st.res.ev_count = st.res.ev_count + 1'b1;
       st.res.cnt[CNT_REUSED_PORTS] = 1'b1;
+
+      // The old flow's reassembly state ends with it, and the retire of that item stands for the
+      // packet's own
+      if (st.rec.body.rrec_valid || st.rec.body.dirs[0].rsum.ooo_active ||
+          st.rec.body.dirs[1].rsum.ooo_active) begin
+        st.res.rseg_valid = 1'b1;
+        st.res.rseg = make_rseg(ROP_END, st.rec, item, id, 1'b0, cfg);
+        st.res.ret_valid = 1'b0;
+      end
+
       st.rec.body.gen = st.rec.body.gen + 1'b1;
       st.rec = init_flow(st.rec, item, cfg);
+      st.rec.body.rrec_valid = 1'b0;
+      st.rec.body.rrec_block = '0;
       st.rec.body.anomalies[ANOM_REUSED] = 1'b1;
       st.anom_told = '0;
       id.gen = st.rec.body.gen;
@@ -131,11 +235,22 @@ module mly_tcpt_core
     is_udp = (st.rec.body.key.proto == PROTO_UDP);
     dir = desc.dir ^ st.rec.body.init_dir;
     action = st.rec.body.action;
+    started = !starts_direction(st.rec.body.dirs[dir], item, is_udp);
 
-    // Statistics
+    // Statistics, from sums of the record as read unless the flow is new
     st.rec.body.last_seen = item.now;
-    st.rec.body.dirs[dir].pkts = st.rec.body.dirs[dir].pkts + 1'b1;
-    st.rec.body.dirs[dir].bytes = st.rec.body.dirs[dir].bytes + 34'(pkt.pl_len);
+    if (BUILD) begin
+      for (int d = 0; d < 2; d++) begin
+        st.rec.body.dirs[d].pkts  = i_rec_new.body.dirs[d].pkts;
+        st.rec.body.dirs[d].bytes = i_rec_new.body.dirs[d].bytes;
+      end
+    end else if (new_flow) begin
+      st.rec.body.dirs[dir].pkts  = 32'd1;
+      st.rec.body.dirs[dir].bytes = 34'(pkt.pl_len);
+    end else begin
+      st.rec.body.dirs[dir].pkts  = pkts_plus[dir];
+      st.rec.body.dirs[dir].bytes = bytes_plus[dir];
+    end
 
     // Flow start marker
     if (new_flow && action != ACT_DROP && queue_full) begin
@@ -161,29 +276,26 @@ module mly_tcpt_core
     end
 
     // A direction not seen yet starts at its first segment
-    if (!is_udp && !pkt.flags.syn && !st.rec.body.dirs[dir].started) begin
-      st.rec.body.dirs[dir].isn = item.seq_prev;
-      st.rec.body.dirs[dir].rcv_nxt = pkt.seq;
-      st.rec.body.dirs[dir].started = 1'b1;
-      st.rec.body.dirs[dir].hi_ack = pkt.flags.ack ? pkt.ack : 32'd0;
+    if (!started) begin
+      st.rec.body.dirs[dir] = start_direction(st.rec.body.dirs[dir], item);
     end
+
+    // Compares of the candidate that applies
+    if (BUILD) begin
+      check = st.pre.check;
+    end else if (new_flow) begin
+      check = check_new;
+    end else if (!started) begin
+      check = check_start;
+    end else begin
+      check = check_read;
+    end
+    st.pre.check = check;
 
     prior = st.rec.body.dirs[dir];
     reverse = st.rec.body.dirs[!dir];
-    seq = is_udp ? prior.rcv_nxt : pkt.seq;
     fin = !is_udp && pkt.flags.fin;
-    window = scaled_window(reverse);
-    rel = seq - prior.rcv_nxt;
-    end_rel = is_udp ? 32'(pkt.pl_len) : item.seq_end - prior.rcv_nxt;
-    behind = rel[31];
-    ahead = !behind && (rel != '0);
-    in_window = (rel == '0) || below_window(seq, prior.rcv_nxt, window);
-    entirely_before = behind && (end_rel == '0 || end_rel[31]);
     payload = (pkt.pl_len != '0);
-
-    // The FIN sits at seq + len and must fall in the window as it was before the segment
-    fin_ok = fin && (end_rel == '0 || below_window(item.seq_end, prior.rcv_nxt, window));
-    ack_pass = pkt.flags.ack && reverse.rsum.ooo_active && seq_gt(pkt.ack, reverse.rcv_nxt);
 
     // Disposition
     if (is_udp) begin
@@ -191,18 +303,16 @@ module mly_tcpt_core
     end else if (pkt.flags.syn) begin
       disp = DISP_FREE;
     end else if (pkt.flags.rst) begin
-      disp = in_window ? DISP_RST : DISP_OOW;
-    end else if ((payload || fin) && ahead && !in_window) begin
+      disp = check.in_window ? DISP_RST : DISP_OOW;
+    end else if ((payload || fin) && check.ahead && !check.in_window) begin
       disp = DISP_OOW;
-    end else if (fin && !fin_ok && !payload) begin
+    end else if (fin && !check.fin_ok && !payload) begin
       disp = DISP_OOW;
     end else if (payload || fin) begin
-      if (payload && entirely_before && !fin_ok) begin
+      if (payload && check.entirely_before && !check.fin_ok) begin
         disp = DISP_TRIM;
-      end else if (prior.rsum.ooo_active || ahead) begin
-        if (prior.rsum.ooo_active && prior.rsum.at_quota && payload && !seq_lt(
-                seq, prior.rsum.hole_end
-            )) begin
+      end else if (prior.rsum.ooo_active || check.ahead) begin
+        if (prior.rsum.ooo_active && prior.rsum.at_quota && payload && check.hole_pass) begin
           disp = DISP_QUOTA;
         end else begin
           disp = DISP_OOO;
@@ -210,7 +320,7 @@ module mly_tcpt_core
       end else begin
         disp = DISP_INORDER;
       end
-    end else if (ack_pass) begin
+    end else if (check.ack_pass) begin
       disp = DISP_ACK_PASS;
     end else begin
       disp = DISP_FREE;
@@ -230,12 +340,11 @@ module mly_tcpt_core
       end
     end else begin
       // A FIN outside the window is ignored while the segment's bytes are taken
-      if (fin && !fin_ok) begin
+      if (fin && !check.fin_ok) begin
         st.res.cnt[CNT_OOW_FIN] = 1'b1;
         st.rec.body.anomalies[ANOM_OOW_FIN] = 1'b1;
       end
-      st = do_accept(st, item, cfg, disp, dir, prior, reverse, id, fin_ok, ack_pass, end_rel,
-                     notice_room);
+      st = do_accept(st, item, cfg, disp, dir, prior, reverse, id, check, new_flow, notice_room);
     end
 
     // A skipped flow-start record counts in this cycle unless the data skip already does
@@ -254,24 +363,16 @@ module mly_tcpt_core
   function automatic tstate_t do_accept(
       input tstate_t st, input titem_t item, input cfg_t cfg, input disposition_e disp,
       input logic dir, input dir_state_t prior, input dir_state_t reverse, input flow_id_t id,
-      input logic fin, input logic ack_pass, input logic [31:0] end_rel, input logic notice_room);
+      input tcheck_t check, input logic new_flow, input logic notice_room);
     flow_rec_t prior_rec;
     kdesc_t desc;
     pdesc_t pkt;
     logic queue_full;
     logic is_udp;
-    logic [31:0] seq;
-    logic [31:0] rel;
-    logic behind;
+    logic fin;
     logic notice;
-    logic [31:0] trim;
-    logic [31:0] avail;
-    logic [31:0] rcv_new;
-    logic [31:0] rel_old;
-    logic [16:0] advance;
-    logic [63:0] offset;
+    logic bypass_done;
     logic [31:0] len;
-    logic [63:0] limit;
     rec_flags_t flags;
     odesc_t data;
     action_e action;
@@ -281,36 +382,26 @@ module mly_tcpt_core
     pkt = desc.pkt;
     queue_full = item.queue_full;
     is_udp = (st.rec.body.key.proto == PROTO_UDP);
-    seq = is_udp ? prior.rcv_nxt : pkt.seq;
-    rel = seq - prior.rcv_nxt;
-    behind = rel[31];
+    fin = check.fin_ok;
     action = st.rec.body.action;
+    bypass_done = (action == ACT_BYPASS) && check.past_limit;
 
     // Window and acknowledgment of the sender
     if (!is_udp && !pkt.flags.syn) begin
       st.rec.body.dirs[dir].window = pkt.window;
-      if (pkt.flags.ack && seq_gt(pkt.ack, prior.hi_ack)) begin
+      if (pkt.flags.ack && check.ack_ahead) begin
         st.rec.body.dirs[dir].hi_ack = pkt.ack;
       end
     end
 
-    // In-order advance, for every action. Trim and the bytes left come from subtractions of their
-    // own rather than from rel, to keep the adders side by side.
-    trim   = behind ? prior.rcv_nxt - seq : 32'd0;
-    avail  = behind ? end_rel : 32'(pkt.pl_len);
-    offset = stream_offset(prior);
+    // In-order advance, for every action
     if (disp == DISP_INORDER) begin
-      // Sums of the packet alone come from the accept stage to keep them off the record loop
       if (is_udp) begin
-        rcv_new = prior.rcv_nxt + 32'(pkt.pl_len);
-        advance = 17'(pkt.pl_len);
+        st.rec.body.dirs[dir].rcv_nxt = new_flow ? 32'(pkt.pl_len) : udp_rcv_plus[dir];
       end else begin
-        rcv_new = fin ? item.seq_end_fin : item.seq_end;
-        advance = 17'(item.seq_end - prior.rcv_nxt) + 17'(fin);
+        st.rec.body.dirs[dir].rcv_nxt = fin ? item.seq_end_fin : item.seq_end;
       end
-      rel_old = prior.rcv_nxt - prior.isn - 32'd1;
-      st.rec.body.dirs[dir].rcv_nxt = rcv_new;
-      if (offset_carry(rel_old, advance)) begin
+      if (check.carry) begin
         st.rec.body.dirs[dir].wrap = prior.wrap + 1'b1;
       end
       if (fin) begin
@@ -320,7 +411,7 @@ module mly_tcpt_core
     end
 
     // Bytes all delivered before count as a retransmission, also when the FIN is then taken
-    if (disp == DISP_TRIM || (disp == DISP_INORDER && avail == '0 && pkt.pl_len != '0)) begin
+    if (disp == DISP_TRIM || (disp == DISP_INORDER && check.avail == '0 && pkt.pl_len != '0)) begin
       st.res.cnt[CNT_RETRANS_TRIM] = 1'b1;
     end
     if (disp == DISP_QUOTA) begin
@@ -358,35 +449,37 @@ module mly_tcpt_core
         end
       end
       default: begin
-        limit = {40'd0, st.rec.body.byte_limit};
         if (disp == DISP_INORDER) begin
-          len = avail;
-          if (action == ACT_BYPASS) begin
-            if (offset >= limit) begin
-              len = '0;
-            end else if (offset + 64'(len) > limit) begin
-              len = 32'(limit - offset);
-            end
+          // A bypass record is cut at the byte limit
+          len = check.avail;
+          if (bypass_done) begin
+            len = '0;
+          end else if (action == ACT_BYPASS && len > check.room) begin
+            len = check.room;
           end
           data = make_store_rec(
               REC_DATA,
               id,
               dir,
-              offset,
+              64'(check.offset),
               len,
               pkt.ts,
               flags,
               item.h2_low,
               pkt.store_cell,
-              pkt.pl_offset + FLEN_W'(trim)
+              pkt.pl_offset + FLEN_W'(check.trim)
           );
           if (len != '0) begin
             st = deliver(st, dir, prior, len, data, queue_full);
           end
         end else if (disp == DISP_QUOTA) begin
           st.res.cnt[CNT_QUOTA_DROP] = 1'b1;
-        end else if ((disp == DISP_OOO || disp == DISP_ACK_PASS) &&
-                     !(action == ACT_BYPASS && offset >= limit)) begin
+        end else if ((disp == DISP_OOO || disp == DISP_ACK_PASS) && !bypass_done &&
+                     st.res.rseg_valid) begin
+          // The item already carries the end of the old flow, so these bytes are dropped and will
+          // later lie inside a gap
+          st.res.cnt[CNT_OOO_DROP] = 1'b1;
+        end else if ((disp == DISP_OOO || disp == DISP_ACK_PASS) && !bypass_done) begin
           if (disp == DISP_OOO) begin
             st.rec.body.dirs[dir].rsum.ooo_active = 1'b1;
             st.rec.body.dirs[dir].rsum.sent_count = prior.rsum.sent_count + 1'b1;
@@ -402,8 +495,8 @@ module mly_tcpt_core
         end
 
         // Acknowledgment notice for the holes of the reverse direction
-        notice = ack_pass && (disp == DISP_INORDER || disp == DISP_TRIM || disp == DISP_QUOTA) &&
-            !(action == ACT_BYPASS && offset >= limit);
+        notice = check.ack_pass && !bypass_done && !st.res.rseg_valid &&
+            (disp == DISP_INORDER || disp == DISP_TRIM || disp == DISP_QUOTA);
 
         // A notice whose frame a record holds needs a slot, or the segment retires here instead
         if (notice && (st.res.ret.free_frame || notice_room)) begin
@@ -429,6 +522,7 @@ module mly_tcpt_core
 
   always_comb begin
     tstate_t st;
+    logic dir;
     st.rec = i_rec;
     st.res = '0;
     st.notice_keep = 1'b0;
@@ -437,11 +531,37 @@ module mly_tcpt_core
     st.res.ret.ecell = i_item.is_rret ? i_item.rret.ecell : i_item.disp.ecell;
     st.res.ret.free_frame = 1'b1;
     st.res.ret.store_cell = i_item.disp.desc.pkt.store_cell;
+    st.res.skip_queue = i_item.out_queue;
+
+    // Sums of the record as read
+    dir = read_dir;
+    if (BUILD) begin
+      st.pre = i_pre;
+    end else begin
+      st.pre = '0;
+      st.pre.reuse = i_item.disp.load != LOAD_NEW && port_reuse(i_rec, i_item.disp.desc);
+      st.pre.gap_len = i_rec.body.dirs[dir].rcv_nxt - i_rec.body.dirs[dir].rsum.gap_start;
+      for (int d = 0; d < 2; d++) begin
+        st.pre.ends[d] = final_gap_sums(i_rec.body.dirs[d]);
+      end
+    end
+
     st = do_packet(st, i_item, i_cfg, i_notice_room);
+
+    // The retire of an end item frees nothing, so a frame that this retire would have freed is
+    // owed to it
+    o_free_owed = st.res.rseg_valid && st.res.rseg.op == ROP_END && st.res.ret.free_frame;
+
+    // The old flow's end after a port reuse takes the positions of the record as read
+    if (BUILD && st.res.rseg_valid) begin
+      st.res.rseg = rseg_positions(st.res.rseg,
+                                   (st.res.rseg.op == ROP_END && st.pre.reuse) ? i_rec : i_rec_new);
+    end
     st.res.ret.rec = st.rec;
     o_rec = st.rec;
     o_res = st.res;
     o_notice_keep = st.notice_keep;
+    o_pre = st.pre;
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -449,20 +569,20 @@ module mly_tcpt_core
 `ifndef SYNTHESIS
   a_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> 32'(o_res.od_count) <= MAX_OD);
+      i_valid |-> 32'(o_res.od_count) <= MAX_OD);
   a_retire_or_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> o_res.ret_valid != o_res.rseg_valid);
+      i_valid |-> o_res.ret_valid != o_res.rseg_valid);
   a_end_clears_gaps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && o_res.ret.end_flow && i_rec.body.valid && i_item.disp.load != LOAD_NEW |->
-      !o_rec.body.dirs[0].rsum.gap_pending && !o_rec.body.dirs[1].rsum.gap_pending);
+      i_valid && o_res.ret.end_flow && i_rec.body.valid && i_item.disp.load != LOAD_NEW |->
+        !o_rec.body.dirs[0].rsum.gap_pending && !o_rec.body.dirs[1].rsum.gap_pending);
   a_gap_one_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && i_item.disp.load == LOAD_JOIN && i_rec.body.dirs[0].rsum.gap_pending &&
-      i_rec.body.valid && i_rec.body.state != FST_ENDING |->
-      o_rec.body.dirs[0].rsum.gap_start == i_rec.body.dirs[0].rsum.gap_start ||
-      !o_rec.body.dirs[0].rsum.gap_pending || o_rec.body.gen != i_rec.body.gen);
+      i_valid && i_item.disp.load == LOAD_JOIN && i_rec.body.dirs[0].rsum.gap_pending &&
+        i_rec.body.valid && i_rec.body.state != FST_ENDING |->
+        o_rec.body.dirs[0].rsum.gap_start == i_rec.body.dirs[0].rsum.gap_start ||
+        !o_rec.body.dirs[0].rsum.gap_pending || o_rec.body.gen != i_rec.body.gen);
 `endif
 
 endmodule

@@ -1,10 +1,12 @@
 // Commands, descriptors without a flow context and items returned by the out-of-order path.
-// Like the segment decision, it maps the selected cell record to the record to write back and the
-// item's results within one cycle.
+// Like the segment decision, the decide copy maps the selected cell record to the record to write
+// back and passes its compares and sums on, and the build copy makes the item's results from them.
 module mly_tcpt_ctl
   import mly_pkg::*;
   import mly_tcpt_pkg::*;
-(
+#(
+    parameter bit BUILD = 1'b0
+) (
     // Clock, reset and valid serve the assertions only
     input  logic      i_clk,
     input  logic      i_rst_n,
@@ -14,11 +16,14 @@ module mly_tcpt_ctl
     input  cfg_t      i_cfg,
     input  titem_t    i_item,
     input  flow_rec_t i_rec,
+    input  flow_rec_t i_rec_new,
     input  logic      i_notice_hit,
-    input  logic      i_skipped_hit,
+    input  logic      i_owed_hit,
+    input  tpre_t     i_pre,
     output flow_rec_t o_rec,
     output logic      o_rec_we,
-    output tres_t     o_res
+    output tres_t     o_res,
+    output tpre_t     o_pre
 );
 
   // Command on a tracked flow
@@ -70,15 +75,7 @@ module mly_tcpt_ctl
   function automatic tstate_t apply_command(input tstate_t st, input titem_t item, input cfg_t cfg,
                                             input flow_id_t id);
     icmd_t cmd;
-    logic [RTIME_W-1:0] idle;
-    cmd  = item.disp.desc.cmd;
-
-    // A command may carry a time a little older than the last packet, so a negative idle time
-    // counts as none
-    idle = item.now - st.rec.body.last_seen;
-    if (idle[RTIME_W-1]) begin
-      idle = '0;
-    end
+    cmd = item.disp.desc.cmd;
     case (cmd.op)
       CMD_QUERY: begin
         st.res.ev[0] = make_event(EVT_QUERY, cmd.tag, STATUS_OK, END_NONE, id, st.rec);
@@ -120,9 +117,9 @@ module mly_tcpt_ctl
               item.h2_low
           );
         end else if ((st.rec.body.state == FST_CLOSED || st.rec.body.state == FST_RESET) &&
-                     idle > cfg.closed_timeout) begin
+                     st.pre.due_closed) begin
           st = end_flow(st, END_FIN, cmd.tag, id, item.queue_full, item.ts, item.h2_low);
-        end else if (idle > cfg.idle_timeout) begin
+        end else if (st.pre.due_idle) begin
           st = end_flow(st, END_IDLE, cmd.tag, id, item.queue_full, item.ts, item.h2_low);
         end
       end
@@ -198,45 +195,62 @@ module mly_tcpt_ctl
 
   // Item from the out-of-order path
   function automatic tstate_t do_return(input tstate_t st, input titem_t item,
-                                        input logic notice_hit, input logic skipped_hit);
+                                        input logic notice_hit, input logic owed_hit);
     rret_t rret;
     logic dir;
-    logic [31:0] start;
+    logic earlier;
     dir_state_t prior;
     flow_id_t id;
     rret = item.rret;
     id = make_flow_id(item.bucket, item.way, st.rec.body.gen);
     dir = rret.dir;
     prior = st.rec.body.dirs[dir];
+    earlier = rret.odesc.hdr.flow_id.gen != st.rec.body.gen;
     st.res.ret_valid = 1'b0;
     case (rret.kind)
       RRET_OUTPUT: begin
-        start = prior.isn + 32'd1 + rret.odesc.hdr.offset[31:0];
-        prior.rcv_nxt = start;
-        st = deliver(st, dir, prior, 32'd1, rret.odesc, item.queue_full);
-        if (rret.odesc.hdr.rtype == REC_GAP && !item.queue_full) begin
-          st.rec.body.anomalies[ANOM_GAP] = 1'b1;
+        if (earlier) begin
+          // A record of the flow that a port reuse ended leaves as it is, or is lost when its queue
+          // is full, because no record of that flow is kept
+          if (item.queue_full) begin
+            st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
+            if (rret.odesc.hdr.rtype == REC_DATA) begin
+              st.res.skip_bytes = (rret.odesc.hdr.len > 32'(SKIP_BYTES_MAX)) ? SKIP_BYTES_MAX :
+                  SKIP_BYTES_W'(rret.odesc.hdr.len);
+            end
+          end else begin
+            st.res.od[0] = rret.odesc;
+            st.res.od_count = 1;
+          end
+        end else begin
+          prior.rcv_nxt = prior.isn + 32'd1 + rret.odesc.hdr.offset[31:0];
+          st = deliver(st, dir, prior, 32'd1, rret.odesc, item.queue_full);
+          if (rret.odesc.hdr.rtype == REC_GAP && !item.queue_full) begin
+            st.rec.body.anomalies[ANOM_GAP] = 1'b1;
+          end
         end
       end
       RRET_SUMMARY, RRET_HANDBACK: begin
-        // Flow-level fields apply even to a hand-back that is refused
-        st.rec.body.anomalies  = st.rec.body.anomalies | rret.anomalies;
-        st.rec.body.rrec_valid = rret.rrec_valid;
-        st.rec.body.rrec_block = rret.rrec_block;
-        if (rret.kind == RRET_SUMMARY || rret.processed == prior.rsum.sent_count) begin
-          st.rec.body.dirs[dir].rcv_nxt = rret.rcv_nxt;
-          st.rec.body.dirs[dir].wrap = rret.wrap;
-          st.rec.body.dirs[dir].rsum.range_count = rret.rsum.range_count;
-          st.rec.body.dirs[dir].rsum.hole_end = rret.rsum.hole_end;
-          st.rec.body.dirs[dir].rsum.blocks = rret.rsum.blocks;
-          st.rec.body.dirs[dir].rsum.at_quota = rret.rsum.at_quota;
-          if (rret.fin) begin
-            st.rec.body.dirs[dir].fin = 1'b1;
-            st.rec.body.state = st.rec.body.dirs[!dir].fin ? FST_CLOSED : FST_HALF_CLOSED;
-          end
-          if (rret.kind == RRET_HANDBACK) begin
-            st.rec.body.dirs[dir].rsum.ooo_active = 1'b0;
-            st.rec.body.dirs[dir].rsum.sent_count = '0;
+        if (!earlier) begin
+          // Flow-level fields apply even to a hand-back that is refused
+          st.rec.body.anomalies  = st.rec.body.anomalies | rret.anomalies;
+          st.rec.body.rrec_valid = rret.rrec_valid;
+          st.rec.body.rrec_block = rret.rrec_block;
+          if (rret.kind == RRET_SUMMARY || rret.processed == prior.rsum.sent_count) begin
+            st.rec.body.dirs[dir].rcv_nxt = rret.rcv_nxt;
+            st.rec.body.dirs[dir].wrap = rret.wrap;
+            st.rec.body.dirs[dir].rsum.range_count = rret.rsum.range_count;
+            st.rec.body.dirs[dir].rsum.hole_end = rret.rsum.hole_end;
+            st.rec.body.dirs[dir].rsum.blocks = rret.rsum.blocks;
+            st.rec.body.dirs[dir].rsum.at_quota = rret.rsum.at_quota;
+            if (rret.fin) begin
+              st.rec.body.dirs[dir].fin = 1'b1;
+              st.rec.body.state = st.rec.body.dirs[!dir].fin ? FST_CLOSED : FST_HALF_CLOSED;
+            end
+            if (rret.kind == RRET_HANDBACK) begin
+              st.rec.body.dirs[dir].rsum.ooo_active = 1'b0;
+              st.rec.body.dirs[dir].rsum.sent_count = '0;
+            end
           end
         end
       end
@@ -244,8 +258,8 @@ module mly_tcpt_ctl
         st.res.ret_valid = 1'b1;
         st.res.ret.end_flow = !st.rec.body.valid;
         // A notice returns like a pure ACK, but its frame belongs to the record sent ahead of it.
-        // The frame of a record skipped for a full queue is freed here instead.
-        st.res.ret.free_frame = (rret.odesc.free_frame && !notice_hit) || skipped_hit;
+        // A frame owed a free is freed here.
+        st.res.ret.free_frame = (rret.odesc.free_frame && !notice_hit) || owed_hit;
         st.res.ret.store_cell = rret.odesc.store_cell;
       end
     endcase
@@ -266,10 +280,28 @@ module mly_tcpt_ctl
     st.res.ret.ecell = i_item.is_rret ? i_item.rret.ecell : i_item.disp.ecell;
     st.res.ret.free_frame = 1'b1;
     st.res.ret.store_cell = i_item.disp.desc.pkt.store_cell;
+    st.res.skip_queue = i_item.out_queue;
     o_rec_we = 1'b1;
 
+    // Sums of the record as read. A new record was seen just now, so it is never due.
+    if (BUILD) begin
+      st.pre = i_pre;
+    end else begin
+      st.pre = '0;
+      if (i_item.disp.load != LOAD_NEW) begin
+        st.pre.due_closed = elapsed_over(i_item.now, i_rec.body.last_seen, i_cfg.closed_timeout);
+        st.pre.due_idle   = elapsed_over(i_item.now, i_rec.body.last_seen, i_cfg.idle_timeout);
+      end
+      st.pre.gap_len = i_rec.body.dirs[i_item.rret.dir].isn + 32'd1 +
+          i_item.rret.odesc.hdr.offset[31:0] - i_rec.body.dirs[i_item.rret.dir].rsum.gap_start;
+      for (int d = 0; d < 2; d++) begin
+        st.pre.ends[d] = final_gap_sums(i_item.is_rret || i_item.disp.load != LOAD_UNTRACKED ? i_rec.body.dirs[d] :
+            i_item.disp.rec.body.dirs[d]);
+      end
+    end
+
     if (i_item.is_rret) begin
-      st = do_return(st, i_item, i_notice_hit, i_skipped_hit);
+      st = do_return(st, i_item, i_notice_hit, i_owed_hit);
     end else if (i_item.disp.desc.kind == KIND_EXC || i_item.disp.load == LOAD_UNTRACKED) begin
       o_rec_we = 1'b0;
       st = do_untracked(st, i_item, i_cfg);
@@ -278,9 +310,13 @@ module mly_tcpt_ctl
       st = do_command(st, i_item, i_cfg);
     end
 
+    if (BUILD && st.res.rseg_valid) begin
+      st.res.rseg = rseg_positions(st.res.rseg, i_rec_new);
+    end
     st.res.ret.rec = st.rec;
     o_rec = st.rec;
     o_res = st.res;
+    o_pre = st.pre;
   end
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -14,12 +14,59 @@ package mly_tcpt_pkg;
   localparam int unsigned MARK_W = 8;
   localparam int unsigned NOTICE_SLOTS = 4;
 
+  localparam logic [SKIP_BYTES_W-1:0] SKIP_BYTES_MAX = '1;
+
   // Window scale assumed for a picked-up flow or a direction not yet started
   localparam logic [3:0] WSCALE_MAX = 4'd14;
   localparam logic [7:0] EXC_BYTES = 8'd128;
 
   localparam logic [3:0] STATUS_OK = 4'd0;
   localparam logic [3:0] STATUS_NO_FLOW = 4'd1;
+
+  typedef enum logic [2:0] {
+    DISP_FREE,
+    DISP_OOW,
+    DISP_TRIM,
+    DISP_RST,
+    DISP_INORDER,
+    DISP_OOO,
+    DISP_QUOTA,
+    DISP_ACK_PASS
+  } disposition_e;
+
+  // Compares and sums of one segment against its direction and the reverse direction
+  typedef struct packed {
+    logic behind;
+    logic ahead;
+    logic in_window;
+    logic entirely_before;
+    logic fin_ok;
+    logic ack_pass;
+    logic hole_pass;
+    logic ack_ahead;
+    logic past_limit;
+    logic carry;
+    logic [31:0] trim;
+    logic [31:0] avail;
+    logic [47:0] offset;
+    logic [31:0] room;
+  } tcheck_t;
+
+  // Final gap of one direction: its length and the stream offset where it ends
+  typedef struct packed {
+    logic [31:0] len;
+    logic [63:0] upto;
+  } tgap_t;
+
+  // Results of the decide stage that the build stage takes instead of computing them again
+  typedef struct packed {
+    logic reuse;
+    tcheck_t check;
+    logic due_closed;
+    logic due_idle;
+    logic [31:0] gap_len;
+    tgap_t [1:0] ends;
+  } tpre_t;
 
   // One pipeline item: a dispatch or a return from the out-of-order path
   typedef struct packed {
@@ -53,12 +100,15 @@ package mly_tcpt_pkg;
     retire_t ret;
     cnt_inc_t cnt;
     logic skip_extra;
+    logic [QUEUE_W-1:0] skip_queue;
+    logic [SKIP_BYTES_W-1:0] skip_bytes;
   } tres_t;
 
   // Record and results while an item is decided, with the anomaly flags already reported
   typedef struct packed {
     flow_rec_t rec;
     tres_t res;
+    tpre_t pre;
     logic notice_keep;
     logic [7:0] anom_told;
   } tstate_t;
@@ -81,12 +131,59 @@ package mly_tcpt_pkg;
     return seq_lt(b, a);
   endfunction
 
-  // An in-order advance of adv bytes from offset rel_old carries into the wrap count. The advance
-  // is never above 2^16, so only the low 17 bits need an adder.
-  function automatic logic offset_carry(logic [31:0] rel_old, logic [16:0] adv);
-    logic [17:0] low;
-    low = {1'b0, rel_old[16:0]} + {1'b0, adv};
-    return (&rel_old[31:17]) && low[17];
+  // An in-order advance of adv bytes carries into the wrap count when it passes isn + 1. Only the
+  // low 17 bits need a compare, because the advance is never above 2^16 + 1.
+  function automatic logic offset_carry(logic [31:0] rcv_nxt, logic [31:0] isn, logic [16:0] adv);
+    logic [31:0] ahead;
+    ahead = isn - rcv_nxt;
+    return ahead[31:17] == '0 && adv > ahead[16:0];
+  endfunction
+
+  // The stream offset {wrap, rcv_nxt - isn - 1} is at or past limit. The subtraction of the limit
+  // is one four-input sum, so it does not wait for the offset.
+  function automatic logic offset_past(logic [31:0] rcv_nxt, logic [31:0] isn, logic [15:0] wrap,
+                                       logic [23:0] limit);
+    logic [34:0] u;
+    u = {3'b000, rcv_nxt} - {3'b000, isn} - 35'd1 - {11'd0, limit};
+    return wrap != '0 || ((rcv_nxt > isn) ? !u[34] : (u[34:32] == 3'b111));
+  endfunction
+
+  // Elapsed time now - last (modulo, a negative one counts as zero) is above limit
+  function automatic logic elapsed_over(logic [RTIME_W-1:0] now, logic [RTIME_W-1:0] last,
+                                        logic [RTIME_W-1:0] limit);
+    logic [RTIME_W-1:0] elapsed;
+    logic [RTIME_W+2:0] u;
+    elapsed = now - last;
+    u = {3'b000, now} - {3'b000, last} - {3'b000, limit} - 1'b1;
+    return !elapsed[RTIME_W-1] &&
+        ((now >= last) ? !u[RTIME_W+2] : (u[RTIME_W+2:RTIME_W] == 3'b111));
+  endfunction
+
+  // Stream offset minus a length below 2^32, with the upper word taken from a decrement beside the
+  // low subtraction
+  function automatic logic [63:0] offset_minus(logic [63:0] upto, logic [31:0] len);
+    logic [32:0] low;
+    low = {1'b0, upto[31:0]} - {1'b0, len};
+    return {low[32] ? upto[63:32] - 32'd1 : upto[63:32], low[31:0]};
+  endfunction
+
+  // Final gap arithmetic of one direction, up to the last stream byte. A taken FIN holds the last
+  // sequence number but no stream byte.
+  function automatic tgap_t final_gap_sums(dir_state_t dir_state);
+    tgap_t gap;
+    logic [31:0] rel;
+    logic [31:0] rel_fin;
+    rel = dir_state.rcv_nxt - dir_state.isn - 32'd1;
+    rel_fin = dir_state.rcv_nxt - dir_state.isn - 32'd2;
+    gap.len = dir_state.rcv_nxt - dir_state.rsum.gap_start - 32'(dir_state.fin);
+    if (!dir_state.fin) begin
+      gap.upto = {16'd0, dir_state.wrap, rel};
+    end else if (rel != '0) begin
+      gap.upto = {16'd0, dir_state.wrap, rel_fin};
+    end else begin
+      gap.upto = {(dir_state.wrap == '0) ? 16'hFFFF : 16'd0, dir_state.wrap - 16'd1, rel_fin};
+    end
+    return gap;
   endfunction
 
   // Serial distance from rcv to seq below w, with one three-input subtraction instead of two in a
@@ -127,18 +224,15 @@ package mly_tcpt_pkg;
     return id;
   endfunction
 
-  // Gap record covering [gap_start, upto), where upto sits at stream offset upto_offset
-  function automatic odesc_t make_gap(flow_id_t id, logic dir, logic [31:0] gap_start,
-                                      logic [31:0] upto, logic [63:0] upto_offset,
+  // Gap record of len bytes that ends at stream offset upto
+  function automatic odesc_t make_gap(flow_id_t id, logic dir, logic [31:0] len, logic [63:0] upto,
                                       logic [TS_W-1:0] ts, rec_flags_t flags, logic [15:0] h2_low);
     odesc_t od;
-    logic [31:0] len;
-    len = upto - gap_start;
     od = '0;
     od.hdr.rtype = REC_GAP;
     od.hdr.flow_id = id;
     od.hdr.dir = dir;
-    od.hdr.offset = upto_offset - {32'd0, len};
+    od.hdr.offset = offset_minus(upto, len);
     od.hdr.len = len;
     od.hdr.ts = ts;
     od.hdr.flags = flags;
@@ -214,6 +308,21 @@ package mly_tcpt_pkg;
     return seg;
   endfunction
 
+  // Positions of an out-of-order item taken from the record that the decide stage wrote
+  function automatic rseg_t rseg_positions(rseg_t seg, flow_rec_t rec);
+    rpos_t other;
+    seg.rcv_nxt = rec.body.dirs[seg.rdir].rcv_nxt;
+    seg.wrap = rec.body.dirs[seg.rdir].wrap;
+    seg.isn = rec.body.dirs[seg.rdir].isn;
+    other.rcv_nxt = rec.body.dirs[!seg.rdir].rcv_nxt;
+    other.wrap = rec.body.dirs[!seg.rdir].wrap;
+    other.isn = rec.body.dirs[!seg.rdir].isn;
+    seg.reverse = other;
+    seg.rrec_valid = rec.body.rrec_valid;
+    seg.rrec_block = rec.body.rrec_block;
+    return seg;
+  endfunction
+
   // A flow that ends with reassembly state tells mly_reasm, whose retire then stands for the item's
   function automatic tstate_t end_reassembly(input tstate_t st, input flow_rec_t start_rec,
                                              input titem_t item, input flow_id_t id,
@@ -243,23 +352,12 @@ package mly_tcpt_pkg;
     return st;
   endfunction
 
-  // Final gap of one direction, up to the last stream byte
+  // Final gap of one direction, its sums taken from the decide stage
   function automatic tstate_t final_gap(input tstate_t st, input int d, input flow_id_t id,
                                         input logic [TS_W-1:0] ts, input rec_flags_t flags,
                                         input logic [15:0] h2_low);
-    // A taken FIN holds the last sequence number but no stream byte
-    st.res.od[st.res.od_count] = make_gap(
-        id,
-        d[0],
-        st.rec.body.dirs[d].rsum.gap_start,
-        st.rec.body.dirs[d].rcv_nxt - 32'(st.rec.body.dirs[d].fin),
-        stream_offset(
-            st.rec.body.dirs[d]
-        ) - 64'(st.rec.body.dirs[d].fin),
-        ts,
-        flags,
-        h2_low
-    );
+    st.res.od[st.res.od_count] =
+        make_gap(id, d[0], st.pre.ends[d].len, st.pre.ends[d].upto, ts, flags, h2_low);
     st.res.od_count = st.res.od_count + 1'b1;
     st.rec.body.dirs[d].rsum.gap_pending = 1'b0;
     st.rec.body.anomalies[ANOM_GAP] = 1'b1;
@@ -305,14 +403,17 @@ package mly_tcpt_pkg;
         st.rec.body.dirs[dir].rsum.gap_start   = prior.rcv_nxt;
       end
       st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
+      if (data.hdr.rtype == REC_DATA) begin
+        st.res.skip_bytes = (data.hdr.len > 32'(SKIP_BYTES_MAX)) ? SKIP_BYTES_MAX :
+            SKIP_BYTES_W'(data.hdr.len);
+      end
     end else begin
       if (st.rec.body.dirs[dir].rsum.gap_pending) begin
         st.rec.body.anomalies[ANOM_GAP] = 1'b1;
         st.res.od[st.res.od_count] = make_gap(
             data.hdr.flow_id,
             dir,
-            st.rec.body.dirs[dir].rsum.gap_start,
-            prior.rcv_nxt,
+            st.pre.gap_len,
             data.hdr.offset,
             data.hdr.ts,
             flow_flags(

@@ -599,17 +599,21 @@ module mly_top
       };
 
   // Engines
-  logic   [NUM_ENGINES-1:0] od_valid;
-  logic   [NUM_ENGINES-1:0] od_ready;
+  logic [NUM_ENGINES-1:0] od_valid;
+  logic [NUM_ENGINES-1:0] od_ready;
   odesc_t [NUM_ENGINES-1:0] od;
-  logic   [ NUM_QUEUES-1:0] queue_full;
+  logic [NUM_QUEUES-1:0] queue_full;
 
-  logic   [NUM_ENGINES-1:0] rseg_valid;
-  logic   [NUM_ENGINES-1:0] rseg_ready;
-  rseg_t  [NUM_ENGINES-1:0] rseg;
-  logic   [NUM_ENGINES-1:0] rret_valid;
-  logic   [NUM_ENGINES-1:0] rret_ready;
-  rret_t  [NUM_ENGINES-1:0] rret;
+  logic [NUM_ENGINES-1:0] rseg_valid;
+  logic [NUM_ENGINES-1:0] rseg_ready;
+  rseg_t [NUM_ENGINES-1:0] rseg;
+  logic [NUM_ENGINES-1:0] rret_valid;
+  logic [NUM_ENGINES-1:0] rret_ready;
+  rret_t [NUM_ENGINES-1:0] rret;
+
+  logic [NUM_ENGINES-1:0] skip_valid;
+  logic [NUM_ENGINES-1:0][QUEUE_W-1:0] skip_queue;
+  logic [NUM_ENGINES-1:0][SKIP_BYTES_W-1:0] skip_bytes;
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     mly_tcpt #(
@@ -637,7 +641,10 @@ module mly_top
         .o_evt_valid (evt_valid[engine]),
         .i_evt_ready (evt_ready[engine]),
         .o_evt       (evt[engine]),
-        .o_cnt_inc   (cnt_inc[CNT_SRC_TCPT0+engine])
+        .o_cnt_inc   (cnt_inc[CNT_SRC_TCPT0+engine]),
+        .o_skip_valid(skip_valid[engine]),
+        .o_skip_queue(skip_queue[engine]),
+        .o_skip_bytes(skip_bytes[engine])
     );
   end
 
@@ -710,9 +717,9 @@ module mly_top
       .i_credit_valid (i_credit_valid),
       .i_credit_queue (i_credit_queue),
       .i_credit_beats (i_credit_beats),
-      .i_skip_valid   ('0),
-      .i_skip_queue   ('0),
-      .i_skip_bytes   ('0),
+      .i_skip_valid   (skip_valid),
+      .i_skip_queue   (skip_queue),
+      .i_skip_bytes   (skip_bytes),
       .o_evt_valid    (evt_valid[EVT_OUT]),
       .i_evt_ready    (evt_ready[EVT_OUT]),
       .o_evt          (evt[EVT_OUT]),

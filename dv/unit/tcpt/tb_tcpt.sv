@@ -29,6 +29,9 @@ module tb_tcpt;
   logic evt_ready = 1'b1;
   event_t evt;
   cnt_inc_t cnt_inc;
+  logic skip_valid;
+  logic [QUEUE_W-1:0] skip_queue;
+  logic [SKIP_BYTES_W-1:0] skip_bytes;
 
   always #5 clk = !clk;
 
@@ -65,7 +68,10 @@ module tb_tcpt;
       .o_evt_valid (evt_valid),
       .i_evt_ready (evt_ready),
       .o_evt       (evt),
-      .o_cnt_inc   (cnt_inc)
+      .o_cnt_inc   (cnt_inc),
+      .o_skip_valid(skip_valid),
+      .o_skip_queue(skip_queue),
+      .o_skip_bytes(skip_bytes)
   );
 
   // Test state
@@ -111,6 +117,7 @@ module tb_tcpt;
   int want_evtype[evt_type_e];
   logic [7:0] seen_anomaly = '0;
   event_t seen_evs[$];
+  int seen_skip_bytes = 0;
 
   typedef struct {
     bit is_rret;
@@ -354,6 +361,21 @@ module tb_tcpt;
         end
         if (auto_reasm) reasm_reply(rseg);
       end
+      if (skip_valid) begin
+        checks++;
+        seen_skip_bytes += int'(skip_bytes);
+        if (model.exp_skip_queue.size() == 0)
+          fail($sformatf("unexpected skip report: queue %0d, %0d bytes", skip_queue, skip_bytes));
+        else begin
+          int q;
+          int n;
+          q = model.exp_skip_queue.pop_front();
+          n = model.exp_skip_bytes.pop_front();
+          if (int'(skip_queue) != q || int'(skip_bytes) != n)
+            fail($sformatf("skip report: queue %0d, %0d bytes, expected queue %0d, %0d bytes",
+                           skip_queue, skip_bytes, q, n));
+        end
+      end
       for (int i = 0; i < NUM_COUNTERS; i++) if (cnt_inc[i]) seen_cnt[i]++;
     end
     if (cycle - last_progress > STALL_CYCLES && (disp_q.size() > 0 || model.exp_ret.size() > 0))
@@ -389,6 +411,7 @@ module tb_tcpt;
       r = '0;
       r.kind = RRET_SUMMARY;
       r.ecell = s.ecell;
+      r.odesc.hdr.flow_id = s.flow_id;
       r.dir = d;
       r.rcv_nxt = s.rcv_nxt;
       r.wrap = s.wrap;
@@ -402,6 +425,7 @@ module tb_tcpt;
       r = '0;
       r.kind = RRET_HANDBACK;
       r.ecell = s.ecell;
+      r.odesc.hdr.flow_id = s.flow_id;
       r.dir = d;
       r.processed = 6'(rseg_sent[s.ecell][d] - ($urandom_range(0, 3) == 0 ? 1 : 0));
       r.rcv_nxt = s.desc.pkt.seq + s.desc.pkt.pl_len;
@@ -412,6 +436,7 @@ module tb_tcpt;
     r.kind = RRET_RETIRE;
     r.ecell = s.ecell;
     r.dir = d;
+    r.odesc.hdr.flow_id = s.flow_id;
     r.odesc.free_frame = 1'b1;
     r.odesc.store_cell = s.desc.pkt.store_cell;
     rret_q.push_back(r);
@@ -565,7 +590,10 @@ module tb_tcpt;
     disp_q.push_back(dp);
   endtask
 
+  // Every return item carries its flow ID; a directed test that leaves it out gets the cell's
+  // current generation
   task automatic give(rret_t r);
+    if (r.odesc.hdr.flow_id == '0) r.odesc.hdr.flow_id.gen = model.cells[r.ecell].body.gen;
     rret_q.push_back(r);
   endtask
 
@@ -639,6 +667,8 @@ module tb_tcpt;
     do_reset(4);
     run_test(test_name);
     drain();
+    if (model.exp_skip_queue.size() != 0)
+      fail($sformatf("%0d skip reports missing at end", model.exp_skip_queue.size()));
     if (model.exp_ret.size() != 0 || model.exp_od.size() != 0 || model.exp_ev.size() != 0 ||
         model.exp_rseg.size() != 0)
       fail($sformatf(

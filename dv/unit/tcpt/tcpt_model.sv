@@ -23,10 +23,14 @@ package tcpt_model_pkg;
     // Notices out at mly_reasm whose frame a record holds: cell and frame
     int keep_cell[$];
     int keep_frame[$];
-    // Frames of returned records skipped for a full queue: cell and frame
+    // Frames owed a free by the next retire from mly_reasm that names them: returned records
+    // skipped for a full queue, and packets whose retire an end item replaced
     int skip_cell[$];
     int skip_frame[$];
     localparam int NOTICE_LIMIT = 4;
+    // Skip reports: queue and payload bytes of each data record skipped for a full queue
+    int exp_skip_queue[$];
+    int exp_skip_bytes[$];
 
     function new();
       reset();
@@ -45,6 +49,13 @@ package tcpt_model_pkg;
       keep_frame.delete();
       skip_cell.delete();
       skip_frame.delete();
+      exp_skip_queue.delete();
+      exp_skip_bytes.delete();
+    endfunction
+
+    function void owe_frame(int ecell, int frame);
+      skip_cell.push_back(ecell);
+      skip_frame.push_back(frame);
     endfunction
 
     // Helpers
@@ -305,8 +316,13 @@ package tcpt_model_pkg;
 
     // Bytes that reach the output, or a pending gap while the queue is full
     function automatic void emit_bytes(ref flow_rec_t r, ref retire_t rt, input int d,
-                                       input logic [31:0] from, input odesc_t o, input bit full);
+                                       input logic [31:0] from, input odesc_t o, input bit full,
+                                       input int queue);
       if (full) begin
+        if (o.hdr.rtype == REC_DATA && o.hdr.len != 0) begin
+          exp_skip_queue.push_back(queue);
+          exp_skip_bytes.push_back((o.hdr.len > 65535) ? 65535 : int'(o.hdr.len));
+        end
         if (!r.body.dirs[d].rsum.gap_pending) begin
           r.body.dirs[d].rsum.gap_pending = 1;
           r.body.dirs[d].rsum.gap_start   = from;
@@ -547,6 +563,7 @@ package tcpt_model_pkg;
       string what;
       int sc;
       bit reuse;
+      bit old_end;
 
       k = dp.desc;
       p = k.pkt;
@@ -557,6 +574,7 @@ package tcpt_model_pkg;
       rt.ecell = dp.ecell;
       rt.store_cell = p.store_cell;
       rt.free_frame = 1;
+      old_end = 0;
       if (dp.load == LOAD_NEW) begin
         r = start_flow(r, k, now);
         fresh = 1;
@@ -601,8 +619,16 @@ package tcpt_model_pkg;
           tell(r, id);
           put_ev(EVT_FLOW_END, 0, 0, END_REUSED, id, r);
           item_cnt[CNT_REUSED_PORTS] = 1;
+          // The old flow's reassembly state ends with it, through an end item whose retire
+          // stands for this packet's
+          if (has_reasm(r)) begin
+            exp_rseg.push_back(mk_rseg(ROP_END, r, dp, id, 0, p.ts));
+            old_end = 1;
+          end
           r.body.gen++;
           r = start_flow(r, k, now);
+          r.body.rrec_valid = 0;
+          r.body.rrec_block = 0;
           r.body.anomalies[ANOM_REUSED] = 1;
           anom_told = 0;
           id.gen = r.body.gen;
@@ -750,9 +776,12 @@ package tcpt_model_pkg;
                            k.h2[15:0],
                            p.store_cell,
                            p.pl_offset + skip
-                           ), full);
+                           ), full, queue_of(k.h2[15:0]));
             end else if (what == "quota") begin
               item_cnt[CNT_QUOTA_DROP] = 1;
+            end else if ((what == "ooo" || what == "ackpass") &&
+                         !(r.body.action == ACT_BYPASS && off >= lim) && old_end) begin
+              item_cnt[CNT_OOO_DROP] = 1;
             end else if ((what == "ooo" || what == "ackpass") &&
                          !(r.body.action == ACT_BYPASS && off >= lim)) begin
               rseg_t s;
@@ -772,7 +801,7 @@ package tcpt_model_pkg;
               return;
             end
             // A segment settled here passes its ACK on as a pure ACK, unless no notice slot is free
-            if (acked && (what == "inorder" || what == "trim" || what == "quota") &&
+            if (acked && !old_end && (what == "inorder" || what == "trim" || what == "quota") &&
                 !(r.body.action == ACT_BYPASS && off >= lim) &&
                 (rt.free_frame || keep_cell.size() < NOTICE_LIMIT)) begin
               rseg_t s;
@@ -798,6 +827,7 @@ package tcpt_model_pkg;
             // The end of a flow with reassembly state retires through mly_reasm
             if (rt.end_flow && held) begin
               exp_rseg.push_back(mk_rseg(ROP_END, r, dp, id, 0, p.ts));
+              if (rt.free_frame) owe_frame(dp.ecell, int'(p.store_cell));
               cells[dp.ecell] = r;
               return;
             end
@@ -806,6 +836,10 @@ package tcpt_model_pkg;
         if (r.body.valid) tell(r, id);
       end
       cells[dp.ecell] = r;
+      if (old_end) begin
+        if (rt.free_frame) owe_frame(dp.ecell, int'(p.store_cell));
+        return;
+      end
       rt.rec = r;
       put_ret(rt);
     endfunction
@@ -824,16 +858,24 @@ package tcpt_model_pkg;
         RRET_OUTPUT: begin
           retire_t unused;
           unused = '0;
-          emit_bytes(r, unused, d, r.body.dirs[d].isn + 1 + rr.odesc.hdr.offset[31:0], rr.odesc,
-                     full);
-          if (rr.odesc.hdr.rtype == REC_GAP && !full) r.body.anomalies[ANOM_GAP] = 1;
-          if (full && rr.odesc.free_frame && rr.odesc.src == OSRC_STORE &&
-              skip_cell.size() < NOTICE_LIMIT) begin
-            skip_cell.push_back(rr.ecell);
-            skip_frame.push_back(int'(rr.odesc.store_cell));
+          if (rr.odesc.hdr.flow_id.gen != r.body.gen) begin
+            // A record of a flow that a port reuse ended goes out unchanged, or is lost
+            if (full) begin
+              item_cnt[CNT_QUEUE_SKIP] = 1;
+              if (rr.odesc.hdr.rtype == REC_DATA && rr.odesc.hdr.len != 0) begin
+                exp_skip_queue.push_back(queue_of(side_h2[rr.ecell]));
+                exp_skip_bytes.push_back((rr.odesc.hdr.len > 65535) ? 65535 : int'(rr.odesc.hdr.len));
+              end
+            end else put_od(rr.odesc);
+          end else begin
+            emit_bytes(r, unused, d, r.body.dirs[d].isn + 1 + rr.odesc.hdr.offset[31:0], rr.odesc,
+                       full, queue_of(side_h2[rr.ecell]));
+            if (rr.odesc.hdr.rtype == REC_GAP && !full) r.body.anomalies[ANOM_GAP] = 1;
           end
+          if (full && rr.odesc.free_frame && rr.odesc.src == OSRC_STORE)
+            owe_frame(rr.ecell, int'(rr.odesc.store_cell));
         end
-        RRET_SUMMARY, RRET_HANDBACK: begin
+        RRET_SUMMARY, RRET_HANDBACK: if (rr.odesc.hdr.flow_id.gen == r.body.gen) begin
           r.body.anomalies |= rr.anomalies;
           r.body.rrec_valid = rr.rrec_valid;
           r.body.rrec_block = rr.rrec_block;
@@ -871,7 +913,7 @@ package tcpt_model_pkg;
             end
           end
           foreach (skip_cell[i]) begin
-            if (skip_cell[i] == int'(rr.ecell) && skip_frame[i] == int'(rr.odesc.store_cell)) begin
+            if (skip_frame[i] == int'(rr.odesc.store_cell)) begin
               rt.free_frame = 1;
               skip_cell.delete(i);
               skip_frame.delete(i);

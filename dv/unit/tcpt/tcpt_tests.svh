@@ -1447,6 +1447,180 @@ task automatic test_rsegfull();
   drain();
 endtask
 
+// Six returned records skipped for a full queue before any of their retires: every frame is freed
+task automatic test_skipmany();
+  tflow_t a;
+  logic [63:0] ts;
+  rret_t r;
+  int freed;
+  ts = 64'd150000;
+  a = mk_flow(53, 0, 220);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  queue_full = '1;
+  for (int i = 0; i < 6; i++) begin
+    r = '0;
+    r.kind = RRET_OUTPUT;
+    r.ecell = ECELL_W'(a.slot);
+    r.dir = 1'b0;
+    r.odesc.hdr.rtype = REC_DATA;
+    r.odesc.hdr.flow_id = {a.bucket, a.way, a.gen};
+    r.odesc.hdr.offset = 64'(200 + i * 100);
+    r.odesc.hdr.len = 32'd100;
+    r.odesc.h2_low = a.h2[15:0];
+    r.odesc.src = OSRC_STORE;
+    r.odesc.store_cell = PS_CELL_W'(910 + i);
+    r.odesc.byte_offset = 12'd54;
+    r.odesc.free_frame = 1'b1;
+    give(r);
+  end
+  drain();
+  queue_full = '0;
+  for (int i = 0; i < 6; i++) begin
+    r = '0;
+    r.kind = RRET_RETIRE;
+    r.ecell = ECELL_W'(a.slot);
+    r.odesc.store_cell = PS_CELL_W'(910 + i);
+    give(r);
+  end
+  drain();
+  freed = 0;
+  foreach (seen_rets[i]) begin
+    if (seen_rets[i].store_cell >= PS_CELL_W'(910) && seen_rets[i].store_cell < PS_CELL_W'(916) &&
+        seen_rets[i].free_frame)
+      freed++;
+  end
+  if (freed != 6) fail($sformatf("%0d of 6 skipped frames freed", freed));
+  if (seen_skip_bytes != 600) fail($sformatf("%0d skipped bytes reported, expected 600", seen_skip_bytes));
+endtask
+
+// Skip reports: payload of in-order and returned data records only, saturated at 65,535 bytes
+task automatic test_skipreport();
+  tflow_t a;
+  tflow_t h;
+  logic [63:0] ts;
+  logic [31:0] seq;
+  rret_t r;
+  ts = 64'd160000;
+  a = mk_flow(54, 0, 230);
+  h = mk_flow(55, 0, 231);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  open_flow(h, 32'd5000, 32'd7000, 1'b0, 4'd0, 16'd20000, ts);
+  drain();
+  cfg.default_action = ACT_HEADERS;
+  model.cfg = cfg;
+  queue_full = '1;
+  // In-order data, a pure ACK, a header record and a returned record of 100,000 bytes
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1001, 32'd3001, F_PSH_ACK, 700, 16'd20000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd3001, 32'd1701, F_ACK, 0, 16'd20000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1701, 32'd3001, F_PSH_ACK, 1400, 16'd20000, ts));
+  drain();
+  r = '0;
+  r.kind = RRET_OUTPUT;
+  r.ecell = ECELL_W'(a.slot);
+  r.odesc.hdr.rtype = REC_DATA;
+  r.odesc.hdr.flow_id = {a.bucket, a.way, a.gen};
+  r.odesc.hdr.offset = 64'd2100;
+  r.odesc.hdr.len = 32'd100000;
+  r.odesc.h2_low = a.h2[15:0];
+  r.odesc.src = OSRC_SEGMENT;
+  give(r);
+  drain();
+  queue_full = '0;
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd3101, 32'd3001, F_PSH_ACK, 10, 16'd20000, ts));
+  drain();
+  if (seen_skip_bytes != 700 + 1400 + 65535)
+    fail($sformatf("%0d skipped bytes reported, expected %0d", seen_skip_bytes, 700 + 1400 + 65535));
+  want_cnt[CNT_QUEUE_SKIP] = 3;
+endtask
+
+// Port reuse of a flow with a direction at mly_reasm: the old flow's end item, returns of the old
+// flow after it, and a new flow whose first segment is ahead
+task automatic test_reuseend();
+  tflow_t a;
+  tflow_t b;
+  logic [63:0] ts;
+  rret_t r;
+  rseg_t old_seg;
+  rseg_t end_seg;
+  int freed;
+  ts = 64'd170000;
+  a = mk_flow(56, 0, 240);
+  b = mk_flow(57, 0, 241);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  open_flow(b, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  // A hole in direction 0 of flow a
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  old_seg = got_rseg[$];
+  // New connection: a pure ACK that would free its frame at once
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd601, 32'd401, F_ACK, 0, 16'd20000, ts));
+  disp_q[$].desc.ho = done_note(1'b0, 32'd600, 32'd400, 1'b0, 4'd0, 4'd0);
+  drain();
+  end_seg = got_rseg[$];
+  if (got_rseg.size() != 2 || end_seg.op != ROP_END || end_seg.flow_id.gen != a.gen ||
+      end_seg.rcv_nxt != 32'd1001)
+    fail("no end item of the old flow after the reuse");
+  // What mly_reasm returns for the old flow: a record, a summary and the two retires
+  r = '0;
+  r.kind = RRET_OUTPUT;
+  r.ecell = ECELL_W'(a.slot);
+  r.odesc.hdr.rtype = REC_DATA;
+  r.odesc.hdr.flow_id = {a.bucket, a.way, a.gen};
+  r.odesc.hdr.offset = 64'd200;
+  r.odesc.hdr.len = 32'd100;
+  r.odesc.h2_low = a.h2[15:0];
+  r.odesc.src = OSRC_STORE;
+  r.odesc.store_cell = old_seg.desc.pkt.store_cell;
+  r.odesc.free_frame = 1'b1;
+  give(r);
+  r = '0;
+  r.kind = RRET_SUMMARY;
+  r.ecell = ECELL_W'(a.slot);
+  r.odesc.hdr.flow_id = {a.bucket, a.way, a.gen};
+  r.rcv_nxt = 32'd1301;
+  give(r);
+  r = '0;
+  r.kind = RRET_RETIRE;
+  r.ecell = ECELL_W'(a.slot);
+  r.odesc.hdr.flow_id = {a.bucket, a.way, a.gen};
+  r.odesc.store_cell = old_seg.desc.pkt.store_cell;
+  give(r);
+  r.odesc.store_cell = end_seg.desc.pkt.store_cell;
+  give(r);
+  drain();
+  // The new flow goes on from its own rcv_nxt
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd601, 32'd401, F_PSH_ACK, 50, 16'd20000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd651, 32'd401, F_PSH_ACK, 50, 16'd20000, ts));
+  drain();
+  if (seen_rets[$].rec.body.dirs[0].rcv_nxt != 32'd701)
+    fail("the new flow's rcv_nxt moved with the old flow's returns");
+  freed = 0;
+  foreach (seen_rets[i])
+  if (seen_rets[i].store_cell == end_seg.desc.pkt.store_cell && seen_rets[i].free_frame) freed++;
+  if (freed != 1) fail("the frame of the reuse packet was not freed by the end item's retire");
+  // Flow b: a hole, then a reuse whose first segment is ahead, so its bytes are dropped
+  send(mk_pkt(b, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  send(mk_pkt(b, LOAD_JOIN, 1'b0, 32'd611, 32'd401, F_PSH_ACK, 20, 16'd20000, ts));
+  disp_q[$].desc.ho = done_note(1'b0, 32'd600, 32'd400, 1'b0, 4'd0, 4'd0);
+  drain();
+  if (got_rseg[$].op != ROP_END || got_rseg[$].ecell != ECELL_W'(b.slot))
+    fail("no end item of flow b after its reuse");
+  r = '0;
+  r.kind = RRET_RETIRE;
+  r.ecell = ECELL_W'(b.slot);
+  r.odesc.hdr.flow_id = {b.bucket, b.way, b.gen};
+  r.odesc.store_cell = got_rseg[$-1].desc.pkt.store_cell;
+  give(r);
+  r.odesc.store_cell = got_rseg[$].desc.pkt.store_cell;
+  give(r);
+  drain();
+  want_cnt[CNT_REUSED_PORTS] = 2;
+  want_cnt[CNT_OOO_DROP] = 1;
+  want_end[END_REUSED] = 2;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "inorder": test_inorder();
@@ -1474,6 +1648,9 @@ task automatic run_test(string name);
     "skipfree": test_skipfree();
     "reasmops": test_reasmops();
     "rsegfull": test_rsegfull();
+    "skipmany": test_skipmany();
+    "skipreport": test_skipreport();
+    "reuseend": test_reuseend();
     "reset": test_reset();
     "latency": test_latency();
     default: $fatal(1, "unknown test %s", name);
