@@ -22,9 +22,11 @@ mly_reasm, whose output comes back through the engine on one ordered channel.
    * - ``mly_tcpt``
      - input arbitration, cell RAM and side state, forwarding, result queues, retire gate
    * - ``mly_tcpt_core``
-     - decision for packets of tracked flows (instantiated twice, see Pipeline)
+     - decision for packets of tracked flows, one copy in the decide stage and one in the build
+       stage (``BUILD``, see Pipeline)
    * - ``mly_tcpt_ctl``
-     - decision for commands, descriptors without a flow context and returned items (twice)
+     - decision for commands, descriptors without a flow context and returned items, in the same
+       two copies
    * - ``mly_tcpt_pkg``
      - internal types and the record builders shared by the two decision modules
 
@@ -66,6 +68,9 @@ Ports
    * - ``o_cnt_inc``
      - out
      - counter increments, registered
+   * - ``o_skip_valid``, ``o_skip_queue``, ``o_skip_bytes``
+     - out
+     - skip report toward mly_out, registered (see Queue-overflow reports)
 
 The parameter ``ENGINE`` only names the instance in assertion messages. ``OD_DEPTH`` (2),
 ``EV_DEPTH`` (4), ``RSEG_DEPTH`` (4) and ``RET_DEPTH`` (3) size the result queues. The record queue
@@ -84,14 +89,15 @@ Pipeline
      - picks a dispatch or a return item, starts the cell RAM read, computes the record time
        (``ts >> time_shift``), the queue ``(h2_low * queue_count) >> 16`` (queue 0 for a malformed
        frame) and the sums of packet fields that the decision needs (``seq + pl_len``, the same
-       plus one, ``seq - 1``, ``ack - 1`` and both handshake ISNs plus one)
+       plus one, ``seq - 1``, ``ack - 1`` and both handshake ISNs plus one), and whether the
+       item's cell is the one the write register will hold
    * - decide
      - selects the record (from the dispatch on ``LOAD_RECORD`` and ``LOAD_NEW``, from the last
        write when the cell matches, otherwise from the RAM), reads ``i_queue_full`` of the item's
-       queue, decides the new record and writes the cell back
+       queue, decides the new record, writes the cell back and registers its compares and sums
    * - build
-     - builds the item's records, events, segment and retire from the registered inputs of the
-       decide stage
+     - builds the item's records, events, segment, retire and skip report from the registered
+       record, item, compares and sums of the decide stage
    * - queue
      - pushes the item's records (one per cycle), events, segment and retire into their queues
 
@@ -103,15 +109,46 @@ cell (bucket, way and the low 16 bits of H2) is kept in flops and written on ``L
 ``LOAD_NEW``. Items from mly_reasm take their queue and flow location from it.
 
 The loop from the record register through the decision back into the register must fit in one
-cycle, so the decide stage computes the new record and nothing else. The build stage runs the same
-decision functions a second time, on the same record, item, queue flag and notice-slot state, and
-keeps only their results, which synthesis prunes to the output logic. Its record must equal the
-one written, and an assertion checks that. Sums of packet fields are made in the accept stage,
-and the wrap of the stream offset is taken from a 17-bit carry, because an in-order advance is
-never larger than 2^16 + 1 bytes. The window test ``seq - rcv_nxt < W`` is one three-input
-subtraction ``u = seq - rcv_nxt - W`` in 35 bits. Without a borrow of ``seq - rcv_nxt`` the
-segment is in the window when ``u`` is negative, and with a borrow when ``u`` lies in
-``[-2^33, -2^32)``, which is the pattern ``110`` in its top three bits.
+cycle, so we keep it down to one serial subtraction and a few multiplexer levels. The compares
+of a segment (``rel``, the window tests, the FIN window, the ACK against ``hi_ack`` and against
+the reverse ``rcv_nxt``, the hole end, the byte limit and the carry into ``wrap``) are made three
+times side by side: against the record as read, against the same record with the segment's
+direction started, and against a new flow's record. The late signals of the flow's case (port
+reuse, ``started``, ``LOAD_NEW``) only pick one set. Counter sums (``pkts + 1``, ``bytes +
+pl_len``, and ``rcv_nxt + pl_len`` for UDP) are likewise made from the record as read. Sums of
+packet fields are made in the accept stage, and the forwarding match of the next item is found in
+the accept stage too, against the cell that the write register will hold.
+
+Some of those tests use one subtraction where two in a row would be the obvious form:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - form
+   * - in window, ``seq - rcv_nxt < W``
+     - ``u = seq - rcv_nxt - W`` in 35 bits. Without a borrow of ``seq - rcv_nxt`` the segment is
+       in the window when ``u`` is negative, with a borrow when ``u`` lies in ``[-2^33, -2^32)``
+       (pattern ``110`` in the top three bits)
+   * - offset at the byte limit, ``{wrap, rcv_nxt - isn - 1} >= limit``
+     - ``wrap != 0``, or ``u = rcv_nxt - isn - 1 - limit`` in 35 bits is not negative when
+       ``rcv_nxt > isn``, and at least ``-2^32`` otherwise
+   * - carry into ``wrap`` for an advance ``a``
+     - ``a > isn - rcv_nxt``, compared in the low 17 bits while bits 31 to 17 of ``isn - rcv_nxt``
+       must be zero, because ``a`` is never above 2^16 + 1. Both advances (with and without the
+       FIN) are tried and the FIN test picks one.
+   * - age command past a timeout, ``now - last_seen > T``
+     - as the byte limit, with a negative ``now - last_seen`` counting as zero
+
+The decide copy passes its compares and sums to the build stage in a register (``tpre_t``): the
+compare set of the flow's case, the port-reuse decision, the bytes still to deliver, the trim, the
+stream offset of ``rcv_nxt``, the room below the byte limit, the length of a pending gap up to the
+segment, and per direction the length and end offset of a final gap. The build copy takes those
+instead of computing them, and takes the counters and the positions it sends to mly_reasm from
+the record that the decide stage wrote, so no compare and no long subtraction is made twice. What
+is left in the build stage is one 32-bit subtraction for the offset of a gap record (with the upper
+word from a decrement beside it) and the length cut of a bypass record. The record of the build
+copy must equal the one written, and an assertion checks that.
 
 The queue flag is read in the decide stage rather than on acceptance, so that records decided
 against an old flag are at most those of the build and queue stages and the record queue. The
@@ -376,10 +413,18 @@ with the next pure ACK or notice.
    * - ``RRET_RETIRE``
      - a retire with the cell's current record, ``free_frame`` and ``store_cell`` from ``odesc``
 
-An ``RRET_OUTPUT`` record from the packet store with ``free_frame`` that is skipped for a full
-queue would leave its frame behind, because mly_reasm clears ``free_frame`` on the retire of its
-segment. The engine keeps the cell and frame of up to four such records and sets ``free_frame`` on
-the first ``RRET_RETIRE`` that matches both.
+Some frames are owed a free by a later retire from mly_reasm, whose own ``free_frame`` is clear:
+
+* an ``RRET_OUTPUT`` record from the packet store with ``free_frame`` that is skipped for a full
+  queue, because mly_reasm clears ``free_frame`` on the retire of its segment, and
+* the frame of a packet whose retire is replaced by a ``ROP_END`` item (an RST end, or a port
+  reuse) when no record of the packet holds it.
+
+The engine keeps one bit per packet-store cell for them, set when the item is decided and cleared
+by the first ``RRET_RETIRE`` that names the frame, which then leaves with ``free_frame`` set. A
+frame has one first cell while it is allocated, so the bit cannot be confused with another frame,
+and there is no limit on how many are owed at once. Assertions check that a frame is never owed
+twice and that no dispatch brings a frame that is still owed.
 
 Return items pass the same decide stage as dispatches, in arrival order, so a hand-back is applied
 before the retire that follows it.
@@ -426,8 +471,17 @@ as well and emits nothing.
 
 A ``LOAD_RECORD`` or ``LOAD_JOIN`` packet whose ``ho.state`` is ``HO_DONE`` and whose ISNs differ
 from the record's is a port reuse. The old flow sends its pending gaps and ``EVT_FLOW_END`` with
-``END_REUSED``, ``CNT_REUSED_PORTS`` counts, and the cell starts a new flow with ``gen + 1`` and
-``ANOM_REUSED`` set. The packet is then handled as the first packet of that flow. When the old
+``END_REUSED``, ``CNT_REUSED_PORTS`` counts, and the cell starts a new flow with ``gen + 1``,
+``ANOM_REUSED`` set and ``rrec_valid`` clear. The packet is then handled as the first packet of that
+flow. When the old record has ``rrec_valid`` or ``ooo_active`` in a direction, the item also sends
+``ROP_END`` with the old flow's ID and positions, and its retire comes back from mly_reasm. If the
+new flow's first segment would go to mly_reasm as well, its bytes are dropped instead and counted in
+``CNT_OOO_DROP``, because an item sends one segment at most. They later lie inside a gap.
+
+Return items of the old flow can reach the cell after the new flow has started. The engine tells
+them by ``odesc.hdr.flow_id.gen`` against the cell's generation. An ``RRET_OUTPUT`` of an older
+generation is queued unchanged, or dropped with ``CNT_QUEUE_SKIP`` when its queue is full, and an
+``RRET_SUMMARY`` or ``RRET_HANDBACK`` of an older generation is ignored. When the old
 flow has a pending gap and the queue is full, the reuse is not taken. The old flow is parked as
 ending with ``END_REUSED`` and the packet is handled as untracked, so the old stream keeps its
 final gap. The new connection is tracked again from a later packet, by pickup or a new handshake.
@@ -456,10 +510,22 @@ Counters
      - once per segment or notice sent to mly_reasm
    * - ``CNT_QUEUE_SKIP``
      - once per item that skipped a record for a full queue
-   * - ``CNT_GAP_RECORDS``, ``CNT_FLOW_END``
-     - once per gap record or flow-end event queued
+   * - ``CNT_OOO_DROP``
+     - once per first segment of a reused port dropped beside the old flow's end item
+   * - ``CNT_FLOW_END``
+     - once per flow-end event queued
    * - ``CNT_REUSED_PORTS``
      - once per port reuse
+
+Queue-overflow reports
+----------------------
+
+Every item that skips a data record for a full queue reports it to mly_out, which adds the bytes
+up per queue for the queue-overflow event. The report is one cycle on ``o_skip_valid`` with the
+item's queue and the record's ``hdr.len``, saturated at 65,535, in the cycle of the item's counter
+increments. A skipped header, exception, flow-start or gap record carries no payload
+bytes and is not reported. For example, a 1,400-byte in-order segment and a returned record of
+100,000 bytes, both skipped for queue 3, give two reports of 1,400 and 65,535 bytes on queue 3.
 
 Timing
 ------
@@ -497,15 +563,18 @@ Known limitations
   records decided before: at most ``OD_DEPTH + 2 * MAX_OD`` (10), and one to three in normal
   traffic. mly_out reserves one record per engine and holds an engine back beyond that, so a
   queue without credits can still hold an engine that had records for it in flight.
-* A port reuse, a victim end and a write-error end do not send ``ROP_END``, so the old flow's
-  buffered data stays with the cell until it drains.
-* With four skipped ``RRET_OUTPUT`` frames outstanding, a further one is not freed.
+* A victim end and a write-error end do not send ``ROP_END``, because such a flow holds no slot of
+  mly_reasm. A reassembly record named by the ended record is neither read nor freed.
+* The first segment of a reused port is dropped when it would go to mly_reasm beside the old
+  flow's end item.
+* A record of the old flow returned after a port reuse and skipped for a full queue is lost
+  without a gap record, because no record of that flow is kept.
 * The hole timeout of ``ROP_AGE`` is checked by mly_reasm after the engine has taken its own
   idle and closed decision on the same command, not before.
 * A victim or write-error end whose queue is full loses its final gaps, because its record is not
   kept. The gaps go to the queue of ``desc.h2``, which the context manager must set to the
   victim's H2.
-* The build stage repeats the decision logic of the decide stage, which costs area.
+* The decide stage makes the segment compares three times side by side, which costs area.
 * With four notices outstanding whose records hold their frames, the ACK of a further settled
   segment is not passed on.
 * An ``RRET_OUTPUT`` record from segment memory skipped for a full queue does not free its block.
@@ -585,6 +654,16 @@ that makes no progress for 3,000 cycles or runs past 200,000.
        retire that frees nothing ahead of a notice's own
    * - ``rsegfull``
      - return items taken while ``i_rseg_ready`` is held low with the segment queue full
+   * - ``skipmany``
+     - six returned records skipped for a full queue before any of their retires, all six frames
+       freed, and their skip reports
+   * - ``skipreport``
+     - skip reports of in-order data, a header record, a pure ACK and a returned record above
+       65,535 bytes
+   * - ``reuseend``
+     - port reuse of a flow with a hole: the old flow's end item, its returns after the new flow
+       started, the reuse packet's frame freed by the end item's retire, and a new flow whose first
+       segment is ahead
    * - ``reasmops``
      - fresh marks and reverse positions, age and eviction items, ends by RST and delete with
        reassembly state, summary with FIN and anomalies, refused hand-back

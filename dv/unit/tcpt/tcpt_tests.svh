@@ -1506,14 +1506,16 @@ task automatic test_skipreport();
   a = mk_flow(54, 0, 230);
   h = mk_flow(55, 0, 231);
   open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
-  open_flow(h, 32'd5000, 32'd7000, 1'b0, 4'd0, 16'd20000, ts);
   drain();
   cfg.default_action = ACT_HEADERS;
   model.cfg = cfg;
+  open_flow(h, 32'd5000, 32'd7000, 1'b0, 4'd0, 16'd20000, ts);
+  drain();
   queue_full = '1;
   // In-order data, a pure ACK, a header record and a returned record of 100,000 bytes
   send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1001, 32'd3001, F_PSH_ACK, 700, 16'd20000, ts));
   send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd3001, 32'd1701, F_ACK, 0, 16'd20000, ts));
+  send(mk_pkt(h, LOAD_JOIN, 1'b0, 32'd5001, 32'd7001, F_PSH_ACK, 300, 16'd20000, ts));
   send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1701, 32'd3001, F_PSH_ACK, 1400, 16'd20000, ts));
   drain();
   r = '0;
@@ -1532,7 +1534,7 @@ task automatic test_skipreport();
   drain();
   if (seen_skip_bytes != 700 + 1400 + 65535)
     fail($sformatf("%0d skipped bytes reported, expected %0d", seen_skip_bytes, 700 + 1400 + 65535));
-  want_cnt[CNT_QUEUE_SKIP] = 3;
+  want_cnt[CNT_QUEUE_SKIP] = 4;
 endtask
 
 // Port reuse of a flow with a direction at mly_reasm: the old flow's end item, returns of the old
