@@ -469,7 +469,14 @@ module mly_tcpt_core
               pkt.store_cell,
               pkt.pl_offset + FLEN_W'(check.trim)
           );
-          if (len != '0) begin
+
+          // The cut never leaves a bypass record empty below the limit, so whether bytes go out
+          // is known from avail alone, and the record state does not wait for the cut
+          data.src = OSRC_STORE;
+          data.store_cell = pkt.store_cell;
+          data.byte_offset = pkt.pl_offset + FLEN_W'(check.trim);
+          data.free_frame = 1'b1;
+          if (check.avail != '0 && !bypass_done) begin
             st = deliver(st, dir, prior, len, data, queue_full);
           end
         end else if (disp == DISP_QUOTA) begin
