@@ -530,23 +530,14 @@ module mly_tcpt_core
   always_comb begin
     tstate_t st;
     logic dir;
-    st.rec = i_rec;
-    st.res = '0;
-    st.notice_keep = 1'b0;
-    st.anom_told = i_rec.body.anomalies;
-    st.res.ret_valid = 1'b1;
-    st.res.ret.ecell = i_item.is_rret ? i_item.rret.ecell : i_item.disp.ecell;
-    st.res.ret.free_frame = 1'b1;
-    st.res.ret.store_cell = i_item.disp.desc.pkt.store_cell;
-    st.res.skip_queue = i_item.out_queue;
+    st  = item_start(i_rec, i_item);
 
     // Sums of the record as read
     dir = read_dir;
     if (BUILD) begin
       st.pre = i_pre;
     end else begin
-      st.pre = '0;
-      st.pre.reuse = i_item.disp.load != LOAD_NEW && port_reuse(i_rec, i_item.disp.desc);
+      st.pre.reuse   = i_item.disp.load != LOAD_NEW && port_reuse(i_rec, i_item.disp.desc);
       st.pre.gap_len = i_rec.body.dirs[dir].rcv_nxt - i_rec.body.dirs[dir].rsum.gap_start;
       for (int d = 0; d < 2; d++) begin
         st.pre.ends[d] = final_gap_sums(i_rec.body.dirs[d]);

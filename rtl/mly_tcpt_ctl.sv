@@ -215,8 +215,7 @@ module mly_tcpt_ctl
           if (item.queue_full) begin
             st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
             if (rret.odesc.hdr.rtype == REC_DATA) begin
-              st.res.skip_bytes = (rret.odesc.hdr.len > 32'(SKIP_BYTES_MAX)) ? SKIP_BYTES_MAX :
-                  SKIP_BYTES_W'(rret.odesc.hdr.len);
+              st.res.skip_bytes = skip_size(rret.odesc.hdr.len);
             end
           end else begin
             st.res.od[0] = rret.odesc;
@@ -272,22 +271,13 @@ module mly_tcpt_ctl
 
   always_comb begin
     tstate_t st;
-    st.rec = i_rec;
-    st.res = '0;
-    st.notice_keep = 1'b0;
-    st.anom_told = i_rec.body.anomalies;
-    st.res.ret_valid = 1'b1;
-    st.res.ret.ecell = i_item.is_rret ? i_item.rret.ecell : i_item.disp.ecell;
-    st.res.ret.free_frame = 1'b1;
-    st.res.ret.store_cell = i_item.disp.desc.pkt.store_cell;
-    st.res.skip_queue = i_item.out_queue;
+    st = item_start(i_rec, i_item);
     o_rec_we = 1'b1;
 
     // Sums of the record as read. A new record was seen just now, so it is never due.
     if (BUILD) begin
       st.pre = i_pre;
     end else begin
-      st.pre = '0;
       if (i_item.disp.load != LOAD_NEW) begin
         st.pre.due_closed = elapsed_over(i_item.now, i_rec.body.last_seen, i_cfg.closed_timeout);
         st.pre.due_idle   = elapsed_over(i_item.now, i_rec.body.last_seen, i_cfg.idle_timeout);

@@ -308,6 +308,27 @@ package mly_tcpt_pkg;
     return seg;
   endfunction
 
+  // State before an item is decided: retire of its cell, frame freed, nothing else
+  function automatic tstate_t item_start(flow_rec_t rec, titem_t item);
+    tstate_t st;
+    st.rec = rec;
+    st.res = '0;
+    st.pre = '0;
+    st.notice_keep = 1'b0;
+    st.anom_told = rec.body.anomalies;
+    st.res.ret_valid = 1'b1;
+    st.res.ret.ecell = item.is_rret ? item.rret.ecell : item.disp.ecell;
+    st.res.ret.free_frame = 1'b1;
+    st.res.ret.store_cell = item.disp.desc.pkt.store_cell;
+    st.res.skip_queue = item.out_queue;
+    return st;
+  endfunction
+
+  // Payload bytes of a skipped record as reported to mly_out
+  function automatic logic [SKIP_BYTES_W-1:0] skip_size(logic [31:0] len);
+    return (len > 32'(SKIP_BYTES_MAX)) ? SKIP_BYTES_MAX : SKIP_BYTES_W'(len);
+  endfunction
+
   // Positions of an out-of-order item taken from the record that the decide stage wrote
   function automatic rseg_t rseg_positions(rseg_t seg, flow_rec_t rec);
     rpos_t other;
@@ -404,8 +425,7 @@ package mly_tcpt_pkg;
       end
       st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
       if (data.hdr.rtype == REC_DATA) begin
-        st.res.skip_bytes = (data.hdr.len > 32'(SKIP_BYTES_MAX)) ? SKIP_BYTES_MAX :
-            SKIP_BYTES_W'(data.hdr.len);
+        st.res.skip_bytes = skip_size(data.hdr.len);
       end
     end else begin
       if (st.rec.body.dirs[dir].rsum.gap_pending) begin
