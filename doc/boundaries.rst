@@ -78,9 +78,12 @@ Requests ``ftab_req_t`` and responses ``ftab_rsp_t``, valid/ready both ways. ``t
 requester's handle and comes back unchanged. Responses may return in any order between buckets, and
 in request order for requests to one bucket. A ``FOP_WRITE`` never changes ``valid``, ``gen``,
 ``key`` or the displaced mark of the stored record, except at a place whose last write failed, where
-it writes the whole record as sent. mly_ctxm takes every ``FST_FULL`` answer in the cycle it is
-offered, because mly_ftab may hold its requests until the answer for a bucket is taken. Only a
-failed ``FOP_WRITE`` ends a flow. After a failed insert or replace the new flow goes on and its place
+it writes the whole record as sent. mly_ctxm takes every answer in the cycle it is offered. It
+keeps a place for every answer it can have outstanding (two per in-flight entry, because a replace
+answers twice), and it sends a write-back only while a failed one would find room. Answers to
+write-backs and deletes therefore never wait behind answers that wait for engine room. mly_ftab in
+turn never holds its request queue behind a busy bucket, so the two directions of the channel do
+not depend on each other. Only a failed ``FOP_WRITE`` ends a flow. After a failed insert or replace the new flow goes on and its place
 stays bad until a write-back succeeds, and a failed delete is not retried.
 
 .. list-table::

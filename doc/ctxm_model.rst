@@ -242,6 +242,17 @@ RTL and repeat the model's hazards at a level the model leaves out.
        replace answers in place of ``FST_INSERTED``, and no job released the inserting entry.
      - Rule 9.
      - ``+test=full_table +seed=1 +ins_err=40 +wr_err=10``
+   * - T13
+     - Found at the top level. The engines' retire queues are full, a drain waits for its victim's
+       write to enter the table queue, the release queue of table answers is full because the
+       engines take nothing, and mly_ftab holds its queue behind an insert whose bucket has a write
+       whose answer cannot be taken. Answers to write-backs also waited behind answers that waited
+       for engines, so their credits could stop the drain in the same way.
+     - Rule 15, every table answer is taken at once. mly_ftab parks requests of a busy bucket.
+     - mly_ftab's ``+test=park``. The assertion ``a_answer_taken`` checks in every unit and
+       top-level run that each answer is taken when offered. No unit test of mly_ctxm made an
+       answer wait before the change, because its engines and table are too small to fill the
+       release queue.
 
 The tests named for the rows marked "removed" and for T1, T2 and T4 were checked by building the RTL
 with that mechanism taken out and running every test in ``dv/unit/ctxm/runs``. Each such build failed
@@ -312,13 +323,14 @@ Lookup stages
 15. Admission reserves an entry, a slot, room in the table queue and room in every engine queue for
     each descriptor in the stages. A full-bucket answer or a write error needs only room in the table
     queue and the release queue, so parked descriptors can never hold back the answer that frees
-    them. mly_ftab may hold every request behind one that waits for a bucket until the bucket's
-    answer is taken, so an answer that waits for room in the table queue can stop both. Every
-    full-bucket answer is taken at once into a queue with one place per entry, which cannot fill
-    because an entry has at most one insert or replace outstanding. Failed write-backs go to the
-    stages ahead of full-bucket answers and wait in a queue of four. A write-back is sent only
-    while fewer than four are unanswered or waiting in that queue, so every failed write-back finds
-    a place and the table is never held by one. A descriptor that never looks up (a SYN of the
+    them. Every answer of mly_ftab is taken in the cycle it is offered, because an answer that waits
+    would hold the answers behind it, among them those of write-backs, whose credits the drains
+    need. Record, insert and victim answers go to a release queue with two places per entry, which
+    cannot fill because an entry has at most one lookup, insert or replace outstanding and a
+    replace answers twice. Every full-bucket answer goes to a queue with one place per entry.
+    Failed write-backs go to the stages ahead of full-bucket answers and wait in a queue of four.
+    A write-back is sent only while fewer than four are unanswered or waiting in that queue, so
+    every failed write-back finds a place. A descriptor that never looks up (a SYN of the
     half-open table or an exception) needs only room in the engine queues.
 16. Retires, drains and releases never wait for the lookup stages, except for rule 14. A release
     yields the engine queue to stage 3 in the same cycle.

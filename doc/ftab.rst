@@ -8,7 +8,8 @@ operation sends, so bursts on both ports complete in any order. A lookup reads o
 can hold its flow, compares the full key of each way it reads, and takes one memory round trip
 whether it hits or misses. An insert is answered as soon as its read has chosen the way, and its
 write completes behind the answer. Operations on one bucket run in arrival order, and operations on
-different buckets overlap freely. A small table on chip remembers the places whose last write
+different buckets overlap freely. A request whose bucket is busy parks in its tracking entry, so it
+never holds up the requests behind it. A small table on chip remembers the places whose last write
 failed, so that they read as empty until a write to them succeeds.
 
 Table layout
@@ -75,8 +76,8 @@ read-modify-write that reads the word in one cycle and writes it in the next, an
 for both cycles, so the next access to the word always sees the written value and no forwarding is
 needed. Lookups read in the other cycles. Updates can come every other cycle, which is far above
 the rate of inserts and deletes. A bucket's bits change only when an operation on that bucket
-completes, and the next lookup of the bucket cannot read them before that write because it waits
-for the operation in I1 and then for the port.
+completes, and the next lookup of the bucket cannot read them before that write because it is
+parked until that operation is freed and then waits for the port.
 
 Operations
 ----------
@@ -179,13 +180,13 @@ of a bad way. ``way_valid`` is set for every way that is not bad.
 Pipeline
 --------
 
-Requests enter a two-entry queue and then three issue stages. I0 compares the request's bucket
-with the bucket of all 256 tracking entries in parallel and registers the match vector. I1 decides
-whether the request may go (see Ordering), takes a free entry, starts the hint read and, for a
-lookup behind a write, links the two. I2 turns the hint bits into one read command per port (a
-single way of 2 beats or a pair of 4 beats) or into write jobs, and writes the key and write data
-into their entry RAMs. A free entry comes from a counter after reset and then from a queue of
-released entries.
+Requests enter a two-entry queue and then three issue stages. I0 takes a woken entry (see
+Ordering) ahead of a new request and compares the request's bucket with the bucket of all 256
+tracking entries in parallel. I1 decides whether the request goes to memory, waits on a write or
+parks, takes a free entry, starts the hint read and links the request to the entry it waits for.
+I2 turns the hint bits into one read command per port (a single way of 2 beats or a pair of 4
+beats) or into write jobs, and writes the key and write data into their entry RAMs. A free entry
+comes from a counter after reset and then from a queue of released entries.
 
 Each port has a read return path. Beat 0 of a way is parked in a RAM indexed by entry and way. On
 beat 1 the record is complete, its key is compared with the entry's key, and the way's summary
@@ -226,27 +227,43 @@ completes per cycle.
    * - bad-location table
      - 16 places (bucket and way)
      - registers, compared in parallel, and 4 bits per tracking entry
+   * - wake queue, woken writes
+     - 256 entry numbers each
+     - ``mly_fifo_ram``
 
 Ordering
 --------
 
-All operations on one bucket complete in arrival order, with one exception for speed. A request
-waits in I1 while any operation on its bucket is in flight, and requests behind it wait too. The
-exception is a lookup that finds exactly one write-back to its bucket in flight and nothing else:
-it takes an entry at once and waits on the write. When the write completes with OKAY and its record
-holds the lookup's key, the lookup is answered with the write data right after the write's
-``FST_DONE`` and reads no memory. Otherwise it sends its reads then. A second lookup arriving
-behind such a pair waits in I1.
+All operations on one bucket complete in arrival order. A request that finds an operation on its
+bucket in flight still takes a tracking entry at once. It stores its key and write data, sends
+nothing, and parks behind the youngest entry of the bucket, so the entries of a bucket form a
+chain in arrival order and only the oldest one has memory traffic. When an entry is freed, the
+entry parked behind it goes to the wake queue, and from there through I1 and I2 again, ahead of new
+requests. There it reads the hint bits and the bad places as the finished operation left them and
+sends its reads. A woken write-back is sent by the completion stage, which holds its write data.
+Requests of other buckets pass a parked request in I1, so a bucket whose operation waits for its
+answer to be taken never holds up the request queue.
+
+For example, a write-back W of bucket 5 is in flight and its ``FST_DONE`` waits because the
+context manager takes no answer. An insert of bucket 5 parks behind W in the cycle after it
+reaches I1, and a lookup of bucket 9 behind it goes to memory in the next cycle. When W's answer
+is taken and W is freed, the insert wakes, reads the hint bits and sends its reads.
+
+One case goes faster than the chain. A lookup that finds exactly one write-back to its bucket in
+flight and nothing else waits on the write itself. When the write completes with OKAY and its
+record holds the lookup's key, the lookup is answered with the write data right after the write's
+``FST_DONE`` and reads no memory. Otherwise it sends its reads then. A later request of the bucket
+parks behind the lookup.
 
 An insert that has been answered and still waits for its write response counts as an operation in
-flight, and every request on its bucket waits for it, lookups too. So a later request always sees
+flight, and every request on its bucket parks behind it, lookups too. So a later request always sees
 the new flow, or the bad place when the write failed, and the ``FST_WR_ERR`` of the insert leaves
 before any answer to a later request on the bucket. For example, the context manager may send a
-write-back of a new flow 40 cycles after ``FST_INSERTED``, and that write-back waits in I1 until the
-insert's write response is in.
+write-back of a new flow 40 cycles after ``FST_INSERTED``, and that write-back stays parked until
+the insert's write response is in.
 
 An insert that needs its second read keeps its entry through both round trips, so a later
-insert, delete or replace of the bucket waits in I1 until the first insert has chosen its way and
+insert, delete or replace of the bucket stays parked until the first insert has chosen its way and
 its write is in. For example, with pair 0 full and hint bit 1 clear, an insert C (home 0) reads pair
 0, then pair 1, and takes way 2. An insert D (home 2) that arrives while C reads waits, then reads
 way 2 as taken and takes way 3, although way 2 was still free when D arrived.
@@ -255,6 +272,14 @@ So a read never overtakes an earlier write to the same record, a lookup that mee
 write-back of its flow is served from the write data, and every response to requests on one bucket
 leaves in request order. Requests on different buckets complete in any order. Since only one
 write is ever in flight per bucket, no two writes to one record are in flight together.
+
+A parked request holds one tracking entry and nothing else, and the wake queue has a place for
+every entry, so parking needs no room of its own. A new request enters I1 only when a free entry
+is certain to be there for it. Otherwise a new request could sit in I1 without an entry while the
+woken entries whose completion would free one wait behind it. Requests wait in front of I1 only
+while all 256 entries are in use, whatever their bucket. Each chain moves on. Its oldest entry is
+either in memory, waiting only for memory and for its answer to be taken, or in the wake queue,
+which it leaves within a few cycles because it goes ahead of new requests.
 
 Errors
 ------
@@ -319,9 +344,10 @@ clears it. An entry is freed when its last way clears. A bad place has these eff
 The request's own ``valid``, ``gen`` and displaced bit go into the top byte of such a write-back, so
 the context manager must send the record as it received it, as it does for every write-back.
 
-The table is read in I1 for the bucket of the request, and the entry keeps the four bits for its
-whole life. That is safe because nothing else on the bucket is in flight then, except the
-write-back in front of a lookup that waits on it. When that write-back completes, its outcome is
+The table is read in I1 for the bucket of the request, again when a parked request wakes, and the
+entry keeps the four bits until it is freed. That is safe because nothing else on the bucket is in
+flight when the request goes to memory, except the write-back in front of a lookup that waits on
+it. When that write-back completes, its outcome is
 copied into the lookup's bits.
 
 When all 16 entries are in use and a place of a seventeenth bucket fails, the bucket is marked in
@@ -447,8 +473,8 @@ cycles (400 ns) from the read address to the first data beat, we measured:
      - beats per lookup
    * - back to back, 2,000 flows in 64 Ki buckets
      - 0.984
-     - 221.1, 256
-     - 2.014
+     - 222.3, 255
+     - 2.013
    * - 0.83 per cycle offered, 2,000 flows in 64 Ki buckets
      - 0.822
      - 127.4, 148
@@ -456,11 +482,11 @@ cycles (400 ns) from the read address to the first data beat, we measured:
    * - 0.83 per cycle offered, 2,000 flows in 8 Ki buckets
      - 0.823
      - 130.0, 149
-     - 2.157
+     - 2.156
    * - back to back, 2,000 flows in 2 Ki buckets
-     - 0.610
-     - 155.5, 256
-     - 2.901
+     - 0.693
+     - 241.4, 255
+     - 2.854
    * - 0.83 per cycle offered, 1 M flows in 4 Mi buckets
      - 0.829
      - 131.7, 161
@@ -470,7 +496,7 @@ The throughput runs insert 2,000 flows into a 64 Ki-bucket table, spread over th
 buckets given by ``+buckets`` with a hash, and then send 20,000 lookups, never two to one bucket at
 a time. That is how the context manager behaves at the full table size, where two lookups in flight
 rarely share a bucket. The 8 Ki-bucket run has the occupancy of 1 M flows in 4 Mi buckets, and the
-2 Ki-bucket run is limited by the ports (2 beats per cycle over 2.9 beats per lookup).
+2 Ki-bucket run is limited by the ports (2 beats per cycle over 2.85 beats per lookup).
 
 The full-size run (``+test=full_size``) sets ``table_log2`` to 22 and places 1 M flows straight
 into sparse beat memories (``dv/unit/ftab/tb_ftab_mem.sv``), each where an insert in flow order
@@ -546,6 +572,12 @@ Tests
    * - ``reset``
      - reset in mid-traffic, no port active in reset, a request taken in the first cycle after
        reset, then initialization and random traffic
+   * - ``park``
+     - answers are held back while a write-back of bucket 3 is in flight, then eight requests of
+       every kind queue on bucket 3 (two of them write-backs) and sixteen inserts of other buckets
+       follow. Each request must be taken within 100 cycles and the other buckets must be read
+       while no answer is taken. The same test run against the design before parking was built
+       failed with its insert of another bucket not taken
 
 Every test checks each response against the reference model, the order of responses per bucket,
 the counters and the memory-error events, and a watchdog fails a run that makes no progress for
@@ -558,20 +590,25 @@ Each module ends with concurrent assertions. The top level checks that an ID is 
 port while it is outstanding there, that every read beat and write response carries an outstanding
 ID, that no two writes to one bucket are in flight, that entries are taken only when free and
 freed only when busy, that responses retire only accepted requests, and that the address and
-response channels hold their payload while stalled. The submodules check their own handshakes,
+response channels hold their payload while stalled. For parking they check that the parked
+entries equal the links from busy entries plus the wake queue plus a woken entry in I1, so none is
+lost, that a request links to exactly one youngest entry of its bucket, that a parked entry is
+never freed, that a new request in I1 always has a free entry, that I1 waits only for the hint
+port when I2 has room, and that a woken entry leaves the wake queue within eight cycles in which
+I2 has room. The submodules check their own handshakes,
 the last-beat flag against the expected burst length, the hint array's port sharing, and that a
 place is held at most once in the bad-location table.
 
 Limitations
 -----------
 
-- A request that has to wait for its bucket holds every request behind it for up to a memory
-  round trip. At the full size (1 M flows in 4 Mi buckets, 128 lookups in flight) this happens to
-  about one lookup in 30,000, but in a small table with many flows it costs throughput.
+- A request that waits for its bucket goes through I1 and I2 a second time when it wakes, so it
+  takes a few cycles more than the operation in front of it.
+- When all 256 entries are in use, every new request waits in front of I1, whatever its bucket.
 - An insert whose home way is taken and whose partner was not read needs a second read round trip
   (see Insert placement).
 - A request that meets an answered insert whose write is still in flight waits for the write
-  response, and holds the requests behind it, like any other request that waits for its bucket.
+  response, like any other request that waits for its bucket.
 - A lookup answered from a write in flight reads no memory, so a read error injected on that way
   is not seen. The testbench keeps write-backs out of its random runs while read errors are
   injected.

@@ -1,7 +1,9 @@
 // Answers of the flow table and the release queues of the context manager. Record, insert, miss,
 // read-error and victim answers become release jobs, and so does a replace whose write failed.
 // Full-bucket answers and failed write-backs become operations that go down the lookup stages. Jobs
-// from the table, from stage 2 and from drains wait in three queues served round-robin.
+// from the table, from stage 2 and from drains wait in three queues served round-robin. Every
+// answer is taken in the cycle it is offered, so answers that wait for engine room never hold
+// up the answers to write-backs and deletes queued behind them in mly_ftab.
 module mly_ctxm_rsp
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
@@ -9,7 +11,9 @@ module mly_ctxm_rsp
     parameter  int unsigned DEPTH    = 4,
     parameter  int unsigned OP_DEPTH = 4,
     parameter  int unsigned ENTRIES  = IFT_ENTRIES,
-    localparam int unsigned CNT_W   = $clog2(DEPTH + 1)
+    localparam int unsigned CNT_W   = $clog2(DEPTH + 1),
+    // An entry has at most one lookup, insert or replace outstanding, and a replace answers twice
+    localparam int unsigned TAB_JOBS = 2 * ENTRIES
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -186,11 +190,27 @@ module mly_ctxm_rsp
       .o_count()
   );
 
-  // Job queues
+  // Job queues. The table's queue has a place for every answer that can be outstanding.
   assign push   = {i_drain_push, i_p2_push, i_rsp_valid && takes_job && ready[0]};
   assign job_in = {i_drain_job, i_p2_job, rsp_job};
 
-  for (genvar j = 0; j < 3; j++) begin : g_job
+  mly_fifo_ram #(
+      .WIDTH($bits(job_t)),
+      .DEPTH(TAB_JOBS)
+  ) u_tab_job (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push[0]),
+      .o_ready(ready[0]),
+      .i_data (job_in[0]),
+      .o_valid(valid[0]),
+      .i_ready(grant[0] && i_job_ready),
+      .o_data (head[0]),
+      .o_count()
+  );
+  assign count[0] = '0;
+
+  for (genvar j = 1; j < 3; j++) begin : g_job
     mly_fifo #(
         .WIDTH($bits(job_t)),
         .DEPTH(DEPTH)
@@ -229,6 +249,8 @@ module mly_ctxm_rsp
   a_werr_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rsp_valid && (i_rsp.status == FST_WR_ERR) && (i_rsp.op == FOP_WRITE) |-> op_ready);
+  a_answer_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> o_rsp_ready);
   a_p2_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_push |-> ready[1]);
   a_drain_room :

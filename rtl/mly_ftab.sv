@@ -53,7 +53,9 @@ module mly_ftab
 
   localparam int unsigned INIT_CNT_W = LOG2_MAX + 1;
   localparam int unsigned FRESH_W = FT_IDX_W + 1;
-  localparam int unsigned EV_SRC = 4;
+  localparam int unsigned EV_SRC = 5;
+  localparam int unsigned FREE_CNT_W = FT_IDX_W + 2;
+  localparam int unsigned WAKE_WAIT_MAX = 8;
   localparam int unsigned OUTSTANDING_W = FT_IDX_W + 2;
 
   // The layout of the top record byte is what lets writes and deletes keep the displaced bit
@@ -66,6 +68,8 @@ module mly_ftab
   logic [FT_ENTRIES-1:0] init_r;
   logic [FT_ENTRIES-1:0] wr_class_r;
   logic [FT_ENTRIES-1:0] dep_valid_r;
+  logic [FT_ENTRIES-1:0] park_r;
+  logic [FT_ENTRIES-1:0] next_valid_r;
   logic [FT_ENTRIES-1:0] hit_r;
   logic [FT_ENTRIES-1:0] rd_err_r;
   logic [FT_ENTRIES-1:0] wr_err_r;
@@ -78,6 +82,7 @@ module mly_ftab
   way_t [FT_ENTRIES-1:0] home_r;
   way_t [FT_ENTRIES-1:0] way_r;
   ft_idx_t [FT_ENTRIES-1:0] dep_idx_r;
+  ft_idx_t [FT_ENTRIES-1:0] next_idx_r;
   logic [FT_ENTRIES-1:0][GEN_W-1:0] gen_r;
   logic [FT_ENTRIES-1:0][1:0] hint_mask_r;
   logic [FT_ENTRIES-1:0][1:0] hint_value_r;
@@ -165,22 +170,38 @@ module mly_ftab
 
   // Stage I0, bucket compare against every entry in flight
   logic i0_valid;
+  logic i0_resume;
+  logic i0_new_ok;
   ft_op_t i0_op;
   logic [FT_ENTRIES-1:0] i0_match;
   logic i1_load;
 
+  // Parked entries whose predecessor on the bucket has finished
+  logic wake_valid;
+  logic wake_ready;
+  logic wake_pop;
+  ft_idx_t wake_head;
+  logic [FT_IDX_W:0] wake_count;
+
   // Stage I1, conflict decision and allocation
   logic i1_valid_r;
+  logic i1_resume_r;
+  ft_idx_t i1_idx_r;
   ft_op_t i1_op_r;
   logic [FT_ENTRIES-1:0] i1_match_r;
+  logic [FT_ENTRIES-1:0] i1_freeing;
   logic [FT_ENTRIES-1:0] i1_live;
   logic [FT_ENTRIES-1:0] i1_attach;
+  logic [FT_ENTRIES-1:0] i1_tail;
   logic i1_lookup;
-  logic i1_hold;
   logic i1_defer;
+  logic i1_park;
   logic i1_hint;
+  logic i1_alloc;
   logic i1_go;
   ft_idx_t attach_idx;
+  ft_idx_t tail_idx;
+  ft_idx_t i1_idx;
   logic [TAB_WAYS-1:0] i1_bad;
 
   // Stage I2, hint bits and memory commands
@@ -188,6 +209,9 @@ module mly_ftab
   ft_op_t i2_op_r;
   ft_idx_t i2_idx_r;
   logic i2_defer_r;
+  logic i2_park_r;
+  logic i2_resume_r;
+  logic i2_start;
   logic [TAB_WAYS-1:0] i2_bad_r;
   logic i2_load;
   logic i2_fire;
@@ -209,6 +233,8 @@ module mly_ftab
   ft_idx_t free_fifo_head;
   logic free_avail;
   ft_idx_t alloc_idx;
+  logic [FT_IDX_W:0] free_fifo_count;
+  logic [FREE_CNT_W-1:0] free_count;
 
   // Completion outputs
   logic done_rsp_valid;
@@ -289,29 +315,45 @@ module mly_ftab
   logic rsp_push;
   ftab_rsp_t rsp_push_data;
 
-  // I0 source: initialization takes the stage while it runs
+  // I0 source: a woken entry first, then initialization while it runs, then a new request. A new
+  // operation enters I1 only when an entry is certain to be free for it, so that it never holds
+  // I1 against the woken entries whose completion frees the entries it waits for.
+  assign free_count = (fresh_avail ? FREE_CNT_W'(FT_ENTRIES - 32'(fresh_r)) : '0) +
+      FREE_CNT_W'(free_fifo_count);
+  assign i0_new_ok = free_count > FREE_CNT_W'(i1_go && i1_alloc);
+  assign i0_resume = wake_valid;
+
   always_comb begin
     i0_op = '0;
-    if (init_run_r) begin
+    if (i0_resume) begin
       i0_valid = 1'b1;
+      i0_op.init = init_r[wake_head];
+      i0_op.req.op = op_r[wake_head];
+      i0_op.req.tag = tag_r[wake_head];
+      i0_op.req.bucket = bucket_r[wake_head];
+      i0_op.req.home_way = home_r[wake_head];
+      i0_op.req.way = way_r[wake_head];
+    end else if (init_run_r) begin
+      i0_valid = i0_new_ok;
       i0_op.init = 1'b1;
       i0_op.req.bucket = bucket_t'(init_next_r);
     end else begin
-      i0_valid = req_head_valid;
+      i0_valid = req_head_valid && i0_new_ok;
       i0_op.req = req_head;
       i0_op.req.bucket = req_head.bucket & bucket_mask;
     end
   end
 
-  assign init_take = init_run_r && i1_load;
-  assign req_head_pop = !init_run_r && req_head_valid && i1_load;
+  assign wake_pop = i0_resume && i1_load;
+  assign init_take = !i0_resume && init_run_r && i0_new_ok && i1_load;
+  assign req_head_pop = !i0_resume && !init_run_r && req_head_valid && i0_new_ok && i1_load;
 
   always_comb begin
     for (int e = 0; e < FT_ENTRIES; e++) begin
       i0_match[e] = busy_r[e] && (bucket_r[e] == i0_op.req.bucket);
     end
     // The entry taken in this cycle is not in the table yet
-    if (i1_go && i1_op_r.req.bucket == i0_op.req.bucket) begin
+    if (i1_go && i1_alloc && i1_op_r.req.bucket == i0_op.req.bucket) begin
       i0_match[alloc_idx] = 1'b1;
     end
   end
@@ -330,24 +372,44 @@ module mly_ftab
     if (i1_load && i0_valid) begin
       i1_op_r <= i0_op;
       i1_match_r <= i0_match;
+      i1_resume_r <= i0_resume;
+      i1_idx_r <= wake_head;
     end
   end
 
-  // I1: a lookup may park behind one write in flight; everything else waits for the bucket
-  assign i1_live = i1_match_r & busy_r;
-  assign i1_attach = i1_live & wr_class_r & (wr_pend_r[0] | wr_pend_r[1]) & ~dep_valid_r;
+  // I1: a lookup may wait on one write in flight, and every other request on a busy bucket parks
+  // behind the last entry of that bucket. A woken entry goes on with the entry it holds.
+  always_comb begin
+    i1_freeing = '0;
+    if (done_free) begin
+      i1_freeing[done_free_idx] = 1'b1;
+    end
+  end
+
+  // An entry that is freed in this cycle can no longer wake a successor
+  assign i1_live = i1_match_r & busy_r & ~i1_freeing;
+  assign i1_attach = i1_live & wr_class_r & (wr_pend_r[0] | wr_pend_r[1]) & ~dep_valid_r &
+      ~next_valid_r;
+  assign i1_tail = i1_live & ~dep_valid_r & ~next_valid_r;
   assign i1_lookup = !i1_op_r.init && (i1_op_r.req.op == FOP_LOOKUP);
-  assign i1_hold = i1_lookup ? ((i1_live & ~i1_attach) != '0) : (i1_live != '0);
-  assign i1_defer = i1_lookup && (i1_attach != '0);
+  assign i1_defer = !i1_resume_r && i1_lookup && (i1_attach != '0) && (i1_live == i1_attach);
+  assign i1_park = !i1_resume_r && !i1_defer && (i1_live != '0);
+  assign i1_alloc = !i1_resume_r;
   assign i1_hint = !i1_op_r.init &&
       (i1_op_r.req.op == FOP_LOOKUP || i1_op_r.req.op == FOP_LOOKUP_INSERT);
-  assign i1_go = i1_valid_r && !i1_hold && free_avail && (!i1_hint || hint_rd_ready) && i2_load;
+  assign i1_go = i1_valid_r && (i1_resume_r || free_avail) &&
+      (!i1_hint || i1_park || hint_rd_ready) && i2_load;
+  assign i1_idx = i1_resume_r ? i1_idx_r : alloc_idx;
 
   always_comb begin
     attach_idx = '0;
+    tail_idx   = '0;
     for (int e = 0; e < FT_ENTRIES; e++) begin
       if (i1_attach[e]) begin
         attach_idx = attach_idx | ft_idx_t'(e);
+      end
+      if (i1_tail[e]) begin
+        tail_idx = tail_idx | ft_idx_t'(e);
       end
     end
   end
@@ -355,13 +417,13 @@ module mly_ftab
   assign fresh_avail = !fresh_r[FT_IDX_W];
   assign free_avail  = fresh_avail || free_fifo_valid;
   assign alloc_idx   = fresh_avail ? fresh_r[FT_IDX_W-1:0] : free_fifo_head;
-  assign init_alloc  = i1_go && i1_op_r.init;
+  assign init_alloc  = i1_go && i1_alloc && i1_op_r.init;
   assign init_retire = done_free && init_r[done_free_idx];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fresh_r <= '0;
-    end else if (i1_go && fresh_avail) begin
+    end else if (i1_go && i1_alloc && fresh_avail) begin
       fresh_r <= fresh_r + 1'b1;
     end
   end
@@ -376,9 +438,9 @@ module mly_ftab
       .o_ready(),
       .i_data (done_free_idx),
       .o_valid(free_fifo_valid),
-      .i_ready(i1_go && !fresh_avail),
+      .i_ready(i1_go && i1_alloc && !fresh_avail),
       .o_data (free_fifo_head),
-      .o_count()
+      .o_count(free_fifo_count)
   );
 
   mly_ftab_hint #(
@@ -386,7 +448,7 @@ module mly_ftab
   ) u_hint (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_rd_en    (i1_go && i1_hint),
+      .i_rd_en    (i1_go && i1_hint && !i1_park),
       .i_rd_bucket(i1_op_r.req.bucket),
       .o_rd_ready (hint_rd_ready),
       .o_rd_bits  (hint_bits),
@@ -425,8 +487,10 @@ module mly_ftab
   always_ff @(posedge i_clk) begin
     if (i1_go) begin
       i2_op_r <= i1_op_r;
-      i2_idx_r <= alloc_idx;
+      i2_idx_r <= i1_idx;
       i2_defer_r <= i1_defer;
+      i2_park_r <= i1_park;
+      i2_resume_r <= i1_resume_r;
       i2_bad_r <= i1_bad;
     end
   end
@@ -486,15 +550,30 @@ module mly_ftab
         end
       endcase
     end
+
+    // Parked: store key and write data only. Woken: the stores hold them already, and a write
+    // is sent by the completion stage, which reads its data back.
+    i2_start = 1'b0;
+    if (i2_park_r) begin
+      i2_job_need = '0;
+    end else if (i2_resume_r) begin
+      i2_key_we   = 1'b0;
+      i2_wdata_we = 1'b0;
+      if (!i2_op_r.init && req.op == FOP_WRITE) begin
+        i2_job_need = '0;
+        i2_start = 1'b1;
+      end
+    end
+
     for (int q = 0; q < 2; q++) begin
-      i2_ar_need[q] = (i2_mask[2*q+:2] != 2'b00) && !i2_defer_r;
+      i2_ar_need[q] = (i2_mask[2*q+:2] != 2'b00) && !i2_defer_r && !i2_park_r;
       i2_ar[q] = read_cmd(i2_idx_r, req.bucket, i2_mask[2*q+:2]);
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    i2_fire = i2_valid_r;
+    i2_fire = i2_valid_r && (!i2_start || ev_ready[4]);
     for (int q = 0; q < 2; q++) begin
       if (i2_ar_need[q] && (!ar_fifo_ready[q] || done_ar_valid[q])) begin
         i2_fire = 1'b0;
@@ -588,9 +667,12 @@ module mly_ftab
     ev_push_idx[1] = rd_idx[1];
     ev_push_idx[2] = i_b[0].id;
     ev_push_idx[3] = i_b[1].id;
+    ev_push[4] = i2_fire && i2_start;
+    ev_push_idx[4] = i2_idx_r;
   end
 
-  for (genvar s = 0; s < EV_SRC; s++) begin : g_ev
+  // Woken writes wait in a queue of one place per entry, so I2 never waits on completion
+  for (genvar s = 0; s < EV_SRC - 1; s++) begin : g_ev
     mly_fifo #(
         .WIDTH(FT_IDX_W),
         .DEPTH(4)
@@ -606,6 +688,37 @@ module mly_ftab
         .o_count()
     );
   end
+
+  mly_fifo_ram #(
+      .WIDTH(FT_IDX_W),
+      .DEPTH(FT_ENTRIES)
+  ) u_start (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(ev_push[4]),
+      .o_ready(ev_ready[4]),
+      .i_data (ev_push_idx[4]),
+      .o_valid(ev_valid[4]),
+      .i_ready(ev_take && ev_grant[4]),
+      .o_data (ev_head[4]),
+      .o_count()
+  );
+
+  // Parked entries whose predecessor has finished, one place per entry
+  mly_fifo_ram #(
+      .WIDTH(FT_IDX_W),
+      .DEPTH(FT_ENTRIES)
+  ) u_wake (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(done_free && next_valid_r[done_free_idx]),
+      .o_ready(wake_ready),
+      .i_data (next_idx_r[done_free_idx]),
+      .o_valid(wake_valid),
+      .i_ready(wake_pop),
+      .o_data (wake_head),
+      .o_count(wake_count)
+  );
 
   mly_rr_arb #(
       .N(EV_SRC)
@@ -744,17 +857,27 @@ module mly_ftab
       busy_r <= '0;
       wr_class_r <= '0;
       dep_valid_r <= '0;
+      park_r <= '0;
+      next_valid_r <= '0;
       rd_pend_r <= '0;
       wr_pend_r <= '0;
     end else begin
       // Allocation
-      if (i1_go) begin
+      if (i1_go && i1_alloc) begin
         busy_r[alloc_idx] <= 1'b1;
         wr_class_r[alloc_idx] <= !i1_op_r.init && (i1_op_r.req.op == FOP_WRITE);
         dep_valid_r[alloc_idx] <= 1'b0;
+        park_r[alloc_idx] <= i1_park;
+        next_valid_r[alloc_idx] <= 1'b0;
         if (i1_defer) begin
           dep_valid_r[attach_idx] <= 1'b1;
         end
+        if (i1_park) begin
+          next_valid_r[tail_idx] <= 1'b1;
+        end
+      end
+      if (i1_go && i1_resume_r) begin
+        park_r[i1_idx_r] <= 1'b0;
       end
 
       // Commands sent
@@ -794,27 +917,37 @@ module mly_ftab
         busy_r[done_free_idx] <= 1'b0;
         wr_class_r[done_free_idx] <= 1'b0;
         dep_valid_r[done_free_idx] <= 1'b0;
+        next_valid_r[done_free_idx] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i1_go) begin
+    if (i1_go && i1_alloc) begin
       init_r[alloc_idx] <= i1_op_r.init;
       op_r[alloc_idx] <= i1_op_r.req.op;
       tag_r[alloc_idx] <= i1_op_r.req.tag;
       bucket_r[alloc_idx] <= i1_op_r.req.bucket;
       home_r[alloc_idx] <= i1_op_r.req.home_way;
       way_r[alloc_idx] <= i1_op_r.req.way;
-      hit_r[alloc_idx] <= 1'b0;
-      rd_err_r[alloc_idx] <= 1'b0;
-      wr_err_r[alloc_idx] <= 1'b0;
-      err_port_r[alloc_idx] <= '0;
-      wphase_r[alloc_idx] <= i1_op_r.init || (i1_op_r.req.op == FOP_WRITE);
-      bad_r[alloc_idx] <= i1_bad;
       if (i1_defer) begin
         dep_idx_r[attach_idx] <= alloc_idx;
       end
+      if (i1_park) begin
+        next_idx_r[tail_idx] <= alloc_idx;
+      end
+    end
+
+    // A parked entry reads the bad places again when it wakes, and a woken write is sent by the
+    // completion stage, which sets its write phase
+    if (i1_go) begin
+      hit_r[i1_idx] <= 1'b0;
+      rd_err_r[i1_idx] <= 1'b0;
+      wr_err_r[i1_idx] <= 1'b0;
+      err_port_r[i1_idx] <= '0;
+      wphase_r[i1_idx] <= !i1_park &&
+          (i1_op_r.init || (!i1_resume_r && i1_op_r.req.op == FOP_WRITE));
+      bad_r[i1_idx] <= i1_bad;
     end
     if (done_bad_valid && dep_valid_r[done_bad_idx]) begin
       for (int w = 0; w < TAB_WAYS; w++) begin
@@ -968,6 +1101,52 @@ module mly_ftab
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(done_ar_valid[q] && i2_fire && i2_ar_need[q]));
   end
+
+  // Parked entries: each is linked behind a busy entry of its bucket, waits in the wake queue or
+  // sits in I1, so none is lost, and a woken one reaches I2 within a few free I2 cycles
+  logic [3:0] wake_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_wait_r <= '0;
+    end else if (!wake_valid || wake_pop) begin
+      wake_wait_r <= '0;
+    end else if (i2_load) begin
+      wake_wait_r <= wake_wait_r + 1'b1;
+    end
+  end
+
+  int unsigned parked;
+  int unsigned waiting;
+  logic one_tail;
+
+  always_comb begin
+    parked   = $countones(park_r);
+    waiting  = $countones(next_valid_r) + 32'(wake_count) + 32'(i1_valid_r && i1_resume_r);
+    one_tail = $onehot(i1_tail);
+  end
+
+  a_park_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) parked == waiting);
+  a_park_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i1_go && i1_park |-> one_tail && busy_r[tail_idx]);
+  a_wake_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_free && next_valid_r[done_free_idx] |-> park_r[next_idx_r[done_free_idx]] && wake_ready);
+  a_parked_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_free |-> !park_r[done_free_idx]);
+  a_resume_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i1_go && i1_resume_r |-> park_r[i1_idx_r] && busy_r[i1_idx_r]);
+  a_new_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i1_valid_r && !i1_resume_r |-> free_avail);
+  a_no_bucket_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i1_valid_r && !i1_go && i2_load |-> i1_hint && !i1_park && !hint_rd_ready);
+  a_wake_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_wait_r < 4'(WAKE_WAIT_MAX));
 
   a_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -552,6 +552,12 @@ module mly_ftab_done
           end
         end
 
+        FOP_WRITE: begin
+          // A write that waited for its bucket, sent with the data it brought
+          act = write_record(act, idx, bucket, way, wdata_rdata);
+          act.job.strb[1] = bad[way] ? '1 : ~(KEEP_W'(1) << TOP_BEAT_BYTE);
+        end
+
         default: begin
           // Walk
           act.free_en = 1'b1;

@@ -838,8 +838,8 @@ module tb_ftab;
     if (cycle > max_cycles) $fatal(1, "watchdog: cycle limit %0d reached", max_cycles);
     if (rst_n && pend.size() != 0 && cycle - last_progress > 20000) begin
       $display(
-          "busy %0d i1 %0b hold %0b go %0b i2 %0b fire %0b free %0b rdpend %0d/%0d wrpend %0d/%0d",
-          $countones(u_dut.busy_r), u_dut.i1_valid_r, u_dut.i1_hold, u_dut.i1_go, u_dut.i2_valid_r,
+          "busy %0d i1 %0b park %0b go %0b i2 %0b fire %0b free %0b rdpend %0d/%0d wrpend %0d/%0d",
+          $countones(u_dut.busy_r), u_dut.i1_valid_r, u_dut.i1_park, u_dut.i1_go, u_dut.i2_valid_r,
           u_dut.i2_fire, u_dut.free_avail, $countones(u_dut.rd_pend_r[0]), $countones(
                                                                                u_dut.rd_pend_r[1]),
           $countones(u_dut.wr_pend_r[0]), $countones(u_dut.wr_pend_r[1]));
@@ -1030,6 +1030,12 @@ module tb_ftab;
       send(q);
     end
   endtask
+
+  // Read commands taken by the memories, counted apart from the beats that come back
+  longint unsigned ar_count = 0;
+  always @(posedge clk) begin
+    for (int q = 0; q < 2; q++) if (rst_n && ar_valid[q] && ar_ready[q]) ar_count++;
+  end
 
   function automatic longint unsigned rd_beats();
     return u_mem0.rd_beats + u_mem1.rd_beats + u_wide0.rd_beats + u_wide1.rd_beats;
@@ -1506,6 +1512,75 @@ module tb_ftab;
     end
   endtask
 
+  // One request that must be taken within limit cycles. A request that is not taken fails the
+  // run, and the answers are let through so that it can go in and the run can end.
+  task automatic send_within(ftab_req_t q, int limit, string what);
+    bit taken;
+    longint unsigned t0;
+    taken = 1'b0;
+    fork
+      begin
+        send(q);
+        taken = 1'b1;
+      end
+    join_none
+    t0 = cycle;
+    while (!taken && cycle - t0 < longint'(limit)) @(negedge clk);
+    if (!taken) begin
+      fail($sformatf("%s: bucket %0d not taken in %0d cycles", what, int'(q.bucket), limit));
+      rsp_stall_percent = 0;
+      wait (taken);
+    end
+  endtask
+
+  // The table's answers are held back, as when the context manager waits for its engines, and a
+  // write-back of bucket 3 is in flight. Requests of every kind queue on bucket 3, and then
+  // requests of other buckets must still be taken and sent to memory. Taking no answer until
+  // the last of them is in is what the context manager does while its drain waits for room in
+  // the request queue.
+  task automatic test_park();
+    longint unsigned beats;
+    longint unsigned b0;
+    set_latency(LAT_400NS, LAT_400NS);
+    table_init(6);
+    for (int n = 0; n < 3; n++) single(mk(FOP_LOOKUP_INSERT, 3, n), beats);
+
+    // Fill the answer path, then start the write-back whose completion waits behind it
+    rsp_stall_percent = 100;
+    for (int i = 0; i < 6; i++) send(mk(FOP_LOOKUP, 20 + i, 0));
+    repeat (400) @(negedge clk);
+    send(mk_write(3, 0, FST_OPEN, 40));
+    repeat (400) @(negedge clk);
+
+    // Every kind of request parks on bucket 3, a write-back among them
+    send_within(mk(FOP_LOOKUP_INSERT, 3, 5), 100, "insert behind a write");
+    send_within(mk_write(3, 1, FST_CLOSED, 41), 100, "write-back behind an insert");
+    send_within(mk(FOP_LOOKUP, 3, 5), 100, "lookup behind a write-back");
+    send_within(mk(FOP_DELETE, 3, 0, 2), 100, "delete");
+    send_within(mk(FOP_REPLACE, 3, 6, 2), 100, "replace");
+    send_within(mk(FOP_WALK, 3), 100, "walk");
+    send_within(mk_write(3, 0, FST_OPEN, 42), 100, "second write-back");
+    send_within(mk(FOP_LOOKUP, 3, 0), 100, "lookup behind the second write-back");
+
+    // Other buckets go to memory meanwhile
+    b0 = ar_count;
+    for (int i = 0; i < 16; i++) begin
+      send_within(mk(FOP_LOOKUP_INSERT, 30 + i, i), 100, "insert of another bucket");
+    end
+    send_within(mk_write(3, 2, FST_OPEN, 43), 100, "write-back of the busy bucket");
+    repeat (400) @(negedge clk);
+    if (ar_count - b0 < 16) begin
+      fail($sformatf(
+           "%0d reads sent for 16 inserts of free buckets while answers were held", ar_count - b0));
+    end
+    $display("park: %0d entries parked, %0d reads sent for other buckets",
+             $countones(u_dut.park_r), ar_count - b0);
+    rsp_stall_percent = 0;
+    drain();
+    expect_key("park", 3, 3, 5);
+    expect_key("park", 3, 2, 6);
+  endtask
+
   // Bucket of throughput flow f, scattered like a keyed hash
   function automatic int flow_bucket(int f, int spread);
     logic [31:0] h;
@@ -1707,6 +1782,7 @@ module tb_ftab;
       "full_size": test_throughput(count, 1_000_000, 1'b1);
       "reset": test_reset();
       "order": test_order();
+      "park": test_park();
       default: $fatal(1, "unknown test %s", test);
     endcase
     drain();
