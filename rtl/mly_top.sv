@@ -160,8 +160,9 @@ module mly_top
   localparam int unsigned PS_READERS = 2;
   localparam int unsigned PS_RD_OUT = 0;
   localparam int unsigned PS_RD_SBUF = 1;
-  localparam int unsigned NUM_EVT = NUM_ENGINES + 1;
+  localparam int unsigned NUM_EVT = NUM_ENGINES + 2;
   localparam int unsigned EVT_OUT = NUM_ENGINES;
+  localparam int unsigned EVT_TAB = NUM_ENGINES + 1;
   localparam logic [2:0] AXI_SIZE_64 = 3'd6;
   localparam logic [1:0] AXI_BURST_INCR = 2'd1;
 
@@ -531,9 +532,9 @@ module mly_top
       .i_init_start(init_start),
       .o_init_busy (init_busy),
       .o_init_done (ftab_init_done),
-      .o_evt_valid (),
-      .i_evt_ready (1'b1),
-      .o_evt       (),
+      .o_evt_valid (evt_valid[EVT_TAB]),
+      .i_evt_ready (evt_ready[EVT_TAB]),
+      .o_evt       (evt[EVT_TAB]),
       .o_bad_full  (tab_bad_full),
       .o_cnt_inc   (cnt_inc[CNT_SRC_FTAB])
   );
