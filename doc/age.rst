@@ -1,15 +1,19 @@
 Age walk and flush (mly_age)
 ============================
 
-mly_age reads the flow table one bucket at a time and sends an age command for every flow that may
-have timed out. The command travels the normal command path, so it reaches the flow's latest state
-in an engine, the context cache or the table, and the engine decides there. The walk itself never
-ends a flow and never writes the table. A flush uses the same machinery with one pass over every
-bucket and a flush command for every valid way.
+mly_age walks the flow table one bucket at a time, and the context cache beside it, and sends an age
+command for every flow that may have timed out. For each bucket it first reads the four lines of the
+bucket's cache set, then the bucket itself. A flow found in the cache is judged on its cached copy,
+and every other flow on its table copy. The command travels the normal command path, so it reaches
+the flow's latest state in an engine, the context cache or the table, and the engine decides there.
+The walk itself never ends a flow and never writes the table. A flush uses the same machinery with
+one pass over every bucket and a flush command for every valid way.
 
-The unit has three files. mly_age holds the block time, the pacing and the flush sequence.
-mly_age_check turns walk answers into commands and queues them. mly_age_tab puts the walk's reads on
-the request port of mly_ftab beside mly_ctxm and steers the answers back.
+The unit has five files. mly_age holds the block time, the pacing and the flush sequence.
+mly_age_probe reads the cache lines and keeps their decisions. mly_age_check turns walk answers into
+commands and queues them. mly_age_fence tells when the flush commands have left their engines.
+mly_age_tab puts the walk's reads on the request port of mly_ftab beside mly_ctxm and steers the
+answers back.
 
 Block time
 ----------
@@ -26,20 +30,21 @@ arithmetic and count a negative idle time as zero.
 Walk pacing
 -----------
 
-A counter runs from the last periodic read. When it reaches ``WALK_INTERVAL`` and a read may start,
-the bucket goes into the request register and the counter restarts, so a delayed read is never
-made up. A read may start when:
+A counter runs from the start of the last periodic bucket. When it reaches ``WALK_INTERVAL`` and a
+bucket may start, the bucket goes to the cache probe and the counter restarts, so a delayed start is
+never made up. When the probe has decided all four lines, the bucket goes into the request register
+toward mly_ftab. A bucket may start when:
 
-- fewer than ``MAX_WALKS`` reads are in flight,
-- the request register is free or being taken, and
+- the probe is idle,
+- fewer than ``MAX_WALKS`` reads are in flight, and
 - the check queue has room for four commands for every read in flight, the new one included.
 
 The last rule lets mly_age take every walk answer in the cycle it comes, because a bucket has at
-most four valid ways. A read counts as in flight from the cycle it is put into the request register
-until its ``FST_DONE`` or ``FST_RD_ERR`` answer. The bucket number wraps at the configured table
-size, and a rising ``cfg.dp_enable`` starts the walk again at bucket 0. A periodic read is never
-started in the cycle a flush is asked for, so every read that starts after the request belongs to
-the flush.
+most four valid ways. A read counts as in flight from the start of its probe until its ``FST_DONE``
+or ``FST_RD_ERR`` answer. The bucket number wraps at the configured table size, and a rising
+``cfg.dp_enable`` starts the walk again at bucket 0. A periodic bucket is never started in the cycle
+a flush is asked for. A probe that started before the request still finishes and sends its read,
+and the flush pass waits for that read like any other.
 
 .. list-table::
    :header-rows: 1
@@ -54,22 +59,50 @@ the flush.
      - 128
      - entries of the check queue, at least ``4 * MAX_WALKS``
 
+Cache probe
+-----------
+
+The context cache is set-associative on the low ten bits of the bucket, so all cached flows of a
+bucket sit in one set of four lines. mly_age_probe reads those four lines one after the other through
+the walk port of mly_ctxm_cache. That port shares the cache's record RAM and is served only in cycles
+when no take and no evicting fill uses the RAM, so lookups never wait for the walk. A read is answered
+one cycle later with the line's valid bit, its flow ID and its record.
+
+A valid line whose flow ID names the bucket being probed is decided at once, by the rule of the next
+section on the cached record. The decision, the line's way and its generation are stored in the
+read's slot, one of ``MAX_WALKS``. The slot number travels to mly_ftab in the walk tag, with the top
+tag bit set to mark a probed read, and comes back with every answer of that read. Flush reads carry
+tag 0 and are not probed.
+
+At the reset interval of 64 cycles the probe reads four lines per bucket, one line every 16 cycles.
+A probe holds its bucket for at least eight cycles, so an interval below eight runs only as fast as
+the probe, and slower when lookups and evictions keep the record RAM busy.
+
+The cache can change between the probe and the table answer, and none of that breaks the rule.
+A flow that leaves the cache after the probe was judged on its latest state when the probe read it.
+A flow that enters the cache after the probe is judged on its table copy, which is older and so errs
+toward sending a command. A way that holds a new flow by the time the table answers has a different
+generation, so the probe's decision is not used for it.
+
 Checking the ways
 -----------------
 
 mly_age_check registers each answer with its idle time (``now - last_seen``, 32 bits, unsigned) and
-decides in the next cycle. A way becomes a command when the pass is a flush, its state is ending,
-either direction has ``ooo_active``, or the idle time is above the smallest of the three timeouts.
-The unsigned compare is on purpose. A table copy written by an insert has ``last_seen = 0``, which
-looks far in the future once time passes 2**31, and it must still be sent because its latest copy
-may sit in the cache for good in a small table.
+decides in the next cycle. In a flush every valid way becomes a command. Otherwise, when the
+answer's slot holds a probe decision for the same way and generation, that decision is taken.
+Otherwise the table copy decides, and the way becomes a command when its state is ending, either
+direction has ``ooo_active``, or the idle time is above the smallest of the three timeouts. The
+probe applies the same rule to the cached record.
 
-We do not read the context cache. A cached or live flow's table copy is older than its latest state,
-and an older copy only has an older ``last_seen``, so the rule above picks every flow whose latest
-state can have timed out, and a few more. For example, a flow cached with a fresh ``last_seen`` and
-a hole opened after its last write-back has a table copy older than its hole, so the copy is sent as
-soon as the hole can be due. The price is a command per pass for every cached flow whose table copy
-is older than the smallest timeout.
+The unsigned compare is on purpose. A table copy written by an insert has ``last_seen = 0``, which
+looks far in the future once time passes 2**31, and it must still be sent, because the flow may be
+live in an engine and its latest state may be due.
+
+A flow that is live in an engine is judged on its table copy. That copy is older than the flow's
+latest state, and an older copy only has an older ``last_seen``, so the rule picks every flow whose
+latest state can have timed out, and a few more. For example, a flow whose hole opened after its
+last write-back has a table copy older than its hole, so the copy is sent as soon as the hole can be
+due. With the probe, a flow that sits in the cache costs a command only when its cached copy is due.
 
 A queue entry holds the key and whether the pass is a flush. The command takes the block's time in
 the cycle it first offers itself to mly_host and keeps it while it waits, so the time stays stable
@@ -92,11 +125,14 @@ Flush
      - no new reads
      - the request register is empty and no read is in flight
    * - ``WALK_FLUSH``
-     - reads buckets 0 up to the last one as fast as room allows
+     - reads buckets 0 up to the last one, paced as below
      - the last bucket's read is put into the request register
    * - ``WALK_FLUSH_END``
      - waits for answers and commands
      - nothing in flight and the check queue empty
+   * - ``WALK_FENCE``
+     - waits until every flush command has left its engine
+     - mly_age_fence reports clear
    * - ``WALK_DONE``
      - offers the end to mly_host (host flushes only)
      - mly_host takes it
@@ -106,6 +142,40 @@ them to the pass being started, so one pass serves every request made before it,
 comes during a pass waits for the next one. mly_host hands over a host flush only while no host
 flush is pending here. ``o_flush_busy`` is high outside ``WALK_AGE`` and while a request is pending.
 The periodic walk goes on afterwards from the bucket where it stopped.
+
+A flush reads as fast as the check queue and the merge allow while the table is quiet. While
+mly_ctxm has offered a request to mly_ftab in the last ``FLUSH_GAP`` (32) cycles, it reads one bucket
+per 32 cycles. That is 0.25 beats per cycle, inside the 0.26 that target 1's lookups leave over on
+the two table ports. For example, a pass over 4 Mi buckets under traffic takes 134 million cycles
+(0.37 s). On a quiet table, 32 reads per 144-cycle round trip pass over 4,096 buckets in about 18,000
+cycles.
+
+Flush end
+---------
+
+The end of a pass is reported only after every flush command of the pass has been applied, so that a
+host sees the completion event after the flow-end events of the flows that the pass ended. The
+commands leave mly_age long before that. They wait in the merge, mly_key and mly_embr, may park in
+mly_ctxm on a table miss, and are then dispatched to an engine cell. mly_age_fence follows them from
+signals that mly_top picks off those channels:
+
+- a flush command that enters the merge adds one to a count,
+- a flush command that mly_ctxm dispatches takes one off and marks its engine cell, and
+- a retire from a marked cell clears the mark when it shows the flow ended, ending or untracked.
+
+The fence is clear when the count is zero and no cell is marked. A flush command always retires with
+one of those three outcomes, and the retires of earlier packets of its flow show none of them while
+the flow is open. An engine lets a retire go only after every event queued ahead of it has been
+taken, and mly_host puts an event into its FIFO in the cycle it takes it, so the flow-end event of the
+command is queued before the fence clears. The completion event follows at least a cycle later.
+
+A table read error in mly_ctxm drops the descriptors parked on that read, and the dropped ones are
+not reported. When one happens the count restarts at zero, so a lost flush command cannot hold the
+flush forever. Flush commands still on their way at that time may then be applied after the
+completion event.
+A flow that another descriptor left ending (its final gap found a full queue) just before the flush
+command reached it can clear the mark early with that descriptor's retire, so its flow-end event may
+follow the completion event.
 
 Commands into the merge
 -----------------------
@@ -122,25 +192,33 @@ once offered it is held until mly_ftab takes it. Answers are split by ``op``. ml
 ready for its answers, so the split never holds up mly_ctxm's answers.
 
 At the reset interval of 64 cycles a read of 8 beats takes 0.125 beats per cycle of the table ports.
-A flush reads as fast as the check queue and the merge allow, at most 32 buckets per memory round
-trip. That is nearly all of both table ports (32 reads of 8 beats per 144-cycle round trip is 1.8
-beats per cycle). By that count a pass over 4,096 buckets takes about 19,000 cycles, and lookups
-wait longer meanwhile. We accept that because a flush is rare.
+A flush under traffic takes 0.25 beats per cycle (see Flush). On a quiet table it reads as fast as the
+check queue and the merge allow, at most 32 buckets per memory round trip.
+
+mly_age_tab also tells mly_age whether mly_ctxm offers a request, for the flush pacing, and when one
+of mly_ctxm's answers is a read error, for the flush end.
 
 Assertions
 ----------
 
-The units assert that held requests, commands and flush completions stay stable, that no answer
-arrives without a read in flight, that at most eight reads are in flight, that the check queue never
-overflows, that a bucket is inside the table, and that no ready is high in reset.
+The units assert that held requests, cache reads, commands and flush completions stay stable, that
+no answer arrives without a read in flight, that a probed answer finds its slot taken, that at most
+``MAX_WALKS`` reads are in flight, that the check queue never overflows, that a bucket is inside the
+table, and that no ready or cache read is high in reset.
 
 Tests
 -----
 
-``make unit U=age`` runs the testbench in ``dv/unit/age`` against a table model, a walk responder
-with random latency, answer order and read errors, and a command model that applies the rule above
-on its own. Runs cover exact pacing without stalls, each timeout being the smallest, timeouts of
-2**31 and more, flush passes from the register and from the host with requests during a pass,
-datapath disable and enable, back-pressure on commands and reads, reset twice in mid-walk, and a
-frame time and a host flush in the first cycle after each reset. The merge, the flush handover, the
+``make unit U=age`` runs the testbench in ``dv/unit/age`` against a table model, a cache model whose
+lines hold their own copies of table flows (some of an older generation), a walk responder with
+random latency, answer order and read errors, and a command model that applies the rule above on its
+own. A model of the path to the engines dispatches every flush command to a free cell after a random
+delay and retires it later, among retires of unmarked cells. Runs cover exact pacing without stalls,
+each timeout being the smallest, timeouts of 2**31 and more, flush passes from the register and from
+the host with requests during a pass, flush pacing in long phases with and without table traffic,
+datapath disable and enable, back-pressure on commands, reads and cache reads, reset twice in
+mid-walk, and a frame time and a host flush in the first cycle after each reset. The testbench fails
+when the table copy decides a cached flow, when a flush completes or drops its busy bit before its
+commands have retired, and when flush reads under traffic come closer than 32 cycles. A lookup read
+error during a flush is not exercised there. The merge, the flush handover, the
 completion event and the flow-end counters are tested in ``make unit U=host``.

@@ -263,13 +263,17 @@ Aging
 ~~~~~
 
 The age walk reads the flow table one bucket at a time, from bucket 0 to the last bucket of the
-configured size and then from bucket 0 again. It starts the read of a bucket every ``WALK_INTERVAL``
-cycles while ``CTRL.DP_ENABLE`` is set, and setting ``DP_ENABLE`` restarts it at bucket 0. It never
-makes up a start that it had to delay because 32 reads were in flight or its commands had not yet
-entered the merge. A bucket read takes 8 beats, 4 on each table port. At the reset interval of 64
-cycles the walk takes 0.125 of the 2.0 beats per cycle that the two ports give, and one pass over
-4 Mi buckets takes 268 million cycles (0.75 s). ``WALK_INTERVAL = 0`` stops the walk, and flush
-still works.
+configured size and then from bucket 0 again, and the context cache beside it. It starts a bucket
+every ``WALK_INTERVAL`` cycles while ``CTRL.DP_ENABLE`` is set, and setting ``DP_ENABLE`` restarts
+it at bucket 0. It never makes up a start that it had to delay because 32 reads were in flight, its
+commands had not yet entered the merge, or the cache lines of the last bucket were not yet read.
+A bucket start first reads the four lines of the bucket's cache set (the set is the bucket number
+modulo 1,024) and then the bucket, 8 beats, 4 on each table port. At the reset interval of 64 cycles
+the walk takes 0.125 of the 2.0 beats per cycle that the two ports give and reads one cache line
+every 16 cycles, and one pass over 4 Mi buckets takes 268 million cycles (0.75 s). The cache lines
+are read only in cycles that lookups and cache evictions leave free, and a bucket start takes at
+least 8 cycles, so a smaller ``WALK_INTERVAL`` acts as 8 or more. ``WALK_INTERVAL = 0`` stops the
+walk, and flush still works.
 
 The block's time is the largest frame timestamp that has passed the direction merge since reset,
 malformed frames included, and 0 before the first frame. Its record time ``now`` is that timestamp
@@ -277,13 +281,15 @@ shifted right by ``TIME_SHIFT``, taken to 32 bits. Every command, from the host 
 carries the block's time of the cycle it was handed to the command merge, and a gap or data record made by a command
 carries that time in ``ts``.
 
-For every valid way it reads, the walk sends an age command for the flow when the record read has
-state ending, has out-of-order data buffered in either direction, or when ``now - last_seen`` taken
-as an unsigned 32-bit number is larger than the smallest of ``IDLE_TIMEOUT``, ``CLOSED_TIMEOUT`` and
-``HOLE_TIMEOUT``. The record in the table may be older than the flow's latest state, which can sit
-in an engine or the context cache, but an older copy only has an older ``last_seen``. The walk
-therefore sends a command to every flow that may have timed out, and the command decides on the
-latest state.
+For every valid way it reads, the walk sends an age command for the flow when the deciding copy of
+its record has state ending, has out-of-order data buffered in either direction, or when
+``now - last_seen`` taken as an unsigned 32-bit number is larger than the smallest of
+``IDLE_TIMEOUT``, ``CLOSED_TIMEOUT`` and ``HOLE_TIMEOUT``. The deciding copy is the cached record
+when the bucket's cache lines, read just before the bucket, held the flow (same bucket, way and
+generation), with ``now`` of that cache read. Otherwise it is the record read from the table. The
+table record may be older than the flow's latest state, which can sit in an engine or may have entered
+the cache since, but an older copy only has an older ``last_seen``. The walk therefore sends a
+command to every flow that may have timed out, and the command decides on the latest state.
 
 An age command reaches the flow's current context in order with its packets, like a host command
 (see Ordering). Let ``idle`` be the command's ``now`` minus the flow's ``last_seen`` in 32-bit serial
@@ -333,16 +339,24 @@ Flush
 A flush is started by the host command with opcode 5 or by ``CTRL.FLUSH_START``. It runs one pass of
 the walk over every bucket of the configured size, from bucket 0, and sends a flush command to every
 valid way it reads, whatever the flow's age. A flush command ends its flow with ``END_HOST`` (or the
-kept reason of an ending flow), after the flow's packets that entered the merge before it. The pass
-starts reads as fast as the merge takes its commands, with up to 32 reads in flight, and the
+kept reason of an ending flow), after the flow's packets that entered the merge before it. The
 periodic walk pauses meanwhile and goes on from where it stopped. A bucket whose read fails is left
 as it is by that pass (``CNT_MEM_RD_ERR``).
 
+While the block has had a lookup or write-back for the flow table in the last 32 cycles, the pass
+reads one bucket every 32 cycles, which takes 0.25 of the 2.0 table beats per cycle. On a quiet table
+it reads as fast as the merge takes its commands, with up to 32 reads in flight. The cache is not read
+by a flush.
+
 ``STATUS.FLUSH_BUSY`` is set from the cycle after the start (the ``CTRL`` write, or the command's last
-beat) until the pass has read its last bucket and its last flush command has entered the merge. A
-host flush then sends its completion event (status 0). Flow-end events of the last flows of the pass
-may follow the completion event. A flush requested while a pass runs, or while ``CTRL.DP_ENABLE`` is
-0, waits, and the next pass serves every request made before it starts.
+beat) until the pass has read its last bucket and every one of its flush commands has been applied
+to its flow. A host flush then sends its completion event (status 0), which follows the flow-end
+event of every flow that the pass ended. There are two exceptions. A flow that was already ending
+(see Ending a flow) when its flush command reached it may report its end after the completion event.
+After a table read error on a lookup during the pass, flush commands that had not yet been
+dispatched to an engine at the time of the error may be applied after the completion event. A flush requested
+while a pass runs, or while ``CTRL.DP_ENABLE`` is 0, waits, and the next pass serves every request
+made before it starts.
 
 Packets keep flowing during a flush and are handled as usual. A flow whose bucket the pass has not
 read yet ends when its flush command reaches it. A packet that reaches the flow's context after the
@@ -905,7 +919,7 @@ Aging and output
      - ``WALK_INTERVAL``
      - rw
      - 64
-     - ``[15:0]`` cycles between two buckets of the age walk, 0 stops the walk
+     - ``[15:0]`` cycles between two buckets of the age walk (8 at least in effect), 0 stops the walk
    * - 0x05C
      - ``QUEUE_MARK``
      - rw

@@ -1,55 +1,77 @@
-// Age walk and flush. The walk reads one table bucket every WALK_INTERVAL cycles on its own port of
-// mly_ftab, and mly_age_check turns each way that may have timed out into an age command for the
-// merge. A flush first lets the periodic walk's reads finish, then reads every bucket as fast as the
-// command queue allows, sends a flush command per valid way and reports the end of its pass.
+// Age walk and flush. Every WALK_INTERVAL cycles the walk reads one bucket's cache set and then the
+// bucket itself on its own port of mly_ftab, and mly_age_check turns each flow that may have timed out
+// into an age command for the merge, decided on the cached copy where there is one. A flush first lets
+// the periodic walk's reads finish, then reads every bucket, sends a flush command per valid way, and
+// reports the end of its pass once every one of those commands has left its engine.
 module mly_age
   import mly_pkg::*;
 #(
     parameter int unsigned MAX_WALKS = 32,
-    parameter int unsigned CMD_DEPTH = MAX_WALKS * TAB_WAYS
+    parameter int unsigned CMD_DEPTH = MAX_WALKS * TAB_WAYS,
+    // Cycles between two flush reads while mly_ctxm uses the table
+    parameter int unsigned FLUSH_GAP = 32
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the table size, time shift, timeouts, walk interval and enable are used
-    input  cfg_t                           i_cfg,
+    input  cfg_t                                     i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // Frame time at the merge
-    input  logic      [     1:0]           i_time_valid,
-    input  logic      [     1:0][TS_W-1:0] i_time,
-    output logic      [TS_W-1:0]           o_now_ts,
+    input  logic      [            1:0]              i_time_valid,
+    input  logic      [            1:0][   TS_W-1:0] i_time,
+    output logic      [       TS_W-1:0]              o_now_ts,
     // Flush requests
-    input  logic                           i_flush_start,
-    output logic                           o_flush_busy,
-    input  logic                           i_host_flush_valid,
-    output logic                           o_host_flush_ready,
-    input  logic      [     7:0]           i_host_flush_tag,
-    output logic                           o_host_done_valid,
-    input  logic                           i_host_done_ready,
-    output logic      [     7:0]           o_host_done_tag,
+    input  logic                                     i_flush_start,
+    output logic                                     o_flush_busy,
+    input  logic                                     i_host_flush_valid,
+    output logic                                     o_host_flush_ready,
+    input  logic      [            7:0]              i_host_flush_tag,
+    output logic                                     o_host_done_valid,
+    input  logic                                     i_host_done_ready,
+    output logic      [            7:0]              o_host_done_tag,
     // Table walk
-    output logic                           o_walk_valid,
-    input  logic                           i_walk_ready,
-    output bucket_t                        o_walk_bucket,
-    output logic      [TM_W-1:0]           o_walk_tag,
-    input  logic                           i_walk_rsp_valid,
-    output logic                           o_walk_rsp_ready,
-    input  ftab_rsp_t                      i_walk_rsp,
+    output logic                                     o_walk_valid,
+    input  logic                                     i_walk_ready,
+    output bucket_t                                  o_walk_bucket,
+    output logic      [       TM_W-1:0]              o_walk_tag,
+    input  logic                                     i_walk_rsp_valid,
+    output logic                                     o_walk_rsp_ready,
+    input  ftab_rsp_t                                i_walk_rsp,
+    input  logic                                     i_table_busy,
+    // Cache lines
+    output logic                                     o_cache_valid,
+    input  logic                                     i_cache_ready,
+    output logic      [CACHE_SET_W-1:0]              o_cache_set,
+    output logic      [      WAY_W-1:0]              o_cache_way,
+    input  logic                                     i_cache_rsp_valid,
+    input  logic                                     i_cache_rsp_live,
+    input  flow_id_t                                 i_cache_rsp_id,
+    input  flow_rec_t                                i_cache_rsp_rec,
+    // Flush commands on their way through mly_ctxm and the engines
+    input  logic      [NUM_ENGINES-1:0]              i_fence_disp_valid,
+    input  logic      [NUM_ENGINES-1:0][ECELL_W-1:0] i_fence_disp_cell,
+    input  logic      [NUM_ENGINES-1:0]              i_fence_ret_valid,
+    input  logic      [NUM_ENGINES-1:0][ECELL_W-1:0] i_fence_ret_cell,
+    input  logic                                     i_fence_lost,
     // Commands toward the merge
-    output logic                           o_cmd_valid,
-    input  logic                           i_cmd_ready,
-    output icmd_t                          o_cmd
+    output logic                                     o_cmd_valid,
+    input  logic                                     i_cmd_ready,
+    output icmd_t                                    o_cmd
 );
 
   localparam int unsigned OUT_W = $clog2(MAX_WALKS + 1);
   localparam int unsigned FREE_W = $clog2(CMD_DEPTH + 3);
   localparam int unsigned WAIT_W = 16;
+  localparam int unsigned SLOT_W = $clog2(MAX_WALKS);
+  localparam int unsigned GAP_W = $clog2(FLUSH_GAP + 1);
 
   typedef enum logic [2:0] {
     WALK_AGE,
     WALK_DRAIN,
     WALK_FLUSH,
     WALK_FLUSH_END,
+    WALK_FENCE,
     WALK_DONE
   } walk_state_e;
 
@@ -70,6 +92,7 @@ module mly_age
   logic [OUT_W-1:0] outstanding_r;
   logic req_valid_r;
   bucket_t req_bucket_r;
+  logic [TM_W-1:0] req_tag_r;
   logic pending_csr_r;
   logic pending_host_r;
   logic [7:0] pending_tag_r;
@@ -88,6 +111,21 @@ module mly_age
   logic host_take;
   logic flush_pending;
   logic drained;
+  logic [MAX_WALKS-1:0] slot_busy_r;
+  logic [SLOT_W-1:0] free_slot;
+  logic probe_idle;
+  logic probe_done;
+  logic probe_take;
+  bucket_t probe_bucket;
+  logic [SLOT_W-1:0] probe_slot;
+  logic look_cached;
+  logic look_send;
+  logic rsp_probed;
+  logic [GAP_W-1:0] quiet_r;
+  logic [GAP_W-1:0] flush_wait_r;
+  logic flush_paced;
+  logic req_free;
+  logic fence_clear;
 
   // Block time: the largest frame timestamp seen at the merge
   always_ff @(posedge i_clk) begin
@@ -157,31 +195,117 @@ module mly_age
     end
   end
 
-  // Walk issue. Each walk in flight keeps room for four commands in the check queue.
+  // Walk issue. Each walk in flight, its cache probe included, keeps room for four commands in the
+  // check queue.
   assign slot_free = (32'(outstanding_r) < MAX_WALKS);
   assign room = (32'(check_free) >= TAB_WAYS * (32'(outstanding_r) + 1));
-  assign can_issue = (!req_valid_r || i_walk_ready) && slot_free && room;
+  assign req_free = !req_valid_r || i_walk_ready;
+  assign can_issue = slot_free && room;
   assign interval_up = (i_cfg.walk_interval != '0) && (wait_r >= i_cfg.walk_interval - 1'b1);
-  // A periodic read is not started in the cycle a flush is asked for, so every read that starts
+  // A periodic probe is not started in the cycle a flush is asked for, so every read that starts
   // after the request belongs to the flush pass
   assign issue_age = (state_r == WALK_AGE) && dp_enable_r && !flush_pending && !i_flush_start &&
-      !host_take && interval_up && can_issue;
-  assign issue_flush = (state_r == WALK_FLUSH) && can_issue;
+      !host_take && interval_up && can_issue && probe_idle;
+  assign issue_flush = (state_r == WALK_FLUSH) && can_issue && req_free && flush_paced;
   assign issue = issue_age || issue_flush;
+  assign probe_take = probe_done && req_free;
   assign walk_done = i_walk_rsp_valid &&
       ((i_walk_rsp.status == FST_DONE) || (i_walk_rsp.status == FST_RD_ERR));
+
+  // Flush pacing. While mly_ctxm has used the table in the last FLUSH_GAP cycles, a flush reads one
+  // bucket per FLUSH_GAP cycles, which keeps it inside the table bandwidth that lookups leave over.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_r <= '0;
+      flush_wait_r <= '0;
+    end else begin
+      if (i_table_busy) begin
+        quiet_r <= '0;
+      end else if (32'(quiet_r) < FLUSH_GAP) begin
+        quiet_r <= quiet_r + 1'b1;
+      end
+      if (issue_flush) begin
+        flush_wait_r <= '0;
+      end else if (32'(flush_wait_r) < FLUSH_GAP) begin
+        flush_wait_r <= flush_wait_r + 1'b1;
+      end
+    end
+  end
+
+  assign flush_paced = (32'(quiet_r) >= FLUSH_GAP) || (32'(flush_wait_r) >= FLUSH_GAP - 1);
+
+  // Slots of probed reads, found again by the answer's tag
+  always_comb begin
+    free_slot = '0;
+    for (int i = MAX_WALKS - 1; i >= 0; i--) begin
+      if (!slot_busy_r[i]) begin
+        free_slot = SLOT_W'(i);
+      end
+    end
+  end
+
+  assign rsp_probed = i_walk_rsp.tag[TM_W-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_busy_r <= '0;
+    end else begin
+      if (walk_done && rsp_probed) begin
+        slot_busy_r[i_walk_rsp.tag[SLOT_W-1:0]] <= 1'b0;
+      end
+      if (issue_age) begin
+        slot_busy_r[free_slot] <= 1'b1;
+      end
+    end
+  end
+
+  mly_age_probe #(
+      .SLOTS(MAX_WALKS)
+  ) u_probe (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (issue_age),
+      .i_bucket         (age_bucket_r & mask_r),
+      .i_slot           (free_slot),
+      .o_idle           (probe_idle),
+      .o_done           (probe_done),
+      .i_take           (req_free),
+      .o_bucket         (probe_bucket),
+      .o_slot           (probe_slot),
+      .i_now_rtime      (now_rtime_r),
+      .i_min_timeout    (min_timeout_r),
+      .o_cache_valid    (o_cache_valid),
+      .i_cache_ready    (i_cache_ready),
+      .o_cache_set      (o_cache_set),
+      .o_cache_way      (o_cache_way),
+      .i_cache_rsp_valid(i_cache_rsp_valid),
+      .i_cache_rsp_live (i_cache_rsp_live),
+      .i_cache_rsp_id   (i_cache_rsp_id),
+      .i_cache_rsp_rec  (i_cache_rsp_rec),
+      .i_look_slot      (i_walk_rsp.tag[SLOT_W-1:0]),
+      .i_look_way       (i_walk_rsp.way),
+      .i_look_gen       (i_walk_rsp.rec.body.gen),
+      .o_look_cached    (look_cached),
+      .o_look_send      (look_send)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
       req_bucket_r <= '0;
+      req_tag_r <= '0;
       outstanding_r <= '0;
       wait_r <= '0;
       age_bucket_r <= '0;
     end else begin
-      if (issue) begin
+      if (issue_flush) begin
         req_valid_r  <= 1'b1;
-        req_bucket_r <= issue_flush ? flush_bucket_r : (age_bucket_r & mask_r);
+        req_bucket_r <= flush_bucket_r;
+        req_tag_r    <= '0;
+      end else if (probe_take) begin
+        req_valid_r  <= 1'b1;
+        req_bucket_r <= probe_bucket;
+        req_tag_r    <= {1'b1, (TM_W - 1)'(probe_slot)};
       end else if (i_walk_ready) begin
         req_valid_r <= 1'b0;
       end
@@ -204,7 +328,7 @@ module mly_age
 
   assign o_walk_valid = req_valid_r;
   assign o_walk_bucket = req_bucket_r;
-  assign o_walk_tag = '0;
+  assign o_walk_tag = req_tag_r;
   assign o_walk_rsp_ready = i_rst_n;
 
   // Flush pass
@@ -239,6 +363,11 @@ module mly_age
         end
         WALK_FLUSH_END: begin
           if (drained && check_idle) begin
+            state_r <= WALK_FENCE;
+          end
+        end
+        WALK_FENCE: begin
+          if (fence_clear) begin
             state_r <= serving_host_r ? WALK_DONE : WALK_AGE;
           end
         end
@@ -265,6 +394,8 @@ module mly_age
       .i_rsp_valid  (i_walk_rsp_valid),
       .i_rsp        (i_walk_rsp),
       .i_flush      (state_r == WALK_FLUSH || state_r == WALK_FLUSH_END),
+      .i_cached     (rsp_probed && look_cached),
+      .i_cached_send(look_send),
       .i_now_ts     (now_ts_r),
       .i_now_rtime  (now_rtime_r),
       .i_min_timeout(min_timeout_r),
@@ -273,6 +404,19 @@ module mly_age
       .o_cmd        (o_cmd),
       .o_free       (check_free),
       .o_idle       (check_idle)
+  );
+
+  // End of the flush commands
+  mly_age_fence u_fence (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_sent      (o_cmd_valid && i_cmd_ready && (o_cmd.op == CMD_FLUSH)),
+      .i_disp_valid(i_fence_disp_valid),
+      .i_disp_cell (i_fence_disp_cell),
+      .i_ret_valid (i_fence_ret_valid),
+      .i_ret_cell  (i_fence_ret_cell),
+      .i_lost      (i_fence_lost),
+      .o_clear     (fence_clear)
   );
 
 `ifndef SYNTHESIS
@@ -291,6 +435,11 @@ module mly_age
   a_flush_walks_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == WALK_FLUSH_END |-> !issue_age);
+  a_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_age |-> !slot_busy_r[free_slot]);
+  a_probed_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_done && rsp_probed |-> slot_busy_r[i_walk_rsp.tag[SLOT_W-1:0]]);
   a_done_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_host_done_valid && !i_host_done_ready |=> o_host_done_valid && $stable(

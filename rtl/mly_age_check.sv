@@ -1,6 +1,7 @@
 // Checks the ways that a table walk returns and queues a command for each flow that may need one.
-// The table copy can be older than the flow's latest state, so the check only chooses candidates and
-// the command decides on the latest state in the engine. A command takes the block's time as it
+// A way whose flow the cache probe found takes the probe's decision, made on the cached copy. Any other
+// table copy can be older than the flow's latest state in an engine, so the check only chooses
+// candidates and the command decides on the latest state. A command takes the block's time as it
 // leaves the queue.
 module mly_age_check
   import mly_pkg::*;
@@ -17,6 +18,8 @@ module mly_age_check
     input  ftab_rsp_t               i_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    i_flush,
+    input  logic                    i_cached,
+    input  logic                    i_cached_send,
     input  logic      [   TS_W-1:0] i_now_ts,
     input  logic      [RTIME_W-1:0] i_now_rtime,
     input  logic      [RTIME_W-1:0] i_min_timeout,
@@ -39,6 +42,9 @@ module mly_age_check
   logic hit_r;
   cand_t cand_r;
   logic forced_r;
+  logic flush_r;
+  logic cached_r;
+  logic cached_send_r;
   logic [RTIME_W-1:0] idle_r;
   logic send;
   logic fifo_ready;
@@ -59,7 +65,10 @@ module mly_age_check
     if (i_rsp_valid) begin
       cand_r.flush <= i_flush;
       cand_r.key <= i_rsp.rec.body.key;
-      forced_r <= i_flush || (i_rsp.rec.body.state == FST_ENDING) ||
+      flush_r <= i_flush;
+      cached_r <= i_cached;
+      cached_send_r <= i_cached_send;
+      forced_r <= (i_rsp.rec.body.state == FST_ENDING) ||
           i_rsp.rec.body.dirs[0].rsum.ooo_active || i_rsp.rec.body.dirs[1].rsum.ooo_active;
       idle_r <= i_now_rtime - i_rsp.rec.body.last_seen;
     end
@@ -67,7 +76,8 @@ module mly_age_check
 
   // Stage 2: candidates into the queue. A last_seen after now wraps to a large idle time and is
   // sent on purpose, because a freshly inserted table copy holds zero there.
-  assign send = hit_r && (forced_r || (idle_r > i_min_timeout));
+  assign send = hit_r && (flush_r || (cached_r ? cached_send_r :
+      (forced_r || (idle_r > i_min_timeout))));
 
   mly_fifo_ram #(
       .WIDTH(CAND_W),

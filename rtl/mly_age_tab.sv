@@ -20,6 +20,8 @@ module mly_age_tab
     output logic                 o_walk_rsp_valid,
     input  logic                 i_walk_rsp_ready,
     output ftab_rsp_t            o_walk_rsp,
+    output logic                 o_ctxm_busy,
+    output logic                 o_ctxm_rd_err,
     // Flow table
     output logic                 o_req_valid,
     input  logic                 i_req_ready,
@@ -65,6 +67,8 @@ module mly_age_tab
   assign o_walk_rsp = i_rsp;
   assign o_ctxm_rsp = i_rsp;
   assign o_rsp_ready = is_walk ? i_walk_rsp_ready : i_ctxm_rsp_ready;
+  assign o_ctxm_busy = i_ctxm_req_valid;
+  assign o_ctxm_rd_err = o_ctxm_rsp_valid && i_ctxm_rsp_ready && (i_rsp.status == FST_RD_ERR);
 
 `ifndef SYNTHESIS
   a_req_hold :

@@ -51,6 +51,16 @@ module mly_ctxm
     input  logic     i_ps_free_ready,
     output ps_free_t o_ps_free,
 
+    // Cache lines for the age walk
+    input  logic                  i_age_valid,
+    output logic                  o_age_ready,
+    input  logic      [SET_W-1:0] i_age_set,
+    input  way_t                  i_age_way,
+    output logic                  o_age_rsp_valid,
+    output logic                  o_age_rsp_live,
+    output flow_id_t              o_age_rsp_id,
+    output flow_rec_t             o_age_rsp_rec,
+
     output logic     o_init_done,
     output cnt_inc_t o_cnt_inc
 );
@@ -309,7 +319,15 @@ module mly_ctxm
       .o_fill_evicts(fill_set_full),
       .o_evict_valid(evict_valid),
       .o_evict_rec  (evict_rec),
-      .o_evict_loc  (evict_loc)
+      .o_evict_loc  (evict_loc),
+      .i_walk_valid (i_age_valid),
+      .o_walk_ready (o_age_ready),
+      .i_walk_set   (i_age_set),
+      .i_walk_way   (i_age_way),
+      .o_walk_rvalid(o_age_rsp_valid),
+      .o_walk_live  (o_age_rsp_live),
+      .o_walk_id    (o_age_rsp_id),
+      .o_walk_rec   (o_age_rsp_rec)
   );
 
   mly_ctxm_cells #(

@@ -41,7 +41,17 @@ module mly_ctxm_cache
     // Victim of the previous cycle's fill
     output logic      o_evict_valid,
     output flow_rec_t o_evict_rec,
-    output loc_t      o_evict_loc
+    output loc_t      o_evict_loc,
+
+    // Age walk read, served when the record port is idle
+    input  logic                    i_walk_valid,
+    output logic                    o_walk_ready,
+    input  logic      [  SET_W-1:0] i_walk_set,
+    input  logic      [WAY_W_C-1:0] i_walk_way,
+    output logic                    o_walk_rvalid,
+    output logic                    o_walk_live,
+    output flow_id_t                o_walk_id,
+    output flow_rec_t               o_walk_rec
 );
 
   localparam int unsigned TAG_W = KEY_W + LOC_W;
@@ -134,9 +144,44 @@ module mly_ctxm_cache
     end
   end
 
-  // Records
-  assign data_re = i_take_valid || fill_evicts;
-  assign data_raddr = i_take_valid ? {i_take_set, i_take_way} : {i_fill_set, fill_way};
+  // Records. The age walk reads only in a cycle that neither a take nor an evicting fill uses, and
+  // both of those take their record exactly one cycle after the read.
+  logic walk_read;
+  logic walk_rsp_r;
+  logic walk_live_r;
+
+  assign o_walk_ready = i_rst_n && !i_take_valid && !fill_evicts;
+  assign walk_read = i_walk_valid && o_walk_ready;
+  assign data_re = i_take_valid || fill_evicts || walk_read;
+
+  always_comb begin
+    if (i_take_valid) begin
+      data_raddr = {i_take_set, i_take_way};
+    end else if (fill_evicts) begin
+      data_raddr = {i_fill_set, fill_way};
+    end else begin
+      data_raddr = {i_walk_set, i_walk_way};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_rsp_r <= 1'b0;
+    end else begin
+      walk_rsp_r <= walk_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (walk_read) begin
+      walk_live_r <= valid_r[i_walk_way][i_walk_set];
+    end
+  end
+
+  assign o_walk_rvalid = walk_rsp_r;
+  assign o_walk_live = walk_live_r;
+  assign o_walk_id = o_evict_loc.flow_id;
+  assign o_walk_rec = o_evict_rec;
 
   mly_ram_1r1w #(
       .WIDTH(DATA_W_C),
@@ -160,6 +205,8 @@ module mly_ctxm_cache
   // The read port serves one user per cycle
   a_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_take_valid && fill_evicts));
+  a_walk_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(walk_rsp_r && evict_r));
   a_take_valid_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_take_valid |-> valid_r[i_take_way][i_take_set]);

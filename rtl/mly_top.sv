@@ -391,6 +391,14 @@ module mly_top
   retire_t [NUM_ENGINES-1:0] ret;
   logic ctxm_init_done;
   logic ftab_init_done;
+  logic age_cache_valid;
+  logic age_cache_ready;
+  logic [CACHE_SET_W-1:0] age_cache_set;
+  way_t age_cache_way;
+  logic age_cache_rsp_valid;
+  logic age_cache_rsp_live;
+  flow_id_t age_cache_rsp_id;
+  flow_rec_t age_cache_rsp_rec;
 
   mly_ctxm u_ctxm (
       .i_clk           (i_clk),
@@ -414,6 +422,14 @@ module mly_top
       .o_ps_free_valid (ps_free_valid[FREE_CTXM]),
       .i_ps_free_ready (ps_free_ready[FREE_CTXM]),
       .o_ps_free       (ps_free[FREE_CTXM]),
+      .i_age_valid     (age_cache_valid),
+      .o_age_ready     (age_cache_ready),
+      .i_age_set       (age_cache_set),
+      .i_age_way       (age_cache_way),
+      .o_age_rsp_valid (age_cache_rsp_valid),
+      .o_age_rsp_live  (age_cache_rsp_live),
+      .o_age_rsp_id    (age_cache_rsp_id),
+      .o_age_rsp_rec   (age_cache_rsp_rec),
       .o_init_done     (ctxm_init_done),
       .o_cnt_inc       (cnt_inc[CNT_SRC_CTXM])
   );
@@ -431,8 +447,27 @@ module mly_top
   logic [1:0] merge_time_valid;
   logic [1:0][TS_W-1:0] merge_time;
 
+  logic ctxm_busy;
+  logic ctxm_rd_err;
+  logic [NUM_ENGINES-1:0] fence_disp_valid;
+  logic [NUM_ENGINES-1:0][ECELL_W-1:0] fence_disp_cell;
+  logic [NUM_ENGINES-1:0] fence_ret_valid;
+  logic [NUM_ENGINES-1:0][ECELL_W-1:0] fence_ret_cell;
+
   assign merge_time_valid = pdesc_valid & pdesc_ready;
   assign merge_time = {pdesc[1].ts, pdesc[0].ts};
+
+  // Flush commands into the engines, and retires that leave their flow ended, ending or untracked
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      fence_disp_valid[e] = disp_valid[e] && disp_ready[e] && (disp[e].desc.kind == KIND_CMD) &&
+          (disp[e].desc.cmd.op == CMD_FLUSH);
+      fence_disp_cell[e] = disp[e].ecell;
+      fence_ret_valid[e] = ret_valid[e] && ret_ready[e] && (ret[e].untracked ||
+          !ret[e].rec.body.valid || (ret[e].rec.body.state == FST_ENDING));
+      fence_ret_cell[e] = ret[e].ecell;
+    end
+  end
 
   mly_age u_age (
       .i_clk             (i_clk),
@@ -456,6 +491,20 @@ module mly_top
       .i_walk_rsp_valid  (walk_rsp_valid),
       .o_walk_rsp_ready  (walk_rsp_ready),
       .i_walk_rsp        (walk_rsp),
+      .i_table_busy      (ctxm_busy),
+      .o_cache_valid     (age_cache_valid),
+      .i_cache_ready     (age_cache_ready),
+      .o_cache_set       (age_cache_set),
+      .o_cache_way       (age_cache_way),
+      .i_cache_rsp_valid (age_cache_rsp_valid),
+      .i_cache_rsp_live  (age_cache_rsp_live),
+      .i_cache_rsp_id    (age_cache_rsp_id),
+      .i_cache_rsp_rec   (age_cache_rsp_rec),
+      .i_fence_disp_valid(fence_disp_valid),
+      .i_fence_disp_cell (fence_disp_cell),
+      .i_fence_ret_valid (fence_ret_valid),
+      .i_fence_ret_cell  (fence_ret_cell),
+      .i_fence_lost      (ctxm_rd_err),
       .o_cmd_valid       (age_cmd_valid),
       .i_cmd_ready       (age_cmd_ready),
       .o_cmd             (age_cmd)
@@ -479,6 +528,8 @@ module mly_top
       .o_walk_rsp_valid(walk_rsp_valid),
       .i_walk_rsp_ready(walk_rsp_ready),
       .o_walk_rsp      (walk_rsp),
+      .o_ctxm_busy     (ctxm_busy),
+      .o_ctxm_rd_err   (ctxm_rd_err),
       .o_req_valid     (ftab_req_valid),
       .i_req_ready     (ftab_req_ready),
       .o_req           (ftab_req),

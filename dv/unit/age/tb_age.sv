@@ -1,4 +1,5 @@
-// Age walk and flush against a table model, a walk responder and an independent command model
+// Age walk and flush against a table model, a cache model, a walk responder, an independent command
+// model and a model of flush commands on their way through the engines
 module tb_age;
   import mly_pkg::*;
 
@@ -8,6 +9,8 @@ module tb_age;
   localparam int unsigned CMD_DEPTH = 32;
   localparam int unsigned MAX_BUCKETS = 64;
   localparam int unsigned QUIET = 8;
+  localparam int unsigned FLUSH_GAP = 32;
+  localparam int unsigned CELLS = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -35,6 +38,19 @@ module tb_age;
   logic cmd_valid;
   logic cmd_ready;
   icmd_t cmd;
+  logic table_busy;
+  logic cache_valid;
+  logic cache_ready;
+  logic [CACHE_SET_W-1:0] cache_set;
+  way_t cache_way;
+  logic cache_rsp_valid;
+  logic cache_rsp_live;
+  flow_id_t cache_rsp_id;
+  flow_rec_t cache_rsp_rec;
+  logic [NUM_ENGINES-1:0] fence_disp_valid;
+  logic [NUM_ENGINES-1:0][ECELL_W-1:0] fence_disp_cell;
+  logic [NUM_ENGINES-1:0] fence_ret_valid;
+  logic [NUM_ENGINES-1:0][ECELL_W-1:0] fence_ret_cell;
 
   mly_age #(
       .MAX_WALKS(MAX_WALKS),
@@ -61,6 +77,20 @@ module tb_age;
       .i_walk_rsp_valid  (rsp_valid),
       .o_walk_rsp_ready  (rsp_ready),
       .i_walk_rsp        (rsp),
+      .i_table_busy      (table_busy),
+      .o_cache_valid     (cache_valid),
+      .i_cache_ready     (cache_ready),
+      .o_cache_set       (cache_set),
+      .o_cache_way       (cache_way),
+      .i_cache_rsp_valid (cache_rsp_valid),
+      .i_cache_rsp_live  (cache_rsp_live),
+      .i_cache_rsp_id    (cache_rsp_id),
+      .i_cache_rsp_rec   (cache_rsp_rec),
+      .i_fence_disp_valid(fence_disp_valid),
+      .i_fence_disp_cell (fence_disp_cell),
+      .i_fence_ret_valid (fence_ret_valid),
+      .i_fence_ret_cell  (fence_ret_cell),
+      .i_fence_lost      (1'b0),
       .o_cmd_valid       (cmd_valid),
       .i_cmd_ready       (cmd_ready),
       .o_cmd             (cmd)
@@ -69,6 +99,7 @@ module tb_age;
   // Table model
   typedef struct {
     bit valid;
+    bit [7:0] gen;
     flow_state_e state;
     flow_key_t key;
     bit [31:0] last_seen;
@@ -77,12 +108,39 @@ module tb_age;
 
   way_t_tb table_r[MAX_BUCKETS][TAB_WAYS];
 
+  // Cache model: a line holds a copy of a flow of its set's bucket, possibly of an older generation
+  typedef struct {
+    bit live;
+    int bucket;
+    int way;
+    way_t_tb copy;
+  } line_t_tb;
+
+  line_t_tb cache_r[MAX_BUCKETS][TAB_WAYS];
+
+  // What the probe of a bucket decided for each of its ways
+  typedef struct {
+    bit cached[TAB_WAYS];
+    bit [7:0] gen[TAB_WAYS];
+    bit send[TAB_WAYS];
+  } probe_t_tb;
+
+  probe_t_tb probe_now;
+  probe_t_tb req_probe;
+  bit probe_stalled = 0;
+  int probe_bucket = -1;
+  int probe_lines = 0;
+  bit cache_answer = 0;
+  line_t_tb cache_answer_line;
+
   // Walks answered by the responder
   class walk_item_t;
     int bucket;
     bit flush;
     bit err;
     longint ready_cycle;
+    logic [TM_W-1:0] tag;
+    probe_t_tb probe;
     way_t_tb ways[$];
     int wnum[$];
   endclass
@@ -121,6 +179,7 @@ module tb_age;
   int cmd_wait = 0;
   bit prev_walk_valid = 0;
   bit prev_walk_taken = 0;
+  bit prev_cache_valid = 0;
   bit tb_pending = 0;
   bit tb_pending_host = 0;
   logic [7:0] tb_pending_tag;
@@ -132,6 +191,26 @@ module tb_age;
   longint disabled_at = -1;
   bit [7:0] tag_next = 8'd1;
   bit first_after_reset = 1;
+
+  // Flush commands between the merge and their retire, and the cells they hold
+  typedef struct {
+    longint at;
+    int engine;
+    int ecell;
+  } trip_t_tb;
+
+  trip_t_tb to_dispatch[$];
+  trip_t_tb to_retire[$];
+  bit cell_held[NUM_ENGINES][CELLS];
+  int flush_trips = 0;
+
+  // Flush pacing
+  bit busy_phase = 0;
+  longint busy_since = 0;
+  longint last_flush_read = -1;
+  int quick_flush_reads = 0;
+  int probes_seen = 0;
+  int cached_ways = 0;
 
   function automatic int buckets();
     return 1 << table_log2;
@@ -164,6 +243,7 @@ module tb_age;
     bit [31:0] now;
     now = now_rtime();
     pick = $urandom % 10;
+    table_r[b][w].gen++;
     table_r[b][w].valid = ($urandom % 4 != 0);
     table_r[b][w].key = random_key();
     table_r[b][w].state = flow_state_e'($urandom % 5);
@@ -176,12 +256,48 @@ module tb_age;
     else table_r[b][w].last_seen = '0;
   endfunction
 
-  // Expected command of one way, from the timeout rule
-  function automatic void expect_way(way_t_tb way, bit flush);
+  // A cache line: empty, a copy of a table way with its own state and time, or a copy of the way's
+  // previous generation
+  function automatic void random_line(int b, int l);
+    int w;
+    int pick;
+    bit [31:0] now;
+    now = now_rtime();
+    w = $urandom % TAB_WAYS;
+    pick = $urandom % 8;
+    cache_r[b][l].live = (pick != 0) && table_r[b][w].valid;
+    cache_r[b][l].bucket = b;
+    cache_r[b][l].way = w;
+    cache_r[b][l].copy = table_r[b][w];
+    if (pick == 1) cache_r[b][l].copy.gen--;
+    cache_r[b][l].copy.state = flow_state_e'($urandom % 4);
+    if ($urandom % 8 == 0) cache_r[b][l].copy.state = FST_ENDING;
+    cache_r[b][l].copy.ooo = ($urandom % 8 == 0) ? 2'($urandom) : 2'b00;
+    if (pick < 4) cache_r[b][l].copy.last_seen = now - 32'($urandom % (min_timeout + 1));
+    else if (pick < 6) cache_r[b][l].copy.last_seen = now - min_timeout + 32'($urandom % 5) - 2;
+    else cache_r[b][l].copy.last_seen = now - min_timeout - 32'($urandom % 1000);
+    // Two lines never hold one flow
+    for (int o = 0; o < TAB_WAYS; o++) begin
+      if (o != l && cache_r[b][o].live && cache_r[b][l].live && cache_r[b][o].way == w)
+        cache_r[b][l].live = 0;
+    end
+  endfunction
+
+  function automatic bit timed_out(way_t_tb way);
+    return way.state == FST_ENDING || way.ooo != 0 || (now_rtime() - way.last_seen) > min_timeout;
+  endfunction
+
+  // Expected command of one way: the cached copy decides for a flow the probe found, the table copy
+  // for any other
+  function automatic void expect_way(way_t_tb way, int w, bit flush, probe_t_tb probe);
     icmd_t c;
     bit send;
-    send = flush || way.state == FST_ENDING || way.ooo != 0 ||
-        (now_rtime() - way.last_seen) > min_timeout;
+    if (!flush && probe.cached[w] && probe.gen[w] == way.gen) begin
+      send = probe.send[w];
+      cached_ways++;
+    end else begin
+      send = flush || timed_out(way);
+    end
     if (!send) begin
       skipped++;
       return;
@@ -202,6 +318,7 @@ module tb_age;
     if (status == FST_HIT) begin
       r.way = way_t'(w);
       r.rec.body.valid = 1'b1;
+      r.rec.body.gen = way.gen;
       r.rec.body.state = way.state;
       r.rec.body.key = way.key;
       r.rec.body.last_seen = way.last_seen;
@@ -219,7 +336,42 @@ module tb_age;
   endfunction
 
   // A walk request that became visible in this cycle
+  // A probe that became visible in this cycle: the walk's pacing counts from here
+  function automatic void new_probe();
+    if (in_pass) fail("cache probe during a flush pass");
+    if (!cfg.dp_enable && disabled_at >= 0 && cycle > disabled_at + 2)
+      fail("periodic probe while the datapath is disabled");
+    if (last_age_start >= 0 && cycle - last_age_start < longint'(interval))
+      fail($sformatf("age probes %0d cycles apart, interval %0d", cycle - last_age_start, interval));
+    if (pacing && !probe_stalled && last_age_start >= 0 &&
+        cycle - last_age_start != longint'(interval))
+      fail($sformatf(
+           "age probes %0d cycles apart without stalls, interval %0d",
+           cycle - last_age_start,
+           interval
+           ));
+    last_age_start = cycle;
+    probe_stalled = 0;
+  endfunction
+
+  // A walk request that became visible in this cycle. A probed read belongs to the periodic walk,
+  // also when it leaves after a flush request, because its probe started before.
   function automatic void new_request(int b);
+    if (walk_tag[TM_W-1]) begin
+      if (in_pass) fail($sformatf("periodic read of bucket %0d during a flush pass", b));
+      if (b != tb_age_bucket)
+        fail($sformatf("age read of bucket %0d, expected %0d", b, tb_age_bucket));
+      if (probe_bucket != b || probe_lines != TAB_WAYS)
+        fail($sformatf("age read of bucket %0d after %0d lines of set %0d", b, probe_lines,
+                       probe_bucket));
+      probe_lines = 0;
+      probes_seen++;
+      req_probe = probe_now;
+      tb_age_bucket = (tb_age_bucket + 1) % buckets();
+      age_starts++;
+      return;
+    end
+
     // A pass that only served the register bit ends where the next one starts
     if (in_pass && pass_next == buckets() && !pass_host && tb_pending) begin
       if (expect_cmd.size() != 0) fail("next flush pass before the commands of the last one");
@@ -234,33 +386,35 @@ module tb_age;
       tb_pending = 0;
       tb_pending_host = 0;
     end
-    if (in_pass && pass_next < buckets()) begin
-      if (b != pass_next) fail($sformatf("flush read of bucket %0d, expected %0d", b, pass_next));
-      pass_next++;
-      flush_walks++;
+    if (!in_pass || pass_next >= buckets()) begin
+      fail($sformatf("unprobed read of bucket %0d outside a flush pass", b));
       return;
     end
-    if (in_pass) fail($sformatf("read of bucket %0d after the flush pass", b));
-    if (!cfg.dp_enable && disabled_at >= 0 && cycle > disabled_at + 2)
-      fail("periodic read while the datapath is disabled");
-    if (b != tb_age_bucket)
-      fail($sformatf("age read of bucket %0d, expected %0d", b, tb_age_bucket));
-    if (last_age_start >= 0 && cycle - last_age_start < longint'(interval))
-      fail($sformatf("age reads %0d cycles apart, interval %0d", cycle - last_age_start, interval));
-    if (pacing && last_age_start >= 0 && cycle - last_age_start != longint'(interval))
-      fail($sformatf(
-           "age reads %0d cycles apart without stalls, interval %0d",
-           cycle - last_age_start,
-           interval
-           ));
-    last_age_start = cycle;
-    tb_age_bucket  = (tb_age_bucket + 1) % buckets();
-    age_starts++;
+    if (b != pass_next) fail($sformatf("flush read of bucket %0d, expected %0d", b, pass_next));
+    if (walk_tag != 0) fail("flush read with a probe tag");
+    foreach (req_probe.cached[w]) req_probe.cached[w] = 0;
+
+    // Under table traffic a flush keeps to one read per FLUSH_GAP cycles
+    if (last_flush_read >= 0 && cycle - last_flush_read < longint'(FLUSH_GAP)) begin
+      if (busy_phase && cycle - busy_since > 2 * FLUSH_GAP && last_flush_read > busy_since + 2)
+        fail($sformatf("flush reads %0d cycles apart under table traffic", cycle - last_flush_read));
+      quick_flush_reads++;
+    end
+    last_flush_read = cycle;
+    pass_next++;
+    flush_walks++;
   endfunction
 
   function automatic void clear_state();
     walks.delete();
     expect_cmd.delete();
+    to_dispatch.delete();
+    to_retire.delete();
+    foreach (cell_held[e, c]) cell_held[e][c] = 0;
+    probe_lines = 0;
+    probe_bucket = -1;
+    cache_answer = 0;
+    last_flush_read = -1;
     tb_time = '0;
     tb_age_bucket = 0;
     last_age_start = -1;
@@ -270,6 +424,7 @@ module tb_age;
     in_flight = 0;
     prev_walk_valid = 0;
     prev_walk_taken = 0;
+    prev_cache_valid = 0;
   endfunction
 
   task automatic set_timeouts();
@@ -315,6 +470,7 @@ module tb_age;
     set_timeouts();
     tb_time = 64'd80000;
     for (int b = 0; b < MAX_BUCKETS; b++) for (int w = 0; w < TAB_WAYS; w++) random_way(b, w);
+    for (int b = 0; b < MAX_BUCKETS; b++) for (int l = 0; l < TAB_WAYS; l++) random_line(b, l);
     tb_time = '0;
     time_valid = '0;
     time_in = '0;
@@ -326,6 +482,16 @@ module tb_age;
     rsp_valid = 0;
     rsp = '0;
     cmd_ready = 0;
+    table_busy = 0;
+    cache_ready = 0;
+    cache_rsp_valid = 0;
+    cache_rsp_live = 0;
+    cache_rsp_id = '0;
+    cache_rsp_rec = '0;
+    fence_disp_valid = '0;
+    fence_disp_cell = '0;
+    fence_ret_valid = '0;
+    fence_ret_cell = '0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1;
@@ -345,6 +511,9 @@ module tb_age;
         flush_start = 0;
         host_flush_valid = 0;
         rsp_valid = 0;
+        cache_rsp_valid = 0;
+        fence_disp_valid = '0;
+        fence_ret_valid = '0;
         clear_state();
         @(posedge clk);
         #0.5;
@@ -376,8 +545,9 @@ module tb_age;
             if (tb_time > 64'd2000) time_in[p] -= 64'd2000;
           end
         end
-        // Records change now and then
+        // Records and cache lines change now and then
         if ($urandom % 20 == 0) random_way($urandom % buckets(), $urandom % TAB_WAYS);
+        if ($urandom % 20 == 0) random_line($urandom % buckets(), $urandom % TAB_WAYS);
         // Flush requests only where the pass they join is certain
         if (do_flush && !reset_mid && cycle < cycles - 8000 && $urandom % 1500 == 0 &&
             ((!in_pass && !tb_pending) || (in_pass && pass_next > 0 && pass_next < buckets()))) begin
@@ -407,6 +577,73 @@ module tb_age;
       if (host_flush_valid && !host_flush_ready) host_flush_valid = 0;
 
       walk_ready = pacing ? 1'b1 : 1'($urandom % 5 != 0);
+
+      // Table traffic of mly_ctxm in long phases, busy nearly every cycle or quiet
+      if (cycle % 3000 == 0) begin
+        busy_phase = 1'($urandom % 2);
+        busy_since = cycle;
+      end
+      table_busy = busy_phase && ($urandom % 4 != 0);
+
+      // Cache: a line read is answered in the next cycle, and no read is taken while a new frame
+      // time settles, so that the model and the probe decide on the same time
+      cache_rsp_valid = cache_answer;
+      if (cache_answer) begin
+        cache_rsp_live = cache_answer_line.live;
+        cache_rsp_id = '0;
+        cache_rsp_id.bucket = bucket_t'(cache_answer_line.bucket);
+        cache_rsp_id.way = way_t'(cache_answer_line.way);
+        cache_rsp_id.gen = cache_answer_line.copy.gen;
+        cache_rsp_rec = '0;
+        cache_rsp_rec.body.valid = 1'b1;
+        cache_rsp_rec.body.gen = cache_answer_line.copy.gen;
+        cache_rsp_rec.body.state = cache_answer_line.copy.state;
+        cache_rsp_rec.body.key = cache_answer_line.copy.key;
+        cache_rsp_rec.body.last_seen = cache_answer_line.copy.last_seen;
+        cache_rsp_rec.body.dirs[0].rsum.ooo_active = cache_answer_line.copy.ooo[0];
+        cache_rsp_rec.body.dirs[1].rsum.ooo_active = cache_answer_line.copy.ooo[1];
+      end else begin
+        cache_rsp_live = 1'($urandom);
+        cache_rsp_id = flow_id_t'($urandom);
+      end
+      cache_answer = 0;
+      cache_ready = (cycle - last_time_change > QUIET) && (pacing || $urandom % 3 != 0);
+
+      // Flush commands reach their engine cell, and later retire from it; other cells retire too
+      fence_disp_valid = '0;
+      fence_ret_valid = '0;
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        fence_ret_cell[e] = ECELL_W'($urandom % CELLS);
+        if ($urandom % 4 == 0 && !cell_held[e][fence_ret_cell[e]]) fence_ret_valid[e] = 1;
+      end
+      if (to_dispatch.size() != 0 && to_dispatch[0].at <= cycle) begin
+        int e;
+        int c;
+        e = $urandom % NUM_ENGINES;
+        c = $urandom % CELLS;
+        if (!cell_held[e][c] && !(fence_ret_valid[e] && fence_ret_cell[e] == ECELL_W'(c))) begin
+          trip_t_tb t;
+          void'(to_dispatch.pop_front());
+          t.at = cycle + 1 + longint'($urandom % 60);
+          t.engine = e;
+          t.ecell = c;
+          to_retire.push_back(t);
+          cell_held[e][c] = 1;
+          fence_disp_valid[e] = 1;
+          fence_disp_cell[e] = ECELL_W'(c);
+        end
+      end
+      foreach (to_retire[i]) begin
+        int e;
+        e = to_retire[i].engine;
+        if (to_retire[i].at <= cycle && !fence_disp_valid[e]) begin
+          fence_ret_valid[e] = 1;
+          fence_ret_cell[e] = ECELL_W'(to_retire[i].ecell);
+          cell_held[e][to_retire[i].ecell] = 0;
+          to_retire.delete(i);
+          break;
+        end
+      end
       cmd_ready  = pacing ? 1'b1 : (stall ? 1'($urandom % 8 == 0) : 1'($urandom % 3 != 0));
       done_ready = 1'($urandom % 3 == 0);
 
@@ -424,12 +661,15 @@ module tb_age;
             rd_errs++;
           end else if (walks[pick].ways.size() != 0) begin
             way_t_tb way;
+            int w;
             way = walks[pick].ways.pop_front();
-            rsp = make_rsp(walks[pick].bucket, FST_HIT, walks[pick].wnum.pop_front(), way);
-            expect_way(way, walks[pick].flush);
+            w = walks[pick].wnum.pop_front();
+            rsp = make_rsp(walks[pick].bucket, FST_HIT, w, way);
+            expect_way(way, w, walks[pick].flush, walks[pick].probe);
           end else begin
             rsp = make_rsp(walks[pick].bucket, FST_DONE, 0, table_r[0][0]);
           end
+          rsp.tag = walks[pick].tag;
           rsp_valid = 1;
           if (rsp.status != FST_HIT) begin
             walks.delete(pick);
@@ -441,13 +681,42 @@ module tb_age;
 
       // Checks before the rising edge
       if (!rsp_ready) fail("walk answer not taken");
+      if (cache_valid && cache_ready) begin
+        int b;
+        int l;
+        b = int'(cache_set);
+        l = int'(cache_way);
+        if (l == 0) begin
+          if (probe_lines != 0) fail("a probe started before the last one was read");
+          probe_bucket = b;
+          foreach (probe_now.cached[w]) probe_now.cached[w] = 0;
+        end
+        if (b != probe_bucket || l != probe_lines)
+          fail($sformatf("cache read of line %0d.%0d, expected %0d.%0d", b, l, probe_bucket,
+                         probe_lines));
+        if (b >= buckets()) fail($sformatf("cache read of set %0d outside the table", b));
+        else begin
+          cache_answer = 1;
+          cache_answer_line = cache_r[b][l];
+          if (cache_r[b][l].live && cache_r[b][l].bucket == b) begin
+            probe_now.cached[cache_r[b][l].way] = 1;
+            probe_now.gen[cache_r[b][l].way] = cache_r[b][l].copy.gen;
+            probe_now.send[cache_r[b][l].way] = timed_out(cache_r[b][l].copy);
+          end
+        end
+        probe_lines++;
+      end
       if (walk_valid && (!prev_walk_valid || prev_walk_taken)) new_request(int'(walk_bucket));
+      if (cache_valid && !prev_cache_valid) new_probe();
+      if (cache_valid && !cache_ready) probe_stalled = 1;
       walk_taken = walk_valid && walk_ready;
       if (walk_taken) begin
         walk_item_t item;
         item = new();
         item.bucket = int'(walk_bucket);
         item.flush = in_pass;
+        item.tag = walk_tag;
+        item.probe = req_probe;
         item.err = !pacing && ($urandom % 25 == 0);
         item.ready_cycle = cycle + 3 + longint'($urandom % (pacing ? 16 : 40));
         for (int w = 0; w < TAB_WAYS; w++) begin
@@ -478,8 +747,13 @@ module tb_age;
           // The time is the block's time a few cycles ago, or older while the command waited
           if (cmd.ts > tb_time || (cmd_wait == 0 && cmd.ts < time_hist[(cycle-6)&15]))
             fail($sformatf("command time %0d, block time %0d", cmd.ts, tb_time));
-          if (cmd.op == CMD_FLUSH) flush_cmds++;
-          else age_cmds++;
+          if (cmd.op == CMD_FLUSH) begin
+            trip_t_tb t;
+            t.at = cycle + 1 + longint'($urandom % 80);
+            to_dispatch.push_back(t);
+            flush_trips++;
+            flush_cmds++;
+          end else age_cmds++;
         end
       end
       if (cycle > 2 && now_ts != tb_time && cycle - last_time_change > 4)
@@ -498,10 +772,15 @@ module tb_age;
         if (done_tag != pass_tag)
           fail($sformatf("flush done tag %0d, expected %0d", done_tag, pass_tag));
         if (expect_cmd.size() != 0 || in_flight != 0) fail("flush done before its commands");
+        if (to_dispatch.size() != 0 || to_retire.size() != 0)
+          fail($sformatf("flush done with %0d commands before their engine and %0d in one",
+                         to_dispatch.size(), to_retire.size()));
       end
       if (in_pass && pass_next == buckets() && !pass_host && !flush_busy && !tb_pending) begin
         if (expect_cmd.size() != 0 || in_flight != 0)
           fail("flush busy dropped before its commands");
+        if (to_dispatch.size() != 0 || to_retire.size() != 0)
+          fail("flush busy dropped before its commands left their engines");
         in_pass = 0;
         passes_done++;
       end
@@ -519,6 +798,7 @@ module tb_age;
       cmd_wait = (cmd_valid && !cmd_ready) ? cmd_wait + 1 : 0;
       prev_walk_valid = walk_valid;
       prev_walk_taken = walk_taken;
+      prev_cache_valid = cache_valid;
 
       @(posedge clk);
       #0.1;
@@ -526,14 +806,21 @@ module tb_age;
 
     // Drain what is left
     rsp_valid  = 0;
+    cache_rsp_valid = 0;
+    cache_ready = 0;
+    fence_disp_valid = '0;
+    fence_ret_valid = '0;
     time_valid = '0;
     cmd_ready  = 1;
     repeat (400) @(posedge clk);
     $display(
         "age reads %0d, flush reads %0d, age commands %0d, ways left alone %0d, flush commands %0d, passes %0d, read errors %0d",
         age_starts, flush_walks, age_cmds, skipped, flush_cmds, passes_done, rd_errs);
+    $display("probes %0d, ways decided on the cached copy %0d, flush reads closer than %0d cycles %0d",
+             probes_seen, cached_ways, FLUSH_GAP, quick_flush_reads);
     if (age_starts == 0 || age_cmds == 0 || skipped == 0)
       fail("the walk did nothing or sent everything");
+    if (cached_ways == 0) fail("no way was decided on its cached copy");
     if (do_flush && (passes_done == 0 || flush_cmds == 0)) fail("no flush pass completed");
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");

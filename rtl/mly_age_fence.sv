@@ -1,0 +1,89 @@
+// Tells when every flush command sent so far has left its engine. A command is counted from the merge
+// until mly_ctxm dispatches it, and then marks its engine cell until that cell retires a descriptor
+// that finds the flow ended, ending or untracked. An engine retires only after the events queued ahead
+// of the retire were taken, so the flow-end event of the command is out by then.
+module mly_age_fence
+  import mly_pkg::*;
+#(
+    parameter int unsigned MAX_COUNT = 1023
+) (
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    // A flush command entered the merge
+    input  logic                                i_sent,
+    // Flush commands dispatched to the engines
+    input  logic [NUM_ENGINES-1:0]              i_disp_valid,
+    input  logic [NUM_ENGINES-1:0][ECELL_W-1:0] i_disp_cell,
+    // Retires of ended, ending or untracked flows
+    input  logic [NUM_ENGINES-1:0]              i_ret_valid,
+    input  logic [NUM_ENGINES-1:0][ECELL_W-1:0] i_ret_cell,
+    // A lookup of mly_ctxm failed on a read error
+    input  logic                                i_lost,
+    output logic                                o_clear
+);
+
+  localparam int unsigned COUNT_W = $clog2(MAX_COUNT + 1);
+  localparam int unsigned DISP_W = $clog2(NUM_ENGINES + 1);
+
+  logic [COUNT_W-1:0] count_r;
+  logic [NUM_ENGINES-1:0][CELLS_PER_ENGINE-1:0] wait_r;
+  logic [DISP_W-1:0] dispatched;
+  logic [COUNT_W-1:0] count_up;
+  logic clear_r;
+
+  always_comb begin
+    dispatched = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      dispatched += DISP_W'(i_disp_valid[e]);
+    end
+  end
+
+  // Commands before dispatch. A read error drops the parked descriptors of its flow without telling
+  // which, so the count restarts from zero and later dispatches stop at zero.
+  assign count_up = count_r + COUNT_W'(i_sent);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (i_lost) begin
+      count_r <= '0;
+    end else if (count_up < COUNT_W'(dispatched)) begin
+      count_r <= '0;
+    end else begin
+      count_r <= count_up - COUNT_W'(dispatched);
+    end
+  end
+
+  // Cells waiting for their retire. A dispatch wins over a retire of the same cell, because that
+  // retire belongs to an earlier descriptor.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (i_ret_valid[e]) begin
+          wait_r[e][i_ret_cell[e]] <= 1'b0;
+        end
+        if (i_disp_valid[e]) begin
+          wait_r[e][i_disp_cell[e]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b1;
+    end else begin
+      clear_r <= (count_r == '0) && (wait_r == '0);
+    end
+  end
+
+  assign o_clear = clear_r;
+
+`ifndef SYNTHESIS
+  a_count_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != COUNT_W'(MAX_COUNT));
+`endif
+
+endmodule
