@@ -58,6 +58,9 @@ and the flush pass waits for that read like any other.
    * - ``CMD_DEPTH``
      - 128
      - entries of the check queue, at least ``4 * MAX_WALKS``
+   * - ``FLUSH_GAP``
+     - 32
+     - cycles between two flush reads under table traffic
 
 Cache probe
 -----------
@@ -173,6 +176,7 @@ A table read error in mly_ctxm drops the descriptors parked on that read, and th
 not reported. When one happens the count restarts at zero, so a lost flush command cannot hold the
 flush forever. Flush commands still on their way at that time may then be applied after the
 completion event.
+
 A flow that another descriptor left ending (its final gap found a full queue) just before the flush
 command reached it can clear the mark early with that descriptor's retire, so its flow-end event may
 follow the completion event.
