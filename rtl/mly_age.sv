@@ -50,6 +50,7 @@ module mly_age
     input  flow_rec_t                                i_cache_rsp_rec,
     // Flush commands on their way through mly_ctxm and the engines
     input  logic      [NUM_ENGINES-1:0]              i_fence_disp_valid,
+    input  logic      [NUM_ENGINES-1:0]              i_fence_disp_mark,
     input  logic      [NUM_ENGINES-1:0][ECELL_W-1:0] i_fence_disp_cell,
     input  logic      [NUM_ENGINES-1:0]              i_fence_ret_valid,
     input  logic      [NUM_ENGINES-1:0][ECELL_W-1:0] i_fence_ret_cell,
@@ -412,6 +413,7 @@ module mly_age
       .i_rst_n     (i_rst_n),
       .i_sent      (o_cmd_valid && i_cmd_ready && (o_cmd.op == CMD_FLUSH)),
       .i_disp_valid(i_fence_disp_valid),
+      .i_disp_mark (i_fence_disp_mark),
       .i_disp_cell (i_fence_disp_cell),
       .i_ret_valid (i_fence_ret_valid),
       .i_ret_cell  (i_fence_ret_cell),

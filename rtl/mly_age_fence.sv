@@ -1,7 +1,8 @@
 // Tells when every flush command sent so far has left its engine. A command is counted from the merge
-// until mly_ctxm dispatches it, and then marks its engine cell until that cell retires a descriptor
-// that finds the flow ended, ending or untracked. An engine retires only after the events queued ahead
-// of the retire were taken, so the flow-end event of the command is out by then.
+// until mly_ctxm dispatches it. A tracked dispatch then marks its engine cell until that cell retires
+// a tracked descriptor that leaves the flow ended or ending. An engine retires only after the events
+// queued ahead of the retire were taken, so the flow-end event of the command is out by then. An
+// untracked flush command has no flow to end and reports nothing.
 module mly_age_fence
   import mly_pkg::*;
 #(
@@ -13,8 +14,9 @@ module mly_age_fence
     input  logic                                i_sent,
     // Flush commands dispatched to the engines
     input  logic [NUM_ENGINES-1:0]              i_disp_valid,
+    input  logic [NUM_ENGINES-1:0]              i_disp_mark,
     input  logic [NUM_ENGINES-1:0][ECELL_W-1:0] i_disp_cell,
-    // Retires of ended, ending or untracked flows
+    // Tracked retires of ended or ending flows
     input  logic [NUM_ENGINES-1:0]              i_ret_valid,
     input  logic [NUM_ENGINES-1:0][ECELL_W-1:0] i_ret_cell,
     // A lookup of mly_ctxm failed on a read error
@@ -64,7 +66,7 @@ module mly_age_fence
         if (i_ret_valid[e]) begin
           wait_r[e][i_ret_cell[e]] <= 1'b0;
         end
-        if (i_disp_valid[e]) begin
+        if (i_disp_valid[e] && i_disp_mark[e]) begin
           wait_r[e][i_disp_cell[e]] <= 1'b1;
         end
       end

@@ -450,6 +450,7 @@ module mly_top
   logic ctxm_busy;
   logic ctxm_rd_err;
   logic [NUM_ENGINES-1:0] fence_disp_valid;
+  logic [NUM_ENGINES-1:0] fence_disp_mark;
   logic [NUM_ENGINES-1:0][ECELL_W-1:0] fence_disp_cell;
   logic [NUM_ENGINES-1:0] fence_ret_valid;
   logic [NUM_ENGINES-1:0][ECELL_W-1:0] fence_ret_cell;
@@ -457,14 +458,15 @@ module mly_top
   assign merge_time_valid = pdesc_valid & pdesc_ready;
   assign merge_time = {pdesc[1].ts, pdesc[0].ts};
 
-  // Flush commands into the engines, and retires that leave their flow ended, ending or untracked
+  // Flush commands into the engines, and tracked retires that leave their flow ended or ending
   always_comb begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
       fence_disp_valid[e] = disp_valid[e] && disp_ready[e] && (disp[e].desc.kind == KIND_CMD) &&
           (disp[e].desc.cmd.op == CMD_FLUSH);
+      fence_disp_mark[e] = disp[e].load != LOAD_UNTRACKED;
       fence_disp_cell[e] = disp[e].ecell;
-      fence_ret_valid[e] = ret_valid[e] && ret_ready[e] && (ret[e].untracked ||
-          !ret[e].rec.body.valid || (ret[e].rec.body.state == FST_ENDING));
+      fence_ret_valid[e] = ret_valid[e] && ret_ready[e] && !ret[e].untracked &&
+          (!ret[e].rec.body.valid || (ret[e].rec.body.state == FST_ENDING));
       fence_ret_cell[e] = ret[e].ecell;
     end
   end
@@ -501,6 +503,7 @@ module mly_top
       .i_cache_rsp_id    (age_cache_rsp_id),
       .i_cache_rsp_rec   (age_cache_rsp_rec),
       .i_fence_disp_valid(fence_disp_valid),
+      .i_fence_disp_mark (fence_disp_mark),
       .i_fence_disp_cell (fence_disp_cell),
       .i_fence_ret_valid (fence_ret_valid),
       .i_fence_ret_cell  (fence_ret_cell),

@@ -48,6 +48,7 @@ module tb_age;
   flow_id_t cache_rsp_id;
   flow_rec_t cache_rsp_rec;
   logic [NUM_ENGINES-1:0] fence_disp_valid;
+  logic [NUM_ENGINES-1:0] fence_disp_mark;
   logic [NUM_ENGINES-1:0][ECELL_W-1:0] fence_disp_cell;
   logic [NUM_ENGINES-1:0] fence_ret_valid;
   logic [NUM_ENGINES-1:0][ECELL_W-1:0] fence_ret_cell;
@@ -87,6 +88,7 @@ module tb_age;
       .i_cache_rsp_id    (cache_rsp_id),
       .i_cache_rsp_rec   (cache_rsp_rec),
       .i_fence_disp_valid(fence_disp_valid),
+      .i_fence_disp_mark (fence_disp_mark),
       .i_fence_disp_cell (fence_disp_cell),
       .i_fence_ret_valid (fence_ret_valid),
       .i_fence_ret_cell  (fence_ret_cell),
@@ -489,6 +491,7 @@ module tb_age;
     cache_rsp_id = '0;
     cache_rsp_rec = '0;
     fence_disp_valid = '0;
+    fence_disp_mark = '0;
     fence_disp_cell = '0;
     fence_ret_valid = '0;
     fence_ret_cell = '0;
@@ -627,10 +630,14 @@ module tb_age;
           t.at = cycle + 1 + longint'($urandom % 60);
           t.engine = e;
           t.ecell = c;
-          to_retire.push_back(t);
-          cell_held[e][c] = 1;
           fence_disp_valid[e] = 1;
           fence_disp_cell[e] = ECELL_W'(c);
+          // A command for a flow that is gone is dispatched untracked and has nothing to wait for
+          fence_disp_mark[e] = ($urandom % 8 != 0);
+          if (fence_disp_mark[e]) begin
+            to_retire.push_back(t);
+            cell_held[e][c] = 1;
+          end
         end
       end
       foreach (to_retire[i]) begin
