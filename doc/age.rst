@@ -163,12 +163,15 @@ mly_ctxm on a table miss, and are then dispatched to an engine cell. mly_age_fen
 signals that mly_top picks off those channels:
 
 - a flush command that enters the merge adds one to a count,
-- a flush command that mly_ctxm dispatches takes one off and marks its engine cell, and
-- a retire from a marked cell clears the mark when it shows the flow ended, ending or untracked.
+- a flush command that mly_ctxm dispatches takes one off, and marks its engine cell unless it was
+  dispatched untracked, and
+- a tracked retire from a marked cell clears the mark when it leaves the flow ended or ending.
 
-The fence is clear when the count is zero and no cell is marked. A flush command always retires with
-one of those three outcomes, and the retires of earlier packets of its flow show none of them while
-the flow is open. An engine lets a retire go only after every event queued ahead of it has been
+The fence is clear when the count is zero and no cell is marked. A tracked flush command always
+leaves its flow ended or ending, and the retires of earlier packets of its flow do neither while the
+flow is open. An untracked flush command (its flow is gone) reports nothing, so it needs no mark.
+Untracked retires are ignored, because an untracked descriptor sent into a free cell can retire after
+that cell was given to a flow. An engine lets a retire go only after every event queued ahead of it has been
 taken, and mly_host puts an event into its FIFO in the cycle it takes it, so the flow-end event of the
 command is queued before the fence clears. The completion event follows at least a cycle later.
 
