@@ -2,7 +2,8 @@
 // parsers' cycle stamps, and round-robin breaks ties. Internal commands take free cycles and at least
 // one in every four transfers while one waits. Each descriptor gets its canonical key, direction
 // and the two keyed hashes, and the whole pipeline advances together whenever its last stage is empty
-// or accepted.
+// or accepted. The descriptors wait for their hashes in a small RAM used as a ring, not in a delay
+// line.
 module mly_key
   import mly_pkg::*;
 (
@@ -25,8 +26,22 @@ module mly_key
 );
 
   localparam int unsigned LATENCY = 11;
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned PDESC_W = $bits(pdesc_t);
+  localparam int unsigned ICMD_W = $bits(icmd_t);
+  localparam int unsigned BODY_W = (PDESC_W > ICMD_W) ? PDESC_W : ICMD_W;
   localparam int unsigned CMD_WAIT_W = 2;
   localparam logic [CMD_WAIT_W-1:0] CMD_WAIT_MAX = '1;
+
+  // A packet or a command, never both, so they share the body
+  typedef struct packed {
+    kind_e kind;
+    logic [BODY_W-1:0] body;
+    flow_key_t key;
+    logic dir;
+    logic no_lookup;
+  } held_t;
 
   logic advance;
   logic [1:0] rr_grant;
@@ -42,15 +57,15 @@ module mly_key
   logic [1:0] canon_dir;
   logic [1:0] canon_exception;
   logic [1:0] canon_other;
-  kdesc_t entry;
+  held_t held_in;
+  held_t held_out;
   flow_key_t entry_key;
-  kdesc_t [LATENCY-1:0] stage_r;
   logic [LATENCY-1:0] valid_r;
   logic [31:0] h1;
   logic [31:0] h2;
   cnt_inc_t cnt_r;
 
-  assign advance  = i_rst_n && (!valid_r[LATENCY-1] || i_kdesc_ready);
+  assign advance = i_rst_n && (!valid_r[LATENCY-1] || i_kdesc_ready);
 
   // Merge
   assign take_cmd = i_cmd_valid && (!pkt_any || (cmd_wait_r == CMD_WAIT_MAX));
@@ -102,33 +117,49 @@ module mly_key
   end
 
   always_comb begin
-    entry = '0;
+    held_in = '0;
     if (take_cmd) begin
-      entry.kind = KIND_CMD;
-      entry.cmd = i_cmd;
-      entry.cmd.key = '0;
-      entry.key = i_cmd.key;
-      entry.pkt.ts = i_cmd.ts;
+      held_in.kind = KIND_CMD;
+      held_in.body = BODY_W'(i_cmd);
+      held_in.key  = i_cmd.key;
     end else begin
-      entry.kind = canon_exception[pkt_index] ? KIND_EXC : KIND_PKT;
-      entry.pkt = i_desc[pkt_index];
-      entry.key = canon_key[pkt_index];
-      entry.dir = canon_dir[pkt_index];
-      entry.no_lookup = canon_exception[pkt_index];
+      held_in.kind = canon_exception[pkt_index] ? KIND_EXC : KIND_PKT;
+      held_in.body = BODY_W'(i_desc[pkt_index]);
+      held_in.key = canon_key[pkt_index];
+      held_in.dir = canon_dir[pkt_index];
+      held_in.no_lookup = canon_exception[pkt_index];
     end
   end
 
-  assign entry_key = entry.key;
+  assign entry_key = held_in.key;
 
-  // Descriptor pipeline beside the hashes
+  // Descriptor ring beside the hashes. Every advance writes one slot and reads the slot written
+  // LATENCY - 1 advances earlier, so the read data is the last stage and holds while stalled.
+  logic [SLOT_W-1:0] wr_slot_r;
+  logic [SLOT_W-1:0] rd_slot;
+
   always_ff @(posedge i_clk) begin
-    if (advance) begin
-      stage_r[0] <= entry;
-      for (int stage = 1; stage < LATENCY; stage++) begin
-        stage_r[stage] <= stage_r[stage-1];
-      end
+    if (!i_rst_n) begin
+      wr_slot_r <= '0;
+    end else if (advance) begin
+      wr_slot_r <= wr_slot_r + 1'b1;
     end
   end
+
+  assign rd_slot = wr_slot_r - SLOT_W'(LATENCY - 1);
+
+  mly_ram_1r1w #(
+      .WIDTH($bits(held_t)),
+      .DEPTH(SLOTS)
+  ) u_ring (
+      .i_clk  (i_clk),
+      .i_we   (advance),
+      .i_waddr(wr_slot_r),
+      .i_wdata(held_in),
+      .i_re   (advance),
+      .i_raddr(rd_slot),
+      .o_rdata(held_out)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,11 +189,18 @@ module mly_key
   assign o_kdesc_valid = valid_r[LATENCY-1];
 
   always_comb begin
-    o_kdesc = stage_r[LATENCY-1];
+    o_kdesc = '0;
+    o_kdesc.kind = held_out.kind;
+    o_kdesc.key = held_out.key;
+    o_kdesc.dir = held_out.dir;
+    o_kdesc.no_lookup = held_out.no_lookup;
     o_kdesc.h1 = h1;
     o_kdesc.h2 = h2;
-    if (stage_r[LATENCY-1].kind == KIND_CMD) begin
-      o_kdesc.cmd.key = stage_r[LATENCY-1].key;
+    if (held_out.kind == KIND_CMD) begin
+      o_kdesc.cmd = icmd_t'(held_out.body[ICMD_W-1:0]);
+      o_kdesc.pkt.ts = o_kdesc.cmd.ts;
+    end else begin
+      o_kdesc.pkt = pdesc_t'(held_out.body[PDESC_W-1:0]);
     end
   end
 

@@ -1,9 +1,9 @@
 // TCP option walk over the up to 40 option bytes of one header.
 // Every byte position first gets the position of the option after it (a NOP steps by one, EOL and
-// errors end the walk), and these links are composed into links four options long. Two stages
-// follow the long links and keep the positions they pass, and the last stage marks every option
-// start from those positions and reports the first MSS, window scale, SACK-permitted and timestamp
-// options with their exact lengths. The result is valid three cycles after the bytes.
+// errors end the walk). A one-hot pointer to the next option start then ripples through the
+// positions, 20 per stage, so each position costs one row of multiplexers rather than a table
+// lookup. The last stage reports the first MSS, window scale, SACK-permitted and timestamp options
+// with their exact lengths, three cycles after the bytes.
 module mly_parse_tcpopt
   import mly_pkg::*;
 (
@@ -16,11 +16,9 @@ module mly_parse_tcpopt
     output logic                  o_error
 );
 
-  // Positions 0 to 39 and the two end states. Links never point past them, so the tables and their
-  // lookups stay at 42 entries rather than the 64 that the 6-bit code could name.
+  // Positions 0 to 39 and the two end states
   localparam int unsigned OPT_BYTES = 40;
-  localparam int unsigned STATES = OPT_BYTES + 2;
-  localparam int unsigned HOPS = 5;
+  localparam int unsigned HALF = OPT_BYTES / 2;
   localparam logic [5:0] ST_END = 6'(OPT_BYTES);
   localparam logic [5:0] ST_ERROR = 6'(OPT_BYTES + 1);
 
@@ -31,7 +29,7 @@ module mly_parse_tcpopt
   localparam logic [7:0] KIND_SACK_OK = 8'd4;
   localparam logic [7:0] KIND_TS = 8'd8;
 
-  typedef logic [STATES-1:0][5:0] links_t;
+  typedef logic [OPT_BYTES-1:0][5:0] links_t;
 
   logic [2:0] valid_r;
 
@@ -43,18 +41,13 @@ module mly_parse_tcpopt
     end
   end
 
-  // Links of one, two and four options
+  // Next option after each position
   links_t next_one;
-  links_t next_two;
-  links_t next_four;
-  logic [5:0] start;
 
   always_comb begin
-    for (int p = 0; p < int'(STATES); p++) begin
+    for (int p = 0; p < int'(OPT_BYTES); p++) begin
       next_one[p] = ST_END;
-      if (p == int'(ST_ERROR)) begin
-        next_one[p] = ST_ERROR;
-      end else if (p < int'(i_length)) begin
+      if (p < int'(i_length)) begin
         if (i_bytes[p] == KIND_EOL) begin
           next_one[p] = ST_END;
         end else if (i_bytes[p] == KIND_NOP) begin
@@ -70,100 +63,84 @@ module mly_parse_tcpopt
         end
       end
     end
-    for (int p = 0; p < int'(STATES); p++) begin
-      next_two[p] = next_one[next_one[p]];
-    end
-    for (int p = 0; p < int'(STATES); p++) begin
-      next_four[p] = next_two[next_two[p]];
-    end
-    start = (i_length == '0) ? ST_END : 6'd0;
   end
 
-  logic [OPT_BYTES+9:0][7:0] bytes_a_r;
-  links_t next_one_a_r;
-  links_t next_two_a_r;
-  links_t next_four_a_r;
-  logic [5:0] start_a_r;
+  logic [OPT_BYTES-1:0][7:0] bytes_a_r;
+  links_t next_a_r;
+  logic nonempty_a_r;
 
   always_ff @(posedge i_clk) begin
-    bytes_a_r     <= {80'b0, i_bytes};
-    next_one_a_r  <= next_one;
-    next_two_a_r  <= next_two;
-    next_four_a_r <= next_four;
-    start_a_r     <= start;
+    bytes_a_r    <= i_bytes;
+    next_a_r     <= next_one;
+    nonempty_a_r <= (i_length != '0);
   end
 
-  // Walk, first five hops
-  logic [HOPS-1:0][5:0] hops_b;
-  logic [5:0] cur_b;
+  // Walk, first half. The pointer is one-hot over the positions ahead and is replaced at every
+  // option start, so a start costs one multiplexer delay on the way to the next position.
+  logic [OPT_BYTES-1:0] pending_b;
+  logic [HALF-1:0] seen_b;
+  logic error_b;
 
   always_comb begin
-    cur_b = start_a_r;
-    for (int h = 0; h < int'(HOPS); h++) begin
-      hops_b[h] = cur_b;
-      cur_b = next_four_a_r[cur_b];
+    pending_b = '0;
+    pending_b[0] = nonempty_a_r;
+    seen_b = '0;
+    error_b = 1'b0;
+    for (int p = 0; p < int'(HALF); p++) begin
+      seen_b[p] = pending_b[p];
+      if (pending_b[p]) begin
+        pending_b = '0;
+        if (next_a_r[p] < ST_END) begin
+          pending_b[next_a_r[p]] = 1'b1;
+        end
+        error_b = (next_a_r[p] == ST_ERROR);
+      end
     end
   end
 
-  logic [OPT_BYTES+9:0][7:0] bytes_b_r;
-  links_t next_one_b_r;
-  links_t next_two_b_r;
-  links_t next_four_b_r;
-  logic [HOPS-1:0][5:0] hops_b_r;
-  logic [5:0] cur_b_r;
+  logic [OPT_BYTES-1:0][7:0] bytes_b_r;
+  logic [HALF-1:0][5:0] next_b_r;
+  logic [OPT_BYTES-1:HALF] pending_b_r;
+  logic [HALF-1:0] seen_b_r;
+  logic error_b_r;
 
   always_ff @(posedge i_clk) begin
-    bytes_b_r     <= bytes_a_r;
-    next_one_b_r  <= next_one_a_r;
-    next_two_b_r  <= next_two_a_r;
-    next_four_b_r <= next_four_a_r;
-    hops_b_r      <= hops_b;
-    cur_b_r       <= cur_b;
+    bytes_b_r   <= bytes_a_r;
+    next_b_r    <= next_a_r[OPT_BYTES-1:HALF];
+    pending_b_r <= pending_b[OPT_BYTES-1:HALF];
+    seen_b_r    <= seen_b;
+    error_b_r   <= error_b;
   end
 
-  // Walk, second five hops
-  logic [HOPS-1:0][5:0] hops_c;
-  logic [5:0] cur_c;
+  // Walk, second half
+  logic [OPT_BYTES-1:HALF] pending_c;
+  logic [OPT_BYTES-1:HALF] seen_c;
+  logic error_c;
 
   always_comb begin
-    cur_c = cur_b_r;
-    for (int h = 0; h < int'(HOPS); h++) begin
-      hops_c[h] = cur_c;
-      cur_c = next_four_b_r[cur_c];
+    pending_c = pending_b_r;
+    seen_c = '0;
+    error_c = error_b_r;
+    for (int p = int'(HALF); p < int'(OPT_BYTES); p++) begin
+      seen_c[p] = pending_c[p];
+      if (pending_c[p]) begin
+        pending_c = '0;
+        if (next_b_r[p-HALF] < ST_END) begin
+          pending_c[next_b_r[p-HALF]] = 1'b1;
+        end
+        error_c = (next_b_r[p-HALF] == ST_ERROR);
+      end
     end
   end
 
   logic [OPT_BYTES+9:0][7:0] bytes_c_r;
-  links_t next_one_c_r;
-  links_t next_two_c_r;
-  logic [2*HOPS-1:0][5:0] hops_c_r;
-  logic [5:0] cur_c_r;
+  logic [OPT_BYTES-1:0] seen_c_r;
+  logic error_c_r;
 
   always_ff @(posedge i_clk) begin
-    bytes_c_r    <= bytes_b_r;
-    next_one_c_r <= next_one_b_r;
-    next_two_c_r <= next_two_b_r;
-    hops_c_r     <= {hops_c, hops_b_r};
-    cur_c_r      <= cur_c;
-  end
-
-  // Option starts: each hop and the three options after it
-  logic [OPT_BYTES-1:0] seen;
-
-  always_comb begin
-    logic [3:0][5:0] marks;
-    seen = '0;
-    for (int h = 0; h < 2 * int'(HOPS); h++) begin
-      marks[0] = hops_c_r[h];
-      marks[1] = next_one_c_r[hops_c_r[h]];
-      marks[2] = next_two_c_r[hops_c_r[h]];
-      marks[3] = next_one_c_r[marks[2]];
-      for (int m = 0; m < 4; m++) begin
-        if (marks[m] < 6'(OPT_BYTES)) begin
-          seen[marks[m]] = 1'b1;
-        end
-      end
-    end
+    bytes_c_r <= {80'b0, bytes_b_r};
+    seen_c_r  <= {seen_c, seen_b_r};
+    error_c_r <= error_c;
   end
 
   // First option of each kind
@@ -178,7 +155,7 @@ module mly_parse_tcpopt
     found_sack = 1'b0;
     found_ts = 1'b0;
     for (int p = 0; p < int'(OPT_BYTES); p++) begin
-      if (seen[p]) begin
+      if (seen_c_r[p]) begin
         if (!found_mss && bytes_c_r[p] == KIND_MSS && bytes_c_r[p+1] == 8'd4) begin
           found_mss  = 1'b1;
           o_opts.mss = {bytes_c_r[p+2], bytes_c_r[p+3]};
@@ -201,17 +178,18 @@ module mly_parse_tcpopt
     o_opts.ws_valid = found_ws;
     o_opts.sack_ok = found_sack;
     o_opts.ts_valid = found_ts;
-    o_error = (cur_c_r == ST_ERROR);
+    o_error = error_c_r;
     if (o_error) begin
       o_opts = '0;
     end
   end
 
 `ifndef SYNTHESIS
-  // Ten hops of four options reach the end of any option area
-  a_walk_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[2] |-> cur_c_r == ST_END || cur_c_r == ST_ERROR);
+  // The walk points at one option start at most
+  a_one_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> $onehot0(pending_b_r));
+  a_error_has_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[2] && o_error |-> seen_c_r != '0);
 `endif
 
 endmodule
