@@ -1,8 +1,8 @@
 // Per-queue descriptor storage, fill flags, credits and the queue arbiter of mly_out.
 // The 16 queues are regions of one queue memory with their own pointers, and a small FIFO per
-// queue keeps the beat count of every stored record, so the head of each queue can be checked
-// against its credit in the same cycle. A round-robin arbiter picks one queue with data and credit
-// per cycle and reads its head record from the memory.
+// queue keeps the beat count of every stored record. The head count of each queue sits in a
+// register in front of its FIFO, so the credit check starts from flops. A round-robin arbiter picks
+// one queue with data and credit per cycle and reads its head record from the memory.
 module mly_out_queue
   import mly_pkg::*;
   import mly_out_pkg::*;
@@ -54,19 +54,25 @@ module mly_out_queue
 
   logic [NUM_QUEUES-1:0][SLOT_W-1:0] wr_slot_r;
   logic [NUM_QUEUES-1:0][SLOT_W-1:0] rd_slot_r;
-  logic [NUM_QUEUES-1:0] beats_valid;
-  logic [NUM_QUEUES-1:0][BEAT_CNT_W-1:0] head_beats;
-  logic [NUM_QUEUES-1:0] side_ready;
+  logic [NUM_QUEUES-1:0] fifo_valid;
+  logic [NUM_QUEUES-1:0] fifo_ready;
+  logic [NUM_QUEUES-1:0][BEAT_CNT_W-1:0] fifo_beats;
+  logic [NUM_QUEUES-1:0] head_valid_r;
+  logic [NUM_QUEUES-1:0][BEAT_CNT_W-1:0] head_beats_r;
+  logic [NUM_QUEUES-1:0] wr_here;
+  logic [NUM_QUEUES-1:0] head_from_wr;
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] queued_r;
   logic [NUM_QUEUES-1:0][QCELLS_W-1:0] cells_r;
   logic [QCELLS_W-1:0] total_cells_r;
   logic [NUM_QUEUES-1:0][CREDIT_W-1:0] credit_r;
   logic [NUM_QUEUES-1:0] eligible;
+  logic [NUM_QUEUES-1:0] mask_r;
   logic [NUM_QUEUES-1:0] arb_grant;
-  logic [QUEUE_W-1:0] arb_index;
   logic arb_valid;
   logic [NUM_QUEUES-1:0] grant;
   logic [NUM_QUEUES-1:0] grant_r;
+  logic [QUEUE_W-1:0] grant_queue;
+  logic [SLOT_W-1:0] grant_slot;
   logic [QUEUE_W-1:0] rd_queue_r;
   logic rd_valid_r;
   logic [ADDR_W-1:0] wr_addr;
@@ -75,7 +81,7 @@ module mly_out_queue
 
   // Queue memory
   assign wr_addr = {i_wr_queue, wr_slot_r[i_wr_queue]};
-  assign rd_addr = {arb_index, rd_slot_r[arb_index]};
+  assign rd_addr = {grant_queue, grant_slot};
 
   mly_ram_1r1w #(
       .WIDTH($bits(oq_entry_t)),
@@ -90,28 +96,47 @@ module mly_out_queue
       .o_rdata(o_rd.entry)
   );
 
-  // Beat counts beside the memory, one FIFO per queue
+  // Beat counts beside the memory. A record's count goes straight to the head register when the
+  // queue's FIFO is empty and the head is free or leaving, so the head register and a FIFO one
+  // shorter hold QUEUE_DEPTH records between them.
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_side
+    assign wr_here[q] = i_wr_valid && i_wr_queue == QUEUE_W'(q);
+    assign head_from_wr[q] = wr_here[q] && !fifo_valid[q] && (!head_valid_r[q] || grant[q]);
+
     /* verilator lint_off PINCONNECTEMPTY */
     // Occupancy not needed here
     mly_fifo #(
         .WIDTH(BEAT_CNT_W),
-        .DEPTH(QUEUE_DEPTH)
+        .DEPTH(QUEUE_DEPTH - 1)
     ) u_beats (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(i_wr_valid && i_wr_queue == QUEUE_W'(q)),
-        .o_ready(side_ready[q]),
+        .i_valid(wr_here[q] && !head_from_wr[q]),
+        .o_ready(fifo_ready[q]),
         .i_data (i_wr_entry.out_beats),
-        .o_valid(beats_valid[q]),
+        .o_valid(fifo_valid[q]),
         .i_ready(grant[q]),
-        .o_data (head_beats[q]),
+        .o_data (fifo_beats[q]),
         .o_count()
     );
     /* verilator lint_on PINCONNECTEMPTY */
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        head_valid_r[q] <= 1'b0;
+      end else if (grant[q] || !head_valid_r[q]) begin
+        head_valid_r[q] <= fifo_valid[q] || wr_here[q];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (grant[q] || !head_valid_r[q]) begin
+        head_beats_r[q] <= fifo_valid[q] ? fifo_beats[q] : i_wr_entry.out_beats;
+      end
+    end
   end
 
-  assign o_queue_space = side_ready;
+  assign o_queue_space = fifo_ready;
 
   // Region pointers
   always_ff @(posedge i_clk) begin
@@ -122,31 +147,63 @@ module mly_out_queue
       if (i_wr_valid) begin
         wr_slot_r[i_wr_queue] <= wr_slot_r[i_wr_queue] + 1'b1;
       end
-      if (o_grant) begin
-        rd_slot_r[arb_index] <= rd_slot_r[arb_index] + 1'b1;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (grant[q]) begin
+          rd_slot_r[q] <= rd_slot_r[q] + 1'b1;
+        end
       end
     end
   end
 
-  // Credit check and arbitration
+  // Credit check
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_elig
-    assign eligible[q] = beats_valid[q] && credit_r[q] >= CREDIT_W'(head_beats[q]);
+    assign eligible[q] = head_valid_r[q] && credit_r[q] >= CREDIT_W'(head_beats_r[q]);
   end
 
-  mly_rr_arb #(
-      .N(NUM_QUEUES)
-  ) u_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (eligible),
-      .i_advance(i_grant_ok),
-      .o_grant  (arb_grant),
-      .o_index  (arb_index),
-      .o_valid  (arb_valid)
-  );
+  // Round-robin arbiter. The lowest request at or above the mask wins, else the lowest request.
+  // Both are found with prefix ORs of log depth, and the grant stays one-hot all the way to the
+  // memory address and the per-queue updates, because an encoded index would fan out too far.
+  always_comb begin
+    logic [NUM_QUEUES-1:0] masked;
+    logic [NUM_QUEUES-1:0] below_masked;
+    logic [NUM_QUEUES-1:0] below_plain;
+    masked = eligible & mask_r;
+    below_masked = masked << 1;
+    below_plain = eligible << 1;
+    for (int step = 1; step < NUM_QUEUES; step *= 2) begin
+      below_masked = below_masked | (below_masked << step);
+      below_plain  = below_plain | (below_plain << step);
+    end
+    arb_grant = (masked != '0) ? (masked & ~below_masked) : (eligible & ~below_plain);
+    arb_valid = (eligible != '0);
+  end
+
+  // Queues above the granted one keep priority next time
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_r <= '1;
+    end else if (i_grant_ok && arb_valid) begin
+      logic [NUM_QUEUES-1:0] above;
+      above = arb_grant << 1;
+      for (int step = 1; step < NUM_QUEUES; step *= 2) begin
+        above = above | (above << step);
+      end
+      mask_r <= above;
+    end
+  end
 
   assign o_grant = arb_valid && i_grant_ok;
   assign grant   = o_grant ? arb_grant : '0;
+
+  // Granted queue and slot, OR-ed from the one-hot grant
+  always_comb begin
+    grant_queue = '0;
+    grant_slot  = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      grant_queue = grant_queue | (arb_grant[q] ? QUEUE_W'(q) : '0);
+      grant_slot  = grant_slot | (arb_grant[q] ? rd_slot_r[q] : '0);
+    end
+  end
 
   // Both credit sums are formed ahead of the grant, which only selects between them
   always_ff @(posedge i_clk) begin
@@ -157,7 +214,7 @@ module mly_out_queue
         logic [CREDIT_W-1:0] returned;
         returned = credit_r[q] +
             ((i_credit_valid && i_credit_queue == QUEUE_W'(q)) ? CREDIT_W'(i_credit_beats) : '0);
-        credit_r[q] <= grant[q] ? returned - CREDIT_W'(head_beats[q]) : returned;
+        credit_r[q] <= grant[q] ? returned - CREDIT_W'(head_beats_r[q]) : returned;
       end
     end
   end
@@ -170,7 +227,7 @@ module mly_out_queue
     end else begin
       rd_valid_r <= o_grant;
       if (o_grant) begin
-        rd_queue_r <= arb_index;
+        rd_queue_r <= grant_queue;
       end
     end
   end
@@ -234,11 +291,12 @@ module mly_out_queue
 `ifndef SYNTHESIS
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sva
     a_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_valid && i_wr_queue == QUEUE_W'(q) |-> side_ready[q]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_here[q] |-> fifo_ready[q]);
+    a_head_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_valid[q] |-> head_valid_r[q]);
     a_credit_covers :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant[q] |-> credit_r[q] >= CREDIT_W'(head_beats[q]));
+      grant[q] |-> credit_r[q] >= CREDIT_W'(head_beats_r[q]));
     a_credit_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_credit_valid && i_credit_queue == QUEUE_W'(q)
@@ -250,8 +308,12 @@ module mly_out_queue
       i_free_valid && i_free_queue == QUEUE_W'(q) |-> cells_r[q] >= QCELLS_W'(i_free_cells));
   end
 
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(arb_grant));
   a_grant_has_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant |-> beats_valid[arb_index]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~head_valid_r) == '0);
+  a_grant_when_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (eligible != '0) |-> (arb_grant != '0));
   a_total_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_free_valid |-> total_cells_r >= QCELLS_W'(i_free_cells));
