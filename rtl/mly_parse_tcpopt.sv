@@ -31,6 +31,12 @@ module mly_parse_tcpopt
 
   typedef logic [OPT_BYTES-1:0][5:0] links_t;
 
+  typedef struct packed {
+    logic [OPT_BYTES-1:0] pending;
+    logic [OPT_BYTES-1:0] seen;
+    logic error;
+  } walk_t;
+
   logic [2:0] valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -75,63 +81,46 @@ module mly_parse_tcpopt
     nonempty_a_r <= (i_length != '0);
   end
 
-  // Walk, first half. The pointer is one-hot over the positions ahead and is replaced at every
-  // option start, so a start costs one multiplexer delay on the way to the next position.
-  logic [OPT_BYTES-1:0] pending_b;
-  logic [HALF-1:0] seen_b;
-  logic error_b;
-
-  always_comb begin
-    pending_b = '0;
-    pending_b[0] = nonempty_a_r;
-    seen_b = '0;
-    error_b = 1'b0;
-    for (int p = 0; p < int'(HALF); p++) begin
-      seen_b[p] = pending_b[p];
-      if (pending_b[p]) begin
-        pending_b = '0;
-        if (next_a_r[p] < ST_END) begin
-          pending_b[next_a_r[p]] = 1'b1;
+  // The pointer is one-hot over the positions ahead and is replaced at every option start, so a
+  // start costs one multiplexer delay on the way to the next position.
+  function automatic walk_t walk_half(walk_t state, links_t next, int unsigned first);
+    walk_t walked = state;
+    for (int unsigned p = first; p < first + HALF; p++) begin
+      walked.seen[p] = walked.pending[p];
+      if (walked.pending[p]) begin
+        walked.pending = '0;
+        if (next[p] < ST_END) begin
+          walked.pending[next[p]] = 1'b1;
         end
-        error_b = (next_a_r[p] == ST_ERROR);
+        walked.error = (next[p] == ST_ERROR);
       end
     end
+    return walked;
+  endfunction
+
+  // Walk, first half
+  walk_t walk_b;
+  walk_t walk_b_r;
+  logic [OPT_BYTES-1:0][7:0] bytes_b_r;
+  links_t next_b_r;
+
+  always_comb begin
+    walk_t start;
+    start = '0;
+    start.pending[0] = nonempty_a_r;
+    walk_b = walk_half(start, next_a_r, 0);
   end
 
-  logic [OPT_BYTES-1:0][7:0] bytes_b_r;
-  logic [HALF-1:0][5:0] next_b_r;
-  logic [OPT_BYTES-1:HALF] pending_b_r;
-  logic [HALF-1:0] seen_b_r;
-  logic error_b_r;
-
   always_ff @(posedge i_clk) begin
-    bytes_b_r   <= bytes_a_r;
-    next_b_r    <= next_a_r[OPT_BYTES-1:HALF];
-    pending_b_r <= pending_b[OPT_BYTES-1:HALF];
-    seen_b_r    <= seen_b;
-    error_b_r   <= error_b;
+    bytes_b_r <= bytes_a_r;
+    next_b_r  <= next_a_r;
+    walk_b_r  <= walk_b;
   end
 
   // Walk, second half
-  logic [OPT_BYTES-1:HALF] pending_c;
-  logic [OPT_BYTES-1:HALF] seen_c;
-  logic error_c;
+  walk_t walk_c;
 
-  always_comb begin
-    pending_c = pending_b_r;
-    seen_c = '0;
-    error_c = error_b_r;
-    for (int p = int'(HALF); p < int'(OPT_BYTES); p++) begin
-      seen_c[p] = pending_c[p];
-      if (pending_c[p]) begin
-        pending_c = '0;
-        if (next_b_r[p-HALF] < ST_END) begin
-          pending_c[next_b_r[p-HALF]] = 1'b1;
-        end
-        error_c = (next_b_r[p-HALF] == ST_ERROR);
-      end
-    end
-  end
+  assign walk_c = walk_half(walk_b_r, next_b_r, HALF);
 
   logic [OPT_BYTES+9:0][7:0] bytes_c_r;
   logic [OPT_BYTES-1:0] seen_c_r;
@@ -139,8 +128,8 @@ module mly_parse_tcpopt
 
   always_ff @(posedge i_clk) begin
     bytes_c_r <= {80'b0, bytes_b_r};
-    seen_c_r  <= {seen_c, seen_b_r};
-    error_c_r <= error_c;
+    seen_c_r  <= walk_c.seen;
+    error_c_r <= walk_c.error;
   end
 
   // First option of each kind
@@ -187,7 +176,12 @@ module mly_parse_tcpopt
 `ifndef SYNTHESIS
   // The walk points at one option start at most
   a_one_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> $onehot0(pending_b_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> $onehot0(
+      walk_b_r.pending
+  ));
+  // Options never reach past the last position
+  a_walk_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> walk_c.pending == '0);
   a_error_has_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[2] && o_error |-> seen_c_r != '0);
 `endif
