@@ -11,6 +11,12 @@ the first stage, and the hashes take the remaining ten. All stages advance toget
 stage is empty or its descriptor is accepted, so a stalled output holds the whole pipeline and the
 inputs see ``ready`` low.
 
+The descriptors do not travel down a delay line beside the hashes. Each one is written into a
+16-entry ring (``mly_ram_1r1w``) when it enters, and every advance reads the entry written ten
+advances earlier, which is the descriptor of the last stage. A packet and a command share one body
+field in the ring, because an entry is never both. The read data holds while the pipeline is
+stalled, so the output stays stable as the handshake requires.
+
 Ports
 -----
 

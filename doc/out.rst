@@ -101,7 +101,10 @@ relies on. A producer waits at most ten cycles for acceptance.
 Each queue holds up to ``QUEUE_DEPTH`` records (64 by default). A queue is eligible when it holds a
 record and its credit count covers that record's whole beat count. A round-robin arbiter picks one
 eligible queue per cycle, its credit is charged with the record's beats, and the record is read
-from the queue memory. Records are never interleaved on the stream.
+from the queue memory. Records are never interleaved on the stream. The beat count of each queue's
+head record sits in a register in front of a FIFO of the other counts, and the arbiter keeps its
+grant one-hot up to the queue-memory address, so the credit compare and the arbitration fit one
+cycle.
 
 The fetch stage turns the record into read requests. A request is sent only when the response
 buffer has room for all of its beats, so the response ports need no back-pressure. The packet

@@ -92,9 +92,10 @@ before the current frame's descriptor stage needs them.
        final destination taken from the window, pseudo-header words and the words in front of the
        L4 header into their sum trees
    * - 4, 5
-     - TCP option walk, five hops of four options each, and the IPv4 header checksum verdict in stage 4
+     - TCP option walk over bytes 0 to 19 and 20 to 39, and the IPv4 header checksum verdict in
+       stage 4
    * - 6
-     - option starts and the first option of each kind, checksum parts added and folded once
+     - first option of each kind, checksum parts added and folded once
    * - 7
      - result held
 
@@ -105,11 +106,12 @@ then needs one table lookup per header. Eight lookups in one cycle did not meet 
 synthesis, so the walk is split over two stages.
 
 TCP options are walked from per-byte links. Stage 3 gives every option byte the position of the next
-option (a NOP steps by one, an EOL or an error ends the walk) and composes the links into links of
-two and of four options. Stages 4 and 5 follow the four-option links from the first option byte for
-five hops each and keep the positions they pass, and stage 6 marks every option start from those
-positions and the one- and two-option links. Forty single steps cover the largest option area, so
-the walk always finishes.
+option (a NOP steps by one, an EOL or an error ends the walk). Stages 4 and 5 then pass a one-hot
+pointer to the next option start along the bytes, 20 bytes per stage. A byte that the pointer marks
+is an option start, and its link replaces the pointer, so each byte adds one row of multiplexers to
+the path rather than a table lookup. For example, the bytes ``01 01 08 0a ...`` start options at 0,
+1 and 2, and the pointer jumps from 2 to 12. Stage 6 picks the first option of each kind from the
+marked starts.
 
 Checksums
 ~~~~~~~~~
