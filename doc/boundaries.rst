@@ -320,10 +320,18 @@ through mly_sbuf with the same shape of request:
      - sbuf to out
      - the beat was answered with an error and its bytes are not the block's
 
-mly_out sends a segment read only when its buffer has room for the whole answer. It sets
-``o_sb_req_free`` on the read that ends an ``OSRC_SEGMENT`` record carrying ``free_frame``, so a block
-is returned to the pool only after its last read. A record whose read had an error must not deliver
-those bytes, and is sent as a gap record of the same offset and length.
+For an ``OSRC_SEGMENT`` record, ``block`` names the block and ``byte_offset`` the first byte inside
+it, and the record must end inside the block, so mly_out reads it in one request. ``free_frame`` on
+such a record returns the block instead of a packet-store frame, and the record must then carry at
+least one byte, because a record without a read cannot return a block. mly_out sets
+``o_sb_req_free`` on that record's read, and mly_sbuf puts the block back into the pool once the
+read is answered.
+
+mly_out sends a segment read only when its buffer has room for the whole answer, and starts the
+record only once every beat of it has arrived, so an error is known before the header goes out. A
+record with an error on any beat goes out as a one-beat gap record with the same header apart from
+``rtype``, its beats are dropped, and the beats charged for it beyond the one sent go back to the
+queue's credit. Its block is freed as usual.
 
 Out-of-order path to segment buffer (mly_reasm to mly_sbuf)
 -----------------------------------------------------------

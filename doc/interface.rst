@@ -1744,8 +1744,9 @@ Segment-port errors
      - outcome
      - counter
    * - read of a block for an output record
-     - the record's bytes are not delivered, it goes out as a gap record of the same offset and
-       length, and the block is freed after the read
+     - the record's bytes are not delivered. It goes out as a gap record (one beat, ``tkeep``
+       zero) with the data record's flow ID, direction, offset, length, timestamp and flags, in
+       the data record's place in its queue, and the block is freed after the read
      - ``CNT_SEG_RD_ERR``
    * - read or compare for the out-of-order path, write of a data block, an index block or a
        reassembly record

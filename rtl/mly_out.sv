@@ -38,8 +38,10 @@ module mly_out
     input  logic                     i_sb_req_ready,
     output ps_rd_req_t               o_sb_req,
     output logic       [BLOCK_W-1:0] o_sb_req_block,
+    output logic                     o_sb_req_free,
     input  logic                     i_sb_rsp_valid,
     input  ps_rd_rsp_t               i_sb_rsp,
+    input  logic                     i_sb_rsp_err,
 
     // Output stream
     output logic                   o_tvalid,
@@ -94,6 +96,13 @@ module mly_out
   logic free_done;
   logic [QUEUE_W-1:0] free_queue;
   logic [REC_CELLS_W-1:0] free_cells;
+  logic sb_done_ready;
+  logic sb_done_valid;
+  logic sb_done_err;
+  logic sb_done_pop;
+  logic refund_valid;
+  logic [QUEUE_W-1:0] refund_queue;
+  logic [BEAT_CNT_W-1:0] refund_beats;
 
   // Producers and merge
   mly_out_in u_in (
@@ -134,6 +143,9 @@ module mly_out
       .i_credit_valid(i_credit_valid && i_rst_n),
       .i_credit_queue(i_credit_queue),
       .i_credit_beats(i_credit_beats),
+      .i_refund_valid(refund_valid),
+      .i_refund_queue(refund_queue),
+      .i_refund_beats(refund_beats),
       .i_grant_ok    (grant_ok),
       .o_grant       (grant),
       .o_rd_valid    (rd_valid),
@@ -173,6 +185,7 @@ module mly_out
       .i_sb_req_ready(i_sb_req_ready),
       .o_sb_req      (o_sb_req),
       .o_sb_req_block(o_sb_req_block),
+      .o_sb_req_free (o_sb_req_free),
       .i_sb_room     (sb_room),
       .o_rec_valid   (rec_valid),
       .i_rec_pop     (rec_pop),
@@ -212,6 +225,36 @@ module mly_out
       .i_pop          (sb_pop)
   );
 
+  // Error flag of every answered segment read. A segment record is one read, so an entry here
+  // means all its beats are in the buffer.
+  logic sb_err_acc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sb_err_acc_r <= 1'b0;
+    end else if (i_sb_rsp_valid) begin
+      sb_err_acc_r <= !i_sb_rsp.last && (sb_err_acc_r || i_sb_rsp_err);
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Occupancy not needed here
+  mly_fifo #(
+      .WIDTH(1),
+      .DEPTH(SEGMENT_BUF_DEPTH)
+  ) u_sb_done (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_sb_rsp_valid && i_sb_rsp.last && i_rst_n),
+      .o_ready(sb_done_ready),
+      .i_data (sb_err_acc_r || i_sb_rsp_err),
+      .o_valid(sb_done_valid),
+      .i_ready(sb_done_pop),
+      .o_data (sb_done_err),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // Beat assembly, stream and frees
   mly_out_align u_align (
       .i_clk          (i_clk),
@@ -225,6 +268,12 @@ module mly_out
       .i_sb_valid     (sb_beat_valid),
       .i_sb_data      (sb_beat),
       .o_sb_pop       (sb_pop),
+      .i_sb_done_valid(sb_done_valid),
+      .i_sb_done_err  (sb_done_err),
+      .o_sb_done_pop  (sb_done_pop),
+      .o_refund_valid (refund_valid),
+      .o_refund_queue (refund_queue),
+      .o_refund_beats (refund_beats),
       .o_tvalid       (o_tvalid),
       .i_tready       (i_tready),
       .o_tdata        (o_tdata),
@@ -280,7 +329,7 @@ module mly_out
       frame_live_r <= '0;
     end else begin
       for (int p = 0; p < NUM_PRODUCERS; p++) begin
-        if (acc_valid[p] && i_od[p].free_frame) begin
+        if (acc_valid[p] && i_od[p].free_frame && i_od[p].src != OSRC_SEGMENT) begin
           frame_live_r[i_od[p].store_cell] <= 1'b1;
         end
       end
@@ -303,9 +352,12 @@ module mly_out
   ) && $stable(
       o_tdest
   ));
+
+  // A segment record whose read failed leaves as a one-beat gap
   a_tlast_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tvalid |-> expect_q.size() != 0 && o_tlast == (beat_count_r + 1'b1 == expect_head));
+    o_tvalid |-> expect_q.size() != 0 && o_tlast == ((o_tuser.rtype == REC_GAP) ?
+      beat_count_r == '0 : beat_count_r + 1'b1 == expect_head));
   a_record_constant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tvalid && i_tready && !o_tlast |=> !o_tvalid || ($stable(
@@ -318,10 +370,24 @@ module mly_out
     o_ps_free_valid |-> frame_live_r[o_ps_free]);
   a_free_frame_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (acc_valid[0] && i_od[0].free_frame |-> !frame_live_r[i_od[0].store_cell]) and
-    (acc_valid[1] && i_od[1].free_frame |-> !frame_live_r[i_od[1].store_cell]) and
-    (acc_valid[2] && i_od[2].free_frame |-> !frame_live_r[i_od[2].store_cell]) and
-    (acc_valid[3] && i_od[3].free_frame |-> !frame_live_r[i_od[3].store_cell]));
+    (acc_valid[0] && i_od[0].free_frame && i_od[0].src != OSRC_SEGMENT |->
+        !frame_live_r[i_od[0].store_cell]) and
+    (acc_valid[1] && i_od[1].free_frame && i_od[1].src != OSRC_SEGMENT |->
+        !frame_live_r[i_od[1].store_cell]) and
+    (acc_valid[2] && i_od[2].free_frame && i_od[2].src != OSRC_SEGMENT |->
+        !frame_live_r[i_od[2].store_cell]) and
+    (acc_valid[3] && i_od[3].free_frame && i_od[3].src != OSRC_SEGMENT |->
+        !frame_live_r[i_od[3].store_cell]));
+  for (genvar p = 0; p < NUM_PRODUCERS; p++) begin : g_segment_sva
+    a_segment_free_reads :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      acc_valid[p] && i_od[p].src == OSRC_SEGMENT && i_od[p].free_frame |->
+      i_od[p].hdr.rtype != REC_GAP && i_od[p].hdr.len != '0);
+  end
+
+  a_sb_done_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sb_rsp_valid && i_sb_rsp.last |-> sb_done_ready);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> o_od_ready == '0);
 `endif

@@ -25,6 +25,14 @@ module mly_out_align
     input  logic              i_sb_valid,
     input  logic [DATA_W-1:0] i_sb_data,
     output logic              o_sb_pop,
+    input  logic              i_sb_done_valid,
+    input  logic              i_sb_done_err,
+    output logic              o_sb_done_pop,
+
+    // Credit of a failed segment record's unsent beats
+    output logic                  o_refund_valid,
+    output logic [   QUEUE_W-1:0] o_refund_queue,
+    output logic [BEAT_CNT_W-1:0] o_refund_beats,
 
     // Output stream
     output logic                   o_tvalid,
@@ -69,6 +77,17 @@ module mly_out_align
   logic [DATA_W-1:0] head_beat;
   logic need_next;
   logic last_out;
+  logic cur_frees;
+  logic head_frees;
+  logic head_segment;
+  logic head_done;
+  logic head_failed;
+  logic drop_start;
+  logic drop_pop;
+  logic [BEAT_CNT_W-1:0] drop_r;
+  logic refund_valid_r;
+  logic [QUEUE_W-1:0] refund_queue_r;
+  logic [BEAT_CNT_W-1:0] refund_beats_r;
 
   logic emit;
   logic [DATA_W-1:0] emit_cur;
@@ -113,6 +132,14 @@ module mly_out_align
   assign need_next = 32'(h_index_r) + 1 < 32'(c_r.entry.read_beats);
   assign last_out = 32'(h_index_r) + 1 == 32'(c_r.entry.out_beats);
 
+  // Segment records start only once their whole read is in, and a failed read is dropped
+  assign cur_frees = c_r.entry.free_frame && c_r.entry.src != OSRC_SEGMENT;
+  assign head_frees = i_rec.entry.free_frame && i_rec.entry.src != OSRC_SEGMENT;
+  assign head_segment = i_rec.entry.src == OSRC_SEGMENT && i_rec.entry.read_beats != '0;
+  assign head_done = i_sb_done_valid && drop_r == '0;
+  assign head_failed = head_segment && i_sb_done_err;
+  assign drop_pop = drop_r != '0 && i_sb_valid && !o_ps_pop;
+
   // Beat selection
   always_comb begin
     emit = 1'b0;
@@ -124,25 +151,27 @@ module mly_out_align
     pop_cur = 1'b0;
     pop_head = 1'b0;
     load_head = 1'b0;
+    drop_start = 1'b0;
     finish = 1'b0;
     finish_rec = c_r;
     h_valid_nxt = h_valid_r;
 
     if (h_valid_r) begin
       if (need_next) begin
-        if (space && cur_beat_valid && (!last_out || !c_r.entry.free_frame || free_room)) begin
+        if (space && cur_beat_valid && (!last_out || !cur_frees || free_room)) begin
           emit = 1'b1;
           emit_next = cur_beat;
           pop_cur = 1'b1;
           finish = last_out;
           h_valid_nxt = !last_out;
         end
-      end else if (space && (!c_r.entry.free_frame || free_room)) begin
+      end else if (space && (!cur_frees || free_room)) begin
         // Last beat of this record, with the first read of the next one in the same cycle
         emit = 1'b1;
         finish = 1'b1;
         h_valid_nxt = 1'b0;
-        if (i_rec_valid && i_rec.entry.read_beats != '0 && head_beat_valid) begin
+        if (i_rec_valid && i_rec.entry.read_beats != '0 && head_beat_valid &&
+            (!head_segment || (head_done && !i_sb_done_err))) begin
           pop_head = 1'b1;
           load_head = 1'b1;
           h_valid_nxt = 1'b1;
@@ -154,10 +183,22 @@ module mly_out_align
       emit_bytes = i_rec.entry.last_bytes;
       finish_rec = i_rec;
       if (i_rec.entry.read_beats == '0) begin
-        if (space && (!i_rec.entry.free_frame || free_room)) begin
+        if (space && (!head_frees || free_room)) begin
           emit = 1'b1;
           emit_cur = '0;
           pop_head = 1'b1;
+          finish = 1'b1;
+        end
+      end else if (head_segment && !head_done) begin
+        // Wait for the rest of the read
+      end else if (head_failed) begin
+        if (space) begin
+          emit = 1'b1;
+          emit_cur = '0;
+          emit_bytes = '0;
+          emit_rec.entry.hdr.rtype = REC_GAP;
+          pop_head = 1'b1;
+          drop_start = 1'b1;
           finish = 1'b1;
         end
       end else if (head_beat_valid) begin
@@ -165,7 +206,7 @@ module mly_out_align
           pop_head = 1'b1;
           load_head = 1'b1;
           h_valid_nxt = 1'b1;
-        end else if (space && (!i_rec.entry.free_frame || free_room)) begin
+        end else if (space && (!head_frees || free_room)) begin
           emit = 1'b1;
           emit_cur = head_beat;
           pop_head = 1'b1;
@@ -178,7 +219,34 @@ module mly_out_align
   assign o_rec_pop = pop_head;
   assign o_ps_pop = (pop_cur && cur_store) || (pop_head && head_store && i_rec.entry.read_beats != '0);
   assign o_sb_pop = (pop_cur && !cur_store) ||
-      (pop_head && !head_store && i_rec.entry.read_beats != '0);
+      (pop_head && !head_store && i_rec.entry.read_beats != '0 && !drop_start) || drop_pop;
+  assign o_sb_done_pop = pop_head && head_segment;
+
+  // Dropped beats and their credit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r <= '0;
+      refund_valid_r <= 1'b0;
+    end else begin
+      if (drop_start) begin
+        drop_r <= i_rec.entry.read_beats;
+      end else if (drop_pop) begin
+        drop_r <= drop_r - 1'b1;
+      end
+      refund_valid_r <= drop_start && i_rec.entry.out_beats != BEAT_CNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drop_start) begin
+      refund_queue_r <= i_rec.dest;
+      refund_beats_r <= i_rec.entry.out_beats - 1'b1;
+    end
+  end
+
+  assign o_refund_valid = refund_valid_r;
+  assign o_refund_queue = refund_queue_r;
+  assign o_refund_beats = refund_beats_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -308,7 +376,7 @@ module mly_out_align
   ) u_free_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(finish && finish_rec.entry.free_frame),
+      .i_valid(finish && finish_rec.entry.free_frame && finish_rec.entry.src != OSRC_SEGMENT),
       .o_ready(free_ready),
       .i_data (free_entry),
       .o_valid(o_ps_free_valid),
@@ -338,7 +406,13 @@ module mly_out_align
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tvalid && !o_tlast |-> o_tkeep == '1);
   a_free_once_per_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    finish && finish_rec.entry.free_frame |-> free_ready);
+    finish && finish_rec.entry.free_frame && finish_rec.entry.src != OSRC_SEGMENT |-> free_ready);
+  a_drop_no_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drop_r != '0 |-> !(h_valid_r && !cur_store) && !(pop_head && head_segment));
+  a_segment_read_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pop_head && head_segment |-> i_sb_done_valid);
 `endif
 
 endmodule

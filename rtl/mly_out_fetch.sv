@@ -33,6 +33,7 @@ module mly_out_fetch
     input  logic                            i_sb_req_ready,
     output ps_rd_req_t                      o_sb_req,
     output logic       [       BLOCK_W-1:0] o_sb_req_block,
+    output logic                            o_sb_req_free,
     input  logic       [SEGMENT_ROOM_W-1:0] i_sb_room,
 
     // Records toward the aligner
@@ -45,8 +46,9 @@ module mly_out_fetch
   // store walks a frame's cell links from its head on every request.
   localparam int unsigned STORE_CHUNK =
       (STORE_BUF_DEPTH >= MAX_READ_BEATS) ? MAX_READ_BEATS : STORE_BUF_DEPTH / 2;
-  localparam int unsigned SEGMENT_CHUNK =
-      (SEGMENT_BUF_DEPTH >= MAX_READ_BEATS) ? MAX_READ_BEATS : SEGMENT_BUF_DEPTH / 2;
+  // A segment record spans at most one block and is read in one request, so that its read error
+  // is known once that request is answered.
+  localparam int unsigned SEGMENT_CHUNK = LINES_PER_BLOCK;
 
   logic d_old_r;
   logic d_valid;
@@ -63,6 +65,7 @@ module mly_out_fetch
   out_src_e f_src_r;
   logic [PS_CELL_W-1:0] f_cell_r;
   logic [BLOCK_W-1:0] f_block_r;
+  logic f_free_r;
   logic [BEAT_CNT_W-1:0] f_left_r;
   logic [BEAT_CNT_W-1:0] f_beat_r;
   logic f_store;
@@ -144,10 +147,12 @@ module mly_out_fetch
       f_src_r   <= e_r.entry.src;
       f_cell_r  <= e_r.entry.store_cell;
       f_block_r <= e_r.entry.block;
+      f_free_r  <= e_r.entry.free_frame;
     end else if (take_d) begin
       f_src_r   <= i_rd.entry.src;
       f_cell_r  <= i_rd.entry.store_cell;
       f_block_r <= i_rd.entry.block;
+      f_free_r  <= i_rd.entry.free_frame;
     end
   end
 
@@ -164,6 +169,7 @@ module mly_out_fetch
   assign o_sb_req.beats = chunk;
   assign o_sb_req.tag = sb_tag_r;
   assign o_sb_req_block = f_block_r;
+  assign o_sb_req_free = f_free_r && f_left_r == chunk;
 
   // Records enter the FIFO as their reads start, so that the aligner drains a long record's
   // first beats while its later reads wait for buffer room
@@ -185,6 +191,10 @@ module mly_out_fetch
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  if (SEGMENT_BUF_DEPTH < LINES_PER_BLOCK) begin : g_segment_depth
+    $error("SEGMENT_BUF_DEPTH must hold a whole block");
+  end
+
 `ifndef SYNTHESIS
   a_landing_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> !(d_valid && e_valid_r));
@@ -203,6 +213,10 @@ module mly_out_fetch
   a_req_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ps_req_valid |-> 32'(o_ps_req.first_beat) + 32'(o_ps_req.beats) <= MAX_FRAME / BEAT_BYTES + 1);
+  a_sb_one_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sb_req_valid |-> f_left_r == chunk &&
+        32'(o_sb_req.first_beat) + 32'(chunk) <= LINES_PER_BLOCK);
   a_rd_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !d_old_r);
 `endif

@@ -47,7 +47,7 @@ package mly_out_pkg;
   } ofree_t;
 
   // Read geometry of a record. A gap or a record without a source carries no payload, whatever
-  // its length says.
+  // its length says. A segment record's free_frame returns its block, not packet-store cells.
   /* verilator lint_off UNUSEDSIGNAL */
   // The hash bits select the queue elsewhere
   function automatic oq_entry_t make_entry(odesc_t desc);
@@ -73,7 +73,7 @@ package mly_out_pkg;
         BEAT_CNT_W'(((PL_W + 1)'(payload) + (PL_W + 1)'(63)) >> SHIFT_W);
     entry.last_bytes = (payload == '0) ? '0 :
         (payload[SHIFT_W-1:0] == '0) ? KEEP_CNT_W'(BEAT_BYTES) : KEEP_CNT_W'(payload[SHIFT_W-1:0]);
-    if (!desc.free_frame) begin
+    if (!desc.free_frame || desc.src == OSRC_SEGMENT) begin
       entry.cells = '0;
     end else if (span == '0) begin
       entry.cells = REC_CELLS_W'(1);

@@ -33,9 +33,12 @@ module mly_out_queue
     input  oq_entry_t                  i_wr_entry,
 
     // Credits
-    input logic               i_credit_valid,
-    input logic [QUEUE_W-1:0] i_credit_queue,
-    input logic [       15:0] i_credit_beats,
+    input logic                  i_credit_valid,
+    input logic [   QUEUE_W-1:0] i_credit_queue,
+    input logic [          15:0] i_credit_beats,
+    input logic                  i_refund_valid,
+    input logic [   QUEUE_W-1:0] i_refund_queue,
+    input logic [BEAT_CNT_W-1:0] i_refund_beats,
 
     // Head record read, data one cycle after the grant
     input  logic  i_grant_ok,
@@ -156,7 +159,8 @@ module mly_out_queue
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [CREDIT_W-1:0] returned;
         returned = credit_r[q] +
-            ((i_credit_valid && i_credit_queue == QUEUE_W'(q)) ? CREDIT_W'(i_credit_beats) : '0);
+            ((i_credit_valid && i_credit_queue == QUEUE_W'(q)) ? CREDIT_W'(i_credit_beats) : '0) +
+            ((i_refund_valid && i_refund_queue == QUEUE_W'(q)) ? CREDIT_W'(i_refund_beats) : '0);
         credit_r[q] <= grant[q] ? returned - CREDIT_W'(head_beats[q]) : returned;
       end
     end

@@ -675,8 +675,10 @@ module mly_top
   logic sb_out_ready;
   ps_rd_req_t sb_out;
   logic [BLOCK_W-1:0] sb_out_block;
+  logic sb_out_free;
   logic sb_out_rsp_valid;
   ps_rd_rsp_t sb_out_rsp;
+  logic sb_out_rsp_err;
 
   mly_out u_out (
       .i_clk          (i_clk),
@@ -698,8 +700,10 @@ module mly_top
       .i_sb_req_ready (sb_out_ready),
       .o_sb_req       (sb_out),
       .o_sb_req_block (sb_out_block),
+      .o_sb_req_free  (sb_out_free),
       .i_sb_rsp_valid (sb_out_rsp_valid),
       .i_sb_rsp       (sb_out_rsp),
+      .i_sb_rsp_err   (sb_out_rsp_err),
       .o_tvalid       (out_tvalid),
       .i_tready       (i_out_tready),
       .o_tdata        (o_out_tdata),
@@ -748,10 +752,10 @@ module mly_top
       .o_out_ready    (sb_out_ready),
       .i_out          (sb_out),
       .i_out_block    (sb_out_block),
-      .i_out_free     (1'b0),
+      .i_out_free     (sb_out_free),
       .o_out_rsp_valid(sb_out_rsp_valid),
       .o_out_rsp      (sb_out_rsp),
-      .o_out_rsp_err  (),
+      .o_out_rsp_err  (sb_out_rsp_err),
       .o_ps_valid     (ps_rd_valid[PS_RD_SBUF]),
       .i_ps_ready     (ps_rd_ready[PS_RD_SBUF]),
       .o_ps           (ps_rd[PS_RD_SBUF]),

@@ -7,6 +7,7 @@ module tb_out;
   localparam int unsigned PRODUCER_WINDOW = 12;
   localparam int unsigned MARK_MAX = QUEUE_DEPTH - PRODUCERS * PRODUCER_WINDOW;
   localparam int unsigned SEG_BLOCKS = 64;
+  localparam int unsigned SEG_BAD_BLOCKS = 8;
   localparam longint WATCHDOG_CYCLES = 1000000;
 
   // Memory behind one read port: frames or blocks of bytes, reads answered in order
@@ -27,6 +28,9 @@ module tb_out;
     longint last_ready = 0;
     int pending[int];
     int errors = 0;
+    // Reads of these ids fail on one beat, chosen at acceptance
+    bit bad[int];
+    int err_beat_q[$];
 
     function new(string n);
       name = n;
@@ -38,6 +42,7 @@ module tb_out;
       beats_q.delete();
       tag_q.delete();
       ready_q.delete();
+      err_beat_q.delete();
       pending.delete();
       beat_index = 0;
       last_ready = 0;
@@ -66,14 +71,16 @@ module tb_out;
       beats_q.push_back(beats);
       tag_q.push_back(tag);
       ready_q.push_back(ready);
+      err_beat_q.push_back(bad.exists(id) ? $urandom_range(beats - 1) : -1);
       pending[id] = (pending.exists(id) ? pending[id] : 0) + beats;
     endfunction
 
     // One response beat for cycle now, if one is due
-    function bit respond(longint now, output ps_rd_rsp_t rsp);
+    function bit respond(longint now, output ps_rd_rsp_t rsp, output bit err);
       int id;
       int base;
       rsp = '0;
+      err = 0;
       if (id_q.size() == 0 || ready_q[0] > now) return 0;
       if ($urandom_range(99) < bubble_pct) return 0;
       id   = id_q[0];
@@ -81,8 +88,12 @@ module tb_out;
       for (int b = 0; b < 64; b++) begin
         rsp.data[b*8+:8] = (base + b < bytes[id].size()) ? bytes[id][base+b] : 8'hee;
       end
-      rsp.tag  = tag_q[0];
+      rsp.tag = tag_q[0];
       rsp.last = (beat_index + 1 == beats_q[0]);
+      err = beat_index == err_beat_q[0];
+      if (err) begin
+        for (int b = 0; b < 64; b++) rsp.data[b*8+:8] = 8'($urandom);
+      end
       pending[id]--;
       if (rsp.last) begin
         void'(id_q.pop_front());
@@ -90,6 +101,7 @@ module tb_out;
         void'(beats_q.pop_front());
         void'(tag_q.pop_front());
         void'(ready_q.pop_front());
+        void'(err_beat_q.pop_front());
         beat_index = 0;
       end else begin
         beat_index++;
@@ -113,6 +125,7 @@ module tb_out;
     int cells;
     int frame;
     bit free_frame;
+    int block_free;
   endclass
 
   logic clk = 1'b0;
@@ -134,8 +147,10 @@ module tb_out;
   logic sb_req_ready;
   ps_rd_req_t sb_req;
   logic [BLOCK_W-1:0] sb_req_block;
+  logic sb_req_free;
   logic sb_rsp_valid;
   ps_rd_rsp_t sb_rsp;
+  logic sb_rsp_err;
   logic tvalid;
   logic tready;
   logic [DATA_W-1:0] tdata;
@@ -179,8 +194,10 @@ module tb_out;
       .i_sb_req_ready (sb_req_ready),
       .o_sb_req       (sb_req),
       .o_sb_req_block (sb_req_block),
+      .o_sb_req_free  (sb_req_free),
       .i_sb_rsp_valid (sb_rsp_valid),
       .i_sb_rsp       (sb_rsp),
+      .i_sb_rsp_err   (sb_rsp_err),
       .o_tvalid       (tvalid),
       .i_tready       (tready),
       .o_tdata        (tdata),
@@ -214,6 +231,8 @@ module tb_out;
   int gap_pct;
   int zero_pct;
   int seg_pct;
+  int seg_free_pct;
+  int seg_err_pct;
   int pair_pct;
   int big_pct;
   int host_buf;
@@ -236,6 +255,11 @@ module tb_out;
   int received = 0;
   int beats_out = 0;
   int skipped[NUM_QUEUES];
+
+  // Blocks handed to the unit with a free, and segment records whose read fails
+  int block_handoff[int];
+  int block_frees = 0;
+  int segment_failed = 0;
 
   // Overflow events: the bytes of every skip must come back in events of their queue, and the
   // queue's flag must have been low for the settling time since its previous event
@@ -362,7 +386,7 @@ module tb_out;
   // Cells a record holds until its frame is freed
   function automatic int record_cells(exp_rec r, odesc_t d);
     int span;
-    if (!d.free_frame) return 0;
+    if (!d.free_frame || d.src == OSRC_SEGMENT) return 0;
     span = (d.src == OSRC_STORE) ? int'(d.byte_offset) + r.payload.size() : 0;
     return (span == 0) ? 1 : ceil64(span);
   endfunction
@@ -376,6 +400,7 @@ module tb_out;
     int len;
     int frame;
     r = new;
+    r.block_free = -1;
     d = '0;
     d.hdr.flow_id = {$urandom, $urandom};
     d.hdr.dir = 1'($urandom);
@@ -400,11 +425,19 @@ module tb_out;
       d.hdr.rtype = REC_DATA;
       d.src = OSRC_SEGMENT;
       d.block = BLOCK_W'($urandom_range(SEG_BLOCKS - 1));
+      if (seg_err_pct > 0 && $urandom_range(99) < seg_err_pct) begin
+        d.block = BLOCK_W'(SEG_BLOCKS + $urandom_range(SEG_BAD_BLOCKS - 1));
+      end
       bo = $urandom_range(255);
       d.byte_offset = FLEN_W'(bo);
       len = $urandom_range(256 - bo);
       d.hdr.len = len;
       for (int b = 0; b < len; b++) r.payload.push_back(sb.bytes[int'(d.block)][bo+b]);
+      // Only a record that reads its block can return it
+      if (seg_free_pct > 0 && len > 0 && $urandom_range(99) < seg_free_pct) begin
+        d.free_frame = 1'b1;
+        r.block_free = int'(d.block);
+      end
     end else begin
       if (base != null) begin
         frame = base.frame;
@@ -455,10 +488,15 @@ module tb_out;
       r.frame = frame;
     end
     r.hdr = d.hdr;
+    if (d.src == OSRC_SEGMENT && sb.bad.exists(int'(d.block)) && r.payload.size() != 0) begin
+      // A failed read leaves as a gap of the same offset and length
+      r.hdr.rtype = REC_GAP;
+      r.payload.delete();
+    end
     r.producer = p;
     r.dest = pick_queue(d.h2_low);
     r.beats = (r.payload.size() == 0) ? 1 : ceil64(r.payload.size());
-    r.free_frame = d.free_frame;
+    r.free_frame = d.free_frame && d.src != OSRC_SEGMENT;
     r.cells = record_cells(r, d);
     return r;
   endfunction
@@ -490,11 +528,13 @@ module tb_out;
     end
     ps.clear();
     sb.clear();
+    block_handoff.delete();
     cur = null;
     cur_beat = 0;
     od_valid = '0;
     ps_rsp_valid = 1'b0;
     sb_rsp_valid = 1'b0;
+    sb_rsp_err = 1'b0;
     credit_valid = 1'b0;
   endtask
 
@@ -514,6 +554,7 @@ module tb_out;
   // One cycle of every model, run at the falling edge on the outputs of this cycle
   task automatic step();
     ps_rd_rsp_t rsp;
+    bit rsp_err;
     bit in_starve;
 
     // Fill flags against the cells and descriptors charged so far
@@ -538,7 +579,7 @@ module tb_out;
     // Flags as the producers saw them when they decided
     flag_history.push_front(queue_full);
     if (flag_history.size() > late_cycles + 1) void'(flag_history.pop_back());
-    seen_full = flag_history[flag_history.size()-1];
+    seen_full  = flag_history[flag_history.size()-1];
 
     // Producers
     skip_valid = '0;
@@ -587,7 +628,8 @@ module tb_out;
             skip_bytes[p] = (offer_desc[p].hdr.rtype == REC_DATA) ?
                 SKIP_BYTES_W'(offer_desc[p].hdr.len) : '0;
             skipped_bytes[offer[p].dest] += longint'(skip_bytes[p]);
-            if (offer_desc[p].src == OSRC_STORE || offer_desc[p].free_frame) begin
+            if (offer_desc[p].src == OSRC_STORE ||
+                (offer_desc[p].free_frame && offer_desc[p].src != OSRC_SEGMENT)) begin
               release_frame(int'(offer_desc[p].store_cell));
             end
             pair_next[p] = null;
@@ -617,6 +659,13 @@ module tb_out;
         model_cells[r.dest] += r.cells;
         model_total += r.cells;
         if (offer_desc[p].src == OSRC_STORE || r.free_frame) frame_live[r.frame] = 1;
+        if (r.block_free >= 0) begin
+          block_handoff[r.block_free] = (block_handoff.exists(r.block_free) ?
+                                         block_handoff[r.block_free] : 0) + 1;
+          if (r.hdr.rtype == REC_GAP) segment_failed++;
+        end else if (offer_desc[p].src == OSRC_SEGMENT && r.hdr.rtype == REC_GAP) begin
+          segment_failed++;
+        end
         if (r.free_frame) begin
           frame_freeable[r.frame] = 1;
           frame_dest[r.frame] = r.dest;
@@ -641,12 +690,25 @@ module tb_out;
     sb_req_ready = $urandom_range(99) < ps_ready_pct;
     if (sb_req_valid && sb_req_ready) begin
       sb.accept(int'(sb_req_block), int'(sb_req.first_beat), int'(sb_req.beats), sb_req.tag, cycle);
+      if (sb_req_free) begin
+        int b;
+        b = int'(sb_req_block);
+        if (!block_handoff.exists(b) || block_handoff[b] == 0) begin
+          $write("ERROR at %0d: ", cycle);
+          $display("free of block %0d that was not handed over", b);
+          errors++;
+        end else begin
+          block_handoff[b]--;
+          block_frees++;
+        end
+      end
     end
-    ps_rsp_valid = ps.respond(cycle, rsp);
+    ps_rsp_valid = ps.respond(cycle, rsp, rsp_err);
     ps_rsp = rsp;
     if (ps_rsp_valid) rate_store_beats++;
-    sb_rsp_valid = sb.respond(cycle, rsp);
+    sb_rsp_valid = sb.respond(cycle, rsp, rsp_err);
     sb_rsp = rsp;
+    sb_rsp_err = sb_rsp_valid && rsp_err;
 
     // Frees: once, after the last read of the frame
     ps_free_ready = $urandom_range(99) < free_ready_pct;
@@ -896,6 +958,8 @@ module tb_out;
     gap_pct = 8;
     zero_pct = 4;
     seg_pct = 8;
+    seg_free_pct = 0;
+    seg_err_pct = 0;
     pair_pct = 10;
     big_pct = 10;
     host_buf = 256;
@@ -935,6 +999,22 @@ module tb_out;
       end
     end
     $display("overflow events: %0d", events);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (int'(dut.u_queue.credit_r[q]) != host_credit[q]) begin
+        $write("ERROR at %0d: ", cycle);
+        $display("queue %0d: unit holds %0d credits, host gave %0d", q, dut.u_queue.credit_r[q],
+                 host_credit[q]);
+        errors++;
+      end
+    end
+    foreach (block_handoff[b]) begin
+      if (block_handoff[b] != 0) begin
+        $write("ERROR at %0d: ", cycle);
+        $display("block %0d handed over %0d times more than it was freed", b, block_handoff[b]);
+        errors++;
+      end
+    end
+    $display("segment records failed: %0d, blocks freed: %0d", segment_failed, block_frees);
     for (int c = 0; c < PS_CELLS; c++) begin
       if (frame_live[c]) begin
         $write("ERROR at %0d: ", cycle);
@@ -977,6 +1057,11 @@ module tb_out;
       sb.bytes[b] = new[256];
       foreach (sb.bytes[b][i]) sb.bytes[b][i] = 8'($urandom);
     end
+    for (int b = SEG_BLOCKS; b < SEG_BLOCKS + SEG_BAD_BLOCKS; b++) begin
+      sb.bytes[b] = new[256];
+      foreach (sb.bytes[b][i]) sb.bytes[b][i] = 8'hbd;
+      sb.bad[b] = 1;
+    end
     cells_free = PS_CELLS;
     for (int c = 0; c < PS_CELLS; c++) cell_used[c] = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -997,6 +1082,7 @@ module tb_out;
     ps_rsp = '0;
     sb_rsp_valid = 1'b0;
     sb_rsp = '0;
+    sb_rsp_err = 1'b0;
     credit_valid = 1'b0;
     credit_queue = '0;
     credit_beats = '0;
@@ -1296,6 +1382,33 @@ module tb_out;
           run_traffic($sformatf("after reset %0d", k));
         end
         $display("descriptors offered in the first cycle after reset: %0d", reset_accept_checks);
+      end
+
+      // Segment records that return their blocks, some of them with failed reads
+      "segment": begin
+        seg_pct = 50;
+        gap_pct = 5;
+        zero_pct = 3;
+        seg_free_pct = 50;
+        seg_err_pct = 20;
+        void'($value$plusargs("seg_err=%d", seg_err_pct));
+        records_target = 6000;
+        tready_pct = 70;
+        sb.lat_max = 60;
+        sb.bubble_pct = 20;
+        apply_cfg();
+        do_reset(4);
+        run_traffic("segment");
+        if (block_frees == 0) begin
+          $write("ERROR at %0d: ", cycle);
+          $display("no block was returned");
+          errors++;
+        end
+        if (seg_err_pct > 0 && segment_failed == 0) begin
+          $write("ERROR at %0d: ", cycle);
+          $display("no segment read failed");
+          errors++;
+        end
       end
 
       default: begin
