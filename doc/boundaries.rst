@@ -397,11 +397,13 @@ Segment buffer to context manager (eviction)
 
 ``o_evict_valid``, ``i_evict_ready``, ``o_evict`` (``icmd_t``). While fewer than ``cfg.low_water``
 blocks are free, mly_sbuf takes the oldest entry of its eviction list and sends a command with
-``op = CMD_EVICT``, ``src = CSRC_SBUF``, ``tag = 0``, the owner's key, and ``loc_valid`` with the
-owner's bucket and way. It joins the host commands in front of mly_key, which takes one command
-stream. The command reaches the flow's current context like any other, and the engine passes it to
-mly_reasm, which abandons the flow's holes as gap records and frees or hands off its blocks. A command
-whose flow no longer holds buffered data, or no longer exists, does nothing and sends no event.
+``op = CMD_EVICT``, ``src = CSRC_SBUF``, ``tag = 0``, the owner's key, ``loc_valid`` with the
+owner's bucket and way, and ``ts`` set to the block's time (``i_now_ts``) when the entry was read
+back. It is the second internal command source of mly_host, after the age walk, so it joins the
+host commands in front of mly_key, which takes one command stream. The command reaches the flow's
+current context like any other, and the engine passes it to mly_reasm, which abandons the flow's
+holes as gap records and frees or hands off its blocks. A command whose flow no longer holds
+buffered data, or no longer exists, does nothing and sends no event.
 
 Segment buffer to registers (mly_sbuf to mly_csr)
 -------------------------------------------------

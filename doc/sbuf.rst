@@ -115,9 +115,11 @@ Eviction list
 
 Each reassembly-record allocation writes one 64-byte line of the ring, through the write table. While
 ``FREE_BLOCKS`` is below ``LOW_WATER`` the oldest line is read through reader 3 and, when it carries
-its own ring position, becomes a ``CMD_EVICT`` command. After a command is taken the list waits
-``EVICT_GAP`` cycles (256) before the next read, which leaves time for the evicted flow's blocks to
-come back before the next flow is chosen. The list never waits on an allocation and allocations never
+its own ring position, becomes a ``CMD_EVICT`` command stamped with the block's time of the read.
+mly_host takes these commands as its second internal source, after the age walk, so they reach the
+flow's context like host commands. After a command is taken the list waits ``EVICT_GAP`` cycles
+(256) before the next read, which leaves time for the evicted flow's blocks to come back before the
+next flow is chosen. The list never waits on an allocation and allocations never
 wait on the list, so eviction cannot deadlock against them.
 
 Reset

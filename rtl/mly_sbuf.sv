@@ -14,6 +14,7 @@ module mly_sbuf
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  cfg_t                     i_cfg,
+    input  logic       [   TS_W-1:0] i_now_ts,
     // mly_reasm
     input  logic                     i_rq_valid,
     output logic                     o_rq_ready,
@@ -189,6 +190,7 @@ module mly_sbuf
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cfg         (i_cfg),
+      .i_now_ts      (i_now_ts),
       .i_free_blocks (o_free_blocks),
       .i_owner_valid (owner_valid),
       .i_owner       (owner),

@@ -17,6 +17,7 @@ module mly_sbuf_evict
     // Only LOW_WATER is used here
     input  cfg_t                        i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [       TS_W-1:0] i_now_ts,
     input  logic      [    BLOCK_W-1:0] i_free_blocks,
     // Owners of new records
     input  logic                        i_owner_valid,
@@ -135,6 +136,7 @@ module mly_sbuf_evict
       o_evict.loc_valid <= 1'b1;
       o_evict.bucket <= line.owner.flow_id.bucket;
       o_evict.way <= line.owner.flow_id.way;
+      o_evict.ts <= i_now_ts;
     end
   end
 

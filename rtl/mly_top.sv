@@ -290,6 +290,9 @@ module mly_top
   logic age_cmd_valid;
   logic age_cmd_ready;
   icmd_t age_cmd;
+  logic evict_cmd_valid;
+  logic evict_cmd_ready;
+  icmd_t evict_cmd;
   logic host_flush_valid;
   logic host_flush_ready;
   logic [7:0] host_flush_tag;
@@ -299,7 +302,8 @@ module mly_top
   logic [TS_W-1:0] now_ts;
 
   mly_host #(
-      .NUM_SRC(NUM_EVT)
+      .NUM_SRC    (NUM_EVT),
+      .NUM_INT_CMD(2)
   ) u_host (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -307,9 +311,9 @@ module mly_top
       .o_cmd_tready      (o_cmd_tready),
       .i_cmd_tdata       (i_cmd_tdata),
       .i_cmd_tlast       (i_cmd_tlast),
-      .i_int_cmd_valid   (age_cmd_valid),
-      .o_int_cmd_ready   (age_cmd_ready),
-      .i_int_cmd         (age_cmd),
+      .i_int_cmd_valid   ({evict_cmd_valid, age_cmd_valid}),
+      .o_int_cmd_ready   ({evict_cmd_ready, age_cmd_ready}),
+      .i_int_cmd         ({evict_cmd, age_cmd}),
       .o_icmd_valid      (icmd_valid),
       .i_icmd_ready      (icmd_ready),
       .o_icmd            (icmd),
@@ -726,9 +730,7 @@ module mly_top
   assign o_out_tvalid = out_tvalid && i_rst_n;
   assign o_evt_tvalid = evt_tvalid && i_rst_n;
 
-  // Segment buffer. The out-of-order path keeps its bytes in packet-store frames and sends it no
-  // request yet, so no block is taken and no eviction command can arise; the eviction output is not
-  // merged into the command stream.
+  // Segment buffer
   logic   seg_aw_valid;
   axi_a_t seg_aw;
   logic   seg_w_valid;
@@ -742,6 +744,7 @@ module mly_top
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (cfg),
+      .i_now_ts       (now_ts),
       .i_rq_valid     (1'b0),
       .o_rq_ready     (),
       .i_rq           ('0),
@@ -761,9 +764,9 @@ module mly_top
       .o_ps           (ps_rd[PS_RD_SBUF]),
       .i_ps_rsp_valid (ps_rsp_valid[PS_RD_SBUF]),
       .i_ps_rsp       (ps_rsp),
-      .o_evict_valid  (),
-      .i_evict_ready  (1'b0),
-      .o_evict        (),
+      .o_evict_valid  (evict_cmd_valid),
+      .i_evict_ready  (evict_cmd_ready),
+      .o_evict        (evict_cmd),
       .o_aw_valid     (seg_aw_valid),
       .i_aw_ready     (i_seg_awready),
       .o_aw           (seg_aw),

@@ -55,6 +55,7 @@ module tb_sbuf;
   axi_r_t r;
   logic [BLOCK_W-1:0] free_blocks;
   cnt_inc_t cnt_inc;
+  logic [TS_W-1:0] now_ts;
 
   mly_sbuf #(
       .NUM_BLOCKS  (NB),
@@ -65,6 +66,7 @@ module tb_sbuf;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
+      .i_now_ts       (now_ts),
       .i_rq_valid     (rq_valid),
       .o_rq_ready     (rq_ready),
       .i_rq           (rq),
@@ -134,6 +136,10 @@ module tb_sbuf;
   int unsigned rs_ready_percent = 90;
 
   always_ff @(posedge clk) cycle <= cycle + 1;
+
+  // Block time, far from zero so that a command without it stands out
+  localparam logic [TS_W-1:0] TS_BASE = 64'h0123_4567_0000_0000;
+  assign now_ts = TS_BASE + TS_W'(cycle);
 
   function automatic void fail(string what);
     errors++;
@@ -737,6 +743,7 @@ module tb_sbuf;
   task automatic handle_evict(icmd_t c);
     evictions++;
     if (c.op != CMD_EVICT || c.src != CSRC_SBUF || !c.loc_valid) fail("eviction command fields");
+    if (c.ts > now_ts || now_ts - c.ts > 1000) fail("eviction command without the block time");
     if (evictions > 1 && cycle - last_evict < GAP) fail("eviction commands closer than the gap");
     last_evict = cycle;
     // A list line whose write failed still holds what was written there before a reset, and
