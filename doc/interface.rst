@@ -1004,8 +1004,8 @@ Occupancy
    * - 0x0C4
      - ``FREE_BLOCKS``
      - ro
-     - 0
-     - ``[19:0]`` free segment-memory blocks
+     - 1,048,575
+     - ``[19:0]`` free segment-memory blocks, counted live (every block is free after reset)
 
 Counters
 ~~~~~~~~
