@@ -389,6 +389,8 @@ is answered.
 
 A read returns every write to its lines whose request was accepted before it, and two writes of one
 line are applied in the order their requests were accepted. A compare reads the block like a read.
+A read or compare that covers a line whose write answered ``SBS_ERR`` is answered with ``SBS_ERR``
+on every line, and so is a mly_out read of such a line, until the block has gone back to the pool.
 mly_reasm never writes or frees a block while one of its own reads or compares of that block is
 unanswered, and never writes a block after freeing it.
 

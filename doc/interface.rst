@@ -1750,7 +1750,9 @@ Segment-port errors
      - ``CNT_SEG_RD_ERR``
    * - read or compare for the out-of-order path, write of a data block, an index block or a
        reassembly record
-     - answered with an error to the out-of-order path (see *Out-of-order segments*)
+     - answered with an error to the out-of-order path (see *Out-of-order segments*). Every
+       later read of the lines that a failed write covered, an output read included, fails as
+       well until the block is freed. Such a read is not counted
      - ``CNT_SEG_RD_ERR``, ``CNT_SEG_WR_ERR``
    * - refill of the free stack
      - the numbers stay in the stack and the refill is tried again 1,024 cycles later

@@ -36,6 +36,8 @@ Submodules
      - overlap compare of aligned frame bytes against block lines
    * - ``mly_sbuf_evict``
      - eviction list in segment memory and eviction commands
+   * - ``mly_sbuf_bad``
+     - lines whose write from mly_reasm failed
 
 Allocation and quotas
 ---------------------
@@ -98,6 +100,22 @@ Example of design review finding 1: mly_reasm writes segment S2 into block 17 (c
 store) and S1 closes the hole in the next cycle, so the block is released and mly_out asks for it. The
 copy sits in the write table from the cycle of its request, the mly_out read finds it there and waits,
 and the read is issued in the cycle after memory answers the write.
+
+Failed writes
+-------------
+
+mly_reasm may release the bytes of a copy to mly_out before the copy is answered, which is the
+case of design review finding 1. When that copy then fails, the read of mly_out still waits for it
+but would return the block's old bytes without an error. So we keep the lines of every failed
+write from mly_reasm in a table of 16 blocks with a line mask each. A read, compare or mly_out read
+that covers a marked line when it is issued is answered with an error on every beat, and mly_out
+sends its record as a gap. A block leaves the table when it goes back to the pool, because its next
+owner writes a line before reading it. A later successful write does not clear the mark, because it
+may cover only part of the line.
+
+When a failure finds the table full, every read of a data block fails from then on until all
+blocks are free again. This only trades bytes for gaps, and it needs seventeen blocks that hold
+failed writes at once.
 
 Copies and compares
 -------------------
@@ -194,6 +212,8 @@ the testbench's own model of the requests it sent. The directed cases are:
 - a read, a compare and an mly_out read right behind a write of the same lines, twenty times, and a
   copy handed off and read by mly_out with free right after its request;
 - two writes of one line, then a read;
+- a copy that fails while a read, a compare and an mly_out read of its lines wait behind it, eight
+  times, after which every read of those lines must fail and the block goes back to the pool;
 - flow quota, prefix quota for IPv4 /24 and IPv6 /48, and a free that lets a refused prefix through;
 - every block allocated, a refusal when none is free, a free of the only free block behind a slow
   write while allocations keep asking, 300 frees past the cache into the stack, and every block
@@ -205,4 +225,6 @@ Random traffic of 3,000 requests over twelve flows follows, with ``LOW_WATER`` s
 runs. At the end every block is freed and ``FREE_BLOCKS`` must equal ``NUM_BLOCKS``. The counters
 must match the refusals and the errors the model saw. A port monitor fails the run when a read is
 issued over an unanswered write or a freed block is handed out again before its last write was
-answered.
+answered. A read that fails without an injected error, a pending write or a failed write of its
+lines since its block was handed out also fails the run, which catches a mark that outlives its
+block.

@@ -59,6 +59,7 @@ rtl/mly_sbuf_wr.sv
 rtl/mly_sbuf_rd.sv
 rtl/mly_sbuf_cmp.sv
 rtl/mly_sbuf_evict.sv
+rtl/mly_sbuf_bad.sv
 rtl/mly_sbuf.sv
 rtl/mly_reasm_pkg.sv
 rtl/mly_reasm_range.sv

@@ -9,7 +9,8 @@ module mly_sbuf
     parameter int unsigned CACHE_DEPTH = 128,
     parameter int unsigned RING_ENTRIES = 1 << BLOCK_W,
     parameter int unsigned WR_ENTRIES = 16,
-    parameter int unsigned EVICT_GAP = 256
+    parameter int unsigned EVICT_GAP = 256,
+    parameter int unsigned BAD_ENTRIES = 16
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -249,6 +250,10 @@ module mly_sbuf
   logic [WR_ENTRIES-1:0][LINE_W-1:0] tab_first;
   logic [WR_ENTRIES-1:0][LINE_W-1:0] tab_last;
   logic wr_err;
+  logic fail_valid;
+  logic [BLOCK_W-1:0] fail_block;
+  logic [LINE_W-1:0] fail_first;
+  logic [LINE_W-1:0] fail_last;
 
   mly_sbuf_wr #(
       .ENTRIES   (WR_ENTRIES),
@@ -297,7 +302,36 @@ module mly_sbuf
       .i_b_valid    (i_b_valid),
       .o_b_ready    (o_b_ready),
       .i_b          (i_b),
-      .o_wr_err     (wr_err)
+      .o_wr_err     (wr_err),
+      .o_fail_valid (fail_valid),
+      .o_fail_block (fail_block),
+      .o_fail_first (fail_first),
+      .o_fail_last  (fail_last)
+  );
+
+  // Lines of failed writes
+  logic [BAD_ENTRIES-1:0] bad_valid;
+  logic [BAD_ENTRIES-1:0][BLOCK_W-1:0] bad_block;
+  logic [BAD_ENTRIES-1:0][LINES_PER_BLOCK-1:0] bad_lines;
+  logic bad_all;
+
+  mly_sbuf_bad #(
+      .ENTRIES   (BAD_ENTRIES),
+      .NUM_BLOCKS(NUM_BLOCKS)
+  ) u_bad (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_fail_valid (fail_valid),
+      .i_fail_block (fail_block),
+      .i_fail_first (fail_first),
+      .i_fail_last  (fail_last),
+      .i_rel_valid  (pool_free_valid & pool_free_ready),
+      .i_rel_block  (pool_free_block),
+      .i_free_blocks(o_free_blocks),
+      .o_valid      (bad_valid),
+      .o_block      (bad_block),
+      .o_lines      (bad_lines),
+      .o_all        (bad_all)
   );
 
   // Compares
@@ -348,7 +382,8 @@ module mly_sbuf
   logic rd_err;
 
   mly_sbuf_rd #(
-      .ENTRIES(WR_ENTRIES)
+      .ENTRIES    (WR_ENTRIES),
+      .BAD_ENTRIES(BAD_ENTRIES)
   ) u_rd (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -396,6 +431,10 @@ module mly_sbuf
       .i_tab_region    (tab_region),
       .i_tab_first     (tab_first),
       .i_tab_last      (tab_last),
+      .i_bad_valid     (bad_valid),
+      .i_bad_block     (bad_block),
+      .i_bad_lines     (bad_lines),
+      .i_bad_all       (bad_all),
       .o_ar_valid      (o_ar_valid),
       .i_ar_ready      (i_ar_ready),
       .o_ar            (o_ar),

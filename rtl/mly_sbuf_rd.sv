@@ -5,75 +5,81 @@
 module mly_sbuf_rd
   import mly_pkg::*;
 #(
-    parameter  int unsigned ENTRIES   = 16,
-    parameter  int unsigned OUT_READS = 8,
-    parameter  int unsigned RQ_BEATS  = 16,
-    parameter  int unsigned CMP_BEATS = 8,
-    localparam int unsigned REGION_W  = AXI_ADDR_W - $clog2(BLOCK_BYTES)
+    parameter int unsigned ENTRIES = 16,
+    parameter int unsigned OUT_READS = 8,
+    parameter int unsigned RQ_BEATS = 16,
+    parameter int unsigned CMP_BEATS = 8,
+    parameter int unsigned BAD_ENTRIES = 16,
+    localparam int unsigned REGION_W = AXI_ADDR_W - $clog2(BLOCK_BYTES)
 ) (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
     // mly_out
-    input  logic                                      i_out_valid,
-    output logic                                      o_out_ready,
+    input  logic                                              i_out_valid,
+    output logic                                              o_out_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     // Requests stay inside one block, and addresses are whole lines
-    input  ps_rd_req_t                                i_out,
-    input  logic       [   BLOCK_W-1:0]               i_out_block,
-    input  logic                                      i_out_free,
-    output logic                                      o_out_rsp_valid,
-    output ps_rd_rsp_t                                o_out_rsp,
-    output logic                                      o_out_rsp_err,
-    output logic                                      o_free_valid,
-    input  logic                                      i_free_ready,
-    output logic       [   BLOCK_W-1:0]               o_free_block,
+    input  ps_rd_req_t                                        i_out,
+    input  logic       [    BLOCK_W-1:0]                      i_out_block,
+    input  logic                                              i_out_free,
+    output logic                                              o_out_rsp_valid,
+    output ps_rd_rsp_t                                        o_out_rsp,
+    output logic                                              o_out_rsp_err,
+    output logic                                              o_free_valid,
+    input  logic                                              i_free_ready,
+    output logic       [    BLOCK_W-1:0]                      o_free_block,
     // SB_READ of mly_reasm
-    input  logic                                      i_rq_valid,
-    output logic                                      o_rq_ready,
-    input  sb_req_t                                   i_rq,
-    output logic                                      o_rsp_valid,
-    input  logic                                      i_rsp_ready,
-    output sb_rsp_t                                   o_rsp,
+    input  logic                                              i_rq_valid,
+    output logic                                              o_rq_ready,
+    input  sb_req_t                                           i_rq,
+    output logic                                              o_rsp_valid,
+    input  logic                                              i_rsp_ready,
+    output sb_rsp_t                                           o_rsp,
     // Compare reads
-    input  logic                                      i_cmp_valid,
-    output logic                                      o_cmp_ready,
-    input  logic       [   BLOCK_W-1:0]               i_cmp_block,
-    input  logic       [    LINE_W-1:0]               i_cmp_first,
-    input  logic       [    LINE_W-1:0]               i_cmp_last,
-    output logic                                      o_cmp_valid,
-    input  logic                                      i_cmp_pop,
-    output logic       [    DATA_W-1:0]               o_cmp_data,
-    output logic                                      o_cmp_err,
+    input  logic                                              i_cmp_valid,
+    output logic                                              o_cmp_ready,
+    input  logic       [    BLOCK_W-1:0]                      i_cmp_block,
+    input  logic       [     LINE_W-1:0]                      i_cmp_first,
+    input  logic       [     LINE_W-1:0]                      i_cmp_last,
+    output logic                                              o_cmp_valid,
+    input  logic                                              i_cmp_pop,
+    output logic       [     DATA_W-1:0]                      o_cmp_data,
+    output logic                                              o_cmp_err,
     // Free-stack refill
-    input  logic                                      i_refill_valid,
-    output logic                                      o_refill_ready,
-    input  logic       [AXI_ADDR_W-1:0]               i_refill_addr,
-    output logic                                      o_refill_beat,
-    output logic       [    LINE_W-1:0]               o_refill_line,
-    output logic       [    DATA_W-1:0]               o_refill_data,
-    output logic                                      o_refill_last,
-    output logic                                      o_refill_err,
+    input  logic                                              i_refill_valid,
+    output logic                                              o_refill_ready,
+    input  logic       [ AXI_ADDR_W-1:0]                      i_refill_addr,
+    output logic                                              o_refill_beat,
+    output logic       [     LINE_W-1:0]                      o_refill_line,
+    output logic       [     DATA_W-1:0]                      o_refill_data,
+    output logic                                              o_refill_last,
+    output logic                                              o_refill_err,
     // Eviction list
-    input  logic                                      i_ring_valid,
-    output logic                                      o_ring_ready,
-    input  logic       [AXI_ADDR_W-1:0]               i_ring_addr,
+    input  logic                                              i_ring_valid,
+    output logic                                              o_ring_ready,
+    input  logic       [ AXI_ADDR_W-1:0]                      i_ring_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                      o_ring_rsp_valid,
-    output logic       [    DATA_W-1:0]               o_ring_rsp_data,
-    output logic                                      o_ring_rsp_err,
+    output logic                                              o_ring_rsp_valid,
+    output logic       [     DATA_W-1:0]                      o_ring_rsp_data,
+    output logic                                              o_ring_rsp_err,
     // Write table
-    input  logic       [   ENTRIES-1:0]               i_tab_valid,
-    input  logic       [   ENTRIES-1:0][REGION_W-1:0] i_tab_region,
-    input  logic       [   ENTRIES-1:0][  LINE_W-1:0] i_tab_first,
-    input  logic       [   ENTRIES-1:0][  LINE_W-1:0] i_tab_last,
+    input  logic       [    ENTRIES-1:0]                      i_tab_valid,
+    input  logic       [    ENTRIES-1:0][       REGION_W-1:0] i_tab_region,
+    input  logic       [    ENTRIES-1:0][         LINE_W-1:0] i_tab_first,
+    input  logic       [    ENTRIES-1:0][         LINE_W-1:0] i_tab_last,
+    // Lines whose write failed
+    input  logic       [BAD_ENTRIES-1:0]                      i_bad_valid,
+    input  logic       [BAD_ENTRIES-1:0][        BLOCK_W-1:0] i_bad_block,
+    input  logic       [BAD_ENTRIES-1:0][LINES_PER_BLOCK-1:0] i_bad_lines,
+    input  logic                                              i_bad_all,
     // Segment port
-    output logic                                      o_ar_valid,
-    input  logic                                      i_ar_ready,
-    output axi_a_t                                    o_ar,
-    input  logic                                      i_r_valid,
-    output logic                                      o_r_ready,
-    input  axi_r_t                                    i_r,
-    output logic                                      o_rd_err
+    output logic                                              o_ar_valid,
+    input  logic                                              i_ar_ready,
+    output axi_a_t                                            o_ar,
+    input  logic                                              i_r_valid,
+    output logic                                              o_r_ready,
+    input  axi_r_t                                            i_r,
+    output logic                                              o_rd_err
 );
 
   localparam int unsigned READERS = 5;
@@ -235,6 +241,29 @@ module mly_sbuf_rd
     end
   end
 
+  // Reads of lines whose write failed are answered with an error
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The free stack and the eviction list are never marked
+  logic [READERS-1:0] poison;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int reader = 0; reader < READERS; reader++) begin
+      logic [LINES_PER_BLOCK-1:0] span_lines;
+      for (int line = 0; line < LINES_PER_BLOCK; line++) begin
+        span_lines[line] = LINE_W'(line) >= span[reader].first &&
+            LINE_W'(line) <= span[reader].last;
+      end
+      poison[reader] = i_bad_all;
+      for (int e = 0; e < BAD_ENTRIES; e++) begin
+        if (i_bad_valid[e] && REGION_W'(i_bad_block[e]) == span[reader].region &&
+            (i_bad_lines[e] & span_lines) != '0) begin
+          poison[reader] = 1'b1;
+        end
+      end
+    end
+  end
+
   assign want[RD_OUT] = out_valid && !meets[RD_OUT] &&
       (32'(out_open) + 32'(out_free_count) < OUT_READS);
   assign want[RD_RQ] = rq_valid && !meets[RD_RQ] &&
@@ -333,6 +362,32 @@ module mly_sbuf_rd
     end
   end
 
+  // Poison flags of open reads, one FIFO per reader of data blocks
+  logic [READERS-1:0] poison_open;
+
+  for (genvar reader = 0; reader < READERS; reader++) begin : g_poison
+    if (reader == RD_OUT || reader == RD_RQ || reader == RD_CMP) begin : g_data
+      /* verilator lint_off PINCONNECTEMPTY */
+      mly_fifo #(
+          .WIDTH(1),
+          .DEPTH((reader == RD_OUT) ? OUT_READS : (reader == RD_RQ) ? RQ_BEATS : CMP_BEATS)
+      ) u_poison (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(load && grant[reader]),
+          .o_ready(),
+          .i_data (poison[reader]),
+          .o_valid(),
+          .i_ready(r_end && beat[reader]),
+          .o_data (poison_open[reader]),
+          .o_count()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end else begin : g_none
+      assign poison_open[reader] = 1'b0;
+    end
+  end
+
   // mly_out: reads open in issue order, answered one registered beat at a time
   /* verilator lint_off UNUSEDSIGNAL */
   out_req_t out_open_head;
@@ -371,7 +426,7 @@ module mly_sbuf_rd
       out_rsp_r.data <= i_r.data;
       out_rsp_r.last <= i_r.last;
       out_rsp_r.tag <= out_open_head.tag;
-      out_err_r <= r_err;
+      out_err_r <= r_err || poison_open[RD_OUT];
     end
   end
 
@@ -419,7 +474,7 @@ module mly_sbuf_rd
     rq_beat = '0;
     rq_beat.op = SB_READ;
     rq_beat.tag = rq_open_head.tag;
-    rq_beat.status = r_err ? SBS_ERR : SBS_OK;
+    rq_beat.status = (r_err || poison_open[RD_RQ]) ? SBS_ERR : SBS_OK;
     rq_beat.block = rq_open_head.block;
     rq_beat.line = rq_open_head.first + line_r[RD_RQ];
     rq_beat.last = i_r.last;
@@ -464,7 +519,7 @@ module mly_sbuf_rd
       .i_rst_n(i_rst_n),
       .i_valid(beat[RD_CMP]),
       .o_ready(),
-      .i_data ({i_r.data, r_err}),
+      .i_data ({i_r.data, r_err || poison_open[RD_CMP]}),
       .o_valid(o_cmp_valid),
       .i_ready(i_cmp_pop),
       .o_data ({o_cmp_data, o_cmp_err}),

@@ -65,7 +65,12 @@ module mly_sbuf_wr
     input  logic                                        i_b_valid,
     output logic                                        o_b_ready,
     input  axi_b_t                                      i_b,
-    output logic                                        o_wr_err
+    output logic                                        o_wr_err,
+    // Failed writes of mly_reasm
+    output logic                                        o_fail_valid,
+    output logic    [        BLOCK_W-1:0]               o_fail_block,
+    output logic    [         LINE_W-1:0]               o_fail_first,
+    output logic    [         LINE_W-1:0]               o_fail_last
 );
 
   localparam int unsigned PTR_W = $clog2(ENTRIES);
@@ -314,6 +319,10 @@ module mly_sbuf_wr
   assign o_spill_done = b_fire && oldest.src == SRC_STACK;
   assign o_spill_err = b_err;
   assign o_wr_err = b_fire && b_err;
+  assign o_fail_valid = b_fire && b_err && to_rq;
+  assign o_fail_block = BLOCK_W'(oldest.region);
+  assign o_fail_first = oldest.first;
+  assign o_fail_last = oldest.last;
 
   sb_rsp_t rsp;
 

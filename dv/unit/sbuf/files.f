@@ -11,5 +11,6 @@ rtl/mly_sbuf_wr.sv
 rtl/mly_sbuf_rd.sv
 rtl/mly_sbuf_cmp.sv
 rtl/mly_sbuf_evict.sv
+rtl/mly_sbuf_bad.sv
 rtl/mly_sbuf.sv
 dv/unit/sbuf/tb_sbuf_mem.sv

@@ -191,6 +191,8 @@ module tb_sbuf;
   logic [DATA_W-1:0] exp_data[LINES];
   logic [KEEP_W-1:0] exp_known[LINES];
   int unsigned err_gen[LINES];
+  // Lines whose last write failed since their block was handed out
+  bit bad_line[LINES];
 
   // Ownership as the testbench sees it
   bit owned[NB+1];
@@ -232,6 +234,8 @@ module tb_sbuf;
     logic [KEEP_W-1:0] known[4];
     int unsigned gen[4];
     bit free;
+    bit may_err;
+    bit must_err;
   } read_t;
   read_t rd_q [$];
   read_t out_q[$];
@@ -246,6 +250,8 @@ module tb_sbuf;
     int unsigned gen[4];
     int unsigned lines[4];
     int unsigned nlines;
+    bit may_err;
+    bit must_err;
   } cmp_t;
   cmp_t cmp_q[$];
 
@@ -384,13 +390,25 @@ module tb_sbuf;
     rq_q.push_back(q);
   endtask
 
+  // A read may fail only under error injection, behind a write that may still fail, or over a
+  // line whose write failed
+  function automatic bit may_fail(int unsigned block, int unsigned first, int unsigned last);
+    if (u_mem.rd_err_permille != 0 || staged[block] != 0 || at_port[block] != 0) return 1;
+    for (int unsigned k = first; k <= last; k++) begin
+      if (bad_line[block*LINES_PER_BLOCK+k]) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic read_t snapshot(int unsigned block, int unsigned first, int unsigned count);
     read_t e;
     e.block = block;
     e.first = first;
     e.count = count;
-    e.got   = 0;
-    e.free  = 0;
+    e.got = 0;
+    e.free = 0;
+    e.may_err = may_fail(block, first, first + count);
+    e.must_err = 0;
     for (int k = 0; k <= int'(count); k++) begin
       int unsigned line = block * LINES_PER_BLOCK + first + k;
       e.data[k]  = exp_data[line];
@@ -426,6 +444,8 @@ module tb_sbuf;
     c.first = 0;
     c.last = 0;
     c.nlines = (offset + len - 1) / 64 - offset / 64 + 1;
+    c.may_err = may_fail(block, offset / 64, (offset + len - 1) / 64);
+    c.must_err = 0;
     for (int k = 0; k < int'(c.nlines); k++) begin
       c.lines[k] = block * LINES_PER_BLOCK + offset / 64 + k;
       c.gen[k]   = err_gen[c.lines[k]];
@@ -534,6 +554,7 @@ module tb_sbuf;
             automatic int unsigned line = int'(a.addr >> 6) + k;
             err_gen[line]++;
             exp_known[line] = '0;
+            bad_line[line]  = 1;
           end
         end
       end
@@ -622,7 +643,10 @@ module tb_sbuf;
           flow_of[blk] = op.flow;
           flow_held[op.flow]++;
           prefix_count[index]++;
-          for (int k = 0; k < LINES_PER_BLOCK; k++) exp_known[blk*LINES_PER_BLOCK+k] = '0;
+          for (int k = 0; k < LINES_PER_BLOCK; k++) begin
+            exp_known[blk*LINES_PER_BLOCK+k] = '0;
+            bad_line[blk*LINES_PER_BLOCK+k]  = 0;
+          end
           if (op.record) begin
             ring_model.push_back(owner_of(op.flow));
             if (ring_model.size() > RING && evict_strict) void'(ring_model.pop_front());
@@ -640,6 +664,7 @@ module tb_sbuf;
         if (int'(a.line) != rd_q[0].first + k) fail("read answer of the wrong line");
         if (a.status == SBS_ERR) seen_rd_err++;
         else check_line(a.data, rd_q[0], k, "read");
+        check_err(a.status == SBS_ERR, rd_q[0], "read");
         rd_q[0].got++;
         if (a.last != (rd_q[0].got == rd_q[0].count + 1)) fail("read last wrong");
         if (a.last) begin
@@ -666,6 +691,12 @@ module tb_sbuf;
         end
         c = cmp_q.pop_front();
         reading[c.block]--;
+        if (a.status == SBS_ERR && !c.may_err && !c.must_err) begin
+          fail($sformatf("compare of block %0d failed without cause", c.block));
+        end
+        if (a.status != SBS_ERR && c.must_err) begin
+          fail($sformatf("compare of block %0d over a failed write answered", c.block));
+        end
         for (int k = 0; k < int'(c.nlines); k++) if (err_gen[c.lines[k]] != c.gen[k]) stale = 1;
         if (a.differ) seen_differ++;
         if (a.status == SBS_OK && c.predictable && !stale) begin
@@ -715,6 +746,15 @@ module tb_sbuf;
     end
   endfunction
 
+  function automatic void check_err(bit err, read_t e, string who);
+    if (err && !e.may_err && !e.must_err) begin
+      fail($sformatf("%s of block %0d failed without cause", who, e.block));
+    end
+    if (!err && e.must_err) begin
+      fail($sformatf("%s of block %0d over a failed write returned data", who, e.block));
+    end
+  endfunction
+
   task automatic handle_out(ps_rd_rsp_t a, logic err);
     int unsigned k;
     if (out_q.size() == 0) begin
@@ -723,6 +763,7 @@ module tb_sbuf;
     end
     k = out_q[0].got;
     if (!err) check_line(a.data, out_q[0], k, "out read");
+    check_err(err, out_q[0], "out read");
     out_q[0].got++;
     if (a.last != (out_q[0].got == out_q[0].count + 1)) fail("out read last wrong");
     if (a.last) begin
@@ -896,6 +937,37 @@ module tb_sbuf;
     u_mem.wr_lat_max = 120;
     u_mem.rd_lat_min = 2;
     u_mem.rd_lat_max = 30;
+    free_all();
+    wait_idle();
+  endtask
+
+  // A copy that fails after its bytes were released: a read, a compare and the mly_out read of
+  // its lines all fail, and the block comes back to its next owner without the mark
+  task automatic case_failed_copy();
+    u_mem.wr_lat_min = 60;
+    u_mem.wr_lat_max = 200;
+    for (int round = 0; round < 8; round++) begin
+      int blk;
+      int unsigned len = 1 + $urandom % 255;
+      int unsigned offset = $urandom % (257 - len);
+      alloc(round % FLOWS, 0);
+      wait_idle();
+      blk = pick_owned(1);
+      u_mem.fail_writes = 1;
+      write_ps(blk, offset, len, 3 + round, 40);
+      read_lines(blk, offset / 64, (offset + len - 1) / 64 - offset / 64);
+      rd_q[$].must_err = 1;
+      compare(blk, offset, len, 3 + round, 40);
+      cmp_q[$].must_err = 1;
+      wait_reads(blk);
+      wait_rq_empty();
+      free_block(blk, 1);
+      out_read(blk, offset / 64, (offset + len - 1) / 64 - offset / 64 + 1, 1);
+      out_q[$].must_err = 1;
+      wait_idle();
+    end
+    u_mem.wr_lat_min = 20;
+    u_mem.wr_lat_max = 120;
     free_all();
     wait_idle();
   endtask
@@ -1110,6 +1182,7 @@ module tb_sbuf;
     for (int i = 0; i < LINES; i++) begin
       exp_known[i] = '0;
       err_gen[i]   = 0;
+      bad_line[i]  = 0;
     end
     reset_model();
     rq_valid  = 1'b0;
@@ -1120,6 +1193,8 @@ module tb_sbuf;
     $display("first-cycle allocation done, errors %0d", errors);
     case_read_after_write();
     $display("read after write done, errors %0d, early reads %0d", errors, u_mem.early_reads);
+    case_failed_copy();
+    $display("failed copy done, errors %0d", errors);
     case_quota();
     $display("quotas done, errors %0d", errors);
     case_pool_edges();

@@ -45,6 +45,8 @@ module tb_sbuf_mem
   int unsigned rd_lat_max = 30;
   int unsigned rd_err_permille = 0;
   int unsigned wr_err_permille = 0;
+  // The next writes of block lines fail, whatever the rate
+  int unsigned fail_writes = 0;
   int unsigned ready_percent = 80;
   bit err_all_reads = 0;
 
@@ -118,6 +120,10 @@ module tb_sbuf_mem
         b.beats = int'(i_aw.len) + 1;
         b.got   = 0;
         b.err   = ($urandom % 1000) < wr_err_permille;
+        if (fail_writes != 0 && i_aw.addr < 34'h2_0000_0000) begin
+          b.err = 1'b1;
+          fail_writes--;
+        end
         w_open.push_back(b);
         if (i_aw.addr >= 34'h3_0000_0000) stack_writes++;
         else if (i_aw.addr >= 34'h2_0000_0000) ring_writes++;
