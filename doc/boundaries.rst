@@ -323,10 +323,18 @@ through mly_sbuf with the same shape of request:
      - sbuf to out
      - the beat was answered with an error and its bytes are not the block's
 
-mly_out sends a segment read only when its buffer has room for the whole answer. It sets
-``o_sb_req_free`` on the read that ends an ``OSRC_SEGMENT`` record carrying ``free_frame``, so a block
-is returned to the pool only after its last read. A record whose read had an error must not deliver
-those bytes, and is sent as a gap record of the same offset and length.
+For an ``OSRC_SEGMENT`` record, ``block`` names the block and ``byte_offset`` the first byte inside
+it, and the record must end inside the block, so mly_out reads it in one request. ``free_frame`` on
+such a record returns the block instead of a packet-store frame, and the record must then carry at
+least one byte, because a record without a read cannot return a block. mly_out sets
+``o_sb_req_free`` on that record's read, and mly_sbuf puts the block back into the pool once the
+read is answered.
+
+mly_out sends a segment read only when its buffer has room for the whole answer, and starts the
+record only once every beat of it has arrived, so an error is known before the header goes out. A
+record with an error on any beat goes out as a one-beat gap record with the same header apart from
+``rtype``, its beats are dropped, and the beats charged for it beyond the one sent go back to the
+queue's credit. Its block is freed as usual.
 
 Out-of-order path to segment buffer (mly_reasm to mly_sbuf)
 -----------------------------------------------------------
@@ -384,6 +392,8 @@ is answered.
 
 A read returns every write to its lines whose request was accepted before it, and two writes of one
 line are applied in the order their requests were accepted. A compare reads the block like a read.
+A read or compare that covers a line whose write answered ``SBS_ERR`` is answered with ``SBS_ERR``
+on every line, and so is a mly_out read of such a line, until the block has gone back to the pool.
 mly_reasm never writes or frees a block while one of its own reads or compares of that block is
 unanswered, and never writes a block after freeing it.
 
@@ -392,11 +402,13 @@ Segment buffer to context manager (eviction)
 
 ``o_evict_valid``, ``i_evict_ready``, ``o_evict`` (``icmd_t``). While fewer than ``cfg.low_water``
 blocks are free, mly_sbuf takes the oldest entry of its eviction list and sends a command with
-``op = CMD_EVICT``, ``src = CSRC_SBUF``, ``tag = 0``, the owner's key, and ``loc_valid`` with the
-owner's bucket and way. It joins the host commands in front of mly_key, which takes one command
-stream. The command reaches the flow's current context like any other, and the engine passes it to
-mly_reasm, which abandons the flow's holes as gap records and frees or hands off its blocks. A command
-whose flow no longer holds buffered data, or no longer exists, does nothing and sends no event.
+``op = CMD_EVICT``, ``src = CSRC_SBUF``, ``tag = 0``, the owner's key, ``loc_valid`` with the
+owner's bucket and way, and ``ts`` set to the block's time (``i_now_ts``) when the entry was read
+back. It is the second internal command source of mly_host, after the age walk, so it joins the
+host commands in front of mly_key, which takes one command stream. The command reaches the flow's
+current context like any other, and the engine passes it to mly_reasm, which abandons the flow's
+holes as gap records and frees or hands off its blocks. A command whose flow no longer holds
+buffered data, or no longer exists, does nothing and sends no event.
 
 Segment buffer to registers (mly_sbuf to mly_csr)
 -------------------------------------------------

@@ -1018,8 +1018,8 @@ Occupancy
    * - 0x0C4
      - ``FREE_BLOCKS``
      - ro
-     - 0
-     - ``[19:0]`` free segment-memory blocks
+     - 1,048,575
+     - ``[19:0]`` free segment-memory blocks, counted live (every block is free after reset)
 
 Counters
 ~~~~~~~~
@@ -1758,12 +1758,15 @@ Segment-port errors
      - outcome
      - counter
    * - read of a block for an output record
-     - the record's bytes are not delivered, it goes out as a gap record of the same offset and
-       length, and the block is freed after the read
+     - the record's bytes are not delivered. It goes out as a gap record (one beat, ``tkeep``
+       zero) with the data record's flow ID, direction, offset, length, timestamp and flags, in
+       the data record's place in its queue, and the block is freed after the read
      - ``CNT_SEG_RD_ERR``
    * - read or compare for the out-of-order path, write of a data block, an index block or a
        reassembly record
-     - answered with an error to the out-of-order path (see *Out-of-order segments*)
+     - answered with an error to the out-of-order path (see *Out-of-order segments*). Every
+       later read of the lines that a failed write covered, an output read included, fails as
+       well until the block is freed. Such a read is not counted
      - ``CNT_SEG_RD_ERR``, ``CNT_SEG_WR_ERR``
    * - refill of the free stack
      - the numbers stay in the stack and the refill is tried again 1,024 cycles later
