@@ -44,6 +44,16 @@ package mly_model_pkg;
   );
   import "DPI-C" function void mly_dpi_age(input longint unsigned ts);
   import "DPI-C" function void mly_dpi_read_error();
+  import "DPI-C" function void mly_dpi_read_error_ports(input int ports);
+  import "DPI-C" function void mly_dpi_write_fault(input int ports);
+  import "DPI-C" function void mly_dpi_queue_skip(
+    input int queue_index,
+    input int unsigned bytes
+  );
+  import "DPI-C" function longint unsigned mly_dpi_queue_skipped(input int queue_index);
+  import "DPI-C" function int mly_dpi_gap_seen(input int unsigned flow_id);
+  import "DPI-C" function int mly_dpi_bad_full();
+  import "DPI-C" function int unsigned mly_dpi_free_blocks();
   import "DPI-C" function int unsigned mly_dpi_last_flow_id();
   import "DPI-C" function void mly_dpi_ho_sweep(input longint unsigned ts);
   import "DPI-C" function int unsigned mly_dpi_ho_occupancy();

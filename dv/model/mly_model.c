@@ -15,6 +15,7 @@ typedef struct {
   uint64_t start;
   uint64_t stop;
   uint8_t *bytes;
+  uint64_t *stamps;
   int conflict;
 } range_t;
 
@@ -27,6 +28,7 @@ typedef struct {
   int window_seen;
   unsigned wscale;
   uint32_t hi_ack;
+  int acked;
   int fin;
   int fin_buffered;
   uint64_t fin_off;
@@ -57,6 +59,9 @@ typedef struct {
   unsigned cache_set;
   int host_only;
   uint32_t h2;
+  uint32_t id;
+  int rrec_dir;
+  unsigned charged[2];
   dir_t dirs[2];
 } flow_t;
 
@@ -75,8 +80,17 @@ typedef struct {
 
 typedef struct {
   flow_t *f;
-  uint64_t used;
 } cache_way_t;
+
+/* Bucket with a table place whose last write failed */
+typedef struct {
+  uint32_t bucket;
+  unsigned ways;
+} bad_place_t;
+
+#define MLY_BAD_BUCKETS 16
+#define MLY_SEG_BLOCKS 1048575u
+#define MLY_PREFIX_COUNTERS 1024
 
 typedef struct {
   int queue;
@@ -102,8 +116,17 @@ typedef struct {
   size_t evt_cursor;
   uint32_t last_flow_id;
   cache_way_t cache[MLY_CACHE_SETS][MLY_CACHE_WAYS];
-  uint64_t cache_clock;
+  unsigned cache_next[MLY_CACHE_SETS];
   uint64_t now_ts;
+  bad_place_t bad[MLY_BAD_BUCKETS];
+  int bad_count;
+  uint8_t bad_sets[MLY_CACHE_SETS];
+  int bad_full;
+  unsigned read_fault_ports;
+  unsigned write_fault_ports;
+  uint64_t queue_skipped[MLY_NUM_QUEUES];
+  uint32_t blocks_used;
+  uint32_t prefix_blocks[MLY_PREFIX_COUNTERS];
 } model_t;
 
 /* Two instances, so a behavioural stand-in of the block can run beside the reference */
@@ -486,7 +509,19 @@ static void flow_start(fref_t *fr, int rdir, uint64_t ts) {
   emit_flow(fr, MLY_REC_DATA, rdir, 0, 0, ts, MLY_FLAG_FLOW_START, NULL, 0);
 }
 
-static void anomaly(flow_t *f, int bit) { f->anomalies |= 1u << bit; }
+/* The first raise of a flag sends an anomaly event. The write-error flag is only reported in the
+   flow-end event of its flow. */
+static void anomaly(flow_t *f, int bit) {
+  mly_event_t e;
+  if (f->anomalies >> bit & 1) return;
+  f->anomalies |= 1u << bit;
+  if (bit == MLY_ANOM_WRITE_ERR) return;
+  memset(&e, 0, sizeof(e));
+  e.etype = MLY_EVT_ANOMALY;
+  e.flow_id = f->id;
+  e.anomalies = 1u << bit;
+  post_event(&e);
+}
 
 /* Data records of one direction, with the bypass limit applied */
 static void deliver(fref_t *fr, int rdir, uint64_t offset, const uint8_t *bytes, uint32_t len, uint64_t ts,
@@ -513,17 +548,19 @@ static void deliver(fref_t *fr, int rdir, uint64_t offset, const uint8_t *bytes,
 static void gap(fref_t *fr, int rdir, uint64_t offset, uint64_t len, uint64_t ts, unsigned extra) {
   flow_t *f = fr->f;
   m.counters[MLY_CNT_GAP_RECORDS]++;
-  anomaly(f, MLY_ANOM_GAP);
   f->dirs[rdir].delivered += len;
   if (f->action == MLY_ACT_DROP || f->action == MLY_ACT_HEADERS) return;
   if (f->action == MLY_ACT_BYPASS && f->dirs[rdir].delivered - len >= f->byte_limit) return;
+  anomaly(f, MLY_ANOM_GAP);
   emit_flow(fr, MLY_REC_GAP, rdir, offset, (uint32_t)len, ts, extra, NULL, 0);
 }
 
 /* Out-of-order path */
 static void range_free(range_t *r) {
   free(r->bytes);
+  free(r->stamps);
   r->bytes = NULL;
+  r->stamps = NULL;
 }
 
 static void set_rcv_to(dir_t *d, uint64_t off) {
@@ -531,21 +568,31 @@ static void set_rcv_to(dir_t *d, uint64_t off) {
   d->off_nxt = off;
 }
 
-static void release(fref_t *fr, int rdir, uint64_t ts, unsigned extra) {
+/* A released range leaves as one record per frame that brought its bytes, each with that frame's
+   timestamp */
+static void release(fref_t *fr, int rdir, unsigned extra) {
   dir_t *d = &fr->f->dirs[rdir];
   while (d->nranges && d->ranges[0].start == d->off_nxt) {
     range_t r = d->ranges[0];
     unsigned flags = extra;
+    uint64_t from = r.start;
     memmove(&d->ranges[0], &d->ranges[1], (size_t)(d->nranges - 1) * sizeof(range_t));
     d->nranges--;
     set_rcv_to(d, r.stop);
-    if (d->fin_buffered && d->fin_off == d->off_nxt) {
-      d->fin = 1;
-      d->fin_buffered = 0;
-      flags |= MLY_FLAG_FIN;
-    }
     if (r.conflict) flags |= MLY_FLAG_CONFLICT;
-    deliver(fr, rdir, r.start, r.bytes, (uint32_t)(r.stop - r.start), ts, flags);
+    while (from < r.stop) {
+      uint64_t to = from + 1;
+      unsigned last = 0;
+      while (to < r.stop && r.stamps[to - r.start] == r.stamps[from - r.start]) to++;
+      if (to == r.stop && d->fin_buffered && d->fin_off == d->off_nxt) {
+        d->fin = 1;
+        d->fin_buffered = 0;
+        last = MLY_FLAG_FIN;
+      }
+      deliver(fr, rdir, from, r.bytes + (from - r.start), (uint32_t)(to - from), r.stamps[from - r.start],
+              flags | last);
+      from = to;
+    }
     range_free(&r);
   }
 }
@@ -557,7 +604,7 @@ static void abandon_holes(fref_t *fr, int rdir, uint32_t ack, uint64_t ts) {
     uint64_t to = d->ranges[0].start;
     gap(fr, rdir, from, to - from, ts, 0);
     set_rcv_to(d, to);
-    release(fr, rdir, ts, 0);
+    release(fr, rdir, 0);
   }
 }
 
@@ -568,7 +615,7 @@ static void flush_ranges(fref_t *fr, int rdir, uint64_t ts) {
     uint64_t to = d->ranges[0].start;
     gap(fr, rdir, from, to - from, ts, 0);
     set_rcv_to(d, to);
-    release(fr, rdir, ts, 0);
+    release(fr, rdir, 0);
   }
 }
 
@@ -616,10 +663,60 @@ static unsigned blocks_held(const flow_t *f, int rdir, uint64_t lo, uint64_t hi)
   return blocks ? blocks + 1 : 0;
 }
 
+/* Prefix counter of the sender of a direction: its address cut to the prefix length and hashed
+   with H1_KEY as a key of its own */
+static unsigned prefix_slot(const flow_t *f, int rdir) {
+  mly_key_t k;
+  uint32_t h1;
+  uint32_t h2;
+  int hi = rdir ^ f->init_cdir;
+  const uint8_t *addr = hi ? f->key.addr_hi : f->key.addr_lo;
+  unsigned bits = f->key.ipv6 ? m.cfg.prefix_len_v6 : m.cfg.prefix_len_v4;
+  int first = f->key.ipv6 ? 0 : 12;
+  int i;
+  memset(&k, 0, sizeof(k));
+  k.ipv6 = f->key.ipv6;
+  for (i = 0; i < (f->key.ipv6 ? 16 : 4); i++) {
+    unsigned keep = bits >= 8u * (unsigned)(i + 1) ? 8 : bits > 8u * (unsigned)i ? bits - 8u * (unsigned)i : 0;
+    k.addr_lo[first + i] = (uint8_t)(addr[first + i] & (0xff00u >> keep));
+  }
+  mly_hash_key(&k, m.cfg.h1_key, m.cfg.h2_key, &h1, &h2);
+  return h1 & (MLY_PREFIX_COUNTERS - 1);
+}
+
+/* Brings the free-block count and the prefix counters to the blocks the flow holds now. Blocks of a
+   direction are charged to its sender, and the reassembly record to the sender of the segment that
+   allocated it. */
+static void sync_blocks(flow_t *f) {
+  int x;
+  int any = f->dirs[0].nranges || f->dirs[1].nranges;
+  if (!any) f->rrec_dir = -1;
+  for (x = 0; x < 2; x++) {
+    const dir_t *d = &f->dirs[x];
+    unsigned want = d->nranges ? 1 + slices_of(d, 0, 0) : 0;
+    unsigned slot;
+    if (any && f->rrec_dir == x) want++;
+    if (want == f->charged[x]) continue;
+    slot = prefix_slot(f, x);
+    if (want > f->charged[x]) {
+      m.prefix_blocks[slot] += want - f->charged[x];
+      m.blocks_used += want - f->charged[x];
+    } else {
+      unsigned freed = f->charged[x] - want;
+      m.prefix_blocks[slot] = m.prefix_blocks[slot] > freed ? m.prefix_blocks[slot] - freed : 0;
+      m.blocks_used -= freed;
+    }
+    f->charged[x] = want;
+  }
+}
+
 static void quota_drop(flow_t *f) {
   m.counters[MLY_CNT_QUOTA_DROP]++;
   anomaly(f, MLY_ANOM_QUOTA);
 }
+
+/* Set when the segment being handled reaches the out-of-order path, for CNT_OOO_SEGMENTS */
+static int in_path;
 
 static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *bytes, uint32_t len, int fin,
                         uint64_t ts) {
@@ -632,34 +729,55 @@ static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *byt
   uint64_t lo;
   uint64_t hi;
   uint8_t *buf;
+  uint64_t *stamps;
   int conflict = 0;
   uint64_t diff_first = 0;
   uint64_t diff_last = 0;
 
-  m.counters[MLY_CNT_OOO_SEGMENTS]++;
+  /* Segments settled at once never reach the out-of-order path: one whose bytes were all delivered,
+     and at quota one from the lowest buffered range on */
   if (stop <= d->off_nxt) {
     m.counters[MLY_CNT_RETRANS_TRIM]++;
     return;
   }
-  /* At quota, a segment from the lowest buffered range on is dropped before the out-of-order path.
-     Beyond the hole, a segment must fit in the 64 slices of the window and get every block it needs,
+  if (start > d->off_nxt && m.cfg.quota_flow && blocks_held(f, rdir, 0, 0) >= m.cfg.quota_flow && d->nranges &&
+      start >= d->ranges[0].start) {
+    quota_drop(f);
+    return;
+  }
+  in_path = 1;
+
+  /* Beyond the hole, a segment must fit in the 64 slices of the window and get every block it needs,
      or it keeps none. The hole filler needs no block. */
   if (start > d->off_nxt) {
-    unsigned held = blocks_held(f, rdir, 0, 0);
-    unsigned need = blocks_held(f, rdir, start, stop);
-    if (m.cfg.quota_flow && held >= m.cfg.quota_flow && d->nranges && start >= d->ranges[0].start) {
-      quota_drop(f);
-      return;
-    }
+    unsigned held;
+    unsigned need;
+    unsigned prefix;
+    unsigned i;
+    sync_blocks(f);
+    held = blocks_held(f, rdir, 0, 0);
+    need = blocks_held(f, rdir, start, stop);
+    prefix = m.prefix_blocks[prefix_slot(f, rdir)];
     if (stop > (d->off_nxt & ~(uint64_t)255) + 64 * 256) {
+      m.counters[MLY_CNT_OOO_DROP]++;
       quota_drop(f);
       return;
     }
-    if (m.cfg.quota_flow && need > held && need > m.cfg.quota_flow) {
-      m.counters[MLY_CNT_SEG_FLOW_QUOTA]++;
+
+    /* Allocations one block at a time, each checked against the flow quota, the prefix quota and
+       the free blocks in that order */
+    for (i = 0; held + i < need; i++) {
+      int refused = -1;
+      if (held + i >= m.cfg.quota_flow) refused = MLY_CNT_SEG_FLOW_QUOTA;
+      else if (prefix + i >= m.cfg.quota_prefix) refused = MLY_CNT_SEG_PREFIX_QUOTA;
+      else if (m.blocks_used + i >= MLY_SEG_BLOCKS) refused = MLY_CNT_SEG_ALLOC_FAIL;
+      if (refused < 0) continue;
+      m.counters[refused]++;
+      m.counters[MLY_CNT_OOO_DROP]++;
       quota_drop(f);
       return;
     }
+    if (f->rrec_dir < 0) f->rrec_dir = rdir;
   }
   if (start < d->off_nxt) {
     bytes += d->off_nxt - start;
@@ -679,11 +797,14 @@ static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *byt
     if (d->ranges[i].stop < start || d->ranges[i].start > stop) count++;
   if (count + 1 > MLY_MAX_RANGES) {
     m.counters[MLY_CNT_RANGE_DROP]++;
+    m.counters[MLY_CNT_OOO_DROP]++;
     return;
   }
 
   buf = (uint8_t *)malloc((size_t)(hi - lo));
+  stamps = (uint64_t *)malloc((size_t)(hi - lo) * sizeof(uint64_t));
   memcpy(buf + (start - lo), bytes, len);
+  for (i = 0; i < (int)len; i++) stamps[start - lo + (uint64_t)i] = ts;
   count = 0;
   for (i = 0; i < d->nranges; i++) {
     range_t *r = &d->ranges[i];
@@ -700,9 +821,13 @@ static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *byt
           diff_last = p;
           conflict = 1;
         }
-        if (!m.cfg.overlap_last_wins) buf[p - lo] = old;
+        if (!m.cfg.overlap_last_wins) {
+          buf[p - lo] = old;
+          stamps[p - lo] = r->stamps[p - r->start];
+        }
       } else {
         buf[p - lo] = old;
+        stamps[p - lo] = r->stamps[p - r->start];
       }
     }
     if (r->conflict) conflict |= 2;
@@ -716,6 +841,7 @@ static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *byt
     nr.start = lo;
     nr.stop = hi;
     nr.bytes = buf;
+    nr.stamps = stamps;
     nr.conflict = conflict != 0;
     while (pos < count && merged[pos].start < lo) pos++;
     memmove(&merged[pos + 1], &merged[pos], (size_t)(count - pos) * sizeof(range_t));
@@ -742,7 +868,10 @@ static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *byt
     d->fin_buffered = 1;
     d->fin_off = stop;
   }
-  release(fr, rdir, ts, 0);
+  release(fr, rdir, 0);
+
+  /* A hole that opens below what the other side has acknowledged already is abandoned at once */
+  if (d->acked) abandon_holes(fr, rdir, d->hi_ack, ts);
 }
 
 /* Flow table */
@@ -751,9 +880,8 @@ static flow_t *bucket_ways(uint32_t bucket) {
   return m.buckets[bucket];
 }
 
-/* Context cache: four flows per set, the set being the bucket modulo 1,024. The specification does
-   not name the victim of a fill, so we take the least recently used flow. With at most 1,024 buckets
-   a set never holds flows of two buckets, and no choice arises. */
+/* Context cache: four flows per set, the set being the bucket modulo 1,024. A fill takes the lowest
+   free line, or else the set's next line in round-robin order. */
 static void cache_drop(flow_t *f) {
   int i;
   if (!f->cached) return;
@@ -767,22 +895,15 @@ static void cache_touch(flow_t *f, uint32_t bucket) {
   cache_way_t *ways = m.cache[set];
   int slot = -1;
   int i;
-  m.cache_clock++;
-  if (f->cached) {
-    for (i = 0; i < MLY_CACHE_WAYS; i++)
-      if (ways[i].f == f) ways[i].used = m.cache_clock;
-    return;
-  }
+  if (f->cached) return;
   for (i = 0; i < MLY_CACHE_WAYS && slot < 0; i++)
     if (!ways[i].f) slot = i;
   if (slot < 0) {
-    slot = 0;
-    for (i = 1; i < MLY_CACHE_WAYS; i++)
-      if (ways[i].used < ways[slot].used) slot = i;
+    slot = (int)m.cache_next[set];
+    m.cache_next[set] = (m.cache_next[set] + 1) % MLY_CACHE_WAYS;
     ways[slot].f->cached = 0;
   }
   ways[slot].f = f;
-  ways[slot].used = m.cache_clock;
   f->cached = 1;
   f->cache_set = set;
 }
@@ -791,8 +912,11 @@ static void clear_flow(flow_t *f) {
   int rdir;
   int i;
   cache_drop(f);
-  for (rdir = 0; rdir < 2; rdir++)
+  for (rdir = 0; rdir < 2; rdir++) {
     for (i = 0; i < f->dirs[rdir].nranges; i++) range_free(&f->dirs[rdir].ranges[i]);
+    f->dirs[rdir].nranges = 0;
+  }
+  if (f->valid) sync_blocks(f);
   {
     uint8_t gen = f->gen;
     memset(f, 0, sizeof(*f));
@@ -815,6 +939,11 @@ void mly_model_table_init(void) {
     free(m.buckets);
   }
   memset(m.cache, 0, sizeof(m.cache));
+  memset(m.cache_next, 0, sizeof(m.cache_next));
+  memset(m.bad, 0, sizeof(m.bad));
+  m.bad_count = 0;
+  memset(m.bad_sets, 0, sizeof(m.bad_sets));
+  m.bad_full = 0;
   m.buckets_log2 = m.cfg.table_log2;
   m.buckets = (flow_t **)calloc((size_t)1 << m.buckets_log2, sizeof(flow_t *));
 }
@@ -857,6 +986,7 @@ static int lookup(const mly_key_t *k, uint32_t h1, fref_t *fr) {
   flow_t *ways = bucket_ways(bucket);
   int w;
   for (w = 0; w < 4; w++) {
+    if (m.bad_sets[bucket % MLY_CACHE_SETS] && !ways[w].cached) continue;
     if (ways[w].valid && key_eq(&ways[w].key, k)) {
       fr->f = &ways[w];
       fr->id = flow_id_of(bucket, (unsigned)w, ways[w].gen);
@@ -867,6 +997,52 @@ static int lookup(const mly_key_t *k, uint32_t h1, fref_t *fr) {
 }
 
 static int is_closed(const flow_t *f) { return f->state == ST_CLOSED || f->state == ST_RESET; }
+
+/* Memory-error event of a table operation: status[1:0] port, [2] write, [3] no room for the bad place */
+static void mem_error_event(uint32_t flow_id, unsigned status) {
+  mly_event_t e;
+  memset(&e, 0, sizeof(e));
+  e.etype = MLY_EVT_MEM_ERROR;
+  e.flow_id = flow_id;
+  e.status = status;
+  post_event(&e);
+}
+
+/* A failed table write holds its place as bad. Sixteen buckets can hold bad places; a failure in a
+   seventeenth takes every bucket of its cache set out of use until table initialization. Returns the
+   status bit for a failure that found no room. */
+static unsigned bad_place(uint32_t bucket, unsigned way) {
+  int i;
+  for (i = 0; i < m.bad_count; i++) {
+    if (m.bad[i].bucket == bucket) {
+      m.bad[i].ways |= 1u << way;
+      return 0;
+    }
+  }
+  if (m.bad_count < MLY_BAD_BUCKETS) {
+    m.bad[m.bad_count].bucket = bucket;
+    m.bad[m.bad_count].ways = 1u << way;
+    m.bad_count++;
+    return 0;
+  }
+  m.counters[MLY_CNT_BAD_PLACE_FULL]++;
+  m.bad_sets[bucket % MLY_CACHE_SETS] = 1;
+  m.bad_full = 1;
+  return 8;
+}
+
+static void place_written(uint32_t bucket, unsigned way) {
+  int i;
+  for (i = 0; i < m.bad_count; i++) {
+    if (m.bad[i].bucket != bucket) continue;
+    m.bad[i].ways &= ~(1u << way);
+    if (!m.bad[i].ways) {
+      m.bad[i] = m.bad[m.bad_count - 1];
+      m.bad_count--;
+    }
+    return;
+  }
+}
 
 /* Insert: home way, its pair partner, then the lower free way of the other pair, else replace */
 static int insert(const mly_key_t *k, uint32_t h1, uint32_t h2, uint64_t ts, fref_t *fr) {
@@ -880,6 +1056,10 @@ static int insert(const mly_key_t *k, uint32_t h1, uint32_t h2, uint64_t ts, fre
   order[1] = home ^ 1;
   order[2] = (home ^ 2) & 2;
   order[3] = ((home ^ 2) & 2) | 1;
+  if (m.bad_sets[bucket % MLY_CACHE_SETS]) {
+    m.counters[MLY_CNT_TAB_INSERT_FAIL]++;
+    return 0;
+  }
   for (i = 0; i < 4 && way < 0; i++)
     if (!ways[order[i]].valid) way = (int)order[i];
   if (way < 0) {
@@ -923,11 +1103,21 @@ static int insert(const mly_key_t *k, uint32_t h1, uint32_t h2, uint64_t ts, fre
     f->first_seen = rtime(ts);
     f->last_seen = rtime(ts);
     f->start_pending = 1;
+    f->id = flow_id_of(bucket, (unsigned)way, gen);
     cache_touch(f, bucket);
     fr->f = f;
-    fr->id = flow_id_of(bucket, (unsigned)way, gen);
+    fr->id = f->id;
   }
   m.counters[MLY_CNT_TAB_INSERT]++;
+
+  /* The new record's write; a flow whose write failed goes on from its on-chip context */
+  if (m.write_fault_ports >> (way >> 1) & 1) {
+    unsigned full = bad_place(bucket, (unsigned)way);
+    m.counters[MLY_CNT_MEM_WR_ERR]++;
+    mem_error_event(fr->id, (unsigned)(way >> 1) | 4 | full);
+  } else {
+    place_written(bucket, (unsigned)way);
+  }
   return 1;
 }
 
@@ -1105,12 +1295,16 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
     return;
   }
 
-  /* Window from this side, acknowledgment when ACK is set */
+  /* Window from this side, acknowledgment when ACK is set. A segment whose acknowledgment may
+     abandon holes of the other direction reaches the out-of-order path for it. */
   r->window = desc->window;
   r->window_seen = 1;
+  in_path = 0;
   if (desc->tcp_flags & MLY_TCP_ACK) {
+    if (m.cfg.reasm_model && r->nranges) in_path = 1;
     if (!r->started) start_dir(r, desc->ack);
-    r->hi_ack = desc->ack;
+    if (!r->acked || SEQ_LT(r->hi_ack, desc->ack)) r->hi_ack = desc->ack;
+    r->acked = 1;
     abandon_holes(fr, rdir ^ 1, desc->ack, ts);
   }
 
@@ -1142,6 +1336,7 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
       m.counters[MLY_CNT_OOO_DROP]++;
     }
   } else if (fin && !d->fin) {
+    if (m.cfg.reasm_model && d->nranges) in_path = 1;
     if (desc->seq == d->rcv_nxt && d->nranges == 0) {
       d->fin = 1;
       fin_ok = 1;
@@ -1155,6 +1350,7 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
     m.counters[MLY_CNT_OOW_FIN]++;
     anomaly(f, MLY_ANOM_OOW_FIN);
   }
+  if (in_path) m.counters[MLY_CNT_OOO_SEGMENTS]++;
   if (f->dirs[0].fin && f->dirs[1].fin) f->state = ST_CLOSED;
   else if (f->dirs[0].fin || f->dirs[1].fin) f->state = ST_HALF_CLOSED;
 }
@@ -1189,10 +1385,31 @@ static void pickup_start(flow_t *f, int cdir, const mly_desc_t *desc) {
   if (desc->tcp_flags & MLY_TCP_ACK) start_dir(&f->dirs[1], desc->ack);
 }
 
-/* The table read of the next frame's lookup fails: its packet is dropped and no context is built */
-static int read_error_pending;
+/* The table reads of the next frame's lookup fail on the ports of the mask: when the lookup reads a
+   way there, its packet is dropped and no context is built */
+static unsigned read_error_ports;
 
-void mly_model_read_error(void) { read_error_pending = 1; }
+void mly_model_read_error(void) { read_error_ports = 3; }
+
+void mly_model_read_error_ports(unsigned ports) { read_error_ports = ports & 3; }
+
+/* Insert writes fail on the ports of the mask until it is cleared */
+void mly_model_write_fault(unsigned ports) { m.write_fault_ports = ports & 3; }
+
+/* Lowest failing port among those a lookup reads, or -1. The lookup reads the home way, the other
+   way of the home pair when the pair holds a displaced flow, and the other pair when that does. */
+static int lookup_failed_port(uint32_t h1, uint32_t h2) {
+  uint32_t bucket = h1 & (((uint32_t)1 << m.buckets_log2) - 1);
+  flow_t *ways = bucket_ways(bucket);
+  unsigned home = h2 & 3;
+  unsigned read = 1u << (home >> 1);
+  int w;
+  for (w = 0; w < 4; w++)
+    if (ways[w].valid && (ways[w].h2 & 3) != (unsigned)w && (unsigned)(w >> 1) != (home >> 1)) read |= 1u << (w >> 1);
+  read &= read_error_ports;
+  if (!read) return -1;
+  return (read & 1) ? 0 : 1;
+}
 
 /* Flow ID of a key in the table, 0 when absent */
 uint32_t mly_model_flow_of(const mly_key_t *key) {
@@ -1212,6 +1429,7 @@ uint32_t mly_model_write_error(const mly_key_t *key) {
   mly_model_hash(key, &h1, &h2);
   if (!lookup(key, h1, &fr)) return 0;
   m.counters[MLY_CNT_MEM_WR_ERR]++;
+  mem_error_event(fr.id, ((fr.id >> 9) & 1) | 4 | bad_place(fr.id >> 10, (fr.id >> 8) & 3));
   anomaly(fr.f, MLY_ANOM_WRITE_ERR);
   end_flow(&fr, MLY_END_WRITE_ERR, 0);
   return fr.id;
@@ -1290,11 +1508,16 @@ static void frame_body(int port, uint64_t ts, unsigned status, const uint8_t *by
     return;
   }
 
-  if (read_error_pending) {
-    read_error_pending = 0;
-    m.counters[MLY_CNT_MEM_RD_ERR]++;
-    m.counters[MLY_CNT_PARKED_DROP]++;
-    return;
+  if (read_error_ports) {
+    int failed = lookup_failed_port(h1, h2);
+    read_error_ports = 0;
+    if (failed >= 0) {
+      uint32_t bucket = h1 & (((uint32_t)1 << m.buckets_log2) - 1);
+      m.counters[MLY_CNT_MEM_RD_ERR]++;
+      m.counters[MLY_CNT_PARKED_DROP]++;
+      mem_error_event(flow_id_of(bucket, h2 & 3, 0), (unsigned)failed);
+      return;
+    }
   }
 
   {
@@ -1331,8 +1554,10 @@ static void frame_body(int port, uint64_t ts, unsigned status, const uint8_t *by
           fr.f->last_seen = now;
           fr.f->start_pending = 1;
           fr.id = flow_id_of(bucket, way, gen);
-          /* the new flow takes the old one's place without a table insert and carries the mark */
-          fr.f->anomalies |= 1u << MLY_ANOM_REUSED;
+          fr.f->id = fr.id;
+          /* The new flow takes the old one's place without a table insert and starts with the mark,
+             which is its first raise */
+          anomaly(fr.f, MLY_ANOM_REUSED);
         } else if (!insert(&key, h1, h2, ts, &fr)) {
           untracked(bytes, len, ts, h2);
           return;
@@ -1362,6 +1587,7 @@ static void frame_body(int port, uint64_t ts, unsigned status, const uint8_t *by
   cache_touch(fr.f, fr.id >> 10);
   m.last_flow_id = fr.id;
   tcp_segment(&fr, cdir, &desc, bytes, ts);
+  if (fr.f->valid) sync_blocks(fr.f);
 }
 
 /* Host commands */
@@ -1513,8 +1739,9 @@ void mly_model_age(uint64_t ts) {
           m.counters[MLY_CNT_HOLE_EXPIRED]++;
           gap(&fr, rdir, d->off_nxt, to - d->off_nxt, ts, 0);
           set_rcv_to(d, to);
-          release(&fr, rdir, ts, 0);
+          release(&fr, rdir, 0);
           d->hole_since = now;
+          sync_blocks(f);
         }
       if (is_closed(f) && timed_out(now, f->last_seen, m.cfg.closed_timeout)) end_flow(&fr, MLY_END_FIN, ts);
       else if (timed_out(now, f->last_seen, m.cfg.idle_timeout)) end_flow(&fr, MLY_END_IDLE, ts);
@@ -1531,6 +1758,7 @@ void mly_model_cache_forget(void) {
     for (w = 0; w < 4; w++) m.buckets[b][w].cached = 0;
   }
   memset(m.cache, 0, sizeof(m.cache));
+  memset(m.cache_next, 0, sizeof(m.cache_next));
 }
 
 /* Expected records and events */
@@ -1567,6 +1795,28 @@ uint64_t mly_model_counter(int index) { return index >= 0 && index < MLY_NUM_COU
 
 uint32_t mly_model_last_flow_id(void) { return m.last_flow_id; }
 
+/* Records the block skipped at a full queue, which the model cannot time. The testbench names the
+   data bytes of each skipped record, and a gap it saw raises the flow's gap-sent flag: 1 when that
+   is the flag's first raise, 0 when it was raised before, -1 when the flow has ended. */
+void mly_model_queue_skip(int queue, uint32_t bytes) { m.queue_skipped[queue & 15] += bytes; }
+
+uint64_t mly_model_queue_skipped(int queue) { return m.queue_skipped[queue & 15]; }
+
+int mly_model_gap_seen(uint32_t flow_id) {
+  uint32_t bucket = flow_id >> 10;
+  flow_t *f;
+  if (!m.buckets || bucket >> m.buckets_log2 || !m.buckets[bucket]) return -1;
+  f = &m.buckets[bucket][(flow_id >> 8) & 3];
+  if (!f->valid || f->id != flow_id) return -1;
+  if (f->anomalies >> MLY_ANOM_GAP & 1) return 0;
+  anomaly(f, MLY_ANOM_GAP);
+  return 1;
+}
+
+int mly_model_bad_full(void) { return m.bad_full; }
+
+uint32_t mly_model_free_blocks(void) { return MLY_SEG_BLOCKS - m.blocks_used; }
+
 mly_cfg_t *mly_model_cfg(void) { return &m.cfg; }
 
 static void drop_outputs(void) {
@@ -1577,6 +1827,7 @@ static void drop_outputs(void) {
   memset(m.queue_cursor, 0, sizeof(m.queue_cursor));
   m.evt_count = 0;
   m.evt_cursor = 0;
+  memset(m.queue_skipped, 0, sizeof(m.queue_skipped));
 }
 
 /* Reset values of the registers the model reads */
@@ -1599,6 +1850,9 @@ static void cfg_defaults(void) {
   m.cfg.ho_timeout = 0x00800000u;
   m.cfg.ho_synack_floor = 0x00100000u;
   m.cfg.quota_flow = 64;
+  m.cfg.quota_prefix = 4096;
+  m.cfg.prefix_len_v4 = 24;
+  m.cfg.prefix_len_v6 = 48;
   for (i = 0; i < 4; i++) {
     snprintf(name, sizeof(name), "HO_STEP%d", i);
     mly_model_set(name, step_reset[i]);
@@ -1614,6 +1868,8 @@ void mly_model_reset(int keep_table) {
   drop_outputs();
   memset(m.counters, 0, sizeof(m.counters));
   m.now_ts = 0;
+  m.blocks_used = 0;
+  memset(m.prefix_blocks, 0, sizeof(m.prefix_blocks));
   memset(m.ho, 0, (size_t)MLY_HO_SETS * MLY_HO_WAYS * sizeof(ho_t));
   m.ho_count = 0;
   if (keep_table) {
@@ -1690,7 +1946,14 @@ int mly_model_set(const char *name, uint64_t v) {
   else if (!strncmp(name, "HO_STEP", 7) && name[7] >= '0' && name[7] <= '3') {
     c->ho_steps[name[7] - '0'].threshold = (unsigned)(v & 0xffff);
     c->ho_steps[name[7] - '0'].shift = (unsigned)(v >> 16) & 31;
-  } else if (!strcmp(name, "QUOTA_FLOW")) c->quota_flow = (unsigned)v;
+  } else if (!strcmp(name, "QUOTA_FLOW")) c->quota_flow = (unsigned)v & 0xffff;
+  else if (!strcmp(name, "QUOTA_PREFIX")) c->quota_prefix = (unsigned)v & 0xffff;
+  else if (!strcmp(name, "PREFIX_LEN")) {
+    c->prefix_len_v4 = (unsigned)v & 63;
+    c->prefix_len_v6 = (unsigned)(v >> 8) & 127;
+    if (c->prefix_len_v4 > 32) c->prefix_len_v4 = 32;
+    if (c->prefix_len_v6 > 128) c->prefix_len_v6 = 128;
+  }
   else if (!strncmp(name, "H1_KEY", 6) || !strncmp(name, "H2_KEY", 6)) {
     /* H1_KEY0..3 and H2_KEY0..3, word 0 least significant */
     uint8_t *key = name[1] == '1' ? c->h1_key : c->h2_key;

@@ -153,6 +153,9 @@ typedef struct {
   uint32_t ho_synack_floor;
   mly_ho_step_t ho_steps[4];
   unsigned quota_flow;
+  unsigned quota_prefix;
+  unsigned prefix_len_v4;
+  unsigned prefix_len_v6;
   uint8_t h1_key[16];
   uint8_t h2_key[16];
 
@@ -206,6 +209,8 @@ void mly_model_age(uint64_t ts);
 void mly_model_ho_sweep(uint64_t ts);
 unsigned mly_model_ho_occupancy(void);
 void mly_model_read_error(void);
+void mly_model_read_error_ports(unsigned ports);
+void mly_model_write_fault(unsigned ports);
 uint32_t mly_model_flow_of(const mly_key_t *key);
 uint32_t mly_model_write_error(const mly_key_t *key);
 void mly_model_cache_forget(void);
@@ -215,6 +220,11 @@ int mly_model_next_record(int queue, mly_hdr_t *hdr, uint8_t *payload, int max);
 int mly_model_next_any(int *queue, mly_hdr_t *hdr, uint8_t *payload, int max);
 int mly_model_next_event(mly_event_t *event);
 uint64_t mly_model_counter(int index);
+void mly_model_queue_skip(int queue, uint32_t bytes);
+uint64_t mly_model_queue_skipped(int queue);
+int mly_model_gap_seen(uint32_t flow_id);
+int mly_model_bad_full(void);
+uint32_t mly_model_free_blocks(void);
 
 /* Helpers for the self-test and the testbench */
 unsigned mly_model_parse(const uint8_t *bytes, int len, unsigned status, mly_desc_t *desc);

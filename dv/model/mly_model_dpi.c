@@ -142,6 +142,20 @@ void mly_dpi_age(unsigned long long ts) { mly_model_age(ts); }
 
 void mly_dpi_read_error(void) { mly_model_read_error(); }
 
+void mly_dpi_read_error_ports(int ports) { mly_model_read_error_ports((unsigned)ports); }
+
+void mly_dpi_write_fault(int ports) { mly_model_write_fault((unsigned)ports); }
+
+void mly_dpi_queue_skip(int queue, unsigned bytes) { mly_model_queue_skip(queue, bytes); }
+
+unsigned long long mly_dpi_queue_skipped(int queue) { return mly_model_queue_skipped(queue); }
+
+int mly_dpi_gap_seen(unsigned flow_id) { return mly_model_gap_seen(flow_id); }
+
+int mly_dpi_bad_full(void) { return mly_model_bad_full(); }
+
+unsigned mly_dpi_free_blocks(void) { return mly_model_free_blocks(); }
+
 unsigned mly_dpi_last_flow_id(void) { return mly_model_last_flow_id(); }
 
 void mly_dpi_ho_sweep(unsigned long long ts) { mly_model_ho_sweep(ts); }
@@ -284,6 +298,7 @@ unsigned mly_dpi_field(const char *name) {
   if (!strcmp(name, "CNT_CLEAR")) return MLY_CTRL_CNT_CLEAR;
   if (!strcmp(name, "INIT_DONE")) return MLY_STATUS_INIT_DONE;
   if (!strcmp(name, "INIT_BUSY")) return MLY_STATUS_INIT_BUSY;
+  if (!strcmp(name, "TAB_BAD_FULL")) return MLY_STATUS_TAB_BAD_FULL;
   if (!strcmp(name, "OVERLAP_LAST_WINS")) return MLY_MODE_OVERLAP_LAST_WINS;
   if (!strcmp(name, "PICKUP_EN")) return MLY_MODE_PICKUP_EN;
   if (!strcmp(name, "CSUM_ENFORCE")) return MLY_MODE_CSUM_ENFORCE;

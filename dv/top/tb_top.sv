@@ -295,6 +295,9 @@ module tb_top;
   longint unsigned watchdog_limit = 200000;
   longint unsigned max_cycles = 20000000;
   bit scoreboard_on = 1'b1;
+
+  // Without the scoreboard, the model may still take every frame for its counters
+  bit model_fed = 1'b0;
   bit verbose;
 
   // Expected records by flow and direction, or by frame for exception records
@@ -322,6 +325,21 @@ module tb_top;
   int overflow_gaps = 0;
   string counters_ignored[$];
   bit event_tolerated[16];
+
+  // Memory-error and queue-overflow events are compared only with +mem_events and +overflow_events,
+  // because the block does not send them yet
+  bit mem_events_on = 1'b0;
+  bit overflow_events_on = 1'b0;
+  longint unsigned overflow_event_bytes[NUM_QUEUES];
+
+  // An anomaly event may carry several flags the model raised one at a time, and one raised by a
+  // gap at a full queue may leave before that gap reaches the scoreboard, so unmatched ones wait
+  event_body_t anomalies_waiting[$];
+  bit gap_flag_free[int unsigned];
+
+  // A run that holds the event stream lets events be dropped; the ones that never came are counted
+  bit events_may_drop = 1'b0;
+  int events_dropped = 0;
 
   // Released out-of-order data may be cut into records at other places than the model cuts it, and
   // its ts may come from another frame of the range. With stream_compare set, data records are
@@ -408,7 +426,11 @@ module tb_top;
         for (int i = 0; i < int'(r.hdr.len); i++) r.bytes.push_back(payload_buf[i]);
       expected[stream_key(r.hdr)].push_back(r);
     end
-    while (mly_dpi_next_event(event_bits) != 0) expected_events.push_back(event_t'(event_bits));
+    while (mly_dpi_next_event(event_bits) != 0) begin
+      event_t e = event_t'(event_bits);
+      if (e.body.etype == EVT_MEM_ERROR && !mem_events_on) continue;
+      expected_events.push_back(e);
+    end
   endfunction
 
   function automatic bit same_record(mly_out_record seen, mly_out_record want);
@@ -454,15 +476,27 @@ module tb_top;
     return 1'b1;
   endfunction
 
-  // A skipped record leaves a gap, which covers whole expected records of its stream
+  // A record the block skipped at a full queue, and its bytes for the queue-overflow event
+  function automatic void note_skip(mly_out_record want);
+    overflow_skips++;
+    if (want.hdr.flags.flow_start) overflow_start_skips++;
+    if (want.hdr.rtype == REC_DATA) mly_dpi_queue_skip(want.queue_index, want.hdr.len);
+  endfunction
+
+  // A skipped record leaves a gap, which covers whole expected records of its stream and raises
+  // the flow's gap-sent flag
   function automatic bit consume_gap(string key, mly_out_record seen);
     longint unsigned covered = 0;
+    case (mly_dpi_gap_seen(seen.hdr.flow_id))
+      1: collect_model();
+      0: ;
+      default: gap_flag_free[seen.hdr.flow_id] = 1'b1;
+    endcase
     while (expected[key].size() > 0 && covered < 64'(seen.hdr.len)) begin
       mly_out_record want = expected[key][0];
       if (want.hdr.offset != seen.hdr.offset + covered) return 1'b0;
       covered += 64'(want.hdr.len);
-      overflow_skips++;
-      if (want.hdr.flags.flow_start) overflow_start_skips++;
+      note_skip(want);
       void'(expected[key].pop_front());
     end
     if (covered != 64'(seen.hdr.len))
@@ -506,8 +540,7 @@ module tb_top;
            !same_record(
         seen, expected[key][0]
     )) begin
-      overflow_skips++;
-      if (expected[key][0].hdr.flags.flow_start) overflow_start_skips++;
+      note_skip(expected[key][0]);
       void'(expected[key].pop_front());
     end
     if ((overflow_ok || lenient[seen.queue_index]) && seen.hdr.rtype == REC_GAP &&
@@ -604,23 +637,64 @@ module tb_top;
     return k;
   endfunction
 
+  // An anomaly event takes every expected one of its flow whose flags it carries, and must carry no
+  // other flag
+  function automatic bit match_anomaly(event_body_t s);
+    bit [7:0] taken = '0;
+    int matched[$];
+    foreach (expected_events[i]) begin
+      event_body_t w = listed_fields(expected_events[i].body);
+      if (w.etype == EVT_ANOMALY && w.flow_id == s.flow_id && (w.anomalies & ~s.anomalies) == 0 &&
+          (w.anomalies & ~taken) != 0) begin
+        taken |= w.anomalies;
+        matched.push_front(i);
+      end
+    end
+    if (taken != s.anomalies && s.anomalies[ANOM_GAP] && !taken[ANOM_GAP] &&
+        gap_flag_free.exists(s.flow_id)) begin
+      gap_flag_free.delete(s.flow_id);
+      taken[ANOM_GAP] = 1'b1;
+    end
+    if (taken != s.anomalies) return 1'b0;
+    foreach (matched[i]) expected_events.delete(matched[i]);
+    return 1'b1;
+  endfunction
+
+  function automatic void retry_anomalies();
+    for (int i = anomalies_waiting.size() - 1; i >= 0; i--)
+      if (match_anomaly(anomalies_waiting[i])) anomalies_waiting.delete(i);
+  endfunction
+
   function automatic void check_event(event_t seen);
     event_body_t s = listed_fields(seen.body);
     last_progress = cycle;
     events_checked++;
+    if (s.etype == EVT_QUEUE_OVERFLOW && overflow_events_on) begin
+      overflow_event_bytes[s.offset[3:0]] += 64'(s.len);
+      return;
+    end
+    if (s.etype == EVT_ANOMALY && !event_tolerated[EVT_ANOMALY]) begin
+      if (!match_anomaly(s)) anomalies_waiting.push_back(s);
+      return;
+    end
+    if (s.etype == EVT_MEM_ERROR && !mem_events_on) return;
     if (verbose)
       $display(
-          "[%0d] event type %0d flow %08h tag %0d reason %0d status %0d",
+          "[%0d] event type %0d flow %08h tag %0d reason %0d status %0d anomalies %02h offset %0d len %0d",
           cycle,
           s.etype,
           s.flow_id,
           s.tag,
           s.reason,
-          s.status
+          s.status,
+          s.anomalies,
+          s.offset,
+          s.len
       );
     foreach (expected_events[i]) begin
       event_body_t w = listed_fields(expected_events[i].body);
-      if (w.etype == s.etype && w.flow_id == s.flow_id && w.tag == s.tag && w.reason == s.reason) begin
+      if (w.etype == s.etype && w.flow_id == s.flow_id && w.tag == s.tag && w.reason == s.reason &&
+          (s.etype != EVT_MEM_ERROR || w.status == s.status)) begin
         // The model does not see queue overflow, so a gap it caused may raise the gap-sent flag
         if (overflow_ok && overflow_gaps > 0 && s.etype == EVT_FLOW_END) begin
           w.anomalies[ANOM_GAP] = s.anomalies[ANOM_GAP];
@@ -651,7 +725,7 @@ module tb_top;
   function automatic int pending_expected();
     int n = 0;
     foreach (expected[k]) n += expected[k].size();
-    return n + expected_events.size();
+    return n + expected_events.size() + anomalies_waiting.size();
   endfunction
 
   // Checker, once per cycle between the handshake edges
@@ -666,11 +740,12 @@ module tb_top;
         collect_model();
         while (host.records.size() > 0) check_record(host.records.pop_front());
         while (host.events.size() > 0) check_event(host.events.pop_front());
+        if (anomalies_waiting.size() > 0) retry_anomalies();
       end else if (mac[0] != null) begin
         // Without the scoreboard, frames still free their flows and buckets for the next frame,
         // and frames taken and records seen count as progress
         for (int p = 0; p < 2; p++)
-        while (mac[p].done.size() > 0) feed_frame(p, mac[p].done.pop_front(), 1'b0);
+        while (mac[p].done.size() > 0) feed_frame(p, mac[p].done.pop_front(), model_fed);
         if (host.records.size() != records_unchecked) last_progress = cycle;
         records_unchecked = host.records.size();
       end
@@ -747,6 +822,9 @@ module tb_top;
     foreach (expected[k]) skipped_expected += expected[k].size();
     expected.delete();
     expected_events.delete();
+    anomalies_waiting.delete();
+    gap_flag_free.delete();
+    foreach (overflow_event_bytes[q]) overflow_event_bytes[q] = 0;
     overflow_skips = 0;
     overflow_start_skips = 0;
     overflow_gaps = 0;
@@ -938,6 +1016,7 @@ module tb_top;
       counter_read(i, value);
       if (name == "QUEUE_SKIP") want = mly_dpi_counter(i) + longint'(overflow_skips);
       else if (name == "GAP_RECORDS") want = mly_dpi_counter(i) + longint'(overflow_gaps);
+      else if (name == "EVT_DROP") want = mly_dpi_counter(i) + longint'(events_dropped);
       else want = mly_dpi_counter(i);
       if (value != want) fail($sformatf("counter %s = %0d, expected %0d", name, value, want));
       else if (value != 0) $display("counter %s = %0d, as the model counts", name, value);
@@ -959,8 +1038,7 @@ module tb_top;
                   expected[k][0].hdr
               )
           );
-        overflow_skips++;
-        if (expected[k][0].hdr.flags.flow_start) overflow_start_skips++;
+        note_skip(expected[k][0]);
         void'(expected[k].pop_front());
       end
       if (expected[k].size() == 0) continue;
@@ -978,13 +1056,35 @@ module tb_top;
            )
            ));
     end
-    foreach (expected_events[i])
+    retry_anomalies();
+    foreach (anomalies_waiting[i])
+      fail($sformatf(
+           "unexpected anomaly event flow %08h flags %02h",
+           anomalies_waiting[i].flow_id,
+           anomalies_waiting[i].anomalies
+           ));
+    foreach (expected_events[i]) begin
+      // Completions and query answers have room reserved in the event queue
+      if (events_may_drop && !(expected_events[i].body.etype inside {EVT_QUERY, EVT_CMD_DONE})) begin
+        events_dropped++;
+        continue;
+      end
       fail($sformatf(
            "expected event type %0d flow %08h tag %0d never came",
            expected_events[i].body.etype,
            expected_events[i].body.flow_id,
            expected_events[i].body.tag
            ));
+    end
+    if (overflow_events_on)
+      for (int q = 0; q < int'(NUM_QUEUES); q++)
+        if (overflow_event_bytes[q] != mly_dpi_queue_skipped(q))
+          fail($sformatf(
+               "queue-overflow events of queue %0d name %0d skipped bytes, the queue skipped %0d",
+               q,
+               overflow_event_bytes[q],
+               mly_dpi_queue_skipped(q)
+               ));
     foreach (fin_want_at[k])
       if (!fin_seen_at.exists(k) || fin_seen_at[k] != fin_want_at[k])
         fail($sformatf("stream %s: FIN expected after offset %0d", k, fin_want_at[k]));
@@ -1104,9 +1204,11 @@ module tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     verbose = $test$plusargs("verbose");
 
-    // The model does not post anomaly and queue-overflow events yet, so they are not checked
-    event_tolerated[EVT_ANOMALY] = 1'b1;
-    event_tolerated[EVT_QUEUE_OVERFLOW] = 1'b1;
+    mem_events_on = $test$plusargs("mem_events");
+    overflow_events_on = $test$plusargs("overflow_events");
+    event_tolerated[EVT_MEM_ERROR] = !mem_events_on;
+    event_tolerated[EVT_QUEUE_OVERFLOW] = !overflow_events_on;
+    foreach (overflow_event_bytes[q]) overflow_event_bytes[q] = 0;
 
     mac[0] = new(rx0_if, 0);
     mac[1] = new(rx1_if, 1);

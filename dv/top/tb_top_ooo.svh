@@ -78,8 +78,6 @@ function automatic void conn_in_bucket(int c, longint unsigned bucket, bit [31:0
   end while (bucket_of(h1) != bucket);
 endfunction
 
-// How many segments reach the out-of-order path depends on when the hand-back comes, so the
-// count is not predicted
 // After reset the half-open table clears its sets for 16,384 cycles and holds the descriptors
 // meanwhile. Runs that time frames against the block wait for it.
 task automatic settle_after_reset();
@@ -87,7 +85,6 @@ task automatic settle_after_reset();
 endtask
 
 function automatic void ooo_setup();
-  counters_ignored.push_back("OOO_SEGMENTS");
   overflow_ok = 1'b0;
   stream_compare = 1'b1;
   seen_on = 1'b1;
@@ -773,6 +770,22 @@ task automatic seg_counter(string name, output longint unsigned value);
   $display("%s: %s = %0d", test_name, name, value);
 endtask
 
+// Segment-memory counts and free blocks of a run without eviction, against the model
+task automatic seg_model_counts();
+  string names[$] = '{"QUOTA_DROP", "SEG_FLOW_QUOTA", "SEG_PREFIX_QUOTA", "SEG_ALLOC_FAIL", "OOO_DROP"};
+  longint unsigned value;
+  bit [31:0] free_blocks;
+  foreach (names[i]) begin
+    seg_counter(names[i], value);
+    if (value != mly_dpi_counter(mly_dpi_counter_index(names[i])))
+      fail($sformatf("counter %s = %0d, expected %0d", names[i], value,
+                     mly_dpi_counter(mly_dpi_counter_index(names[i]))));
+  end
+  reg_read("FREE_BLOCKS", free_blocks);
+  if (free_blocks != mly_dpi_free_blocks())
+    fail($sformatf("FREE_BLOCKS reads %0d, expected %0d", free_blocks, mly_dpi_free_blocks()));
+endtask
+
 task automatic seg_done();
   while (host.events.size() > 0) void'(host.events.pop_front());
   if (errors != 0) $fatal(1, "%s: %0d errors", test_name, errors);
@@ -846,6 +859,7 @@ task automatic test_seg_quota();
   bit [31:0] total;
   bit [31:0] free_blocks;
   bit buffered[3];
+  model_fed = 1'b1;
   seg_setup();
   reg_read("FREE_BLOCKS", total);
   for (int c = 1; c <= 2; c++) begin
@@ -861,6 +875,7 @@ task automatic test_seg_quota();
   seg_counter("SEG_FLOW_QUOTA", refused);
   if (refused == 0) fail("no allocation was refused by the flow quota");
   repeat (2000) @(negedge clk);
+  seg_model_counts();
   reg_read("FREE_BLOCKS", free_blocks);
   if (free_blocks != total) fail($sformatf("%0d of %0d blocks free at the end", free_blocks, total));
   seg_done();
@@ -873,6 +888,7 @@ task automatic test_seg_prefix();
   longint unsigned refused;
   int taken = 0;
   bit buffered[7];
+  model_fed = 1'b1;
   seg_setup();
   config_write("QUOTA_PREFIX", 6);
   for (int c = 1; c <= 6; c++) begin
@@ -905,6 +921,8 @@ task automatic test_seg_prefix();
   seg_finish(1, 6);
   seg_counter("SEG_PREFIX_QUOTA", refused);
   if (refused == 0) fail("no allocation was refused by the prefix quota");
+  repeat (2000) @(negedge clk);
+  seg_model_counts();
   seg_done();
 endtask
 

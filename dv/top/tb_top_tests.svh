@@ -594,7 +594,6 @@ task automatic test_mem_error(int seed);
   int candidate = 3000;
   void'($value$plusargs("port=%d", inject_port));
   mode_pickup = 1;
-  event_tolerated[EVT_MEM_ERROR] = 1'b1;
   configure();
   grant_credits(256);
   for (int i = 0; i < 4; i++) begin
@@ -624,7 +623,7 @@ task automatic test_mem_error(int seed);
     end
     for (int b = 0; b < len; b++) frame.bytes.push_back(frame_buf[b]);
     frame.flow = flow;
-    mly_dpi_read_error();
+    mly_dpi_read_error_ports(inject_port < 0 ? 3 : 1 << inject_port);
     mac[port].push(frame);
     while (frame.last_cycle == 0) @(negedge clk);
     repeat (1000) @(negedge clk);
@@ -704,7 +703,6 @@ task automatic test_mem_wr_error(int seed);
   int candidate = 4000;
   void'($value$plusargs("port=%d", inject_port));
   mode_pickup = 1;
-  event_tolerated[EVT_MEM_ERROR] = 1'b1;
   configure();
   grant_credits(256);
   for (int i = 0; i < 2; i++) begin
@@ -811,6 +809,7 @@ endtask
 `include "tb_top_attack.svh"
 `include "tb_top_ooo.svh"
 `include "tb_top_target.svh"
+`include "tb_top_counts.svh"
 
 task automatic run_test(string name, int seed);
   // Builds sit two or three levels below the repository
@@ -882,6 +881,9 @@ task automatic run_test(string name, int seed);
     "seg_prefix": test_seg_prefix();
     "ninth_range": test_ninth_range();
     "seg_errors": test_seg_errors();
+    "quota_drop": test_quota_drop();
+    "evt_drop": test_evt_drop(seed);
+    "bad_place": test_bad_place();
     default: $fatal(1, "unknown test %s", name);
   endcase
   finish_test();
