@@ -530,33 +530,36 @@ bytes and is not reported. For example, a 1,400-byte in-order segment and a retu
 Timing
 ------
 
-The figures below are the worst setup slack at the slow corner, from OpenSTA on the netlist of
-``make synth UNIT=mly_tcpt_core`` with the block's constraint file. The core alone is one
-combinational cone, so every path also pays the 40 % input and output budgets (2,222 ps) of the
-constraint file. The decide stage keeps only the cone to ``o_rec``, and the build stage only the
-cone to ``o_res``.
+The figures below are the worst setup slack of register-to-register paths at the slow corner,
+read from the netlist of ``make synth UNIT=mly_tcpt`` (the whole engine at full size, its cell
+records in register-file macros, one 360 MHz clock with 50 ps of uncertainty, before placement).
+A path counts in the stage of the register it ends in.
 
 .. list-table::
    :header-rows: 1
 
-   * - cone
-     - single-cycle engine
-     - two decision stages
-   * - ``o_rec`` (decide stage, the record loop)
-     - -3,191 ps
-     - -2,385 ps
-   * - ``o_res`` (build stage)
-     - -3,556 ps
-     - -3,305 ps
+   * - stage
+     - worst slack
+     - start and end of that path
+   * - accept
+     - +1,009 ps
+     - ``s1_item_r`` to ``s1_item_r``
+   * - decide (record loop and cell write)
+     - +817 ps
+     - cell RAM read data to cell RAM write data
+   * - build
+     - +1,078 ps
+     - ``s2_pre_r`` to ``s3_res_r``
+   * - queue
+     - +1,693 ps
+     - inside the segment queue
 
-Neither stage closes at 360 MHz. The flow maps adders as ripple carry chains of about 45 ps per
-bit, and the worst decide path also crosses a chain of 15 buffers that the synthesized netlist
-puts on the direction select, before any placement repair.
+The engine has 137,642 cells (29,466 um2). Over every path, ports included, the worst slack is
++132 ps, from ``i_rret`` into the accept register, because the constraint file leaves 1,111 ps of
+each period outside the block.
 
 Known limitations
 -----------------
-
-* The decide and build stages do not meet 360 MHz (see Timing).
 
 * The queue flag is sampled when an item is accepted, while the record is offered to mly_out
   three or more cycles later. After a flag rises, an engine can still offer to that queue the
