@@ -556,7 +556,10 @@ A path counts in the stage of the register it ends in.
 
 The engine has 137,642 cells (29,466 um2). Over every path, ports included, the worst slack is
 +132 ps, from ``i_rret`` into the accept register, because the constraint file leaves 1,111 ps of
-each period outside the block.
+each period outside the block. These figures were taken before the end item of a port reuse, the
+frames owed to end items and the generation compare of return items were added, and before the
+in-order record state stopped waiting for the bypass cut. The engine has not been synthesized again
+since.
 
 Known limitations
 -----------------
