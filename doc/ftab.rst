@@ -347,8 +347,7 @@ the context manager must send the record as it received it, as it does for every
 The table is read in I1 for the bucket of the request, again when a parked request wakes, and the
 entry keeps the four bits until it is freed. That is safe because nothing else on the bucket is in
 flight when the request goes to memory, except the write-back in front of a lookup that waits on
-it. When that write-back completes, its outcome is
-copied into the lookup's bits.
+it. When that write-back completes, its outcome is copied into the lookup's bits.
 
 When all 16 entries are in use and a place of a seventeenth bucket fails, the bucket is marked in
 a filter of 1,024 bits indexed by the low ten bucket bits instead. Every way of a bucket whose
