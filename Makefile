@@ -29,10 +29,21 @@ lint:
 	# Casts to parameter widths are needed at the reduced sizes of the unit tests, useless at full size
 	slang -f rtl/mly.f --top $(TOP) -Wextra -Wno-useless-cast -Werror
 
-# Yosys reads the whole design and fails on latches, loops, undriven and multi-driven nets
+# Yosys fails on latches, loops, undriven and multiply driven nets. Every module is checked on its
+# own. Then registers and RAMs are cut, and the logic left between ports is flattened and checked
+# for loops across modules. The four engines differ only in ENGINE, which names an engine in
+# simulation messages, so one engine is checked, alongside the rest, and stands for all four.
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	$(SUBMAKE) $(BUILD)/elab/engine.il $(BUILD)/elab/rest.il
+	yosys -q -l $(BUILD)/elab/join.log -p "read_rtlil $(BUILD)/elab/rest.il; \
+	  read_rtlil $(BUILD)/elab/engine.il; script syn/elab_join.ys"
+
+$(BUILD)/elab/engine.il: FORCE
+	yosys -q -l $(BUILD)/elab/engine.log -p "script syn/elab_engine.ys; write_rtlil $@"
+
+$(BUILD)/elab/rest.il: FORCE
+	yosys -q -l $(BUILD)/elab/rest.log -p "script syn/elab.ys; write_rtlil $@"
 
 # One testbench: dv/unit/$(U)/ or dv/$(U)/, with tb_$(U).sv with files.f, optional args and runs
 # (RUNS names another runs file)
