@@ -50,6 +50,10 @@ RAM read in the stage before misses a write made in the same cycle, so the last 
 value it wrote in the cycle before. A valid bit per counter, cleared by reset, lets the RAM start
 dirty. A request enters only while the answer FIFO, the owner FIFO of the eviction list and the free
 FIFO have room for every request already in the pipeline, so nothing downstream has to stall it.
+The owner of a reassembly-record allocation (key and flow ID, 341 bits) does not travel through
+the stages. It waits in a two-entry FIFO beside the pipeline, so at most two record allocations are
+in flight, and a third waits at the entry. Record allocations are rare, one per flow that starts
+buffering, and twelve stages of owners would take about 4,100 flops.
 
 For example, with ``QUOTA_PREFIX = 5`` and five blocks held by senders in 10.1.2.0/24, the next
 allocation for 10.1.2.9 is answered ``SBS_PREFIX_QUOTA`` 13 cycles after it entered, and the first

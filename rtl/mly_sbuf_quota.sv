@@ -9,6 +9,7 @@ module mly_sbuf_quota
     parameter int unsigned OWNER_DEPTH = 16,
     parameter int unsigned FREE_DEPTH = 16,
     parameter int unsigned HASH_LATENCY = 11,
+    parameter int unsigned RECORD_FLY = 2,
     localparam int unsigned OWNER_CNT_W = $clog2(OWNER_DEPTH + 1),
     localparam int unsigned FREE_CNT_W = $clog2(FREE_DEPTH + 1)
 ) (
@@ -51,7 +52,6 @@ module mly_sbuf_quota
     logic [SB_TAG_W-1:0] tag;
     logic record;
     logic [15:0] held;
-    sb_owner_t owner;
     logic [BLOCK_W-1:0] block;
     logic [PREFIX_W-1:0] prefix;
     logic handoff;
@@ -68,9 +68,17 @@ module mly_sbuf_quota
   logic [FLY_W-1:0] fly_r;
   logic [RSP_CNT_W-1:0] rsp_count;
 
-  // Entry. Downstream room is reserved for every request in flight.
+  // Entry. Downstream room is reserved for every request in flight, and a reassembly-record
+  // allocation also needs a place for its owner beside the pipeline.
+  logic record_in;
+  logic record_out;
+  logic owner_room;
+  logic owner_held;
+
+  assign record_in = i_req.op == SB_ALLOC && i_req.record;
   assign o_ready = i_rst_n && (32'(rsp_count) + 32'(fly_r) < RSP_DEPTH) &&
-      (32'(i_owner_count) + 32'(fly_r) < OWNER_DEPTH) && (32'(i_free_count) + 32'(fly_r) < FREE_DEPTH);
+      (32'(i_owner_count) + 32'(fly_r) < OWNER_DEPTH) &&
+      (32'(i_free_count) + 32'(fly_r) < FREE_DEPTH) && (!record_in || owner_room);
   assign accept = i_valid && o_ready;
 
   always_comb begin
@@ -79,7 +87,6 @@ module mly_sbuf_quota
     op_in.tag = i_req.tag;
     op_in.record = i_req.record;
     op_in.held = i_req.held;
-    op_in.owner = i_req.owner;
     op_in.block = i_req.block;
     op_in.handoff = i_req.handoff;
   end
@@ -228,10 +235,30 @@ module mly_sbuf_quota
     end
   end
 
+  // Owners wait beside the pipeline, because carrying their keys through every stage costs more
+  // than limiting the record allocations in flight
+  assign record_out = valid_r[LAST] && op.alloc && op.record;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mly_fifo #(
+      .WIDTH($bits(sb_owner_t)),
+      .DEPTH(RECORD_FLY)
+  ) u_owner_fly (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(accept && record_in),
+      .o_ready(owner_room),
+      .i_data (i_req.owner),
+      .o_valid(owner_held),
+      .i_ready(record_out),
+      .o_data (o_owner),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   assign o_owner_valid = granted && op.record;
-  assign o_owner = op.owner;
-  assign o_free_valid = valid_r[LAST] && !op.alloc && !op.handoff;
-  assign o_free_block = op.block;
+  assign o_free_valid  = valid_r[LAST] && !op.alloc && !op.handoff;
+  assign o_free_block  = op.block;
 
   always_comb begin
     o_cnt_inc = '0;
@@ -246,6 +273,8 @@ module mly_sbuf_quota
     granted |-> op.held < i_cfg.quota_flow && count < i_cfg.quota_prefix);
   a_rsp_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_push |-> 32'(rsp_count) < RSP_DEPTH);
+  a_owner_beside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_out |-> owner_held);
   a_free_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[LAST] && !op.alloc |-> count != '0);
