@@ -208,7 +208,9 @@ acknowledgment of every ``ROP_SEGMENT`` item with ``flags.ack`` applies to the h
 
 Every item that mly_reasm produces for a flow returns on the owning engine's channel, in the order
 mly_reasm decided it. Each received item gets exactly one ``RRET_RETIRE``, after every other return
-item that it caused.
+item that it caused. Every return item carries in ``odesc.hdr.flow_id`` the flow ID of the item that
+caused it, so the engine can tell the returns of a flow that ended in the cell from those of the
+flow that holds it now.
 
 .. list-table::
    :header-rows: 1
@@ -240,11 +242,15 @@ direction, ``ROP_EVICT`` for every ``CMD_EVICT`` of a live flow, and ``ROP_END``
 live flow whose record has ``rrec_valid`` or ``ooo_active`` set. The retires of these items come back
 from mly_reasm. ``ROP_EVICT`` and ``ROP_END`` abandon every hole of both directions, so the buffered
 data is delivered behind gap records before the flow's end, and every block of the flow is freed.
-While mly_reasm holds a segment's bytes in its packet-store frame, it keeps back that segment's
-``RRET_RETIRE`` and sends it, with ``store_cell`` of the frame and ``free_frame`` clear, after
-the record that releases the bytes. So the flow cannot drain while bytes are buffered. When the engine skips an ``RRET_OUTPUT`` data record for a full queue, it still frees
-the record's packet-store frame, by setting ``free_frame`` on the ``RRET_RETIRE`` of the same frame
-that follows it.
+A segment whose bytes are copied into segment blocks gets its ``RRET_RETIRE``, with ``free_frame``
+set and ``store_cell`` of its frame, once the copies are answered. That retire may come after
+return items of later segments of the flow. The retire of the segment that opened a direction's
+buffer is kept until the buffer empties, so the flow cannot drain while bytes are buffered.
+Released bytes come as ``OSRC_SEGMENT`` records, one per 256-byte slice piece, and the record that
+ends the use of a block has ``free_frame`` set, so mly_out returns the block after reading it.
+When the engine skips an ``RRET_OUTPUT`` record from the packet store for a full queue, it still
+frees the record's frame, by setting ``free_frame`` on the ``RRET_RETIRE`` of the same frame that
+follows it. Only the last record taken from one frame has ``free_frame`` set.
 
 Out-of-order path to context manager (drain)
 --------------------------------------------

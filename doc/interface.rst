@@ -411,7 +411,8 @@ A failed segment-memory access never delivers wrong bytes:
    * - failed access
      - outcome
    * - copy of segment bytes into a data block
-     - those bytes are not buffered, as if dropped at the quota, and the block is freed
+     - those bytes are never delivered. Each record of their 256-byte slice leaves as a gap record
+       of the same offset and length when it is released, and the block is freed then
    * - read of buffered bytes for the overlap compare
      - no compare is made and no conflict event is sent, and the overlap policy applies as usual
    * - read of a block for an output record

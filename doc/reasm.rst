@@ -2,18 +2,18 @@ Out-of-order path (mly_reasm)
 =============================
 
 mly_reasm is one unit shared by the four engines. An engine sends it every segment of a direction
-that has a hole, and mly_reasm buffers the bytes that arrive ahead of ``rcv_nxt``, delivers them once
-the hole closes, and abandons a hole as a gap record when the other direction acknowledges past it.
-Everything it produces goes back to the owning engine on that engine's return channel, in order:
-records, a summary of the direction, a hand-back when the direction holds nothing any more, and one
-retire for each item it took. The channels are described in *Unit boundaries*.
+that has a hole, and mly_reasm buffers the bytes that arrive ahead of ``rcv_nxt`` in 256-byte blocks
+of segment memory, delivers them once the hole closes, and abandons a hole as a gap record when the
+other direction acknowledges past it. Everything it produces goes back to the owning engine on that
+engine's return channel: records, a summary of the direction, a hand-back when the direction holds
+nothing any more, and one retire for each item it took. The channels are described in *Unit
+boundaries*.
 
-In this version the buffered bytes stay in their packet-store frames, and the range list of each
-buffered direction is kept on chip. Segment memory and mly_sbuf are not used yet. The retire of a
-segment whose bytes became a range is kept back until that range is released, and then follows the
-range's record, so the flow stays live in its engine and its slot can never drain with data in the
-unit. That is why the drain handshake with mly_ctxm is answered at once and is not wired in mly_top.
-It also lets the engine free the frame of a released record that it skips for a full queue.
+The ranges of a buffered direction and the index that maps each 256-byte slice of its stream to a
+data block are kept on chip, in one of 20 buffers, of which at most 16 (``LIMIT``) are in use at a
+time. Segment memory holds only the data blocks. The
+reassembly record and the index blocks of the specification are not built, and their blocks are only
+counted against the flow's quota (see Limitations).
 
 Pipeline
 --------
@@ -24,29 +24,29 @@ Pipeline
    * - stage
      - work
    * - accept
-     - round-robin over the four engines and one abandon request, read of the slot state RAM
+     - round-robin over the four engines, one abandon of a buffer held too long, the second pass of
+       a segment after its allocations and the retire of a copied segment; read of the slot state RAM
    * - 1
      - picks the position to trust (the one kept in the slot, or the engine's for a fresh segment),
-       finds the direction's buffer by owner compare, computes ``seq - rcv_nxt``
+       finds the buffers of both directions by owner compare, computes ``seq - rcv_nxt``
    * - 2
      - reads the buffer and rebases every range, the segment and the acknowledgment to
        ``rcv_nxt``, clamped to the window
    * - 3
-     - range decision (``mly_reasm_range``) and the check for room
+     - range decision (``mly_reasm_range``), the blocks the segment still needs and the room check
    * - 4
-     - result for the engine, slot state and buffer write, counters
+     - result for the engine, slot state, buffer and index, jobs for allocation and copy
 
-An item whose direction is in stages 1 to 4 waits at acceptance, so back-to-back items of one
-direction are taken five cycles apart, while other directions go on every cycle. Items of other flows are
-never held up by a buffered flow. Each engine has a result queue of four entries (``RES_DEPTH``),
-and an engine is served only while its queue has room for everything it has in flight, so stage 4
-never stalls. A result leaves as up to 29 return items, one per cycle (``mly_reasm_ret``).
+An item waits at acceptance while any item of the same flow is in stages 1 to 4, because it reads
+the block count of the other direction. Back-to-back items of one flow are therefore taken five
+cycles apart, while other flows go on every cycle. Each engine has a result queue of four entries
+(``RES_DEPTH``), and an item is taken only while its engine's queue and the job queues behind the
+pipeline have room for everything in flight, so stage 4 never stalls.
 
 A data segment that also carries an acknowledgment is taken twice when the other direction holds
 ranges or has an item in the pipeline: first as an acknowledgment of that direction, without a
-retire, then as the segment. Otherwise the acknowledgment could change nothing and is not taken. A command (``ROP_AGE``, ``ROP_EVICT``,
-``ROP_END``) is taken once per direction. The part that carries the retire always goes last,
-because that retire may be the flow's last reference.
+retire, then as the segment. A command (``ROP_AGE``, ``ROP_EVICT``, ``ROP_END``) is taken once per
+direction. The part that carries the retire always goes last.
 
 .. list-table::
    :header-rows: 1
@@ -54,58 +54,109 @@ because that retire may be the flow's last reference.
    * - module
      - job
    * - ``mly_reasm``
-     - arbitration, slot state, buffers, pipeline, hold limit, counters
+     - arbitration, slot state, buffers and index, pipeline, hold limit, requests to mly_sbuf,
+       counters
    * - ``mly_reasm_range``
-     - which bytes of a segment are kept, insertion, releases and abandoned holes
+     - which bytes of a segment are kept, merging, releases and abandoned holes
+   * - ``mly_reasm_alloc``
+     - block allocations of a segment and the second pass that follows them
+   * - ``mly_reasm_copy``
+     - copies of new bytes from the packet store into data blocks, and the retires they owe
    * - ``mly_reasm_ret``
-     - per-engine result queue and the return items of each result
+     - per-engine result queue, the return items of each result and the frees of released blocks
    * - ``mly_reasm_pkg``
      - internal types
 
 Ranges
 ------
 
-A buffer holds up to eight ranges ``[start, stop)`` of one direction, sorted and disjoint, each in
-one frame. All positions are compared after rebasing to ``rcv_nxt`` (16 bits), so a hole that
-straddles the sequence-number wrap needs nothing special. Bytes more than ``WINDOW`` (16,384) beyond
-``rcv_nxt`` are not buffered and count in ``CNT_QUOTA_DROP``.
+A buffer holds up to eight ranges ``[start, stop)`` of one direction, sorted, disjoint and never
+adjacent. All positions are compared after rebasing to ``rcv_nxt`` (16 bits), so a hole that
+straddles the sequence-number wrap needs nothing special.
 
-For a data segment we keep the lowest run of its bytes that is neither delivered nor buffered, and
-the buffered bytes win (first-wins). For example, with ``rcv_nxt = 1000`` and ranges
-``[1200, 1300)`` and ``[1400, 1500)``, a segment ``[1250, 1450)`` keeps ``[1300, 1400)``, which
-joins the two ranges. A segment ``[900, 1350)`` delivers ``[1000, 1200)`` from its frame at once,
-then ``[1200, 1300)`` is released, and its own bytes ``[1300, 1350)`` are dropped, because a frame
-can back only one record or range. They show up later inside a gap unless the peer sends them again.
+A data segment is first trimmed of bytes before ``rcv_nxt``. When what is left starts at
+``rcv_nxt``, it is delivered at once together with every range it overlaps or touches. The frame
+fills the holes and the buffered bytes come from their blocks, because buffered bytes win over new
+ones (first-wins). When what is left starts above ``rcv_nxt``, it is merged with the ranges it
+overlaps or touches into one range, and every one of its bytes that was not buffered yet is copied
+into the blocks. For example, with ``rcv_nxt = 1000`` and ranges ``[1200, 1300)`` and
+``[1400, 1500)``, a segment ``[1250, 1450)`` leaves one range ``[1200, 1500)`` and copies bytes
+1300 to 1399. A segment ``[900, 1600)`` then leaves as three records: bytes 1000 to 1199 from its
+frame, 1200 to 1499 from the blocks and 1500 to 1599 from its frame again.
 
-A kept run that starts at ``rcv_nxt`` is delivered at once, and then every range that is contiguous
-with the new ``rcv_nxt`` follows. A kept run above ``rcv_nxt`` becomes a new range. A ninth range is
-dropped (``CNT_RANGE_DROP``). The room check counts the frame cells held per packet-store bank
-against ``i_hold_cells`` (a quarter of a bank in mly_top) and the sixteen buffers (``BUFFERS``). A
-segment that finds no room is dropped (``CNT_QUOTA_DROP``). When the direction holds nothing yet,
-such a segment instead abandons its hole at once: a gap up to the segment, then the segment.
+A segment above ``rcv_nxt`` is dropped (``CNT_QUOTA_DROP``) when it ends more than 64 slices above
+the slice of ``rcv_nxt``, or when its allocations fail (see Segment memory). It is dropped as a
+ninth range (``CNT_RANGE_DROP``) when it touches none of eight ranges. A segment that starts at
+``rcv_nxt`` needs no block and is never dropped. Its bytes end up inside a gap unless the peer sends
+them again.
+
+A new buffer is taken by the first segment of a direction that has to be kept. The retire of that
+segment is kept until the buffer empties, so the flow stays live in its engine while bytes are
+buffered. Its frame counts against ``i_hold_cells`` of its packet-store bank (a quarter of a bank
+in mly_top), and at most ``LIMIT`` buffers are in use. The four spare buffers let a freed buffer
+send its last records and finish its copies before it is taken again, so the limit does not depend
+on their timing. A segment that finds no
+room is dropped (``CNT_QUOTA_DROP``). When the direction holds nothing yet, such a segment instead
+abandons its hole at once: a gap up to the segment, then the segment.
 
 An acknowledgment abandons every hole that starts before it: a gap record covers the hole and the
 range behind it is released, and so on up the list. ``ROP_EVICT`` and ``ROP_END`` abandon every hole
 of both directions, so the buffered data is delivered before the flow's end. ``ROP_AGE`` abandons the
 lowest hole of a direction when ``now - hole_since`` is positive and above ``HOLE_TIMEOUT``, where
-``now`` is ``desc.pkt.ts >> TIME_SHIFT`` and ``hole_since`` is the record time of the item that
-opened the buffer, or of the last age check that abandoned a hole in it (``CNT_HOLE_EXPIRED``). As a safety net, a buffer that
-has not moved for ``i_hold_cycles`` (131,072 cycles in mly_top, about 360 us) is abandoned whole by
-an internal item, so a flow whose engine never sends a command cannot hold its cells for ever.
+``now`` is ``desc.pkt.ts >> TIME_SHIFT`` and ``hole_since`` is the record time of the segment that
+opened the buffer, or of the last age check that abandoned a hole in it (``CNT_HOLE_EXPIRED``). As a
+safety net, a buffer that has not moved for ``i_hold_cycles`` (131,072 cycles in mly_top, about
+360 us) is abandoned whole by an internal item.
 
-A FIN is buffered with the range that ends at it and counts as one stream offset when it is
-released. Bytes that arrive at the sequence number of a buffered FIN win over the FIN, so no range
-can end up behind ``rcv_nxt``.
+A FIN is kept with the range that ends at it and counts as one stream offset when it is released.
+Bytes that arrive at or beyond the sequence number of a buffered FIN win over the FIN.
+
+Segment memory
+--------------
+
+Slices are aligned on stream offsets. Slice ``n`` of a direction holds stream bytes
+``[256 * n, 256 * n + 256)`` and its block sits in index entry ``n mod 64``. The window of a
+direction runs from the slice of ``rcv_nxt`` for 64 slices, so no two buffered slices share an entry.
+A data block is allocated for a slice when its first byte is buffered and is freed when its last one
+is released.
+
+A segment that needs new blocks goes to ``mly_reasm_alloc`` after its first pass and changes
+nothing there. The unit asks mly_sbuf for every block (``SB_ALLOC``), with ``held`` counting the
+flow's data blocks plus one index block per buffered direction and one reassembly record, as the
+specification charges them. The granted numbers go into the index as they are answered. Then the
+segment goes through the pipeline a second time with the outcome: it is merged when every block was
+granted, and otherwise dropped (``CNT_QUOTA_DROP``) while the blocks it got are freed again
+(``SB_FREE`` with ``handoff`` clear). The whole flow waits meanwhile, about 20 cycles, so nothing can
+change the ranges between the two passes.
+
+Every merged segment with new bytes gives ``mly_reasm_copy`` a job. The job walks the segment, skips
+the bytes already buffered and cuts the rest at slice ends, one ``SB_WRITE_PS`` per piece. Writes are
+answered in issue order. Once all writes of a job are answered, an internal item returns the
+segment's retire with ``free_frame``, which frees its frame. The retire of the segment that opened a
+buffer is sent instead when the buffer empties, or with that copy's answer when the buffer emptied
+first. A direction waits while copies into its blocks are still to be issued, so a block is never
+written after it was handed to mly_out.
+
+Released ranges leave as ``OSRC_SEGMENT`` records, one per slice piece, with ``block`` from the
+index and ``byte_offset`` the position inside the block. The record that ends the use of a block has
+``free_frame`` set, and ``mly_reasm_ret`` sends ``SB_FREE`` with ``handoff`` set for it, so mly_out
+returns the block to the pool after its read. A direction waits while records of its blocks are in a
+return queue, and such a record waits until the copies into its buffer are answered. When a copy
+into a slice failed, the pieces of that slice leave as gap records of the same offset and length,
+and the block is freed at once. mly_sbuf also answers mly_out's reads of such lines with an error,
+and mly_out then sends a gap of its own.
 
 Hand-back
 ---------
 
 The slot state of a direction holds ``rcv_nxt``, its 48-bit stream offset, the flow ID and the
 count of items processed. A fresh segment restarts the count at one, and every counted item adds
-one. A summary goes back for every counted item and for every item that changed the direction, and
-a hand-back follows when the direction holds no range. The engine takes the hand-back only when the
-count matches its own. Hand-backs are sent only after the engine has marked one fresh segment,
-because an engine that does not mark them could match a count by chance.
+one. A segment that goes for allocations is counted only on its second pass. A summary goes back
+for every counted item and for every item that changed the direction, and a hand-back follows when
+the direction holds no range. The engine takes the hand-back only when the count matches its own.
+Hand-backs are sent only after the engine has marked one fresh segment, because an engine that does
+not mark them could match a count by chance. The summary carries ``blocks``, the flow's blocks as
+charged to its quota, and ``at_quota`` when that count has reached ``QUOTA_FLOW``.
 
 Counters
 --------
@@ -115,14 +166,17 @@ Counters
 
    * - counter
      - counted
-   * - ``CNT_GAP_RECORDS``
-     - every gap record made, one per cycle from a backlog
    * - ``CNT_RANGE_DROP``
-     - a kept run that found eight ranges
+     - a segment that found eight ranges and touched none
    * - ``CNT_QUOTA_DROP``
-     - a kept run that found no room, or bytes beyond the window
+     - a segment beyond the window, one that found no buffer or cells, or one whose allocations
+       failed
    * - ``CNT_HOLE_EXPIRED``
      - an age check that abandoned a hole
+   * - ``CNT_SEG_EVICT``
+     - an eviction command that found buffered data in either direction
+
+Gap records are counted by mly_out as they leave.
 
 Verification
 ------------
@@ -130,10 +184,20 @@ Verification
 The unit testbench (``dv/unit/reasm``) drives the four engine channels with an engine model that
 keeps the flow record's view (``rcv_nxt``, ``ooo_active``, ``sent_count``), settles in-order
 segments itself and applies summaries and hand-backs as the engine does. A reference model written
-from this document predicts every return item, and every record is also checked on its own: the
-offsets of each stream must be covered exactly once, and a data record must point at the stream
-bytes it claims inside its frame. Frames must be freed exactly once, every item retired once, and
-the counters must match. Each run ends by acknowledging past every hole, so all buffers empty.
+from this document predicts the return items of every flow in order. It predicts each run of
+segment bytes as a whole, and the records must cut it at slice ends. The retires of copied segments
+are checked as a set, because their order depends on the memory. Every record is also checked on
+its own: the offsets of each stream must be covered exactly once, a frame record must point at the
+stream bytes it claims, and a block record must find the stream's bytes in the block.
+
+The segment-memory model grants blocks from a pool of 4,096 against ``QUOTA_FLOW``, answers
+allocations 13 cycles late and writes 2 to 60 cycles late, each kind in order and the two kinds in
+random order, accepts requests 80 % of the time, and applies a write's bytes only when it answers.
+With ``+errors`` it fails that share of the writes, and the testbench then accepts a gap for those
+slices only. Frames must be freed exactly once and only after their copies are answered, blocks
+must be freed exactly once and never written after they went to mly_out, every item must be
+retired once, and the counters must match. Each run ends by acknowledging past every hole, so all
+buffers empty and every block must be back in the pool.
 
 .. list-table::
    :header-rows: 1
@@ -162,21 +226,35 @@ the counters must match. Each run ends by acknowledging past every hole, so all 
    * - ``hold``
      - one buffered direction, a hold limit of 400 cycles and pauses of 800, so the unit abandons
        the buffer itself
+   * - ``random +errors=3``, ``random +cmds=10 +errors=2``
+     - 3 % and 2 % of the copies fail
+   * - ``random +quota=12 +sbready=40``
+     - a flow quota of 12 blocks, so allocations fail and granted blocks are freed again, with
+       mly_sbuf taking a request 40 % of the time
+   * - ``ninth``
+     - eight ranges, a ninth that is dropped, a segment that joins two ranges, the same ninth again,
+       then the filler of the lowest hole
+   * - ``quota_fill``
+     - a flow quota of 6: a range of three blocks, a segment that would need four more and is
+       dropped, then the filler of the hole, which is delivered
 
-Commands are 2 % of the items in the other runs. All twelve runs passed with assertions on
+Commands are 2 % of the items in the other runs. All seventeen runs passed with assertions on
 (``make unit U=reasm``).
 
 Limitations
 -----------
 
-* Segment memory is not used. The out-of-order bytes hold packet-store cells, at most a quarter of
-  each bank, and at most sixteen directions can hold data at a time.
+* The ranges and the index of a buffered direction are kept on chip, in 20 buffers of eight ranges
+  and 64 index entries in flops (about 56,000 flops). At most sixteen directions buffer data at a
+  time. The reassembly record and the index blocks are not kept in segment memory, only charged
+  to the quota, so nothing has to be written back at a drain and ``o_drain_done_lost`` is never set.
+* A direction that holds ranges keeps one retire and its opening frame until it empties, as a stand-in
+  for the reassembly record. A flow with buffered data therefore never drains.
 * Overlaps are always first-wins. ``overlap_last_wins`` is not applied, overlapping bytes are not
   compared, and no conflict event is sent.
-* A segment keeps only its lowest new run of bytes.
-* Released data goes out as one record per frame, so contiguous bytes of several segments are never
-  merged into one record.
-* The engines do not send ``ROP_AGE``, ``ROP_EVICT`` and ``ROP_END`` yet, so at the top level holes
-  time out only on the internal hold limit, and a flow that ends with buffered data keeps it until
-  then. ``CNT_SEG_EVICT`` is not counted.
-* Segment-memory errors do not arise, because segment memory is not used.
+* Released bytes leave as one record per slice piece, where the reference model sends one record
+  per contiguous run. A record cannot span blocks, and frame and block bytes cannot share a record.
+* A merged range keeps the timestamp of its lowest part, and its records carry it.
+* A segment that needs blocks holds up its whole flow for its allocations, one segment at a time
+  for the unit, and an item of a direction waits while the records of its blocks are in a return
+  queue. A flow with steady reordering therefore runs slower than one segment per cycle.

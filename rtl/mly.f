@@ -63,6 +63,8 @@ rtl/mly_sbuf_bad.sv
 rtl/mly_sbuf.sv
 rtl/mly_reasm_pkg.sv
 rtl/mly_reasm_range.sv
+rtl/mly_reasm_alloc.sv
+rtl/mly_reasm_copy.sv
 rtl/mly_reasm_ret.sv
 rtl/mly_reasm.sv
 rtl/mly_top.sv

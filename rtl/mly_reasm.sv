@@ -1,13 +1,15 @@
 // Out-of-order path shared by the four engines. Each item reads the state of its direction in the
-// slot of the flow's in-flight entry and the buffer of ranges that direction holds, is decided over
-// four stages and returns its records, summary, hand-back and retire on the owning engine's channel.
-// Buffered bytes stay in their packet-store frames. A direction that holds ranges keeps the retire
-// of the item that opened its buffer until the buffer empties, so the flow stays live meanwhile.
+// slot of the flow's in-flight entry and the ranges that direction holds, is decided over four
+// stages and returns its records, summary, hand-back and retire on the owning engine's channel.
+// Buffered bytes are copied into 256-byte blocks of segment memory through mly_sbuf, one block per
+// slice of the stream, and leave from there. A direction that holds ranges keeps the retire of the
+// segment that opened its buffer until the buffer empties, so the flow stays live meanwhile.
 module mly_reasm
   import mly_pkg::*;
   import mly_reasm_pkg::*;
 #(
-    parameter  int unsigned BUFFERS = 16,
+    parameter  int unsigned LIMIT   = 16,
+    localparam int unsigned BUFFERS = LIMIT + 4,
     localparam int unsigned BUF_W   = $clog2(BUFFERS),
     localparam int unsigned HELD_W  = 12,
     localparam int unsigned TIME_W  = 24
@@ -15,7 +17,7 @@ module mly_reasm
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the hole timeout and the time shift are used here
+    // Only the hole timeout, the time shift and the flow quota are used here
     input  cfg_t                       i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [     HELD_W-1:0] i_hold_cells,
@@ -33,15 +35,33 @@ module mly_reasm
     input  logic                       i_drain_done_ready,
     output logic     [     SLOT_W-1:0] o_drain_done_slot,
     output logic                       o_drain_done_lost,
+    output logic                       o_rq_valid,
+    input  logic                       i_rq_ready,
+    output sb_req_t                    o_rq,
+    input  logic                       i_rs_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Compare answers are not asked for
+    input  sb_rsp_t                    i_rs,
+    /* verilator lint_on UNUSEDSIGNAL */
     output cnt_inc_t                   o_cnt_inc
 );
 
   localparam int unsigned STAGES = 4;
-  localparam int unsigned REQUESTERS = NUM_ENGINES + 1;
+  localparam int unsigned REQ_ABANDON = NUM_ENGINES;
+  localparam int unsigned REQ_AGAIN = NUM_ENGINES + 1;
+  localparam int unsigned REQ_COPIED = NUM_ENGINES + 2;
+  localparam int unsigned REQUESTERS = NUM_ENGINES + 3;
   localparam int unsigned REQ_W = $clog2(REQUESTERS);
   localparam int unsigned RES_CNT_W = $clog2(RES_DEPTH + 1);
   localparam int unsigned FLIGHT_W = $clog2(STAGES + 1);
-  localparam int unsigned PENDING_W = 8;
+  localparam int unsigned ALLOC_DEPTH = 4;
+  localparam int unsigned COPY_DEPTH = 8;
+  localparam int unsigned COPY_WRITES = 16;
+  localparam int unsigned WCNT_BITS = $clog2(COPY_WRITES + 1);
+  localparam int unsigned EMIT_W = 4;
+  localparam int unsigned COUNT_W = $clog2(SLICES + 1);
+  localparam int unsigned SOURCES = NUM_ENGINES + 2;
+  localparam int unsigned SRC_W = $clog2(SOURCES);
 
   // Pipeline registers. The later stages read only some fields of the item.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -59,6 +79,8 @@ module mly_reasm
   logic [31:0] s2_ack_rel_r;
   logic s2_buffered_r;
   logic [BUF_W-1:0] s2_buf_r;
+  logic s2_other_r;
+  logic [BUF_W-1:0] s2_other_buf_r;
 
   // Stage 3 inputs
   logic s3_known_r;
@@ -77,6 +99,10 @@ module mly_reasm
   logic [FLEN_W-1:0] s3_piece_skip_r;
   logic [REL_W-1:0] s3_ack_rel_r;
   logic s3_window_drop_r;
+  logic [SLICES-1:0] s3_index_r;
+  logic [COUNT_W-1:0] s3_own_blocks_r;
+  logic [COUNT_W-1:0] s3_other_blocks_r;
+  logic s3_other_used_r;
   logic [RTIME_W-1:0] item_time;
   logic [RTIME_W-1:0] age_wait;
   logic [RTIME_W-1:0] s3_time_r;
@@ -90,12 +116,26 @@ module mly_reasm
   logic s4_buffered_r;
   logic [BUF_W-1:0] s4_buf_r;
   logic [RANGE_W-1:0] s4_old_count_r;
+  logic [MAX_RANGES-1:0][REL_W-1:0] s4_start_rel_r;
+  logic [MAX_RANGES-1:0][REL_W-1:0] s4_stop_rel_r;
+  logic [REL_W-1:0] s4_piece_start_r;
+  logic [REL_W-1:0] s4_piece_stop_r;
+  logic [FLEN_W-1:0] s4_piece_skip_r;
   rout_t [OUTS-1:0] s4_outs_r;
   hrange_t [MAX_RANGES-1:0] s4_ranges_r;
   logic [RANGE_W-1:0] s4_count_r;
   logic [REL_W-1:0] s4_advance_r;
   logic s4_fin_r;
-  logic s4_inserted_r;
+  logic s4_commit_r;
+  logic s4_job_r;
+  logic s4_refused_r;
+  logic s4_new_bytes_r;
+  logic s4_frame_used_r;
+  logic [SLICES-1:0] s4_need_r;
+  logic [COUNT_W-1:0] s4_need_count_r;
+  logic [HELD_BLOCKS_W-1:0] s4_held_base_r;
+  logic [COUNT_W-1:0] s4_other_blocks_r;
+  logic s4_other_used_r;
   logic s4_range_drop_r;
   logic s4_quota_drop_r;
   logic [MAX_RANGES-1:0] s4_released_r;
@@ -115,15 +155,30 @@ module mly_reasm
   flow_id_t [BUFFERS-1:0] buf_flow_id_r;
   logic [BUFFERS-1:0][15:0] buf_h2_low_r;
   logic [BUFFERS-1:0] buf_udp_r;
+  logic [BUFFERS-1:0] buf_src_ipv6_r;
+  logic [BUFFERS-1:0][127:0] buf_src_addr_r;
+  logic [BUFFERS-1:0] buf_bank_r;
+  logic [BUFFERS-1:0][CELLS_W-1:0] buf_cells_r;
+  logic [BUFFERS-1:0][PS_CELL_W-1:0] buf_cell_r;
+  logic [BUFFERS-1:0] buf_copied_r;
+  logic [BUFFERS-1:0][EMIT_W-1:0] buf_emit_r;
+  logic [BUFFERS-1:0][COUNT_W-1:0] buf_blocks_r;
+  logic [BUFFERS-1:0][WCNT_BITS-1:0] buf_copies_r;
   logic [1:0][HELD_W-1:0] held_cells_r;
   logic [1:0][HELD_W-1:0] held_cells_next;
   logic [TIME_W-1:0] now_r;
+
+  // Index: the data block of each slice of a buffered direction
+  logic [BUFFERS-1:0][SLICES-1:0] index_valid_r;
+  logic [BUFFERS-1:0][SLICES-1:0] index_bad_r;
+  logic [BUFFERS-1:0][SLICES-1:0][BLOCK_W-1:0] index_block_r;
 
   // Input side
   ritem_t [REQUESTERS-1:0] cand;
   logic [REQUESTERS-1:0][STATE_ADDR_W-1:0] cand_addr;
   logic [REQUESTERS-1:0] cand_valid;
   logic [REQUESTERS-1:0] hazard;
+  logic [REQUESTERS-1:0] locked;
   logic [REQUESTERS-1:0] credit_ok;
   logic [REQUESTERS-1:0] request;
   logic [REQUESTERS-1:0] grant;
@@ -135,18 +190,22 @@ module mly_reasm
   logic [NUM_ENGINES-1:0][STATE_ADDR_W-1:0] other_addr;
   logic [NUM_ENGINES-1:0] part_done_r;
   logic [NUM_ENGINES-1:0][FLIGHT_W-1:0] in_flight_r;
+  logic [FLIGHT_W-1:0] in_flight_all;
   logic [NUM_ENGINES-1:0][RES_CNT_W-1:0] res_count;
   logic abandon_valid_r;
   logic [STATE_ADDR_W-1:0] abandon_addr_r;
   logic [BUF_W-1:0] scan_r;
+  logic [BUFFERS-1:0] buf_locked;
 
   // Stage 3 decision
   rout_t [OUTS-1:0] range_outs;
+  rout_t [OUTS-1:0] outs_marked;
   hrange_t [MAX_RANGES-1:0] range_new;
   logic [RANGE_W-1:0] range_count;
   logic [REL_W-1:0] range_advance;
   logic range_fin;
-  logic range_inserted;
+  logic range_insert;
+  logic range_new_bytes;
   logic range_drop;
   logic quota_drop;
   logic [MAX_RANGES-1:0] range_released;
@@ -154,23 +213,90 @@ module mly_reasm
   logic gap_through;
   logic [BUF_W-1:0] free_buf;
   logic free_buf_valid;
-  hrange_t new_range;
+  logic [BUF_W:0] used_count;
+  logic [SLICES-1:0] piece_slots;
+  logic [SLICES-1:0] need;
+  logic [COUNT_W-1:0] need_count;
+  logic commit;
+  logic frame_used;
 
-  // Output side
+  // Stage 4 and the output side
+  logic [SLICES-1:0] done_slots;
+  logic [COUNT_W-1:0] done_count;
+  logic emptied;
+  logic held_now;
+  logic buffer_freed;
+  logic uses_blocks;
+  logic [COUNT_W-1:0] own_blocks_next;
+  logic [HELD_BLOCKS_W-1:0] flow_blocks;
   logic [NUM_ENGINES-1:0] fresh_seen_r;
   logic [NUM_ENGINES-1:0] res_done;
   logic [NUM_ENGINES-1:0] res_push;
   rres_t result;
   logic result_empty;
-  logic buffer_freed;
   cnt_inc_t cnt_nxt;
-  logic [PENDING_W-1:0] gaps_pending_r;
-  logic [$clog2(OUTS+1)-1:0] gaps_now;
+  logic [NUM_ENGINES-1:0] evict_found_r;
+  logic evict_count;
   logic drain_done_r;
   logic [SLOT_W-1:0] drain_slot_r;
   logic drain_take;
 
-  // Candidates: the four engines and one abandon of a buffer held too long
+  // Return channels
+  logic [NUM_ENGINES-1:0][BUF_IDX_W-1:0] lookup_buffer;
+  logic [NUM_ENGINES-1:0][SLOT_BITS-1:0] lookup_slot;
+  logic [NUM_ENGINES-1:0][BLOCK_W-1:0] lookup_block;
+  logic [NUM_ENGINES-1:0] lookup_bad;
+  logic [NUM_ENGINES-1:0] lookup_busy;
+  logic [NUM_ENGINES-1:0] ret_done;
+  logic [NUM_ENGINES-1:0] ret_done_blocks;
+  logic [NUM_ENGINES-1:0][BUF_IDX_W-1:0] ret_done_buffer;
+  logic [NUM_ENGINES-1:0] ret_free_valid;
+  logic [NUM_ENGINES-1:0] ret_free_ready;
+  sb_req_t [NUM_ENGINES-1:0] ret_free;
+
+  // Allocation and copy units
+  logic [$clog2(ALLOC_DEPTH+2)-1:0] alloc_jobs;
+  logic [ALLOC_DEPTH:0] alloc_lock_valid;
+  logic [ALLOC_DEPTH:0][STATE_ADDR_W-1:0] alloc_lock_addr;
+  logic alloc_rq_valid;
+  logic alloc_rq_ready;
+  sb_req_t alloc_rq;
+  logic alloc_idx_we;
+  // Buffer numbers are narrowed to the buffers built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BUF_IDX_W-1:0] alloc_idx_buffer;
+  logic [BUF_IDX_W-1:0] copy_lookup_buffer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SLOT_BITS-1:0] alloc_idx_slot;
+  logic [BLOCK_W-1:0] alloc_idx_block;
+  logic [SLICES-1:0] alloc_granted;
+  logic alloc_job_push;
+  logic alloc_finish;
+  logic [$clog2(COPY_DEPTH+1)-1:0] copy_jobs;
+  logic [2**BUF_IDX_W-1:0] copy_issuing;
+  logic [SLOT_BITS-1:0] copy_lookup_slot;
+  logic copy_rq_valid;
+  logic copy_rq_ready;
+  sb_req_t copy_rq;
+  logic copy_issue;
+  logic [BUF_IDX_W-1:0] copy_issue_buffer;
+  logic copy_answer;
+  logic [BUF_IDX_W-1:0] copy_answer_buffer;
+  logic [SLOT_BITS-1:0] copy_answer_slot;
+  logic copy_answer_err;
+  logic copy_job_push;
+  copy_job_t copy_job;
+  logic copy_release;
+
+  // Segment-buffer requests: one source keeps the port until its request is taken
+  logic [SOURCES-1:0] rq_want;
+  logic [SOURCES-1:0] rq_grant;
+  logic [SRC_W-1:0] rq_src;
+  logic rq_hold_r;
+  logic [SRC_W-1:0] rq_hold_src_r;
+
+  // Candidates: the four engines, one abandon of a buffer held too long, the second pass of a
+  // segment after its allocations and the retire of a copied segment
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_cand
     // The first part of a two-part item goes before the part that carries the retire, which may
     // be the flow's last reference
@@ -189,29 +315,68 @@ module mly_reasm
     );
     assign cand[engine] = take_item(i_rseg[engine], ENGINE_W'(engine), first_part[engine]);
     assign cand_valid[engine] = i_rseg_valid[engine];
-    assign credit_ok[engine] = 32'(res_count[engine]) + 32'(in_flight_r[engine]) < RES_DEPTH;
+    // Room for a job in each unit behind the pipeline, and in the engine's result queue
+    assign credit_ok[engine] = 32'(res_count[engine]) + 32'(in_flight_r[engine]) < RES_DEPTH &&
+        32'(alloc_jobs) + 32'(in_flight_all) < ALLOC_DEPTH &&
+        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH;
   end
 
   always_comb begin
-    cand[NUM_ENGINES] = '0;
-    cand[NUM_ENGINES].kind = KIND_ABANDON;
-    cand[NUM_ENGINES].internal = 1'b1;
-    cand[NUM_ENGINES].engine = abandon_addr_r[STATE_ADDR_W-1-:ENGINE_W];
-    cand[NUM_ENGINES].ecell = abandon_addr_r[ECELL_W:1];
-    cand[NUM_ENGINES].cdir = abandon_addr_r[0];
-    cand[NUM_ENGINES].rdir = abandon_addr_r[0];
-    cand_valid[NUM_ENGINES] = abandon_valid_r;
-    credit_ok[NUM_ENGINES] = 32'(res_count[cand[NUM_ENGINES].engine]) +
-        32'(in_flight_r[cand[NUM_ENGINES].engine]) < RES_DEPTH;
+    cand[REQ_ABANDON] = '0;
+    cand[REQ_ABANDON].kind = KIND_ABANDON;
+    cand[REQ_ABANDON].internal = 1'b1;
+    cand[REQ_ABANDON].engine = abandon_addr_r[STATE_ADDR_W-1-:ENGINE_W];
+    cand[REQ_ABANDON].ecell = abandon_addr_r[ECELL_W:1];
+    cand[REQ_ABANDON].cdir = abandon_addr_r[0];
+    cand[REQ_ABANDON].rdir = abandon_addr_r[0];
+    cand_valid[REQ_ABANDON] = abandon_valid_r;
+    credit_ok[REQ_ABANDON] = 32'(res_count[cand[REQ_ABANDON].engine]) +
+        32'(in_flight_r[cand[REQ_ABANDON].engine]) < RES_DEPTH;
+    credit_ok[REQ_AGAIN] = 32'(res_count[cand[REQ_AGAIN].engine]) +
+        32'(in_flight_r[cand[REQ_AGAIN].engine]) < RES_DEPTH &&
+        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH;
+    credit_ok[REQ_COPIED] = 32'(res_count[cand[REQ_COPIED].engine]) +
+        32'(in_flight_r[cand[REQ_COPIED].engine]) < RES_DEPTH;
   end
 
   for (genvar source = 0; source < REQUESTERS; source++) begin : g_request
-    assign cand_addr[source] = {cand[source].engine, cand[source].ecell, cand[source].cdir};
-    assign hazard[source] = (valid_r[1] && addr_r[1] == cand_addr[source]) ||
-        (valid_r[2] && addr_r[2] == cand_addr[source]) ||
-        (valid_r[3] && addr_r[3] == cand_addr[source]) ||
-        (valid_r[4] && addr_r[4] == cand_addr[source]);
-    assign request[source] = cand_valid[source] && !hazard[source] && credit_ok[source];
+    if (source < REQ_AGAIN) begin : g_addr
+      assign cand_addr[source] = {cand[source].engine, cand[source].ecell, cand[source].cdir};
+    end
+    // Both directions of a flow wait for each other: an item reads the other direction's block
+    // count, and a data segment may still leave for the allocations, which lock the whole flow
+    always_comb begin
+      hazard[source] = 1'b0;
+      for (int stage = 1; stage <= STAGES; stage++) begin
+        hazard[source] = hazard[source] || (valid_r[stage] &&
+            addr_r[stage][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
+      end
+    end
+    assign request[source] = cand_valid[source] && !hazard[source] && !locked[source] &&
+        credit_ok[source];
+  end
+
+  // A flow waits while allocations of one of its directions are out, and a direction waits while
+  // copies into its blocks are still to be issued and while records of its blocks wait in a return
+  // queue. The second pass and copy retires are exempt, because they are what the flow waits for.
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_buf_lock
+    assign buf_locked[b] = buf_used_r[b] && (buf_emit_r[b] != '0 || copy_issuing[b]);
+  end
+
+  always_comb begin
+    for (int source = 0; source < REQUESTERS; source++) begin
+      locked[source] = 1'b0;
+      if (source <= REQ_ABANDON) begin
+        for (int j = 0; j <= ALLOC_DEPTH; j++) begin
+          locked[source] = locked[source] || (alloc_lock_valid[j] &&
+              alloc_lock_addr[j][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
+        end
+        for (int b = 0; b < BUFFERS; b++) begin
+          locked[source] = locked[source] ||
+              (buf_locked[b] && buf_owner_r[b] == cand_addr[source]);
+        end
+      end
+    end
   end
 
   mly_rr_arb #(
@@ -253,6 +418,13 @@ module mly_reasm
     end
   end
 
+  always_comb begin
+    in_flight_all = '0;
+    for (int stage = 1; stage <= STAGES; stage++) begin
+      in_flight_all = in_flight_all + FLIGHT_W'(valid_r[stage]);
+    end
+  end
+
   // State of every slot direction, read at acceptance and written in the last stage
   mly_ram_1r1w #(
       .WIDTH($bits(rstate_t)),
@@ -267,7 +439,7 @@ module mly_reasm
       .o_rdata(state_rdata)
   );
 
-  // Stage 1: which position to trust, and the buffer of the direction
+  // Stage 1: which position to trust, and the buffers of both directions
   always_ff @(posedge i_clk) begin
     logic own;
     logic [31:0] rcv;
@@ -275,6 +447,8 @@ module mly_reasm
     logic known;
     logic [BUF_W-1:0] index;
     logic hit;
+    logic [BUF_W-1:0] other_index;
+    logic other_hit;
     own = state_valid_r[addr_r[1]] &&
         (state_rdata.flow_id == item_r[1].flow_id || item_r[1].internal);
     rcv = item_r[1].pos.rcv_nxt;
@@ -291,14 +465,20 @@ module mly_reasm
       end
     end
     index = '0;
-    hit   = 1'b0;
+    hit = 1'b0;
+    other_index = '0;
+    other_hit = 1'b0;
     for (int b = 0; b < BUFFERS; b++) begin
       if (buf_used_r[b] && buf_owner_r[b] == addr_r[1]) begin
         index = BUF_W'(b);
         hit   = 1'b1;
       end
+      if (buf_used_r[b] && buf_owner_r[b] == {addr_r[1][STATE_ADDR_W-1:1], !addr_r[1][0]}) begin
+        other_index = BUF_W'(b);
+        other_hit   = 1'b1;
+      end
     end
-    s2_known_r <= known && item_r[1].kind != KIND_RETIRE_ONLY;
+    s2_known_r <= known && item_r[1].kind != KIND_RETIRE_ONLY && item_r[1].kind != KIND_COPIED;
     s2_rcv_r   <= rcv;
     s2_off_r   <= off;
     if (own && !item_r[1].fresh) begin
@@ -308,8 +488,11 @@ module mly_reasm
     end
     s2_rel_r <= item_r[1].seq - rcv;
     s2_ack_rel_r <= item_r[1].ack - rcv;
-    s2_buffered_r <= hit && own && !item_r[1].fresh;
+    // The second pass of a fresh segment finds the buffer its first pass took
+    s2_buffered_r <= hit && (item_r[1].pass2 || (own && !item_r[1].fresh));
     s2_buf_r <= index;
+    s2_other_r <= other_hit;
+    s2_other_buf_r <= other_index;
   end
 
   assign item_time = RTIME_W'(item_r[2].ts >> i_cfg.time_shift);
@@ -322,6 +505,7 @@ module mly_reasm
     logic [31:0] seg_end;
     logic [31:0] start_rel;
     logic [31:0] stop_rel;
+    logic [31:0] limit;
     logic negative;
     s3_known_r <= s2_known_r;
     s3_time_r <= item_time;
@@ -332,12 +516,18 @@ module mly_reasm
     s3_buf_r <= s2_buf_r;
     s3_ranges_r <= buf_ranges_r[s2_buf_r];
     s3_count_r <= s2_buffered_r ? buf_count_r[s2_buf_r] : '0;
+    s3_index_r <= s2_buffered_r ? index_valid_r[s2_buf_r] : '0;
+    s3_own_blocks_r <= s2_buffered_r ? buf_blocks_r[s2_buf_r] : '0;
+    s3_other_blocks_r <= s2_other_r ? buf_blocks_r[s2_other_buf_r] : '0;
+    s3_other_used_r <= s2_other_r;
     for (int i = 0; i < MAX_RANGES; i++) begin
       s3_start_rel_r[i] <= REL_W'(buf_ranges_r[s2_buf_r][i].start - s2_rcv_r);
       s3_stop_rel_r[i]  <= REL_W'(buf_ranges_r[s2_buf_r][i].stop - s2_rcv_r);
     end
     seg_end  = s2_rel_r + 32'(item_r[2].len);
     negative = s2_rel_r[31];
+    // Slices are aligned on stream offsets, so the window ends 64 slices above the slice of rcv_nxt
+    limit = WINDOW - 32'(s2_off_r[7:0]);
     if (negative) begin
       start_rel = '0;
     end else if (s2_rel_r > WINDOW) begin
@@ -356,7 +546,8 @@ module mly_reasm
     s3_piece_stop_r  <= REL_W'(stop_rel);
     s3_piece_fin_r   <= item_r[2].fin && !seg_end[31] && seg_end <= WINDOW;
     s3_piece_skip_r  <= negative ? FLEN_W'(32'd0 - s2_rel_r) : '0;
-    s3_window_drop_r <= item_r[2].kind == KIND_DATA && !seg_end[31] && seg_end > WINDOW;
+    s3_window_drop_r <= item_r[2].kind == KIND_DATA && !negative && s2_rel_r != '0 &&
+        !seg_end[31] && seg_end > limit;
     // An age check past the hole timeout abandons the lowest hole, as an acknowledgment of its first
     // byte would
     if (item_r[2].kind == KIND_AGE) begin
@@ -371,36 +562,44 @@ module mly_reasm
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Stage 3: the range decision, with room for a new range checked against the last stage
+  // Stage 3: the range decision, with room for a new buffer checked against the last stage
   always_comb begin
     logic [BUFFERS-1:0] free_mask;
     logic [ HELD_W-1:0] held;
     // The item in the last stage is counted as done, so the decision follows the item order
     free_mask = ~buf_used_r;
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (buf_emit_r[b] != '0 || copy_issuing[b] || buf_copies_r[b] != '0) begin
+        free_mask[b] = 1'b0;
+      end
+    end
     if (valid_r[4] && s4_allocate_r) begin
       free_mask[s4_buf_r] = 1'b0;
     end
+    // At most LIMIT directions hold a buffer. The spares let a freed buffer finish its records and
+    // copies before it is taken again, so the limit does not depend on their timing.
+    used_count = '0;
+    for (int b = 0; b < BUFFERS; b++) begin
+      used_count = used_count + (BUF_W + 1)'(buf_used_r[b]);
+    end
+    if (valid_r[4] && s4_allocate_r) begin
+      used_count = used_count + 1'b1;
+    end
     if (valid_r[4] && buffer_freed) begin
-      free_mask[s4_buf_r] = 1'b1;
+      used_count = used_count - 1'b1;
+      free_mask[s4_buf_r] = 1'b0;
     end
     free_buf = '0;
     free_buf_valid = 1'b0;
     for (int b = BUFFERS - 1; b >= 0; b--) begin
       if (free_mask[b]) begin
         free_buf = BUF_W'(b);
-        free_buf_valid = 1'b1;
+        free_buf_valid = 32'(used_count) < LIMIT;
       end
     end
     held = held_cells_next[item_r[3].bank] + HELD_W'(item_r[3].cells);
-    can_insert = held <= i_hold_cells && (s3_buffered_r || free_buf_valid);
+    can_insert = s3_buffered_r || (held <= i_hold_cells && free_buf_valid);
     gap_through = !s3_buffered_r && !can_insert;
-
-    new_range = '0;
-    new_range.bank = item_r[3].bank;
-    new_range.cells = item_r[3].cells;
-    new_range.store_cell = item_r[3].store_cell;
-    new_range.byte_offset = item_r[3].pl_offset;
-    new_range.ts = item_r[3].ts;
   end
 
   mly_reasm_range u_range (
@@ -416,19 +615,53 @@ module mly_reasm
       .i_ack_rel    (s3_ack_rel_r),
       .i_can_insert (can_insert),
       .i_gap_through(gap_through),
+      .i_window_drop(s3_window_drop_r),
       .i_rcv_nxt    (s3_rcv_r),
       .i_rcv_offset (s3_off_r),
-      .i_new        (new_range),
+      .i_store_cell (item_r[3].store_cell),
+      .i_byte_offset(item_r[3].pl_offset),
+      .i_ts         (item_r[3].ts),
       .o_outs       (range_outs),
       .o_ranges     (range_new),
       .o_count      (range_count),
       .o_advance    (range_advance),
       .o_fin        (range_fin),
-      .o_inserted   (range_inserted),
+      .o_insert     (range_insert),
+      .o_new_bytes  (range_new_bytes),
       .o_range_drop (range_drop),
       .o_quota_drop (quota_drop),
       .o_released   (range_released)
   );
+
+  // Blocks the segment still needs, and whether it can be merged now
+  always_comb begin
+    piece_slots = slot_mask(
+        s3_off_r[15:0] + 16'(s3_piece_start_r), 16'(s3_piece_stop_r - s3_piece_start_r)
+    );
+    need = (range_insert && range_new_bytes) ? (piece_slots & ~s3_index_r) : '0;
+    need_count = '0;
+    for (int s = 0; s < SLICES; s++) begin
+      need_count = need_count + COUNT_W'(need[s]);
+    end
+    commit = range_insert && (item_r[3].pass2 ? item_r[3].granted : need == '0);
+  end
+
+  // Only the last frame record of a segment frees its frame
+  always_comb begin
+    logic found;
+    outs_marked = range_outs;
+    found = 1'b0;
+    frame_used = 1'b0;
+    for (int k = OUTS - 1; k >= 0; k--) begin
+      if (range_outs[k].valid && !range_outs[k].segment && range_outs[k].len != '0) begin
+        frame_used = 1'b1;
+        if (!found) begin
+          outs_marked[k].free_last = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     s4_known_r <= s3_known_r;
@@ -439,27 +672,81 @@ module mly_reasm
     s4_buffered_r <= s3_buffered_r;
     s4_buf_r <= s3_buffered_r ? s3_buf_r : free_buf;
     s4_old_count_r <= s3_count_r;
-    s4_outs_r <= range_outs;
-    s4_ranges_r <= range_new;
-    s4_count_r <= range_count;
+    s4_start_rel_r <= s3_start_rel_r;
+    s4_stop_rel_r <= s3_stop_rel_r;
+    s4_piece_start_r <= s3_piece_start_r;
+    s4_piece_stop_r <= s3_piece_stop_r;
+    s4_piece_skip_r <= s3_piece_skip_r;
+    s4_outs_r <= outs_marked;
+    s4_frame_used_r <= frame_used;
+    s4_ranges_r <= (range_insert && !commit) ? s3_ranges_r : range_new;
+    s4_count_r <= (range_insert && !commit) ? s3_count_r : range_count;
     s4_advance_r <= range_advance;
     s4_fin_r <= range_fin;
-    s4_inserted_r <= range_inserted;
+    s4_commit_r <= commit;
+    s4_job_r <= range_insert && !item_r[3].pass2 && need != '0;
+    s4_refused_r <= range_insert && item_r[3].pass2 && !item_r[3].granted;
+    s4_new_bytes_r <= range_new_bytes;
+    s4_need_r <= need;
+    s4_need_count_r <= need_count;
+    // Blocks of the flow if this direction buffers, its reassembly record and index blocks counted
+    s4_held_base_r <= HELD_BLOCKS_W'(s3_own_blocks_r) + HELD_BLOCKS_W'(s3_other_blocks_r) +
+        HELD_BLOCKS_W'(s3_other_used_r) + HELD_BLOCKS_W'(2);
+    s4_other_blocks_r <= s3_other_blocks_r;
+    s4_other_used_r <= s3_other_used_r;
     s4_range_drop_r <= range_drop;
-    s4_quota_drop_r <= quota_drop || s3_window_drop_r;
+    s4_quota_drop_r <= quota_drop || (range_insert && item_r[3].pass2 && !item_r[3].granted);
     s4_released_r <= range_released;
-    s4_allocate_r <= range_inserted && !s3_buffered_r;
+    s4_allocate_r <= range_insert && !item_r[3].pass2 && need != '0 && !s3_buffered_r;
   end
 
-  // Stage 4: result for the engine and the new state
+  // Stage 4: slices whose last buffered byte leaves, and the result for the engine
+  always_comb begin
+    logic [SLICES-1:0] released_slots;
+    logic [SLICES-1:0] kept_slots;
+    released_slots = '0;
+    kept_slots = '0;
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      if (s4_released_r[i]) begin
+        released_slots = released_slots | slot_mask(
+            s4_off_r[15:0] + 16'(s4_start_rel_r[i]), 16'(s4_stop_rel_r[i] - s4_start_rel_r[i])
+        );
+      end
+      if (RANGE_W'(i) < s4_count_r) begin
+        kept_slots = kept_slots | slot_mask(
+            s4_off_r[15:0] + 16'(s4_ranges_r[i].start - s4_rcv_r),
+            16'(s4_ranges_r[i].stop - s4_ranges_r[i].start)
+        );
+      end
+    end
+    done_slots = released_slots & ~kept_slots & index_valid_r[s4_buf_r];
+    done_count = '0;
+    for (int s = 0; s < SLICES; s++) begin
+      done_count = done_count + COUNT_W'(done_slots[s]);
+    end
+  end
+
   always_comb begin
     logic [OFFSET_W-1:0] off_new;
-    logic frame_used;
     logic changed;
     off_new = s4_off_r + OFFSET_W'(s4_advance_r);
-    frame_used = (s4_outs_r[0].valid && s4_outs_r[0].len != '0) || s4_inserted_r;
-    changed = s4_advance_r != '0 || s4_inserted_r;
-    buffer_freed = s4_buffered_r && s4_old_count_r != '0 && s4_count_r == '0;
+    changed = s4_advance_r != '0 || s4_commit_r;
+    // A buffer is freed when its ranges are gone. The retire it kept goes back with it once the
+    // copy of the segment that opened it is answered, and otherwise with that copy's answer.
+    emptied = s4_buffered_r && s4_old_count_r != '0 && s4_count_r == '0;
+    held_now = emptied && buf_copied_r[s4_buf_r];
+    buffer_freed = emptied || (s4_refused_r && s4_old_count_r == '0 && s4_buffered_r);
+    uses_blocks = 1'b0;
+    for (int k = 0; k < OUTS; k++) begin
+      uses_blocks = uses_blocks || (s4_outs_r[k].valid && s4_outs_r[k].segment);
+    end
+    own_blocks_next = (s4_buffered_r ? buf_blocks_r[s4_buf_r] : '0) +
+        (s4_commit_r ? s4_need_count_r : '0) - done_count;
+    flow_blocks = HELD_BLOCKS_W'(own_blocks_next) + HELD_BLOCKS_W'(s4_other_blocks_r) +
+        HELD_BLOCKS_W'(s4_count_r != '0) + HELD_BLOCKS_W'(s4_other_used_r);
+    if (flow_blocks != '0) begin
+      flow_blocks = flow_blocks + 1'b1;
+    end
 
     result = '0;
     result.ecell = item_r[4].ecell;
@@ -468,15 +755,15 @@ module mly_reasm
     result.flow_id = item_r[4].flow_id;
     result.h2_low = item_r[4].h2_low;
     result.udp = item_r[4].udp;
-    // The internal abandon item knows its flow only from the buffer
-    if (item_r[4].internal) begin
+    // The abandon of a buffer held too long knows its flow only from the buffer
+    if (item_r[4].internal && item_r[4].kind != KIND_COPIED) begin
       result.flow_id = buf_flow_id_r[s4_buf_r];
       result.h2_low = buf_h2_low_r[s4_buf_r];
       result.udp = buf_udp_r[s4_buf_r];
     end
     result.ts = item_r[4].ts;
     result.outs = s4_outs_r;
-    result.status_valid = s4_known_r && (item_r[4].counted || changed);
+    result.status_valid = s4_known_r && !s4_job_r && (item_r[4].counted || changed);
     result.handback_valid = result.status_valid && s4_count_r == '0 &&
         (fresh_seen_r[item_r[4].engine] || item_r[4].fresh);
     result.rcv_nxt = s4_rcv_r + 32'(s4_advance_r);
@@ -490,14 +777,29 @@ module mly_reasm
           (s4_outs_r[k].valid && s4_outs_r[k].gap != '0);
     end
     result.anomalies[ANOM_QUOTA] = s4_range_drop_r || s4_quota_drop_r;
-    result.range_retire = s4_released_r;
-    result.retire = item_r[4].retire && !s4_inserted_r;
-    result.free_frame = item_r[4].counted && !frame_used;
+    result.buffer = BUF_IDX_W'(s4_buf_r);
+    result.uses_blocks = uses_blocks;
+    result.src_ipv6 = buf_src_ipv6_r[s4_buf_r];
+    result.src_addr = buf_src_addr_r[s4_buf_r];
+    result.blocks = 12'(flow_blocks);
+    result.at_quota = i_cfg.quota_flow != '0 && flow_blocks >= i_cfg.quota_flow;
+    result.held_retire = held_now;
+    result.held_cell = buf_cell_r[s4_buf_r];
+    // A segment copied into blocks retires once its copies are answered
+    if (item_r[4].kind == KIND_COPIED) begin
+      result.retire = !item_r[4].opening;
+      result.free_frame = 1'b1;
+    end else begin
+      result.retire = item_r[4].retire && !s4_job_r && !(s4_commit_r && s4_new_bytes_r);
+      result.free_frame = item_r[4].counted && !s4_frame_used_r;
+    end
     result.store_cell = item_r[4].store_cell;
-    result_empty = !result.status_valid && !result.retire &&
-        !result.outs[0].valid && s4_released_r == '0;
+    result_empty = !result.status_valid && !result.retire && !result.held_retire;
+    for (int k = 0; k < OUTS; k++) begin
+      result_empty = result_empty && !s4_outs_r[k].valid;
+    end
 
-    state_we = valid_r[4] && s4_known_r;
+    state_we = valid_r[4] && s4_known_r && !s4_job_r;
     state_wdata = '{
         flow_id: result.flow_id,
         rcv_nxt: result.rcv_nxt,
@@ -511,15 +813,30 @@ module mly_reasm
     assign res_push[engine] = res_done[engine] && !result_empty;
 
     mly_reasm_ret u_ret (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_push      (res_push[engine]),
-        .i_res       (result),
-        .o_count     (res_count[engine]),
-        .o_rret_valid(o_rret_valid[engine]),
-        .i_rret_ready(i_rret_ready[engine]),
-        .o_rret      (o_rret[engine])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_push         (res_push[engine]),
+        .i_res          (result),
+        .o_count        (res_count[engine]),
+        .o_rret_valid   (o_rret_valid[engine]),
+        .i_rret_ready   (i_rret_ready[engine]),
+        .o_rret         (o_rret[engine]),
+        .o_lookup_buffer(lookup_buffer[engine]),
+        .o_lookup_slot  (lookup_slot[engine]),
+        .i_lookup_block (lookup_block[engine]),
+        .i_lookup_bad   (lookup_bad[engine]),
+        .i_lookup_busy  (lookup_busy[engine]),
+        .o_done         (ret_done[engine]),
+        .o_done_blocks  (ret_done_blocks[engine]),
+        .o_done_buffer  (ret_done_buffer[engine]),
+        .o_free_valid   (ret_free_valid[engine]),
+        .i_free_ready   (ret_free_ready[engine]),
+        .o_free         (ret_free[engine])
     );
+
+    assign lookup_block[engine] = index_block_r[BUF_W'(lookup_buffer[engine])][lookup_slot[engine]];
+    assign lookup_bad[engine] = index_bad_r[BUF_W'(lookup_buffer[engine])][lookup_slot[engine]];
+    assign lookup_busy[engine] = buf_copies_r[BUF_W'(lookup_buffer[engine])] != '0;
   end
 
   // Pipeline advance, never stalled because every item has room in its result queue
@@ -551,34 +868,194 @@ module mly_reasm
     end
   end
 
-  // Buffers and the frame cells they hold
+  // Allocations
+  assign alloc_job_push = valid_r[4] && s4_job_r;
+  assign alloc_finish = valid_r[4] && item_r[4].pass2;
+
+  mly_reasm_alloc #(
+      .DEPTH(ALLOC_DEPTH)
+  ) u_alloc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_job_valid (alloc_job_push),
+      .i_job_item  (item_r[4]),
+      .i_job_addr  (addr_r[4]),
+      .i_job_buffer(BUF_IDX_W'(s4_buf_r)),
+      .i_job_need  (s4_need_r),
+      .i_job_held  (s4_held_base_r),
+      .o_jobs      (alloc_jobs),
+      .o_lock_valid(alloc_lock_valid),
+      .o_lock_addr (alloc_lock_addr),
+      .o_rq_valid  (alloc_rq_valid),
+      .i_rq_ready  (alloc_rq_ready),
+      .o_rq        (alloc_rq),
+      .i_rs_valid  (i_rs_valid && i_rs.op == SB_ALLOC),
+      .i_rs        (i_rs),
+      .o_idx_we    (alloc_idx_we),
+      .o_idx_buffer(alloc_idx_buffer),
+      .o_idx_slot  (alloc_idx_slot),
+      .o_idx_block (alloc_idx_block),
+      .o_cand_valid(cand_valid[REQ_AGAIN]),
+      .o_cand      (cand[REQ_AGAIN]),
+      .o_cand_addr (cand_addr[REQ_AGAIN]),
+      .i_cand_take (take && grant[REQ_AGAIN]),
+      .o_granted   (alloc_granted),
+      .i_finish    (alloc_finish)
+  );
+
+  // Copies of the new bytes of every merged segment. A buffer that empties before the copy of its
+  // opening segment is answered leaves that copy to send the kept retire.
+  assign copy_job_push = valid_r[4] && s4_commit_r && s4_new_bytes_r;
+  assign copy_release = valid_r[4] && emptied && !buf_copied_r[s4_buf_r];
+
+  always_comb begin
+    copy_job = '0;
+    copy_job.buffer = BUF_IDX_W'(s4_buf_r);
+    copy_job.base = s4_off_r[15:0];
+    copy_job.start = s4_piece_start_r;
+    copy_job.stop = s4_piece_stop_r;
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      copy_job.valid[i] = RANGE_W'(i) < s4_old_count_r;
+    end
+    copy_job.start_rel = s4_start_rel_r;
+    copy_job.stop_rel = s4_stop_rel_r;
+    copy_job.store_cell = item_r[4].store_cell;
+    copy_job.byte_base = item_r[4].pl_offset + s4_piece_skip_r;
+    copy_job.engine = item_r[4].engine;
+    copy_job.ecell = item_r[4].ecell;
+    copy_job.cdir = item_r[4].cdir;
+    copy_job.flow_id = item_r[4].flow_id;
+    copy_job.opening = s4_old_count_r == '0;
+  end
+
+  mly_reasm_copy #(
+      .DEPTH (COPY_DEPTH),
+      .WRITES(COPY_WRITES)
+  ) u_copy (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_job_valid    (copy_job_push),
+      .i_job          (copy_job),
+      .i_release      (copy_release),
+      .i_release_buffer(BUF_IDX_W'(s4_buf_r)),
+      .o_jobs         (copy_jobs),
+      .o_issuing      (copy_issuing),
+      .o_lookup_buffer(copy_lookup_buffer),
+      .o_lookup_slot  (copy_lookup_slot),
+      .i_lookup_block (index_block_r[BUF_W'(copy_lookup_buffer)][copy_lookup_slot]),
+      .o_rq_valid     (copy_rq_valid),
+      .i_rq_ready     (copy_rq_ready),
+      .o_rq           (copy_rq),
+      .i_rs_valid     (i_rs_valid && i_rs.op == SB_WRITE_PS),
+      .i_rs           (i_rs),
+      .o_issue        (copy_issue),
+      .o_issue_buffer (copy_issue_buffer),
+      .o_answer       (copy_answer),
+      .o_answer_buffer(copy_answer_buffer),
+      .o_answer_slot  (copy_answer_slot),
+      .o_answer_err   (copy_answer_err),
+      .o_cand_valid   (cand_valid[REQ_COPIED]),
+      .o_cand         (cand[REQ_COPIED]),
+      .o_cand_addr    (cand_addr[REQ_COPIED]),
+      .i_cand_take    (take && grant[REQ_COPIED])
+  );
+
+  // Requests to mly_sbuf: frees first, then allocations, then copies
+  always_comb begin
+    rq_want = {copy_rq_valid, alloc_rq_valid, ret_free_valid};
+    rq_src = '0;
+    if (rq_hold_r) begin
+      rq_src = rq_hold_src_r;
+    end else begin
+      for (int s = SOURCES - 1; s >= 0; s--) begin
+        if (rq_want[s]) begin
+          rq_src = SRC_W'(s);
+        end
+      end
+    end
+    o_rq_valid = i_rst_n && rq_want[rq_src];
+    if (32'(rq_src) < NUM_ENGINES) begin
+      o_rq = ret_free[rq_src];
+    end else if (32'(rq_src) == NUM_ENGINES) begin
+      o_rq = alloc_rq;
+    end else begin
+      o_rq = copy_rq;
+    end
+  end
+
+  // Kept apart from the request mux, whose valid the segment buffer's ready depends on
+  always_comb begin
+    rq_grant = '0;
+    rq_grant[rq_src] = o_rq_valid && i_rq_ready;
+  end
+
+  assign ret_free_ready = rq_grant[NUM_ENGINES-1:0];
+  assign alloc_rq_ready = rq_grant[NUM_ENGINES];
+  assign copy_rq_ready = rq_grant[NUM_ENGINES+1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rq_hold_r <= 1'b0;
+      rq_hold_src_r <= '0;
+    end else begin
+      rq_hold_r <= o_rq_valid && !i_rq_ready;
+      rq_hold_src_r <= rq_src;
+    end
+  end
+
+  // Buffers and the frame cells that their kept retires hold
   always_comb begin
     held_cells_next = held_cells_r;
     if (valid_r[4]) begin
-      if (s4_inserted_r) begin
+      if (s4_allocate_r) begin
         held_cells_next[item_r[4].bank] = held_cells_next[item_r[4].bank] +
             HELD_W'(item_r[4].cells);
       end
-      for (int i = 0; i < MAX_RANGES; i++) begin
-        if (s4_released_r[i]) begin
-          held_cells_next[buf_ranges_r[s4_buf_r][i].bank] =
-              held_cells_next[buf_ranges_r[s4_buf_r][i].bank] -
-              HELD_W'(buf_ranges_r[s4_buf_r][i].cells);
-        end
+      if (buffer_freed) begin
+        held_cells_next[buf_bank_r[s4_buf_r]] = held_cells_next[buf_bank_r[s4_buf_r]] -
+            HELD_W'(buf_cells_r[s4_buf_r]);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      buf_used_r   <= '0;
+      buf_used_r <= '0;
       held_cells_r <= '0;
-    end else if (valid_r[4]) begin
-      held_cells_r <= held_cells_next;
-      if (s4_allocate_r) begin
-        buf_used_r[s4_buf_r] <= 1'b1;
-      end else if (buffer_freed) begin
-        buf_used_r[s4_buf_r] <= 1'b0;
+      buf_copied_r <= '0;
+      buf_blocks_r <= '0;
+      index_valid_r <= '0;
+      index_bad_r <= '0;
+      evict_found_r <= '0;
+    end else begin
+      if (valid_r[4]) begin
+        held_cells_r <= held_cells_next;
+        if (s4_allocate_r) begin
+          buf_used_r[s4_buf_r] <= 1'b1;
+          buf_copied_r[s4_buf_r] <= 1'b0;
+          buf_blocks_r[s4_buf_r] <= '0;
+          index_valid_r[s4_buf_r] <= '0;
+        end else if (buffer_freed) begin
+          buf_used_r[s4_buf_r] <= 1'b0;
+        end
+        if (item_r[4].kind == KIND_COPIED && item_r[4].opening && s4_buffered_r) begin
+          buf_copied_r[s4_buf_r] <= 1'b1;
+        end
+        if (s4_buffered_r && (s4_commit_r || done_slots != '0)) begin
+          buf_blocks_r[s4_buf_r] <= own_blocks_next;
+          index_valid_r[s4_buf_r] <= (index_valid_r[s4_buf_r] & ~done_slots) |
+              (s4_commit_r && item_r[4].pass2 ? alloc_granted : '0);
+          if (s4_commit_r && item_r[4].pass2) begin
+            index_bad_r[s4_buf_r] <= index_bad_r[s4_buf_r] & ~alloc_granted;
+          end
+        end
+        if (item_r[4].evict) begin
+          evict_found_r[item_r[4].engine] <= !item_r[4].retire &&
+              s4_buffered_r && s4_old_count_r != '0;
+        end
+      end
+      if (copy_answer && copy_answer_err) begin
+        index_bad_r[BUF_W'(copy_answer_buffer)][copy_answer_slot] <= 1'b1;
       end
     end
   end
@@ -592,12 +1069,48 @@ module mly_reasm
         buf_flow_id_r[s4_buf_r] <= item_r[4].flow_id;
         buf_h2_low_r[s4_buf_r] <= item_r[4].h2_low;
         buf_udp_r[s4_buf_r] <= item_r[4].udp;
+        buf_src_ipv6_r[s4_buf_r] <= item_r[4].src_ipv6;
+        buf_src_addr_r[s4_buf_r] <= item_r[4].src_addr;
+        buf_bank_r[s4_buf_r] <= item_r[4].bank;
+        buf_cells_r[s4_buf_r] <= item_r[4].cells;
+        buf_cell_r[s4_buf_r] <= item_r[4].store_cell;
       end
       if (s4_allocate_r || s4_released_r != '0) begin
         buf_since_r[s4_buf_r] <= now_r;
       end
-      if (s4_allocate_r || (item_r[4].kind == KIND_AGE && s4_released_r != '0)) begin
+      if ((s4_commit_r && s4_old_count_r == '0) ||
+          (item_r[4].kind == KIND_AGE && s4_released_r != '0)) begin
         buf_hole_since_r[s4_buf_r] <= s4_time_r;
+      end
+    end
+  end
+
+  // Granted blocks go into the index as they are answered
+  always_ff @(posedge i_clk) begin
+    if (alloc_idx_we) begin
+      index_block_r[BUF_W'(alloc_idx_buffer)][alloc_idx_slot] <= alloc_idx_block;
+    end
+  end
+
+  // Results that read blocks, and copies not answered yet, per buffer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_emit_r   <= '0;
+      buf_copies_r <= '0;
+    end else begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        logic add;
+        logic [2:0] sub;
+        add = valid_r[4] && res_push[item_r[4].engine] && uses_blocks && s4_buf_r == BUF_W'(b);
+        sub = '0;
+        for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+          sub = sub + 3'(ret_done[engine] && ret_done_blocks[engine] &&
+                         ret_done_buffer[engine] == BUF_IDX_W'(b));
+        end
+        buf_emit_r[b] <= buf_emit_r[b] + EMIT_W'(add) - EMIT_W'(sub);
+        buf_copies_r[b] <= buf_copies_r[b] +
+            WCNT_BITS'(copy_issue && copy_issue_buffer == BUF_IDX_W'(b)) -
+            WCNT_BITS'(copy_answer && copy_answer_buffer == BUF_IDX_W'(b));
       end
     end
   end
@@ -612,7 +1125,7 @@ module mly_reasm
     end else begin
       now_r <= now_r + 1'b1;
       if (abandon_valid_r) begin
-        if (take && grant[NUM_ENGINES]) begin
+        if (take && grant[REQ_ABANDON]) begin
           abandon_valid_r <= 1'b0;
         end
       end else begin
@@ -642,8 +1155,8 @@ module mly_reasm
     end
   end
 
-  // Drain answer. A slot that holds ranges keeps a retire, so it never drains, and every drain is
-  // answered at once.
+  // Drain answer. A slot that holds ranges, or copies not answered, keeps a retire, so it never
+  // drains, and every drain is answered at once.
   assign o_drain_ready = i_rst_n && !drain_done_r;
 
   always_ff @(posedge i_clk) begin
@@ -666,27 +1179,23 @@ module mly_reasm
   assign o_drain_done_slot  = drain_slot_r;
   assign o_drain_done_lost  = 1'b0;
 
-  // Counters. Gap records of one item are counted one per cycle.
+  // Counters. Gap records are counted by mly_out as they leave.
+  assign evict_count = valid_r[4] && item_r[4].evict && item_r[4].retire &&
+      ((s4_buffered_r && s4_old_count_r != '0) || evict_found_r[item_r[4].engine]);
+
   always_comb begin
-    gaps_now = '0;
-    for (int k = 0; k < OUTS; k++) begin
-      gaps_now = gaps_now +
-          $bits(gaps_now)'(valid_r[4] && s4_outs_r[k].valid && s4_outs_r[k].gap != '0);
-    end
     cnt_nxt = '0;
-    cnt_nxt[CNT_GAP_RECORDS] = gaps_pending_r != '0;
     cnt_nxt[CNT_RANGE_DROP] = valid_r[4] && s4_range_drop_r;
     cnt_nxt[CNT_QUOTA_DROP] = valid_r[4] && s4_quota_drop_r;
     cnt_nxt[CNT_HOLE_EXPIRED] = valid_r[4] && item_r[4].kind == KIND_AGE && s4_released_r != '0;
+    cnt_nxt[CNT_SEG_EVICT] = evict_count;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_cnt_inc <= '0;
-      gaps_pending_r <= '0;
     end else begin
       o_cnt_inc <= cnt_nxt;
-      gaps_pending_r <= gaps_pending_r + PENDING_W'(gaps_now) - PENDING_W'(gaps_pending_r != '0);
     end
   end
 
@@ -720,11 +1229,21 @@ module mly_reasm
   else $error("mly_reasm: buffer taken twice");
   a_held_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[4] && s4_inserted_r |-> held_cells_next[item_r[4].bank] <= i_hold_cells)
+    valid_r[4] && s4_allocate_r |-> held_cells_next[item_r[4].bank] <= i_hold_cells)
   else $error("mly_reasm: more frame cells held than allowed");
-  a_gaps_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gaps_pending_r != '1)
-  else $error("mly_reasm: gap count backlog overflow");
+  a_second_pass_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[4] && item_r[4].pass2 && s4_commit_r |-> s4_need_r == alloc_granted)
+  else $error("mly_reasm: second pass needs other blocks than were granted");
+  a_rq_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rq_valid && !i_rq_ready |=> o_rq_valid && $stable(
+      o_rq
+  ))
+  else $error("mly_reasm: segment-buffer request changed while waiting");
+  a_buffers_fit :
+  assert property (@(posedge i_clk) 32'(BUFFERS) <= 2 ** BUF_IDX_W)
+  else $error("mly_reasm: more buffers than a result can name");
 `endif
 
 endmodule

@@ -17,13 +17,25 @@ package mly_reasm_pkg;
   localparam int unsigned REL_W = 16;
   localparam int unsigned CELLS_W = 6;
 
+  // Segment-memory index of a buffered direction: one block per 256-byte slice of the stream
+  localparam int unsigned SLICES = 64;
+  localparam int unsigned SLOT_BITS = $clog2(SLICES);
+  localparam int unsigned SLICE_BYTES = 256;
+  localparam int unsigned BUF_IDX_W = 5;
+  localparam int unsigned HELD_BLOCKS_W = 16;
+
+  // Answer kinds in the top bits of a segment-buffer tag
+  localparam logic [1:0] TAG_ALLOC = 2'd0;
+  localparam logic [1:0] TAG_COPY = 2'd1;
+
   // Item kinds inside the unit
   typedef enum logic [2:0] {
     KIND_DATA = 3'd0,
     KIND_ACK = 3'd1,
     KIND_ABANDON = 3'd2,
     KIND_RETIRE_ONLY = 3'd3,
-    KIND_AGE = 3'd4
+    KIND_AGE = 3'd4,
+    KIND_COPIED = 3'd5
   } item_kind_e;
 
   // Fields of an rseg_t that the pipeline carries
@@ -49,6 +61,14 @@ package mly_reasm_pkg;
     logic [TS_W-1:0] ts;
     logic [15:0] h2_low;
     logic udp;
+    logic evict;
+    logic src_ipv6;
+    logic [127:0] src_addr;
+    // Second pass of a segment after its block allocations, and whether they all succeeded
+    logic pass2;
+    logic granted;
+    // Copy answered: the segment whose retire it carries opened its buffer
+    logic opening;
     rpos_t pos;
   } ritem_t;
 
@@ -60,31 +80,50 @@ package mly_reasm_pkg;
     logic [5:0] processed;
   } rstate_t;
 
-  // One buffered range: bytes [start, stop) held in a packet-store frame
+  // One buffered range: bytes [start, stop) in the data blocks of its slices
   typedef struct packed {
     logic [31:0] start;
     logic [31:0] stop;
     logic fin;
-    logic bank;
-    logic [CELLS_W-1:0] cells;
-    logic [PS_CELL_W-1:0] store_cell;
-    logic [FLEN_W-1:0] byte_offset;
     logic [TS_W-1:0] ts;
   } hrange_t;
 
-  // A record leaving the unit, optionally after a gap that ends where it starts
+  // A run of bytes leaving the unit, optionally after a gap that ends where it starts. A run from
+  // segment memory leaves as one record per slice, and free_last says whether the block of its
+  // last slice is done with.
   typedef struct packed {
     logic valid;
     logic [REL_W-1:0] gap;
     logic [OFFSET_W-1:0] offset;
     logic [REL_W-1:0] len;
     logic fin;
+    logic segment;
+    logic free_last;
     logic [PS_CELL_W-1:0] store_cell;
     logic [FLEN_W-1:0] byte_offset;
     logic [TS_W-1:0] ts;
   } rout_t;
 
-  localparam int unsigned OUTS = MAX_RANGES + 1;
+  // A frame run ahead of each range and the range itself, then the run after the last range
+  localparam int unsigned OUTS = 2 * MAX_RANGES + 1;
+
+  // New bytes of one segment to copy into their blocks, positions rebased to rcv_nxt
+  typedef struct packed {
+    logic [BUF_IDX_W-1:0] buffer;
+    logic [15:0] base;
+    logic [REL_W-1:0] start;
+    logic [REL_W-1:0] stop;
+    logic [MAX_RANGES-1:0] valid;
+    logic [MAX_RANGES-1:0][REL_W-1:0] start_rel;
+    logic [MAX_RANGES-1:0][REL_W-1:0] stop_rel;
+    logic [PS_CELL_W-1:0] store_cell;
+    logic [FLEN_W-1:0] byte_base;
+    logic [ENGINE_W-1:0] engine;
+    logic [ECELL_W-1:0] ecell;
+    logic cdir;
+    flow_id_t flow_id;
+    logic opening;
+  } copy_job_t;
 
   // Everything one item returns to its engine
   typedef struct packed {
@@ -105,7 +144,14 @@ package mly_reasm_pkg;
     logic [31:0] hole_end;
     logic fin;
     logic [7:0] anomalies;
-    logic [MAX_RANGES-1:0] range_retire;
+    logic [BUF_IDX_W-1:0] buffer;
+    logic uses_blocks;
+    logic src_ipv6;
+    logic [127:0] src_addr;
+    logic [11:0] blocks;
+    logic at_quota;
+    logic held_retire;
+    logic [PS_CELL_W-1:0] held_cell;
     logic retire;
     logic free_frame;
     logic [PS_CELL_W-1:0] store_cell;
@@ -115,6 +161,21 @@ package mly_reasm_pkg;
     logic [31:0] diff;
     diff = a - b;
     return diff[31];
+  endfunction
+
+  // Slots of the index that the stream bytes [start, start + len) fall in, len at least one
+  function automatic logic [SLICES-1:0] slot_mask(logic [15:0] start, logic [15:0] len);
+    logic [16:0] first;
+    logic [16:0] last;
+    logic [16:0] count;
+    logic [2*SLICES-1:0] run;
+    first = 17'(start) >> 8;
+    last  = (17'(start) + 17'(len) - 17'd1) >> 8;
+    count = last - first + 17'd1;
+    run   = (count >= 17'(SLICES)) ? (2 * SLICES)'({SLICES{1'b1}}) :
+        ((2 * SLICES)'(1) << count) - (2 * SLICES)'(1);
+    run   = run << first[SLOT_BITS-1:0];
+    return run[SLICES-1:0] | run[2*SLICES-1:SLICES];
   endfunction
 
   function automatic logic [CELLS_W-1:0] frame_cells(logic [FLEN_W-1:0] frame_len);
@@ -151,6 +212,12 @@ package mly_reasm_pkg;
     item.ts = seg.desc.pkt.ts;
     item.h2_low = seg.desc.h2[15:0];
     item.udp = seg.desc.key.proto == PROTO_UDP;
+    item.evict = seg.op == ROP_EVICT;
+    item.src_ipv6 = seg.desc.key.ipv6;
+    item.src_addr = seg.desc.dir ? seg.desc.key.addr_hi : seg.desc.key.addr_lo;
+    item.pass2 = 1'b0;
+    item.granted = 1'b0;
+    item.opening = 1'b0;
     item.retire = !first;
     item.fresh = seg.op == ROP_SEGMENT && seg.fresh && data && !first;
     item.counted = seg.op == ROP_SEGMENT && !first;

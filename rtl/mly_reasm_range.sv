@@ -1,7 +1,8 @@
-// Range decision of the out-of-order path. Positions arrive rebased to rcv_nxt. A data item keeps
-// the lowest run of its bytes that no buffered range holds: at rcv_nxt it is delivered at once and
-// the ranges that become contiguous follow, above rcv_nxt it is inserted as a new range. An
-// acknowledgment abandons every hole that starts before it, and an abandon item abandons them all.
+// Range decision of the out-of-order path. Positions arrive rebased to rcv_nxt. A data item whose
+// bytes start at rcv_nxt is delivered at once together with every range it reaches: the frame fills
+// the holes and the buffered bytes come from their blocks. A data item above rcv_nxt is merged with
+// the ranges it overlaps or touches. An acknowledgment abandons every hole that starts before it,
+// and an abandon item abandons them all.
 module mly_reasm_range
   import mly_pkg::*;
   import mly_reasm_pkg::*;
@@ -18,94 +19,106 @@ module mly_reasm_range
     input  logic       [     REL_W-1:0]            i_ack_rel,
     input  logic                                   i_can_insert,
     input  logic                                   i_gap_through,
+    input  logic                                   i_window_drop,
     input  logic       [          31:0]            i_rcv_nxt,
     input  logic       [  OFFSET_W-1:0]            i_rcv_offset,
-    input  hrange_t                                i_new,
+    input  logic       [ PS_CELL_W-1:0]            i_store_cell,
+    input  logic       [    FLEN_W-1:0]            i_byte_offset,
+    input  logic       [      TS_W-1:0]            i_ts,
     output rout_t      [      OUTS-1:0]            o_outs,
     output hrange_t    [MAX_RANGES-1:0]            o_ranges,
     output logic       [   RANGE_W-1:0]            o_count,
     output logic       [     REL_W-1:0]            o_advance,
     output logic                                   o_fin,
-    output logic                                   o_inserted,
+    output logic                                   o_insert,
+    output logic                                   o_new_bytes,
     output logic                                   o_range_drop,
     output logic                                   o_quota_drop,
     output logic       [MAX_RANGES-1:0]            o_released
 );
 
   logic [MAX_RANGES-1:0] valid;
-  logic [MAX_RANGES:0][REL_W-1:0] cand;
-  logic [MAX_RANGES:0] cand_ok;
-  logic [MAX_RANGES-1:0] above;
-  logic [REL_W-1:0] first_free;
-  logic [REL_W-1:0] piece_end;
+  logic [MAX_RANGES-1:0] touch;
+  logic [MAX_RANGES-1:0] below;
+  logic [MAX_RANGES-1:0] covering;
+  logic [RANGE_W-1:0] touch_count;
+  logic [RANGE_W-1:0] below_count;
   logic piece;
   logic lead;
+  logic above;
+  logic [REL_W-1:0] merged_lo;
+  logic [REL_W-1:0] merged_hi;
+  logic last_fin;
+  logic [REL_W-1:0] last_stop;
+  logic merged_fin;
+  logic [MAX_RANGES-1:0] fin_taken;
+  logic [MAX_RANGES-1:0][REL_W-1:0] end_rel;
   logic [MAX_RANGES-1:0] adjacent;
   logic [MAX_RANGES-1:0] abandon;
   logic [MAX_RANGES-1:0] releasing;
   logic [RANGE_W-1:0] released_count;
-  logic [RANGE_W-1:0] insert_at;
-  logic lead_fin;
-  logic [REL_W-1:0] lead_end;
-  logic [MAX_RANGES-1:0] fin_taken;
-  logic [MAX_RANGES-1:0][REL_W-1:0] end_rel;
+  logic [MAX_RANGES-1:0] free_last;
 
   for (genvar i = 0; i < MAX_RANGES; i++) begin : g_valid
     assign valid[i] = RANGE_W'(i) < i_count;
+    assign touch[i] = valid[i] && i_start_rel[i] <= i_piece_stop &&
+        i_stop_rel[i] >= i_piece_start;
+    assign below[i] = valid[i] && i_stop_rel[i] < i_piece_start;
+    assign covering[i] = valid[i] && i_start_rel[i] <= i_piece_start &&
+        i_stop_rel[i] >= i_piece_stop;
   end
 
-  // Lowest byte of the piece that no range holds: the piece start or the stop of a range
   always_comb begin
-    cand[0] = i_piece_start;
+    touch_count = '0;
+    below_count = '0;
     for (int i = 0; i < MAX_RANGES; i++) begin
-      cand[i+1] = i_stop_rel[i];
-    end
-    for (int k = 0; k <= MAX_RANGES; k++) begin
-      logic held;
-      held = 1'b0;
-      for (int j = 0; j < MAX_RANGES; j++) begin
-        held = held || (valid[j] && i_start_rel[j] <= cand[k] && cand[k] < i_stop_rel[j]);
-      end
-      cand_ok[k] = cand[k] >= i_piece_start && cand[k] < i_piece_stop && !held;
-    end
-    for (int k = 1; k <= MAX_RANGES; k++) begin
-      cand_ok[k] = cand_ok[k] && valid[k-1];
+      touch_count = touch_count + RANGE_W'(touch[i]);
+      below_count = below_count + RANGE_W'(below[i]);
     end
   end
+
+  // The piece and the union of the ranges it reaches. Ranges are never adjacent, so the ones it
+  // reaches are consecutive.
+  assign piece = i_piece_start < i_piece_stop;
+  assign lead = i_kind == KIND_DATA && ((piece && (i_piece_start == '0 || i_gap_through)) ||
+                                        (i_piece_fin && i_piece_start == '0 && i_piece_stop == '0));
+  assign above = i_kind == KIND_DATA && piece && !lead;
 
   always_comb begin
-    first_free = '0;
-    piece = 1'b0;
-    for (int k = MAX_RANGES; k >= 0; k--) begin
-      if (cand_ok[k]) begin
-        first_free = cand[k];
-        piece = 1'b1;
+    merged_lo = i_piece_start;
+    merged_hi = i_piece_stop;
+    last_fin  = 1'b0;
+    last_stop = '0;
+    for (int i = MAX_RANGES - 1; i >= 0; i--) begin
+      if (touch[i] && i_start_rel[i] < merged_lo) begin
+        merged_lo = i_start_rel[i];
+      end
+    end
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      if (touch[i]) begin
+        last_fin  = i_ranges[i].fin;
+        last_stop = i_stop_rel[i];
+        if (i_stop_rel[i] > merged_hi) begin
+          merged_hi = i_stop_rel[i];
+        end
       end
     end
   end
 
-  // The piece ends at the piece stop or at the next range above it
-  always_comb begin
-    piece_end = i_piece_stop;
-    for (int j = MAX_RANGES - 1; j >= 0; j--) begin
-      above[j] = valid[j] && i_start_rel[j] > first_free;
-      if (above[j] && i_start_rel[j] < piece_end) begin
-        piece_end = i_start_rel[j];
-      end
-    end
-  end
+  // A FIN stays only at the top of the union. Bytes that arrived at the sequence number of a FIN
+  // win over it, so no range is ever left behind rcv_nxt.
+  assign merged_fin = (i_piece_fin && i_piece_stop == merged_hi) ||
+      (touch_count != '0 && last_fin && last_stop == merged_hi);
 
-  // A FIN counts only when it follows the last byte of the segment, taken whole. A direction that
-  // holds nothing and can take no buffer has its hole abandoned at once.
-  assign lead = i_kind == KIND_DATA && (piece ? (first_free == '0 || (i_gap_through && i_count == '0)) :
-                                        i_piece_fin && i_piece_start == '0 && i_piece_stop == '0);
-  assign lead_end = (lead && piece) ? piece_end : '0;
+  assign o_new_bytes = above && covering == '0;
+  assign o_insert = above && !i_window_drop && i_can_insert &&
+      !(touch_count == '0 && i_count == RANGE_W'(MAX_RANGES));
+  assign o_range_drop = above && !i_window_drop && i_can_insert && touch_count == '0 &&
+      i_count == RANGE_W'(MAX_RANGES);
+  assign o_quota_drop = above && (i_window_drop || !i_can_insert);
 
-  // Bytes that arrived at the sequence number of a FIN win over the FIN, so no range is ever left
-  // behind rcv_nxt
-  assign lead_fin = lead && i_piece_fin && lead_end == i_piece_stop &&
-      !(valid[0] && i_start_rel[0] == lead_end);
-
+  // Releases of an acknowledgment or abandon: ranges behind abandoned holes and those that follow
+  // them without a hole
   for (genvar i = 0; i < MAX_RANGES; i++) begin : g_fin
     if (i == MAX_RANGES - 1) begin : g_last
       assign fin_taken[i] = i_ranges[i].fin;
@@ -115,10 +128,9 @@ module mly_reasm_range
     assign end_rel[i] = i_stop_rel[i] + REL_W'(fin_taken[i]);
   end
 
-  // Releases: the ranges contiguous with the new rcv_nxt, or those behind abandoned holes
   for (genvar i = 0; i < MAX_RANGES; i++) begin : g_adjacent
     if (i == 0) begin : g_first
-      assign adjacent[i] = valid[0] && i_start_rel[0] == lead_end + REL_W'(lead_fin);
+      assign adjacent[i] = 1'b0;
       assign abandon[i] = valid[i] && (i_kind == KIND_ABANDON ||
                                        ((i_kind == KIND_ACK || i_kind == KIND_AGE) && i_ack_rel > '0));
     end else begin : g_next
@@ -133,12 +145,12 @@ module mly_reasm_range
     logic chain;
     chain = 1'b0;
     for (int i = 0; i < MAX_RANGES; i++) begin
-      if (i == 0) begin
-        chain = (lead && adjacent[0]) || abandon[0];
+      if (lead) begin
+        releasing[i] = touch[i];
       end else begin
-        chain = chain && (adjacent[i] || abandon[i]);
+        chain = (i == 0) ? abandon[0] : (chain && (adjacent[i] || abandon[i]));
+        releasing[i] = chain && i_kind != KIND_DATA;
       end
-      releasing[i] = chain;
     end
   end
 
@@ -149,76 +161,117 @@ module mly_reasm_range
     end
   end
 
-  // Where a new range goes
+  assign o_released = releasing;
+
+  // The block of a range's last slice is done with unless the next range has bytes in that slice
   always_comb begin
-    insert_at = '0;
-    for (int j = 0; j < MAX_RANGES; j++) begin
-      insert_at = insert_at + RANGE_W'(valid[j] && i_start_rel[j] < first_free);
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      logic [7:0] last_slice;
+      logic [7:0] next_slice;
+      last_slice = 8'((i_rcv_offset[15:0] + 16'(i_stop_rel[i]) - 16'd1) >> 8);
+      next_slice = 8'((i_rcv_offset[15:0] + 16'(i_start_rel[(i+1)%MAX_RANGES])) >> 8);
+      free_last[i] = i == MAX_RANGES - 1 || !valid[(i+1)%MAX_RANGES] || last_slice != next_slice;
     end
   end
 
-  assign o_inserted = i_kind == KIND_DATA && piece && !lead && i_can_insert &&
-      i_count < RANGE_W'(MAX_RANGES);
-  assign o_range_drop = i_kind == KIND_DATA && piece && !lead && i_can_insert &&
-      i_count == RANGE_W'(MAX_RANGES);
-  assign o_quota_drop = i_kind == KIND_DATA && piece && !lead && !i_can_insert;
-  assign o_released = releasing;
-
-  // Records: the lead piece, then each released range after its gap
+  // Runs: for a lead the frame before each range it reaches, the range, and the frame after the
+  // last one; for an acknowledgment each released range after its gap
   always_comb begin
-    logic [REL_W-1:0] prev_stop;
+    logic [REL_W-1:0] prev;
+    logic [REL_W-1:0] tail_start;
+    logic any_touch;
     o_outs = '0;
-    o_outs[0].valid = lead;
-    o_outs[0].gap = first_free;
-    o_outs[0].offset = i_rcv_offset + OFFSET_W'(first_free);
-    o_outs[0].len = lead_end - first_free;
-    o_outs[0].fin = lead_fin;
-    o_outs[0].store_cell = i_new.store_cell;
-    o_outs[0].byte_offset = i_new.byte_offset + i_piece_skip + FLEN_W'(first_free - i_piece_start);
-    o_outs[0].ts = i_new.ts;
-    prev_stop = lead_end + REL_W'(lead_fin);
+    prev = '0;
+    tail_start = i_piece_start;
+    any_touch = 1'b0;
     for (int i = 0; i < MAX_RANGES; i++) begin
-      o_outs[i+1].valid = releasing[i];
-      o_outs[i+1].gap = i_start_rel[i] - prev_stop;
-      o_outs[i+1].offset = i_rcv_offset + OFFSET_W'(i_start_rel[i]);
-      o_outs[i+1].len = i_stop_rel[i] - i_start_rel[i];
-      o_outs[i+1].fin = fin_taken[i];
-      o_outs[i+1].store_cell = i_ranges[i].store_cell;
-      o_outs[i+1].byte_offset = i_ranges[i].byte_offset;
-      o_outs[i+1].ts = i_ranges[i].ts;
-      prev_stop = end_rel[i];
+      o_outs[2*i].offset = i_rcv_offset + OFFSET_W'(prev);
+      o_outs[2*i].len = i_start_rel[i] - prev;
+      o_outs[2*i].store_cell = i_store_cell;
+      o_outs[2*i].byte_offset = i_byte_offset + i_piece_skip + FLEN_W'(prev - i_piece_start);
+      o_outs[2*i].ts = i_ts;
+      o_outs[2*i].valid = lead && touch[i] && i_start_rel[i] > prev;
+
+      o_outs[2*i+1].valid = releasing[i];
+      o_outs[2*i+1].segment = 1'b1;
+      o_outs[2*i+1].gap = lead ? '0 : i_start_rel[i] - prev;
+      o_outs[2*i+1].offset = i_rcv_offset + OFFSET_W'(i_start_rel[i]);
+      o_outs[2*i+1].len = i_stop_rel[i] - i_start_rel[i];
+      o_outs[2*i+1].fin = lead ? 1'b0 : fin_taken[i];
+      o_outs[2*i+1].free_last = free_last[i];
+      o_outs[2*i+1].ts = i_ranges[i].ts;
+      if (lead ? touch[i] : valid[i]) begin
+        prev = lead ? i_stop_rel[i] : end_rel[i];
+      end
+      if (lead && touch[i]) begin
+        tail_start = i_stop_rel[i];
+        any_touch = 1'b1;
+      end
+    end
+
+    // The FIN of a lead goes on its last record
+    o_outs[OUTS-1].valid = lead && (!any_touch || i_piece_stop > tail_start);
+    o_outs[OUTS-1].gap = i_gap_through ? i_piece_start : '0;
+    o_outs[OUTS-1].offset = i_rcv_offset + OFFSET_W'(tail_start);
+    o_outs[OUTS-1].len = (i_piece_stop > tail_start) ? i_piece_stop - tail_start : '0;
+    o_outs[OUTS-1].fin = lead && merged_fin;
+    o_outs[OUTS-1].store_cell = i_store_cell;
+    o_outs[OUTS-1].byte_offset = i_byte_offset + i_piece_skip + FLEN_W'(tail_start - i_piece_start);
+    o_outs[OUTS-1].ts = i_ts;
+    if (lead && !o_outs[OUTS-1].valid) begin
+      for (int i = 0; i < MAX_RANGES; i++) begin
+        if (touch[i] && RANGE_W'(i + 1) == touch_count) begin
+          o_outs[2*i+1].fin = merged_fin;
+        end
+      end
     end
   end
 
   // New rcv_nxt, rebased, and the FIN taken with it
   always_comb begin
-    o_advance = lead ? lead_end + REL_W'(lead_fin) : '0;
-    o_fin = lead_fin;
-    for (int i = 0; i < MAX_RANGES; i++) begin
-      if (releasing[i]) begin
-        o_advance = end_rel[i];
-        o_fin = fin_taken[i];
+    o_advance = '0;
+    o_fin = 1'b0;
+    if (lead) begin
+      o_advance = merged_hi + REL_W'(merged_fin);
+      o_fin = merged_fin;
+    end else begin
+      for (int i = 0; i < MAX_RANGES; i++) begin
+        if (releasing[i]) begin
+          o_advance = end_rel[i];
+          o_fin = fin_taken[i];
+        end
       end
     end
   end
 
-  // Remaining ranges, shifted down past the released ones or opened up for the new one
+  // Remaining ranges: shifted down past the released ones, or with the piece merged in
   always_comb begin
-    hrange_t fresh;
-    fresh = i_new;
-    fresh.start = i_rcv_nxt + 32'(first_free);
-    fresh.stop = i_rcv_nxt + 32'(piece_end);
-    fresh.fin = i_piece_fin && piece_end == i_piece_stop;
-    fresh.byte_offset = i_new.byte_offset + i_piece_skip + FLEN_W'(first_free - i_piece_start);
+    hrange_t merged;
+    merged.start = i_rcv_nxt + 32'(merged_lo);
+    merged.stop = i_rcv_nxt + 32'(merged_hi);
+    merged.fin = merged_fin;
+    merged.ts = i_ts;
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      if (touch[i] && RANGE_W'(i) == below_count) begin
+        merged.ts = i_ranges[i].ts;
+      end
+    end
     o_ranges = i_ranges;
-    o_count = i_count;
-    if (o_inserted) begin
-      o_count = i_count + 1'b1;
+    o_count  = i_count;
+    if (o_insert) begin
+      o_count = i_count + 1'b1 - touch_count;
       for (int i = 0; i < MAX_RANGES; i++) begin
-        if (RANGE_W'(i) == insert_at) begin
-          o_ranges[i] = fresh;
-        end else if (RANGE_W'(i) > insert_at && i > 0) begin
-          o_ranges[i] = i_ranges[i-1];
+        if (RANGE_W'(i) < below_count) begin
+          o_ranges[i] = i_ranges[i];
+        end else if (RANGE_W'(i) == below_count) begin
+          o_ranges[i] = merged;
+        end else begin
+          o_ranges[i] = '0;
+          for (int k = 0; k < MAX_RANGES; k++) begin
+            if (32'(k) == 32'(i) - 1 + 32'(touch_count)) begin
+              o_ranges[i] = i_ranges[k];
+            end
+          end
         end
       end
     end else if (released_count != '0) begin

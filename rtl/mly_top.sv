@@ -651,6 +651,13 @@ module mly_top
   localparam logic [11:0] REASM_HOLD_CELLS = 12'(PS_BANK_CELLS / 4);
   localparam logic [23:0] REASM_HOLD_CYCLES = 24'd131072;
 
+  // Requests of the out-of-order path to the segment buffer
+  logic sb_rq_valid;
+  logic sb_rq_ready;
+  sb_req_t sb_rq;
+  logic sb_rs_valid;
+  sb_rsp_t sb_rs;
+
   mly_reasm u_reasm (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -670,6 +677,11 @@ module mly_top
       .i_drain_done_ready(1'b1),
       .o_drain_done_slot (),
       .o_drain_done_lost (),
+      .o_rq_valid        (sb_rq_valid),
+      .i_rq_ready        (sb_rq_ready),
+      .o_rq              (sb_rq),
+      .i_rs_valid        (sb_rs_valid),
+      .i_rs              (sb_rs),
       .o_cnt_inc         (cnt_inc[CNT_SRC_REASM])
   );
 
@@ -745,12 +757,12 @@ module mly_top
       .i_rst_n        (i_rst_n),
       .i_cfg          (cfg),
       .i_now_ts       (now_ts),
-      .i_rq_valid     (1'b0),
-      .o_rq_ready     (),
-      .i_rq           ('0),
-      .o_rs_valid     (),
+      .i_rq_valid     (sb_rq_valid),
+      .o_rq_ready     (sb_rq_ready),
+      .i_rq           (sb_rq),
+      .o_rs_valid     (sb_rs_valid),
       .i_rs_ready     (1'b1),
-      .o_rs           (),
+      .o_rs           (sb_rs),
       .i_out_valid    (sb_out_valid),
       .o_out_ready    (sb_out_ready),
       .i_out          (sb_out),

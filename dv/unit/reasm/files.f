@@ -4,5 +4,7 @@ rtl/mly_fifo.sv
 rtl/mly_rr_arb.sv
 rtl/mly_reasm_pkg.sv
 rtl/mly_reasm_range.sv
+rtl/mly_reasm_alloc.sv
+rtl/mly_reasm_copy.sv
 rtl/mly_reasm_ret.sv
 rtl/mly_reasm.sv

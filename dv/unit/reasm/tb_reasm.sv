@@ -13,6 +13,7 @@ module tb_reasm;
   localparam int unsigned WINDOW = mly_reasm_pkg::WINDOW;
   localparam int WIN = WINDOW;
   localparam int unsigned MAX_RANGES = mly_pkg::MAX_RANGES;
+  localparam int unsigned OUTS = mly_reasm_pkg::OUTS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -38,12 +39,18 @@ module tb_reasm;
   logic drain_done_lost;
   cnt_inc_t cnt_inc;
 
+  logic sb_rq_valid;
+  logic sb_rq_ready;
+  sb_req_t sb_rq;
+  logic sb_rs_valid;
+  sb_rsp_t sb_rs;
+
   cfg_t cfg;
   logic [11:0] hold_cells_in;
   logic [23:0] hold_cycles_in;
 
   mly_reasm #(
-      .BUFFERS(TB_BUFFERS)
+      .LIMIT(TB_BUFFERS)
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -63,6 +70,11 @@ module tb_reasm;
       .i_drain_done_ready(drain_done_ready),
       .o_drain_done_slot (drain_done_slot),
       .o_drain_done_lost (drain_done_lost),
+      .o_rq_valid        (sb_rq_valid),
+      .i_rq_ready        (sb_rq_ready),
+      .o_rq              (sb_rq),
+      .i_rs_valid        (sb_rs_valid),
+      .i_rs              (sb_rs),
       .o_cnt_inc         (cnt_inc)
   );
 
@@ -75,6 +87,19 @@ module tb_reasm;
   int unsigned ack_pct = 20;
   int unsigned cmd_pct = 2;
   int unsigned errors = 0;
+  bit verbose = 0;
+
+  // Scripted segments of the directed tests: flow, direction, position from rcv_nxt and length
+  typedef struct {
+    int unsigned flow;
+    bit d;
+    int rel;
+    int unsigned len;
+  } directed_t;
+
+  directed_t directed_q[$];
+  bit directed_now = 0;
+  directed_t directed_item;
 
   // Engine view of each flow direction, as the flow record holds it
   logic [31:0] eng_isn[FLOWS][2];
@@ -89,10 +114,6 @@ module tb_reasm;
     logic [31:0] start;
     logic [31:0] stop;
     bit fin;
-    bit bank;
-    int unsigned cells;
-    int unsigned frame;
-    int unsigned byte_offset;
   } mrange_t;
 
   logic [31:0] mod_rcv[FLOWS][2];
@@ -105,7 +126,11 @@ module tb_reasm;
   int unsigned expired_counts = 0;
   int unsigned bufs_used = 0;
   int unsigned held_cells[2];
+  bit open_bank[FLOWS][2];
+  int unsigned open_cells[FLOWS][2];
   bit fresh_seen[NUM_ENGINES];
+  int unsigned quota_flow = 0;
+  int unsigned refusals = 0;
 
   // Cover check: next stream offset that a record must start at
   longint unsigned covered[FLOWS][2];
@@ -117,10 +142,13 @@ module tb_reasm;
   int unsigned frame_len[FRAMES];
   int unsigned frame_pl[FRAMES];
   longint unsigned frame_off[FRAMES];
+  int unsigned frame_gen[FRAMES];
+  // Frames whose retire comes once their copy into segment memory is answered
+  bit async_retire[FRAMES];
   int unsigned next_frame = 0;
 
-  // Expected return items per engine, and items each flow has outstanding
-  rret_t exp_q[NUM_ENGINES][$];
+  // Expected return items per flow, and items each flow has outstanding
+  rret_t exp_q[FLOWS][$];
   int unsigned outstanding[FLOWS];
   int unsigned sent_items = 0;
   int unsigned returned = 0;
@@ -212,30 +240,70 @@ module tb_reasm;
     return item;
   endfunction
 
-  // One record after an optional gap that ends where it starts
-  function automatic void expect_record(int unsigned flow, bit dir, int unsigned gap,
-                                        longint unsigned offset, int unsigned len, bit fin,
-                                        int unsigned frame, int unsigned byte_offset);
+  // Stream bytes: a function of the flow, its generation, the direction and the offset
+  function automatic byte unsigned stream_byte(int unsigned flow, int unsigned flow_gen, bit d,
+                                               longint unsigned offset);
+    longint unsigned x;
+    x = offset * 64'h9e37_79b9_7f4a_7c15 + 64'(flow) * 64'hc2b2_ae3d_27d4_eb4f +
+        64'(flow_gen) * 64'h1656_67b1_9e37_79f9 + 64'(d) * 64'h27d4_eb2f_1656_67c5;
+    return x[43:36];
+  endfunction
+
+  // A gap, then a run of bytes: from the frame, or from segment memory cut at slice ends
+  function automatic void expect_gap(int unsigned flow, bit dir, longint unsigned offset,
+                                     int unsigned gap);
     rret_t item;
-    if (gap != 0) begin
-      item = exp_item(RRET_OUTPUT, flow, dir);
-      item.odesc.hdr.rtype = REC_GAP;
-      item.odesc.hdr.offset = offset - gap;
-      item.odesc.hdr.len = gap;
-      exp_q[engine_of(flow)].push_back(item);
-    end
+    item = exp_item(RRET_OUTPUT, flow, dir);
+    item.odesc.hdr.rtype = REC_GAP;
+    item.odesc.hdr.offset = offset - gap;
+    item.odesc.hdr.len = gap;
+    exp_q[flow].push_back(item);
+  endfunction
+
+  function automatic void expect_run(int unsigned flow, bit dir, longint unsigned offset,
+                                     int unsigned len, bit fin, bit segment, int unsigned frame,
+                                     int unsigned byte_offset, bit frees);
+    rret_t item;
     item = exp_item(RRET_OUTPUT, flow, dir);
     item.odesc.hdr.rtype = REC_DATA;
     item.odesc.hdr.offset = offset;
     item.odesc.hdr.len = len;
     item.odesc.hdr.flags.fin = fin;
-    if (len != 0) begin
+    if (segment) begin
+      item.odesc.src = OSRC_SEGMENT;
+    end else if (len != 0) begin
       item.odesc.src = OSRC_STORE;
       item.odesc.store_cell = PS_CELL_W'(frame);
       item.odesc.byte_offset = FLEN_W'(byte_offset);
-      item.odesc.free_frame = 1'b1;
+      item.odesc.free_frame = frees;
     end
-    exp_q[engine_of(flow)].push_back(item);
+    exp_q[flow].push_back(item);
+  endfunction
+
+  // Slices of the stream that hold a buffered byte of a direction
+  function automatic void held_slices(int unsigned flow, bit d, ref bit slices[longint]);
+    slices.delete();
+    for (int i = 0; i < mod_ranges[flow][d].size(); i++) begin
+      longint unsigned first;
+      longint unsigned last;
+      first = (mod_off[flow][d] + 64'(32'(mod_ranges[flow][d][i].start - mod_rcv[flow][d]))) >> 8;
+      last  = (mod_off[flow][d] + 64'(32'(mod_ranges[flow][d][i].stop - mod_rcv[flow][d])) - 1) >> 8;
+      for (longint unsigned x = first; x <= last; x++) begin
+        slices[x] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Blocks the flow holds with its reassembly record and index blocks
+  function automatic int unsigned flow_blocks(int unsigned flow);
+    bit slices[longint];
+    int unsigned blocks;
+    blocks = 0;
+    for (int d = 0; d < 2; d++) begin
+      held_slices(flow, d[0], slices);
+      blocks += slices.size() + (mod_ranges[flow][d].size() != 0);
+    end
+    return blocks == 0 ? 0 : blocks + 1;
   endfunction
 
   // Reference decision of one item: a data segment, an acknowledgment (counted as a pure ACK or
@@ -244,50 +312,54 @@ module tb_reasm;
                                      bit retire, bit fresh, logic [31:0] seq, int unsigned len,
                                      bit fin, logic [31:0] ack, int unsigned frame, int unsigned pl,
                                      bit bank, int unsigned cells, logic [31:0] now);
-    int unsigned engine;
     bit known;
     logic [5:0] proc;
     logic [31:0] r;
+    longint unsigned off;
     int unsigned n;
     int unsigned st[MAX_RANGES];
     int unsigned sp[MAX_RANGES];
     bit fin_t[MAX_RANGES];
     int unsigned en[MAX_RANGES];
+    bit touch[MAX_RANGES];
+    bit rel[MAX_RANGES];
     int signed s;
     int signed e;
     int unsigned a;
     int unsigned b;
     int unsigned skip;
+    int unsigned limit;
     bit fin_ok;
     bit window_drop;
     bit piece;
-    int unsigned c;
-    int unsigned d_end;
     bit can_insert;
     bit gap_through;
     bit lead;
-    int unsigned lead_end;
-    bit lead_fin;
-    bit rel[MAX_RANGES];
+    bit above;
+    bit covering;
+    int unsigned tc;
+    int unsigned lo;
+    int unsigned hi;
+    bit last_fin;
+    int unsigned last_stop;
+    bit merged_fin;
     int unsigned released;
-    int unsigned rel_frames[MAX_RANGES];
     int unsigned advance;
     bit adv_fin;
-    bit inserted;
-    bit allocate;
+    bit commit;
+    bit new_bytes;
     bit range_drop;
     bit quota_drop;
+    bit refused;
     bit any_gap;
     bit frame_used;
     int unsigned prev;
     longint unsigned ackc;
     int signed ack_rel;
     rret_t item;
-    mrange_t fresh_range;
     int unsigned new_n;
 
-    engine = engine_of(flow);
-    known  = kind == 0 || mod_known[flow][cdir];
+    known = kind == 0 || mod_known[flow][cdir];
     if (fresh) begin
       if (eng_rcv[flow][cdir] != mod_rcv[flow][cdir]) begin
         $error("tb_reasm: flow %0d dir %0d fresh with rcv_nxt %h, model has %h", flow, cdir,
@@ -305,32 +377,39 @@ module tb_reasm;
         item = exp_item(RRET_RETIRE, flow, cdir);
         item.odesc.free_frame = counted;
         item.odesc.store_cell = PS_CELL_W'(frame);
-        exp_q[engine].push_back(item);
+        exp_q[flow].push_back(item);
       end
       return;
     end
 
     r = mod_rcv[flow][cdir];
+    off = mod_off[flow][cdir];
     n = mod_ranges[flow][cdir].size();
-    for (int i = 0; i < n; i++) begin
-      st[i] = mod_ranges[flow][cdir][i].start - r;
-      sp[i] = mod_ranges[flow][cdir][i].stop - r;
-    end
     for (int i = 0; i < MAX_RANGES; i++) begin
+      st[i] = (i < n) ? mod_ranges[flow][cdir][i].start - r : 0;
+      sp[i] = (i < n) ? mod_ranges[flow][cdir][i].stop - r : 0;
       rel[i] = 1'b0;
+      touch[i] = 1'b0;
     end
     lead = 1'b0;
-    lead_end = 0;
-    lead_fin = 1'b0;
-    inserted = 1'b0;
-    allocate = 1'b0;
+    above = 1'b0;
+    commit = 1'b0;
+    new_bytes = 1'b0;
     range_drop = 1'b0;
     quota_drop = 1'b0;
+    refused = 1'b0;
     window_drop = 1'b0;
-    piece = 1'b0;
-    c = 0;
+    merged_fin = 1'b0;
+    frame_used = 1'b0;
+    any_gap = 1'b0;
     a = 0;
+    b = 0;
     skip = 0;
+    tc = 0;
+    lo = 0;
+    hi = 0;
+    advance = 0;
+    adv_fin = 1'b0;
 
     if (kind == 0) begin
       s = rel32(seq, r);
@@ -339,43 +418,56 @@ module tb_reasm;
       b = (e < 0) ? 0 : ((e > WIN) ? WIN : e);
       skip = (s < 0) ? -s : 0;
       fin_ok = fin && e >= 0 && e <= WIN;
-      window_drop = e > WIN;
-      // Lowest byte of the segment that no range holds
-      for (int k = 0; k <= n && !piece; k++) begin
-        int unsigned x;
-        bit held;
-        x = (k == 0) ? a : sp[k-1];
-        held = 1'b0;
-        for (int j = 0; j < n; j++) begin
-          held = held || (st[j] <= x && x < sp[j]);
-        end
-        if (x >= a && x < b && !held) begin
-          piece = 1'b1;
-          c = x;
-        end
-      end
-      d_end = b;
-      for (int j = 0; j < n; j++) begin
-        if (piece && st[j] > c && st[j] < d_end) begin
-          d_end = st[j];
-        end
-      end
-      can_insert = held_cells[bank] + cells <= hold_cells && (n > 0 || bufs_used < TB_BUFFERS);
+      limit = WINDOW - int'(off % 256);
+      window_drop = s > 0 && e > int'(limit);
+      piece = a < b;
+      can_insert = n > 0 || (held_cells[bank] + cells <= hold_cells && bufs_used < TB_BUFFERS);
       gap_through = n == 0 && !can_insert;
-      lead = piece ? (c == 0 || gap_through) : (fin_ok && a == 0 && b == 0);
-      lead_end = piece ? d_end : 0;
-      lead_fin = lead && fin_ok && lead_end == b && !(n > 0 && st[0] == lead_end);
-      if (lead) begin
-        rel[0] = n > 0 && st[0] == lead_end + lead_fin;
+      lead = (piece && (a == 0 || gap_through)) || (fin_ok && a == 0 && b == 0);
+      above = piece && !lead;
+      lo = a;
+      hi = b;
+      last_fin = 1'b0;
+      last_stop = 0;
+      covering = 1'b0;
+      for (int i = 0; i < n; i++) begin
+        touch[i] = st[i] <= b && sp[i] >= a;
+        covering = covering || (st[i] <= a && sp[i] >= b);
+        if (touch[i]) begin
+          tc++;
+          if (st[i] < lo) lo = st[i];
+          if (sp[i] > hi) hi = sp[i];
+          last_fin  = mod_ranges[flow][cdir][i].fin;
+          last_stop = sp[i];
+        end
       end
-      if (piece && !lead) begin
-        if (can_insert && n < MAX_RANGES) begin
-          inserted = 1'b1;
-          allocate = n == 0;
-        end else if (can_insert) begin
+      merged_fin = (fin_ok && b == hi) || (tc != 0 && last_fin && last_stop == hi);
+      new_bytes = above && !covering;
+
+      if (above) begin
+        if (window_drop || !can_insert) begin
+          quota_drop = 1'b1;
+        end else if (tc == 0 && n == MAX_RANGES) begin
           range_drop = 1'b1;
         end else begin
-          quota_drop = 1'b1;
+          // Every slice of the new bytes without a block needs one, asked for against the quota
+          bit slices[longint];
+          bit other[longint];
+          int unsigned need;
+          int unsigned held_base;
+          need = 0;
+          if (new_bytes) begin
+            held_slices(flow, cdir, slices);
+            for (longint unsigned x = (off + a) >> 8; x <= (off + b - 1) >> 8; x++) begin
+              need += !slices.exists(x);
+            end
+          end
+          held_slices(flow, !cdir, other);
+          held_base = slices.size() + other.size() + (mod_ranges[flow][!cdir].size() != 0) + 2;
+          refused = need != 0 && quota_flow != 0 && held_base + need - 1 >= quota_flow;
+          quota_drop = refused;
+          commit = !refused;
+          refusals += refused;
         end
       end
     end else if (kind == 4) begin
@@ -383,88 +475,130 @@ module tb_reasm;
       logic [31:0] wait_time;
       wait_time = seq - mod_since[flow][cdir];
       ackc = (n > 0 && !wait_time[31] && wait_time > cfg.hole_timeout) ? 1 : 0;
-      if (n > 0) begin
-        rel[0] = ackc > 0;
-      end
     end else begin
       ack_rel = rel32(ack, r);
       ackc = (kind == 2) ? WINDOW + 1 : ((ack_rel < 0) ? 0 : ((ack_rel > WIN) ? WINDOW + 1 :
                                                                  ack_rel));
+    end
+
+    // Records of a lead: the frame fills the holes up to each range it reaches, and the ranges come
+    // from their blocks
+    if (lead) begin
+      int unsigned last_frame;
+      int unsigned tail_start;
+      bit tail;
+      last_frame = OUTS;
+      prev = 0;
+      tail_start = a;
+      for (int i = 0; i < n; i++) begin
+        if (touch[i]) begin
+          if (st[i] > prev) last_frame = 2 * i;
+          prev = sp[i];
+          tail_start = sp[i];
+        end
+      end
+      tail = tc == 0 || b > tail_start;
+      if (tail && b > tail_start) last_frame = OUTS - 1;
+      frame_used = last_frame != OUTS;
+      if (gap_through && a != 0) begin
+        expect_gap(flow, cdir, off + a, a);
+        any_gap = 1'b1;
+      end
+      prev = 0;
+      for (int i = 0; i < n; i++) begin
+        if (touch[i]) begin
+          if (st[i] > prev) begin
+            expect_run(flow, cdir, off + prev, st[i] - prev, 1'b0, 1'b0, frame, pl + skip + prev - a,
+                       last_frame == 2 * i);
+          end
+          expect_run(flow, cdir, off + st[i], sp[i] - st[i], !tail && i + 1 == int'(tc) &&
+                     merged_fin, 1'b1, 0, 0, 1'b0);
+          rel[i] = 1'b1;
+          prev = sp[i];
+        end
+      end
+      if (tail) begin
+        expect_run(flow, cdir, off + tail_start, (b > tail_start) ? b - tail_start : 0, merged_fin,
+                   1'b0, frame, pl + skip + tail_start - a, last_frame == OUTS - 1);
+      end
+      advance = hi + merged_fin;
+      adv_fin = merged_fin;
+    end else if (kind != 0) begin
+      for (int i = 0; i < n; i++) begin
+        fin_t[i] = mod_ranges[flow][cdir][i].fin && !(i + 1 < n && st[i+1] == sp[i]);
+        en[i] = sp[i] + fin_t[i];
+      end
       if (n > 0) begin
         rel[0] = ackc > 0;
       end
-    end
-    // A FIN at the start of the next range is not taken
-    for (int i = 0; i < n; i++) begin
-      fin_t[i] = mod_ranges[flow][cdir][i].fin && !(i + 1 < n && st[i+1] == sp[i]);
-      en[i] = sp[i] + fin_t[i];
-    end
-    for (int i = 1; i < n; i++) begin
-      rel[i] = rel[i-1] && (st[i] == en[i-1] || (kind != 0 && ackc > sp[i-1]));
-    end
-    if (kind == 4 && rel[0]) begin
-      expired++;
+      for (int i = 1; i < n; i++) begin
+        rel[i] = rel[i-1] && (st[i] == en[i-1] || ackc > sp[i-1]);
+      end
+      if (kind == 4 && rel[0]) begin
+        expired++;
+      end
+      prev = 0;
+      for (int i = 0; i < n; i++) begin
+        if (rel[i]) begin
+          if (st[i] != prev) begin
+            expect_gap(flow, cdir, off + st[i], st[i] - prev);
+            any_gap = 1'b1;
+          end
+          expect_run(flow, cdir, off + st[i], sp[i] - st[i], fin_t[i], 1'b1, 0, 0, 1'b0);
+          advance = en[i];
+          adv_fin = fin_t[i];
+        end
+        prev = en[i];
+      end
     end
 
-    // Records
-    any_gap = 1'b0;
-    if (lead) begin
-      expect_record(flow, cdir, c, mod_off[flow][cdir] + c, lead_end - c, lead_fin, frame,
-                    pl + skip + (c - a));
-      any_gap = c != 0;
-    end
-    advance = lead ? lead_end + lead_fin : 0;
-    adv_fin = lead_fin;
-    prev = lead_end + lead_fin;
+    // New ranges: the released ones leave, a merged segment joins the ranges it reaches
     released = 0;
     for (int i = 0; i < n; i++) begin
-      if (rel[i]) begin
-        expect_record(flow, cdir, st[i] - prev, mod_off[flow][cdir] + st[i], sp[i] - st[i],
-                      fin_t[i], mod_ranges[flow][cdir][i].frame,
-                      mod_ranges[flow][cdir][i].byte_offset);
-        any_gap = any_gap || st[i] != prev;
-        advance = en[i];
-        adv_fin = fin_t[i];
-        held_cells[mod_ranges[flow][cdir][i].bank] -= mod_ranges[flow][cdir][i].cells;
-        rel_frames[released] = mod_ranges[flow][cdir][i].frame;
-        released++;
-      end
-      prev = en[i];
+      released += rel[i];
     end
     for (int i = 0; i < released; i++) begin
       void'(mod_ranges[flow][cdir].pop_front());
       releases++;
     end
-    if (allocate || (kind == 4 && released != 0)) begin
+    if (commit) begin
+      mrange_t merged;
+      int unsigned at;
+      merged.start = r + lo;
+      merged.stop = r + hi;
+      merged.fin = merged_fin;
+      at = 0;
+      for (int i = 0; i < n; i++) begin
+        at += (sp[i] < a);
+      end
+      for (int i = 0; i < int'(tc); i++) begin
+        mod_ranges[flow][cdir].delete(at);
+      end
+      mod_ranges[flow][cdir].insert(at, merged);
+      inserts++;
+      if (n == 0) begin
+        mod_since[flow][cdir] = now;
+        open_bank[flow][cdir] = bank;
+        open_cells[flow][cdir] = cells;
+        held_cells[bank] += cells;
+        bufs_used++;
+      end
+    end
+    if (kind == 4 && released != 0) begin
       mod_since[flow][cdir] = now;
     end
-    if (inserted) begin
-      int unsigned at;
-      fresh_range.start = r + c;
-      fresh_range.stop = r + d_end;
-      fresh_range.fin = fin_ok && d_end == b;
-      fresh_range.bank = bank;
-      fresh_range.cells = cells;
-      fresh_range.frame = frame;
-      fresh_range.byte_offset = pl + skip + (c - a);
-      at = 0;
-      for (int j = 0; j < n; j++) begin
-        at += (st[j] < c);
-      end
-      mod_ranges[flow][cdir].insert(at, fresh_range);
-      held_cells[bank] += cells;
-      inserts++;
-    end
-    range_drops += range_drop;
-    quota_drops += quota_drop || window_drop;
     new_n = mod_ranges[flow][cdir].size();
-    if (n == 0 && new_n != 0) begin
-      bufs_used++;
+    if (verbose) begin
+      $display("[%0d] model flow %0d dir %0d kind %0d piece %0d-%0d n %0d->%0d lead %0d commit %0d drops %0d%0d%0d adv %0d",
+               cycle, flow, cdir, kind, a, b, n, new_n, lead, commit, range_drop, quota_drop,
+               refused, advance);
     end
     if (n != 0 && new_n == 0) begin
       bufs_used--;
+      held_cells[open_bank[flow][cdir]] -= open_cells[flow][cdir];
     end
-    frame_used = (lead && lead_end > c) || inserted;
+    range_drops += range_drop;
+    quota_drops += quota_drop;
 
     mod_rcv[flow][cdir] = r + advance;
     mod_off[flow][cdir] += advance;
@@ -472,34 +606,42 @@ module tb_reasm;
     mod_proc[flow][cdir]  = proc;
 
     // Status items and retires
-    if (counted || advance != 0 || inserted) begin
+    if (counted || advance != 0 || commit) begin
+      int unsigned blocks;
+      blocks = flow_blocks(flow);
+      if (verbose) begin
+        $display("[%0d] model flow %0d blocks %0d off %h ranges %0d/%0d", cycle, flow, blocks,
+                 mod_off[flow][cdir], mod_ranges[flow][0].size(), mod_ranges[flow][1].size());
+        foreach (mod_ranges[flow][cdir][i])
+          $display("    range %h-%h rcv %h", mod_ranges[flow][cdir][i].start,
+                   mod_ranges[flow][cdir][i].stop, mod_rcv[flow][cdir]);
+      end
       item = exp_item(RRET_SUMMARY, flow, cdir);
       item.rcv_nxt = mod_rcv[flow][cdir];
       item.wrap = mod_off[flow][cdir][47:32];
       item.processed = proc;
       item.rsum.range_count = 4'(new_n);
       item.rsum.hole_end = (new_n != 0) ? mod_ranges[flow][cdir][0].start : '0;
+      item.rsum.blocks = 12'(blocks);
+      item.rsum.at_quota = quota_flow != 0 && blocks >= quota_flow;
       item.fin = adv_fin;
       item.anomalies[ANOM_GAP] = any_gap;
-      item.anomalies[ANOM_QUOTA] = range_drop || quota_drop || window_drop;
-      exp_q[engine].push_back(item);
-      fresh_seen[engine] = fresh_seen[engine] || fresh;
-      if (new_n == 0 && fresh_seen[engine]) begin
+      item.anomalies[ANOM_QUOTA] = range_drop || quota_drop;
+      exp_q[flow].push_back(item);
+      fresh_seen[engine_of(flow)] = fresh_seen[engine_of(flow)] || fresh;
+      if (new_n == 0 && fresh_seen[engine_of(flow)]) begin
         item.kind = RRET_HANDBACK;
-        exp_q[engine].push_back(item);
+        exp_q[flow].push_back(item);
       end
     end
-    // The retire of each released range's segment, then the item's own unless it was buffered
-    for (int i = 0; i < released; i++) begin
-      item = exp_item(RRET_RETIRE, flow, cdir);
-      item.odesc.store_cell = PS_CELL_W'(rel_frames[i]);
-      exp_q[engine].push_back(item);
-    end
-    if (retire && !inserted) begin
+    // A segment copied into blocks retires when its copy is answered, at an order of its own
+    if (retire && commit && new_bytes) begin
+      async_retire[frame] = 1'b1;
+    end else if (retire) begin
       item = exp_item(RRET_RETIRE, flow, cdir);
       item.odesc.free_frame = counted && !frame_used;
       item.odesc.store_cell = PS_CELL_W'(frame);
-      exp_q[engine].push_back(item);
+      exp_q[flow].push_back(item);
     end
   endfunction
 
@@ -523,7 +665,7 @@ module tb_reasm;
     rpos_t other;
 
     item = '0;
-    if (!flush && $urandom_range(0, 99) < cmd_pct) begin
+    if (!flush && !directed_now && $urandom_range(0, 99) < cmd_pct) begin
       // Age, eviction or end of the flow: one part per direction, the retire with the second
       int unsigned op;
       op = $urandom_range(0, 3);
@@ -577,6 +719,14 @@ module tb_reasm;
     end else begin
       ack = mod_rcv[flow][!d] - 32'($urandom_range(0, 500));
     end
+    if (directed_now) begin
+      d = directed_item.d;
+      data = 1'b1;
+      fin = 1'b0;
+      len = directed_item.len;
+      seq = mod_rcv[flow][d] + 32'(directed_item.rel);
+      ack = mod_rcv[flow][!d] - 32'd1;
+    end
     pl = $urandom_range(54, 90);
     bank = 1'($urandom_range(0, 1));
     cells = (pl + len + 4 + 63) / 64;
@@ -616,6 +766,7 @@ module tb_reasm;
     frame_len[frame] = len;
     frame_pl[frame] = pl;
     frame_off[frame] = mod_off[flow][d] + longint'(rel32(seq, mod_rcv[flow][d]));
+    frame_gen[frame] = gen[flow];
 
     item.op = ROP_SEGMENT;
     item.ecell = cell_of(flow);
@@ -681,6 +832,15 @@ module tb_reasm;
               break;
             end
           end
+        end else if (directed_q.size() != 0 && engine == int'(engine_of(directed_q[0].flow))) begin
+          rseg_t item;
+          directed_item = directed_q.pop_front();
+          directed_now = 1'b1;
+          if (engine_item(directed_item.flow, 1'b0, item)) begin
+            rseg[engine] <= item;
+            rseg_valid[engine] <= 1'b1;
+          end
+          directed_now = 1'b0;
         end else if (to_send != 0 && !paused && $urandom_range(0, 99) < 80) begin
           rseg_t item;
           int unsigned flow;
@@ -698,6 +858,192 @@ module tb_reasm;
     end
   end
 
+  // Segment-memory model: a pool of blocks with the flow quota, block contents applied when a write
+  // is answered, and answers that come late, in order per kind and in random order across kinds
+  typedef struct {
+    sb_rsp_t rsp;
+    longint unsigned due;
+    int unsigned block;
+    int unsigned frame;
+    int unsigned offset;
+    int unsigned len;
+    int unsigned byte_offset;
+  } sb_answer_t;
+
+  localparam int unsigned SB_BLOCKS = 4096;
+  int unsigned sb_pool[$];
+  bit sb_taken[int unsigned];
+  bit sb_handed[int unsigned];
+  bit sb_read_last[int unsigned];
+  // Block bytes by block * 256 + position
+  byte unsigned sb_mem[longint unsigned];
+  sb_answer_t sb_alloc_q[$];
+  sb_answer_t sb_write_q[$];
+  longint unsigned sb_alloc_due = 0;
+  longint unsigned sb_write_due = 0;
+  int unsigned sb_ready_pct = 80;
+  int unsigned sb_err_pct = 0;
+  int unsigned sb_errors = 0;
+  int unsigned sb_allocs = 0;
+  int unsigned sb_refused = 0;
+  int unsigned sb_writes = 0;
+  int unsigned seg_records = 0;
+  int unsigned bad_gaps = 0;
+  // Stream slices whose copy failed, by flow, generation, direction and slice
+  bit bad_slice[string];
+
+  function automatic string slice_key(int unsigned flow, bit d, longint unsigned offset);
+    return $sformatf("%0d.%0d.%0d.%0d", flow, gen[flow], d, offset >> 8);
+  endfunction
+
+  function automatic void sb_reset();
+    sb_pool.delete();
+    for (int unsigned b = 1; b <= SB_BLOCKS; b++) begin
+      sb_pool.push_back(b);
+    end
+    sb_taken.delete();
+    sb_handed.delete();
+    sb_read_last.delete();
+    sb_alloc_q.delete();
+    sb_write_q.delete();
+    sb_alloc_due = 0;
+    sb_write_due = 0;
+  endfunction
+
+  function automatic void sb_release(int unsigned block);
+    if (!sb_taken.exists(block)) begin
+      $error("tb_reasm: block %0d freed while free", block);
+      errors++;
+      return;
+    end
+    sb_taken.delete(block);
+    sb_handed.delete(block);
+    sb_read_last.delete(block);
+    sb_pool.push_back(block);
+  endfunction
+
+  function automatic void sb_request(sb_req_t rq);
+    sb_answer_t answer;
+    answer = '{default: 0};
+    answer.rsp = '0;
+    answer.rsp.op = rq.op;
+    answer.rsp.tag = rq.tag;
+    case (rq.op)
+      SB_ALLOC: begin
+        if (quota_flow != 0 && int'(rq.held) >= int'(quota_flow)) begin
+          answer.rsp.status = SBS_FLOW_QUOTA;
+          sb_refused++;
+        end else if (sb_pool.size() == 0) begin
+          answer.rsp.status = SBS_NO_BLOCK;
+          sb_refused++;
+        end else begin
+          answer.rsp.status = SBS_OK;
+          answer.rsp.block = BLOCK_W'(sb_pool.pop_front());
+          sb_taken[answer.rsp.block] = 1'b1;
+          sb_allocs++;
+        end
+        sb_alloc_due = (sb_alloc_due >= cycle + 13) ? sb_alloc_due + 1 : cycle + 13;
+        answer.due = sb_alloc_due;
+        sb_alloc_q.push_back(answer);
+      end
+      SB_FREE: begin
+        if (!sb_taken.exists(rq.block) || sb_handed.exists(rq.block)) begin
+          $error("tb_reasm: free of block %0d, which is not held", rq.block);
+          errors++;
+        end else if (!rq.handoff) begin
+          sb_release(rq.block);
+        end else if (sb_read_last.exists(rq.block)) begin
+          sb_release(rq.block);
+        end else begin
+          sb_handed[rq.block] = 1'b1;
+        end
+      end
+      SB_WRITE_PS: begin
+        if (!sb_taken.exists(rq.block) || sb_handed.exists(rq.block) ||
+            sb_read_last.exists(rq.block)) begin
+          $error("tb_reasm: copy into block %0d, which is not held", rq.block);
+          errors++;
+        end
+        if (rq.len == 0 || int'(rq.offset) + int'(rq.len) > 256) begin
+          $error("tb_reasm: copy of %0d bytes at %0d crosses its block", rq.len, rq.offset);
+          errors++;
+        end
+        if (!frame_busy[rq.store_cell]) begin
+          $error("tb_reasm: copy from frame %0d, which is free", rq.store_cell);
+          errors++;
+        end
+        answer.block = rq.block;
+        answer.frame = rq.store_cell;
+        answer.offset = rq.offset;
+        answer.len = rq.len;
+        answer.byte_offset = rq.byte_offset;
+        sb_write_due = cycle + $urandom_range(2, 60);
+        if (sb_write_q.size() != 0 && sb_write_q[$].due >= sb_write_due) begin
+          sb_write_due = sb_write_q[$].due + 1;
+        end
+        answer.due = sb_write_due;
+        sb_write_q.push_back(answer);
+        sb_writes++;
+      end
+      default: begin
+        $error("tb_reasm: unexpected segment-buffer request %s", rq.op.name());
+        errors++;
+      end
+    endcase
+  endfunction
+
+  // A write is applied when it is answered; a failed one leaves the block as it was
+  function automatic sb_rsp_t sb_write_answer(sb_answer_t answer);
+    sb_rsp_t rsp;
+    int unsigned frame;
+    longint unsigned offset;
+    rsp = answer.rsp;
+    frame = answer.frame;
+    offset = frame_off[frame] + 64'(answer.byte_offset) - 64'(frame_pl[frame]);
+    if (!frame_busy[frame]) begin
+      $error("tb_reasm: frame %0d freed before its copy was answered", frame);
+      errors++;
+    end
+    if ($urandom_range(0, 99) < sb_err_pct) begin
+      rsp.status = SBS_ERR;
+      sb_errors++;
+      for (int i = 0; i < int'(answer.len); i++) begin
+        bad_slice[slice_key(frame_flow[frame], frame_dir[frame], offset + 64'(i))] = 1'b1;
+      end
+    end else begin
+      rsp.status = SBS_OK;
+      for (int i = 0; i < int'(answer.len); i++) begin
+        sb_mem[64'(answer.block) * 256 + 64'(answer.offset + i)] = stream_byte(
+            frame_flow[frame], frame_gen[frame], frame_dir[frame], offset + 64'(i)
+        );
+      end
+    end
+    return rsp;
+  endfunction
+
+  always @(posedge clk) begin
+    sb_rs_valid <= 1'b0;
+    sb_rq_ready <= $urandom_range(0, 99) < sb_ready_pct;
+    if (!rst_n || reset_now) begin
+      sb_rq_ready <= 1'b0;
+    end else begin
+      bit alloc_due;
+      bit write_due;
+      if (sb_rq_valid && sb_rq_ready) begin
+        sb_request(sb_rq);
+      end
+      alloc_due = sb_alloc_q.size() != 0 && sb_alloc_q[0].due <= cycle;
+      write_due = sb_write_q.size() != 0 && sb_write_q[0].due <= cycle;
+      if (alloc_due && (!write_due || $urandom_range(0, 1))) begin
+        sb_rs <= sb_alloc_q.pop_front().rsp;
+        sb_rs_valid <= 1'b1;
+      end else if (write_due) begin
+        sb_rs <= sb_write_answer(sb_write_q.pop_front());
+        sb_rs_valid <= 1'b1;
+      end
+    end
+  end
+
   // Return items: compared with the model and applied as the engine applies them
   always @(posedge clk) begin
     rret_ready <= '0;
@@ -710,26 +1056,52 @@ module tb_reasm;
     rret_t want;
     int unsigned flow;
     bit ok;
-    if (exp_q[engine].size() == 0) begin
-      $error("tb_reasm: engine %0d unexpected return item %s", engine, got.kind.name());
+    flow = engine + NUM_ENGINES * int'(got.ecell);
+    // The retire of a copied segment comes when its copy is answered
+    if (got.kind == RRET_RETIRE && got.odesc.free_frame && async_retire[got.odesc.store_cell] &&
+        frame_flow[got.odesc.store_cell] == flow) begin
+      async_retire[got.odesc.store_cell] = 1'b0;
+      return;
+    end
+    if (exp_q[flow].size() == 0) begin
+      $error("tb_reasm: flow %0d unexpected return item %s", flow, got.kind.name());
       errors++;
       return;
     end
-    want = exp_q[engine].pop_front();
-    flow = engine + NUM_ENGINES * int'(got.ecell);
+    want = exp_q[flow].pop_front();
     ok   = got.kind == want.kind && got.ecell == want.ecell && got.dir == want.dir;
     case (want.kind)
       RRET_OUTPUT: begin
-        ok = ok && got.odesc.hdr.rtype == want.odesc.hdr.rtype &&
-            got.odesc.hdr.offset == want.odesc.hdr.offset &&
-            got.odesc.hdr.len == want.odesc.hdr.len &&
-            got.odesc.hdr.flags.fin == want.odesc.hdr.flags.fin &&
-            got.odesc.hdr.flow_id == id_of(flow) && got.odesc.hdr.dir == want.dir &&
-            got.odesc.src == want.odesc.src && got.odesc.free_frame == want.odesc.free_frame &&
-            got.odesc.h2_low == 16'(flow * 977);
-        if (want.odesc.src == OSRC_STORE) begin
-          ok = ok && got.odesc.store_cell == want.odesc.store_cell &&
-              got.odesc.byte_offset == want.odesc.byte_offset;
+        ok = ok && got.odesc.hdr.flow_id == id_of(flow) && got.odesc.hdr.dir == want.dir &&
+            got.odesc.h2_low == 16'(flow * 977) && got.odesc.hdr.offset == want.odesc.hdr.offset;
+        if (want.odesc.src == OSRC_SEGMENT) begin
+          // One record per slice; a slice whose copy failed leaves as a gap
+          int unsigned piece;
+          piece = 256 - int'(want.odesc.hdr.offset % 256);
+          if (piece > want.odesc.hdr.len) piece = want.odesc.hdr.len;
+          ok = ok && got.odesc.hdr.len == piece &&
+              got.odesc.hdr.flags.fin == (want.odesc.hdr.flags.fin && piece == want.odesc.hdr.len);
+          if (got.odesc.hdr.rtype == REC_GAP) begin
+            ok = ok && got.odesc.src == OSRC_NONE &&
+                bad_slice.exists(slice_key(flow, want.dir, want.odesc.hdr.offset));
+            bad_gaps++;
+          end else begin
+            ok = ok && got.odesc.hdr.rtype == REC_DATA && got.odesc.src == OSRC_SEGMENT;
+          end
+          if (piece < want.odesc.hdr.len) begin
+            want.odesc.hdr.offset += 64'(piece);
+            want.odesc.hdr.len -= 32'(piece);
+            exp_q[flow].push_front(want);
+          end
+        end else begin
+          ok = ok && got.odesc.hdr.rtype == want.odesc.hdr.rtype &&
+              got.odesc.hdr.len == want.odesc.hdr.len &&
+              got.odesc.hdr.flags.fin == want.odesc.hdr.flags.fin &&
+              got.odesc.src == want.odesc.src && got.odesc.free_frame == want.odesc.free_frame;
+          if (want.odesc.src == OSRC_STORE) begin
+            ok = ok && got.odesc.store_cell == want.odesc.store_cell &&
+                got.odesc.byte_offset == want.odesc.byte_offset;
+          end
         end
       end
       RRET_SUMMARY, RRET_HANDBACK: begin
@@ -737,6 +1109,7 @@ module tb_reasm;
             got.processed == want.processed && got.fin == want.fin &&
             got.anomalies == want.anomalies &&
             got.rsum.range_count == want.rsum.range_count &&
+            got.rsum.blocks == want.rsum.blocks && got.rsum.at_quota == want.rsum.at_quota &&
             (want.rsum.range_count == 0 || got.rsum.hole_end == want.rsum.hole_end);
       end
       default: begin
@@ -745,14 +1118,16 @@ module tb_reasm;
       end
     endcase
     if (!ok) begin
-      $display("  ranges %0d/%0d hole_end %h/%h anomalies %b/%b fin %0d/%0d", got.rsum.range_count,
-               want.rsum.range_count, got.rsum.hole_end, want.rsum.hole_end, got.anomalies,
-               want.anomalies, got.fin, want.fin);
+      $display("  ranges %0d/%0d hole_end %h/%h anomalies %b/%b fin %0d/%0d blocks %0d/%0d",
+               got.rsum.range_count, want.rsum.range_count, got.rsum.hole_end, want.rsum.hole_end,
+               got.anomalies, want.anomalies, got.fin, want.fin, got.rsum.blocks,
+               want.rsum.blocks);
       $error(
-          "tb_reasm: engine %0d cycle %0d got %s cell %0d dir %0d off %0d len %0d rcv %h wrap %0d proc %0d free %0d, want %s dir %0d off %0d len %0d rcv %h wrap %0d proc %0d free %0d",
-          engine, cycle, got.kind.name(), got.ecell, got.dir, got.odesc.hdr.offset,
-          got.odesc.hdr.len, got.rcv_nxt, got.wrap, got.processed, got.odesc.free_frame,
-          want.kind.name(), want.dir, want.odesc.hdr.offset, want.odesc.hdr.len, want.rcv_nxt,
+          "tb_reasm: flow %0d cycle %0d got %s %s cell %0d dir %0d off %0d len %0d fin %0d rcv %h wrap %0d proc %0d free %0d, want %s %s dir %0d off %0d len %0d fin %0d rcv %h wrap %0d proc %0d free %0d",
+          flow, cycle, got.kind.name(), got.odesc.src.name(), got.ecell, got.dir,
+          got.odesc.hdr.offset, got.odesc.hdr.len, got.odesc.hdr.flags.fin, got.rcv_nxt, got.wrap,
+          got.processed, got.odesc.free_frame, want.kind.name(), want.odesc.src.name(), want.dir,
+          want.odesc.hdr.offset, want.odesc.hdr.len, want.odesc.hdr.flags.fin, want.rcv_nxt,
           want.wrap, want.processed, want.odesc.free_frame);
       errors++;
     end
@@ -780,6 +1155,37 @@ module tb_reasm;
         errors++;
       end
     end
+    if (od.hdr.rtype == REC_DATA && od.src == OSRC_SEGMENT) begin
+      // mly_out's read of the block: its bytes must be the stream's
+      seg_records++;
+      if (!sb_taken.exists(od.block) || sb_read_last.exists(od.block) ||
+          int'(od.byte_offset) + int'(od.hdr.len) > 256 ||
+          int'(od.byte_offset) != int'(od.hdr.offset % 256)) begin
+        $error("tb_reasm: flow %0d dir %0d record of block %0d at %0d+%0d is not a held block slice",
+               flow, d, od.block, od.byte_offset, od.hdr.len);
+        errors++;
+      end else begin
+        for (int i = 0; i < int'(od.hdr.len); i++) begin
+          longint unsigned place;
+          byte unsigned want_byte;
+          place = 64'(od.block) * 256 + 64'(od.byte_offset) + 64'(i);
+          want_byte = stream_byte(flow, gen[flow], d, od.hdr.offset + 64'(i));
+          if (!sb_mem.exists(place) || sb_mem[place] != want_byte) begin
+            $error("tb_reasm: flow %0d dir %0d byte %0d from block %0d is wrong", flow, d,
+                   od.hdr.offset + 64'(i), od.block);
+            errors++;
+            break;
+          end
+        end
+        if (od.free_frame) begin
+          if (sb_handed.exists(od.block)) begin
+            sb_release(od.block);
+          end else begin
+            sb_read_last[od.block] = 1'b1;
+          end
+        end
+      end
+    end
     covered[flow][d] = od.hdr.offset + od.hdr.len + od.hdr.flags.fin;
   endfunction
 
@@ -803,6 +1209,12 @@ module tb_reasm;
           int unsigned flow;
           got  = rret[engine];
           flow = engine + NUM_ENGINES * int'(got.ecell);
+          if (verbose) begin
+            $display("[%0d] got flow %0d %s dir %0d off %0d len %0d gap %0d src %s rcv %h ranges %0d",
+                     cycle, flow, got.kind.name(), got.dir, got.odesc.hdr.offset,
+                     got.odesc.hdr.len, got.odesc.hdr.rtype == REC_GAP, got.odesc.src.name(),
+                     got.rcv_nxt, got.rsum.range_count);
+          end
           check_item(engine, got);
           last_progress = cycle;
           case (got.kind)
@@ -811,7 +1223,7 @@ module tb_reasm;
               if (got.odesc.hdr.rtype == REC_GAP) begin
                 gaps_seen++;
               end
-              if (got.odesc.free_frame) begin
+              if (got.odesc.free_frame && got.odesc.src == OSRC_STORE) begin
                 free_frame(got.odesc.store_cell);
               end
             end
@@ -876,11 +1288,19 @@ module tb_reasm;
     drain_busy[flow] = 1'b0;
   endtask
 
+  function automatic int unsigned expected_items();
+    int unsigned items;
+    items = 0;
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      items += exp_q[flow].size();
+    end
+    return items;
+  endfunction
+
   // Pause long enough for the hold limit: every buffer still held is abandoned whole by the unit
   task automatic hold_pause();
     paused = 1'b1;
-    while (rseg_valid != '0 || exp_q[0].size() != 0 || exp_q[1].size() != 0 ||
-           exp_q[2].size() != 0 || exp_q[3].size() != 0) begin
+    while (rseg_valid != '0 || expected_items() != 0) begin
       @(posedge clk);
     end
     for (int flow = 0; flow < FLOWS; flow ++) begin
@@ -901,12 +1321,16 @@ module tb_reasm;
     rst_n <= 1'b0;
     repeat (5) @(posedge clk);
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      exp_q[engine].delete();
       fresh_seen[engine] = 1'b0;
+    end
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      exp_q[flow].delete();
     end
     for (int frame = 0; frame < FRAMES; frame++) begin
       frame_busy[frame] = 1'b0;
+      async_retire[frame] = 1'b0;
     end
+    sb_reset();
     for (int flow = 0; flow < FLOWS; flow ++) begin
       outstanding[flow] = 0;
       start_flow(flow, 1'b0);
@@ -929,10 +1353,15 @@ module tb_reasm;
     void'($value$plusargs("count=%d", count));
     void'($value$plusargs("ready=%d", ready_pct));
     no_fresh = $test$plusargs("nofresh");
+    verbose = $test$plusargs("verbose");
     void'($value$plusargs("acks=%d", ack_pct));
     void'($value$plusargs("hold=%d", hold_cells));
     void'($value$plusargs("cmds=%d", cmd_pct));
+    void'($value$plusargs("quota=%d", quota_flow));
+    void'($value$plusargs("errors=%d", sb_err_pct));
+    void'($value$plusargs("sbready=%d", sb_ready_pct));
     cfg = '0;
+    cfg.quota_flow = 16'(quota_flow);
     cfg.hole_timeout = 32'($urandom_range(100, 600));
     if (test == "quota") begin
       engines_used = 1;
@@ -949,6 +1378,10 @@ module tb_reasm;
     held_cells[0] = 0;
     held_cells[1] = 0;
     void'($urandom(seed));
+    sb_reset();
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      async_retire[frame] = 1'b0;
+    end
     reset_now = 1'b1;
     drain_valid = 1'b0;
     drain_slot = '0;
@@ -962,6 +1395,26 @@ module tb_reasm;
       outstanding[flow] = 0;
       drain_busy[flow] = 1'b0;
       start_flow(flow, test == "wrap");
+    end
+    // Eight ranges and a ninth that is dropped, a segment that joins two ranges so the ninth fits,
+    // then the filler of the lowest hole
+    if (test == "ninth") begin
+      for (int i = 0; i < 9; i++) begin
+        directed_q.push_back('{flow: 0, d: 1'b0, rel: 100 + 200 * i, len: 50});
+      end
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 340, len: 200});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1700, len: 50});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 120});
+      count = 0;
+    end
+    // A range that takes the flow near its quota, a segment whose blocks would pass it, then the
+    // filler of the hole, which needs no block and is never dropped
+    if (test == "quota_fill") begin
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 300, len: 600});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1200, len: 600});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 300});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1100, len: 100});
+      count = 0;
     end
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -984,9 +1437,10 @@ module tb_reasm;
         end
       end
       begin
-        while (to_send != 0) begin
+        while (to_send != 0 || directed_q.size() != 0) begin
           @(posedge clk);
         end
+        repeat (200) @(posedge clk);
         // Abandon what is still buffered, so every frame and retire comes back
         flushing = 1'b1;
         while (bufs_used != 0 && cycle - last_progress < WATCHDOG) begin
@@ -1006,10 +1460,22 @@ module tb_reasm;
     join
 
     repeat (20) @(posedge clk);
-    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      if (exp_q[engine].size() != 0) begin
-        $error("tb_reasm: engine %0d still expects %0d return items", engine, exp_q[engine].size());
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      if (exp_q[flow].size() != 0) begin
+        $error("tb_reasm: flow %0d still expects %0d return items", flow, exp_q[flow].size());
         errors++;
+      end
+    end
+    // Every block back in the pool, every copied segment retired
+    if (test != "reset" && sb_taken.size() != 0) begin
+      $error("tb_reasm: %0d blocks never freed", sb_taken.size());
+      errors++;
+    end
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      if (async_retire[frame]) begin
+        $error("tb_reasm: copied frame %0d never retired", frame);
+        errors++;
+        break;
       end
     end
     for (int flow = 0; flow < FLOWS; flow ++) begin
@@ -1028,9 +1494,9 @@ module tb_reasm;
         break;
       end
     end
-    // A reset loses gaps that were made but not sent, and counts that were still owed
-    if (test != "reset" && gap_counts != gaps_seen) begin
-      $error("tb_reasm: %0d gap records, %0d counted", gaps_seen, gap_counts);
+    // Gap records are counted by mly_out, not here
+    if (gap_counts != 0) begin
+      $error("tb_reasm: %0d gap records counted by the unit", gap_counts);
       errors++;
     end
     // At a reset the model has counted the drops of items that the unit never took
@@ -1047,8 +1513,19 @@ module tb_reasm;
     $display("tb_reasm: %s items %0d retired %0d gaps %0d inserts %0d releases %0d drops %0d %0d",
              test, sent_items, returned, gaps_seen, inserts, releases, range_drops, quota_drops);
     $display("tb_reasm: holes expired %0d, held buffers abandoned %0d", expired, holds);
+    $display("tb_reasm: blocks %0d allocated %0d refused, %0d copies %0d failed, %0d block records %0d gaps",
+             sb_allocs, sb_refused, sb_writes, sb_errors, seg_records, bad_gaps);
     $display("tb_reasm: hand-backs %0d taken %0d refused, drains %0d, resets %0d", handbacks_taken,
              handbacks_refused, drains, resets);
+    if (test == "ninth" && (range_drops != 1 || inserts != 10)) begin
+      $error("tb_reasm: the ninth range was not dropped once (%0d drops, %0d inserts)", range_drops,
+             inserts);
+      errors++;
+    end
+    if (test == "quota_fill" && (refusals != 1 || releases == 0)) begin
+      $error("tb_reasm: %0d segments refused at the quota, %0d ranges released", refusals, releases);
+      errors++;
+    end
     if (errors == 0 && sent_items > count / 4) begin
       $display("TEST PASSED");
     end else begin

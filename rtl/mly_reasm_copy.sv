@@ -1,0 +1,266 @@
+// Copies of buffered segment bytes from their packet-store frames into data blocks. A job covers
+// the new bytes of one segment: it skips the bytes already buffered and cuts the rest at slice
+// ends, one SB_WRITE_PS per piece. Writes are answered in issue order, and a job whose writes are
+// all answered returns the retire that frees its frame.
+module mly_reasm_copy
+  import mly_pkg::*;
+  import mly_reasm_pkg::*;
+#(
+    parameter  int unsigned DEPTH  = 8,
+    parameter  int unsigned WRITES = 16,
+    localparam int unsigned PTR_W  = $clog2(DEPTH),
+    localparam int unsigned CNT_W  = $clog2(DEPTH + 1),
+    localparam int unsigned WCNT_W = $clog2(WRITES + 1),
+    localparam int unsigned WPTR_W = $clog2(WRITES)
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_job_valid,
+    input  copy_job_t                  i_job,
+    // The buffer emptied: the copy of its opening segment sends the kept retire
+    input  logic                       i_release,
+    input  logic     [  BUF_IDX_W-1:0] i_release_buffer,
+    output logic     [      CNT_W-1:0] o_jobs,
+    // Buffers whose copies are not all issued yet
+    output logic     [   2**BUF_IDX_W-1:0] o_issuing,
+    output logic     [  BUF_IDX_W-1:0] o_lookup_buffer,
+    output logic     [  SLOT_BITS-1:0] o_lookup_slot,
+    input  logic     [    BLOCK_W-1:0] i_lookup_block,
+    output logic                       o_rq_valid,
+    input  logic                       i_rq_ready,
+    output sb_req_t                    o_rq,
+    input  logic                       i_rs_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the status of a write answer is read
+    input  sb_rsp_t                    i_rs,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                       o_issue,
+    output logic     [  BUF_IDX_W-1:0] o_issue_buffer,
+    output logic                       o_answer,
+    output logic     [  BUF_IDX_W-1:0] o_answer_buffer,
+    output logic     [  SLOT_BITS-1:0] o_answer_slot,
+    output logic                       o_answer_err,
+    output logic                       o_cand_valid,
+    output ritem_t                     o_cand,
+    output logic     [STATE_ADDR_W-1:0] o_cand_addr,
+    input  logic                       i_cand_take
+);
+
+  typedef struct packed {
+    logic [BUF_IDX_W-1:0] buffer;
+    logic [SLOT_BITS-1:0] slot;
+    logic [PTR_W-1:0] job;
+  } write_t;
+
+  copy_job_t [DEPTH-1:0] job_r;
+  logic [DEPTH-1:0] used_r;
+  logic [DEPTH-1:0] issued_all_r;
+  logic [DEPTH-1:0][WCNT_W-1:0] issued_r;
+  logic [DEPTH-1:0][WCNT_W-1:0] answered_r;
+  logic [PTR_W-1:0] head_r;
+  logic [PTR_W-1:0] tail_r;
+  logic [PTR_W-1:0] issue_r;
+  logic [CNT_W-1:0] count_r;
+  logic [CNT_W-1:0] to_issue_r;
+  logic [REL_W-1:0] cursor_r;
+  logic cursor_valid_r;
+
+  write_t [WRITES-1:0] write_r;
+  logic [WPTR_W-1:0] write_head_r;
+  logic [WPTR_W-1:0] write_tail_r;
+  logic [WCNT_W-1:0] write_count_r;
+
+  // The retire fields of a job are read at its answer, and the top slot bits are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  copy_job_t job;
+  logic [15:0] stream_low;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic issuing;
+  logic in_range;
+  logic [REL_W-1:0] skip_to;
+  logic [REL_W-1:0] piece_end;
+  logic [REL_W-1:0] slice_end;
+  logic fire;
+  logic job_issued;
+  logic take_done;
+
+  assign job = job_r[issue_r];
+  assign issuing = to_issue_r != '0;
+
+  // Where the cursor stands: in_range a buffered range it jumps to the range's end, otherwise the
+  // piece runs to the next range, the slice end or the end of the segment
+  always_comb begin
+    in_range = 1'b0;
+    skip_to = '0;
+    piece_end = job.stop;
+    stream_low = job.base + 16'(cursor_r);
+    slice_end = cursor_r + REL_W'(SLICE_BYTES) - REL_W'(stream_low[7:0]);
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      if (job.valid[i] && job.start_rel[i] <= cursor_r && cursor_r < job.stop_rel[i]) begin
+        in_range  = 1'b1;
+        skip_to = job.stop_rel[i];
+      end
+      if (job.valid[i] && job.start_rel[i] > cursor_r && job.start_rel[i] < piece_end) begin
+        piece_end = job.start_rel[i];
+      end
+    end
+    if (slice_end < piece_end) begin
+      piece_end = slice_end;
+    end
+  end
+
+  assign o_lookup_buffer = job.buffer;
+  assign o_lookup_slot = stream_low[8+:SLOT_BITS];
+
+  always_comb begin
+    o_rq = '0;
+    o_rq.op = SB_WRITE_PS;
+    o_rq.tag = {TAG_COPY, (SB_TAG_W - 2)'(0)};
+    o_rq.block = i_lookup_block;
+    o_rq.offset = stream_low[7:0];
+    o_rq.len = (BOFF_W + 1)'(piece_end - cursor_r);
+    o_rq.store_cell = job.store_cell;
+    o_rq.byte_offset = job.byte_base + FLEN_W'(cursor_r - job.start);
+  end
+
+  assign o_rq_valid = i_rst_n && issuing && cursor_valid_r && !in_range && cursor_r < job.stop &&
+      32'(write_count_r) < WRITES;
+  assign fire = o_rq_valid && i_rq_ready;
+  assign job_issued = issuing && cursor_valid_r &&
+      ((fire && piece_end >= job.stop) || (!in_range && cursor_r >= job.stop) ||
+       (in_range && skip_to >= job.stop));
+
+  assign o_issue = fire;
+  assign o_issue_buffer = job.buffer;
+
+  // Jobs in order: issued one by one, answered in the same order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+      issued_all_r <= '0;
+      head_r <= '0;
+      tail_r <= '0;
+      issue_r <= '0;
+      count_r <= '0;
+      to_issue_r <= '0;
+      cursor_valid_r <= 1'b0;
+    end else begin
+      if (i_job_valid) begin
+        used_r[tail_r] <= 1'b1;
+        issued_all_r[tail_r] <= 1'b0;
+        tail_r <= tail_r + 1'b1;
+      end
+      if (take_done) begin
+        used_r[head_r] <= 1'b0;
+        head_r <= head_r + 1'b1;
+      end
+      count_r <= count_r + CNT_W'(i_job_valid) - CNT_W'(take_done);
+      to_issue_r <= to_issue_r + CNT_W'(i_job_valid) - CNT_W'(job_issued);
+      if (job_issued) begin
+        issued_all_r[issue_r] <= 1'b1;
+        issue_r <= issue_r + 1'b1;
+        cursor_valid_r <= 1'b0;
+      end else if (issuing && !cursor_valid_r) begin
+        cursor_r <= job.start;
+        cursor_valid_r <= 1'b1;
+      end else if (issuing && in_range) begin
+        cursor_r <= skip_to;
+      end else if (fire) begin
+        cursor_r <= piece_end;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (i_release && used_r[i] && job_r[i].opening && job_r[i].buffer == i_release_buffer) begin
+        job_r[i].opening <= 1'b0;
+      end
+    end
+    if (i_job_valid) begin
+      job_r[tail_r] <= i_job;
+      issued_r[tail_r] <= '0;
+      answered_r[tail_r] <= '0;
+    end
+    if (fire) begin
+      issued_r[issue_r] <= issued_r[issue_r] + 1'b1;
+    end
+    if (i_rs_valid) begin
+      answered_r[write_r[write_head_r].job] <= answered_r[write_r[write_head_r].job] + 1'b1;
+    end
+  end
+
+  assign o_jobs = count_r;
+
+  always_comb begin
+    o_issuing = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (used_r[i] && !issued_all_r[i]) begin
+        o_issuing[job_r[i].buffer] = 1'b1;
+      end
+    end
+  end
+
+  // Writes waiting for their answers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_head_r  <= '0;
+      write_tail_r  <= '0;
+      write_count_r <= '0;
+    end else begin
+      if (fire) begin
+        write_tail_r <= write_tail_r + 1'b1;
+      end
+      if (i_rs_valid) begin
+        write_head_r <= write_head_r + 1'b1;
+      end
+      write_count_r <= write_count_r + WCNT_W'(fire) - WCNT_W'(i_rs_valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fire) begin
+      write_r[write_tail_r] <= '{buffer: job.buffer, slot: o_lookup_slot, job: issue_r};
+    end
+  end
+
+  assign o_answer = i_rs_valid;
+  assign o_answer_buffer = write_r[write_head_r].buffer;
+  assign o_answer_slot = write_r[write_head_r].slot;
+  assign o_answer_err = i_rs.status != SBS_OK;
+
+  // The oldest job, once every write of it is answered
+  always_comb begin
+    o_cand = '0;
+    o_cand.kind = KIND_COPIED;
+    o_cand.internal = 1'b1;
+    o_cand.engine = job_r[head_r].engine;
+    o_cand.ecell = job_r[head_r].ecell;
+    o_cand.flow_id = job_r[head_r].flow_id;
+    o_cand.cdir = job_r[head_r].cdir;
+    o_cand.rdir = job_r[head_r].cdir;
+    o_cand.retire = 1'b1;
+    o_cand.store_cell = job_r[head_r].store_cell;
+    o_cand.opening = job_r[head_r].opening;
+  end
+
+  assign o_cand_addr = {job_r[head_r].engine, job_r[head_r].ecell, job_r[head_r].cdir};
+  assign o_cand_valid = i_rst_n && used_r[head_r] && issued_all_r[head_r] &&
+      answered_r[head_r] == issued_r[head_r];
+  assign take_done = o_cand_valid && i_cand_take;
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_job_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid |-> 32'(count_r) < DEPTH)
+  else $error("mly_reasm_copy: job pushed into a full queue");
+  a_answer_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rs_valid |-> write_count_r != '0)
+  else $error("mly_reasm_copy: write answer without a write");
+  a_piece_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rq_valid |-> 32'(o_rq.offset) + 32'(o_rq.len) <= SLICE_BYTES && o_rq.len != '0)
+  else $error("mly_reasm_copy: piece crosses its block");
+`endif
+
+endmodule
