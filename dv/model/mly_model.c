@@ -869,9 +869,6 @@ static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *byt
     d->fin_off = stop;
   }
   release(fr, rdir, 0);
-
-  /* A hole that opens below what the other side has acknowledged already is abandoned at once */
-  if (d->acked) abandon_holes(fr, rdir, d->hi_ack, ts);
 }
 
 /* Flow table */
