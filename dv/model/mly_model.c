@@ -1292,13 +1292,13 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
     return;
   }
 
-  /* Window from this side, acknowledgment when ACK is set. A segment whose acknowledgment may
-     abandon holes of the other direction reaches the out-of-order path for it. */
+  /* Window from this side, acknowledgment when ACK is set. A segment whose acknowledgment passes a
+     hole of the other direction reaches the out-of-order path for it. */
   r->window = desc->window;
   r->window_seen = 1;
   in_path = 0;
   if (desc->tcp_flags & MLY_TCP_ACK) {
-    if (m.cfg.reasm_model && r->nranges) in_path = 1;
+    if (m.cfg.reasm_model && r->nranges && SEQ_LT(r->rcv_nxt, desc->ack)) in_path = 1;
     if (!r->started) start_dir(r, desc->ack);
     if (!r->acked || SEQ_LT(r->hi_ack, desc->ack)) r->hi_ack = desc->ack;
     r->acked = 1;
