@@ -260,11 +260,17 @@ module mly_sbuf_quota
   assign o_free_valid  = valid_r[LAST] && !op.alloc && !op.handoff;
   assign o_free_block  = op.block;
 
-  always_comb begin
-    o_cnt_inc = '0;
-    o_cnt_inc[CNT_SEG_FLOW_QUOTA] = rsp_push && flow_over;
-    o_cnt_inc[CNT_SEG_PREFIX_QUOTA] = rsp_push && !flow_over && prefix_over;
-    o_cnt_inc[CNT_SEG_ALLOC_FAIL] = rsp_push && !flow_over && !prefix_over && !i_avail;
+  // Counters leave through a register, because the quota compares ride on the configuration
+  // inputs and would otherwise form a port-to-port path
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cnt_inc <= '0;
+    end else begin
+      o_cnt_inc <= '0;
+      o_cnt_inc[CNT_SEG_FLOW_QUOTA] <= rsp_push && flow_over;
+      o_cnt_inc[CNT_SEG_PREFIX_QUOTA] <= rsp_push && !flow_over && prefix_over;
+      o_cnt_inc[CNT_SEG_ALLOC_FAIL] <= rsp_push && !flow_over && !prefix_over && !i_avail;
+    end
   end
 
 `ifndef SYNTHESIS
