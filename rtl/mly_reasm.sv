@@ -1187,6 +1187,7 @@ module mly_reasm
     cnt_nxt = '0;
     cnt_nxt[CNT_RANGE_DROP] = valid_r[4] && s4_range_drop_r;
     cnt_nxt[CNT_QUOTA_DROP] = valid_r[4] && s4_quota_drop_r;
+    cnt_nxt[CNT_OOO_DROP] = valid_r[4] && (s4_range_drop_r || s4_quota_drop_r);
     cnt_nxt[CNT_HOLE_EXPIRED] = valid_r[4] && item_r[4].kind == KIND_AGE && s4_released_r != '0;
     cnt_nxt[CNT_SEG_EVICT] = evict_count;
   end
