@@ -32,15 +32,15 @@ the registers through `include/mly_regs.h`.
 | Canonical flow key, two keyed hashes, merge of both directions and commands (mly_key) | built, unit tested |
 | 65,536-entry half-open table with SYN-flood eviction rules and shrinking timeout (mly_embr) | built, unit tested |
 | Packet store of 1,024 linked 64-byte cells with two readers (mly_pstore) | built, unit tested |
-| Flow table with hint array, four ways on two ports, serialized buckets, bad places per bucket with a full-table filter (mly_ftab) | built, unit tested |
-| Context manager with in-flight table, transaction memory, context cache, retry of signature collisions and write-back credits (mly_ctxm) | built, unit tested |
-| Four TCP/UDP engines in four pipeline stages, with in-order path, window checks, actions, commands and anomaly events (mly_tcpt) | built, unit tested |
-| Out-of-order reassembly (mly_reasm) | built in a reduced form: up to eight ranges per direction kept in their packet-store frames, first-wins only, no segment memory (see known issues); unit tested, at the top level |
-| Segment buffer with write ordering, free-block stack, quotas and eviction (mly_sbuf) | built, unit tested; wired to the seg port but idle, because mly_reasm sends it no request yet |
-| Age walk, idle and closed timeouts, hole-timeout commands and flush (mly_age) | built, unit tested, at the top level |
-| Output with 16 queues, credits, fill marks, cell limits and queue-overflow events (mly_out) | built, unit tested |
+| Flow table with hint array, four ways on two ports, serialized buckets (a request for a busy bucket parks behind it without holding others), bad places per bucket with a full-table filter (mly_ftab) | built, unit tested |
+| Context manager with in-flight table, transaction memory, context cache, retry of signature collisions, write-back credits and table answers taken at once (mly_ctxm) | built, unit tested |
+| Four TCP/UDP engines in four pipeline stages, with in-order path, window checks, actions, commands, anomaly events and queue-overflow reports (mly_tcpt) | built, unit tested |
+| Out-of-order reassembly (mly_reasm) | built without reassembly records: buffered bytes in segment-memory data blocks through mly_sbuf, up to eight ranges per direction with their slice index on chip for sixteen directions at a time, first-wins only, no overlap compare (see known issues); unit tested, at the top level |
+| Segment buffer with write ordering, free-block stack, quotas, eviction commands and failed-write marks (mly_sbuf) | built, unit tested, at the top level (data blocks of mly_reasm, block return by mly_out) |
+| Age walk of the flow table and the context cache, idle and closed timeouts, hole-timeout commands, flush paced under traffic with its completion after its flow ends (mly_age) | built, unit tested, at the top level |
+| Output with 16 queues, credits, fill marks, cell limits, queue-overflow events, segment-block records with block return and read errors sent as gaps (mly_out) | built, unit tested |
 | Registers with atomic 64-bit counters (mly_csr) | built, unit tested |
-| Host command and event streams, command merge with the age walk, flow ends counted by reason (mly_host) | built, unit tested |
+| Host command and event streams, command merge with the age walk and eviction commands, flow ends counted by reason (mly_host) | built, unit tested |
 
 ## Building and testing
 
@@ -70,135 +70,184 @@ otherwise.
 | figure | requirement | measured | make target (run) |
 |---|---|---|---|
 | Target 1, scaled: 1,024 flows, 20,000 frames of 64 bytes over both inputs, in order, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.827 frames per cycle, input never held off; the cache holds these flows, so this is not target 1 | `make unit U=top` (`+test=throughput`) |
-| Target 1 as stated (1,000,000 flows, 2 % displaced) | 0.827 frames per cycle, input held off at most 16 beats | not met: the scaled run `target1` stops with rx0 held off (see known issues) | `make unit U=top` (`+test=target1`) |
+| Target 1 as stated (1,000,000 flows, 2 % displaced) | 0.827 frames per cycle, input held off at most 16 beats | not met: the scaled run `target1` (16,384 flows in a table of 2^14 buckets) runs to its end at 0.036 frames per cycle with rx0 held off up to 594 beats and 4.1 lookups in flight on average (20 at most); with the walk at 64 cycles per bucket 0.036 frames per cycle and 551 beats (see known issues) | `make unit U=top` (`+test=target1`, `+test=target1 +walk=64`) |
 | Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 43 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: cache hit whose reverse direction has a hole | 64 cycles | 43 cycles | `make unit U=top` (`+test=hole_latency`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 197 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 195 cycles | `make unit U=top` (`+test=latency`) |
 | Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 2,000 of 2,000 | `make unit U=top` (`+test=syn_flood`) |
 | Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
-| Input hold-off during target 3 | at most 16 beats | 75 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
+| Input hold-off during target 3 | at most 16 beats | 0 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
 | Target 4 | 99 % of legitimate flows byte-exact | not met: 0 of 40 in the scaled run (see known issues) | `make unit U=top` (`+test=target4`) |
 | Flow-table lookups at full size: 1,000,000 flows in 4 Mi buckets, 0.83 offered per cycle, 144-cycle memory | 0.827 per cycle, 119 in flight | 0.829 per cycle, 131.7 in flight on average (161 at most), 2.151 beats per lookup | `make unit U=ftab` (`+test=full_size`) |
 | Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
-| Unit and top-level test runs | all pass | 19 top-level runs fail and are listed below; every other run passes | `make test` |
-| Murphi message model and cycle model of the context protocol | no error | not run in this landing (the models did not change) | `make model` |
+| Unit and top-level test runs | all pass | 19 of the 76 top-level runs fail and are listed below; every other run passes | `make test` |
+| Murphi message model and cycle model of the context protocol | no error | not run in this landing (the message set of the context protocol did not change) | `make model` |
 
 ### Synthesis
 
-No synthesis of the whole block was run: the machine's 23 GB were shared with the other builds of
-this landing, and one large unit took up to 45 minutes. Units were synthesized one at a time at full
-size with `syn/config.mk` and `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate
-maximum and minimum delays of 1,111 ps and 20 ps on every port), and the netlist was timed at the
-slow corner before placement. Port-to-port paths of a unit run get only 506 ps, so the
-register-to-register column is the one that holds inside the block.
+A synthesis of the whole block (`make synth`) was started at the beginning of this landing's work
+and stopped after 56 minutes at 11.6 GB of memory, still in Yosys's check after flattening, so that
+the testbench builds sharing the machine's 23 GB would not be killed. Units were synthesized one at a
+time at full size with `syn/config.mk` and `syn/constraint.sdc` (one 360 MHz clock, 50 ps
+uncertainty, separate maximum and minimum delays of 1,111 ps and 20 ps on every port), and the
+netlist was timed at the slow corner before placement. Port-to-port paths of a unit run get only
+506 ps, so the register-to-register column is the one that holds inside the block.
 
 | unit | cells | area (um2) | worst slack (ps) | register to register (ps) | make target |
 |---|---|---|---|---|---|
-| mly_parse (one instance, before this landing's parser changes) | 181,498 | 24,298 | +242 | +673 | `make synth UNIT=mly_parse` |
-| mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | `make synth UNIT=mly_ctxm_ift` |
-| mly_out (before this landing's fill-flag change) | 138,806 | 32,849 | -830 | -830 | `make synth UNIT=mly_out` |
-| mly_csr | 41,265 | 5,696 | +345 | +1,981 | `make synth UNIT=mly_csr` |
-| mly_tcpt_core (combinational, before the engine pipeline) | 21,764 | 2,122 | -3,556 | none | `make synth UNIT=mly_tcpt_core` |
-| mly_host | 7,585 | 2,436 | +183 | +1,972 | `make synth UNIT=mly_host` |
+| mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | `make synth UNIT=mly_parse` |
+| mly_key | 47,350 | 10,249 | -473 | +1,617 | `make synth UNIT=mly_key` |
+| mly_out (before the segment-block return was merged) | 151,252 | 34,288 | -236 | +10 | `make synth UNIT=mly_out` |
+| mly_tcpt (one engine, before its last four changes) | 137,642 | 29,466 | +132 | +817 | `make synth UNIT=mly_tcpt` |
+| mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | `make synth UNIT=mly_sbuf` |
+| mly_ctxm_ift (previous landing) | 163,046 | 22,112 | -209 | +1,932 | `make synth UNIT=mly_ctxm_ift` |
+| mly_csr (previous landing) | 41,265 | 5,696 | +345 | +1,981 | `make synth UNIT=mly_csr` |
+| mly_host (previous landing) | 7,585 | 2,436 | +183 | +1,972 | `make synth UNIT=mly_host` |
 
-With the engine in four stages, the decide cone of mly_tcpt_core (the record loop) has -2,385 ps and
-the build cone -3,305 ps under the unit SDC, against -3,191 ps and -3,556 ps before; each figure
-includes 2,222 ps of port budget. Every array over 4,096 bits maps to the kit's macros through the
-RAM wrappers under `MLY_ASAP7_MACROS`, checked against a reference memory by `make unit U=ram`.
+The engine's figure by stage: accept +1,009 ps, decide +817 ps (the cell RAM read to its write),
+build +1,078 ps and queue +1,693 ps register to register; it was taken before the port-reuse end
+item, the frames owed by end items, the generation check on returned items and a shorter bypass cut
+went in. mly_ctxm, mly_ftab, mly_reasm, mly_age, mly_pstore and mly_embr have no figure from this
+landing.
+Every array over 4,096 bits maps to the kit's macros through the RAM wrappers under
+`MLY_ASAP7_MACROS`, checked against a reference memory by `make unit U=ram`.
 
 ## Known issues
 
 Each line is a failing test, a missed target, a feature not built or a weakness found by a test or
 a reading of the code, with its reason.
 
-- **Out-of-order path in a reduced form.** mly_reasm keeps up to eight ranges per direction in their
-  packet-store frames (at most 128 cells per bank and sixteen buffered directions at a time) instead
-  of segment memory. Record, index and data blocks through mly_sbuf, the overlap compare, conflict
-  events and `MODE.OVERLAP_LAST_WINS` are not built, so overlaps are always first-wins and never
-  compared. A segment keeps only its lowest new run of bytes, and bytes beyond the first buffered
-  range it meets end inside a gap unless they are sent again. A buffer that has not moved for 131,072
-  cycles is abandoned whole as a guard. Segment-memory error handling is specified but not built.
-- **Segment buffer idle.** mly_sbuf is wired to the seg port, mly_out's segment reads and the
-  registers, but receives no request, and its eviction commands are not merged into the command
-  stream. mly_out does not yet return released blocks nor turn a failed segment read into a gap.
-  `FREE_BLOCKS` reads 1,048,575 after reset, while the register table gives 0.
+- **Out-of-order path without reassembly records.** mly_reasm buffers out-of-order bytes in data
+  blocks of segment memory through mly_sbuf, but keeps each buffered direction's ranges and slice
+  index on chip (20 buffers, at most 16 in use, about 56,000 flops) instead of a reassembly record
+  and index blocks, which are only charged to the flow quota. So at most 16 directions buffer at a
+  time (target 4 fails), the prefix quota and the eviction list see only data blocks (`top.67`,
+  `top.69`), and a direction with buffered data keeps one retire and its opening frame, so its flow
+  does not drain while bytes are buffered.
+- **Overlaps first-wins only.** There is no overlap compare, no conflict event or flag, and
+  `MODE.OVERLAP_LAST_WINS` is not applied (`top.51`, `top.52`).
+- **Record cuts of released data.** Released bytes leave as one record per 256-byte slice piece,
+  because mly_out reads one block per record, and a hole filler's own bytes leave as separate records
+  from its frame. The reference model cuts one record per frame, as the timestamp rule of the
+  interface specification implies (`top.26`, `top.28`, `top.29`, `top.63`). A long release makes many
+  records and can overflow its queue (`top.49`: 94 records skipped, input held off 421 beats).
+- **Lone FIN above `rcv_nxt`.** A FIN without payload that arrives above `rcv_nxt` is not kept with
+  the buffered range, so it counts only when the peer sends it again.
+- **Skipped segment records leak blocks.** A segment-block record that an engine skips for a full
+  queue never reaches mly_out, so its block is not returned, because the engine has no path to free
+  a block. This may be the 12 blocks left allocated at the end of `top.67`.
+- **Out-of-order throughput.** Both directions of a flow are taken at least five cycles apart, a
+  segment that needs blocks holds up its flow while they are allocated (one such segment at a time
+  in the unit), and a direction waits while the records of its blocks are in a return queue. Records
+  of a merged range carry the timestamp of its lowest part.
 - **Known failing top-level runs** (listed in `dv/known_failures`, so they do not fail `make test`):
-  - `top.26`, `top.28`, `top.63` (reordered trace, reorder, tshark on the reordered trace) and
-    `top.46` (`ooo_ranges`): the released bytes leave as one record per frame where the reference
-    model merges them into one record.
-  - `top.29` (throughput with displaced segments): reaches the offered rate but differs from the
-    model in record cuts and gap records, not analysed.
-  - `top.49` (`long_release`), `top.50` (`wrap_hole`), `top.70` (`ninth_range`): one gap record more
-    than the model, because of the reduced out-of-order path.
-  - `top.51`, `top.52` (`conflict_span`, both policies): no overlap compare, so no conflict event.
-  - `top.53` (`full_bucket_tcp`): unexpected exception records of untracked packets, not analysed.
-  - `top.54` (`age_kinds`): one gap record more than the model for a hole timeout.
-  - `top.57`, `top.58` (`target1`, with and without the walk): the block deadlocks during the run's
-    set-up of 16,384 handshakes (see the next item).
-  - `top.59` (`target4`): 0 of 40 legitimate flows delivered byte-exact in the scaled run.
-  - `top.67` to `top.69`, `top.71` (`seg_pressure`, `seg_quota`, `seg_prefix`, `seg_errors`): no
-    segment memory is used.
-- **Deadlock between mly_ctxm, mly_ftab and the engines.** Found by `+test=target1` and traced in a
-  waveform: mly_ftab holds its whole request queue behind one insert whose bucket has a write in
-  flight, that write's completion waits for mly_ctxm to take table answers, mly_ctxm's answer jobs
-  wait for engine dispatch room, the engines wait for their retires, and retires wait for a drain
-  whose cache victim sits in the hold register behind the full request queue to mly_ftab. Every link
-  is a small FIFO, so no depth change breaks the cycle. A fix needs either a busy bucket that never
-  blocks other requests in mly_ftab, or a path with its own room for write-backs and deletes in
-  mly_ctxm. The same blocking of mly_ftab's queue causes the input hold-off under target 3.
-- **Timing.** The engine's record loop misses 360 MHz by about 2.4 ns under the unit SDC (the flow
-  maps adders as ripple carry, about 1.45 ns per 32-bit add), and its build stage repeats the decision
-  logic. mly_out missed by 830 ps before its fill-flag change, which was not synthesized again.
-  mly_ctxm_ift fails on port-to-port reads only; the whole mly_ctxm, mly_tcpt, mly_embr, mly_ftab,
-  mly_pstore, mly_reasm, mly_sbuf and mly_age were not synthesized. mly_tcpt cannot be synthesized at
-  full size, because its 64 x 1,024-bit cell RAM exceeds the flow's memory limit. The macro models in
-  `syn/macro_models.sv` assume read data that changes only on a read and old data on a same-address
-  read and write. The half-open table maps to 1,536 register-file tiles (about 0.42 mm2).
-- **Input hold-off under target 3.** rx0 is held off up to 75 beats against 16. Every held cycle past
-  the 16th was traced to mly_ctxm admission while mly_ftab holds its request queue behind a busy
-  bucket.
-- **Events.** Memory-error events (type 7) from mly_ftab are built but tied off in `mly_top`, because
-  the reference model does not predict them yet. Queue-overflow events (type 6) are built in mly_out,
-  but the engines do not drive its skip-report ports, so none is sent. The reference model posts no
-  anomaly or queue-overflow events, and the testbench tolerates them.
+  - `top.26`, `top.28`, `top.63` (reordered traces and `reorder`), `top.29` (throughput with
+    displaced segments, where holes are also given up when no buffer is free): record cuts, above.
+  - `top.46` (`ooo_ranges`), `top.50` (`wrap_hole`), `top.73` (`quota_drop`): `CNT_OOO_SEGMENTS`
+    is higher than the reference model predicts (15 against 9 in `top.46`), not analysed.
+    `top.26` fails on it as well.
+  - `top.49` (`long_release`): records skipped at a full queue, above.
+  - `top.51`, `top.52` (`conflict_span`, both policies): no overlap compare.
+  - `top.53` (`full_bucket_tcp`): the sixth flow's insert is refused although three flows of the
+    bucket have left the cache, so its packets are untracked; not traced.
+  - `top.57`, `top.58` (`target1`, with and without the walk): target 1 is not met (next item).
+  - `top.59` (`target4`): 0 of 40 legitimate flows delivered byte-exact in the scaled run, because
+    the attackers hold all 16 on-chip buffers.
+  - `top.67` (`seg_pressure`): no eviction happens, because no reassembly-record block is allocated,
+    so the eviction list stays empty; four streams are not fully delivered.
+  - `top.68` (`seg_quota`): `CNT_OOO_DROP` was 0 against 1. mly_reasm now counts its range and quota
+    drops as out-of-order drops, which the specification's counter table asks for; the run was not
+    repeated on that change before landing.
+  - `top.69` (`seg_prefix`): the prefix quota sees only data blocks, so four flows of one prefix
+    buffer under a quota of six blocks.
+  - `top.70` (`ninth_range`): the ninth range raises anomaly bit 4, which the model does not expect,
+    and `CNT_OOO_DROP` as in `top.68`.
+  - `top.74` (`quota_drop +quota=3`): record mismatches, not analysed.
+- **Target 1 not met.** The deadlock found by the set-up of `+test=target1` is fixed: mly_ftab parks
+  a request whose bucket is busy behind the bucket's youngest entry, and mly_ctxm takes every table
+  answer at once. The run now gets through its 11,584 handshakes and 20,000 frames, but at 0.036
+  frames per cycle with the input held off up to 594 beats. Every drain in that run evicts a dirty
+  line, and mly_ctxm allows four write-backs in flight, which gives about 0.027 per cycle at a 400 ns
+  round trip; this cause was found by reading the code and was not traced. Two packets of the run
+  leave as untracked records, not analysed.
+- **Flow table.** A parked request holds a tracking entry, so with all 256 entries in use every new
+  request waits in front of the issue stage whatever its bucket, for at most a memory round trip. A
+  failed place that finds the bad-place table full takes its bucket and every bucket equal to it
+  modulo 1,024 out of use until table initialization.
+- **Context manager.** The queue for table answers has 512 places of 1,068 bits (two per in-flight
+  entry), so that no answer waits. No unit test made an answer wait before it was enlarged; the
+  assertion `a_answer_taken` checks it in every run. The write-back deadlock fix is shown by the
+  assertion `a_werr_room` and by construction. The signature-collision retry is covered by the
+  `ctxm_sig` unit build, not by the Murphi models.
+- **Timing.** See the synthesis table. mly_out meets register to register by 10 ps, and its input
+  paths into the cell counts and full flags miss by up to 236 ps under the unit SDC. mly_key's path
+  from the arrival stamps to `o_desc_ready` runs through the unit and misses by 473 ps as a
+  port-to-port path.
+- **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
+  make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
+  bytes per queue, not one by one, because the block decides when to send them. The walk's
+  memory-error events are not modelled, because no run injects errors where the walk reads.
+  `long_release` with `+overflow_events` fails like `top.49`.
 - **Engines.** Victim and write-error final gaps go to queue 0, because mly_ctxm keeps no H2 for a
-  victim, and are lost when that queue is full. A port reuse, a victim end or a write-error end sends
-  no end item to mly_reasm. An age command's idle decision is taken before mly_reasm's hole-timeout
-  items. Only four frames of skipped returned records are tracked, so a fifth is never freed. Byte
-  counters of the flow record are 34 bits and wrap after 16 GiB per direction.
-- **Aging.** The walk reads the table, not the context cache, so it sends a command to every cached
-  flow whose table copy is older than the smallest timeout. A flush completion event may come before
-  the flow-end events of the last flows of its pass. A flush takes about 1.8 of the 2.0 table beats per
-  cycle while it runs.
-- **Flow table.** A failed place that finds the bad-place table full takes its bucket and every
-  bucket equal to it modulo 1,024 out of use until table initialization. The fix for the write-back
-  deadlock is shown by the assertion `a_werr_room` and by construction; no run failed before it.
-  The signature-collision retry is covered by the `ctxm_sig` unit build, not by the Murphi models.
-- **Reference model.** It does not model segment memory, eviction or the prefix quota, so the
-  segment-buffer runs check each stream against the bytes sent. Its context cache evicts the least
-  recently used flow where the specification says round robin. `CNT_OOO_SEGMENTS` is not predicted in
-  out-of-order runs. `CNT_QUOTA_DROP`, `CNT_OOO_DROP`, `CNT_EVT_DROP`, `CNT_SEG_ALLOC_FAIL` and
-  `CNT_BAD_PLACE_FULL` are incremented by no top-level run.
-- **Parser and key.** Home Address options are not read. One parser instance was 181,498 cells, of
-  which about 37 % is the TCP option walk. mly_key carries each descriptor through a delay line of
-  16,291 flops.
+  victim, and are lost when that queue is full. A victim or write-error end sends no end item to
+  mly_reasm, because such a flow holds no slot there. The first segment of a reused port is dropped
+  (`CNT_OOO_DROP`) when it would go to mly_reasm together with the old flow's end item, because an
+  item carries one segment. A record of the old flow returned after a port reuse and skipped for a
+  full queue is lost without a gap record. The decide stage makes every segment compare three times
+  side by side, which costs area. Byte counters of the flow record are 34 bits and wrap after 16 GiB
+  per direction.
+- **Aging.** A flow live in an engine is judged on its older table copy, because engines are not
+  walked, so it may get an age command every pass that does nothing. A flush completion can come
+  before the flow-end event of a flow that an earlier packet or command left ending at a full queue.
+  After a table read error on a lookup during a flush, flush commands still on their way may be
+  applied after the completion event; this case is not simulated. The cache probe's rate under target
+  1 was not measured. A walk interval below 8 cycles acts as 8.
+- **Segment buffer.** With more than 16 blocks holding failed writes, every segment read fails (gaps,
+  no wrong bytes) until all those blocks are free, because the table of failed writes has no overflow
+  path, and a mark clears only when its block is freed. A read that meets an unanswered write of its
+  lines holds the later reads of the same reader for up to one write round trip. A free waits for
+  every accepted write. Copies and compares run one at a time through the packet-store reader.
+  Eviction-list entries stay after their flow frees its blocks. A change of `PREFIX_LEN` or `H1_KEY`
+  while blocks are held leaves prefix counters off until those blocks are freed, and prefixes that
+  share one of the 1,024 counters share one quota. The sixteen-block pool check
+  (`dv/unit/sbuf/fv_sbuf_pool.sby`) is bounded at 12 cycles and run by hand, in no make target.
+- **Reference model.** It models segment blocks and both quotas but not eviction under `LOW_WATER`
+  nor segment-port errors, whose outcome depends on timing it does not see, so `seg_pressure` and
+  `seg_errors` check each stream against the bytes sent. `CNT_SEG_ALLOC_FAIL` is incremented by no
+  top-level run, because running out of 1,048,575 blocks takes far longer than a simulation. The
+  model decides points the interface specification does not state in so many words: a ninth range
+  counts in `CNT_OOO_DROP` as well as `CNT_RANGE_DROP`, a segment of the other direction counts in
+  `CNT_OOO_SEGMENTS` when its acknowledgment passes a hole, an acknowledgment abandons only the holes
+  open when it arrives, and a flow started by a reused handshake sends an anomaly event for bit 7.
+- **Parser and key.** Home Address options are not read. mly_key keeps its descriptors in a 16-entry
+  RAM ring that the wrapper maps to 15 tiles of 64x64 (3,440 um2), where 21 tiles of 32x46 would take
+  about half the area.
 - **Merge order.** The merge orders the two inputs by 16-bit cycle stamps, which is exact only while
   neither descriptor has waited 32,768 cycles.
 - **Hash.** H1 and H2 are keyed ARX mixes with fewer rounds than a published PRF; after reset the
   keys are fixed constants until software writes them.
 - **Half-open table.** It spends 16,384 cycles clearing its sets after reset, during which it holds
   its input.
+- **Elab.** `make elab` checks each module on its own and the logic between registers and RAM
+  macros across the hierarchy for loops. It sees the RAM macros as black boxes, as synthesis does, so
+  the simulation models inside the RAM wrappers are not checked by Yosys. One engine is checked and
+  stands for all four, which is exact while `ENGINE` only names an engine in simulation messages. A
+  variable that is never assigned is read as its constant initial value and is not reported as
+  undriven.
+- **Top-level testbench build.** Verilator inlines every task into the testbench's main initial
+  block, one 31 MB C++ coroutine that gcc compiles at -O0 in about four minutes of the build.
 - **Mutant table.** Rows were drawn by unit as each unit's tests first passed, each draw rounding its
   control share up, so the table has 36 rows (23 control, 13 datapath) rather than 30 split half and
-  half. Row M017 (the byte limit of the bypass action) is no longer caught by its first test, random
-  seed 1, since the engine pipeline changed the random stream, and names run `actions` instead. Row M032 (the hold-limit abandon of mly_reasm) names run `hold`,
-  because the first random run never reaches the hold limit. Rows M001 and M008 are waived in `dv/mutants/waivers.tsv` as equivalent, argued from the
-  code and not proved with eqy. Formal proofs and coverage are not in CI yet, because mly_reasm and
-  mly_sbuf do not yet run at the top level as specified.
-- **CI time.** A full `.ci/run` on this landing's sources spent 43 minutes in `make lint`, `make
-  elab` and `make test` on an 8-core machine that a second mutant run shared (`make elab` alone about
-  19 minutes and 11 GB, because Yosys checks the flattened design), and a separate `make mutants` with
-  five jobs took 27 minutes. This is over the ten-minute aim for lint, elab and test.
+  half. Row M017 (the byte limit of the bypass action) now mutates the compare against the room
+  computed a stage early, and names run `actions`. Row M032 (the hold-limit abandon of mly_reasm)
+  names run `hold`, because the first random run never reaches the hold limit. Rows M001 and M008 are
+  waived in `dv/mutants/waivers.tsv` as equivalent, argued from the code and not proved with eqy.
+  Formal proofs and coverage are not in CI yet, because mly_reasm does not yet run at the top level
+  as specified.
+- **CI time.** The last landing's full `.ci/run` took 70 minutes on 8 cores. In this
+  landing `make elab` takes 11 minutes and 0.7 GB under load (it took 19 minutes and 11 GB), and a
+  top-level testbench build about 25 minutes with two jobs. This is over the ten-minute aim for lint,
+  elab and test.
