@@ -95,8 +95,8 @@ run that covers it. A row whose test does not exist yet says so.
      - high
      - Each direction has an index block mapping every 256-byte slice of its window to its data
        block.
-     - ``make unit U=top`` run ``long_release`` (a known failure: the index block is not built, and
-       the range is released from packet-store frames)
+     - ``make unit U=top`` run ``long_release`` (a known failure: the slice index is kept on chip
+       rather than in an index block, and the release of one record per slice overflows the queue)
    * - 11
      - A flow outside its home way, and every new flow, need a second dependent table read.
      - medium
