@@ -70,13 +70,13 @@ otherwise.
 | figure | requirement | measured | make target (run) |
 |---|---|---|---|
 | Target 1, scaled: 1,024 flows, 20,000 frames of 64 bytes over both inputs, in order, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.827 frames per cycle, input never held off; the cache holds these flows, so this is not target 1 | `make unit U=top` (`+test=throughput`) |
-| Target 1 as stated (1,000,000 flows, 2 % displaced) | 0.827 frames per cycle, input held off at most 16 beats | not met: the scaled run `target1` (16,384 flows in a table of 2^14 buckets) runs to its end at 0.036 frames per cycle with rx0 held off up to 594 beats and 4.1 lookups in flight on average (20 at most); with the walk at 64 cycles per bucket 0.036 frames per cycle and 551 beats (see known issues) | `make unit U=top` (`+test=target1`, `+test=target1 +walk=64`) |
+| Target 1 as stated (1,000,000 flows, 2 % displaced) | 0.827 frames per cycle, input held off at most 16 beats | not met: the scaled run `target1` (16,384 flows in a table of 2^14 buckets) runs to its end at 0.036 frames per cycle with rx0 held off up to 594 beats and 4.1 lookups in flight on average (20 at most); with the walk at 64 cycles per bucket 0.036 frames per cycle and 609 beats (see known issues) | `make unit U=top` (`+test=target1`, `+test=target1 +walk=64`) |
 | Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 43 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: cache hit whose reverse direction has a hole | 64 cycles | 43 cycles | `make unit U=top` (`+test=hole_latency`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 197 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 195 cycles | `make unit U=top` (`+test=latency`) |
 | Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 2,000 of 2,000 | `make unit U=top` (`+test=syn_flood`) |
-| Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
+| Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000, input never held off; the run itself fails on one connection's record flags and three counters (see known issues) | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
 | Input hold-off during target 3 | at most 16 beats | 0 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
 | Target 4 | 99 % of legitimate flows byte-exact | not met: 0 of 40 in the scaled run (see known issues) | `make unit U=top` (`+test=target4`) |
 | Flow-table lookups at full size: 1,000,000 flows in 4 Mi buckets, 0.83 offered per cycle, 144-cycle memory | 0.827 per cycle, 119 in flight | 0.829 per cycle, 131.7 in flight on average (161 at most), 2.151 beats per lookup | `make unit U=ftab` (`+test=full_size`) |
@@ -101,17 +101,23 @@ netlist was timed at the slow corner before placement. Port-to-port paths of a u
 | mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | `make synth UNIT=mly_parse` |
 | mly_key | 47,350 | 10,249 | -473 | +1,617 | `make synth UNIT=mly_key` |
 | mly_out (before the segment-block return was merged) | 151,252 | 34,288 | -236 | +10 | `make synth UNIT=mly_out` |
-| mly_tcpt (one engine, before its last four changes) | 137,642 | 29,466 | +132 | +817 | `make synth UNIT=mly_tcpt` |
+| mly_tcpt (one engine) | 148,117 | 30,383 | +107 | +660 | `make synth UNIT=mly_tcpt` |
 | mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | `make synth UNIT=mly_sbuf` |
 | mly_ctxm_ift (previous landing) | 163,046 | 22,112 | -209 | +1,932 | `make synth UNIT=mly_ctxm_ift` |
-| mly_csr (previous landing) | 41,265 | 5,696 | +345 | +1,981 | `make synth UNIT=mly_csr` |
-| mly_host (previous landing) | 7,585 | 2,436 | +183 | +1,972 | `make synth UNIT=mly_host` |
+| mly_csr | 41,473 | 5,719 | +344 | +1,998 | `make synth UNIT=mly_csr` |
+| mly_pstore | 11,435 | 27,490 | -37 | -8 | `make synth UNIT=mly_pstore` |
+| mly_embr | 265,647 | 454,166 | -46,697 | -46,697 | `make synth UNIT=mly_embr` |
+| mly_host | 14,400 | 3,240 | +113 | +1,667 | `make synth UNIT=mly_host` |
 
-The engine's figure by stage: accept +1,009 ps, decide +817 ps (the cell RAM read to its write),
-build +1,078 ps and queue +1,693 ps register to register; it was taken before the port-reuse end
-item, the frames owed by end items, the generation check on returned items and a shorter bypass cut
-went in. mly_ctxm, mly_ftab, mly_reasm, mly_age, mly_pstore and mly_embr have no figure from this
-landing.
+The engine meets 360 MHz in every stage. A synthesis of it taken a little earlier, before the
+port-reuse end item, the frames owed by end items and the generation check on returned items went
+in, gave accept +1,009 ps, decide +817 ps (the cell RAM read to its write), build +1,078 ps and queue
++1,693 ps register to register. mly_embr's figure is one net: before placement nothing buffers the
+write address of the half-open table's RAM, which the wrapper fans out to all 1,536 register-file
+tiles, so one AO21 gate drives 1,536 pins for 49 ns. mly_pstore misses by 8 ps register to
+register. mly_ctxm was stopped after 2.7 hours in ABC without a result, and mly_ftab, mly_reasm and
+mly_age have no figure from this landing.
+
 Every array over 4,096 bits maps to the kit's macros through the RAM wrappers under
 `MLY_ASAP7_MACROS`, checked against a reference memory by `make unit U=ram`.
 
@@ -147,8 +153,9 @@ a reading of the code, with its reason.
   - `top.26`, `top.28`, `top.63` (reordered traces and `reorder`), `top.29` (throughput with
     displaced segments, where holes are also given up when no buffer is free): record cuts, above.
   - `top.46` (`ooo_ranges`), `top.50` (`wrap_hole`), `top.73` (`quota_drop`): `CNT_OOO_SEGMENTS`
-    is higher than the reference model predicts (15 against 9 in `top.46`), not analysed.
-    `top.26` fails on it as well.
+    is higher than the reference model predicts (15 against 9 in `top.46`), not analysed; `top.26`
+    fails on it as well. `top.68` (`seg_quota`) left this list when mly_reasm began to count its
+    range and quota drops as out-of-order drops, as the counter table of the specification asks.
   - `top.49` (`long_release`): records skipped at a full queue, above.
   - `top.51`, `top.52` (`conflict_span`, both policies): no overlap compare.
   - `top.53` (`full_bucket_tcp`): the sixth flow's insert is refused although three flows of the
@@ -158,14 +165,18 @@ a reading of the code, with its reason.
     the attackers hold all 16 on-chip buffers.
   - `top.67` (`seg_pressure`): no eviction happens, because no reassembly-record block is allocated,
     so the eviction list stays empty; four streams are not fully delivered.
-  - `top.68` (`seg_quota`): `CNT_OOO_DROP` was 0 against 1. mly_reasm now counts its range and quota
-    drops as out-of-order drops, which the specification's counter table asks for; the run was not
-    repeated on that change before landing.
   - `top.69` (`seg_prefix`): the prefix quota sees only data blocks, so four flows of one prefix
     buffer under a quota of six blocks.
-  - `top.70` (`ninth_range`): the ninth range raises anomaly bit 4, which the model does not expect,
-    and `CNT_OOO_DROP` as in `top.68`.
+  - `top.70` (`ninth_range`): the ninth range raises anomaly bit 4, which the model does not
+    expect.
   - `top.74` (`quota_drop +quota=3`): record mismatches, not analysed.
+  - `top.72` (`syn_flood` with drawn SYN-ACK delays): a regression. The run passed in the previous
+    landing and on every branch of this landing alone, and fails since they were merged, on one of
+    its 2,000 connections: the reference model expects that connection's flow-start record to be
+    skipped at a full queue and its later records to carry flag bit 4, and counts one SYN eviction
+    more and one promotion less in the half-open table (`HO_EVICT_SYN` 249,397 against 249,398,
+    `HO_PROMOTED` 878 against 877, `QUEUE_SKIP` 0 against 1). All 2,000 connections are still
+    delivered byte-exact. Not analysed.
 - **Target 1 not met.** The deadlock found by the set-up of `+test=target1` is fixed: mly_ftab parks
   a request whose bucket is busy behind the bucket's youngest entry, and mly_ctxm takes every table
   answer at once. The run now gets through its 11,584 handshakes and 20,000 frames, but at 0.036
@@ -185,7 +196,9 @@ a reading of the code, with its reason.
 - **Timing.** See the synthesis table. mly_out meets register to register by 10 ps, and its input
   paths into the cell counts and full flags miss by up to 236 ps under the unit SDC. mly_key's path
   from the arrival stamps to `o_desc_ready` runs through the unit and misses by 473 ps as a
-  port-to-port path.
+  port-to-port path. mly_pstore misses by 8 ps register to register. The RAM wrapper fans the
+  half-open table's write address out to 1,536 tiles from one gate, which needs a registered
+  distribution tree. mly_ctxm, with its 512-place answer queue, has not been synthesized.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
   bytes per queue, not one by one, because the block decides when to send them. The walk's
