@@ -413,9 +413,37 @@ its reassembly record, one index block per direction that buffers data, and one 
 slice that holds a buffered byte. A data block is freed when its last buffered byte is released or
 dropped. A segment whose kept bytes need more blocks than it can get keeps none of them
 (``CNT_QUOTA_DROP`` once), and the blocks it did get are freed. A segment that fills the lowest hole
-is delivered from the packet store and needs no block for those bytes. Released records carry the
-timestamp of the frame that brought their bytes, and ``flags.conflict`` is set on every record
-released from a range into which a conflicting overlap was merged.
+is delivered from the packet store and needs no block for those bytes.
+``flags.conflict`` is set on every record released from a range into which a conflicting overlap
+was merged.
+
+Released bytes are cut into records by where they come from:
+
+* A released range leaves as one data record per slice piece. It is cut at every stream offset
+  that is a multiple of 256, and every piece carries the timestamp of the range.
+* A segment that fills the lowest hole delivers its own bytes from its frame, as one data record
+  for each hole it fills and one for its bytes above the last range it reaches. These records are
+  not cut at slices and carry the segment's timestamp. The ranges it reaches leave in between, in
+  stream order.
+* A gap record carries the timestamp of the segment or command that abandoned the hole. A slice
+  piece whose copy failed leaves as a gap with the timestamp of the segment or command that
+  released it.
+
+``flags.fin`` of a buffered FIN goes on the last record of the range that ends at it.
+
+A range carries one timestamp. A segment that overlaps or touches no range opens a new range with
+its frame's timestamp. A segment that overlaps or touches ranges is merged with them, and the
+merged range keeps the timestamp of the lowest of those ranges (the one with the lowest start),
+also when the segment starts below it or fills the hole between two of them. The timestamp of a
+merging segment is therefore never kept. A range is always released whole and never trimmed, and
+a range that a segment extends downward or upward keeps its own timestamp.
+
+For example, let ``rcv_nxt`` be at stream offset 1000, with range ``[1200, 1300)`` from a frame
+with timestamp 5 and range ``[1400, 1500)`` with timestamp 7. A segment ``[1250, 1450)`` with
+timestamp 9 leaves one range ``[1200, 1500)`` with timestamp 5, and so would a segment
+``[1150, 1450)``. A segment ``[900, 1600)`` with timestamp 11 then leaves four records: 1000 to
+1199 from its frame with timestamp 11, 1200 to 1279 and 1280 to 1499 from segment memory with
+timestamp 5, and 1500 to 1599 from its frame with timestamp 11.
 
 A failed segment-memory access never delivers wrong bytes:
 

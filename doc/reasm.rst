@@ -138,7 +138,8 @@ first. A direction waits while copies into its blocks are still to be issued, so
 written after it was handed to mly_out.
 
 Released ranges leave as ``OSRC_SEGMENT`` records, one per slice piece, with ``block`` from the
-index and ``byte_offset`` the position inside the block. The record that ends the use of a block has
+index and ``byte_offset`` the position inside the block. A range keeps one timestamp: that of the
+segment that opened it, or after a merge that of the lowest range merged. Every piece carries it. The record that ends the use of a block has
 ``free_frame`` set, and ``mly_reasm_ret`` sends ``SB_FREE`` with ``handoff`` set for it, so mly_out
 returns the block to the pool after its read. A direction waits while records of its blocks are in a
 return queue, and such a record waits until the copies into its buffer are answered. When a copy
@@ -252,9 +253,8 @@ Limitations
   for the reassembly record. A flow with buffered data therefore never drains.
 * Overlaps are always first-wins. ``overlap_last_wins`` is not applied, overlapping bytes are not
   compared, and no conflict event is sent.
-* Released bytes leave as one record per slice piece, where the reference model sends one record
-  per contiguous run. A record cannot span blocks, and frame and block bytes cannot share a record.
-* A merged range keeps the timestamp of its lowest part, and its records carry it.
+* The gaps of a buffer abandoned for the hold limit carry timestamp zero, because that item
+  comes from no frame.
 * A segment that needs blocks holds up its whole flow for its allocations, one segment at a time
   for the unit, and an item of a direction waits while the records of its blocks are in a return
   queue. A flow with steady reordering therefore runs slower than one segment per cycle.
