@@ -603,6 +603,8 @@ package mly_pkg;
     logic src_ipv6;
     logic [127:0] src_addr;
     sb_owner_t owner;
+    // Follows the allocation before it in one set, whose first refusal alone is counted
+    logic chained;
     // SB_FREE
     logic handoff;
     // SB_READ and SB_WRITE

@@ -56,11 +56,12 @@ module mly_reasm
   localparam int unsigned FLIGHT_W = $clog2(STAGES + 1);
   localparam int unsigned ALLOC_DEPTH = 4;
   localparam int unsigned COPY_DEPTH = 8;
+  localparam int unsigned META_DEPTH = 4;
   localparam int unsigned COPY_WRITES = 16;
   localparam int unsigned WCNT_BITS = $clog2(COPY_WRITES + 1);
   localparam int unsigned EMIT_W = 4;
   localparam int unsigned COUNT_W = $clog2(SLICES + 1);
-  localparam int unsigned SOURCES = NUM_ENGINES + 2;
+  localparam int unsigned SOURCES = NUM_ENGINES + 3;
   localparam int unsigned SRC_W = $clog2(SOURCES);
 
   // Pipeline registers. The later stages read only some fields of the item.
@@ -103,6 +104,7 @@ module mly_reasm
   logic [COUNT_W-1:0] s3_own_blocks_r;
   logic [COUNT_W-1:0] s3_other_blocks_r;
   logic s3_other_used_r;
+  logic [BUF_W-1:0] s3_other_buf_r;
   logic [RTIME_W-1:0] item_time;
   logic [RTIME_W-1:0] age_wait;
   logic [RTIME_W-1:0] s3_time_r;
@@ -136,6 +138,9 @@ module mly_reasm
   logic [HELD_BLOCKS_W-1:0] s4_held_base_r;
   logic [COUNT_W-1:0] s4_other_blocks_r;
   logic s4_other_used_r;
+  logic [BUF_W-1:0] s4_other_buf_r;
+  logic s4_job_record_r;
+  logic s4_job_index_r;
   logic s4_range_drop_r;
   logic s4_quota_drop_r;
   logic [MAX_RANGES-1:0] s4_released_r;
@@ -164,6 +169,11 @@ module mly_reasm
   logic [BUFFERS-1:0][EMIT_W-1:0] buf_emit_r;
   logic [BUFFERS-1:0][COUNT_W-1:0] buf_blocks_r;
   logic [BUFFERS-1:0][WCNT_BITS-1:0] buf_copies_r;
+  logic [BUFFERS-1:0][BLOCK_W-1:0] buf_index_block_r;
+  logic [BUFFERS-1:0] buf_record_r;
+  logic [BUFFERS-1:0][BLOCK_W-1:0] buf_record_block_r;
+  logic [BUFFERS-1:0] buf_record_ipv6_r;
+  logic [BUFFERS-1:0][127:0] buf_record_addr_r;
   logic [1:0][HELD_W-1:0] held_cells_r;
   logic [1:0][HELD_W-1:0] held_cells_next;
   logic [TIME_W-1:0] now_r;
@@ -270,6 +280,22 @@ module mly_reasm
   logic [SLOT_BITS-1:0] alloc_idx_slot;
   logic [BLOCK_W-1:0] alloc_idx_block;
   logic [SLICES-1:0] alloc_granted;
+  logic alloc_record_got;
+  logic [BLOCK_W-1:0] alloc_record_block;
+  logic alloc_index_got;
+  logic [BLOCK_W-1:0] alloc_index_block;
+  logic record_move;
+  logic meta_push;
+  meta_job_t meta_job;
+  logic [$clog2(META_DEPTH+2)-1:0] meta_jobs;
+  logic [2**BUF_IDX_W-1:0] meta_pending;
+  // Buffer numbers are narrowed to the buffers built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BUF_IDX_W-1:0] meta_lookup_buffer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic meta_rq_valid;
+  logic meta_rq_ready;
+  sb_req_t meta_rq;
   logic alloc_job_push;
   logic alloc_finish;
   logic [$clog2(COPY_DEPTH+1)-1:0] copy_jobs;
@@ -318,7 +344,8 @@ module mly_reasm
     // Room for a job in each unit behind the pipeline, and in the engine's result queue
     assign credit_ok[engine] = 32'(res_count[engine]) + 32'(in_flight_r[engine]) < RES_DEPTH &&
         32'(alloc_jobs) + 32'(in_flight_all) < ALLOC_DEPTH &&
-        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH;
+        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH &&
+        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH;
   end
 
   always_comb begin
@@ -331,10 +358,12 @@ module mly_reasm
     cand[REQ_ABANDON].rdir = abandon_addr_r[0];
     cand_valid[REQ_ABANDON] = abandon_valid_r;
     credit_ok[REQ_ABANDON] = 32'(res_count[cand[REQ_ABANDON].engine]) +
-        32'(in_flight_r[cand[REQ_ABANDON].engine]) < RES_DEPTH;
+        32'(in_flight_r[cand[REQ_ABANDON].engine]) < RES_DEPTH &&
+        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH;
     credit_ok[REQ_AGAIN] = 32'(res_count[cand[REQ_AGAIN].engine]) +
         32'(in_flight_r[cand[REQ_AGAIN].engine]) < RES_DEPTH &&
-        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH;
+        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH &&
+        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH;
     credit_ok[REQ_COPIED] = 32'(res_count[cand[REQ_COPIED].engine]) +
         32'(in_flight_r[cand[REQ_COPIED].engine]) < RES_DEPTH;
   end
@@ -357,10 +386,12 @@ module mly_reasm
   end
 
   // A flow waits while allocations of one of its directions are out, and a direction waits while
-  // copies into its blocks are still to be issued and while records of its blocks wait in a return
-  // queue. The second pass and copy retires are exempt, because they are what the flow waits for.
+  // copies into its blocks are still to be issued, while records of its blocks wait in a return
+  // queue and while its record or index writes wait. The second pass and copy retires are exempt,
+  // because they are what the flow waits for.
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buf_lock
-    assign buf_locked[b] = buf_used_r[b] && (buf_emit_r[b] != '0 || copy_issuing[b]);
+    assign buf_locked[b] = buf_used_r[b] &&
+        (buf_emit_r[b] != '0 || copy_issuing[b] || meta_pending[b]);
   end
 
   always_comb begin
@@ -520,6 +551,7 @@ module mly_reasm
     s3_own_blocks_r <= s2_buffered_r ? buf_blocks_r[s2_buf_r] : '0;
     s3_other_blocks_r <= s2_other_r ? buf_blocks_r[s2_other_buf_r] : '0;
     s3_other_used_r <= s2_other_r;
+    s3_other_buf_r <= s2_other_buf_r;
     for (int i = 0; i < MAX_RANGES; i++) begin
       s3_start_rel_r[i] <= REL_W'(buf_ranges_r[s2_buf_r][i].start - s2_rcv_r);
       s3_stop_rel_r[i]  <= REL_W'(buf_ranges_r[s2_buf_r][i].stop - s2_rcv_r);
@@ -569,7 +601,7 @@ module mly_reasm
     // The item in the last stage is counted as done, so the decision follows the item order
     free_mask = ~buf_used_r;
     for (int b = 0; b < BUFFERS; b++) begin
-      if (buf_emit_r[b] != '0 || copy_issuing[b] || buf_copies_r[b] != '0) begin
+      if (buf_emit_r[b] != '0 || copy_issuing[b] || buf_copies_r[b] != '0 || meta_pending[b]) begin
         free_mask[b] = 1'b0;
       end
     end
@@ -689,11 +721,15 @@ module mly_reasm
     s4_new_bytes_r <= range_new_bytes;
     s4_need_r <= need;
     s4_need_count_r <= need_count;
-    // Blocks of the flow if this direction buffers, its reassembly record and index blocks counted
+    // Blocks the flow holds. A flow that buffers in either direction holds its record there.
     s4_held_base_r <= HELD_BLOCKS_W'(s3_own_blocks_r) + HELD_BLOCKS_W'(s3_other_blocks_r) +
-        HELD_BLOCKS_W'(s3_other_used_r) + HELD_BLOCKS_W'(2);
+        HELD_BLOCKS_W'(s3_buffered_r) + HELD_BLOCKS_W'(s3_other_used_r) +
+        HELD_BLOCKS_W'(s3_buffered_r || s3_other_used_r);
+    s4_job_record_r <= !s3_buffered_r && !s3_other_used_r;
+    s4_job_index_r <= !s3_buffered_r;
     s4_other_blocks_r <= s3_other_blocks_r;
     s4_other_used_r <= s3_other_used_r;
+    s4_other_buf_r <= s3_other_buf_r;
     s4_range_drop_r <= range_drop;
     s4_quota_drop_r <= quota_drop || (range_insert && item_r[3].pass2 && !item_r[3].granted);
     s4_released_r <= range_released;
@@ -882,6 +918,8 @@ module mly_reasm
       .i_job_addr  (addr_r[4]),
       .i_job_buffer(BUF_IDX_W'(s4_buf_r)),
       .i_job_need  (s4_need_r),
+      .i_job_record(s4_job_record_r),
+      .i_job_index (s4_job_index_r),
       .i_job_held  (s4_held_base_r),
       .o_jobs      (alloc_jobs),
       .o_lock_valid(alloc_lock_valid),
@@ -900,6 +938,10 @@ module mly_reasm
       .o_cand_addr (cand_addr[REQ_AGAIN]),
       .i_cand_take (take && grant[REQ_AGAIN]),
       .o_granted   (alloc_granted),
+      .o_record_got(alloc_record_got),
+      .o_record_block(alloc_record_block),
+      .o_index_got (alloc_index_got),
+      .o_index_block(alloc_index_block),
       .i_finish    (alloc_finish)
   );
 
@@ -960,9 +1002,9 @@ module mly_reasm
       .i_cand_take    (take && grant[REQ_COPIED])
   );
 
-  // Requests to mly_sbuf: frees first, then allocations, then copies
+  // Requests to mly_sbuf: frees first, then record and index upkeep, allocations and copies
   always_comb begin
-    rq_want = {copy_rq_valid, alloc_rq_valid, ret_free_valid};
+    rq_want = {copy_rq_valid, alloc_rq_valid, meta_rq_valid, ret_free_valid};
     rq_src = '0;
     if (rq_hold_r) begin
       rq_src = rq_hold_src_r;
@@ -977,6 +1019,8 @@ module mly_reasm
     if (32'(rq_src) < NUM_ENGINES) begin
       o_rq = ret_free[rq_src];
     end else if (32'(rq_src) == NUM_ENGINES) begin
+      o_rq = meta_rq;
+    end else if (32'(rq_src) == NUM_ENGINES + 1) begin
       o_rq = alloc_rq;
     end else begin
       o_rq = copy_rq;
@@ -990,8 +1034,9 @@ module mly_reasm
   end
 
   assign ret_free_ready = rq_grant[NUM_ENGINES-1:0];
-  assign alloc_rq_ready = rq_grant[NUM_ENGINES];
-  assign copy_rq_ready = rq_grant[NUM_ENGINES+1];
+  assign meta_rq_ready = rq_grant[NUM_ENGINES];
+  assign alloc_rq_ready = rq_grant[NUM_ENGINES+1];
+  assign copy_rq_ready = rq_grant[NUM_ENGINES+2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1027,6 +1072,7 @@ module mly_reasm
       index_valid_r <= '0;
       index_bad_r <= '0;
       evict_found_r <= '0;
+      buf_record_r <= '0;
     end else begin
       if (valid_r[4]) begin
         held_cells_r <= held_cells_next;
@@ -1035,8 +1081,16 @@ module mly_reasm
           buf_copied_r[s4_buf_r] <= 1'b0;
           buf_blocks_r[s4_buf_r] <= '0;
           index_valid_r[s4_buf_r] <= '0;
+          buf_record_r[s4_buf_r] <= 1'b0;
         end else if (buffer_freed) begin
           buf_used_r[s4_buf_r] <= 1'b0;
+          buf_record_r[s4_buf_r] <= 1'b0;
+        end
+        if (item_r[4].pass2 && s4_commit_r && alloc_record_got) begin
+          buf_record_r[s4_buf_r] <= 1'b1;
+        end
+        if (record_move) begin
+          buf_record_r[s4_other_buf_r] <= 1'b1;
         end
         if (item_r[4].kind == KIND_COPIED && item_r[4].opening && s4_buffered_r) begin
           buf_copied_r[s4_buf_r] <= 1'b1;
@@ -1084,6 +1138,85 @@ module mly_reasm
       end
     end
   end
+
+  // Record and index blocks of a committed second pass, and a record that moves to the other
+  // direction when its own empties
+  assign record_move = valid_r[4] && emptied && buf_record_r[s4_buf_r] && s4_other_used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[4] && item_r[4].pass2 && s4_commit_r) begin
+      if (alloc_index_got) begin
+        buf_index_block_r[s4_buf_r] <= alloc_index_block;
+      end
+      if (alloc_record_got) begin
+        buf_record_block_r[s4_buf_r] <= alloc_record_block;
+        buf_record_ipv6_r[s4_buf_r] <= item_r[4].src_ipv6;
+        buf_record_addr_r[s4_buf_r] <= item_r[4].src_addr;
+      end
+    end
+    if (record_move) begin
+      buf_record_block_r[s4_other_buf_r] <= buf_record_block_r[s4_buf_r];
+      buf_record_ipv6_r[s4_other_buf_r] <= buf_record_ipv6_r[s4_buf_r];
+      buf_record_addr_r[s4_other_buf_r] <= buf_record_addr_r[s4_buf_r];
+    end
+  end
+
+  // Segment-memory upkeep: a new record is written whole, a direction that starts or stops
+  // buffering beside an existing record writes its fields, granted data blocks enter the index
+  // block, and the index block and the record are freed once nothing needs them
+  always_comb begin
+    logic [7:0] slice_pos;
+    logic committed;
+    slice_pos = s4_off_r[7:0] + 8'(s4_advance_r);
+    committed = item_r[4].pass2 && s4_commit_r;
+    meta_job = '0;
+    meta_job.buffer = BUF_IDX_W'(s4_buf_r);
+    meta_job.dir = addr_r[4][0];
+    meta_job.key = item_r[4].key;
+    meta_job.flow_id = result.flow_id;
+    meta_job.processed = s4_processed_r;
+    meta_job.window_base = result.rcv_nxt - 32'(slice_pos);
+    meta_job.index_block = committed && alloc_index_got ? alloc_index_block :
+        buf_index_block_r[s4_buf_r];
+    if (committed) begin
+      meta_job.write_record = alloc_record_got;
+      meta_job.write_dir = alloc_index_got && !alloc_record_got;
+      meta_job.entries = alloc_granted;
+      meta_job.record_block = alloc_record_got ? alloc_record_block :
+          buf_record_block_r[s4_other_buf_r];
+    end else if (emptied) begin
+      meta_job.free_index = 1'b1;
+      meta_job.free_record = buf_record_r[s4_buf_r] && !s4_other_used_r;
+      meta_job.write_dir = s4_other_used_r;
+      meta_job.dir_clear = 1'b1;
+      meta_job.record_block = buf_record_r[s4_buf_r] ? buf_record_block_r[s4_buf_r] :
+          buf_record_block_r[s4_other_buf_r];
+    end
+    meta_push = valid_r[4] && (committed || emptied);
+  end
+
+  mly_reasm_meta #(
+      .DEPTH(META_DEPTH)
+  ) u_meta (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_job_valid      (meta_push),
+      .i_job            (meta_job),
+      .o_jobs           (meta_jobs),
+      .o_pending        (meta_pending),
+      .o_lookup_buffer  (meta_lookup_buffer),
+      .i_ranges         (buf_ranges_r[BUF_W'(meta_lookup_buffer)]),
+      .i_count          (buf_count_r[BUF_W'(meta_lookup_buffer)]),
+      .i_hole_since     (buf_hole_since_r[BUF_W'(meta_lookup_buffer)]),
+      .i_index          (index_block_r[BUF_W'(meta_lookup_buffer)]),
+      .i_src_ipv6       (buf_src_ipv6_r[BUF_W'(meta_lookup_buffer)]),
+      .i_src_addr       (buf_src_addr_r[BUF_W'(meta_lookup_buffer)]),
+      .i_record_src_ipv6(buf_record_ipv6_r[BUF_W'(meta_lookup_buffer)]),
+      .i_record_src_addr(buf_record_addr_r[BUF_W'(meta_lookup_buffer)]),
+      .o_rq_valid       (meta_rq_valid),
+      .i_rq_ready       (meta_rq_ready),
+      .o_rq             (meta_rq)
+  );
 
   // Granted blocks go into the index as they are answered
   always_ff @(posedge i_clk) begin

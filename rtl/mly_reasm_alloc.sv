@@ -1,47 +1,54 @@
-// Block allocations of the out-of-order path. A segment that needs new data blocks waits here
-// while its direction is locked: every block is asked for, the numbers granted go into the index,
-// and the segment goes through the pipeline a second time with the outcome. When one allocation
-// fails, the blocks granted to the segment are freed again.
+// Block allocations of the out-of-order path. A segment that needs new blocks waits here while its
+// flow is locked: the reassembly record and the index block come first when the flow or the
+// direction has none yet, then the data blocks. Granted data blocks go into the index, and the
+// segment goes through the pipeline a second time with the outcome. When one allocation fails, no
+// more are asked for and the blocks granted to the segment are freed again.
 module mly_reasm_alloc
   import mly_pkg::*;
   import mly_reasm_pkg::*;
 #(
-    parameter  int unsigned DEPTH  = 4,
-    localparam int unsigned LOCKS  = DEPTH + 1,
-    localparam int unsigned CNT_W  = $clog2(LOCKS + 1),
-    localparam int unsigned ASKS   = 16,
-    localparam int unsigned ASK_W  = $clog2(ASKS + 1),
-    localparam int unsigned PTR_W  = $clog2(DEPTH)
+    parameter  int unsigned DEPTH = 4,
+    localparam int unsigned LOCKS = DEPTH + 1,
+    localparam int unsigned CNT_W = $clog2(LOCKS + 1),
+    localparam int unsigned ASKS  = 16,
+    localparam int unsigned ASK_W = $clog2(ASKS + 1),
+    localparam int unsigned PTR_W = $clog2(DEPTH)
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic                                    i_job_valid,
-    input  ritem_t                                  i_job_item,
-    input  logic    [STATE_ADDR_W-1:0]              i_job_addr,
-    input  logic    [   BUF_IDX_W-1:0]              i_job_buffer,
-    input  logic    [      SLICES-1:0]              i_job_need,
-    input  logic    [HELD_BLOCKS_W-1:0]             i_job_held,
-    output logic    [       CNT_W-1:0]              o_jobs,
-    output logic    [       LOCKS-1:0]              o_lock_valid,
-    output logic    [       LOCKS-1:0][STATE_ADDR_W-1:0] o_lock_addr,
-    output logic                                    o_rq_valid,
-    input  logic                                    i_rq_ready,
-    output sb_req_t                                 o_rq,
-    input  logic                                    i_rs_valid,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                                          i_job_valid,
+    input  ritem_t                                        i_job_item,
+    input  logic    [ STATE_ADDR_W-1:0]                   i_job_addr,
+    input  logic    [    BUF_IDX_W-1:0]                   i_job_buffer,
+    input  logic    [       SLICES-1:0]                   i_job_need,
+    input  logic                                          i_job_record,
+    input  logic                                          i_job_index,
+    input  logic    [HELD_BLOCKS_W-1:0]                   i_job_held,
+    output logic    [        CNT_W-1:0]                   o_jobs,
+    output logic    [        LOCKS-1:0]                   o_lock_valid,
+    output logic    [        LOCKS-1:0][STATE_ADDR_W-1:0] o_lock_addr,
+    output logic                                          o_rq_valid,
+    input  logic                                          i_rq_ready,
+    output sb_req_t                                       o_rq,
+    input  logic                                          i_rs_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the status and block of an allocation answer are read
-    input  sb_rsp_t                                 i_rs,
+    input  sb_rsp_t                                       i_rs,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                    o_idx_we,
-    output logic    [   BUF_IDX_W-1:0]              o_idx_buffer,
-    output logic    [   SLOT_BITS-1:0]              o_idx_slot,
-    output logic    [     BLOCK_W-1:0]              o_idx_block,
-    output logic                                    o_cand_valid,
-    output ritem_t                                  o_cand,
-    output logic    [STATE_ADDR_W-1:0]              o_cand_addr,
-    input  logic                                    i_cand_take,
-    output logic    [      SLICES-1:0]              o_granted,
-    input  logic                                    i_finish
+    output logic                                          o_idx_we,
+    output logic    [    BUF_IDX_W-1:0]                   o_idx_buffer,
+    output logic    [    SLOT_BITS-1:0]                   o_idx_slot,
+    output logic    [      BLOCK_W-1:0]                   o_idx_block,
+    output logic                                          o_cand_valid,
+    output ritem_t                                        o_cand,
+    output logic    [ STATE_ADDR_W-1:0]                   o_cand_addr,
+    input  logic                                          i_cand_take,
+    output logic    [       SLICES-1:0]                   o_granted,
+    output logic                                          o_record_got,
+    output logic    [      BLOCK_W-1:0]                   o_record_block,
+    output logic                                          o_index_got,
+    output logic    [      BLOCK_W-1:0]                   o_index_block,
+    input  logic                                          i_finish
 );
 
   typedef enum logic [2:0] {
@@ -53,11 +60,19 @@ module mly_reasm_alloc
     ST_HOLD
   } state_e;
 
+  typedef enum logic [1:0] {
+    ASK_DATA,
+    ASK_RECORD,
+    ASK_INDEX
+  } ask_e;
+
   typedef struct packed {
     ritem_t item;
     logic [STATE_ADDR_W-1:0] addr;
     logic [BUF_IDX_W-1:0] buffer;
     logic [SLICES-1:0] need;
+    logic record;
+    logic index;
     logic [HELD_BLOCKS_W-1:0] held;
   } job_t;
 
@@ -74,6 +89,17 @@ module mly_reasm_alloc
   job_t job_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SLICES-1:0] ask_r;
+  logic ask_record_r;
+  logic ask_index_r;
+  ask_e ask_kind;
+  logic ask_left;
+  logic offered_r;
+  ask_e [ASKS-1:0] kind_r;
+  logic [$clog2(ASKS)-1:0] answer_index;
+  logic record_got_r;
+  logic [BLOCK_W-1:0] record_block_r;
+  logic index_got_r;
+  logic [BLOCK_W-1:0] index_block_r;
   logic [ASK_W-1:0] issued_r;
   logic [ASK_W-1:0] answered_r;
   logic [ASKS-1:0][SLOT_BITS-1:0] slot_r;
@@ -115,6 +141,8 @@ module mly_reasm_alloc
           addr: i_job_addr,
           buffer: i_job_buffer,
           need: i_job_need,
+          record: i_job_record,
+          index: i_job_index,
           held: i_job_held
       };
     end
@@ -147,6 +175,18 @@ module mly_reasm_alloc
     end
   end
 
+  // The record goes first, then the index block, then the data blocks
+  always_comb begin
+    if (ask_record_r) begin
+      ask_kind = ASK_RECORD;
+    end else if (ask_index_r) begin
+      ask_kind = ASK_INDEX;
+    end else begin
+      ask_kind = ASK_DATA;
+    end
+    ask_left = ask_record_r || ask_index_r || ask_r != '0;
+  end
+
   // Requests: allocations, then the frees of a failed set
   always_comb begin
     o_rq = '0;
@@ -159,24 +199,42 @@ module mly_reasm_alloc
       o_rq.op = SB_ALLOC;
       o_rq.tag = {TAG_ALLOC, (SB_TAG_W - 2)'(0)};
       o_rq.held = job_r.held + HELD_BLOCKS_W'(issued_r);
+      o_rq.chained = issued_r != '0;
+      o_rq.record = ask_kind == ASK_RECORD;
+      o_rq.owner = '{key: job_r.item.key, flow_id: job_r.item.flow_id};
     end
   end
 
-  assign o_rq_valid = i_rst_n && ((state_r == ST_ASK && ask_r != '0) ||
+  // Once a refusal is answered the set has failed, so nothing more is asked for. A request already
+  // offered stays until it is taken.
+  assign o_rq_valid = i_rst_n && ((state_r == ST_ASK && ask_left && (!failed_r || offered_r)) ||
                                   (state_r == ST_FREE && to_free_r != '0));
   assign fire = o_rq_valid && i_rq_ready;
 
-  // Answers in request order: a granted block goes into the index at once, because nothing reads
-  // the slot before the second pass makes it valid
-  assign o_idx_we = i_rs_valid && i_rs.status == SBS_OK;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offered_r <= 1'b0;
+    end else begin
+      offered_r <= o_rq_valid && !i_rq_ready;
+    end
+  end
+
+  // Answers in request order: a granted data block goes into the index at once, because nothing
+  // reads the slot before the second pass makes it valid
+  assign answer_index = answered_r[$clog2(ASKS)-1:0];
+  assign o_idx_we = i_rs_valid && i_rs.status == SBS_OK && kind_r[answer_index] == ASK_DATA;
   assign o_idx_buffer = job_r.buffer;
-  assign o_idx_slot = slot_r[answered_r[$clog2(ASKS)-1:0]];
+  assign o_idx_slot = slot_r[answer_index];
   assign o_idx_block = i_rs.block;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
       ask_r <= '0;
+      ask_record_r <= 1'b0;
+      ask_index_r <= 1'b0;
+      record_got_r <= 1'b0;
+      index_got_r <= 1'b0;
       issued_r <= '0;
       answered_r <= '0;
       ok_r <= '0;
@@ -189,6 +247,10 @@ module mly_reasm_alloc
           if (pop) begin
             state_r <= ST_ASK;
             ask_r <= queue_r[head_r].need;
+            ask_record_r <= queue_r[head_r].record;
+            ask_index_r <= queue_r[head_r].index;
+            record_got_r <= 1'b0;
+            index_got_r <= 1'b0;
             issued_r <= '0;
             answered_r <= '0;
             ok_r <= '0;
@@ -198,16 +260,20 @@ module mly_reasm_alloc
         end
         ST_ASK: begin
           if (fire) begin
-            ask_r[ask_slot] <= 1'b0;
+            case (ask_kind)
+              ASK_RECORD: ask_record_r <= 1'b0;
+              ASK_INDEX: ask_index_r <= 1'b0;
+              default: ask_r[ask_slot] <= 1'b0;
+            endcase
             issued_r <= issued_r + 1'b1;
           end
-          if (ask_r == '0) begin
+          if (!ask_left || (failed_r && !o_rq_valid)) begin
             state_r <= ST_WAIT;
           end
         end
         ST_WAIT: begin
           if (answered_r == issued_r) begin
-            state_r <= failed_r && ok_r != '0 ? ST_FREE : ST_OFFER;
+            state_r   <= failed_r && ok_r != '0 ? ST_FREE : ST_OFFER;
             to_free_r <= ok_r;
           end
         end
@@ -233,8 +299,12 @@ module mly_reasm_alloc
       if (i_rs_valid) begin
         answered_r <= answered_r + 1'b1;
         if (i_rs.status == SBS_OK) begin
-          ok_r[answered_r[$clog2(ASKS)-1:0]] <= 1'b1;
-          granted_r[slot_r[answered_r[$clog2(ASKS)-1:0]]] <= 1'b1;
+          ok_r[answer_index] <= 1'b1;
+          case (kind_r[answer_index])
+            ASK_RECORD: record_got_r <= 1'b1;
+            ASK_INDEX: index_got_r <= 1'b1;
+            default: granted_r[slot_r[answer_index]] <= 1'b1;
+          endcase
         end else begin
           failed_r <= 1'b1;
         end
@@ -248,9 +318,16 @@ module mly_reasm_alloc
     end
     if (state_r == ST_ASK && fire) begin
       slot_r[issued_r[$clog2(ASKS)-1:0]] <= ask_slot;
+      kind_r[issued_r[$clog2(ASKS)-1:0]] <= ask_kind;
     end
     if (i_rs_valid) begin
-      block_r[answered_r[$clog2(ASKS)-1:0]] <= i_rs.block;
+      block_r[answer_index] <= i_rs.block;
+      if (kind_r[answer_index] == ASK_RECORD) begin
+        record_block_r <= i_rs.block;
+      end
+      if (kind_r[answer_index] == ASK_INDEX) begin
+        index_block_r <= i_rs.block;
+      end
     end
   end
 
@@ -264,6 +341,10 @@ module mly_reasm_alloc
   assign o_cand_valid = i_rst_n && state_r == ST_OFFER;
   assign o_cand_addr = job_r.addr;
   assign o_granted = granted_r;
+  assign o_record_got = record_got_r;
+  assign o_record_block = record_block_r;
+  assign o_index_got = index_got_r;
+  assign o_index_block = index_block_r;
 
 `ifndef SYNTHESIS
   // Assertions

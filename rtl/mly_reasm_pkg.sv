@@ -27,6 +27,7 @@ package mly_reasm_pkg;
   // Answer kinds in the top bits of a segment-buffer tag
   localparam logic [1:0] TAG_ALLOC = 2'd0;
   localparam logic [1:0] TAG_COPY = 2'd1;
+  localparam logic [1:0] TAG_META = 2'd2;
 
   // Item kinds inside the unit
   typedef enum logic [2:0] {
@@ -64,6 +65,7 @@ package mly_reasm_pkg;
     logic evict;
     logic src_ipv6;
     logic [127:0] src_addr;
+    flow_key_t key;
     // Second pass of a segment after its block allocations, and whether they all succeeded
     logic pass2;
     logic granted;
@@ -124,6 +126,25 @@ package mly_reasm_pkg;
     flow_id_t flow_id;
     logic opening;
   } copy_job_t;
+
+  // Segment-memory upkeep of one item: writes of the reassembly record and the index, and frees of
+  // the blocks that held them
+  typedef struct packed {
+    logic [BUF_IDX_W-1:0] buffer;
+    logic dir;
+    logic write_record;
+    logic write_dir;
+    logic dir_clear;
+    logic [SLICES-1:0] entries;
+    logic free_index;
+    logic free_record;
+    logic [BLOCK_W-1:0] record_block;
+    logic [BLOCK_W-1:0] index_block;
+    flow_key_t key;
+    flow_id_t flow_id;
+    logic [5:0] processed;
+    logic [31:0] window_base;
+  } meta_job_t;
 
   // Everything one item returns to its engine
   typedef struct packed {
@@ -215,6 +236,7 @@ package mly_reasm_pkg;
     item.evict = seg.op == ROP_EVICT;
     item.src_ipv6 = seg.desc.key.ipv6;
     item.src_addr = seg.desc.dir ? seg.desc.key.addr_hi : seg.desc.key.addr_lo;
+    item.key = seg.desc.key;
     item.pass2 = 1'b0;
     item.granted = 1'b0;
     item.opening = 1'b0;

@@ -239,6 +239,7 @@ module mly_reasm_ret
     o_free.src_ipv6 = free_src_ipv6_r;
     o_free.src_addr = free_src_addr_r;
     o_free.owner = '0;
+    o_free.chained = 1'b0;
     o_free.handoff = free_handoff_r;
     o_free.line = '0;
     o_free.count = '0;

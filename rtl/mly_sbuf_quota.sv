@@ -51,6 +51,7 @@ module mly_sbuf_quota
     logic alloc;
     logic [SB_TAG_W-1:0] tag;
     logic record;
+    logic chained;
     logic [15:0] held;
     logic [BLOCK_W-1:0] block;
     logic [PREFIX_W-1:0] prefix;
@@ -86,6 +87,7 @@ module mly_sbuf_quota
     op_in.alloc = i_req.op == SB_ALLOC;
     op_in.tag = i_req.tag;
     op_in.record = i_req.record;
+    op_in.chained = i_req.chained;
     op_in.held = i_req.held;
     op_in.block = i_req.block;
     op_in.handoff = i_req.handoff;
@@ -260,6 +262,23 @@ module mly_sbuf_quota
   assign o_free_valid  = valid_r[LAST] && !op.alloc && !op.handoff;
   assign o_free_block  = op.block;
 
+  // A set of chained allocations counts its first refusal only, because the requester gives up
+  // the whole set on it while later members are already on their way
+  logic refused;
+  logic set_refused_r;
+  logic counted;
+
+  assign refused = flow_over || prefix_over || !i_avail;
+  assign counted = rsp_push && !(op.chained && set_refused_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_refused_r <= 1'b0;
+    end else if (rsp_push) begin
+      set_refused_r <= refused || (op.chained && set_refused_r);
+    end
+  end
+
   // Counters leave through a register, because the quota compares ride on the configuration
   // inputs and would otherwise form a port-to-port path
   always_ff @(posedge i_clk) begin
@@ -267,9 +286,9 @@ module mly_sbuf_quota
       o_cnt_inc <= '0;
     end else begin
       o_cnt_inc <= '0;
-      o_cnt_inc[CNT_SEG_FLOW_QUOTA] <= rsp_push && flow_over;
-      o_cnt_inc[CNT_SEG_PREFIX_QUOTA] <= rsp_push && !flow_over && prefix_over;
-      o_cnt_inc[CNT_SEG_ALLOC_FAIL] <= rsp_push && !flow_over && !prefix_over && !i_avail;
+      o_cnt_inc[CNT_SEG_FLOW_QUOTA] <= counted && flow_over;
+      o_cnt_inc[CNT_SEG_PREFIX_QUOTA] <= counted && !flow_over && prefix_over;
+      o_cnt_inc[CNT_SEG_ALLOC_FAIL] <= counted && !flow_over && !prefix_over && !i_avail;
     end
   end
 

@@ -7,4 +7,5 @@ rtl/mly_reasm_range.sv
 rtl/mly_reasm_alloc.sv
 rtl/mly_reasm_copy.sv
 rtl/mly_reasm_ret.sv
+rtl/mly_reasm_meta.sv
 rtl/mly_reasm.sv

@@ -868,6 +868,7 @@ module tb_reasm;
     int unsigned offset;
     int unsigned len;
     int unsigned byte_offset;
+    bit meta;
   } sb_answer_t;
 
   localparam int unsigned SB_BLOCKS = 4096;
@@ -875,6 +876,11 @@ module tb_reasm;
   bit sb_taken[int unsigned];
   bit sb_handed[int unsigned];
   bit sb_read_last[int unsigned];
+  // Blocks that took copies of segment bytes, and blocks written as a record or an index
+  bit sb_data_block[int unsigned];
+  bit sb_meta_block[int unsigned];
+  int unsigned sb_meta_writes = 0;
+  int unsigned sb_record_allocs = 0;
   // Block bytes by block * 256 + position
   byte unsigned sb_mem[longint unsigned];
   sb_answer_t sb_alloc_q[$];
@@ -904,6 +910,8 @@ module tb_reasm;
     sb_taken.delete();
     sb_handed.delete();
     sb_read_last.delete();
+    sb_data_block.delete();
+    sb_meta_block.delete();
     sb_alloc_q.delete();
     sb_write_q.delete();
     sb_alloc_due = 0;
@@ -919,6 +927,8 @@ module tb_reasm;
     sb_taken.delete(block);
     sb_handed.delete(block);
     sb_read_last.delete(block);
+    sb_data_block.delete(block);
+    sb_meta_block.delete(block);
     sb_pool.push_back(block);
   endfunction
 
@@ -941,6 +951,7 @@ module tb_reasm;
           answer.rsp.block = BLOCK_W'(sb_pool.pop_front());
           sb_taken[answer.rsp.block] = 1'b1;
           sb_allocs++;
+          sb_record_allocs += rq.record;
         end
         sb_alloc_due = (sb_alloc_due >= cycle + 13) ? sb_alloc_due + 1 : cycle + 13;
         answer.due = sb_alloc_due;
@@ -972,6 +983,11 @@ module tb_reasm;
           $error("tb_reasm: copy from frame %0d, which is free", rq.store_cell);
           errors++;
         end
+        if (sb_meta_block.exists(rq.block)) begin
+          $error("tb_reasm: copy into block %0d, which holds a record or an index", rq.block);
+          errors++;
+        end
+        sb_data_block[rq.block] = 1'b1;
         answer.block = rq.block;
         answer.frame = rq.store_cell;
         answer.offset = rq.offset;
@@ -984,6 +1000,28 @@ module tb_reasm;
         answer.due = sb_write_due;
         sb_write_q.push_back(answer);
         sb_writes++;
+      end
+      SB_WRITE: begin
+        if (!sb_taken.exists(rq.block) || sb_handed.exists(rq.block) ||
+            sb_data_block.exists(rq.block)) begin
+          $error("tb_reasm: record or index write into block %0d, which is not held for it", rq.block);
+          errors++;
+        end
+        if (rq.count != 0 || !rq.last || rq.strb == '0) begin
+          $error("tb_reasm: record or index write of line %0d is not one line", rq.line);
+          errors++;
+        end
+        sb_meta_block[rq.block] = 1'b1;
+        answer.meta = 1'b1;
+        answer.rsp.status = SBS_OK;
+        answer.rsp.last = 1'b1;
+        sb_write_due = cycle + $urandom_range(2, 60);
+        if (sb_write_q.size() != 0 && sb_write_q[$].due >= sb_write_due) begin
+          sb_write_due = sb_write_q[$].due + 1;
+        end
+        answer.due = sb_write_due;
+        sb_write_q.push_back(answer);
+        sb_meta_writes++;
       end
       default: begin
         $error("tb_reasm: unexpected segment-buffer request %s", rq.op.name());
@@ -1036,6 +1074,9 @@ module tb_reasm;
       write_due = sb_write_q.size() != 0 && sb_write_q[0].due <= cycle;
       if (alloc_due && (!write_due || $urandom_range(0, 1))) begin
         sb_rs <= sb_alloc_q.pop_front().rsp;
+        sb_rs_valid <= 1'b1;
+      end else if (write_due && sb_write_q[0].meta) begin
+        sb_rs <= sb_write_q.pop_front().rsp;
         sb_rs_valid <= 1'b1;
       end else if (write_due) begin
         sb_rs <= sb_write_answer(sb_write_q.pop_front());
@@ -1515,6 +1556,8 @@ module tb_reasm;
     $display("tb_reasm: holes expired %0d, held buffers abandoned %0d", expired, holds);
     $display("tb_reasm: blocks %0d allocated %0d refused, %0d copies %0d failed, %0d block records %0d gaps",
              sb_allocs, sb_refused, sb_writes, sb_errors, seg_records, bad_gaps);
+    $display("tb_reasm: %0d reassembly records, %0d record and index writes", sb_record_allocs,
+             sb_meta_writes);
     $display("tb_reasm: hand-backs %0d taken %0d refused, drains %0d, resets %0d", handbacks_taken,
              handbacks_refused, drains, resets);
     if (test == "ninth" && (range_drops != 1 || inserts != 10)) begin
