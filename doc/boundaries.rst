@@ -253,7 +253,9 @@ Released bytes come as ``OSRC_SEGMENT`` records, one per 256-byte slice piece, a
 ends the use of a block has ``free_frame`` set, so mly_out returns the block after reading it.
 When the engine skips an ``RRET_OUTPUT`` record from the packet store for a full queue, it still
 frees the record's frame, by setting ``free_frame`` on the ``RRET_RETIRE`` of the same frame that
-follows it. Only the last record taken from one frame has ``free_frame`` set.
+follows it. Only the last record taken from one frame has ``free_frame`` set. When it skips an
+``OSRC_SEGMENT`` record with ``free_frame``, it returns the block with a free-only descriptor to
+mly_out (see *Engines to output*), within a limit per queue.
 
 Out-of-order path to context manager (drain)
 --------------------------------------------
@@ -291,6 +293,12 @@ of that direction's next record that finds room, or with the flow's end. ``h2_lo
 as ``(h2_low * cfg.queue_count) >> 16``. ``src``, ``store_cell``, ``byte_offset`` and ``hdr.len`` say
 where the payload is, with ``byte_offset`` below 2,048 and ``len`` at most 2,048. ``free_frame`` tells
 mly_out to free the frame after its last beat.
+
+A free-only descriptor (``src = OSRC_FREE``, ``free_frame`` set, ``len`` zero) carries no record. It
+names a segment block whose last record the engine skipped for a full queue, goes into that queue
+like a record, and returns the block to mly_sbuf when it reaches the head. An engine sends at most
+two of them to a queue while the queue's bit stays high, so that with its late records they fit
+the room kept above the fill mark.
 
 An engine decides a record a few cycles before it offers it, so it may still offer up to twelve
 records that it decided before a queue's bit rose. mly_out accepts every descriptor within a bounded
@@ -334,7 +342,9 @@ it, and the record must end inside the block, so mly_out reads it in one request
 such a record returns the block instead of a packet-store frame, and the record must then carry at
 least one byte, because a record without a read cannot return a block. mly_out sets
 ``o_sb_req_free`` on that record's read, and mly_sbuf puts the block back into the pool once the
-read is answered.
+read is answered. A free-only descriptor (``src = OSRC_FREE``) returns ``block`` the same way with
+a one-line read of it and sends no record. It waits in its queue behind the records accepted
+before it and needs no credit.
 
 mly_out sends a segment read only when its buffer has room for the whole answer, and starts the
 record only once every beat of it has arrived, so an error is known before the header goes out. A

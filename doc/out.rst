@@ -206,6 +206,12 @@ When the last beat of a record with ``free_frame`` set has been formed, its fram
 once, by the one record that carries ``free_frame``, and earlier records of the same frame must
 come ahead of it in the same queue.
 
+A segment block is returned in the same way by the read of the record that carries ``free_frame``,
+with ``o_sb_req_free`` set. A free-only descriptor (``src = OSRC_FREE``) only returns a block. It
+is queued like a record of no beats, so it needs no credit and waits behind the records of its
+queue, and its read is one line of the block. The aligner drops that line when the read is
+complete, with or without an error, and sends nothing.
+
 Fill flags
 ----------
 

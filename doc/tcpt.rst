@@ -426,8 +426,27 @@ frame has one first cell while it is allocated, so the bit cannot be confused wi
 and there is no limit on how many are owed at once. Assertions check that a frame is never owed
 twice and that no dispatch brings a frame that is still owed.
 
+An ``RRET_OUTPUT`` record from segment memory with ``free_frame`` set ends the use of its block. When
+it is skipped for a full queue, the engine sends a free-only descriptor in its place (``src =
+OSRC_FREE``, the record's ``block``, ``h2_low``, flow ID, direction and offset, ``free_frame`` set,
+``len`` zero). mly_out keeps it in the queue like a record, so the block goes back to mly_sbuf only
+after the earlier records of the same block in that queue were read, and sends nothing for it.
+Such descriptors use the room that mly_out keeps above the fill mark, so an engine sends at most
+``FREE_ONLY_LIMIT`` (2) of them to a queue while its flag stays high. Together with the records it
+decided before the flag rose (at most 10) that stays within the 12 places mly_out keeps for one
+engine. The count of a queue starts again in any cycle in which its flag is low. A block whose
+record is skipped beyond that limit stays allocated. For example, with a queue full from the
+start, four skipped records that end blocks 70 to 73 return blocks 70 and 71, and after the flag
+has been low for a cycle the next one returns its block again (run ``segfree``).
+
 Return items pass the same decide stage as dispatches, in arrival order, so a hand-back is applied
 before the retire that follows it.
+
+mly_ctxm keeps no H2 for a victim or a write-error end, and sends ``desc.h2`` as zero. When the
+ended record has a pending gap, the engine holds the dispatch in the accept stage while it computes
+H2 from ``rec.key`` and ``cfg.h2_key`` with its own copy of the key unit's hash (11 cycles), and the
+gaps go to the queue of that H2. Return items are taken meanwhile. An end without a pending gap
+sends no record and does not wait.
 
 Commands and untracked descriptors
 ----------------------------------
@@ -449,8 +468,8 @@ Commands and untracked descriptors
        idle_timeout``. ``now`` is ``desc.cmd.ts >> time_shift``, and a negative ``now -
        last_seen`` (bit 31 set) counts as zero.
    * - ``CMD_VICTIM`` (``LOAD_UNTRACKED``)
-     - the pending gaps of ``rec`` to the queue of ``desc.h2`` (lost with ``CNT_QUEUE_SKIP`` when
-       it is full), then ``EVT_FLOW_END`` with ``END_REPLACED`` and the counters of ``rec``,
+     - the pending gaps of ``rec`` to the flow's own queue (lost with ``CNT_QUEUE_SKIP`` when it
+       is full), then ``EVT_FLOW_END`` with ``END_REPLACED`` and the counters of ``rec``,
        ``end_flow``
    * - ``CMD_WERR_END`` (``LOAD_UNTRACKED``)
      - as ``CMD_VICTIM`` with ``END_WRITE_ERR``, for a flow whose write-back failed while it was
@@ -558,8 +577,8 @@ The engine has 137,642 cells (29,466 um2). Over every path, ports included, the 
 +132 ps, from ``i_rret`` into the accept register, because the constraint file leaves 1,111 ps of
 each period outside the block. These figures were taken before the end item of a port reuse, the
 frames owed to end items and the generation compare of return items were added, and before the
-in-order record state stopped waiting for the bypass cut. The engine has not been synthesized again
-since.
+in-order record state stopped waiting for the bypass cut, and before the hash of ended flows and
+the free-only descriptors went in. The engine has not been synthesized again since.
 
 Known limitations
 -----------------
@@ -578,12 +597,12 @@ Known limitations
 * The hole timeout of ``ROP_AGE`` is checked by mly_reasm after the engine has taken its own
   idle and closed decision on the same command, not before.
 * A victim or write-error end whose queue is full loses its final gaps, because its record is not
-  kept. The gaps go to the queue of ``desc.h2``, which the context manager must set to the
-  victim's H2.
+  kept.
 * The decide stage makes the segment compares three times side by side, which costs area.
 * With four notices outstanding whose records hold their frames, the ACK of a further settled
   segment is not passed on.
-* An ``RRET_OUTPUT`` record from segment memory skipped for a full queue does not free its block.
+* A segment record skipped for a full queue after the engine has sent ``FREE_ONLY_LIMIT``
+  free-only descriptors to that queue does not free its block, which stays allocated.
 * The stream offset has 48 significant bits and wraps after 2^48 bytes. ``bytes`` of a direction
   has 34 bits and wraps after 16 GiB.
 
@@ -673,3 +692,9 @@ that makes no progress for 3,000 cycles or runs past 200,000.
    * - ``reasmops``
      - fresh marks and reverse positions, age and eviction items, ends by RST and delete with
        reassembly state, summary with FIN and anomalies, refused hand-back
+   * - ``segfree``
+     - blocks of segment records skipped for a full queue, returned by free-only descriptors up to
+       the limit, and again after the flag was low
+   * - ``victimqueue``
+     - final gaps of a victim and a write-error end sent without H2, with queue 0 or the flow's own
+       queue full, against the reference hash

@@ -313,7 +313,7 @@ module mly_out
           void'(expect_q.pop_front());
         end
       end
-      if (rd_valid) begin
+      if (rd_valid && rd.entry.src != OSRC_FREE) begin
         expect_q.push_back(rd.entry.out_beats);
       end
     end
@@ -329,7 +329,8 @@ module mly_out
       frame_live_r <= '0;
     end else begin
       for (int p = 0; p < NUM_PRODUCERS; p++) begin
-        if (acc_valid[p] && i_od[p].free_frame && i_od[p].src != OSRC_SEGMENT) begin
+        if (acc_valid[p] && i_od[p].free_frame && i_od[p].src != OSRC_SEGMENT &&
+            i_od[p].src != OSRC_FREE) begin
           frame_live_r[i_od[p].store_cell] <= 1'b1;
         end
       end
@@ -370,13 +371,13 @@ module mly_out
     o_ps_free_valid |-> frame_live_r[o_ps_free]);
   a_free_frame_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (acc_valid[0] && i_od[0].free_frame && i_od[0].src != OSRC_SEGMENT |->
+    (acc_valid[0] && i_od[0].free_frame && i_od[0].src inside {OSRC_NONE, OSRC_STORE} |->
         !frame_live_r[i_od[0].store_cell]) and
-    (acc_valid[1] && i_od[1].free_frame && i_od[1].src != OSRC_SEGMENT |->
+    (acc_valid[1] && i_od[1].free_frame && i_od[1].src inside {OSRC_NONE, OSRC_STORE} |->
         !frame_live_r[i_od[1].store_cell]) and
-    (acc_valid[2] && i_od[2].free_frame && i_od[2].src != OSRC_SEGMENT |->
+    (acc_valid[2] && i_od[2].free_frame && i_od[2].src inside {OSRC_NONE, OSRC_STORE} |->
         !frame_live_r[i_od[2].store_cell]) and
-    (acc_valid[3] && i_od[3].free_frame && i_od[3].src != OSRC_SEGMENT |->
+    (acc_valid[3] && i_od[3].free_frame && i_od[3].src inside {OSRC_NONE, OSRC_STORE} |->
         !frame_live_r[i_od[3].store_cell]));
   for (genvar p = 0; p < NUM_PRODUCERS; p++) begin : g_segment_sva
     a_segment_free_reads :

@@ -80,6 +80,7 @@ module mly_out_align
   logic cur_frees;
   logic head_frees;
   logic head_segment;
+  logic head_free;
   logic head_done;
   logic head_failed;
   logic drop_start;
@@ -133,9 +134,13 @@ module mly_out_align
   assign last_out = 32'(h_index_r) + 1 == 32'(c_r.entry.out_beats);
 
   // Segment records start only once their whole read is in, and a failed read is dropped
-  assign cur_frees = c_r.entry.free_frame && c_r.entry.src != OSRC_SEGMENT;
-  assign head_frees = i_rec.entry.free_frame && i_rec.entry.src != OSRC_SEGMENT;
-  assign head_segment = i_rec.entry.src == OSRC_SEGMENT && i_rec.entry.read_beats != '0;
+  assign cur_frees = c_r.entry.free_frame && c_r.entry.src != OSRC_SEGMENT &&
+      c_r.entry.src != OSRC_FREE;
+  assign head_frees = i_rec.entry.free_frame && i_rec.entry.src != OSRC_SEGMENT &&
+      i_rec.entry.src != OSRC_FREE;
+  assign head_free = i_rec.entry.src == OSRC_FREE;
+  assign head_segment = (i_rec.entry.src == OSRC_SEGMENT || head_free) &&
+      i_rec.entry.read_beats != '0;
   assign head_done = i_sb_done_valid && drop_r == '0;
   assign head_failed = head_segment && i_sb_done_err;
   assign drop_pop = drop_r != '0 && i_sb_valid && !o_ps_pop;
@@ -170,7 +175,7 @@ module mly_out_align
         emit = 1'b1;
         finish = 1'b1;
         h_valid_nxt = 1'b0;
-        if (i_rec_valid && i_rec.entry.read_beats != '0 && head_beat_valid &&
+        if (i_rec_valid && i_rec.entry.read_beats != '0 && head_beat_valid && !head_free &&
             (!head_segment || (head_done && !i_sb_done_err))) begin
           pop_head = 1'b1;
           load_head = 1'b1;
@@ -191,6 +196,10 @@ module mly_out_align
         end
       end else if (head_segment && !head_done) begin
         // Wait for the rest of the read
+      end else if (head_free) begin
+        // A free-only entry sends nothing, and its line is dropped with or without an error
+        pop_head   = 1'b1;
+        drop_start = 1'b1;
       end else if (head_failed) begin
         if (space) begin
           emit = 1'b1;
@@ -233,7 +242,7 @@ module mly_out_align
       end else if (drop_pop) begin
         drop_r <= drop_r - 1'b1;
       end
-      refund_valid_r <= drop_start && i_rec.entry.out_beats != BEAT_CNT_W'(1);
+      refund_valid_r <= drop_start && !head_free && i_rec.entry.out_beats != BEAT_CNT_W'(1);
     end
   end
 

@@ -47,7 +47,9 @@ package mly_out_pkg;
   } ofree_t;
 
   // Read geometry of a record. A gap or a record without a source carries no payload, whatever
-  // its length says. A segment record's free_frame returns its block, not packet-store cells.
+  // its length says. A segment record's free_frame returns its block, not packet-store cells. A
+  // free-only entry reads one line of its block with the free and sends nothing, so it needs no
+  // credit.
   /* verilator lint_off UNUSEDSIGNAL */
   // The hash bits select the queue elsewhere
   function automatic oq_entry_t make_entry(odesc_t desc);
@@ -73,7 +75,14 @@ package mly_out_pkg;
         BEAT_CNT_W'(((PL_W + 1)'(payload) + (PL_W + 1)'(63)) >> SHIFT_W);
     entry.last_bytes = (payload == '0) ? '0 :
         (payload[SHIFT_W-1:0] == '0) ? KEEP_CNT_W'(BEAT_BYTES) : KEEP_CNT_W'(payload[SHIFT_W-1:0]);
-    if (!desc.free_frame || desc.src == OSRC_SEGMENT) begin
+    if (desc.src == OSRC_FREE) begin
+      entry.first_beat = '0;
+      entry.shift = '0;
+      entry.read_beats = BEAT_CNT_W'(1);
+      entry.out_beats = '0;
+      entry.last_bytes = '0;
+    end
+    if (!desc.free_frame || desc.src == OSRC_SEGMENT || desc.src == OSRC_FREE) begin
       entry.cells = '0;
     end else if (span == '0) begin
       entry.cells = REC_CELLS_W'(1);

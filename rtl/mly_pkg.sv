@@ -531,7 +531,9 @@ package mly_pkg;
   typedef enum logic [1:0] {
     OSRC_NONE = 2'd0,
     OSRC_STORE = 2'd1,
-    OSRC_SEGMENT = 2'd2
+    OSRC_SEGMENT = 2'd2,
+    // No record, only the return of segment block `block` in its queue's order
+    OSRC_FREE = 2'd3
   } out_src_e;
 
   typedef struct packed {

@@ -100,6 +100,7 @@ module mly_tcpt
   logic [MARK_W-1:0] ev_pop_cnt_r;
 
   logic s0_take;
+  logic disp_offer;
   logic rret_grant;
   logic [2:0] rseg_claims;
   logic rseg_room;
@@ -160,6 +161,9 @@ module mly_tcpt
   logic [PS_CELL_W-1:0] return_frame;
   logic [PS_CELL_W-1:0] dispatch_frame;
   logic s2_owed_hit_r;
+  logic free_room;
+  logic free_take;
+  logic s2_free_room_r;
 
   logic od_push;
   logic od_q_ready;
@@ -199,9 +203,46 @@ module mly_tcpt
       3'(s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r);
   assign rseg_room = 32'(rseg_q_count) + 32'(rseg_claims) < RSEG_DEPTH;
 
+  // Queue of an ended flow without H2. mly_ctxm keeps no H2 for a victim or a write-error end, so
+  // such a dispatch with a final gap waits here while H2 is computed from its key, and its gaps
+  // go to the flow's own queue. It is rare, so we take the hash's latency rather than add a stage.
+  localparam int unsigned HASH_LATENCY = 11;
+  localparam int unsigned HASH_WAIT_W = $clog2(HASH_LATENCY + 1);
+  logic h2_wait;
+  logic h2_ready;
+  // The queue takes only the low half of H2
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] ended_h2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HASH_WAIT_W-1:0] hash_wait_r;
+
+  assign h2_wait = i_disp_valid && i_disp.desc.kind == KIND_CMD && i_disp.load == LOAD_UNTRACKED &&
+      (i_disp.desc.cmd.op == CMD_VICTIM || i_disp.desc.cmd.op == CMD_WERR_END) &&
+      (i_disp.rec.body.dirs[0].rsum.gap_pending || i_disp.rec.body.dirs[1].rsum.gap_pending);
+  assign h2_ready = 32'(hash_wait_r) == HASH_LATENCY;
+
+  mly_key_hash u_ended_h2 (
+      .i_clk     (i_clk),
+      .i_en      (h2_wait),
+      .i_key     (i_disp.rec.body.key),
+      .i_hash_key(i_cfg.h2_key),
+      .o_hash    (ended_h2)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hash_wait_r <= '0;
+    end else if (!h2_wait || (i_disp_valid && o_disp_ready)) begin
+      hash_wait_r <= '0;
+    end else if (!h2_ready) begin
+      hash_wait_r <= hash_wait_r + 1'b1;
+    end
+  end
+
   // Input arbitration: the return channel wins every other contended cycle
-  assign rret_grant = i_rret_valid && (!i_disp_valid || rret_prio_r || !rseg_room);
-  assign o_disp_ready = i_rst_n && s1_free && !rret_grant && rseg_room;
+  assign disp_offer = i_disp_valid && (!h2_wait || h2_ready);
+  assign rret_grant = i_rret_valid && (!disp_offer || rret_prio_r || !rseg_room);
+  assign o_disp_ready = i_rst_n && s1_free && !rret_grant && rseg_room && (!h2_wait || h2_ready);
   assign o_rret_ready = i_rst_n && s1_free && rret_grant;
   assign s0_take = (i_disp_valid && o_disp_ready) || (i_rret_valid && o_rret_ready);
 
@@ -210,7 +251,7 @@ module mly_tcpt
       rret_prio_r <= 1'b0;
     end else if (i_rret_valid && o_rret_ready) begin
       rret_prio_r <= 1'b0;
-    end else if (i_rret_valid && i_disp_valid && o_disp_ready) begin
+    end else if (i_rret_valid && disp_offer && o_disp_ready) begin
       rret_prio_r <= 1'b1;
     end
   end
@@ -242,7 +283,7 @@ module mly_tcpt
       s0_item.bucket = side_bucket_r[i_disp.ecell];
       s0_item.way = side_way_r[i_disp.ecell];
     end else begin
-      s0_item.h2_low = i_disp.desc.h2[15:0];
+      s0_item.h2_low = h2_wait ? ended_h2[15:0] : i_disp.desc.h2[15:0];
       s0_item.bucket = i_disp.flow_id.bucket;
       s0_item.way = i_disp.flow_id.way;
     end
@@ -358,6 +399,7 @@ module mly_tcpt
       .i_rec_new   ('0),
       .i_notice_hit(notice_hit),
       .i_owed_hit  (owed_hit),
+      .i_free_room (free_room),
       .i_pre       ('0),
       .o_rec       (control_rec),
       .o_rec_we    (control_we),
@@ -435,6 +477,33 @@ module mly_tcpt
     end
   end
 
+  // Free-only descriptors. While a queue's flag stays high, each engine sends at most
+  // FREE_ONLY_LIMIT of them to it, so that with the records it decided before the flag rose it
+  // stays within the room mly_out keeps above the fill mark for one engine. Past the limit, the
+  // block of a skipped segment record is left allocated.
+  localparam int unsigned FREE_ONLY_LIMIT = 2;
+  localparam int unsigned FREE_USED_W = $clog2(FREE_ONLY_LIMIT + 1);
+  logic [NUM_QUEUES-1:0][FREE_USED_W-1:0] free_used_r;
+
+  assign free_room = 32'(free_used_r[s1_item_r.out_queue]) < FREE_ONLY_LIMIT;
+  assign free_take = s1_item_r.is_rret && s1_item_r.rret.kind == RRET_OUTPUT &&
+      s1_item.queue_full && s1_item_r.rret.odesc.free_frame &&
+      s1_item_r.rret.odesc.src == OSRC_SEGMENT && free_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_used_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (!i_queue_full[q]) begin
+          free_used_r[q] <= '0;
+        end else if (s1_adv && free_take && s1_item_r.out_queue == QUEUE_W'(q)) begin
+          free_used_r[q] <= free_used_r[q] + 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r <= 1'b0;
@@ -468,6 +537,7 @@ module mly_tcpt
       s2_notice_room_r <= notice_room;
       s2_notice_hit_r <= notice_hit;
       s2_owed_hit_r <= owed_hit;
+      s2_free_room_r <= free_room;
       s2_notice_keep_r <= s1_is_segment && segment_notice;
       s2_pre_r <= s1_is_segment ? segment_pre : control_pre;
     end
@@ -505,6 +575,7 @@ module mly_tcpt
       .i_rec_new   (s2_rec_new_r),
       .i_notice_hit(s2_notice_hit_r),
       .i_owed_hit  (s2_owed_hit_r),
+      .i_free_room (s2_free_room_r),
       .i_pre       (s2_pre_r),
       .o_rec       (build_control_rec),
       .o_rec_we    (build_control_we),
@@ -748,6 +819,11 @@ module mly_tcpt
   a_rseg_never_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r |-> rseg_q_ready);
+  a_ended_key_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    h2_wait && !o_disp_ready |=> !i_disp_valid || $stable(
+      i_disp.rec.body.key
+  ));
   a_one_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_disp_valid && o_disp_ready && i_rret_valid && o_rret_ready));

@@ -19,6 +19,7 @@ module mly_tcpt_ctl
     input  flow_rec_t i_rec_new,
     input  logic      i_notice_hit,
     input  logic      i_owed_hit,
+    input  logic      i_free_room,
     input  tpre_t     i_pre,
     output flow_rec_t o_rec,
     output logic      o_rec_we,
@@ -195,7 +196,8 @@ module mly_tcpt_ctl
 
   // Item from the out-of-order path
   function automatic tstate_t do_return(input tstate_t st, input titem_t item,
-                                        input logic notice_hit, input logic owed_hit);
+                                        input logic notice_hit, input logic owed_hit,
+                                        input logic free_room);
     rret_t rret;
     logic dir;
     logic earlier;
@@ -227,6 +229,14 @@ module mly_tcpt_ctl
           if (rret.odesc.hdr.rtype == REC_GAP && !item.queue_full) begin
             st.rec.body.anomalies[ANOM_GAP] = 1'b1;
           end
+        end
+
+        // A skipped record that ends its block's use still returns the block, behind the
+        // records of that block already queued
+        if (item.queue_full && rret.odesc.src == OSRC_SEGMENT && rret.odesc.free_frame &&
+            free_room) begin
+          st.res.od[st.res.od_count] = free_only(rret.odesc);
+          st.res.od_count = st.res.od_count + 1'b1;
         end
       end
       RRET_SUMMARY, RRET_HANDBACK: begin
@@ -291,7 +301,7 @@ module mly_tcpt_ctl
     end
 
     if (i_item.is_rret) begin
-      st = do_return(st, i_item, i_notice_hit, i_owed_hit);
+      st = do_return(st, i_item, i_notice_hit, i_owed_hit, i_free_room);
     end else if (i_item.disp.desc.kind == KIND_EXC || i_item.disp.load == LOAD_UNTRACKED) begin
       o_rec_we = 1'b0;
       st = do_untracked(st, i_item, i_cfg);

@@ -324,6 +324,23 @@ package mly_tcpt_pkg;
     return st;
   endfunction
 
+  // Descriptor that only returns the block of a skipped segment record, in the record's queue
+  function automatic odesc_t free_only(odesc_t skipped);
+    odesc_t od;
+    od = '0;
+    od.hdr.rtype = REC_DATA;
+    od.hdr.flow_id = skipped.hdr.flow_id;
+    od.hdr.dir = skipped.hdr.dir;
+    od.hdr.offset = skipped.hdr.offset;
+    od.hdr.ts = skipped.hdr.ts;
+    od.hdr.err = PERR_NONE;
+    od.h2_low = skipped.h2_low;
+    od.src = OSRC_FREE;
+    od.block = skipped.block;
+    od.free_frame = 1'b1;
+    return od;
+  endfunction
+
   // Payload bytes of a skipped record as reported to mly_out
   function automatic logic [SKIP_BYTES_W-1:0] skip_size(logic [31:0] len);
     return (len > 32'(SKIP_BYTES_MAX)) ? SKIP_BYTES_MAX : SKIP_BYTES_W'(len);

@@ -247,6 +247,7 @@ module tb_tcpt;
           else model.dispatch(p.disp, queue_full);
         end
       end
+      model.watch_flags(queue_full);
       if (disp_valid && disp_ready) begin
         decide_q.push_back('{is_rret: 1'b0, disp: disp, rret: '0});
         if (measure_latency) first_disp_cycle.push_back(cycle);

@@ -2,6 +2,15 @@
 package tcpt_model_pkg;
   import mly_pkg::*;
 
+  // Reference hashes of the key unit
+  import "DPI-C" function void mly_hash(
+    input bit [KEY_W-1:0] key,
+    input bit [127:0] k1,
+    input bit [127:0] k2,
+    output int h1,
+    output int h2
+  );
+
   class tcpt_model;
     cfg_t cfg;
     flow_rec_t cells[CELLS_PER_ENGINE];
@@ -31,6 +40,9 @@ package tcpt_model_pkg;
     // Skip reports: queue and payload bytes of each data record skipped for a full queue
     int exp_skip_queue[$];
     int exp_skip_bytes[$];
+    // Free-only descriptors sent to each queue since its flag was last seen low
+    localparam int FREE_ONLY_LIMIT = 2;
+    int free_used[NUM_QUEUES];
 
     function new();
       reset();
@@ -51,6 +63,12 @@ package tcpt_model_pkg;
       skip_frame.delete();
       exp_skip_queue.delete();
       exp_skip_bytes.delete();
+      foreach (free_used[q]) free_used[q] = 0;
+    endfunction
+
+    // Flags of one cycle, taken after that cycle's decision
+    function void watch_flags(logic [NUM_QUEUES-1:0] qfull);
+      foreach (free_used[q]) if (!qfull[q]) free_used[q] = 0;
     endfunction
 
     function void owe_frame(int ecell, int frame);
@@ -350,10 +368,23 @@ package tcpt_model_pkg;
       if (o.free_frame) rt.free_frame = 0;
     endfunction
 
+    // An ended flow with a final gap sends it to the queue of its own H2, computed from its key
+    function automatic logic [15:0] ended_h2(dispatch_t dp);
+      int h1;
+      int h2;
+      if (dp.desc.kind == KIND_CMD && dp.load == LOAD_UNTRACKED &&
+          (dp.desc.cmd.op == CMD_VICTIM || dp.desc.cmd.op == CMD_WERR_END) &&
+          (dp.rec.body.dirs[0].rsum.gap_pending || dp.rec.body.dirs[1].rsum.gap_pending)) begin
+        mly_hash(dp.rec.body.key, cfg.h1_key, cfg.h2_key, h1, h2);
+        return h2[15:0];
+      end
+      return dp.desc.h2[15:0];
+    endfunction
+
     function void dispatch(dispatch_t dp, logic [NUM_QUEUES-1:0] qfull);
       bit full;
       item_cnt = '0;
-      full = qfull[queue_of(dp.desc.h2[15:0])];
+      full = qfull[queue_of(ended_h2(dp))];
       if (dp.desc.kind == KIND_EXC && dp.desc.pkt.err != PERR_NONE && dp.desc.pkt.err != PERR_PROTO)
         full = qfull[0];
       if (dp.desc.kind == KIND_EXC || dp.load == LOAD_UNTRACKED) begin
@@ -394,7 +425,7 @@ package tcpt_model_pkg;
           // The record is gone after this, so final gaps that find the queue full are lost
           if (full && (ended.body.dirs[0].rsum.gap_pending || ended.body.dirs[1].rsum.gap_pending))
             item_cnt[CNT_QUEUE_SKIP] = 1;
-          else end_gaps(ended, id, k.pkt.ts, k.h2[15:0], 0);
+          else end_gaps(ended, id, k.pkt.ts, ended_h2(dp), 0);
           tell(ended, id);
           // The anomaly flags of the specification: bit 6 marks a failed write-back
           if (k.cmd.op == CMD_WERR_END) ended.body.anomalies[ANOM_WRITE_ERR] = 1'b1;
@@ -874,6 +905,23 @@ package tcpt_model_pkg;
           end
           if (full && rr.odesc.free_frame && rr.odesc.src == OSRC_STORE)
             owe_frame(rr.ecell, int'(rr.odesc.store_cell));
+          // The block of a skipped segment record goes back behind its queue's records
+          if (full && rr.odesc.free_frame && rr.odesc.src == OSRC_SEGMENT &&
+              free_used[queue_of(side_h2[rr.ecell])] < FREE_ONLY_LIMIT) begin
+            odesc_t f;
+            f = '0;
+            f.hdr.rtype = REC_DATA;
+            f.hdr.flow_id = rr.odesc.hdr.flow_id;
+            f.hdr.dir = rr.odesc.hdr.dir;
+            f.hdr.offset = rr.odesc.hdr.offset;
+            f.hdr.ts = rr.odesc.hdr.ts;
+            f.h2_low = rr.odesc.h2_low;
+            f.src = OSRC_FREE;
+            f.block = rr.odesc.block;
+            f.free_frame = 1;
+            put_od(f);
+            free_used[queue_of(side_h2[rr.ecell])]++;
+          end
         end
         RRET_SUMMARY, RRET_HANDBACK: if (rr.odesc.hdr.flow_id.gen == r.body.gen) begin
           r.body.anomalies |= rr.anomalies;

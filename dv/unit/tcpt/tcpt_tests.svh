@@ -1623,6 +1623,110 @@ task automatic test_reuseend();
   want_end[END_REUSED] = 2;
 endtask
 
+// Blocks of segment records skipped for a full queue: returned by free-only descriptors, at most
+// two per queue while its flag stays high
+task automatic test_segfree();
+  tflow_t a;
+  logic [63:0] ts;
+  rret_t r;
+  int blocks[$];
+  ts = 64'd160000;
+  a = mk_flow(54, 0, 230);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  r = '0;
+  r.kind = RRET_OUTPUT;
+  r.ecell = ECELL_W'(a.slot);
+  r.dir = 1'b0;
+  r.odesc.hdr.rtype = REC_DATA;
+  r.odesc.hdr.flow_id = {a.bucket, a.way, a.gen};
+  r.odesc.hdr.len = 32'd40;
+  r.odesc.h2_low = a.h2[15:0];
+  r.odesc.src = OSRC_SEGMENT;
+  // First piece of block 70 is queued, its last piece is skipped
+  r.odesc.hdr.offset = 64'd100;
+  r.odesc.block = 20'd70;
+  r.odesc.byte_offset = 12'd100;
+  give(r);
+  drain();
+  queue_full = '1;
+  r.odesc.free_frame = 1'b1;
+  for (int i = 0; i < 4; i++) begin
+    r.odesc.hdr.offset = 64'(140 + i * 40);
+    r.odesc.block = 20'(70 + i);
+    give(r);
+  end
+  drain();
+  queue_full = '0;
+  repeat (2) @(posedge clk);
+  queue_full = '1;
+  r.odesc.hdr.offset = 64'd300;
+  r.odesc.block = 20'd74;
+  give(r);
+  drain();
+  queue_full = '0;
+  foreach (seen_ods[i]) begin
+    if (seen_ods[i].src == OSRC_FREE) begin
+      blocks.push_back(int'(seen_ods[i].block));
+      if (!seen_ods[i].free_frame || seen_ods[i].hdr.len != '0 ||
+          seen_ods[i].h2_low != a.h2[15:0])
+        fail("free-only descriptor fields");
+    end
+  end
+  if (blocks != '{70, 71, 74})
+    fail($sformatf("blocks returned by free-only descriptors: %p, expected 70 71 74", blocks));
+  if (seen_skip_bytes != 200) fail($sformatf("%0d skipped bytes reported, expected 200", seen_skip_bytes));
+endtask
+
+// Final gap of a victim, sent without H2 as mly_ctxm sends it: the gap goes to the queue of the
+// key's own H2, from the reference hash, and is lost only when that queue is full
+task automatic test_victimqueue();
+  tflow_t v;
+  logic [63:0] ts;
+  dispatch_t dp;
+  int h1;
+  int h2;
+  int queue;
+  int found;
+  ts = 64'd170000;
+  cfg.h2_key = 128'h0f1e2d3c_4b5a6978_8796a5b4_c3d2e1f0;
+  model.cfg = cfg;
+  for (int index = 240; index < 300; index++) begin
+    v = mk_flow(55, 0, index);
+    tcpt_model_pkg::mly_hash(v.key, cfg.h1_key, cfg.h2_key, h1, h2);
+    queue = (int'(h2[15:0]) * 16) >> 16;
+    if (queue != 0 && queue != ((int'(v.h2[15:0]) * 16) >> 16)) break;
+  end
+  if (queue == 0) fail("no key found whose queue differs from queue 0");
+  for (int round = 0; round < 2; round++) begin
+    dp = mk_cmd(v, LOAD_UNTRACKED, round == 0 ? CMD_VICTIM : CMD_WERR_END, 8'd0, ts);
+    dp.desc.cmd.src = CSRC_CTXM;
+    dp.desc.h2 = '0;
+    dp.rec = made_rec(v, 32'd1000, 32'd500, 16'd0, 32'd2000);
+    dp.rec.body.dirs[0].rsum.gap_pending = 1'b1;
+    dp.rec.body.dirs[0].rsum.gap_start = 32'd1301;
+    // Queue 0 full: the gap still goes out. Own queue full: it is lost.
+    queue_full = '0;
+    queue_full[round == 0 ? 0 : queue] = 1'b1;
+    send(dp);
+    drain();
+  end
+  queue_full = '0;
+  found = 0;
+  foreach (seen_ods[i]) begin
+    if (seen_ods[i].hdr.rtype == REC_GAP) begin
+      found++;
+      if (seen_ods[i].h2_low != h2[15:0])
+        fail($sformatf("gap of the victim for H2 %h, expected %h", seen_ods[i].h2_low, h2[15:0]));
+    end
+  end
+  if (found != 1) fail($sformatf("%0d final gaps, expected 1", found));
+  want_cnt[CNT_QUEUE_SKIP] = 1;
+  want_end[END_REPLACED] = 1;
+  want_end[END_WRITE_ERR] = 1;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "inorder": test_inorder();
@@ -1653,6 +1757,8 @@ task automatic run_test(string name);
     "skipmany": test_skipmany();
     "skipreport": test_skipreport();
     "reuseend": test_reuseend();
+    "segfree": test_segfree();
+    "victimqueue": test_victimqueue();
     "reset": test_reset();
     "latency": test_latency();
     default: $fatal(1, "unknown test %s", name);
