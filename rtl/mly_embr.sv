@@ -1,7 +1,8 @@
 // Half-open table. Every TCP descriptor reads its set, updates it and writes it back, one per cycle,
-// in a three-stage read-modify-write pipeline. A set written by one of the three descriptors ahead is
-// taken from the write registers instead of the RAM. Free cycles, and one forced cycle in every
-// SWEEP_FORCE, walk the sets and reclaim expired entries, so the occupancy count stays exact.
+// in a read-modify-write pipeline around a RAM with a read latency of three cycles. A set written by
+// one of the five descriptors ahead is taken from the write registers instead of the RAM. Free
+// cycles, and one forced cycle in every SWEEP_FORCE, walk the sets and reclaim expired entries, so
+// the occupancy count stays exact.
 module mly_embr
   import mly_pkg::*;
   import mly_embr_pkg::*;
@@ -9,7 +10,7 @@ module mly_embr
     // Smaller tables are for reduced-size layout only
     parameter int unsigned SET_W = HO_SET_W,
     parameter int unsigned SWEEP_FORCE = 64,
-    parameter int unsigned FIFO_DEPTH = 8
+    parameter int unsigned FIFO_DEPTH = 10
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -30,6 +31,13 @@ module mly_embr
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned GAP_W = $clog2(SWEEP_FORCE);
   localparam int unsigned PENDING_W = HO_OCC_W + 1;
+
+  // The RAM's inputs are registered and spread over its 1,536 tiles, and the read data is gathered
+  // into a register, so a read returns three cycles after it is issued. WAITS stages carry a read
+  // until its data arrives, and HISTORY write registers hold the sets written since it was issued.
+  localparam int unsigned RAM_LATENCY = 3;
+  localparam int unsigned WAITS = RAM_LATENCY - 1;
+  localparam int unsigned HISTORY = RAM_LATENCY;
 
   typedef struct packed {
     logic desc;
@@ -59,7 +67,7 @@ module mly_embr
   logic take_lookup;
   logic [FIFO_CNT_W-1:0] fifo_count;
   logic fifo_ready;
-  logic [2:0] in_flight;
+  logic [3:0] in_flight;
   logic [31:0] now_r;
 
   // Timeouts
@@ -74,6 +82,8 @@ module mly_embr
   logic [31:0] in_now;
   op_t p1_op_r;
   kdesc_t p1_desc_r;
+  op_t wait_op_r[WAITS];
+  kdesc_t wait_desc_r[WAITS];
   op_t p2_op_r;
   kdesc_t p2_desc_r;
   logic [31:0] p2_limit_syn_r;
@@ -86,9 +96,9 @@ module mly_embr
   logic [HO_WAYS-1:0] p3_match_r;
   logic [HO_WAYS-1:0] p3_expired_r;
   wset_t w1_r;
-  logic w2_valid_r;
-  logic [SET_W-1:0] w2_set_r;
-  ho_set_t w2_data_r;
+  logic [HISTORY-1:0] old_valid_r;
+  logic [SET_W-1:0] old_set_r[HISTORY];
+  ho_set_t old_data_r[HISTORY];
   logic out_valid_r;
   kdesc_t out_desc_r;
 
@@ -141,7 +151,12 @@ module mly_embr
   assign take = i_kdesc_valid && o_kdesc_ready;
   assign take_lookup = take && (i_kdesc.kind == KIND_PKT) && (i_kdesc.pkt.proto == PROTO_TCP);
   assign sweep_go = i_rst_n && !init_r && !take_lookup;
-  assign in_flight = 3'(p1_op_r.desc) + 3'(p2_op_r.desc) + 3'(p3_op_r.desc) + 3'(out_valid_r);
+  always_comb begin
+    in_flight = 4'(p1_op_r.desc) + 4'(p2_op_r.desc) + 4'(p3_op_r.desc) + 4'(out_valid_r);
+    for (int stage = 0; stage < WAITS; stage++) begin
+      in_flight += 4'(wait_op_r[stage].desc);
+    end
+  end
 
   assign in_now = 32'(i_kdesc.pkt.ts >> i_cfg.time_shift);
 
@@ -236,7 +251,8 @@ module mly_embr
 
   mly_ram_1r1w #(
       .WIDTH(HO_SET_BITS),
-      .DEPTH(1 << SET_W)
+      .DEPTH(1 << SET_W),
+      .READ_LATENCY(RAM_LATENCY)
   ) u_ram (
       .i_clk  (i_clk),
       .i_we   (ram_we),
@@ -247,13 +263,38 @@ module mly_embr
       .o_rdata(ram_rdata)
   );
 
-  // Stage 2: sets written by the two descriptors before the last are taken from the write registers
+  // Waiting for the read data
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < WAITS; stage++) begin
+        wait_op_r[stage] <= '0;
+      end
+    end else begin
+      wait_op_r[0] <= p1_op_r;
+      for (int stage = 1; stage < WAITS; stage++) begin
+        wait_op_r[stage] <= wait_op_r[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wait_desc_r[0] <= p1_desc_r;
+    for (int stage = 1; stage < WAITS; stage++) begin
+      wait_desc_r[stage] <= wait_desc_r[stage-1];
+    end
+  end
+
+  // Stage 2: sets written by the descriptors before the last are taken from the write registers,
+  // youngest first
   always_comb begin
     p2_view = ram_rdata;
+    for (int entry = HISTORY - 1; entry >= 0; entry--) begin
+      if (old_valid_r[entry] && old_set_r[entry] == p2_op_r.set) begin
+        p2_view = old_data_r[entry];
+      end
+    end
     if (w1_r.valid && w1_r.set == p2_op_r.set) begin
       p2_view = w1_r.data;
-    end else if (w2_valid_r && w2_set_r == p2_op_r.set) begin
-      p2_view = w2_data_r;
     end
     for (int w = 0; w < HO_WAYS; w++) begin
       p2_expired[w] = is_expired(
@@ -273,15 +314,15 @@ module mly_embr
       p2_op_r <= '0;
       p3_op_r <= '0;
     end else begin
-      p2_op_r <= p1_op_r;
+      p2_op_r <= wait_op_r[WAITS-1];
       p3_op_r <= p2_op_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    p2_desc_r <= p1_desc_r;
-    p2_limit_syn_r <= p1_op_r.now - timeout_syn_r;
-    p2_limit_synack_r <= p1_op_r.now - timeout_synack_r;
+    p2_desc_r <= wait_desc_r[WAITS-1];
+    p2_limit_syn_r <= wait_op_r[WAITS-1].now - timeout_syn_r;
+    p2_limit_synack_r <= wait_op_r[WAITS-1].now - timeout_synack_r;
     p3_desc_r <= p2_desc_r;
     p3_limit_syn_r <= p2_limit_syn_r;
     p3_limit_synack_r <= p2_limit_synack_r;
@@ -355,21 +396,25 @@ module mly_embr
     if (!i_rst_n) begin
       w1_r.valid  <= 1'b0;
       w1_r.dirty  <= 1'b0;
-      w2_valid_r  <= 1'b0;
+      old_valid_r <= '0;
       out_valid_r <= 1'b0;
     end else begin
       w1_r.valid  <= p3_op_r.lookup || p3_op_r.sweep;
       w1_r.dirty  <= (p3_op_r.lookup || p3_op_r.sweep) && new_dirty;
-      w2_valid_r  <= w1_r.valid;
+      old_valid_r <= {old_valid_r[HISTORY-2:0], w1_r.valid};
       out_valid_r <= p3_op_r.desc;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    w1_r.set   <= p3_op_r.set;
-    w1_r.data  <= new_set;
-    w2_set_r   <= w1_r.set;
-    w2_data_r  <= w1_r.data;
+    w1_r.set <= p3_op_r.set;
+    w1_r.data <= new_set;
+    old_set_r[0] <= w1_r.set;
+    old_data_r[0] <= w1_r.data;
+    for (int entry = 1; entry < HISTORY; entry++) begin
+      old_set_r[entry]  <= old_set_r[entry-1];
+      old_data_r[entry] <= old_data_r[entry-1];
+    end
     out_desc_r <= result;
   end
 

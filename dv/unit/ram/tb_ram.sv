@@ -51,6 +51,31 @@ module tb_ram;
       .i_clk(clk)
   );
 
+  // Distributed register files: 56 columns in blocks of 16, and 8 rows with a fanout of 2, so four
+  // copies of the write data and two blocks per row
+  mly_ram_1r1w_check #(
+      .WIDTH(2545),
+      .DEPTH(8),
+      .READ_LATENCY(3)
+  ) u_dist_wide (
+      .i_clk(clk)
+  );
+  mly_ram_1r1w_check #(
+      .WIDTH(100),
+      .DEPTH(1000),
+      .READ_LATENCY(3),
+      .TILE_FANOUT(2)
+  ) u_dist_deep (
+      .i_clk(clk)
+  );
+  mly_ram_1r1w_check #(
+      .WIDTH(46),
+      .DEPTH(32),
+      .READ_LATENCY(3)
+  ) u_dist_small (
+      .i_clk(clk)
+  );
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("writes=%d", write_percent));
@@ -59,11 +84,14 @@ module tb_ram;
     repeat (cycles) @(posedge clk);
     #0.5;
     errors = u_sp_deep.errors + u_sp_wide.errors + u_sp_narrow.errors + u_rf_deep.errors +
-        u_rf_wide.errors + u_rf_small.errors;
+        u_rf_wide.errors + u_rf_small.errors + u_dist_wide.errors + u_dist_deep.errors +
+        u_dist_small.errors;
     $display(
         "reads checked: %0d",
-        u_sp_deep.checked + u_sp_wide.checked + u_sp_narrow.checked + u_rf_deep.checked + u_rf_wide.checked + u_rf_small.checked);
-    if (errors == 0 && u_sp_deep.checked > 0 && u_rf_wide.checked > 0) $display("TEST PASSED");
+        u_sp_deep.checked + u_sp_wide.checked + u_sp_narrow.checked + u_rf_deep.checked + u_rf_wide.checked + u_rf_small.checked + u_dist_wide.checked + u_dist_deep.checked + u_dist_small.checked);
+    if (errors == 0 && u_sp_deep.checked > 0 && u_rf_wide.checked > 0 && u_dist_wide.checked > 0 &&
+        u_dist_deep.checked > 0 && u_dist_small.checked > 0)
+      $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
@@ -139,12 +167,20 @@ endmodule
 // Drives one 1R1W wrapper and compares every read with a reference memory
 module mly_ram_1r1w_check #(
     parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned READ_LATENCY = 1,
+    parameter int unsigned TILE_FANOUT = 16
 ) (
     input logic i_clk
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+  typedef struct {
+    bit read;
+    bit known;
+    logic [WIDTH-1:0] data;
+  } expect_t;
 
   logic we = 1'b0;
   logic re = 1'b0;
@@ -154,6 +190,7 @@ module mly_ram_1r1w_check #(
   logic [WIDTH-1:0] rdata;
   logic [WIDTH-1:0] reference[DEPTH];
   bit written[DEPTH];
+  expect_t in_flight[$];
   logic [WIDTH-1:0] want;
   bit want_known = 0;
   int errors = 0;
@@ -161,7 +198,9 @@ module mly_ram_1r1w_check #(
 
   mly_ram_1r1w #(
       .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .READ_LATENCY(READ_LATENCY),
+      .TILE_FANOUT(TILE_FANOUT)
   ) dut (
       .i_clk  (i_clk),
       .i_we   (we),
@@ -179,21 +218,38 @@ module mly_ram_1r1w_check #(
   endfunction
 
   always @(posedge i_clk) begin
+    expect_t issued;
+    expect_t due;
     if (want_known) begin
       checked++;
       if (rdata !== want) begin
         errors++;
         if (errors < 5)
-          $display("mly_ram_1r1w %0dx%0d: read %h, want %h", DEPTH, WIDTH, rdata, want);
+          $display(
+              "mly_ram_1r1w %0dx%0d latency %0d: read %h, want %h",
+              DEPTH,
+              WIDTH,
+              READ_LATENCY,
+              rdata,
+              want
+          );
       end
     end
-    // The read sees the memory before this cycle's write
-    if (re && written[raddr]) begin
-      want = reference[raddr];
-      want_known = 1;
-    end else if (re) begin
-      want_known = 0;
+
+    // The read sees the memory before this cycle's write, and its data stays until the next read
+    // returns
+    issued.read  = re;
+    issued.known = re && written[raddr];
+    issued.data  = reference[raddr];
+    in_flight.push_back(issued);
+    if (in_flight.size() == READ_LATENCY) begin
+      due = in_flight.pop_front();
+      if (due.read) begin
+        want = due.data;
+        want_known = due.known;
+      end
     end
+
     if (we) begin
       reference[waddr] = wdata;
       written[waddr]   = 1;
