@@ -207,21 +207,27 @@ Pipeline
    * - input
      - admission, record time, set index, ``ack - 1``
    * - 1
-     - RAM read of the set, ``now - T`` for both entry classes
+     - RAM read of the set issued
+   * - wait 1, wait 2
+     - the read passes the RAM's registers, ``now - T`` for both entry classes at the end of wait 2
    * - 2
-     - RAM data, or a set written two or three cycles earlier from the write registers, signature
+     - RAM data, or a set written two to five cycles earlier from the write registers, signature
        compare and expiry per way
    * - 3
      - a set written in the previous cycle replaces the stage-2 view, then the update of the set and
        the annotation
    * - write
-     - RAM write of the updated set, output register into an 8-entry output queue
+     - RAM write of the updated set, output register into a 10-entry output queue
 
-The RAM returns the old word when it is read and written at the same address in one cycle, so three
-descriptors can be ahead of a read without their writes being visible. The write register of the
-update stage (``W1``) and its delayed copy (``W2``) cover them: a descriptor one behind its
-predecessor on the same set takes ``W1`` in stage 3, two behind takes ``W1`` in stage 2, and three
-behind takes ``W2`` in stage 2. The youngest match wins. The critical path is in stage 3, where the
+The RAM is a ``mly_ram_1r1w`` with ``READ_LATENCY`` 3. It is built from 1,536 register-file tiles,
+and one gate cannot drive an address or enable pin on all of them. So the wrapper registers its
+inputs in copies, each of which drives at most 16 tiles, and gathers the read data into a register.
+A read returns its data in the third cycle after it is issued, and it sees every write issued in an
+earlier cycle but not one issued in the same cycle. Five descriptors can therefore be ahead of a
+read without their writes being visible. The write register of the update stage (``W1``) and three
+delayed copies (``W2`` to ``W4``) cover them: a descriptor one behind its predecessor on the same set
+takes ``W1`` in stage 3, and two, three, four or five behind takes ``W1``, ``W2``, ``W3`` or ``W4``
+in stage 2. The youngest match wins. The critical path is in stage 3, where the
 expiry of a forwarded way needs a 32-bit subtraction ahead of the update logic. A logic-only mapping
 of the unit (Yosys and ABC on the ASAP7 RVT slow-corner cells, no wires, 16 sets) gave 1.94 ns for
 its longest path, from ``W1`` through the update to the annotated descriptor. The occupancy and the
@@ -237,7 +243,7 @@ in the queue, so the output can stop at any time without loss and the ready does
    * - item
      - value
    * - latency
-     - 5 cycles from the input transfer to ``o_kdesc_valid``, with the output ready
+     - 7 cycles from the input transfer to ``o_kdesc_valid``, with the output ready
    * - throughput
      - one descriptor per cycle, less one cycle in 64 when no sweep step found a free cycle
    * - initialization
