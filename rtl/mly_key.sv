@@ -148,9 +148,11 @@ module mly_key
 
   assign rd_slot = wr_slot_r - SLOT_W'(LATENCY - 1);
 
+  // By area the ring takes 21 narrow tiles, about half the area of 15 wide ones
   mly_ram_1r1w #(
       .WIDTH($bits(held_t)),
-      .DEPTH(SLOTS)
+      .DEPTH(SLOTS),
+      .LEAST_AREA(1'b1)
   ) u_ring (
       .i_clk  (i_clk),
       .i_we   (advance),

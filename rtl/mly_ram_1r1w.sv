@@ -6,8 +6,9 @@ module mly_ram_1r1w #(
     parameter  int unsigned WIDTH        = 32,
     parameter  int unsigned DEPTH        = 64,
     parameter  int unsigned READ_LATENCY = 1,
-    // Only the macro tiles use the fanout
+    // Only the macro tiles use the shape choice and the fanout
     /* verilator lint_off UNUSEDPARAM */
+    parameter  bit          LEAST_AREA   = 1'b0,
     parameter  int unsigned TILE_FANOUT  = 16,
     /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -32,7 +33,7 @@ module mly_ram_1r1w #(
   localparam int unsigned SHAPE_WIDTH[SHAPES] = '{46, 64, 64};
   localparam longint unsigned SHAPE_AREA[SHAPES] = '{82413, 229324, 275188};
 
-  // Fewest tiles first, then least area
+  // Fewest tiles first, then least area, or least area alone
   function automatic int unsigned pick_shape();
     int unsigned best = 0;
     longint unsigned best_tiles = '1;
@@ -41,10 +42,12 @@ module mly_ram_1r1w #(
       int unsigned rows = (DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s];
       int unsigned cols = (WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s];
       longint unsigned tiles = longint'(rows) * longint'(cols);
-      if (tiles < best_tiles || (tiles == best_tiles && tiles * SHAPE_AREA[s] < best_area)) begin
+      longint unsigned area = tiles * SHAPE_AREA[s];
+      if (LEAST_AREA ? (area < best_area) :
+          (tiles < best_tiles || (tiles == best_tiles && area < best_area))) begin
         best = s;
         best_tiles = tiles;
-        best_area = tiles * SHAPE_AREA[s];
+        best_area = area;
       end
     end
     return best;

@@ -51,6 +51,15 @@ module tb_ram;
       .i_clk(clk)
   );
 
+  // The key ring's shape: 21 tiles of 32x46 by area rather than 15 of 64x64 by count
+  mly_ram_1r1w_check #(
+      .WIDTH(948),
+      .DEPTH(16),
+      .LEAST_AREA(1'b1)
+  ) u_rf_area (
+      .i_clk(clk)
+  );
+
   // Distributed register files: 56 columns in blocks of 16, and 8 rows with a fanout of 2, so four
   // copies of the write data and two blocks per row
   mly_ram_1r1w_check #(
@@ -84,11 +93,16 @@ module tb_ram;
     repeat (cycles) @(posedge clk);
     #0.5;
     errors = u_sp_deep.errors + u_sp_wide.errors + u_sp_narrow.errors + u_rf_deep.errors +
-        u_rf_wide.errors + u_rf_small.errors + u_dist_wide.errors + u_dist_deep.errors +
+        u_rf_wide.errors + u_rf_small.errors + u_rf_area.errors + u_dist_wide.errors + u_dist_deep.errors +
         u_dist_small.errors;
     $display(
         "reads checked: %0d",
-        u_sp_deep.checked + u_sp_wide.checked + u_sp_narrow.checked + u_rf_deep.checked + u_rf_wide.checked + u_rf_small.checked + u_dist_wide.checked + u_dist_deep.checked + u_dist_small.checked);
+        u_sp_deep.checked + u_sp_wide.checked + u_sp_narrow.checked + u_rf_deep.checked + u_rf_wide.checked + u_rf_small.checked + u_rf_area.checked + u_dist_wide.checked + u_dist_deep.checked + u_dist_small.checked);
+    // Shape 0 is the 32x46 register file
+    if (u_rf_area.dut.SHAPE != 0) begin
+      $display("mly_ram_1r1w 16x948 by area: shape %0d, want 0", u_rf_area.dut.SHAPE);
+      errors++;
+    end
     if (errors == 0 && u_sp_deep.checked > 0 && u_rf_wide.checked > 0 && u_dist_wide.checked > 0 &&
         u_dist_deep.checked > 0 && u_dist_small.checked > 0)
       $display("TEST PASSED");
@@ -169,6 +183,7 @@ module mly_ram_1r1w_check #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,
     parameter int unsigned READ_LATENCY = 1,
+    parameter bit LEAST_AREA = 1'b0,
     parameter int unsigned TILE_FANOUT = 16
 ) (
     input logic i_clk
@@ -200,6 +215,7 @@ module mly_ram_1r1w_check #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH),
       .READ_LATENCY(READ_LATENCY),
+      .LEAST_AREA(LEAST_AREA),
       .TILE_FANOUT(TILE_FANOUT)
   ) dut (
       .i_clk  (i_clk),
