@@ -15,7 +15,9 @@ The descriptors do not travel down a delay line beside the hashes. Each one is w
 16-entry ring (``mly_ram_1r1w``) when it enters, and every advance reads the entry written ten
 advances earlier, which is the descriptor of the last stage. A packet and a command share one body
 field in the ring, because an entry is never both. The read data holds while the pipeline is
-stalled, so the output stays stable as the handshake requires.
+stalled, so the output stays stable as the handshake requires. An entry is 948 bits wide, and the
+ring asks the wrapper for the smallest area (``LEAST_AREA``), which gives 21 register files of 32 by
+46 bits instead of 15 of 64 by 64 at about twice the area.
 
 Ports
 -----
