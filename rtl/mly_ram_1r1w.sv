@@ -158,16 +158,35 @@ module mly_ram_1r1w #(
     end
 
     // Gather the tile that was read. Tiles that were not read keep older data, so every tile is
-    // masked by its own select.
-    always_comb begin
-      for (int bit_index = 0; bit_index < COLS * TILE_W; bit_index++) begin
-        logic [ROWS-1:0] column;
-        for (int row = 0; row < ROWS; row++) begin
-          column[row] = tile_rdata[row][bit_index] && select_r[row][bit_index/TILE_W];
-        end
-        gathered[bit_index] = |column;
+    // masked by its own select, and the rows are ORed in a balanced tree (node n has children 2n
+    // and 2n + 1, the rows are the leaves).
+    localparam int unsigned LEAVES = 1 << ROW_W;
+
+    logic [ROWS-1:0][COLS*TILE_W-1:0] masked;
+    logic [2*LEAVES-1:0][COLS*TILE_W-1:0] tree;
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_mask
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        assign masked[row][col*TILE_W+:TILE_W] =
+            tile_rdata[row][col*TILE_W+:TILE_W] & {TILE_W{select_r[row][col]}};
       end
     end
+
+    assign tree[0] = '0;
+
+    for (genvar node = 1; node < LEAVES; node++) begin : g_node
+      assign tree[node] = tree[2*node] | tree[2*node+1];
+    end
+
+    for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
+      if (leaf < ROWS) begin : g_row
+        assign tree[LEAVES+leaf] = masked[leaf];
+      end else begin : g_empty
+        assign tree[LEAVES+leaf] = '0;
+      end
+    end
+
+    assign gathered = tree[1];
 
     always_ff @(posedge i_clk) begin
       read_r <= i_re;
