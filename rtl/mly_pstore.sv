@@ -33,6 +33,8 @@ module mly_pstore
   localparam int unsigned FREE_CNT_W = $clog2(PS_BANK_CELLS + 3);
   localparam int unsigned HEAD_DEPTH = 4;
   localparam int unsigned RD_IDX_W = (NUM_RD > 1) ? $clog2(NUM_RD) : 1;
+  // The data RAM drives its 32 tiles from registered copies of its inputs
+  localparam int unsigned DATA_LATENCY = 3;
 
   typedef logic [IDX_W-1:0] idx_t;
 
@@ -48,12 +50,12 @@ module mly_pstore
   logic rd_output;
   logic rd_done;
   idx_t rd_cell;
-  logic rsp_valid_r;
-  logic rsp_last_r;
-  logic rsp_bank_r;
-  logic [7:0] rsp_tag_r;
+  logic [DATA_LATENCY-1:0] rsp_valid_r;
+  logic [DATA_LATENCY-1:0] rsp_last_r;
+  logic [DATA_LATENCY-1:0] rsp_bank_r;
+  logic [DATA_LATENCY-1:0][7:0] rsp_tag_r;
   logic [RD_IDX_W-1:0] rd_reader_r;
-  logic [RD_IDX_W-1:0] rsp_reader_r;
+  logic [DATA_LATENCY-1:0][RD_IDX_W-1:0] rsp_reader_r;
 
   // Per-bank read data
   logic [1:0][DATA_W-1:0] bank_rdata;
@@ -135,7 +137,8 @@ module mly_pstore
     // Data, one cell per beat
     mly_ram_1r1w #(
         .WIDTH(DATA_W),
-        .DEPTH(PS_BANK_CELLS)
+        .DEPTH(PS_BANK_CELLS),
+        .READ_LATENCY(DATA_LATENCY)
     ) u_data (
         .i_clk  (i_clk),
         .i_we   (write),
@@ -376,32 +379,30 @@ module mly_pstore
     end
   end
 
-  // Response one cycle after the data read
+  // Response when the data read returns
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rsp_valid_r <= 1'b0;
+      rsp_valid_r <= '0;
     end else begin
-      rsp_valid_r <= rd_output;
+      rsp_valid_r <= {rsp_valid_r[DATA_LATENCY-2:0], rd_output};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rd_output) begin
-      rsp_last_r <= rd_done;
-      rsp_bank_r <= rd_bank_r;
-      rsp_tag_r <= rd_tag_r;
-      rsp_reader_r <= rd_reader_r;
-    end
+    rsp_last_r <= {rsp_last_r[DATA_LATENCY-2:0], rd_done};
+    rsp_bank_r <= {rsp_bank_r[DATA_LATENCY-2:0], rd_bank_r};
+    rsp_tag_r <= {rsp_tag_r[DATA_LATENCY-2:0], rd_tag_r};
+    rsp_reader_r <= {rsp_reader_r[DATA_LATENCY-2:0], rd_reader_r};
   end
 
   always_comb begin
     o_rsp_valid = '0;
-    o_rsp_valid[rsp_reader_r] = rsp_valid_r;
+    o_rsp_valid[rsp_reader_r[DATA_LATENCY-1]] = rsp_valid_r[DATA_LATENCY-1];
   end
 
-  assign o_rsp.data = bank_rdata[rsp_bank_r];
-  assign o_rsp.last = rsp_last_r;
-  assign o_rsp.tag  = rsp_tag_r;
+  assign o_rsp.data = bank_rdata[rsp_bank_r[DATA_LATENCY-1]];
+  assign o_rsp.last = rsp_last_r[DATA_LATENCY-1];
+  assign o_rsp.tag  = rsp_tag_r[DATA_LATENCY-1];
 
 `ifndef SYNTHESIS
   a_rd_nonzero :
