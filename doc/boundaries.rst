@@ -228,7 +228,7 @@ flow that holds it now.
        when no byte goes with the FIN.
    * - ``RRET_SUMMARY``
      - ``dir``, ``rcv_nxt``, ``wrap``, ``rsum``, ``fin``, ``anomalies``, ``rrec_valid``,
-       ``rrec_block``
+       ``rrec_block``, ``odesc.hdr.flow_id``
      - sets ``rcv_nxt``, ``wrap``, ``range_count``, ``hole_end``, ``blocks`` and ``at_quota`` of
        the direction, sets its ``fin`` and the flow state as an in-order FIN does when ``fin`` is
        set, ORs ``anomalies`` into the record and copies ``rrec_valid`` and ``rrec_block``
@@ -237,7 +237,7 @@ flow that holds it now.
      - when ``processed`` equals ``sent_count``, as the summary, and clears ``ooo_active`` and
        ``sent_count``. Otherwise only ``anomalies``, ``rrec_valid`` and ``rrec_block`` apply.
    * - ``RRET_RETIRE``
-     - ``odesc.free_frame``, ``odesc.store_cell``
+     - ``odesc.free_frame``, ``odesc.store_cell``, ``odesc.hdr.flow_id``
      - a retire of the cell with its current record
 
 The engine sends ``ROP_AGE`` for a ``CMD_AGE`` that does not end a flow with ``ooo_active`` in a
@@ -358,7 +358,8 @@ tied high.
      - request fields used
      - response
    * - ``SB_ALLOC``
-     - ``tag``, ``held``, ``src_ipv6``, ``src_addr``, ``record``, and ``owner`` when ``record`` is set
+     - ``tag``, ``held``, ``src_ipv6``, ``src_addr``, ``record``, ``chained``, and ``owner`` when
+       ``record`` is set
      - one, within a fixed number of cycles and never waiting for memory: ``SBS_OK`` with ``block``
        and ``prefix``, or ``SBS_FLOW_QUOTA``, ``SBS_PREFIX_QUOTA``, ``SBS_NO_BLOCK``
    * - ``SB_FREE``
@@ -382,7 +383,10 @@ tied high.
 allocation is refused with ``SBS_FLOW_QUOTA`` when it is ``cfg.quota_flow`` or more. ``src_addr`` is
 the sender of the bytes the block will hold and selects the prefix counter (its index comes back in
 ``prefix`` for information). An allocation with ``record`` set is the flow's reassembly record, and
-its ``owner`` (key and flow ID) enters the eviction list. ``SB_FREE`` must carry the same source as
+its ``owner`` (key and flow ID) enters the eviction list. An allocation with ``chained`` set belongs
+to the same set as the allocation before it, and its refusal is not counted when an earlier
+allocation of the set was refused. mly_reasm sets it on every allocation of a segment but the
+first. ``SB_FREE`` must carry the same source as
 its allocation, and gives the quota back at once. With ``handoff`` clear the block returns to the pool after
 every write to it that was accepted earlier has been answered. With ``handoff`` set the block has
 gone to mly_out in a released record, and mly_out frees it after its last read.

@@ -411,8 +411,11 @@ buffers data, its window base is the stream offset of ``rcv_nxt`` rounded down t
 and it moves up by whole slices once no buffered byte is left below it. The blocks a flow holds are
 its reassembly record, one index block per direction that buffers data, and one data block for each
 slice that holds a buffered byte. A data block is freed when its last buffered byte is released or
-dropped. A segment whose kept bytes need more blocks than it can get keeps none of them
-(``CNT_QUOTA_DROP`` once), and the blocks it did get are freed. A segment that fills the lowest hole
+dropped. The blocks a segment needs are allocated in this order: the reassembly record when the
+flow has none, the index block when the direction has none, then the data blocks. A segment whose
+kept bytes need more blocks than it can get keeps none of them (``CNT_QUOTA_DROP`` once), and the
+blocks it did get are freed. Its allocations count one refusal, by the first check that failed
+(see Quotas). A segment that fills the lowest hole
 is delivered from the packet store and needs no block for those bytes.
 ``flags.conflict`` is set on every record released from a range into which a conflicting overlap
 was merged.
@@ -1594,7 +1597,8 @@ when both directions are empty. Per direction it holds up to eight buffered rang
 ``[start, stop)`` sequence numbers, kept sorted and disjoint, the count of segments processed, the
 window base (the sequence number that slice 0 of the index block maps), the index block, the position
 of a buffered FIN and the time the oldest hole appeared. Ranges are stored highest index first, so
-range 0 of a direction sits just above its other fields.
+range 0 of a direction sits just above its other fields. The record and the index blocks are
+written when they are allocated and when a direction starts or stops buffering.
 
 .. list-table::
    :header-rows: 1
@@ -1721,9 +1725,10 @@ range 0 of a direction sits just above its other fields.
    * - ``dirs[0].hole_since``
      - 31:0
 
-An index block holds 64 entries of 32 bits. Entry ``i`` maps the 256 bytes of the stream from
-``window_base + 256 * i``: bit 31 is set when a data block holds them and bits ``[19:0]`` are its
-number. A data block holds the stream bytes of its slice at their offset inside the slice. Bytes
+An index block holds 64 entries of 32 bits. Slice ``n`` of the stream (stream bytes
+``[256 * n, 256 * n + 256)``) is held in entry ``n mod 64``, and ``window_base`` is the sequence
+number of the first byte of the slice that holds ``rcv_nxt``. Bit 31 of an entry is set when a data
+block holds the slice, and bits ``[19:0]`` are its number. A data block holds the stream bytes of its slice at their offset inside the slice. Bytes
 beyond the 64 slices of the window are not buffered and count against the quota.
 
 Free blocks
@@ -1750,8 +1755,10 @@ Each allocation names the flow's current block count, its reassembly record incl
 sender of the bytes it will hold. It is refused, in this order of checks, when the flow holds
 ``QUOTA_FLOW`` blocks or more (``CNT_SEG_FLOW_QUOTA``), when the sender's prefix counter is at
 ``QUOTA_PREFIX`` or more (``CNT_SEG_PREFIX_QUOTA``), or when no block is free
-(``CNT_SEG_ALLOC_FAIL``). Allocations are answered in a fixed number of cycles and never wait for a
-block.
+(``CNT_SEG_ALLOC_FAIL``). The allocations of one segment count only their first refusal, because
+the segment gives up all of them on it. Allocations are answered in a fixed number of cycles and
+never wait for a block. The reassembly record and the index block of a direction are charged to the
+sender of the segment that allocated them.
 
 The prefix counters are a table of 1,024 counters of 16 bits, cleared by reset. The sender's
 address is masked to its first ``PREFIX_LEN`` bits (IPv4 length for an IPv4 sender, IPv6 length

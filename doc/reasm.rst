@@ -11,9 +11,10 @@ boundaries*.
 
 The ranges of a buffered direction and the index that maps each 256-byte slice of its stream to a
 data block are kept on chip, in one of 20 buffers, of which at most 16 (``LIMIT``) are in use at a
-time. Segment memory holds only the data blocks. The
-reassembly record and the index blocks of the specification are not built, and their blocks are only
-counted against the flow's quota (see Limitations).
+time. This on-chip copy is the working copy. A flow that buffers data also holds a reassembly record
+and one index block per buffering direction in segment memory. They are allocated, charged to the
+quotas and freed as the specification says, and written when they change state (see Record and
+index blocks), but nothing reads them back yet.
 
 Pipeline
 --------
@@ -64,6 +65,8 @@ direction. The part that carries the retire always goes last.
      - copies of new bytes from the packet store into data blocks, and the retires they owe
    * - ``mly_reasm_ret``
      - per-engine result queue, the return items of each result and the frees of released blocks
+   * - ``mly_reasm_meta``
+     - writes of the reassembly record and the index blocks, and the frees of both
    * - ``mly_reasm_pkg``
      - internal types
 
@@ -121,13 +124,17 @@ A data block is allocated for a slice when its first byte is buffered and is fre
 is released.
 
 A segment that needs new blocks goes to ``mly_reasm_alloc`` after its first pass and changes
-nothing there. The unit asks mly_sbuf for every block (``SB_ALLOC``), with ``held`` counting the
-flow's data blocks plus one index block per buffered direction and one reassembly record, as the
-specification charges them. The granted numbers go into the index as they are answered. Then the
-segment goes through the pipeline a second time with the outcome: it is merged when every block was
-granted, and otherwise dropped (``CNT_QUOTA_DROP``) while the blocks it got are freed again
-(``SB_FREE`` with ``handoff`` clear). The whole flow waits meanwhile, about 20 cycles, so nothing can
-change the ranges between the two passes.
+nothing there. The unit asks mly_sbuf for every block (``SB_ALLOC``): first the reassembly record
+when neither direction of the flow buffers yet, then the index block when this direction does not,
+then the data blocks in stream order. All of them are charged to the sender of the segment, and
+``held`` counts the blocks the flow holds plus those asked for before. The record request has
+``record`` set and names the flow's key and ID, so mly_sbuf appends the flow to the eviction list.
+Every request after the first has ``chained`` set, so mly_sbuf counts only the first refusal of the
+set, and no further request is sent once a refusal is answered. The granted data blocks go into the
+index as they are answered. Then the segment goes through the pipeline a second time with the
+outcome: it is merged when every block was granted, and otherwise dropped (``CNT_QUOTA_DROP``)
+while the blocks it got are freed again (``SB_FREE`` with ``handoff`` clear). The whole flow waits
+meanwhile, about 20 cycles, so nothing can change the ranges between the two passes.
 
 Every merged segment with new bytes gives ``mly_reasm_copy`` a job. The job walks the segment, skips
 the bytes already buffered and cuts the rest at slice ends, one ``SB_WRITE_PS`` per piece. Writes are
@@ -146,6 +153,39 @@ return queue, and such a record waits until the copies into its buffer are answe
 into a slice failed, the pieces of that slice leave as gap records of the same offset and length,
 and the block is freed at once. mly_sbuf also answers mly_out's reads of such lines with an error,
 and mly_out then sends a gap of its own.
+
+Record and index blocks
+-----------------------
+
+The record of a flow is kept in the buffer of the direction that allocated it. When that direction
+empties while the other one still buffers, the record moves to the other buffer, and when no
+direction is left, the record is freed. The index block of a direction is freed when the direction
+empties. Both frees carry the source that was charged for the block.
+
+``mly_reasm_meta`` writes the blocks through ``SB_WRITE``, one line per request, from a queue of
+four jobs. A direction waits while a job of its buffer is queued, and a buffer is not taken again
+before its jobs are done, so a job reads the buffer's state when it sends. The writes are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - write
+   * - record allocated
+     - the whole record: key, flow ID and the fields of the allocating direction, the other
+       direction zero
+   * - index block allocated beside an existing record
+     - the fields of that direction in the record (two lines with byte strobes)
+   * - data blocks granted
+     - their entries of the index block, bit 31 set and the block number in bits ``[19:0]``
+   * - direction empties while the record stays
+     - the fields of that direction in the record, cleared
+
+Entry ``n mod 64`` of the index block holds slice ``n``, as on chip, and ``window_base`` is the
+sequence number of the first byte of the slice that holds ``rcv_nxt``. The answers to these writes
+are not used. For example, the first buffered segment of a flow, 200 bytes inside one slice, takes
+three blocks (the record, the index block and one data block) and sends five writes: the four
+lines of the record and one line of the index block.
 
 Hand-back
 ---------
@@ -197,8 +237,11 @@ random order, accepts requests 80 % of the time, and applies a write's bytes onl
 With ``+errors`` it fails that share of the writes, and the testbench then accepts a gap for those
 slices only. Frames must be freed exactly once and only after their copies are answered, blocks
 must be freed exactly once and never written after they went to mly_out, every item must be
-retired once, and the counters must match. Each run ends by acknowledging past every hole, so all
-buffers empty and every block must be back in the pool.
+retired once, and the counters must match. A record or index write (``SB_WRITE``) must be one line
+into a held block that never took segment bytes, and no copy may go into a block that took such a
+write. Each run ends by acknowledging past every hole, so all buffers empty and every block, records
+and index blocks included, must be back in the pool. The contents of the record and index writes
+are not checked.
 
 .. list-table::
    :header-rows: 1
@@ -247,8 +290,10 @@ Limitations
 
 * The ranges and the index of a buffered direction are kept on chip, in 20 buffers of eight ranges
   and 64 index entries in flops (about 56,000 flops). At most sixteen directions buffer data at a
-  time. The reassembly record and the index blocks are not kept in segment memory, only charged
-  to the quota, so nothing has to be written back at a drain and ``o_drain_done_lost`` is never set.
+  time. The reassembly record in segment memory holds the state of the moment it was written.
+  Later changes of the ranges, of ``processed`` and of ``hole_since`` are not written, and index
+  entries of freed data blocks are not cleared. Nothing reads the record or the index back, so
+  nothing is written back at a drain and ``o_drain_done_lost`` is never set.
 * A direction that holds ranges keeps one retire and its opening frame until it empties, as a stand-in
   for the reassembly record. A flow with buffered data therefore never drains.
 * Overlaps are always first-wins. ``overlap_last_wins`` is not applied, overlapping bytes are not

@@ -819,6 +819,18 @@ module mly_reasm
     result.src_addr = buf_src_addr_r[s4_buf_r];
     result.blocks = 12'(flow_blocks);
     result.at_quota = i_cfg.quota_flow != '0 && flow_blocks >= i_cfg.quota_flow;
+    // One buffer of the flow holds its record, and a record that moves keeps its block
+    result.rrec_valid = (s4_buffered_r && !buffer_freed) || s4_other_used_r;
+    if (item_r[4].pass2 && s4_commit_r && alloc_record_got) begin
+      result.rrec_block = alloc_record_block;
+    end else if (buf_record_r[s4_buf_r] && s4_buffered_r) begin
+      result.rrec_block = buf_record_block_r[s4_buf_r];
+    end else begin
+      result.rrec_block = buf_record_block_r[s4_other_buf_r];
+    end
+    if (!result.rrec_valid) begin
+      result.rrec_block = '0;
+    end
     result.held_retire = held_now;
     result.held_cell = buf_cell_r[s4_buf_r];
     // A segment copied into blocks retires once its copies are answered

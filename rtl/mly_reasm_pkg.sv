@@ -171,6 +171,8 @@ package mly_reasm_pkg;
     logic [127:0] src_addr;
     logic [11:0] blocks;
     logic at_quota;
+    logic rrec_valid;
+    logic [BLOCK_W-1:0] rrec_block;
     logic held_retire;
     logic [PS_CELL_W-1:0] held_cell;
     logic retire;

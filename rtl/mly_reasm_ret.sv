@@ -130,6 +130,8 @@ module mly_reasm_ret
     o_rret.rsum.blocks = head.blocks;
     o_rret.rsum.at_quota = head.at_quota;
     o_rret.fin = head.fin;
+    o_rret.rrec_valid = head.rrec_valid;
+    o_rret.rrec_block = head.rrec_block;
     o_rret.anomalies = head.anomalies;
     o_rret.odesc.hdr.flow_id = head.flow_id;
     o_rret.odesc.hdr.dir = head.rdir;

@@ -89,12 +89,14 @@ module tb_reasm;
   int unsigned errors = 0;
   bit verbose = 0;
 
-  // Scripted segments of the directed tests: flow, direction, position from rcv_nxt and length
+  // Scripted items of the directed tests: flow, direction, position from rcv_nxt and length of a
+  // segment, or an eviction of the flow
   typedef struct {
     int unsigned flow;
     bit d;
     int rel;
     int unsigned len;
+    bit evict;
   } directed_t;
 
   directed_t directed_q[$];
@@ -124,6 +126,8 @@ module tb_reasm;
   logic [31:0] mod_since[FLOWS][2];
   int unsigned expired = 0;
   int unsigned expired_counts = 0;
+  int unsigned evicts = 0;
+  int unsigned evict_counts = 0;
   int unsigned bufs_used = 0;
   int unsigned held_cells[2];
   bit open_bank[FLOWS][2];
@@ -624,6 +628,7 @@ module tb_reasm;
       item.rsum.hole_end = (new_n != 0) ? mod_ranges[flow][cdir][0].start : '0;
       item.rsum.blocks = 12'(blocks);
       item.rsum.at_quota = quota_flow != 0 && blocks >= quota_flow;
+      item.rrec_valid = blocks != 0;
       item.fin = adv_fin;
       item.anomalies[ANOM_GAP] = any_gap;
       item.anomalies[ANOM_QUOTA] = range_drop || quota_drop;
@@ -665,11 +670,17 @@ module tb_reasm;
     rpos_t other;
 
     item = '0;
-    if (!flush && !directed_now && $urandom_range(0, 99) < cmd_pct) begin
+    if ((!flush && !directed_now && $urandom_range(0, 99) < cmd_pct) ||
+        (directed_now && directed_item.evict)) begin
       // Age, eviction or end of the flow: one part per direction, the retire with the second
       int unsigned op;
-      op = $urandom_range(0, 3);
+      op = directed_now ? 2 : $urandom_range(0, 3);
       item.op = (op < 2) ? ROP_AGE : ((op == 2) ? ROP_EVICT : ROP_END);
+      // An eviction counts when either direction holds data as the unit takes it
+      if (item.op == ROP_EVICT &&
+          (mod_ranges[flow][0].size() != 0 || mod_ranges[flow][1].size() != 0)) begin
+        evicts++;
+      end
       item.ecell = cell_of(flow);
       item.flow_id = id_of(flow);
       item.desc.kind = KIND_CMD;
@@ -881,6 +892,8 @@ module tb_reasm;
   bit sb_meta_block[int unsigned];
   int unsigned sb_meta_writes = 0;
   int unsigned sb_record_allocs = 0;
+  // Blocks ever granted as a reassembly record
+  bit sb_record_of[int unsigned];
   // Block bytes by block * 256 + position
   byte unsigned sb_mem[longint unsigned];
   sb_answer_t sb_alloc_q[$];
@@ -952,6 +965,9 @@ module tb_reasm;
           sb_taken[answer.rsp.block] = 1'b1;
           sb_allocs++;
           sb_record_allocs += rq.record;
+          if (rq.record) begin
+            sb_record_of[answer.rsp.block] = 1'b1;
+          end
         end
         sb_alloc_due = (sb_alloc_due >= cycle + 13) ? sb_alloc_due + 1 : cycle + 13;
         answer.due = sb_alloc_due;
@@ -1151,7 +1167,9 @@ module tb_reasm;
             got.anomalies == want.anomalies &&
             got.rsum.range_count == want.rsum.range_count &&
             got.rsum.blocks == want.rsum.blocks && got.rsum.at_quota == want.rsum.at_quota &&
-            (want.rsum.range_count == 0 || got.rsum.hole_end == want.rsum.hole_end);
+            (want.rsum.range_count == 0 || got.rsum.hole_end == want.rsum.hole_end) &&
+            got.rrec_valid == want.rrec_valid && (got.rrec_block != '0) == want.rrec_valid &&
+            (!got.rrec_valid || sb_record_of.exists(int'(got.rrec_block)));
       end
       default: begin
         ok = ok && got.odesc.free_frame == want.odesc.free_frame &&
@@ -1163,6 +1181,7 @@ module tb_reasm;
                got.rsum.range_count, want.rsum.range_count, got.rsum.hole_end, want.rsum.hole_end,
                got.anomalies, want.anomalies, got.fin, want.fin, got.rsum.blocks,
                want.rsum.blocks);
+      $display("  record %0d/%0d block %0d", got.rrec_valid, want.rrec_valid, got.rrec_block);
       $error(
           "tb_reasm: flow %0d cycle %0d got %s %s cell %0d dir %0d off %0d len %0d fin %0d rcv %h wrap %0d proc %0d free %0d, want %s %s dir %0d off %0d len %0d fin %0d rcv %h wrap %0d proc %0d free %0d",
           flow, cycle, got.kind.name(), got.odesc.src.name(), got.ecell, got.dir,
@@ -1297,6 +1316,7 @@ module tb_reasm;
       range_counts += cnt_inc[CNT_RANGE_DROP];
       quota_counts += cnt_inc[CNT_QUOTA_DROP];
       expired_counts += cnt_inc[CNT_HOLE_EXPIRED];
+      evict_counts += cnt_inc[CNT_SEG_EVICT];
     end
   end
 
@@ -1441,20 +1461,35 @@ module tb_reasm;
     // then the filler of the lowest hole
     if (test == "ninth") begin
       for (int i = 0; i < 9; i++) begin
-        directed_q.push_back('{flow: 0, d: 1'b0, rel: 100 + 200 * i, len: 50});
+        directed_q.push_back('{flow: 0, d: 1'b0, rel: 100 + 200 * i, len: 50, evict: 1'b0});
       end
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 340, len: 200});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1700, len: 50});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 120});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 340, len: 200, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1700, len: 50, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 120, evict: 1'b0});
       count = 0;
     end
     // A range that takes the flow near its quota, a segment whose blocks would pass it, then the
     // filler of the hole, which needs no block and is never dropped
     if (test == "quota_fill") begin
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 300, len: 600});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1200, len: 600});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 300});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1100, len: 100});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 300, len: 600, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1200, len: 600, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 300, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1100, len: 100, evict: 1'b0});
+      count = 0;
+    end
+    // Both directions buffer, the flow is evicted, buffers again and is evicted again after one
+    // direction emptied, so its record has moved. An eviction of a flow without data does nothing.
+    if (test == "evict") begin
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 300, len: 200, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b1, rel: 500, len: 100, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 900, len: 600, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 0, evict: 1'b1});
+      directed_q.push_back('{flow: 4, d: 1'b0, rel: 0, len: 0, evict: 1'b1});
+      directed_q.push_back('{flow: 0, d: 1'b1, rel: 700, len: 300, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 200, len: 100, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b1, rel: 0, len: 50, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b1, rel: 0, len: 800, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 0, evict: 1'b1});
       count = 0;
     end
     rst_n = 1'b0;
@@ -1545,6 +1580,15 @@ module tb_reasm;
         (range_counts != range_drops || quota_counts != quota_drops)) begin
       $error("tb_reasm: drops %0d and %0d, counted %0d and %0d", range_drops, quota_drops,
              range_counts, quota_counts);
+      errors++;
+    end
+    if (test != "reset" && evict_counts != evicts) begin
+      $error("tb_reasm: %0d evictions found buffered data, %0d counted", evicts, evict_counts);
+      errors++;
+    end
+    if (test == "evict" && (evicts != 2 || sb_record_allocs != 2)) begin
+      $error("tb_reasm: %0d evictions with data and %0d records, two of each expected", evicts,
+             sb_record_allocs);
       errors++;
     end
     if (test != "reset" && expired_counts != expired) begin
