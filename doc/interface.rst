@@ -432,7 +432,9 @@ Released bytes are cut into records by where they come from:
   piece whose copy failed leaves as a gap with the timestamp of the segment or command that
   released it.
 
-``flags.fin`` of a buffered FIN goes on the last record of the range that ends at it.
+A FIN without payload above ``rcv_nxt`` is buffered with the range that ends at its sequence
+number, and is ignored when no range ends there. ``flags.fin`` of a buffered FIN goes on the last
+record of the range that ends at it.
 
 A range carries one timestamp. A segment that overlaps or touches no range opens a new range with
 its frame's timestamp. A segment that overlaps or touches ranges is merged with them, and the

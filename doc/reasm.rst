@@ -112,7 +112,9 @@ safety net, a buffer that has not moved for ``i_hold_cycles`` (131,072 cycles in
 360 us) is abandoned whole by an internal item.
 
 A FIN is kept with the range that ends at it and counts as one stream offset when it is released.
-Bytes that arrive at or beyond the sequence number of a buffered FIN win over the FIN.
+A FIN without payload above ``rcv_nxt`` is kept the same way when a range ends at its sequence
+number, and is dropped otherwise. Bytes that arrive at or beyond the sequence number of a buffered
+FIN win over the FIN.
 
 Segment memory
 --------------
@@ -275,6 +277,12 @@ are not checked.
    * - ``random +quota=12 +sbready=40``
      - a flow quota of 12 blocks, so allocations fail and granted blocks are freed again, with
        mly_sbuf taking a request 40 % of the time
+   * - ``random +lonefin=5``
+     - one data item in twenty a FIN without payload, mostly at the end of a buffered range
+   * - ``evict``
+     - both directions of a flow buffer and the flow is evicted, then it buffers again and is
+       evicted after one direction emptied (so its record has moved), and a flow without data is
+       evicted. Two evictions must be counted and two records allocated
    * - ``ninth``
      - eight ranges, a ninth that is dropped, a segment that joins two ranges, the same ninth again,
        then the filler of the lowest hole
@@ -282,7 +290,7 @@ are not checked.
      - a flow quota of 6: a range of three blocks, a segment that would need four more and is
        dropped, then the filler of the hole, which is delivered
 
-Commands are 2 % of the items in the other runs. All seventeen runs passed with assertions on
+Commands are 2 % of the items in the other runs. All nineteen runs passed with assertions on
 (``make unit U=reasm``).
 
 Limitations

@@ -211,6 +211,7 @@ module mly_reasm
   rout_t [OUTS-1:0] range_outs;
   rout_t [OUTS-1:0] outs_marked;
   hrange_t [MAX_RANGES-1:0] range_new;
+  hrange_t [MAX_RANGES-1:0] ranges_fin;
   logic [RANGE_W-1:0] range_count;
   logic [REL_W-1:0] range_advance;
   logic range_fin;
@@ -678,6 +679,19 @@ module mly_reasm
     commit = range_insert && (item_r[3].pass2 ? item_r[3].granted : need == '0);
   end
 
+  // A FIN alone above rcv_nxt stays with the range that ends at it
+  always_comb begin
+    logic lone_fin;
+    lone_fin = s3_known_r && item_r[3].kind == KIND_DATA && s3_piece_fin_r &&
+        s3_piece_start_r == s3_piece_stop_r && s3_piece_start_r != '0;
+    ranges_fin = range_new;
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      if (lone_fin && RANGE_W'(i) < s3_count_r && s3_stop_rel_r[i] == s3_piece_start_r) begin
+        ranges_fin[i].fin = 1'b1;
+      end
+    end
+  end
+
   // Only the last frame record of a segment frees its frame
   always_comb begin
     logic found;
@@ -711,7 +725,7 @@ module mly_reasm
     s4_piece_skip_r <= s3_piece_skip_r;
     s4_outs_r <= outs_marked;
     s4_frame_used_r <= frame_used;
-    s4_ranges_r <= (range_insert && !commit) ? s3_ranges_r : range_new;
+    s4_ranges_r <= (range_insert && !commit) ? s3_ranges_r : ranges_fin;
     s4_count_r <= (range_insert && !commit) ? s3_count_r : range_count;
     s4_advance_r <= range_advance;
     s4_fin_r <= range_fin;

@@ -127,6 +127,8 @@ module tb_reasm;
   int unsigned expired = 0;
   int unsigned expired_counts = 0;
   int unsigned evicts = 0;
+  int unsigned lone_fins = 0;
+  int unsigned lone_fin_pct = 0;
   int unsigned evict_counts = 0;
   int unsigned bufs_used = 0;
   int unsigned held_cells[2];
@@ -447,6 +449,15 @@ module tb_reasm;
       end
       merged_fin = (fin_ok && b == hi) || (tc != 0 && last_fin && last_stop == hi);
       new_bytes = above && !covering;
+      // A FIN alone above rcv_nxt stays with the range that ends at it
+      if (fin_ok && !piece && a > 0) begin
+        for (int i = 0; i < n; i++) begin
+          if (sp[i] == a) begin
+            mod_ranges[flow][cdir][i].fin = 1'b1;
+            lone_fins++;
+          end
+        end
+      end
 
       if (above) begin
         if (window_drop || !can_insert) begin
@@ -722,6 +733,15 @@ module tb_reasm;
     end
     if (!data) begin
       len = 0;
+    end
+    // A FIN alone, mostly at the end of a buffered range
+    if (data && lone_fin_pct != 0 && $urandom_range(0, 99) < lone_fin_pct) begin
+      len = 0;
+      fin = 1'b1;
+      seq = r + 32'($urandom_range(1, 3000));
+      if (mod_ranges[flow][d].size() != 0 && $urandom_range(0, 3) != 0) begin
+        seq = mod_ranges[flow][d][$urandom_range(0, mod_ranges[flow][d].size() - 1)].stop;
+      end
     end
     if (flush) begin
       ack = mod_rcv[flow][!d] + 32'(WINDOW + 5000);
@@ -1419,6 +1439,7 @@ module tb_reasm;
     void'($value$plusargs("hold=%d", hold_cells));
     void'($value$plusargs("cmds=%d", cmd_pct));
     void'($value$plusargs("quota=%d", quota_flow));
+    void'($value$plusargs("lonefin=%d", lone_fin_pct));
     void'($value$plusargs("errors=%d", sb_err_pct));
     void'($value$plusargs("sbready=%d", sb_ready_pct));
     cfg = '0;
@@ -1602,6 +1623,11 @@ module tb_reasm;
              sb_allocs, sb_refused, sb_writes, sb_errors, seg_records, bad_gaps);
     $display("tb_reasm: %0d reassembly records, %0d record and index writes", sb_record_allocs,
              sb_meta_writes);
+    $display("tb_reasm: %0d lone FINs kept with a range", lone_fins);
+    if (lone_fin_pct != 0 && lone_fins == 0) begin
+      $error("tb_reasm: no lone FIN met the end of a range");
+      errors++;
+    end
     $display("tb_reasm: hand-backs %0d taken %0d refused, drains %0d, resets %0d", handbacks_taken,
              handbacks_refused, drains, resets);
     if (test == "ninth" && (range_drops != 1 || inserts != 10)) begin
