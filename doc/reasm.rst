@@ -227,8 +227,9 @@ Verification
 The unit testbench (``dv/unit/reasm``) drives the four engine channels with an engine model that
 keeps the flow record's view (``rcv_nxt``, ``ooo_active``, ``sent_count``), settles in-order
 segments itself and applies summaries and hand-backs as the engine does. A reference model written
-from this document predicts the return items of every flow in order. It predicts each run of
-segment bytes as a whole, and the records must cut it at slice ends. The retires of copied segments
+from this document predicts the return items of every flow in order, with the timestamp of every
+record except the gaps of failed copies. It predicts each run of segment bytes as a whole, and the
+records must cut it at slice ends. The retires of copied segments
 are checked as a set, because their order depends on the memory. Every record is also checked on
 its own: the offsets of each stream must be covered exactly once, a frame record must point at the
 stream bytes it claims, and a block record must find the stream's bytes in the block.

@@ -116,6 +116,7 @@ module tb_reasm;
     logic [31:0] start;
     logic [31:0] stop;
     bit fin;
+    longint unsigned ts;
   } mrange_t;
 
   logic [31:0] mod_rcv[FLOWS][2];
@@ -255,6 +256,11 @@ module tb_reasm;
     return x[43:36];
   endfunction
 
+  // Timestamp of the item being modelled. The unit's own abandon of a buffer held too long comes
+  // from no frame and carries zero.
+  longint unsigned model_ts;
+  bit model_hold = 1'b0;
+
   // A gap, then a run of bytes: from the frame, or from segment memory cut at slice ends
   function automatic void expect_gap(int unsigned flow, bit dir, longint unsigned offset,
                                      int unsigned gap);
@@ -263,15 +269,17 @@ module tb_reasm;
     item.odesc.hdr.rtype = REC_GAP;
     item.odesc.hdr.offset = offset - gap;
     item.odesc.hdr.len = gap;
+    item.odesc.hdr.ts = model_ts;
     exp_q[flow].push_back(item);
   endfunction
 
   function automatic void expect_run(int unsigned flow, bit dir, longint unsigned offset,
                                      int unsigned len, bit fin, bit segment, int unsigned frame,
-                                     int unsigned byte_offset, bit frees);
+                                     int unsigned byte_offset, bit frees, longint unsigned ts);
     rret_t item;
     item = exp_item(RRET_OUTPUT, flow, dir);
     item.odesc.hdr.rtype = REC_DATA;
+    item.odesc.hdr.ts = ts;
     item.odesc.hdr.offset = offset;
     item.odesc.hdr.len = len;
     item.odesc.hdr.flags.fin = fin;
@@ -366,6 +374,7 @@ module tb_reasm;
     int unsigned new_n;
 
     known = kind == 0 || mod_known[flow][cdir];
+    model_ts = model_hold ? 0 : longint'(now);
     if (fresh) begin
       if (eng_rcv[flow][cdir] != mod_rcv[flow][cdir]) begin
         $error("tb_reasm: flow %0d dir %0d fresh with rcv_nxt %h, model has %h", flow, cdir,
@@ -524,17 +533,17 @@ module tb_reasm;
         if (touch[i]) begin
           if (st[i] > prev) begin
             expect_run(flow, cdir, off + prev, st[i] - prev, 1'b0, 1'b0, frame, pl + skip + prev - a,
-                       last_frame == 2 * i);
+                       last_frame == 2 * i, model_ts);
           end
           expect_run(flow, cdir, off + st[i], sp[i] - st[i], !tail && i + 1 == int'(tc) &&
-                     merged_fin, 1'b1, 0, 0, 1'b0);
+                     merged_fin, 1'b1, 0, 0, 1'b0, mod_ranges[flow][cdir][i].ts);
           rel[i] = 1'b1;
           prev = sp[i];
         end
       end
       if (tail) begin
         expect_run(flow, cdir, off + tail_start, (b > tail_start) ? b - tail_start : 0, merged_fin,
-                   1'b0, frame, pl + skip + tail_start - a, last_frame == OUTS - 1);
+                   1'b0, frame, pl + skip + tail_start - a, last_frame == OUTS - 1, model_ts);
       end
       advance = hi + merged_fin;
       adv_fin = merged_fin;
@@ -559,7 +568,8 @@ module tb_reasm;
             expect_gap(flow, cdir, off + st[i], st[i] - prev);
             any_gap = 1'b1;
           end
-          expect_run(flow, cdir, off + st[i], sp[i] - st[i], fin_t[i], 1'b1, 0, 0, 1'b0);
+          expect_run(flow, cdir, off + st[i], sp[i] - st[i], fin_t[i], 1'b1, 0, 0, 1'b0,
+                     mod_ranges[flow][cdir][i].ts);
           advance = en[i];
           adv_fin = fin_t[i];
         end
@@ -586,6 +596,8 @@ module tb_reasm;
       for (int i = 0; i < n; i++) begin
         at += (sp[i] < a);
       end
+      // A merged range keeps the timestamp of the lowest range it reaches
+      merged.ts = (tc != 0) ? mod_ranges[flow][cdir][at].ts : model_ts;
       for (int i = 0; i < int'(tc); i++) begin
         mod_ranges[flow][cdir].delete(at);
       end
@@ -1163,7 +1175,8 @@ module tb_reasm;
                 bad_slice.exists(slice_key(flow, want.dir, want.odesc.hdr.offset));
             bad_gaps++;
           end else begin
-            ok = ok && got.odesc.hdr.rtype == REC_DATA && got.odesc.src == OSRC_SEGMENT;
+            ok = ok && got.odesc.hdr.rtype == REC_DATA && got.odesc.src == OSRC_SEGMENT &&
+                got.odesc.hdr.ts == want.odesc.hdr.ts;
           end
           if (piece < want.odesc.hdr.len) begin
             want.odesc.hdr.offset += 64'(piece);
@@ -1172,7 +1185,7 @@ module tb_reasm;
           end
         end else begin
           ok = ok && got.odesc.hdr.rtype == want.odesc.hdr.rtype &&
-              got.odesc.hdr.len == want.odesc.hdr.len &&
+              got.odesc.hdr.len == want.odesc.hdr.len && got.odesc.hdr.ts == want.odesc.hdr.ts &&
               got.odesc.hdr.flags.fin == want.odesc.hdr.flags.fin &&
               got.odesc.src == want.odesc.src && got.odesc.free_frame == want.odesc.free_frame;
           if (want.odesc.src == OSRC_STORE) begin
@@ -1201,7 +1214,8 @@ module tb_reasm;
                got.rsum.range_count, want.rsum.range_count, got.rsum.hole_end, want.rsum.hole_end,
                got.anomalies, want.anomalies, got.fin, want.fin, got.rsum.blocks,
                want.rsum.blocks);
-      $display("  record %0d/%0d block %0d", got.rrec_valid, want.rrec_valid, got.rrec_block);
+      $display("  record %0d/%0d block %0d ts %0d/%0d", got.rrec_valid, want.rrec_valid,
+               got.rrec_block, got.odesc.hdr.ts, want.odesc.hdr.ts);
       $error(
           "tb_reasm: flow %0d cycle %0d got %s %s cell %0d dir %0d off %0d len %0d fin %0d rcv %h wrap %0d proc %0d free %0d, want %s %s dir %0d off %0d len %0d fin %0d rcv %h wrap %0d proc %0d free %0d",
           flow, cycle, got.kind.name(), got.odesc.src.name(), got.ecell, got.dir,
@@ -1387,7 +1401,9 @@ module tb_reasm;
     for (int flow = 0; flow < FLOWS; flow ++) begin
       for (int d = 0; d < 2; d++) begin
         if (mod_ranges[flow][d].size() != 0) begin
+          model_hold = 1'b1;
           model_item(flow, 2, d[0], 1'b0, 1'b0, 1'b0, '0, 0, 1'b0, '0, 0, 0, 1'b0, 0, 32'(cycle));
+          model_hold = 1'b0;
           holds++;
         end
       end
