@@ -211,6 +211,7 @@ module mly_reasm
   rout_t [OUTS-1:0] range_outs;
   rout_t [OUTS-1:0] outs_marked;
   hrange_t [MAX_RANGES-1:0] range_new;
+  hrange_t [MAX_RANGES-1:0] ranges_fin;
   logic [RANGE_W-1:0] range_count;
   logic [REL_W-1:0] range_advance;
   logic range_fin;
@@ -678,6 +679,19 @@ module mly_reasm
     commit = range_insert && (item_r[3].pass2 ? item_r[3].granted : need == '0);
   end
 
+  // A FIN alone above rcv_nxt stays with the range that ends at it
+  always_comb begin
+    logic lone_fin;
+    lone_fin = s3_known_r && item_r[3].kind == KIND_DATA && s3_piece_fin_r &&
+        s3_piece_start_r == s3_piece_stop_r && s3_piece_start_r != '0;
+    ranges_fin = range_new;
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      if (lone_fin && RANGE_W'(i) < s3_count_r && s3_stop_rel_r[i] == s3_piece_start_r) begin
+        ranges_fin[i].fin = 1'b1;
+      end
+    end
+  end
+
   // Only the last frame record of a segment frees its frame
   always_comb begin
     logic found;
@@ -711,7 +725,7 @@ module mly_reasm
     s4_piece_skip_r <= s3_piece_skip_r;
     s4_outs_r <= outs_marked;
     s4_frame_used_r <= frame_used;
-    s4_ranges_r <= (range_insert && !commit) ? s3_ranges_r : range_new;
+    s4_ranges_r <= (range_insert && !commit) ? s3_ranges_r : ranges_fin;
     s4_count_r <= (range_insert && !commit) ? s3_count_r : range_count;
     s4_advance_r <= range_advance;
     s4_fin_r <= range_fin;
@@ -819,6 +833,18 @@ module mly_reasm
     result.src_addr = buf_src_addr_r[s4_buf_r];
     result.blocks = 12'(flow_blocks);
     result.at_quota = i_cfg.quota_flow != '0 && flow_blocks >= i_cfg.quota_flow;
+    // One buffer of the flow holds its record, and a record that moves keeps its block
+    result.rrec_valid = (s4_buffered_r && !buffer_freed) || s4_other_used_r;
+    if (item_r[4].pass2 && s4_commit_r && alloc_record_got) begin
+      result.rrec_block = alloc_record_block;
+    end else if (buf_record_r[s4_buf_r] && s4_buffered_r) begin
+      result.rrec_block = buf_record_block_r[s4_buf_r];
+    end else begin
+      result.rrec_block = buf_record_block_r[s4_other_buf_r];
+    end
+    if (!result.rrec_valid) begin
+      result.rrec_block = '0;
+    end
     result.held_retire = held_now;
     result.held_cell = buf_cell_r[s4_buf_r];
     // A segment copied into blocks retires once its copies are answered

@@ -89,12 +89,14 @@ module tb_reasm;
   int unsigned errors = 0;
   bit verbose = 0;
 
-  // Scripted segments of the directed tests: flow, direction, position from rcv_nxt and length
+  // Scripted items of the directed tests: flow, direction, position from rcv_nxt and length of a
+  // segment, or an eviction of the flow
   typedef struct {
     int unsigned flow;
     bit d;
     int rel;
     int unsigned len;
+    bit evict;
   } directed_t;
 
   directed_t directed_q[$];
@@ -114,6 +116,7 @@ module tb_reasm;
     logic [31:0] start;
     logic [31:0] stop;
     bit fin;
+    longint unsigned ts;
   } mrange_t;
 
   logic [31:0] mod_rcv[FLOWS][2];
@@ -124,6 +127,10 @@ module tb_reasm;
   logic [31:0] mod_since[FLOWS][2];
   int unsigned expired = 0;
   int unsigned expired_counts = 0;
+  int unsigned evicts = 0;
+  int unsigned lone_fins = 0;
+  int unsigned lone_fin_pct = 0;
+  int unsigned evict_counts = 0;
   int unsigned bufs_used = 0;
   int unsigned held_cells[2];
   bit open_bank[FLOWS][2];
@@ -249,6 +256,11 @@ module tb_reasm;
     return x[43:36];
   endfunction
 
+  // Timestamp of the item being modelled. The unit's own abandon of a buffer held too long comes
+  // from no frame and carries zero.
+  longint unsigned model_ts;
+  bit model_hold = 1'b0;
+
   // A gap, then a run of bytes: from the frame, or from segment memory cut at slice ends
   function automatic void expect_gap(int unsigned flow, bit dir, longint unsigned offset,
                                      int unsigned gap);
@@ -257,15 +269,17 @@ module tb_reasm;
     item.odesc.hdr.rtype = REC_GAP;
     item.odesc.hdr.offset = offset - gap;
     item.odesc.hdr.len = gap;
+    item.odesc.hdr.ts = model_ts;
     exp_q[flow].push_back(item);
   endfunction
 
   function automatic void expect_run(int unsigned flow, bit dir, longint unsigned offset,
                                      int unsigned len, bit fin, bit segment, int unsigned frame,
-                                     int unsigned byte_offset, bit frees);
+                                     int unsigned byte_offset, bit frees, longint unsigned ts);
     rret_t item;
     item = exp_item(RRET_OUTPUT, flow, dir);
     item.odesc.hdr.rtype = REC_DATA;
+    item.odesc.hdr.ts = ts;
     item.odesc.hdr.offset = offset;
     item.odesc.hdr.len = len;
     item.odesc.hdr.flags.fin = fin;
@@ -360,6 +374,7 @@ module tb_reasm;
     int unsigned new_n;
 
     known = kind == 0 || mod_known[flow][cdir];
+    model_ts = model_hold ? 0 : longint'(now);
     if (fresh) begin
       if (eng_rcv[flow][cdir] != mod_rcv[flow][cdir]) begin
         $error("tb_reasm: flow %0d dir %0d fresh with rcv_nxt %h, model has %h", flow, cdir,
@@ -443,6 +458,15 @@ module tb_reasm;
       end
       merged_fin = (fin_ok && b == hi) || (tc != 0 && last_fin && last_stop == hi);
       new_bytes = above && !covering;
+      // A FIN alone above rcv_nxt stays with the range that ends at it
+      if (fin_ok && !piece && a > 0) begin
+        for (int i = 0; i < n; i++) begin
+          if (sp[i] == a) begin
+            mod_ranges[flow][cdir][i].fin = 1'b1;
+            lone_fins++;
+          end
+        end
+      end
 
       if (above) begin
         if (window_drop || !can_insert) begin
@@ -509,17 +533,17 @@ module tb_reasm;
         if (touch[i]) begin
           if (st[i] > prev) begin
             expect_run(flow, cdir, off + prev, st[i] - prev, 1'b0, 1'b0, frame, pl + skip + prev - a,
-                       last_frame == 2 * i);
+                       last_frame == 2 * i, model_ts);
           end
           expect_run(flow, cdir, off + st[i], sp[i] - st[i], !tail && i + 1 == int'(tc) &&
-                     merged_fin, 1'b1, 0, 0, 1'b0);
+                     merged_fin, 1'b1, 0, 0, 1'b0, mod_ranges[flow][cdir][i].ts);
           rel[i] = 1'b1;
           prev = sp[i];
         end
       end
       if (tail) begin
         expect_run(flow, cdir, off + tail_start, (b > tail_start) ? b - tail_start : 0, merged_fin,
-                   1'b0, frame, pl + skip + tail_start - a, last_frame == OUTS - 1);
+                   1'b0, frame, pl + skip + tail_start - a, last_frame == OUTS - 1, model_ts);
       end
       advance = hi + merged_fin;
       adv_fin = merged_fin;
@@ -544,7 +568,8 @@ module tb_reasm;
             expect_gap(flow, cdir, off + st[i], st[i] - prev);
             any_gap = 1'b1;
           end
-          expect_run(flow, cdir, off + st[i], sp[i] - st[i], fin_t[i], 1'b1, 0, 0, 1'b0);
+          expect_run(flow, cdir, off + st[i], sp[i] - st[i], fin_t[i], 1'b1, 0, 0, 1'b0,
+                     mod_ranges[flow][cdir][i].ts);
           advance = en[i];
           adv_fin = fin_t[i];
         end
@@ -571,6 +596,8 @@ module tb_reasm;
       for (int i = 0; i < n; i++) begin
         at += (sp[i] < a);
       end
+      // A merged range keeps the timestamp of the lowest range it reaches
+      merged.ts = (tc != 0) ? mod_ranges[flow][cdir][at].ts : model_ts;
       for (int i = 0; i < int'(tc); i++) begin
         mod_ranges[flow][cdir].delete(at);
       end
@@ -624,6 +651,7 @@ module tb_reasm;
       item.rsum.hole_end = (new_n != 0) ? mod_ranges[flow][cdir][0].start : '0;
       item.rsum.blocks = 12'(blocks);
       item.rsum.at_quota = quota_flow != 0 && blocks >= quota_flow;
+      item.rrec_valid = blocks != 0;
       item.fin = adv_fin;
       item.anomalies[ANOM_GAP] = any_gap;
       item.anomalies[ANOM_QUOTA] = range_drop || quota_drop;
@@ -665,11 +693,17 @@ module tb_reasm;
     rpos_t other;
 
     item = '0;
-    if (!flush && !directed_now && $urandom_range(0, 99) < cmd_pct) begin
+    if ((!flush && !directed_now && $urandom_range(0, 99) < cmd_pct) ||
+        (directed_now && directed_item.evict)) begin
       // Age, eviction or end of the flow: one part per direction, the retire with the second
       int unsigned op;
-      op = $urandom_range(0, 3);
+      op = directed_now ? 2 : $urandom_range(0, 3);
       item.op = (op < 2) ? ROP_AGE : ((op == 2) ? ROP_EVICT : ROP_END);
+      // An eviction counts when either direction holds data as the unit takes it
+      if (item.op == ROP_EVICT &&
+          (mod_ranges[flow][0].size() != 0 || mod_ranges[flow][1].size() != 0)) begin
+        evicts++;
+      end
       item.ecell = cell_of(flow);
       item.flow_id = id_of(flow);
       item.desc.kind = KIND_CMD;
@@ -711,6 +745,15 @@ module tb_reasm;
     end
     if (!data) begin
       len = 0;
+    end
+    // A FIN alone, mostly at the end of a buffered range
+    if (data && lone_fin_pct != 0 && $urandom_range(0, 99) < lone_fin_pct) begin
+      len = 0;
+      fin = 1'b1;
+      seq = r + 32'($urandom_range(1, 3000));
+      if (mod_ranges[flow][d].size() != 0 && $urandom_range(0, 3) != 0) begin
+        seq = mod_ranges[flow][d][$urandom_range(0, mod_ranges[flow][d].size() - 1)].stop;
+      end
     end
     if (flush) begin
       ack = mod_rcv[flow][!d] + 32'(WINDOW + 5000);
@@ -881,6 +924,8 @@ module tb_reasm;
   bit sb_meta_block[int unsigned];
   int unsigned sb_meta_writes = 0;
   int unsigned sb_record_allocs = 0;
+  // Blocks ever granted as a reassembly record
+  bit sb_record_of[int unsigned];
   // Block bytes by block * 256 + position
   byte unsigned sb_mem[longint unsigned];
   sb_answer_t sb_alloc_q[$];
@@ -952,6 +997,9 @@ module tb_reasm;
           sb_taken[answer.rsp.block] = 1'b1;
           sb_allocs++;
           sb_record_allocs += rq.record;
+          if (rq.record) begin
+            sb_record_of[answer.rsp.block] = 1'b1;
+          end
         end
         sb_alloc_due = (sb_alloc_due >= cycle + 13) ? sb_alloc_due + 1 : cycle + 13;
         answer.due = sb_alloc_due;
@@ -1127,7 +1175,8 @@ module tb_reasm;
                 bad_slice.exists(slice_key(flow, want.dir, want.odesc.hdr.offset));
             bad_gaps++;
           end else begin
-            ok = ok && got.odesc.hdr.rtype == REC_DATA && got.odesc.src == OSRC_SEGMENT;
+            ok = ok && got.odesc.hdr.rtype == REC_DATA && got.odesc.src == OSRC_SEGMENT &&
+                got.odesc.hdr.ts == want.odesc.hdr.ts;
           end
           if (piece < want.odesc.hdr.len) begin
             want.odesc.hdr.offset += 64'(piece);
@@ -1136,7 +1185,7 @@ module tb_reasm;
           end
         end else begin
           ok = ok && got.odesc.hdr.rtype == want.odesc.hdr.rtype &&
-              got.odesc.hdr.len == want.odesc.hdr.len &&
+              got.odesc.hdr.len == want.odesc.hdr.len && got.odesc.hdr.ts == want.odesc.hdr.ts &&
               got.odesc.hdr.flags.fin == want.odesc.hdr.flags.fin &&
               got.odesc.src == want.odesc.src && got.odesc.free_frame == want.odesc.free_frame;
           if (want.odesc.src == OSRC_STORE) begin
@@ -1151,7 +1200,9 @@ module tb_reasm;
             got.anomalies == want.anomalies &&
             got.rsum.range_count == want.rsum.range_count &&
             got.rsum.blocks == want.rsum.blocks && got.rsum.at_quota == want.rsum.at_quota &&
-            (want.rsum.range_count == 0 || got.rsum.hole_end == want.rsum.hole_end);
+            (want.rsum.range_count == 0 || got.rsum.hole_end == want.rsum.hole_end) &&
+            got.rrec_valid == want.rrec_valid && (got.rrec_block != '0) == want.rrec_valid &&
+            (!got.rrec_valid || sb_record_of.exists(int'(got.rrec_block)));
       end
       default: begin
         ok = ok && got.odesc.free_frame == want.odesc.free_frame &&
@@ -1163,6 +1214,8 @@ module tb_reasm;
                got.rsum.range_count, want.rsum.range_count, got.rsum.hole_end, want.rsum.hole_end,
                got.anomalies, want.anomalies, got.fin, want.fin, got.rsum.blocks,
                want.rsum.blocks);
+      $display("  record %0d/%0d block %0d ts %0d/%0d", got.rrec_valid, want.rrec_valid,
+               got.rrec_block, got.odesc.hdr.ts, want.odesc.hdr.ts);
       $error(
           "tb_reasm: flow %0d cycle %0d got %s %s cell %0d dir %0d off %0d len %0d fin %0d rcv %h wrap %0d proc %0d free %0d, want %s %s dir %0d off %0d len %0d fin %0d rcv %h wrap %0d proc %0d free %0d",
           flow, cycle, got.kind.name(), got.odesc.src.name(), got.ecell, got.dir,
@@ -1297,6 +1350,7 @@ module tb_reasm;
       range_counts += cnt_inc[CNT_RANGE_DROP];
       quota_counts += cnt_inc[CNT_QUOTA_DROP];
       expired_counts += cnt_inc[CNT_HOLE_EXPIRED];
+      evict_counts += cnt_inc[CNT_SEG_EVICT];
     end
   end
 
@@ -1347,7 +1401,9 @@ module tb_reasm;
     for (int flow = 0; flow < FLOWS; flow ++) begin
       for (int d = 0; d < 2; d++) begin
         if (mod_ranges[flow][d].size() != 0) begin
+          model_hold = 1'b1;
           model_item(flow, 2, d[0], 1'b0, 1'b0, 1'b0, '0, 0, 1'b0, '0, 0, 0, 1'b0, 0, 32'(cycle));
+          model_hold = 1'b0;
           holds++;
         end
       end
@@ -1399,6 +1455,7 @@ module tb_reasm;
     void'($value$plusargs("hold=%d", hold_cells));
     void'($value$plusargs("cmds=%d", cmd_pct));
     void'($value$plusargs("quota=%d", quota_flow));
+    void'($value$plusargs("lonefin=%d", lone_fin_pct));
     void'($value$plusargs("errors=%d", sb_err_pct));
     void'($value$plusargs("sbready=%d", sb_ready_pct));
     cfg = '0;
@@ -1441,20 +1498,35 @@ module tb_reasm;
     // then the filler of the lowest hole
     if (test == "ninth") begin
       for (int i = 0; i < 9; i++) begin
-        directed_q.push_back('{flow: 0, d: 1'b0, rel: 100 + 200 * i, len: 50});
+        directed_q.push_back('{flow: 0, d: 1'b0, rel: 100 + 200 * i, len: 50, evict: 1'b0});
       end
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 340, len: 200});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1700, len: 50});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 120});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 340, len: 200, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1700, len: 50, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 120, evict: 1'b0});
       count = 0;
     end
     // A range that takes the flow near its quota, a segment whose blocks would pass it, then the
     // filler of the hole, which needs no block and is never dropped
     if (test == "quota_fill") begin
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 300, len: 600});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1200, len: 600});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 300});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1100, len: 100});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 300, len: 600, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1200, len: 600, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 300, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1100, len: 100, evict: 1'b0});
+      count = 0;
+    end
+    // Both directions buffer, the flow is evicted, buffers again and is evicted again after one
+    // direction emptied, so its record has moved. An eviction of a flow without data does nothing.
+    if (test == "evict") begin
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 300, len: 200, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b1, rel: 500, len: 100, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 900, len: 600, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 0, evict: 1'b1});
+      directed_q.push_back('{flow: 4, d: 1'b0, rel: 0, len: 0, evict: 1'b1});
+      directed_q.push_back('{flow: 0, d: 1'b1, rel: 700, len: 300, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 200, len: 100, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b1, rel: 0, len: 50, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b1, rel: 0, len: 800, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 0, evict: 1'b1});
       count = 0;
     end
     rst_n = 1'b0;
@@ -1547,6 +1619,15 @@ module tb_reasm;
              range_counts, quota_counts);
       errors++;
     end
+    if (test != "reset" && evict_counts != evicts) begin
+      $error("tb_reasm: %0d evictions found buffered data, %0d counted", evicts, evict_counts);
+      errors++;
+    end
+    if (test == "evict" && (evicts != 2 || sb_record_allocs != 2)) begin
+      $error("tb_reasm: %0d evictions with data and %0d records, two of each expected", evicts,
+             sb_record_allocs);
+      errors++;
+    end
     if (test != "reset" && expired_counts != expired) begin
       $error("tb_reasm: %0d holes expired, %0d counted", expired, expired_counts);
       errors++;
@@ -1558,6 +1639,11 @@ module tb_reasm;
              sb_allocs, sb_refused, sb_writes, sb_errors, seg_records, bad_gaps);
     $display("tb_reasm: %0d reassembly records, %0d record and index writes", sb_record_allocs,
              sb_meta_writes);
+    $display("tb_reasm: %0d lone FINs kept with a range", lone_fins);
+    if (lone_fin_pct != 0 && lone_fins == 0) begin
+      $error("tb_reasm: no lone FIN met the end of a range");
+      errors++;
+    end
     $display("tb_reasm: hand-backs %0d taken %0d refused, drains %0d, resets %0d", handbacks_taken,
              handbacks_refused, drains, resets);
     if (test == "ninth" && (range_drops != 1 || inserts != 10)) begin
