@@ -160,7 +160,7 @@ other cycle.
 
 A dispatch is taken only while the segment queue has room for one segment from it and from every
 dispatch still in the decide, build and queue stages (the first two counted whether or not they
-will send one). Without that rule the queue stage could wait on mly_reasm, which stops taking
+will send one, and a port reuse that sends two items counted twice once it has been decided). Without that rule the queue stage could wait on mly_reasm, which stops taking
 segments while this engine leaves its return items waiting, and both would hang. While there is no
 room the return channel takes every cycle. Four entries keep the rate at one dispatch per cycle
 when every dispatch goes to mly_reasm.
@@ -494,8 +494,15 @@ from the record's is a port reuse. The old flow sends its pending gaps and ``EVT
 ``ANOM_REUSED`` set and ``rrec_valid`` clear. The packet is then handled as the first packet of that
 flow. When the old record has ``rrec_valid`` or ``ooo_active`` in a direction, the item also sends
 ``ROP_END`` with the old flow's ID and positions, and its retire comes back from mly_reasm. If the
-new flow's first segment would go to mly_reasm as well, its bytes are dropped instead and counted in
-``CNT_OOO_DROP``, because an item sends one segment at most. They later lie inside a gap.
+new flow's first segment would go to mly_reasm as well, the item sends it as a second item right
+behind ``ROP_END``, and the segment's retire then stands for the packet. mly_ctxm expects one
+retire per dispatch, so the cell owes one retire that stands for nothing: the first
+``RRET_RETIRE`` of the cell after the reuse leaves with ``untracked`` set, which mly_ctxm counts
+for no dispatch but whose frame it still frees. It is never the last retire of the cell, because
+the end item and the segment both retire after it. The second item needs room in the segment
+queue for both items and for a dispatch accepted in the same cycle (``RSEG_DEPTH`` less 3 items
+in the queue and in the later stages), and a cell owes at most one such retire. Without that room
+the segment's bytes are dropped and counted in ``CNT_OOO_DROP``, and they later lie inside a gap.
 
 Return items of the old flow can reach the cell after the new flow has started. The engine tells
 them by ``odesc.hdr.flow_id.gen`` against the cell's generation. An ``RRET_OUTPUT`` of an older
@@ -508,7 +515,8 @@ final gap. The new connection is tracked again from a later packet, by pickup or
 Retire order
 ------------
 
-Each dispatch gives one retire, or one segment for mly_reasm whose retire returns later. Retires
+Each dispatch gives one retire, or one item for mly_reasm whose retire returns later (two for a
+port reuse, see above). Retires
 leave in the order the items were decided. Each retire carries the number of records and events
 queued up to its own, and is offered only when mly_out and the event stream have taken all of
 them. ``rec`` is the record after the item.
@@ -591,7 +599,8 @@ Known limitations
 * A victim end and a write-error end do not send ``ROP_END``, because such a flow holds no slot of
   mly_reasm. A reassembly record named by the ended record is neither read nor freed.
 * The first segment of a reused port is dropped when it would go to mly_reasm beside the old
-  flow's end item.
+  flow's end item and the segment queue has no room for the second item, or the cell still owes a
+  retire from an earlier reuse.
 * A record of the old flow returned after a port reuse and skipped for a full queue is lost
   without a gap record, because no record of that flow is kept.
 * The hole timeout of ``ROP_AGE`` is checked by mly_reasm after the engine has taken its own
@@ -612,7 +621,9 @@ Verification
 The unit testbench (``dv/unit/tcpt``) drives dispatches and return items directly and checks every
 record, event, segment, retire and counter against a transaction-level model written as a
 SystemVerilog class. The model takes each input in the order the engine accepted it, with the
-queue flags of the cycle in which the engine decided it. Some tests also check hand-counted outcomes. A watchdog fails a run
+queue flags of the cycle in which the engine decided it, and with the engine's room bit for the
+second item of a port reuse, which depends on how full the segment queue is. Some tests also check
+hand-counted outcomes. A watchdog fails a run
 that makes no progress for 3,000 cycles or runs past 200,000.
 
 .. list-table::
@@ -695,6 +706,10 @@ that makes no progress for 3,000 cycles or runs past 200,000.
    * - ``segfree``
      - blocks of segment records skipped for a full queue, returned by free-only descriptors up to
        the limit, and again after the flag was low
+   * - ``reusetwo``
+     - port reuse whose first segment is ahead: the end item and the segment behind it, and the
+       first retire after it standing for no dispatch. ``reuseend`` covers the drop when the
+       segment queue is held full
    * - ``victimqueue``
      - final gaps of a victim and a write-error end sent without H2, with queue 0 or the flow's own
        queue full, against the reference hash

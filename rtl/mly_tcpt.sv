@@ -72,6 +72,10 @@ module mly_tcpt
   logic [OD_CNT_W-1:0] s3_od_sent_r;
   logic [EV_CNT_W-1:0] s3_ev_sent_r;
   logic s3_rseg_done_r;
+  logic s3_end_done_r;
+  logic s2_two_r;
+  logic s2_two_room_r;
+  logic s2_extra_hit_r;
   logic s3_ret_done_r;
   logic rret_prio_r;
 
@@ -164,6 +168,9 @@ module mly_tcpt
   logic free_room;
   logic free_take;
   logic s2_free_room_r;
+  logic two_room;
+  logic extra_hit;
+  logic [CELLS_PER_ENGINE-1:0] extra_retire_r;
 
   logic od_push;
   logic od_q_ready;
@@ -176,6 +183,7 @@ module mly_tcpt
   event_t ev_q_data;
   logic [EV_CW-1:0] ev_q_count;
   logic rseg_push;
+  logic end_push;
   logic rseg_q_ready;
   logic rseg_q_valid;
   logic [RSEG_CW-1:0] rseg_q_count;
@@ -199,9 +207,30 @@ module mly_tcpt
   // in flight may still push. Otherwise the queue stage could wait on mly_reasm, which waits for
   // this engine to take its return items, and both would stop.
   assign rseg_claims = 3'(s1_valid_r && !s1_item_r.is_rret) +
-      3'(s2_valid_r && !s2_item_r.is_rret) +
-      3'(s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r);
+      3'(s2_valid_r && !s2_item_r.is_rret) + 3'(s2_valid_r && s2_two_r) +
+      3'(s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r) +
+      3'(s3_valid_r && s3_res_r.rseg_two && !s3_end_done_r);
   assign rseg_room = 32'(rseg_q_count) + 32'(rseg_claims) < RSEG_DEPTH;
+
+  // A port reuse may send the old flow's end item and the new flow's first segment, but only while
+  // the segment queue has room for both and for a dispatch accepted in the same cycle. Its cell
+  // then owes one retire that stands for no dispatch.
+  assign two_room = 32'(rseg_q_count) + 32'(s2_valid_r && !s2_item_r.is_rret) +
+      32'(s2_valid_r && s2_two_r) + 32'(s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r) +
+      32'(s3_valid_r && s3_res_r.rseg_two && !s3_end_done_r) + 32'd3 <= RSEG_DEPTH &&
+      !extra_retire_r[s1_cell];
+  assign extra_hit = s1_item_r.is_rret && s1_item_r.rret.kind == RRET_RETIRE &&
+      extra_retire_r[s1_cell];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      extra_retire_r <= '0;
+    end else if (s1_adv && s1_is_segment && decide_segment_res.rseg_two) begin
+      extra_retire_r[s1_cell] <= 1'b1;
+    end else if (s1_adv && extra_hit) begin
+      extra_retire_r[s1_cell] <= 1'b0;
+    end
+  end
 
   // Queue of an ended flow without H2. mly_ctxm keeps no H2 for a victim or a write-error end, so
   // such a dispatch with a final gap waits here while H2 is computed from its key, and its gaps
@@ -379,6 +408,7 @@ module mly_tcpt
       .i_rec        (s1_rec),
       .i_rec_new    ('0),
       .i_notice_room(notice_room),
+      .i_two_room   (two_room),
       .i_pre        ('0),
       .o_rec        (segment_rec),
       .o_res        (decide_segment_res),
@@ -400,6 +430,7 @@ module mly_tcpt
       .i_notice_hit(notice_hit),
       .i_owed_hit  (owed_hit),
       .i_free_room (free_room),
+      .i_extra_hit (extra_hit),
       .i_pre       ('0),
       .o_rec       (control_rec),
       .o_rec_we    (control_we),
@@ -538,6 +569,9 @@ module mly_tcpt
       s2_notice_hit_r <= notice_hit;
       s2_owed_hit_r <= owed_hit;
       s2_free_room_r <= free_room;
+      s2_two_room_r <= two_room;
+      s2_extra_hit_r <= extra_hit;
+      s2_two_r <= s1_is_segment && decide_segment_res.rseg_two;
       s2_notice_keep_r <= s1_is_segment && segment_notice;
       s2_pre_r <= s1_is_segment ? segment_pre : control_pre;
     end
@@ -555,6 +589,7 @@ module mly_tcpt
       .i_rec        (s2_rec_r),
       .i_rec_new    (s2_rec_new_r),
       .i_notice_room(s2_notice_room_r),
+      .i_two_room   (s2_two_room_r),
       .i_pre        (s2_pre_r),
       .o_rec        (build_segment_rec),
       .o_res        (segment_res),
@@ -576,6 +611,7 @@ module mly_tcpt
       .i_notice_hit(s2_notice_hit_r),
       .i_owed_hit  (s2_owed_hit_r),
       .i_free_room (s2_free_room_r),
+      .i_extra_hit (s2_extra_hit_r),
       .i_pre       (s2_pre_r),
       .o_rec       (build_control_rec),
       .o_rec_we    (build_control_we),
@@ -597,10 +633,11 @@ module mly_tcpt
   assign od_push = s3_valid_r && od_left && od_q_ready;
   assign ev_push = s3_valid_r && ev_left && ev_q_ready;
   assign rseg_push = s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r && rseg_q_ready;
+  assign end_push = rseg_push && s3_res_r.rseg_two && !s3_end_done_r;
   assign ret_push = s3_valid_r && s3_res_r.ret_valid && !s3_ret_done_r && ret_q_ready;
   assign s3_done = (!od_left || (od_push && s3_od_sent_r + 1'b1 == s3_res_r.od_count)) &&
       (!ev_left || (ev_push && s3_ev_sent_r + 1'b1 == s3_res_r.ev_count)) &&
-      (!s3_res_r.rseg_valid || s3_rseg_done_r || rseg_push) &&
+      (!s3_res_r.rseg_valid || s3_rseg_done_r || (rseg_push && !end_push)) &&
       (!s3_res_r.ret_valid || s3_ret_done_r || ret_push);
 
   always_ff @(posedge i_clk) begin
@@ -610,6 +647,7 @@ module mly_tcpt
       s3_od_sent_r <= '0;
       s3_ev_sent_r <= '0;
       s3_rseg_done_r <= 1'b0;
+      s3_end_done_r <= 1'b0;
       s3_ret_done_r <= 1'b0;
     end else if (!s3_valid_r || s3_done) begin
       s3_valid_r <= s2_adv;
@@ -617,12 +655,14 @@ module mly_tcpt
       s3_od_sent_r <= '0;
       s3_ev_sent_r <= '0;
       s3_rseg_done_r <= 1'b0;
+      s3_end_done_r <= 1'b0;
       s3_ret_done_r <= 1'b0;
     end else begin
       s3_first_r <= 1'b0;
       s3_od_sent_r <= s3_od_sent_r + OD_CNT_W'(od_push);
       s3_ev_sent_r <= s3_ev_sent_r + EV_CNT_W'(ev_push);
-      s3_rseg_done_r <= s3_rseg_done_r || rseg_push;
+      s3_rseg_done_r <= s3_rseg_done_r || (rseg_push && !end_push);
+      s3_end_done_r <= s3_end_done_r || end_push;
       s3_ret_done_r <= s3_ret_done_r || ret_push;
     end
   end
@@ -678,7 +718,7 @@ module mly_tcpt
       .i_rst_n(i_rst_n),
       .i_valid(rseg_push),
       .o_ready(rseg_q_ready),
-      .i_data (s3_res_r.rseg),
+      .i_data (end_push ? s3_res_r.rseg_end : s3_res_r.rseg),
       .o_valid(rseg_q_valid),
       .i_ready(i_rseg_ready),
       .o_data (o_rseg),
@@ -819,6 +859,9 @@ module mly_tcpt
   a_rseg_never_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r |-> rseg_q_ready);
+  a_two_items_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r && s1_is_segment && decide_segment_res.rseg_two |-> two_room);
   a_ended_key_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     h2_wait && !o_disp_ready |=> !i_disp_valid || $stable(

@@ -21,6 +21,7 @@ module mly_tcpt_core
     input  flow_rec_t i_rec,
     input  flow_rec_t i_rec_new,
     input  logic      i_notice_room,
+    input  logic      i_two_room,
     input  tpre_t     i_pre,
     output flow_rec_t o_rec,
     output tres_t     o_res,
@@ -482,11 +483,16 @@ module mly_tcpt_core
         end else if (disp == DISP_QUOTA) begin
           st.res.cnt[CNT_QUOTA_DROP] = 1'b1;
         end else if ((disp == DISP_OOO || disp == DISP_ACK_PASS) && !bypass_done &&
-                     st.res.rseg_valid) begin
-          // The item already carries the end of the old flow, so these bytes are dropped and will
-          // later lie inside a gap
+                     st.res.rseg_valid && !i_two_room) begin
+          // The item already carries the end of the old flow and the segment queue has no room for
+          // a second item, so these bytes are dropped and will later lie inside a gap
           st.res.cnt[CNT_OOO_DROP] = 1'b1;
         end else if ((disp == DISP_OOO || disp == DISP_ACK_PASS) && !bypass_done) begin
+          // Beside the old flow's end item the segment goes as a second item, right behind it
+          if (st.res.rseg_valid) begin
+            st.res.rseg_two = 1'b1;
+            st.res.rseg_end = st.res.rseg;
+          end
           if (disp == DISP_OOO) begin
             st.rec.body.dirs[dir].rsum.ooo_active = 1'b1;
             st.rec.body.dirs[dir].rsum.sent_count = prior.rsum.sent_count + 1'b1;
@@ -554,6 +560,9 @@ module mly_tcpt_core
     if (BUILD && st.res.rseg_valid) begin
       st.res.rseg = rseg_positions(st.res.rseg,
                                    (st.res.rseg.op == ROP_END && st.pre.reuse) ? i_rec : i_rec_new);
+    end
+    if (BUILD && st.res.rseg_two) begin
+      st.res.rseg_end = rseg_positions(st.res.rseg_end, i_rec);
     end
     st.res.ret.rec = st.rec;
     o_rec = st.rec;

@@ -20,6 +20,7 @@ module mly_tcpt_ctl
     input  logic      i_notice_hit,
     input  logic      i_owed_hit,
     input  logic      i_free_room,
+    input  logic      i_extra_hit,
     input  tpre_t     i_pre,
     output flow_rec_t o_rec,
     output logic      o_rec_we,
@@ -197,7 +198,7 @@ module mly_tcpt_ctl
   // Item from the out-of-order path
   function automatic tstate_t do_return(input tstate_t st, input titem_t item,
                                         input logic notice_hit, input logic owed_hit,
-                                        input logic free_room);
+                                        input logic free_room, input logic extra_hit);
     rret_t rret;
     logic dir;
     logic earlier;
@@ -270,6 +271,8 @@ module mly_tcpt_ctl
         // A frame owed a free is freed here.
         st.res.ret.free_frame = (rret.odesc.free_frame && !notice_hit) || owed_hit;
         st.res.ret.store_cell = rret.odesc.store_cell;
+        // One retire of the cell stands for no dispatch, because a port reuse sent two items
+        st.res.ret.untracked = extra_hit;
       end
     endcase
 
@@ -301,7 +304,7 @@ module mly_tcpt_ctl
     end
 
     if (i_item.is_rret) begin
-      st = do_return(st, i_item, i_notice_hit, i_owed_hit, i_free_room);
+      st = do_return(st, i_item, i_notice_hit, i_owed_hit, i_free_room, i_extra_hit);
     end else if (i_item.disp.desc.kind == KIND_EXC || i_item.disp.load == LOAD_UNTRACKED) begin
       o_rec_we = 1'b0;
       st = do_untracked(st, i_item, i_cfg);

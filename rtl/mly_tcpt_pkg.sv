@@ -96,6 +96,8 @@ package mly_tcpt_pkg;
     event_t [MAX_EV-1:0] ev;
     logic rseg_valid;
     rseg_t rseg;
+    logic rseg_two;
+    rseg_t rseg_end;
     logic ret_valid;
     retire_t ret;
     cnt_inc_t cnt;

@@ -243,6 +243,7 @@ module tb_tcpt;
         else begin
           pending_t p;
           p = decide_q.pop_front();
+          model.two_room = dut.two_room;
           if (p.is_rret) model.give_back(p.rret, queue_full);
           else model.dispatch(p.disp, queue_full);
         end

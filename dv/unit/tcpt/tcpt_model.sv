@@ -43,6 +43,10 @@ package tcpt_model_pkg;
     // Free-only descriptors sent to each queue since its flag was last seen low
     localparam int FREE_ONLY_LIMIT = 2;
     int free_used[NUM_QUEUES];
+    // Room in the engine's segment queue for a port reuse's two items, taken from the engine like
+    // the queue flags, and the cells that owe a retire standing for no dispatch
+    bit two_room;
+    bit extra_retire[CELLS_PER_ENGINE];
 
     function new();
       reset();
@@ -64,6 +68,7 @@ package tcpt_model_pkg;
       exp_skip_queue.delete();
       exp_skip_bytes.delete();
       foreach (free_used[q]) free_used[q] = 0;
+      foreach (extra_retire[c]) extra_retire[c] = 0;
     endfunction
 
     // Flags of one cycle, taken after that cycle's decision
@@ -811,11 +816,14 @@ package tcpt_model_pkg;
             end else if (what == "quota") begin
               item_cnt[CNT_QUOTA_DROP] = 1;
             end else if ((what == "ooo" || what == "ackpass") &&
-                         !(r.body.action == ACT_BYPASS && off >= lim) && old_end) begin
+                         !(r.body.action == ACT_BYPASS && off >= lim) && old_end &&
+                         !(two_room && !extra_retire[dp.ecell])) begin
               item_cnt[CNT_OOO_DROP] = 1;
             end else if ((what == "ooo" || what == "ackpass") &&
                          !(r.body.action == ACT_BYPASS && off >= lim)) begin
               rseg_t s;
+              // Behind the old flow's end item, and one later retire of the cell stands for it
+              if (old_end) extra_retire[dp.ecell] = 1;
               if (what == "ooo") begin
                 r.body.dirs[d].rsum.ooo_active = 1;
                 r.body.dirs[d].rsum.sent_count++;
@@ -949,6 +957,8 @@ package tcpt_model_pkg;
           rt = '0;
           rt.ecell = rr.ecell;
           rt.end_flow = !r.body.valid;
+          rt.untracked = extra_retire[rr.ecell];
+          extra_retire[rr.ecell] = 0;
           rt.free_frame = rr.odesc.free_frame;
           rt.store_cell = rr.odesc.store_cell;
           foreach (keep_cell[i]) begin

@@ -1602,10 +1602,16 @@ task automatic test_reuseend();
   foreach (seen_rets[i])
   if (seen_rets[i].store_cell == end_seg.desc.pkt.store_cell && seen_rets[i].free_frame) freed++;
   if (freed != 1) fail("the frame of the reuse packet was not freed by the end item's retire");
-  // Flow b: a hole, then a reuse whose first segment is ahead, so its bytes are dropped
+  // Flow b: two segments with a hole wait in the segment queue, then a reuse whose first segment
+  // is ahead finds no room for a second item, so its bytes are dropped
+  rseg_hold = 1;
   send(mk_pkt(b, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  send(mk_pkt(b, LOAD_JOIN, 1'b0, 32'd1401, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  repeat (20) @(posedge clk);
   send(mk_pkt(b, LOAD_JOIN, 1'b0, 32'd611, 32'd401, F_PSH_ACK, 20, 16'd20000, ts));
   disp_q[$].desc.ho = done_note(1'b0, 32'd600, 32'd400, 1'b0, 4'd0, 4'd0);
+  repeat (20) @(posedge clk);
+  rseg_hold = 0;
   drain();
   if (got_rseg[$].op != ROP_END || got_rseg[$].ecell != ECELL_W'(b.slot))
     fail("no end item of flow b after its reuse");
@@ -1613,10 +1619,10 @@ task automatic test_reuseend();
   r.kind = RRET_RETIRE;
   r.ecell = ECELL_W'(b.slot);
   r.odesc.hdr.flow_id = {b.bucket, b.way, b.gen};
-  r.odesc.store_cell = got_rseg[$-1].desc.pkt.store_cell;
-  give(r);
-  r.odesc.store_cell = got_rseg[$].desc.pkt.store_cell;
-  give(r);
+  for (int i = 3; i >= 1; i--) begin
+    r.odesc.store_cell = got_rseg[$-(i-1)].desc.pkt.store_cell;
+    give(r);
+  end
   drain();
   want_cnt[CNT_REUSED_PORTS] = 2;
   want_cnt[CNT_OOO_DROP] = 1;
@@ -1727,6 +1733,50 @@ task automatic test_victimqueue();
   want_end[END_WRITE_ERR] = 1;
 endtask
 
+// A port reuse whose first segment is ahead sends it behind the old flow's end item, and the
+// first retire of the cell after it stands for no dispatch
+task automatic test_reusetwo();
+  tflow_t c;
+  logic [63:0] ts;
+  rret_t r;
+  rseg_t items[$];
+  int first_ret;
+  ts = 64'd180000;
+  c = mk_flow(58, 0, 250);
+  open_flow(c, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(c, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  send(mk_pkt(c, LOAD_JOIN, 1'b0, 32'd611, 32'd401, F_PSH_ACK, 20, 16'd20000, ts));
+  disp_q[$].desc.ho = done_note(1'b0, 32'd600, 32'd400, 1'b0, 4'd0, 4'd0);
+  drain();
+  foreach (got_rseg[i]) if (got_rseg[i].ecell == ECELL_W'(c.slot)) items.push_back(got_rseg[i]);
+  if (items.size() != 3 || items[1].op != ROP_END || items[1].flow_id.gen != c.gen ||
+      items[2].op != ROP_SEGMENT || items[2].flow_id.gen != c.gen + 8'd1 || !items[2].fresh ||
+      items[2].rcv_nxt != 32'd601 || items[2].desc.pkt.seq != 32'd611)
+    fail("the reuse did not send the end item and the new flow's segment behind it");
+  // Retires of the hole segment, the end item and the new segment, in that order
+  first_ret = seen_rets.size();
+  r = '0;
+  r.kind = RRET_RETIRE;
+  r.ecell = ECELL_W'(c.slot);
+  for (int i = 0; i < 3; i++) begin
+    r.odesc.hdr.flow_id = items[i].flow_id;
+    r.odesc.store_cell = items[i].desc.pkt.store_cell;
+    r.odesc.free_frame = (i != 1);
+    give(r);
+  end
+  drain();
+  if (seen_rets.size() != first_ret + 3) fail("three retires expected");
+  else if (!seen_rets[first_ret].untracked || seen_rets[first_ret + 1].untracked ||
+           seen_rets[first_ret + 2].untracked)
+    fail("only the first retire after the reuse must stand for no dispatch");
+  else if (!seen_rets[first_ret].free_frame || !seen_rets[first_ret + 2].free_frame)
+    fail("frames of the returned segments not freed");
+  want_cnt[CNT_REUSED_PORTS] = 1;
+  want_cnt[CNT_OOO_DROP] = 0;
+  want_end[END_REUSED] = 1;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "inorder": test_inorder();
@@ -1759,6 +1809,7 @@ task automatic run_test(string name);
     "reuseend": test_reuseend();
     "segfree": test_segfree();
     "victimqueue": test_victimqueue();
+    "reusetwo": test_reusetwo();
     "reset": test_reset();
     "latency": test_latency();
     default: $fatal(1, "unknown test %s", name);
