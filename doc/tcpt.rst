@@ -443,10 +443,11 @@ Return items pass the same decide stage as dispatches, in arrival order, so a ha
 before the retire that follows it.
 
 mly_ctxm keeps no H2 for a victim or a write-error end, and sends ``desc.h2`` as zero. When the
-ended record has a pending gap, the engine holds the dispatch in the accept stage while it computes
-H2 from ``rec.key`` and ``cfg.h2_key`` with its own copy of the key unit's hash (11 cycles), and the
-gaps go to the queue of that H2. Return items are taken meanwhile. An end without a pending gap
-sends no record and does not wait.
+ended record has a pending gap, the item waits in the decide stage while the engine computes H2
+from ``rec.key`` and ``cfg.h2_key`` with its own copy of the key unit's hash. The result takes 11
+cycles and is registered as the item's ``h2_low`` and queue, so the item decides 12 cycles after it
+arrived, and its gaps go to the queue of that H2. The engine takes no other item meanwhile. An end
+without a pending gap sends no record and does not wait.
 
 Commands and untracked descriptors
 ----------------------------------

@@ -104,7 +104,6 @@ module mly_tcpt
   logic [MARK_W-1:0] ev_pop_cnt_r;
 
   logic s0_take;
-  logic disp_offer;
   logic rret_grant;
   logic [2:0] rseg_claims;
   logic rseg_room;
@@ -232,46 +231,9 @@ module mly_tcpt
     end
   end
 
-  // Queue of an ended flow without H2. mly_ctxm keeps no H2 for a victim or a write-error end, so
-  // such a dispatch with a final gap waits here while H2 is computed from its key, and its gaps
-  // go to the flow's own queue. It is rare, so we take the hash's latency rather than add a stage.
-  localparam int unsigned HASH_LATENCY = 11;
-  localparam int unsigned HASH_WAIT_W = $clog2(HASH_LATENCY + 1);
-  logic h2_wait;
-  logic h2_ready;
-  // The queue takes only the low half of H2
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] ended_h2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [HASH_WAIT_W-1:0] hash_wait_r;
-
-  assign h2_wait = i_disp_valid && i_disp.desc.kind == KIND_CMD && i_disp.load == LOAD_UNTRACKED &&
-      (i_disp.desc.cmd.op == CMD_VICTIM || i_disp.desc.cmd.op == CMD_WERR_END) &&
-      (i_disp.rec.body.dirs[0].rsum.gap_pending || i_disp.rec.body.dirs[1].rsum.gap_pending);
-  assign h2_ready = 32'(hash_wait_r) == HASH_LATENCY;
-
-  mly_key_hash u_ended_h2 (
-      .i_clk     (i_clk),
-      .i_en      (h2_wait),
-      .i_key     (i_disp.rec.body.key),
-      .i_hash_key(i_cfg.h2_key),
-      .o_hash    (ended_h2)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hash_wait_r <= '0;
-    end else if (!h2_wait || (i_disp_valid && o_disp_ready)) begin
-      hash_wait_r <= '0;
-    end else if (!h2_ready) begin
-      hash_wait_r <= hash_wait_r + 1'b1;
-    end
-  end
-
   // Input arbitration: the return channel wins every other contended cycle
-  assign disp_offer = i_disp_valid && (!h2_wait || h2_ready);
-  assign rret_grant = i_rret_valid && (!disp_offer || rret_prio_r || !rseg_room);
-  assign o_disp_ready = i_rst_n && s1_free && !rret_grant && rseg_room && (!h2_wait || h2_ready);
+  assign rret_grant = i_rret_valid && (!i_disp_valid || rret_prio_r || !rseg_room);
+  assign o_disp_ready = i_rst_n && s1_free && !rret_grant && rseg_room;
   assign o_rret_ready = i_rst_n && s1_free && rret_grant;
   assign s0_take = (i_disp_valid && o_disp_ready) || (i_rret_valid && o_rret_ready);
 
@@ -280,7 +242,7 @@ module mly_tcpt
       rret_prio_r <= 1'b0;
     end else if (i_rret_valid && o_rret_ready) begin
       rret_prio_r <= 1'b0;
-    end else if (i_rret_valid && disp_offer && o_disp_ready) begin
+    end else if (i_rret_valid && i_disp_valid && o_disp_ready) begin
       rret_prio_r <= 1'b1;
     end
   end
@@ -312,7 +274,7 @@ module mly_tcpt
       s0_item.bucket = side_bucket_r[i_disp.ecell];
       s0_item.way = side_way_r[i_disp.ecell];
     end else begin
-      s0_item.h2_low = h2_wait ? ended_h2[15:0] : i_disp.desc.h2[15:0];
+      s0_item.h2_low = i_disp.desc.h2[15:0];
       s0_item.bucket = i_disp.flow_id.bucket;
       s0_item.way = i_disp.flow_id.way;
     end
@@ -343,10 +305,58 @@ module mly_tcpt
     end
   end
 
+  // Queue of an ended flow without H2. mly_ctxm keeps no H2 for a victim or a write-error end, so
+  // such an item with a final gap waits in the decide stage while H2 is computed from its key, and
+  // its gaps go to the flow's own queue. It is rare, so we take the hash's latency rather than
+  // give it a stage.
+  localparam int unsigned HASH_LATENCY = 11;
+  localparam int unsigned HASH_WAIT_W = $clog2(HASH_LATENCY + 1);
+  logic s0_needs_h2;
+  logic s1_h2_wait_r;
+  logic h2_done;
+  logic [QUEUE_W-1:0] ended_queue;
+  logic [HASH_WAIT_W-1:0] hash_wait_r;
+  // The queue takes only the low half of H2
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] ended_h2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s0_needs_h2 = !rret_grant && i_disp.desc.kind == KIND_CMD &&
+      i_disp.load == LOAD_UNTRACKED &&
+      (i_disp.desc.cmd.op == CMD_VICTIM || i_disp.desc.cmd.op == CMD_WERR_END) &&
+      (i_disp.rec.body.dirs[0].rsum.gap_pending || i_disp.rec.body.dirs[1].rsum.gap_pending);
+  assign h2_done = s1_valid_r && s1_h2_wait_r && 32'(hash_wait_r) == HASH_LATENCY;
+  assign ended_queue = QUEUE_W'((21'(ended_h2[15:0]) * 21'(i_cfg.queue_count)) >> 16);
+
+  mly_key_hash u_ended_h2 (
+      .i_clk     (i_clk),
+      .i_en      (s1_valid_r && s1_h2_wait_r),
+      .i_key     (s1_item_r.disp.rec.body.key),
+      .i_hash_key(i_cfg.h2_key),
+      .o_hash    (ended_h2)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_h2_wait_r <= 1'b0;
+      hash_wait_r  <= '0;
+    end else if (s0_take) begin
+      s1_h2_wait_r <= s0_needs_h2;
+      hash_wait_r  <= '0;
+    end else if (h2_done) begin
+      s1_h2_wait_r <= 1'b0;
+    end else if (s1_valid_r && s1_h2_wait_r) begin
+      hash_wait_r <= hash_wait_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (s0_take) begin
       s1_item_r <= s0_item;
       s1_item_r.out_queue <= s0_queue;
+    end else if (h2_done) begin
+      s1_item_r.h2_low <= ended_h2[15:0];
+      s1_item_r.out_queue <= ended_queue;
     end
   end
 
@@ -443,7 +453,7 @@ module mly_tcpt
   assign core_rec = s1_is_segment ? segment_rec : control_rec;
   assign core_we = s1_is_segment || control_we;
 
-  assign s1_adv = s1_valid_r && s2_free;
+  assign s1_adv = s1_valid_r && s2_free && !s1_h2_wait_r;
   assign s1_free = !s1_valid_r || s1_adv;
   assign cell_we = s1_adv && core_we;
 
@@ -862,11 +872,6 @@ module mly_tcpt
   a_two_items_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r && s1_is_segment && decide_segment_res.rseg_two |-> two_room);
-  a_ended_key_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    h2_wait && !o_disp_ready |=> !i_disp_valid || $stable(
-      i_disp.rec.body.key
-  ));
   a_one_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_disp_valid && o_disp_ready && i_rret_valid && o_rret_ready));
