@@ -6,10 +6,11 @@ stream of keyed descriptors (``kdesc_t``), one per cycle. For every packet it fo
 flow key, the direction bit and two keyed 32-bit hashes, H1 and H2. Both directions of a connection
 produce the same key, so every hash of it is symmetric.
 
-The unit is a single pipeline of 11 stages. The merge and the canonical key are computed in front of
-the first stage, and the hashes take the remaining ten. All stages advance together whenever the last
-stage is empty or its descriptor is accepted, so a stalled output holds the whole pipeline and the
-inputs see ``ready`` low.
+Each parser input first enters its own two-entry queue. The unit is then a single pipeline of 11
+stages. The merge of the two queue heads and the commands and the canonical key are computed in
+front of the first stage, and the hashes take the remaining ten. All stages advance together
+whenever the last stage is empty or its descriptor is accepted, so a stalled output holds the whole
+pipeline, the input queues fill, and the parsers see ``ready`` low.
 
 The descriptors do not travel down a delay line beside the hashes. Each one is written into a
 16-entry ring (``mly_ram_1r1w``) when it enters, and every advance reads the entry written ten
@@ -50,7 +51,7 @@ Ports
 Merge
 -----
 
-When both parser inputs wait, the descriptor with the older ``arrival`` stamp goes first. Each
+When both input queues hold a descriptor, the head with the older ``arrival`` stamp goes first. Each
 parser stamps its descriptors with its own 16-bit cycle count, and both counts start together at
 reset, so the stamps order the frames by their last beats even after the inputs were held off for a
 long time. The difference of the two stamps is taken modulo 2^16, which is exact while neither
@@ -60,13 +61,19 @@ every cycle that no command takes. For example, a frame whose last beat reached 
 ahead of one that reached rx0 at cycle 110, even if both descriptors wait behind a stalled half-open
 table until cycle 16,000. A command is
 taken in any cycle in which no parser descriptor waits. While a command waits behind packets, we
-count the packets taken past it, and after three of them the next transfer is the command. So a
-waiting command is served in at least one of every four transfers. Each input keeps its own order,
-and exactly one descriptor enters the pipeline per transfer.
+count the packets taken past it, and after three of them the next descriptor to enter the pipeline
+is the command. So a waiting command is served in at least one of every four entries. Each input
+keeps its own order, and exactly one descriptor enters the pipeline per cycle in which the pipeline
+advances.
 
-``o_desc_ready`` and ``o_cmd_ready`` depend on ``i_kdesc_ready`` in the same cycle. mly_embr drives
-that ready from its own registers, so the path is short. No ready is asserted while ``i_rst_n`` is
-low, and a descriptor offered in the first cycle after reset is taken in that cycle.
+``o_desc_ready`` is high while the input's queue has room, so it comes from a register. A ready
+that followed the merge would run from the arrival stamps through the age compare back to the
+parsers, and that path does not fit into a cycle once the parsers' own logic on both ends is
+counted. Both
+inputs can be taken in the same cycle. ``o_cmd_ready`` depends on ``i_kdesc_ready`` in the same
+cycle, which mly_embr drives from its own registers, so that path is short. No ready is asserted
+while ``i_rst_n`` is low, and a descriptor offered in the first cycle after reset is taken in that
+cycle.
 
 Canonical key
 -------------
@@ -152,11 +159,12 @@ Latency and throughput
    * - item
      - value
    * - latency
-     - 11 cycles from the input transfer to ``o_kdesc_valid``, with the output ready
+     - 12 cycles from a parser input transfer to ``o_kdesc_valid``, 11 from a command transfer,
+       with the output ready
    * - throughput
      - one descriptor per cycle
    * - command service
-     - at least one transfer in four while a command waits
+     - at least one entry in four while a command waits
 
 A logic-only mapping of the unit (Yosys and ABC on the ASAP7 RVT slow-corner cells, no wires) gave
 0.99 ns for its longest combinational path, against the 2.78 ns period.
@@ -167,9 +175,12 @@ Verification
 The testbench (``dv/unit/key``) drives both parser inputs and the command input with random
 descriptors and random back-pressure. The expected output of every transfer is computed when the
 transfer happens, from a canonical key written in the testbench and from the C hash, and each input
-has its own queue, so order per input is checked. It checks that both directions alternate when both
-wait, that a waiting command is passed over at most three times, that no ready is asserted during
-reset and that a descriptor offered in the first cycle after reset is taken. The symmetry run sends
+has its own queue, so order per input is checked. The merge decisions are checked where a
+descriptor enters the pipeline, which the testbench sees as the pop of an input queue, against the
+descriptors it knows to be waiting there: the older head goes first, both directions alternate on
+equal stamps, and a waiting command is passed over at most three times. It also checks that no
+ready is asserted during reset and that a descriptor offered in the first cycle after reset is
+taken. The symmetry run sends
 every flow on one input and its reverse on the other and compares key, hashes and direction. Each run
 has a cycle watchdog.
 

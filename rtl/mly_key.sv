@@ -1,5 +1,6 @@
-// Direction merge and flow keying. Of the two parser streams the older descriptor goes first, by the
-// parsers' cycle stamps, and round-robin breaks ties. Internal commands take free cycles and at least
+// Direction merge and flow keying. Each parser stream enters a two-entry queue, so its ready comes
+// from a register. Of the two queue heads the older descriptor goes first, by the parsers' cycle
+// stamps, and round-robin breaks ties. Internal commands take free cycles and at least
 // one in every four transfers while one waits. Each descriptor gets its canonical key, direction
 // and the two keyed hashes, and the whole pipeline advances together whenever its last stage is empty
 // or accepted. The descriptors wait for their hashes in a small RAM used as a ring, not in a delay
@@ -44,6 +45,10 @@ module mly_key
   } held_t;
 
   logic advance;
+  logic [1:0] in_ready;
+  logic [1:0] head_valid;
+  pdesc_t [1:0] head;
+  logic [1:0] pop;
   logic [1:0] rr_grant;
   logic [1:0] pkt_grant;
   logic pkt_index;
@@ -65,15 +70,36 @@ module mly_key
   logic [31:0] h2;
   cnt_inc_t cnt_r;
 
-  assign advance = i_rst_n && (!valid_r[LATENCY-1] || i_kdesc_ready);
+  assign advance  = i_rst_n && (!valid_r[LATENCY-1] || i_kdesc_ready);
 
   // Merge
   assign take_cmd = i_cmd_valid && (!pkt_any || (cmd_wait_r == CMD_WAIT_MAX));
   assign take_pkt = pkt_any && !take_cmd;
 
+  // Input queues. A ready that followed the merge would run from the arrival stamps straight back
+  // to the parsers, so every descriptor waits at least one cycle here.
+  for (genvar side = 0; side < 2; side++) begin : g_in
+    mly_fifo #(
+        .WIDTH(PDESC_W),
+        .DEPTH(2)
+    ) u_in (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_desc_valid[side]),
+        .o_ready(in_ready[side]),
+        .i_data (i_desc[side]),
+        .o_valid(head_valid[side]),
+        .i_ready(pop[side]),
+        .o_data (head[side]),
+        .o_count()
+    );
+  end
+
+  assign o_desc_ready = i_rst_n ? in_ready : 2'b00;
+
   // Older frame first across the inputs, round-robin when both ended in one cycle
-  assign arrival_diff = i_desc[0].arrival - i_desc[1].arrival;
-  assign by_age = (i_desc_valid == 2'b11) && (arrival_diff != '0);
+  assign arrival_diff = head[0].arrival - head[1].arrival;
+  assign by_age = (head_valid == 2'b11) && (arrival_diff != '0);
   assign pkt_grant = by_age ? (arrival_diff[ARRIVAL_W-1] ? 2'b01 : 2'b10) : rr_grant;
   assign pkt_index = pkt_grant[1];
 
@@ -82,15 +108,15 @@ module mly_key
   ) u_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (i_desc_valid),
+      .i_req    (head_valid),
       .i_advance(advance && take_pkt && !by_age),
       .o_grant  (rr_grant),
       .o_index  (),
       .o_valid  (pkt_any)
   );
 
-  assign o_desc_ready = (advance && take_pkt) ? pkt_grant : 2'b00;
-  assign o_cmd_ready  = advance && take_cmd;
+  assign pop = (advance && take_pkt) ? pkt_grant : 2'b00;
+  assign o_cmd_ready = advance && take_cmd;
 
   // Commands waiting behind packets
   always_ff @(posedge i_clk) begin
@@ -108,7 +134,7 @@ module mly_key
   // Canonical keys
   for (genvar side = 0; side < 2; side++) begin : g_canon
     mly_key_canon u_canon (
-        .i_desc       (i_desc[side]),
+        .i_desc       (head[side]),
         .o_key        (canon_key[side]),
         .o_dir        (canon_dir[side]),
         .o_exception  (canon_exception[side]),
@@ -124,7 +150,7 @@ module mly_key
       held_in.key  = i_cmd.key;
     end else begin
       held_in.kind = canon_exception[pkt_index] ? KIND_EXC : KIND_PKT;
-      held_in.body = BODY_W'(i_desc[pkt_index]);
+      held_in.body = BODY_W'(head[pkt_index]);
       held_in.key = canon_key[pkt_index];
       held_in.dir = canon_dir[pkt_index];
       held_in.no_lookup = canon_exception[pkt_index];
@@ -237,10 +263,10 @@ module mly_key
       o_kdesc
   ));
   a_one_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_desc_ready, o_cmd_ready}));
-  a_ready_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({pop, o_cmd_ready}));
+  a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((o_desc_ready & ~i_desc_valid) == '0) && (!o_cmd_ready || i_cmd_valid));
+    ((pop & ~head_valid) == '0) && (!o_cmd_ready || i_cmd_valid));
   a_cmd_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     advance && i_cmd_valid && cmd_wait_r == CMD_WAIT_MAX |-> o_cmd_ready);

@@ -56,6 +56,8 @@ module tb_key;
   // Scoreboard, one queue per source (parser 0, parser 1, commands)
   kdesc_t expected[3][$];
   kdesc_t seen[2][$];
+  // Descriptors taken at a port that have not yet entered the pipeline, per parser input
+  pdesc_t waiting[2][$];
   int unsigned errors = 0;
   int unsigned sent = 0;
   int unsigned received = 0;
@@ -241,14 +243,18 @@ module tb_key;
     received++;
   endtask
 
-  // Cycle process: checks on the values before the edge, then new stimulus
+  // Cycle process: checks on the values before the edge, then new stimulus. Merge decisions are
+  // seen where a descriptor enters the pipeline (the unit's pop of an input queue) and are judged
+  // against the descriptors this testbench knows to be waiting.
   always @(posedge clk) begin
     logic any_valid;
     logic any_taken;
+    logic [1:0] entered;
     logic by_age;
     logic older;
     any_valid = (desc_valid != '0) || cmd_valid;
-    any_taken = (desc_ready != '0) || cmd_ready;
+    any_taken = ((desc_valid & desc_ready) != '0) || (cmd_valid && cmd_ready);
+    entered   = dut.pop;
 
     if (!rst_n) begin
       if (any_taken) begin
@@ -267,10 +273,41 @@ module tb_key;
         end
       end
 
+      // Older stamp first between the waiting heads, round-robin on equal stamps
+      for (int side = 0; side < 2; side++) begin
+        if (entered[side] && waiting[side].size() == 0) begin
+          $error("direction %0d entered with nothing waiting", side);
+          errors++;
+          entered[side] = 1'b0;
+        end
+      end
+      if (entered == 2'b11) begin
+        $error("both directions entered in one cycle");
+        errors++;
+      end
+      if (entered != '0) begin
+        logic side;
+        side   = entered[1];
+        by_age = (waiting[!side].size() != 0) && (waiting[0][0].arrival != waiting[1][0].arrival);
+        if (by_age) begin
+          older = ($signed(16'(waiting[0][0].arrival - waiting[1][0].arrival)) < 0) ? 1'b0 : 1'b1;
+          if (side != older) begin
+            $error("direction %0d taken before the older direction %0d", side, older);
+            errors++;
+          end
+        end else if (waiting[!side].size() != 0 && side == last_side) begin
+          $error("direction %0d served twice while the other waited", last_side);
+          errors++;
+        end
+        if (!by_age) last_side = side;
+        void'(waiting[side].pop_front());
+      end
+
       // Handshakes in
       for (int side = 0; side < 2; side++) begin
         if (desc_valid[side] && desc_ready[side]) begin
           expected[side].push_back(model_packet(desc[side]));
+          waiting[side].push_back(desc[side]);
           if (desc[side].err == PERR_NONE && desc[side].proto != PROTO_TCP
               && desc[side].proto != PROTO_UDP) begin
             proto_expected++;
@@ -283,25 +320,8 @@ module tb_key;
         sent++;
       end
 
-      // Older stamp first between the directions, round-robin on equal stamps
-      by_age = (desc_valid == 2'b11) && (desc[0].arrival != desc[1].arrival);
-      if (by_age && desc_ready != '0) begin
-        older = ($signed(16'(desc[0].arrival - desc[1].arrival)) < 0) ? 1'b0 : 1'b1;
-        if (!desc_ready[older]) begin
-          $error("direction %0d taken before the older direction %0d", !older, older);
-          errors++;
-        end
-      end else if (desc_valid == 2'b11 && desc_ready != '0) begin
-        if (desc_ready[last_side]) begin
-          $error("direction %0d served twice while the other waited", last_side);
-          errors++;
-        end
-      end
-      if (!by_age && desc_ready[0]) last_side = 1'b0;
-      if (!by_age && desc_ready[1]) last_side = 1'b1;
-
       // Commands not starved
-      if (cmd_valid && !cmd_ready && desc_ready != '0) begin
+      if (cmd_valid && !cmd_ready && entered != '0) begin
         cmd_waiting++;
         if (cmd_waiting > 3) begin
           $error("command passed over %0d times", cmd_waiting);
@@ -364,7 +384,10 @@ module tb_key;
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     for (int src = 0; src < 3; src++) expected[src].delete();
-    for (int side = 0; side < 2; side++) seen[side].delete();
+    for (int side = 0; side < 2; side++) begin
+      seen[side].delete();
+      waiting[side].delete();
+    end
     rst_n <= 1'b1;
   endtask
 
