@@ -9,6 +9,14 @@ JOBS ?= 2
 VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Irtl --output-split 5000 \
   --output-split-cfuncs 500 -CFLAGS -Wno-unused
 OPT_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# Compiler cache, when installed. Paths are taken relative to the checkout, so that copies of the
+# tree (such as the mutant copies) hit the same entries, and headers that Verilator has only just
+# written are cached too.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 UNITS := $(if $(wildcard dv/top/tb_top.sv),top) $(sort $(notdir $(wildcard dv/unit/*)))
 # Runs of make test share the machine, and the longest ones passed 15 minutes that way
 RUN_TIMEOUT := 1800
@@ -17,7 +25,9 @@ tb_dir = $(if $(wildcard dv/unit/$(1)),dv/unit/$(1),dv/$(1))
 runs_file = $(or $(RUNS),$(call tb_dir,$(1))/runs)
 run_count = $(shell n=$$(grep -vc '^\#' $(call runs_file,$(1)) 2>/dev/null); echo $$(( n > 0 ? n : 1 )))
 run_names = $(addprefix run-$(1).,$(shell seq 1 $(call run_count,$(1))))
-SUBMAKE = $(MAKE) --no-print-directory --output-sync=target -j$(JOBS)
+SUBMAKE = $(MAKE) --no-print-directory --output-sync=target $(OWN_JOBS)
+# A make started on its own takes JOBS job slots. Under a parent make -j it shares the parent's.
+OWN_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 .PHONY: all lint elab test unit targets model mutants coverage formal synth pnr clean FORCE
 
@@ -79,7 +89,7 @@ build-%: FORCE
 compile = big=$$(cd $(BUILD)/unit/$(1) && find . -maxdepth 1 -name '*.cpp' -size +4M -printf '%f ' | \
   sed 's/\.cpp/.o/g'); slow=(); [ -z "$$big" ] || slow=(--eval="$$big: override OPT_FAST = \$$(OPT_SLOW)" \
   --eval="$$big: VK_PCH_I_FAST = \$$(VK_PCH_I_SLOW)" --eval="$$big: Vtb_$(1)__pch.h.slow.gch"); \
-  $(MAKE) -C $(BUILD)/unit/$(1) -f Vtb_$(1).mk $(OPT_FLAGS) "$${slow[@]}" default
+  $(MAKE) -C $(BUILD)/unit/$(1) -f Vtb_$(1).mk $(OPT_FLAGS) $(OWN_JOBS) "$${slow[@]}" default
 
 run-%: build-$$(basename $$*) FORCE
 	@unit=$(basename $*); number=$(subst .,,$(suffix $*)); dir=$(BUILD)/unit/$$unit; \
