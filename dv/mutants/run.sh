@@ -50,7 +50,8 @@ run_test() {
   fi
   # Built by the copy's own Makefile, so every path resolves inside the copy
   local obj=build/unit/$unit
-  make -C "$dir" --no-print-directory "build-$unit" BUILD=build > "$dir/build.log" 2>&1
+  # One job a row, because the rows themselves run in parallel
+  make -C "$dir" --no-print-directory "build-$unit" BUILD=build JOBS=1 > "$dir/build.log" 2>&1
   [ -x "$dir/$obj/sim" ] || { echo "does not build"; return; }
   # shellcheck disable=SC2086
   (cd "$dir/$obj" && timeout "$limit" ./sim $args +cases="$dir/dv/tests/cases" > "$dir/run.log" 2>&1)
@@ -100,12 +101,23 @@ while IFS=$'\t' read -r id unit file line old new kind test; do
 done < "$table"
 
 # Unmutated runs first, so a test that fails on its own kills nothing
-declare -A baseline
-for test in $(printf '%s\n' "${row_test[@]}" | sort -u); do
-  [ -n "$test" ] || continue
-  rm -f "$work/base-$test.result"
+run_baseline() {
+  local test=$1
   prepare "$work/base-$test" "" "" "" "" > /dev/null
-  baseline[$test]=$(run_test "$work/base-$test" "$test")
+  run_test "$work/base-$test" "$test" > "$work/base-$test.result"
+}
+
+tests=$(printf '%s\n' "${row_test[@]}" | sort -u)
+for test in $tests; do
+  rm -f "$work/base-$test.result"
+  run_baseline "$test" &
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+done
+wait
+
+declare -A baseline
+for test in $tests; do
+  baseline[$test]=$(cat "$work/base-$test.result" 2>/dev/null || echo "no result")
   echo "baseline $test: ${baseline[$test]}"
 done
 
