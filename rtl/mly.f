@@ -50,7 +50,6 @@ rtl/mly_ctxm_treq.sv
 rtl/mly_ctxm_retry.sv
 rtl/mly_ctxm.sv
 rtl/mly_age_check.sv
-rtl/mly_age_probe.sv
 rtl/mly_age_fence.sv
 rtl/mly_age.sv
 rtl/mly_age_tab.sv

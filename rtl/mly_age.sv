@@ -1,5 +1,6 @@
-// Age walk and flush. Every WALK_INTERVAL cycles the walk reads one bucket's cache set and then the
-// bucket itself on its own port of mly_ftab, and mly_age_check turns each flow that may have timed out
+// Age walk and flush. Every WALK_INTERVAL cycles the walk probes one bucket's cache set line by line
+// through the cache's spare read port, keeps a decision per cached flow of that bucket, and then reads
+// the bucket itself on its own port of mly_ftab. mly_age_check turns each flow that may have timed out
 // into an age command for the merge, decided on the cached copy where there is one. A flush first lets
 // the periodic walk's reads finish, then reads every bucket, sends a flush command per valid way, and
 // reports the end of its pass once every one of those commands has left its engine.
@@ -47,7 +48,10 @@ module mly_age
     input  logic                                     i_cache_rsp_valid,
     input  logic                                     i_cache_rsp_live,
     input  flow_id_t                                 i_cache_rsp_id,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the state, last_seen and out-of-order bits are read
     input  flow_rec_t                                i_cache_rsp_rec,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Flush commands on their way through mly_ctxm and the engines
     input  logic      [NUM_ENGINES-1:0]              i_fence_disp_valid,
     input  logic      [NUM_ENGINES-1:0]              i_fence_disp_mark,
@@ -66,6 +70,7 @@ module mly_age
   localparam int unsigned WAIT_W = 16;
   localparam int unsigned SLOT_W = $clog2(MAX_WALKS);
   localparam int unsigned GAP_W = $clog2(FLUSH_GAP + 1);
+  localparam int unsigned LINE_COUNT_W = $clog2(TAB_WAYS + 1);
 
   typedef enum logic [2:0] {
     WALK_AGE,
@@ -114,11 +119,25 @@ module mly_age
   logic drained;
   logic [MAX_WALKS-1:0] slot_busy_r;
   logic [SLOT_W-1:0] free_slot;
-  logic probe_idle;
+  logic probe_run_r;
+  bucket_t probe_bucket_r;
+  logic [SLOT_W-1:0] probe_slot_r;
+  logic [LINE_COUNT_W-1:0] asked_r;
+  logic [LINE_COUNT_W-1:0] decided_r;
+  logic asked_all;
+  logic ask;
   logic probe_done;
   logic probe_take;
-  bucket_t probe_bucket;
-  logic [SLOT_W-1:0] probe_slot;
+  logic line_r;
+  way_t line_way_r;
+  logic [GEN_W-1:0] line_gen_r;
+  logic line_forced_r;
+  logic [RTIME_W-1:0] line_idle_r;
+  logic decide_r;
+  logic [MAX_WALKS-1:0][TAB_WAYS-1:0] cached_r;
+  logic [MAX_WALKS-1:0][TAB_WAYS-1:0] send_r;
+  logic [MAX_WALKS-1:0][TAB_WAYS-1:0][GEN_W-1:0] gen_r;
+  logic [SLOT_W-1:0] look_slot;
   logic look_cached;
   logic look_send;
   logic rsp_probed;
@@ -206,7 +225,7 @@ module mly_age
   // A periodic probe is not started in the cycle a flush is asked for, so every read that starts
   // after the request belongs to the flush pass
   assign issue_age = (state_r == WALK_AGE) && dp_enable_r && !flush_pending && !i_flush_start &&
-      !host_take && interval_up && can_issue && probe_idle;
+      !host_take && interval_up && can_issue && !probe_run_r;
   assign issue_flush = (state_r == WALK_FLUSH) && can_issue && req_free && flush_paced;
   assign issue = issue_age || issue_flush;
   assign probe_take = probe_done && req_free;
@@ -260,35 +279,85 @@ module mly_age
     end
   end
 
-  mly_age_probe #(
-      .SLOTS(MAX_WALKS)
-  ) u_probe (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_start          (issue_age),
-      .i_bucket         (age_bucket_r & mask_r),
-      .i_slot           (free_slot),
-      .o_idle           (probe_idle),
-      .o_done           (probe_done),
-      .i_take           (req_free),
-      .o_bucket         (probe_bucket),
-      .o_slot           (probe_slot),
-      .i_now_rtime      (now_rtime_r),
-      .i_min_timeout    (min_timeout_r),
-      .o_cache_valid    (o_cache_valid),
-      .i_cache_ready    (i_cache_ready),
-      .o_cache_set      (o_cache_set),
-      .o_cache_way      (o_cache_way),
-      .i_cache_rsp_valid(i_cache_rsp_valid),
-      .i_cache_rsp_live (i_cache_rsp_live),
-      .i_cache_rsp_id   (i_cache_rsp_id),
-      .i_cache_rsp_rec  (i_cache_rsp_rec),
-      .i_look_slot      (i_walk_rsp.tag[SLOT_W-1:0]),
-      .i_look_way       (i_walk_rsp.way),
-      .i_look_gen       (i_walk_rsp.rec.body.gen),
-      .o_look_cached    (look_cached),
-      .o_look_send      (look_send)
-  );
+  // Cache probe: the lines of the bucket's set are read one after the other
+  assign asked_all = (32'(asked_r) == TAB_WAYS);
+  assign o_cache_valid = i_rst_n && probe_run_r && !asked_all;
+  assign o_cache_set = probe_bucket_r[CACHE_SET_W-1:0];
+  assign o_cache_way = way_t'(asked_r);
+  assign ask = o_cache_valid && i_cache_ready;
+  assign probe_done = probe_run_r && (32'(decided_r) == TAB_WAYS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_run_r <= 1'b0;
+      asked_r <= '0;
+      decided_r <= '0;
+      probe_bucket_r <= '0;
+      probe_slot_r <= '0;
+    end else begin
+      if (issue_age) begin
+        probe_run_r <= 1'b1;
+        asked_r <= '0;
+        decided_r <= '0;
+        probe_bucket_r <= age_bucket_r & mask_r;
+        probe_slot_r <= free_slot;
+      end else begin
+        if (probe_take) begin
+          probe_run_r <= 1'b0;
+        end
+        asked_r   <= asked_r + LINE_COUNT_W'(ask);
+        decided_r <= decided_r + LINE_COUNT_W'(decide_r);
+      end
+    end
+  end
+
+  // Line answers: a flow of this bucket, and its idle time
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_r   <= 1'b0;
+      decide_r <= 1'b0;
+    end else begin
+      line_r <= i_cache_rsp_valid && i_cache_rsp_live && (i_cache_rsp_id.bucket == probe_bucket_r);
+      decide_r <= i_cache_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cache_rsp_valid) begin
+      line_way_r <= i_cache_rsp_id.way;
+      line_gen_r <= i_cache_rsp_id.gen;
+      line_forced_r <= (i_cache_rsp_rec.body.state == FST_ENDING) ||
+          i_cache_rsp_rec.body.dirs[0].rsum.ooo_active ||
+          i_cache_rsp_rec.body.dirs[1].rsum.ooo_active;
+      line_idle_r <= now_rtime_r - i_cache_rsp_rec.body.last_seen;
+    end
+  end
+
+  // Cached decisions per slot, cleared when the slot's probe starts. The table answer for the same
+  // flow ID takes the cached decision instead of its own older copy.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cached_r <= '0;
+    end else begin
+      if (issue_age) begin
+        cached_r[free_slot] <= '0;
+      end else if (decide_r && line_r) begin
+        cached_r[probe_slot_r][line_way_r] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decide_r && line_r) begin
+      gen_r[probe_slot_r][line_way_r]  <= line_gen_r;
+      send_r[probe_slot_r][line_way_r] <= line_forced_r || (line_idle_r > min_timeout_r);
+    end
+  end
+
+  assign look_slot = i_walk_rsp.tag[SLOT_W-1:0];
+  assign look_cached = cached_r[look_slot][i_walk_rsp.way] &&
+      (gen_r[look_slot][i_walk_rsp.way] == i_walk_rsp.rec.body.gen);
+  assign look_send = send_r[look_slot][i_walk_rsp.way];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,8 +374,8 @@ module mly_age
         req_tag_r    <= '0;
       end else if (probe_take) begin
         req_valid_r  <= 1'b1;
-        req_bucket_r <= probe_bucket;
-        req_tag_r    <= {1'b1, (TM_W - 1)'(probe_slot)};
+        req_bucket_r <= probe_bucket_r;
+        req_tag_r    <= {1'b1, (TM_W - 1)'(probe_slot_r)};
       end else if (i_walk_ready) begin
         req_valid_r <= 1'b0;
       end
@@ -447,8 +516,21 @@ module mly_age
     o_host_done_valid && !i_host_done_ready |=> o_host_done_valid && $stable(
       o_host_done_tag
   ));
+  a_cache_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cache_valid && !i_cache_ready |=> o_cache_valid && $stable(
+      o_cache_way
+  ) && $stable(
+      o_cache_set
+  ));
+  a_probe_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_age |-> !probe_run_r);
+  a_line_asked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cache_rsp_valid |-> probe_run_r && (decided_r < asked_r));
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_host_flush_ready && !o_walk_rsp_ready);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_host_flush_ready && !o_walk_rsp_ready &&
+                   !o_cache_valid);
 `endif
 
 endmodule
