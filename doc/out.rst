@@ -307,6 +307,10 @@ flag rose. These runs count such records and fail when there are none. With ``+m
 sits at its limit of 16, and the runs check that the late records fit in the room above the mark
 without stalling a producer.
 
+With ``+free_only`` a producer that skips a segment record returning its block sends a free-only
+descriptor for that block instead, at most two per queue while the queue's flag stays high, and the
+run fails unless some were sent and every block handed over was freed once.
+
 Every skipped record is reported on the skip ports with the payload bytes of a data record. The
 testbench checks that each queue's overflow events add up to exactly the bytes skipped for it, and
 that the queue's flag was low for 16 cycles after its previous event. ``+evt_ready=20`` holds the

@@ -126,6 +126,7 @@ module tb_out;
     int frame;
     bit free_frame;
     int block_free;
+    bit silent;
   endclass
 
   logic clk = 1'b0;
@@ -260,6 +261,12 @@ module tb_out;
   int block_handoff[int];
   int block_frees = 0;
   int segment_failed = 0;
+
+  // Free-only descriptors in place of skipped segment records that return their block, at most
+  // two per producer and queue while the queue's flag stays high, as an engine sends them
+  bit free_only = 0;
+  int free_only_used[PRODUCERS][NUM_QUEUES];
+  int free_only_sent = 0;
 
   // Overflow events: the bytes of every skip must come back in events of their queue, and the
   // queue's flag must have been low for the settling time since its previous event
@@ -548,6 +555,7 @@ module tb_out;
     for (int p = 0; p < PRODUCERS; p++) if (expect_q[q][p].size() != 0) return 0;
     for (int p = 0; p < PRODUCERS; p++) if (offer[p] != null || pair_next[p] != null) return 0;
     for (int c = 0; c < PS_CELLS; c++) if (frame_live[c]) return 0;
+    foreach (block_handoff[b]) if (block_handoff[b] != 0) return 0;
     return 1;
   endfunction
 
@@ -575,6 +583,11 @@ module tb_out;
       if (queue_full[q]) full_seen[q]++;
       if (queue_full[q] && cell_cond && model_pending[q] < mark_eff()) cell_full_seen++;
     end
+
+    // A free-only entry leaves its queue at its grant, since it sends nothing
+    if (dut.rd_valid && dut.rd.entry.src == OSRC_FREE) model_pending[int'(dut.rd.dest)]--;
+    for (int q = 0; q < NUM_QUEUES; q++)
+    if (!queue_full[q]) for (int p = 0; p < PRODUCERS; p++) free_only_used[p][q] = 0;
 
     // Flags as the producers saw them when they decided
     flag_history.push_front(queue_full);
@@ -633,7 +646,24 @@ module tb_out;
               release_frame(int'(offer_desc[p].store_cell));
             end
             pair_next[p] = null;
-            offer[p] = null;
+            if (free_only && offer_desc[p].src == OSRC_SEGMENT && offer_desc[p].free_frame &&
+                free_only_used[p][offer[p].dest] < 2) begin
+              exp_rec f;
+              f = new;
+              f.dest = offer[p].dest;
+              f.producer = p;
+              f.block_free = int'(offer_desc[p].block);
+              f.frame = -1;
+              f.silent = 1;
+              offer_desc[p].hdr.len = '0;
+              offer_desc[p].byte_offset = '0;
+              offer_desc[p].src = OSRC_FREE;
+              f.hdr = offer_desc[p].hdr;
+              offer[p] = f;
+              free_only_used[p][f.dest]++;
+            end else begin
+              offer[p] = null;
+            end
           end
         end
       end
@@ -654,7 +684,8 @@ module tb_out;
         r = offer[p];
         r.accepted = cycle;
         if (queue_full[r.dest]) late_accepts++;
-        expect_q[r.dest][p].push_back(r);
+        if (r.silent) free_only_sent++;
+        else expect_q[r.dest][p].push_back(r);
         model_pending[r.dest]++;
         model_cells[r.dest] += r.cells;
         model_total += r.cells;
@@ -1050,6 +1081,7 @@ module tb_out;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("late=%d", late_cycles));
     void'($value$plusargs("evt_ready=%d", evt_ready_pct));
+    free_only = $test$plusargs("free_only");
     void'($urandom(seed));
     ps = new("packet store");
     sb = new("segment memory");
@@ -1408,6 +1440,14 @@ module tb_out;
           $write("ERROR at %0d: ", cycle);
           $display("no segment read failed");
           errors++;
+        end
+        if (free_only) begin
+          $display("free-only descriptors: %0d", free_only_sent);
+          if (free_only_sent == 0) begin
+            $write("ERROR at %0d: ", cycle);
+            $display("no free-only descriptor was sent");
+            errors++;
+          end
         end
       end
 
