@@ -711,6 +711,9 @@ that makes no progress for 3,000 cycles or runs past 200,000.
      - port reuse whose first segment is ahead: the end item and the segment behind it, and the
        first retire after it standing for no dispatch. ``reuseend`` covers the drop when the
        segment queue is held full
+   * - ``evictitem``
+     - eviction command from the segment buffer on a live flow with a reassembly record pointer,
+       on an ended flow and without a flow context
    * - ``victimqueue``
      - final gaps of a victim and a write-error end sent without H2, with queue 0 or the flow's own
        queue full, against the reference hash

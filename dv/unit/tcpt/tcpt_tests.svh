@@ -1777,6 +1777,69 @@ task automatic test_reusetwo();
   want_end[END_REUSED] = 1;
 endtask
 
+// Eviction commands from the segment buffer: one ROP_EVICT for a live flow with its record pointer
+// and the command's time, nothing for a flow that has ended or has no context
+task automatic test_evictitem();
+  tflow_t a;
+  tflow_t b;
+  logic [63:0] ts;
+  rret_t r;
+  rseg_t items[$];
+  int events_before;
+  ts = 64'd190000;
+  a = mk_flow(59, 0, 260);
+  b = mk_flow(60, 0, 261);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  r = '0;
+  r.kind = RRET_SUMMARY;
+  r.ecell = ECELL_W'(a.slot);
+  r.dir = 1'b0;
+  r.rcv_nxt = 32'd1001;
+  r.rsum.range_count = 4'd1;
+  r.rsum.hole_end = 32'd1201;
+  r.rrec_valid = 1'b1;
+  r.rrec_block = 20'd4242;
+  give(r);
+  drain();
+  events_before = seen_evs.size();
+  send(mk_cmd(a, LOAD_JOIN, CMD_EVICT, 8'd0, ts + 64'd500));
+  disp_q[$].desc.cmd.src = CSRC_SBUF;
+  // The same command for a flow without a context, and for an ended flow
+  send(mk_cmd(b, LOAD_UNTRACKED, CMD_EVICT, 8'd0, ts + 64'd500));
+  disp_q[$].desc.cmd.src = CSRC_SBUF;
+  open_flow(b, 32'd500, 32'd600, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_cmd(b, LOAD_JOIN, CMD_DELETE, 8'd1, ts));
+  drain();
+  send(mk_cmd(b, LOAD_JOIN, CMD_EVICT, 8'd0, ts + 64'd500));
+  disp_q[$].desc.cmd.src = CSRC_SBUF;
+  drain();
+  foreach (got_rseg[i]) if (got_rseg[i].op == ROP_EVICT) items.push_back(got_rseg[i]);
+  if (items.size() != 1) fail($sformatf("%0d eviction items, expected 1", items.size()));
+  else if (items[0].ecell != ECELL_W'(a.slot) || items[0].flow_id.gen != a.gen ||
+           !items[0].rrec_valid || items[0].rrec_block != 20'd4242 ||
+           items[0].desc.pkt.ts != ts + 64'd500 || items[0].rcv_nxt != 32'd1001 ||
+           items[0].reverse.rcv_nxt != 32'd3001)
+    fail("fields of the eviction item");
+  foreach (seen_evs[i])
+  if (i >= events_before && seen_evs[i].body.etype != EVT_FLOW_END && seen_evs[i].body.etype != EVT_CMD_DONE)
+    fail("an eviction command sent an event");
+  // Its retire and the hole segment's come back from mly_reasm
+  r = '0;
+  r.kind = RRET_RETIRE;
+  r.ecell = ECELL_W'(a.slot);
+  foreach (got_rseg[i]) begin
+    if (got_rseg[i].ecell == ECELL_W'(a.slot)) begin
+      r.odesc.store_cell = got_rseg[i].desc.pkt.store_cell;
+      r.odesc.free_frame = (got_rseg[i].op == ROP_SEGMENT);
+      give(r);
+    end
+  end
+  drain();
+  want_end[END_HOST] = 1;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "inorder": test_inorder();
@@ -1810,6 +1873,7 @@ task automatic run_test(string name);
     "segfree": test_segfree();
     "victimqueue": test_victimqueue();
     "reusetwo": test_reusetwo();
+    "evictitem": test_evictitem();
     "reset": test_reset();
     "latency": test_latency();
     default: $fatal(1, "unknown test %s", name);
