@@ -159,11 +159,12 @@ also in a cycle given to the return channel. When both inputs wait, the return c
 other cycle.
 
 A dispatch is taken only while the segment queue has room for one segment from it and from every
-dispatch still in the decide, build and queue stages (the first two counted whether or not they
-will send one, and a port reuse that sends two items counted twice once it has been decided). Without that rule the queue stage could wait on mly_reasm, which stops taking
-segments while this engine leaves its return items waiting, and both would hang. While there is no
-room the return channel takes every cycle. Four entries keep the rate at one dispatch per cycle
-when every dispatch goes to mly_reasm.
+dispatch still in the decide, build and queue stages (the first two counted whether or not they will
+send one, and a port reuse that sends two items counted twice once it has been decided). Without
+that rule the queue stage could wait on mly_reasm, which stops taking segments while this engine
+leaves its return items waiting, and both would hang. While there is no room the return channel
+takes every cycle. Four entries keep the rate at one dispatch per cycle when every dispatch goes to
+mly_reasm.
 
 Latency
 ~~~~~~~
@@ -432,9 +433,8 @@ OSRC_FREE``, the record's ``block``, ``h2_low``, flow ID, direction and offset, 
 ``len`` zero). mly_out keeps it in the queue like a record, so the block goes back to mly_sbuf only
 after the earlier records of the same block in that queue were read, and sends nothing for it.
 Such descriptors use the room that mly_out keeps above the fill mark, so an engine sends at most
-``FREE_ONLY_LIMIT`` (2) of them to a queue while its flag stays high. Together with the records it
-decided before the flag rose (at most 10) that stays within the 12 places mly_out keeps for one
-engine. The count of a queue starts again in any cycle in which its flag is low. A block whose
+``FREE_ONLY_LIMIT`` (2) of them to a queue while its flag stays high. With the records it decided
+before the flag rose (at most 10), that keeps it within the 12 places mly_out keeps for one engine. The count of a queue starts again in any cycle in which its flag is low. A block whose
 record is skipped beyond that limit stays allocated. For example, with a queue full from the
 start, four skipped records that end blocks 70 to 73 return blocks 70 and 71, and after the flag
 has been low for a cycle the next one returns its block again (run ``segfree``).
@@ -516,11 +516,10 @@ final gap. The new connection is tracked again from a later packet, by pickup or
 Retire order
 ------------
 
-Each dispatch gives one retire, or one item for mly_reasm whose retire returns later (two for a
-port reuse, see above). Retires
-leave in the order the items were decided. Each retire carries the number of records and events
-queued up to its own, and is offered only when mly_out and the event stream have taken all of
-them. ``rec`` is the record after the item.
+Each dispatch gives one retire, or one item for mly_reasm whose retire returns later (two for a port
+reuse, see above). Retires leave in the order the items were decided. Each retire carries the number
+of records and events queued up to its own, and is offered only when mly_out and the event stream
+have taken all of them. ``rec`` is the record after the item.
 
 Counters
 --------
@@ -621,11 +620,11 @@ Verification
 
 The unit testbench (``dv/unit/tcpt``) drives dispatches and return items directly and checks every
 record, event, segment, retire and counter against a transaction-level model written as a
-SystemVerilog class. The model takes each input in the order the engine accepted it, with the
-queue flags of the cycle in which the engine decided it, and with the engine's room bit for the
-second item of a port reuse, which depends on how full the segment queue is. Some tests also check
-hand-counted outcomes. A watchdog fails a run
-that makes no progress for 3,000 cycles or runs past 200,000.
+SystemVerilog class. The model takes each input in the order the engine accepted it, with the queue
+flags of the cycle in which the engine decided it, and with the engine's room bit for the second
+item of a port reuse, which depends on how full the segment queue is. Some tests also check
+hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 cycles or runs past
+200,000.
 
 .. list-table::
    :header-rows: 1
