@@ -224,8 +224,8 @@ flow that holds it now.
    * - ``RRET_OUTPUT``
      - ``dir``, ``odesc``
      - queued like an in-order record, with the same full-queue handling. ``flags.fin`` is set on
-       the record that carries the last byte before a buffered FIN, or on a zero-length data record
-       when no byte goes with the FIN.
+       the record that carries the last byte before a buffered FIN. A FIN that comes alone at
+       ``rcv_nxt`` makes no record, as in order, and only the summary's ``fin`` reports it.
    * - ``RRET_SUMMARY``
      - ``dir``, ``rcv_nxt``, ``wrap``, ``rsum``, ``fin``, ``anomalies``, ``rrec_valid``,
        ``rrec_block``, ``odesc.hdr.flow_id``

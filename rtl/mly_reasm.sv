@@ -707,6 +707,10 @@ module mly_reasm
         end
       end
     end
+    // A FIN alone at rcv_nxt delivers no byte, so it makes no record
+    if (range_outs[OUTS-1].len == '0 && range_outs[OUTS-1].gap == '0) begin
+      outs_marked[OUTS-1].valid = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -826,7 +830,7 @@ module mly_reasm
       result.anomalies[ANOM_GAP] = result.anomalies[ANOM_GAP] ||
           (s4_outs_r[k].valid && s4_outs_r[k].gap != '0);
     end
-    result.anomalies[ANOM_QUOTA] = s4_range_drop_r || s4_quota_drop_r;
+    result.anomalies[ANOM_QUOTA] = s4_quota_drop_r;
     result.buffer = BUF_IDX_W'(s4_buf_r);
     result.uses_blocks = uses_blocks;
     result.src_ipv6 = buf_src_ipv6_r[s4_buf_r];

@@ -541,7 +541,8 @@ module tb_reasm;
           prev = sp[i];
         end
       end
-      if (tail) begin
+      // A FIN alone makes no record
+      if (tail && b > tail_start) begin
         expect_run(flow, cdir, off + tail_start, (b > tail_start) ? b - tail_start : 0, merged_fin,
                    1'b0, frame, pl + skip + tail_start - a, last_frame == OUTS - 1, model_ts);
       end
@@ -654,7 +655,7 @@ module tb_reasm;
       item.rrec_valid = blocks != 0;
       item.fin = adv_fin;
       item.anomalies[ANOM_GAP] = any_gap;
-      item.anomalies[ANOM_QUOTA] = range_drop || quota_drop;
+      item.anomalies[ANOM_QUOTA] = quota_drop;
       exp_q[flow].push_back(item);
       fresh_seen[engine_of(flow)] = fresh_seen[engine_of(flow)] || fresh;
       if (new_n == 0 && fresh_seen[engine_of(flow)]) begin
@@ -1203,6 +1204,14 @@ module tb_reasm;
             (want.rsum.range_count == 0 || got.rsum.hole_end == want.rsum.hole_end) &&
             got.rrec_valid == want.rrec_valid && (got.rrec_block != '0) == want.rrec_valid &&
             (!got.rrec_valid || sb_record_of.exists(int'(got.rrec_block)));
+        // A FIN taken alone has no record, so the cover passes its stream offset here
+        if (got.fin) begin
+          longint unsigned after;
+          after = {got.wrap, 32'(got.rcv_nxt - eng_isn[flow][got.dir] - 32'd1)};
+          if (covered[flow][got.dir] + 1 == after) begin
+            covered[flow][got.dir] = after;
+          end
+        end
       end
       default: begin
         ok = ok && got.odesc.free_frame == want.odesc.free_frame &&
