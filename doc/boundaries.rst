@@ -201,6 +201,9 @@ kept in the slot of the flow's in-flight entry, ``{engine, ecell}``.
      - the mode at the engine's decision
    * - ``rrec_valid``, ``rrec_block``
      - the flow record's pointer to its reassembly record
+   * - ``no_retire``
+     - with ``ROP_END`` only: the item gets no ``RRET_RETIRE``, because the item behind it (the
+       first segment of the flow that reuses the ports) retires the dispatch
 
 A segment with payload or FIN counts in ``sent_count`` of direction ``d``, and a pure ACK or
 notice counts in that of ``!d``. ``ROP_AGE``, ``ROP_EVICT`` and ``ROP_END`` count in neither.
@@ -211,7 +214,7 @@ acknowledgment of every ``ROP_SEGMENT`` item with ``flags.ack`` applies to the h
 
 Every item that mly_reasm produces for a flow returns on the owning engine's channel, in the order
 mly_reasm decided it. Each received item gets exactly one ``RRET_RETIRE``, after every other return
-item that it caused. Every return item carries in ``odesc.hdr.flow_id`` the flow ID of the item that
+item that it caused, except an item with ``no_retire`` set, which gets none. Every return item carries in ``odesc.hdr.flow_id`` the flow ID of the item that
 caused it, so the engine can tell the returns of a flow that ended in the cell from those of the
 flow that holds it now.
 

@@ -280,6 +280,8 @@ are not checked.
        mly_sbuf taking a request 40 % of the time
    * - ``random +lonefin=5``
      - one data item in twenty a FIN without payload, mostly at the end of a buffered range
+   * - ``random +cmds=10 +noretire=50``
+     - half of the flow ends without a retire of their own
    * - ``evict``
      - both directions of a flow buffer and the flow is evicted, then it buffers again and is
        evicted after one direction emptied (so its record has moved), and a flow without data is
@@ -291,7 +293,7 @@ are not checked.
      - a flow quota of 6: a range of three blocks, a segment that would need four more and is
        dropped, then the filler of the hole, which is delivered
 
-Commands are 2 % of the items in the other runs. All nineteen runs passed with assertions on
+Commands are 2 % of the items in the other runs. All twenty runs passed with assertions on
 (``make unit U=reasm``).
 
 Limitations

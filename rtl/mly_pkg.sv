@@ -486,6 +486,8 @@ package mly_pkg;
     rpos_t reverse;
     logic rrec_valid;
     logic [BLOCK_W-1:0] rrec_block;
+    // ROP_END of a reused port whose dispatch the item behind it retires
+    logic no_retire;
   } rseg_t;
 
   // Out-of-order path back to its engine, one ordered channel

@@ -242,7 +242,7 @@ package mly_reasm_pkg;
     item.pass2 = 1'b0;
     item.granted = 1'b0;
     item.opening = 1'b0;
-    item.retire = !first;
+    item.retire = !first && !(seg.op == ROP_END && seg.no_retire);
     item.fresh = seg.op == ROP_SEGMENT && seg.fresh && data && !first;
     item.counted = seg.op == ROP_SEGMENT && !first;
     item.pos = seg.reverse;

@@ -130,6 +130,7 @@ module tb_reasm;
   int unsigned evicts = 0;
   int unsigned lone_fins = 0;
   int unsigned lone_fin_pct = 0;
+  int unsigned no_retire_pct = 0;
   int unsigned evict_counts = 0;
   int unsigned bufs_used = 0;
   int unsigned held_cells[2];
@@ -710,12 +711,17 @@ module tb_reasm;
       item.desc.kind = KIND_CMD;
       item.desc.h2 = 32'(flow * 977);
       item.desc.pkt.ts = 64'(cycle);
+      // An end whose dispatch a later item retires gets no retire of its own
+      item.no_retire = item.op == ROP_END && no_retire_pct != 0 &&
+          $urandom_range(0, 99) < no_retire_pct;
       for (int part = 0; part < 2; part++) begin
-        model_item(flow, (item.op == ROP_AGE) ? 4 : 2, part[0], 1'b0, part == 1, 1'b0, 32'(cycle),
-                   0, 1'b0, '0, 0, 0, 1'b0, 0, 32'(cycle));
+        model_item(flow, (item.op == ROP_AGE) ? 4 : 2, part[0], 1'b0, part == 1 && !item.no_retire,
+                   1'b0, 32'(cycle), 0, 1'b0, '0, 0, 0, 1'b0, 0, 32'(cycle));
       end
-      outstanding[flow]++;
-      sent_items++;
+      if (!item.no_retire) begin
+        outstanding[flow]++;
+        sent_items++;
+      end
       return 1'b1;
     end
     d = 1'($urandom_range(0, 1));
@@ -1465,6 +1471,7 @@ module tb_reasm;
     void'($value$plusargs("cmds=%d", cmd_pct));
     void'($value$plusargs("quota=%d", quota_flow));
     void'($value$plusargs("lonefin=%d", lone_fin_pct));
+    void'($value$plusargs("noretire=%d", no_retire_pct));
     void'($value$plusargs("errors=%d", sb_err_pct));
     void'($value$plusargs("sbready=%d", sb_ready_pct));
     cfg = '0;
