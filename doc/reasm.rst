@@ -199,7 +199,10 @@ for every counted item and for every item that changed the direction, and a hand
 the direction holds no range. The engine takes the hand-back only when the count matches its own.
 Hand-backs are sent only after the engine has marked one fresh segment, because an engine that does
 not mark them could match a count by chance. The summary carries ``blocks``, the flow's blocks as
-charged to its quota, and ``at_quota`` when that count has reached ``QUOTA_FLOW``.
+charged to its quota, ``at_quota`` when that count has reached ``QUOTA_FLOW``, and ``rrec_valid``
+with ``rrec_block`` while either direction of the flow buffers. The summary of the item that
+empties the flow's last buffer clears ``rrec_valid`` ahead of the retire that buffer kept, so a flow
+record that drains never points at a record.
 
 Counters
 --------
