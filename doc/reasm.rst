@@ -199,7 +199,10 @@ for every counted item and for every item that changed the direction, and a hand
 the direction holds no range. The engine takes the hand-back only when the count matches its own.
 Hand-backs are sent only after the engine has marked one fresh segment, because an engine that does
 not mark them could match a count by chance. The summary carries ``blocks``, the flow's blocks as
-charged to its quota, and ``at_quota`` when that count has reached ``QUOTA_FLOW``.
+charged to its quota, ``at_quota`` when that count has reached ``QUOTA_FLOW``, and ``rrec_valid``
+with ``rrec_block`` while either direction of the flow buffers. The summary of the item that
+empties the flow's last buffer clears ``rrec_valid`` ahead of the retire that buffer kept, so a flow
+record that drains never points at a record.
 
 Counters
 --------
@@ -280,6 +283,8 @@ are not checked.
        mly_sbuf taking a request 40 % of the time
    * - ``random +lonefin=5``
      - one data item in twenty a FIN without payload, mostly at the end of a buffered range
+   * - ``random +cmds=10 +noretire=50``
+     - half of the flow ends without a retire of their own
    * - ``evict``
      - both directions of a flow buffer and the flow is evicted, then it buffers again and is
        evicted after one direction emptied (so its record has moved), and a flow without data is
@@ -291,7 +296,7 @@ are not checked.
      - a flow quota of 6: a range of three blocks, a segment that would need four more and is
        dropped, then the filler of the hole, which is delivered
 
-Commands are 2 % of the items in the other runs. All nineteen runs passed with assertions on
+Commands are 2 % of the items in the other runs. All twenty runs passed with assertions on
 (``make unit U=reasm``).
 
 Limitations

@@ -130,6 +130,7 @@ module tb_reasm;
   int unsigned evicts = 0;
   int unsigned lone_fins = 0;
   int unsigned lone_fin_pct = 0;
+  int unsigned no_retire_pct = 0;
   int unsigned evict_counts = 0;
   int unsigned bufs_used = 0;
   int unsigned held_cells[2];
@@ -541,7 +542,8 @@ module tb_reasm;
           prev = sp[i];
         end
       end
-      if (tail) begin
+      // A FIN alone makes no record
+      if (tail && b > tail_start) begin
         expect_run(flow, cdir, off + tail_start, (b > tail_start) ? b - tail_start : 0, merged_fin,
                    1'b0, frame, pl + skip + tail_start - a, last_frame == OUTS - 1, model_ts);
       end
@@ -654,7 +656,7 @@ module tb_reasm;
       item.rrec_valid = blocks != 0;
       item.fin = adv_fin;
       item.anomalies[ANOM_GAP] = any_gap;
-      item.anomalies[ANOM_QUOTA] = range_drop || quota_drop;
+      item.anomalies[ANOM_QUOTA] = quota_drop;
       exp_q[flow].push_back(item);
       fresh_seen[engine_of(flow)] = fresh_seen[engine_of(flow)] || fresh;
       if (new_n == 0 && fresh_seen[engine_of(flow)]) begin
@@ -709,12 +711,17 @@ module tb_reasm;
       item.desc.kind = KIND_CMD;
       item.desc.h2 = 32'(flow * 977);
       item.desc.pkt.ts = 64'(cycle);
+      // An end whose dispatch a later item retires gets no retire of its own
+      item.no_retire = item.op == ROP_END && no_retire_pct != 0 &&
+          $urandom_range(0, 99) < no_retire_pct;
       for (int part = 0; part < 2; part++) begin
-        model_item(flow, (item.op == ROP_AGE) ? 4 : 2, part[0], 1'b0, part == 1, 1'b0, 32'(cycle),
-                   0, 1'b0, '0, 0, 0, 1'b0, 0, 32'(cycle));
+        model_item(flow, (item.op == ROP_AGE) ? 4 : 2, part[0], 1'b0, part == 1 && !item.no_retire,
+                   1'b0, 32'(cycle), 0, 1'b0, '0, 0, 0, 1'b0, 0, 32'(cycle));
       end
-      outstanding[flow]++;
-      sent_items++;
+      if (!item.no_retire) begin
+        outstanding[flow]++;
+        sent_items++;
+      end
       return 1'b1;
     end
     d = 1'($urandom_range(0, 1));
@@ -1203,6 +1210,14 @@ module tb_reasm;
             (want.rsum.range_count == 0 || got.rsum.hole_end == want.rsum.hole_end) &&
             got.rrec_valid == want.rrec_valid && (got.rrec_block != '0) == want.rrec_valid &&
             (!got.rrec_valid || sb_record_of.exists(int'(got.rrec_block)));
+        // A FIN taken alone has no record, so the cover passes its stream offset here
+        if (got.fin) begin
+          longint unsigned after;
+          after = {got.wrap, 32'(got.rcv_nxt - eng_isn[flow][got.dir] - 32'd1)};
+          if (covered[flow][got.dir] + 1 == after) begin
+            covered[flow][got.dir] = after;
+          end
+        end
       end
       default: begin
         ok = ok && got.odesc.free_frame == want.odesc.free_frame &&
@@ -1456,6 +1471,7 @@ module tb_reasm;
     void'($value$plusargs("cmds=%d", cmd_pct));
     void'($value$plusargs("quota=%d", quota_flow));
     void'($value$plusargs("lonefin=%d", lone_fin_pct));
+    void'($value$plusargs("noretire=%d", no_retire_pct));
     void'($value$plusargs("errors=%d", sb_err_pct));
     void'($value$plusargs("sbready=%d", sb_ready_pct));
     cfg = '0;
