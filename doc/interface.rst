@@ -406,6 +406,22 @@ older than ``HOLE_TIMEOUT``, or when its blocks are evicted. The acknowledgment 
 counts, whatever it carries, except that of an RST, a SYN or a segment outside the window. A ninth range or a segment over quota is
 dropped (``CNT_RANGE_DROP``, ``CNT_QUOTA_DROP``) and its bytes end up inside a gap.
 
+The bytes of a segment that lie inside buffered ranges are compared with the buffered bytes before
+the overlap policy is applied. Bytes before ``rcv_nxt`` are trimmed first, so delivered bytes are
+never compared. A segment dropped for its quota or the window sends no event. When at least one
+compared byte differs, the segment sends exactly one conflict event (type 2) in its own direction,
+counts once in ``CNT_CONFLICT`` and raises anomaly bit 3. The event's ``offset`` is the stream
+offset of the first differing byte, and its ``len`` reaches the last differing byte, so it also
+spans equal bytes and holes in between. For example, with ranges ``[300, 400)`` and ``[500, 600)``
+buffered, a segment ``[350, 550)`` whose bytes all differ from the buffered ones sends one event
+with offset 350 and length 200, although bytes 400 to 499 fill a hole. Under first-wins the buffered
+bytes are kept. Under last-wins the segment's bytes replace them, and this holds for a segment that
+fills the lowest hole too. A segment is handled by the policy that was set when it entered the
+block. A segment that fills the lowest hole is merged with the ranges it reaches before they are
+released, so every data record it delivers, from its frame or from segment memory, carries
+``flags.conflict`` when its own bytes differed or when a range it reaches is marked. Gap records
+never carry the flag.
+
 Buffered data is kept in segment memory in slices of 256 stream bytes. When a direction first
 buffers data, its window base is the stream offset of ``rcv_nxt`` rounded down to a multiple of 256,
 and it moves up by whole slices once no buffered byte is left below it. The blocks a flow holds are
@@ -428,7 +444,8 @@ A failed segment-memory access never delivers wrong bytes:
      - those bytes are never delivered. Each record of their 256-byte slice leaves as a gap record
        of the same offset and length when it is released, and the block is freed then
    * - read of buffered bytes for the overlap compare
-     - no compare is made and no conflict event is sent, and the overlap policy applies as usual
+     - no compare is made for the whole segment, even where its other reads succeeded: no conflict
+       event, no count and no ``flags.conflict`` mark. The overlap policy applies as usual
    * - read of a block for an output record
      - a gap record of the same offset and length goes out instead
    * - load of a reassembly record or an index block
@@ -603,7 +620,8 @@ first.
      - reason, flow ID, anomaly flags, and per direction the segments that reached the flow and their
        TCP or UDP payload bytes
    * - 2 conflict
-     - flow ID, direction, offset and length of the bytes that differed
+     - flow ID, direction, and ``offset`` and ``len`` of the bytes from the first to the last that
+       differed (see Out-of-order segments)
    * - 3 anomaly
      - flow ID and the anomaly flags that were raised
    * - 4 query

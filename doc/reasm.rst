@@ -62,6 +62,8 @@ direction. The part that carries the retire always goes last.
      - block allocations of a segment and the second pass that follows them
    * - ``mly_reasm_copy``
      - copies of new bytes from the packet store into data blocks, and the retires they owe
+   * - ``mly_reasm_cmp``
+     - overlap compare, last-wins writes of a hole filler and conflict events
    * - ``mly_reasm_ret``
      - per-engine result queue, the return items of each result and the frees of released blocks
    * - ``mly_reasm_pkg``
@@ -146,6 +148,42 @@ into a slice failed, the pieces of that slice leave as gap records of the same o
 and the block is freed at once. mly_sbuf also answers mly_out's reads of such lines with an error,
 and mly_out then sends a gap of its own.
 
+Overlaps
+--------
+
+A data segment whose bytes overlap a buffered range leaves the pipeline after its first pass and
+waits in ``mly_reasm_cmp``, which changes nothing in the slot state or the buffer. The overlapping
+bytes are cut at slice ends like a copy, and each piece goes to mly_sbuf as an ``SB_COMPARE`` of the
+frame bytes against the block. Compares are answered in order, and the unit keeps the first and
+last differing byte over all pieces of the segment. Once every piece is answered, the segment goes
+through the pipeline again as if it had just arrived, and that pass finds its outcome by slot
+address. A segment that also needs blocks is compared first and then allocated, so it makes three
+passes.
+
+The pass that keeps the segment marks the merged range when bytes differed, sends the conflict event
+(``offset`` from the stream offset of ``rcv_nxt`` and the first differing byte) and raises
+``ANOM_CONFLICT`` in its summary. A segment dropped on that pass for its allocations sends nothing.
+When any piece answers ``SBS_ERR``, the segment counts as not compared. The mark travels with the
+range through merges, and every record of a marked range carries ``flags.conflict``, as do the frame
+records of a hole filler that reaches it.
+
+Under last-wins, a segment above ``rcv_nxt`` writes over the buffered bytes with its copy job, which
+then skips no range, so a segment that buffers nothing new gets a copy and an async retire as well.
+A hole filler delivers its buffered part from the blocks, so ``mly_reasm_cmp`` writes its
+overlapping pieces into them (``SB_WRITE_PS`` with tag 2) before the second pass, and only after
+every compare of the segment is answered, because mly_sbuf does not hold a write behind an earlier
+read of its lines. A failed write marks its slice like a failed copy, so those pieces leave as gaps.
+For example, with ``rcv_nxt = 100`` and a range ``[300, 500)``, a filler ``[100, 400)`` under
+last-wins compares 300 to 399, writes them into the block, and then leaves as bytes 100 to 299 from
+its frame and 300 to 499 from the block, where 300 to 399 are its own.
+
+While a segment waits, its flow is locked like one waiting for allocations, so that flow waits one
+memory round trip for the compare, and a hole filler under last-wins a second one for its writes.
+Other flows go on. At most eight segments (``CMP_DEPTH``) wait or have an outcome not yet used,
+and the conflict events waiting for mly_host count against the same eight places. A data segment of
+a direction that buffers takes one of them when it is accepted, so such segments wait at acceptance
+while all eight are in use, and segments of other directions never do.
+
 Hand-back
 ---------
 
@@ -175,6 +213,8 @@ Counters
      - an age check that abandoned a hole
    * - ``CNT_SEG_EVICT``
      - an eviction command that found buffered data in either direction
+   * - ``CNT_CONFLICT``
+     - a kept segment whose compared bytes differed
 
 Gap records are counted by mly_out as they leave.
 
@@ -198,6 +238,16 @@ slices only. Frames must be freed exactly once and only after their copies are a
 must be freed exactly once and never written after they went to mly_out, every item must be
 retired once, and the counters must match. Each run ends by acknowledging past every hole, so all
 buffers empty and every block must be back in the pool.
+
+Compares are answered 2 to 60 cycles late from the block bytes at that time, each after every write
+accepted before it, and fail when they cover a line whose write failed. A write or free of a block
+while a compare of it is open fails the run. The directed overlap tests send segments whose frames
+carry other bytes than the stream over a span that the test names. The model keeps every delivered
+byte that differs from the stream, predicts each conflict event by flow, and block records must
+hold those bytes. With ``+lastwins`` every segment carries the last-wins policy, and with
+``+cmpfail`` every compare fails. In the ``quota`` run the engine model offers nothing while an item
+is in the pipeline or parked for its compare, because the model counts buffers in the order items
+are sent and a parked segment lets later ones overtake it.
 
 .. list-table::
    :header-rows: 1
@@ -237,8 +287,22 @@ buffers empty and every block must be back in the pool.
    * - ``quota_fill``
      - a flow quota of 6: a range of three blocks, a segment that would need four more and is
        dropped, then the filler of the hole, which is delivered
+   * - ``random +lastwins``, ``random +lastwins +errors=3 +cmds=10``
+     - the random traffic under last-wins, where overlapping bytes are equal and written again
+   * - ``conflict_one``, with and without ``+lastwins``
+     - a range, a segment inside it whose bytes all differ, then the filler, whose records carry
+       the mark
+   * - ``conflict_span``, with and without ``+lastwins``, and with ``+cmpfail``
+     - on two flows at once, two ranges and a segment over both and the hole, whose bytes differ
+       over part of each overlap on one flow and over all of it on the other
+   * - ``conflict_lead``, with and without ``+lastwins``, and with both and ``+cmpfail``
+     - a filler that differs inside the range it reaches, and on another flow a segment that
+       overlaps the front of a range with other bytes, then a filler that only touches the marked
+       range
+   * - ``conflict_equal +lastwins``
+     - overlaps with equal bytes, one of them with changed bytes just beyond the overlap
 
-Commands are 2 % of the items in the other runs. All seventeen runs passed with assertions on
+Commands are 2 % of the items in the other runs. All twenty-eight runs passed with assertions on
 (``make unit U=reasm``).
 
 Limitations
@@ -250,8 +314,9 @@ Limitations
   to the quota, so nothing has to be written back at a drain and ``o_drain_done_lost`` is never set.
 * A direction that holds ranges keeps one retire and its opening frame until it empties, as a stand-in
   for the reassembly record. A flow with buffered data therefore never drains.
-* Overlaps are always first-wins. ``overlap_last_wins`` is not applied, overlapping bytes are not
-  compared, and no conflict event is sent.
+* A segment that overlaps buffered bytes holds up its flow for a memory round trip, and a hole
+  filler under last-wins for two. Past eight such segments in the unit, data segments of buffering
+  directions wait at acceptance.
 * Released bytes leave as one record per slice piece, where the reference model sends one record
   per contiguous run. A record cannot span blocks, and frame and block bytes cannot share a record.
 * A merged range keeps the timestamp of its lowest part, and its records carry it.

@@ -40,9 +40,12 @@ module mly_reasm
     output sb_req_t                    o_rq,
     input  logic                       i_rs_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Compare answers are not asked for
+    // Read data is not asked for
     input  sb_rsp_t                    i_rs,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                       o_evt_valid,
+    input  logic                       i_evt_ready,
+    output event_t                     o_evt,
     output cnt_inc_t                   o_cnt_inc
 );
 
@@ -50,7 +53,8 @@ module mly_reasm
   localparam int unsigned REQ_ABANDON = NUM_ENGINES;
   localparam int unsigned REQ_AGAIN = NUM_ENGINES + 1;
   localparam int unsigned REQ_COPIED = NUM_ENGINES + 2;
-  localparam int unsigned REQUESTERS = NUM_ENGINES + 3;
+  localparam int unsigned REQ_CMP = NUM_ENGINES + 3;
+  localparam int unsigned REQUESTERS = NUM_ENGINES + 4;
   localparam int unsigned REQ_W = $clog2(REQUESTERS);
   localparam int unsigned RES_CNT_W = $clog2(RES_DEPTH + 1);
   localparam int unsigned FLIGHT_W = $clog2(STAGES + 1);
@@ -60,7 +64,8 @@ module mly_reasm
   localparam int unsigned WCNT_BITS = $clog2(COPY_WRITES + 1);
   localparam int unsigned EMIT_W = 4;
   localparam int unsigned COUNT_W = $clog2(SLICES + 1);
-  localparam int unsigned SOURCES = NUM_ENGINES + 2;
+  localparam int unsigned CMP_DEPTH = 8;
+  localparam int unsigned SOURCES = NUM_ENGINES + 3;
   localparam int unsigned SRC_W = $clog2(SOURCES);
 
   // Pipeline registers. The later stages read only some fields of the item.
@@ -288,6 +293,31 @@ module mly_reasm
   copy_job_t copy_job;
   logic copy_release;
 
+  // Overlap compare
+  logic [$clog2(2*CMP_DEPTH+1)-1:0] cmp_jobs;
+  logic cmp_room;
+  logic [NUM_ENGINES-1:0] cmp_may;
+  logic [CMP_DEPTH-1:0] cmp_lock_valid;
+  logic [CMP_DEPTH-1:0][STATE_ADDR_W-1:0] cmp_lock_addr;
+  logic s3_data;
+  logic s3_compare;
+  logic s3_differ;
+  logic s4_cmp_r;
+  logic cmp_conflict;
+  logic cmp_rq_valid;
+  logic cmp_rq_ready;
+  sb_req_t cmp_rq;
+  // Buffer numbers are narrowed to the buffers built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BUF_IDX_W-1:0] cmp_lookup_buffer;
+  logic [BUF_IDX_W-1:0] cmp_wr_err_buffer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SLOT_BITS-1:0] cmp_lookup_slot;
+  logic cmp_wr_err;
+  logic [SLOT_BITS-1:0] cmp_wr_err_slot;
+  logic copy_rs_valid;
+  logic cmp_wr_rs_valid;
+
   // Segment-buffer requests: one source keeps the port until its request is taken
   logic [SOURCES-1:0] rq_want;
   logic [SOURCES-1:0] rq_grant;
@@ -318,8 +348,20 @@ module mly_reasm
     // Room for a job in each unit behind the pipeline, and in the engine's result queue
     assign credit_ok[engine] = 32'(res_count[engine]) + 32'(in_flight_r[engine]) < RES_DEPTH &&
         32'(alloc_jobs) + 32'(in_flight_all) < ALLOC_DEPTH &&
-        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH;
+        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH && (!cmp_may[engine] || cmp_room);
+    // Only a data segment of a direction that already buffers can overlap buffered bytes, so only
+    // those wait for room in the compare
+    always_comb begin
+      cmp_may[engine] = 1'b0;
+      for (int b = 0; b < BUFFERS; b++) begin
+        cmp_may[engine] = cmp_may[engine] ||
+            (buf_used_r[b] && buf_owner_r[b] == cand_addr[engine]);
+      end
+      cmp_may[engine] = cmp_may[engine] && cand[engine].kind == KIND_DATA;
+    end
   end
+
+  assign cmp_room = 32'(cmp_jobs) + 32'(in_flight_all) < CMP_DEPTH;
 
   always_comb begin
     cand[REQ_ABANDON] = '0;
@@ -337,6 +379,10 @@ module mly_reasm
         32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH;
     credit_ok[REQ_COPIED] = 32'(res_count[cand[REQ_COPIED].engine]) +
         32'(in_flight_r[cand[REQ_COPIED].engine]) < RES_DEPTH;
+    credit_ok[REQ_CMP] = 32'(res_count[cand[REQ_CMP].engine]) +
+        32'(in_flight_r[cand[REQ_CMP].engine]) < RES_DEPTH &&
+        32'(alloc_jobs) + 32'(in_flight_all) < ALLOC_DEPTH &&
+        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH;
   end
 
   for (genvar source = 0; source < REQUESTERS; source++) begin : g_request
@@ -370,6 +416,10 @@ module mly_reasm
         for (int j = 0; j <= ALLOC_DEPTH; j++) begin
           locked[source] = locked[source] || (alloc_lock_valid[j] &&
               alloc_lock_addr[j][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
+        end
+        for (int j = 0; j < CMP_DEPTH; j++) begin
+          locked[source] = locked[source] || (cmp_lock_valid[j] &&
+              cmp_lock_addr[j][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
         end
         for (int b = 0; b < BUFFERS; b++) begin
           locked[source] = locked[source] ||
@@ -603,7 +653,7 @@ module mly_reasm
   end
 
   mly_reasm_range u_range (
-      .i_kind       (s3_known_r ? item_r[3].kind : KIND_RETIRE_ONLY),
+      .i_kind       (s3_known_r && !s3_compare ? item_r[3].kind : KIND_RETIRE_ONLY),
       .i_ranges     (s3_ranges_r),
       .i_count      (s3_count_r),
       .i_start_rel  (s3_start_rel_r),
@@ -611,6 +661,7 @@ module mly_reasm
       .i_piece_start(s3_piece_start_r),
       .i_piece_stop (s3_piece_stop_r),
       .i_piece_fin  (s3_piece_fin_r),
+      .i_differ     (s3_differ),
       .i_piece_skip (s3_piece_skip_r),
       .i_ack_rel    (s3_ack_rel_r),
       .i_can_insert (can_insert),
@@ -664,7 +715,8 @@ module mly_reasm
   end
 
   always_ff @(posedge i_clk) begin
-    s4_known_r <= s3_known_r;
+    s4_known_r <= s3_known_r && !s3_compare;
+    s4_cmp_r <= s3_compare;
     s4_time_r <= s3_time_r;
     s4_rcv_r <= s3_rcv_r;
     s4_off_r <= s3_off_r;
@@ -777,6 +829,7 @@ module mly_reasm
           (s4_outs_r[k].valid && s4_outs_r[k].gap != '0);
     end
     result.anomalies[ANOM_QUOTA] = s4_range_drop_r || s4_quota_drop_r;
+    result.anomalies[ANOM_CONFLICT] = cmp_conflict;
     result.buffer = BUF_IDX_W'(s4_buf_r);
     result.uses_blocks = uses_blocks;
     result.src_ipv6 = buf_src_ipv6_r[s4_buf_r];
@@ -790,8 +843,9 @@ module mly_reasm
       result.retire = !item_r[4].opening;
       result.free_frame = 1'b1;
     end else begin
-      result.retire = item_r[4].retire && !s4_job_r && !(s4_commit_r && s4_new_bytes_r);
-      result.free_frame = item_r[4].counted && !s4_frame_used_r;
+      result.retire = item_r[4].retire && !s4_job_r && !s4_cmp_r &&
+          !(s4_commit_r && (s4_new_bytes_r || item_r[4].last_wins));
+      result.free_frame = item_r[4].counted && !s4_frame_used_r && !s4_cmp_r;
     end
     result.store_cell = item_r[4].store_cell;
     result_empty = !result.status_valid && !result.retire && !result.held_retire;
@@ -905,7 +959,7 @@ module mly_reasm
 
   // Copies of the new bytes of every merged segment. A buffer that empties before the copy of its
   // opening segment is answered leaves that copy to send the kept retire.
-  assign copy_job_push = valid_r[4] && s4_commit_r && s4_new_bytes_r;
+  assign copy_job_push = valid_r[4] && s4_commit_r && (s4_new_bytes_r || item_r[4].last_wins);
   assign copy_release = valid_r[4] && emptied && !buf_copied_r[s4_buf_r];
 
   always_comb begin
@@ -914,8 +968,10 @@ module mly_reasm
     copy_job.base = s4_off_r[15:0];
     copy_job.start = s4_piece_start_r;
     copy_job.stop = s4_piece_stop_r;
+    // A copy skips the buffered bytes unless it writes over them under last-wins. Parked for the
+    // compare, the same job names the ranges the segment overlaps.
     for (int i = 0; i < MAX_RANGES; i++) begin
-      copy_job.valid[i] = RANGE_W'(i) < s4_old_count_r;
+      copy_job.valid[i] = RANGE_W'(i) < s4_old_count_r && !(s4_commit_r && item_r[4].last_wins);
     end
     copy_job.start_rel = s4_start_rel_r;
     copy_job.stop_rel = s4_stop_rel_r;
@@ -946,7 +1002,7 @@ module mly_reasm
       .o_rq_valid     (copy_rq_valid),
       .i_rq_ready     (copy_rq_ready),
       .o_rq           (copy_rq),
-      .i_rs_valid     (i_rs_valid && i_rs.op == SB_WRITE_PS),
+      .i_rs_valid     (copy_rs_valid),
       .i_rs           (i_rs),
       .o_issue        (copy_issue),
       .o_issue_buffer (copy_issue_buffer),
@@ -960,9 +1016,61 @@ module mly_reasm
       .i_cand_take    (take && grant[REQ_COPIED])
   );
 
-  // Requests to mly_sbuf: frees first, then allocations, then copies
+  // Overlap compare of segments that reach buffered bytes, parked between their first pass and the
+  // pass that comes back with the outcome. Write answers are told apart by tag.
+  assign s3_data = valid_r[3] && s3_known_r && item_r[3].kind == KIND_DATA && !s3_window_drop_r;
+  assign copy_rs_valid = i_rs_valid && i_rs.op == SB_WRITE_PS && i_rs.tag[SB_TAG_W-1-:2] == TAG_COPY;
+  assign cmp_wr_rs_valid = i_rs_valid && i_rs.op == SB_WRITE_PS && !copy_rs_valid;
+
+  mly_reasm_cmp #(
+      .DEPTH(CMP_DEPTH)
+  ) u_cmp (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_s3_data       (s3_data),
+      .i_s3_addr       (addr_r[3]),
+      .i_s3_count      (s3_count_r),
+      .i_s3_start_rel  (s3_start_rel_r),
+      .i_s3_stop_rel   (s3_stop_rel_r),
+      .i_s3_piece_start(s3_piece_start_r),
+      .i_s3_piece_stop (s3_piece_stop_r),
+      .o_s3_compare    (s3_compare),
+      .o_s3_differ     (s3_differ),
+      .i_push          (valid_r[4] && s4_cmp_r),
+      .i_push_item     (item_r[4]),
+      .i_push_addr     (addr_r[4]),
+      .i_push_job      (copy_job),
+      .i_push_offset   (s4_off_r),
+      .i_finish        (valid_r[4] && item_r[4].kind == KIND_DATA && !s4_job_r && !s4_cmp_r),
+      .i_finish_kept   (!s4_quota_drop_r && !s4_range_drop_r),
+      .o_conflict      (cmp_conflict),
+      .o_jobs          (cmp_jobs),
+      .o_lock_valid    (cmp_lock_valid),
+      .o_lock_addr     (cmp_lock_addr),
+      .o_lookup_buffer (cmp_lookup_buffer),
+      .o_lookup_slot   (cmp_lookup_slot),
+      .i_lookup_block  (index_block_r[BUF_W'(cmp_lookup_buffer)][cmp_lookup_slot]),
+      .o_rq_valid      (cmp_rq_valid),
+      .i_rq_ready      (cmp_rq_ready),
+      .o_rq            (cmp_rq),
+      .i_cmp_valid     (i_rs_valid && i_rs.op == SB_COMPARE),
+      .i_wr_valid      (cmp_wr_rs_valid),
+      .i_rs            (i_rs),
+      .o_wr_err        (cmp_wr_err),
+      .o_wr_err_buffer (cmp_wr_err_buffer),
+      .o_wr_err_slot   (cmp_wr_err_slot),
+      .o_cand_valid    (cand_valid[REQ_CMP]),
+      .o_cand          (cand[REQ_CMP]),
+      .o_cand_addr     (cand_addr[REQ_CMP]),
+      .i_cand_take     (take && grant[REQ_CMP]),
+      .o_evt_valid     (o_evt_valid),
+      .i_evt_ready     (i_evt_ready),
+      .o_evt           (o_evt)
+  );
+
+  // Requests to mly_sbuf: frees first, then allocations, copies and compares
   always_comb begin
-    rq_want = {copy_rq_valid, alloc_rq_valid, ret_free_valid};
+    rq_want = {cmp_rq_valid, copy_rq_valid, alloc_rq_valid, ret_free_valid};
     rq_src = '0;
     if (rq_hold_r) begin
       rq_src = rq_hold_src_r;
@@ -978,8 +1086,10 @@ module mly_reasm
       o_rq = ret_free[rq_src];
     end else if (32'(rq_src) == NUM_ENGINES) begin
       o_rq = alloc_rq;
-    end else begin
+    end else if (32'(rq_src) == NUM_ENGINES + 1) begin
       o_rq = copy_rq;
+    end else begin
+      o_rq = cmp_rq;
     end
   end
 
@@ -992,6 +1102,7 @@ module mly_reasm
   assign ret_free_ready = rq_grant[NUM_ENGINES-1:0];
   assign alloc_rq_ready = rq_grant[NUM_ENGINES];
   assign copy_rq_ready = rq_grant[NUM_ENGINES+1];
+  assign cmp_rq_ready = rq_grant[NUM_ENGINES+2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1056,6 +1167,9 @@ module mly_reasm
       end
       if (copy_answer && copy_answer_err) begin
         index_bad_r[BUF_W'(copy_answer_buffer)][copy_answer_slot] <= 1'b1;
+      end
+      if (cmp_wr_err) begin
+        index_bad_r[BUF_W'(cmp_wr_err_buffer)][cmp_wr_err_slot] <= 1'b1;
       end
     end
   end
@@ -1190,6 +1304,7 @@ module mly_reasm
     cnt_nxt[CNT_OOO_DROP] = valid_r[4] && (s4_range_drop_r || s4_quota_drop_r);
     cnt_nxt[CNT_HOLE_EXPIRED] = valid_r[4] && item_r[4].kind == KIND_AGE && s4_released_r != '0;
     cnt_nxt[CNT_SEG_EVICT] = evict_count;
+    cnt_nxt[CNT_CONFLICT] = cmp_conflict;
   end
 
   always_ff @(posedge i_clk) begin

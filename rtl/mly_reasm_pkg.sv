@@ -69,6 +69,8 @@ package mly_reasm_pkg;
     logic granted;
     // Copy answered: the segment whose retire it carries opened its buffer
     logic opening;
+    // Overlap policy of the segment, as the engine sampled it
+    logic last_wins;
     rpos_t pos;
   } ritem_t;
 
@@ -85,6 +87,7 @@ package mly_reasm_pkg;
     logic [31:0] start;
     logic [31:0] stop;
     logic fin;
+    logic conflict;
     logic [TS_W-1:0] ts;
   } hrange_t;
 
@@ -97,6 +100,7 @@ package mly_reasm_pkg;
     logic [OFFSET_W-1:0] offset;
     logic [REL_W-1:0] len;
     logic fin;
+    logic conflict;
     logic segment;
     logic free_last;
     logic [PS_CELL_W-1:0] store_cell;
@@ -218,6 +222,7 @@ package mly_reasm_pkg;
     item.pass2 = 1'b0;
     item.granted = 1'b0;
     item.opening = 1'b0;
+    item.last_wins = seg.overlap_last_wins;
     item.retire = !first;
     item.fresh = seg.op == ROP_SEGMENT && seg.fresh && data && !first;
     item.counted = seg.op == ROP_SEGMENT && !first;

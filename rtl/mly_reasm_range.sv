@@ -2,7 +2,8 @@
 // bytes start at rcv_nxt is delivered at once together with every range it reaches: the frame fills
 // the holes and the buffered bytes come from their blocks. A data item above rcv_nxt is merged with
 // the ranges it overlaps or touches. An acknowledgment abandons every hole that starts before it,
-// and an abandon item abandons them all.
+// and an abandon item abandons them all. A range that took in a conflicting overlap stays marked,
+// and every record released from it carries the mark.
 module mly_reasm_range
   import mly_pkg::*;
   import mly_reasm_pkg::*;
@@ -15,6 +16,7 @@ module mly_reasm_range
     input  logic       [     REL_W-1:0]            i_piece_start,
     input  logic       [     REL_W-1:0]            i_piece_stop,
     input  logic                                   i_piece_fin,
+    input  logic                                   i_differ,
     input  logic       [    FLEN_W-1:0]            i_piece_skip,
     input  logic       [     REL_W-1:0]            i_ack_rel,
     input  logic                                   i_can_insert,
@@ -51,6 +53,7 @@ module mly_reasm_range
   logic last_fin;
   logic [REL_W-1:0] last_stop;
   logic merged_fin;
+  logic merged_conflict;
   logic [MAX_RANGES-1:0] fin_taken;
   logic [MAX_RANGES-1:0][REL_W-1:0] end_rel;
   logic [MAX_RANGES-1:0] adjacent;
@@ -109,6 +112,15 @@ module mly_reasm_range
   // win over it, so no range is ever left behind rcv_nxt.
   assign merged_fin = (i_piece_fin && i_piece_stop == merged_hi) ||
       (touch_count != '0 && last_fin && last_stop == merged_hi);
+
+  // The union is marked when the piece differed from bytes it overlaps or when a range it reaches
+  // was marked before
+  always_comb begin
+    merged_conflict = i_differ;
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      merged_conflict = merged_conflict || (touch[i] && i_ranges[i].conflict);
+    end
+  end
 
   assign o_new_bytes = above && covering == '0;
   assign o_insert = above && !i_window_drop && i_can_insert &&
@@ -190,6 +202,7 @@ module mly_reasm_range
       o_outs[2*i].store_cell = i_store_cell;
       o_outs[2*i].byte_offset = i_byte_offset + i_piece_skip + FLEN_W'(prev - i_piece_start);
       o_outs[2*i].ts = i_ts;
+      o_outs[2*i].conflict = merged_conflict;
       o_outs[2*i].valid = lead && touch[i] && i_start_rel[i] > prev;
 
       o_outs[2*i+1].valid = releasing[i];
@@ -198,6 +211,7 @@ module mly_reasm_range
       o_outs[2*i+1].offset = i_rcv_offset + OFFSET_W'(i_start_rel[i]);
       o_outs[2*i+1].len = i_stop_rel[i] - i_start_rel[i];
       o_outs[2*i+1].fin = lead ? 1'b0 : fin_taken[i];
+      o_outs[2*i+1].conflict = lead ? merged_conflict : i_ranges[i].conflict;
       o_outs[2*i+1].free_last = free_last[i];
       o_outs[2*i+1].ts = i_ranges[i].ts;
       if (lead ? touch[i] : valid[i]) begin
@@ -215,6 +229,7 @@ module mly_reasm_range
     o_outs[OUTS-1].offset = i_rcv_offset + OFFSET_W'(tail_start);
     o_outs[OUTS-1].len = (i_piece_stop > tail_start) ? i_piece_stop - tail_start : '0;
     o_outs[OUTS-1].fin = lead && merged_fin;
+    o_outs[OUTS-1].conflict = merged_conflict;
     o_outs[OUTS-1].store_cell = i_store_cell;
     o_outs[OUTS-1].byte_offset = i_byte_offset + i_piece_skip + FLEN_W'(tail_start - i_piece_start);
     o_outs[OUTS-1].ts = i_ts;
@@ -250,6 +265,7 @@ module mly_reasm_range
     merged.start = i_rcv_nxt + 32'(merged_lo);
     merged.stop = i_rcv_nxt + 32'(merged_hi);
     merged.fin = merged_fin;
+    merged.conflict = merged_conflict;
     merged.ts = i_ts;
     for (int i = 0; i < MAX_RANGES; i++) begin
       if (touch[i] && RANGE_W'(i) == below_count) begin

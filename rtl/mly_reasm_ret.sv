@@ -150,6 +150,7 @@ module mly_reasm_ret
       o_rret.odesc.hdr.len = 32'(piece_len);
       o_rret.odesc.hdr.ts = i_lookup_bad ? head.ts : out.ts;
       o_rret.odesc.hdr.flags.fin = piece_last && out.fin;
+      o_rret.odesc.hdr.flags.conflict = out.conflict;
       if (!i_lookup_bad) begin
         o_rret.odesc.src = OSRC_SEGMENT;
         o_rret.odesc.block = i_lookup_block;
@@ -163,6 +164,7 @@ module mly_reasm_ret
       o_rret.odesc.hdr.len = 32'(out.len);
       o_rret.odesc.hdr.ts = out.ts;
       o_rret.odesc.hdr.flags.fin = out.fin;
+      o_rret.odesc.hdr.flags.conflict = out.conflict;
       if (out.len != '0) begin
         o_rret.odesc.src = OSRC_STORE;
         o_rret.odesc.store_cell = out.store_cell;

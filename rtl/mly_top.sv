@@ -160,9 +160,10 @@ module mly_top
   localparam int unsigned PS_READERS = 2;
   localparam int unsigned PS_RD_OUT = 0;
   localparam int unsigned PS_RD_SBUF = 1;
-  localparam int unsigned NUM_EVT = NUM_ENGINES + 2;
+  localparam int unsigned NUM_EVT = NUM_ENGINES + 3;
   localparam int unsigned EVT_OUT = NUM_ENGINES;
   localparam int unsigned EVT_TAB = NUM_ENGINES + 1;
+  localparam int unsigned EVT_REASM = NUM_ENGINES + 2;
   localparam logic [2:0] AXI_SIZE_64 = 3'd6;
   localparam logic [1:0] AXI_BURST_INCR = 2'd1;
 
@@ -744,6 +745,9 @@ module mly_top
       .o_rq              (sb_rq),
       .i_rs_valid        (sb_rs_valid),
       .i_rs              (sb_rs),
+      .o_evt_valid       (evt_valid[EVT_REASM]),
+      .i_evt_ready       (evt_ready[EVT_REASM]),
+      .o_evt             (evt[EVT_REASM]),
       .o_cnt_inc         (cnt_inc[CNT_SRC_REASM])
   );
 

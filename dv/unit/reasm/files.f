@@ -6,5 +6,6 @@ rtl/mly_reasm_pkg.sv
 rtl/mly_reasm_range.sv
 rtl/mly_reasm_alloc.sv
 rtl/mly_reasm_copy.sv
+rtl/mly_reasm_cmp.sv
 rtl/mly_reasm_ret.sv
 rtl/mly_reasm.sv

@@ -44,6 +44,9 @@ module tb_reasm;
   sb_req_t sb_rq;
   logic sb_rs_valid;
   sb_rsp_t sb_rs;
+  logic evt_valid;
+  logic evt_ready;
+  event_t evt;
 
   cfg_t cfg;
   logic [11:0] hold_cells_in;
@@ -75,6 +78,9 @@ module tb_reasm;
       .o_rq              (sb_rq),
       .i_rs_valid        (sb_rs_valid),
       .i_rs              (sb_rs),
+      .o_evt_valid       (evt_valid),
+      .i_evt_ready       (evt_ready),
+      .o_evt             (evt),
       .o_cnt_inc         (cnt_inc)
   );
 
@@ -88,6 +94,9 @@ module tb_reasm;
   int unsigned cmd_pct = 2;
   int unsigned errors = 0;
   bit verbose = 0;
+  bit last_wins = 0;
+  bit cmp_fail = 0;
+  int want_conflicts = -1;
 
   // Scripted segments of the directed tests: flow, direction, position from rcv_nxt and length
   typedef struct {
@@ -100,6 +109,20 @@ module tb_reasm;
   directed_t directed_q[$];
   bit directed_now = 0;
   directed_t directed_item;
+
+  // Bytes of a directed segment that differ from the stream, from its start: [lo, hi)
+  typedef struct {
+    int unsigned lo;
+    int unsigned hi;
+  } tamper_t;
+
+  tamper_t tamper_q[$];
+
+  function automatic void push_directed(int unsigned flow, int rel, int unsigned len,
+                                        int unsigned lo, int unsigned hi);
+    directed_q.push_back('{flow: flow, d: 1'b0, rel: rel, len: len});
+    tamper_q.push_back('{lo: lo, hi: hi});
+  endfunction
 
   // Engine view of each flow direction, as the flow record holds it
   logic [31:0] eng_isn[FLOWS][2];
@@ -114,6 +137,7 @@ module tb_reasm;
     logic [31:0] start;
     logic [31:0] stop;
     bit fin;
+    bit conflict;
   } mrange_t;
 
   logic [31:0] mod_rcv[FLOWS][2];
@@ -143,12 +167,20 @@ module tb_reasm;
   int unsigned frame_pl[FRAMES];
   longint unsigned frame_off[FRAMES];
   int unsigned frame_gen[FRAMES];
+  // Stream offsets [lo, hi) whose bytes the frame carries changed
+  longint unsigned frame_tlo[FRAMES];
+  longint unsigned frame_thi[FRAMES];
   // Frames whose retire comes once their copy into segment memory is answered
   bit async_retire[FRAMES];
   int unsigned next_frame = 0;
 
   // Expected return items per flow, and items each flow has outstanding
   rret_t exp_q[FLOWS][$];
+  event_body_t exp_evt[FLOWS][$];
+  int unsigned conflicts = 0;
+  int unsigned conflict_counts = 0;
+  int unsigned compares = 0;
+  int unsigned events_seen = 0;
   int unsigned outstanding[FLOWS];
   int unsigned sent_items = 0;
   int unsigned returned = 0;
@@ -249,6 +281,36 @@ module tb_reasm;
     return x[43:36];
   endfunction
 
+  // Delivered bytes that differ from the stream, put there by segments that carried other bytes
+  byte unsigned content_diff[string];
+
+  function automatic string byte_key(int unsigned flow, bit d, longint unsigned offset);
+    return $sformatf("%0d.%0d.%0d.%0d", flow, gen[flow], d, offset);
+  endfunction
+
+  function automatic byte unsigned content_byte(int unsigned flow, bit d, longint unsigned offset);
+    string key;
+    key = byte_key(flow, d, offset);
+    return content_diff.exists(key) ? content_diff[key] : stream_byte(flow, gen[flow], d, offset);
+  endfunction
+
+  function automatic void set_content(int unsigned flow, bit d, longint unsigned offset,
+                                      byte unsigned value);
+    string key;
+    key = byte_key(flow, d, offset);
+    if (value == stream_byte(flow, gen[flow], d, offset)) begin
+      content_diff.delete(key);
+    end else begin
+      content_diff[key] = value;
+    end
+  endfunction
+
+  function automatic byte unsigned frame_byte(int unsigned frame, longint unsigned offset);
+    byte unsigned value;
+    value = stream_byte(frame_flow[frame], frame_gen[frame], frame_dir[frame], offset);
+    return (offset >= frame_tlo[frame] && offset < frame_thi[frame]) ? value ^ 8'h5a : value;
+  endfunction
+
   // A gap, then a run of bytes: from the frame, or from segment memory cut at slice ends
   function automatic void expect_gap(int unsigned flow, bit dir, longint unsigned offset,
                                      int unsigned gap);
@@ -262,13 +324,14 @@ module tb_reasm;
 
   function automatic void expect_run(int unsigned flow, bit dir, longint unsigned offset,
                                      int unsigned len, bit fin, bit segment, int unsigned frame,
-                                     int unsigned byte_offset, bit frees);
+                                     int unsigned byte_offset, bit frees, bit conflict);
     rret_t item;
     item = exp_item(RRET_OUTPUT, flow, dir);
     item.odesc.hdr.rtype = REC_DATA;
     item.odesc.hdr.offset = offset;
     item.odesc.hdr.len = len;
     item.odesc.hdr.flags.fin = fin;
+    item.odesc.hdr.flags.conflict = conflict;
     if (segment) begin
       item.odesc.src = OSRC_SEGMENT;
     end else if (len != 0) begin
@@ -358,6 +421,12 @@ module tb_reasm;
     int signed ack_rel;
     rret_t item;
     int unsigned new_n;
+    bit compared;
+    bit differ;
+    bit event_now;
+    bit union_conflict;
+    int unsigned diff_first;
+    int unsigned diff_last;
 
     known = kind == 0 || mod_known[flow][cdir];
     if (fresh) begin
@@ -410,6 +479,12 @@ module tb_reasm;
     hi = 0;
     advance = 0;
     adv_fin = 1'b0;
+    compared = 1'b0;
+    differ = 1'b0;
+    event_now = 1'b0;
+    union_conflict = 1'b0;
+    diff_first = 0;
+    diff_last = 0;
 
     if (kind == 0) begin
       s = rel32(seq, r);
@@ -470,6 +545,58 @@ module tb_reasm;
           refusals += refused;
         end
       end
+
+      // Bytes that overlap buffered ranges are compared once, whatever becomes of the segment. A
+      // segment that is kept sends the event, and its bytes go in by the policy. With every
+      // compare read failing nothing is found.
+      for (int i = 0; i < n; i++) begin
+        compared = compared || (st[i] < b && sp[i] > a);
+      end
+      compared = compared && !window_drop;
+      if (compared) begin
+        compares++;
+        for (int x = a; x < b; x++) begin
+          bit held;
+          held = 1'b0;
+          for (int i = 0; i < n; i++) begin
+            held = held || (st[i] <= x && x < sp[i]);
+          end
+          if (held && content_byte(flow, cdir, off + x) != frame_byte(frame, off + x)) begin
+            if (!differ) diff_first = x;
+            diff_last = x;
+            differ = 1'b1;
+          end
+        end
+        differ = differ && !cmp_fail;
+      end
+      event_now = differ && (lead || commit);
+      union_conflict = event_now;
+      for (int i = 0; i < n; i++) begin
+        union_conflict = union_conflict || (touch[i] && mod_ranges[flow][cdir][i].conflict);
+      end
+      if (lead || commit) begin
+        for (int x = a; x < b; x++) begin
+          bit held;
+          held = 1'b0;
+          for (int i = 0; i < n; i++) begin
+            held = held || (st[i] <= x && x < sp[i]);
+          end
+          if (!held || last_wins) begin
+            set_content(flow, cdir, off + x, frame_byte(frame, off + x));
+          end
+        end
+      end
+      if (event_now) begin
+        event_body_t body;
+        body = '0;
+        body.etype = EVT_CONFLICT;
+        body.dir = cdir;
+        body.flow_id = id_of(flow);
+        body.offset = off + 64'(diff_first);
+        body.len = diff_last - diff_first + 1;
+        exp_evt[flow].push_back(body);
+        conflicts++;
+      end
     end else if (kind == 4) begin
       // Age check: the lowest hole goes when it has waited past the timeout
       logic [31:0] wait_time;
@@ -509,17 +636,17 @@ module tb_reasm;
         if (touch[i]) begin
           if (st[i] > prev) begin
             expect_run(flow, cdir, off + prev, st[i] - prev, 1'b0, 1'b0, frame, pl + skip + prev - a,
-                       last_frame == 2 * i);
+                       last_frame == 2 * i, union_conflict);
           end
           expect_run(flow, cdir, off + st[i], sp[i] - st[i], !tail && i + 1 == int'(tc) &&
-                     merged_fin, 1'b1, 0, 0, 1'b0);
+                     merged_fin, 1'b1, 0, 0, 1'b0, union_conflict);
           rel[i] = 1'b1;
           prev = sp[i];
         end
       end
       if (tail) begin
         expect_run(flow, cdir, off + tail_start, (b > tail_start) ? b - tail_start : 0, merged_fin,
-                   1'b0, frame, pl + skip + tail_start - a, last_frame == OUTS - 1);
+                   1'b0, frame, pl + skip + tail_start - a, last_frame == OUTS - 1, union_conflict);
       end
       advance = hi + merged_fin;
       adv_fin = merged_fin;
@@ -544,7 +671,8 @@ module tb_reasm;
             expect_gap(flow, cdir, off + st[i], st[i] - prev);
             any_gap = 1'b1;
           end
-          expect_run(flow, cdir, off + st[i], sp[i] - st[i], fin_t[i], 1'b1, 0, 0, 1'b0);
+          expect_run(flow, cdir, off + st[i], sp[i] - st[i], fin_t[i], 1'b1, 0, 0, 1'b0,
+                     mod_ranges[flow][cdir][i].conflict);
           advance = en[i];
           adv_fin = fin_t[i];
         end
@@ -567,6 +695,7 @@ module tb_reasm;
       merged.start = r + lo;
       merged.stop = r + hi;
       merged.fin = merged_fin;
+      merged.conflict = union_conflict;
       at = 0;
       for (int i = 0; i < n; i++) begin
         at += (sp[i] < a);
@@ -627,6 +756,7 @@ module tb_reasm;
       item.fin = adv_fin;
       item.anomalies[ANOM_GAP] = any_gap;
       item.anomalies[ANOM_QUOTA] = range_drop || quota_drop;
+      item.anomalies[ANOM_CONFLICT] = event_now;
       exp_q[flow].push_back(item);
       fresh_seen[engine_of(flow)] = fresh_seen[engine_of(flow)] || fresh;
       if (new_n == 0 && fresh_seen[engine_of(flow)]) begin
@@ -635,7 +765,7 @@ module tb_reasm;
       end
     end
     // A segment copied into blocks retires when its copy is answered, at an order of its own
-    if (retire && commit && new_bytes) begin
+    if (retire && commit && (new_bytes || last_wins)) begin
       async_retire[frame] = 1'b1;
     end else if (retire) begin
       item = exp_item(RRET_RETIRE, flow, cdir);
@@ -767,12 +897,21 @@ module tb_reasm;
     frame_pl[frame] = pl;
     frame_off[frame] = mod_off[flow][d] + longint'(rel32(seq, mod_rcv[flow][d]));
     frame_gen[frame] = gen[flow];
+    frame_tlo[frame] = 0;
+    frame_thi[frame] = 0;
+    if (directed_now && tamper_q.size() != 0) begin
+      tamper_t tamper;
+      tamper = tamper_q.pop_front();
+      frame_tlo[frame] = frame_off[frame] + 64'(tamper.lo);
+      frame_thi[frame] = frame_off[frame] + 64'(tamper.hi);
+    end
 
     item.op = ROP_SEGMENT;
     item.ecell = cell_of(flow);
     item.flow_id = id_of(flow);
     item.dir = d;
     item.rdir = d;
+    item.overlap_last_wins = last_wins;
     item.fresh = no_fresh ? 1'b0 : fresh;
     item.desc.kind = KIND_PKT;
     item.desc.h2 = 32'(flow * 977);
@@ -812,6 +951,14 @@ module tb_reasm;
   int unsigned to_send;
   bit reset_now;
 
+  // The model counts buffers and held cells in the order segments are sent, but a segment parked
+  // for its overlap compare lets later ones overtake it, so the run that exhausts them offers
+  // nothing while an item is in the pipeline or parked
+  logic quota_wait;
+
+  assign quota_wait = test == "quota" &&
+      ((rseg_valid & rseg_ready) != '0 || u_dut.valid_r != '0 || u_dut.cmp_jobs != '0);
+
   always @(posedge clk) begin
     if (reset_now) begin
       rseg_valid <= '0;
@@ -841,7 +988,7 @@ module tb_reasm;
             rseg_valid[engine] <= 1'b1;
           end
           directed_now = 1'b0;
-        end else if (to_send != 0 && !paused && $urandom_range(0, 99) < 80) begin
+        end else if (to_send != 0 && !paused && !quota_wait && $urandom_range(0, 99) < 80) begin
           rseg_t item;
           int unsigned flow;
           flow = engine + NUM_ENGINES * $urandom_range(0, active_flows / NUM_ENGINES - 1);
@@ -868,6 +1015,7 @@ module tb_reasm;
     int unsigned offset;
     int unsigned len;
     int unsigned byte_offset;
+    int unsigned writes_before;
   } sb_answer_t;
 
   localparam int unsigned SB_BLOCKS = 4096;
@@ -879,8 +1027,16 @@ module tb_reasm;
   byte unsigned sb_mem[longint unsigned];
   sb_answer_t sb_alloc_q[$];
   sb_answer_t sb_write_q[$];
+  sb_answer_t sb_cmp_q[$];
   longint unsigned sb_alloc_due = 0;
   longint unsigned sb_write_due = 0;
+  // Compares not answered yet, by block: the unit must not write or free such a block
+  int unsigned sb_cmp_open[int unsigned];
+  int unsigned sb_compares = 0;
+  int unsigned sb_cmp_errors = 0;
+  int unsigned sb_writes_done = 0;
+  // Lines of a block whose write failed, read back with an error until the block is freed
+  bit [3:0] sb_bad_lines[int unsigned];
   int unsigned sb_ready_pct = 80;
   int unsigned sb_err_pct = 0;
   int unsigned sb_errors = 0;
@@ -906,6 +1062,10 @@ module tb_reasm;
     sb_read_last.delete();
     sb_alloc_q.delete();
     sb_write_q.delete();
+    sb_cmp_q.delete();
+    sb_cmp_open.delete();
+    sb_bad_lines.delete();
+    sb_writes_done = sb_writes;
     sb_alloc_due = 0;
     sb_write_due = 0;
   endfunction
@@ -917,6 +1077,7 @@ module tb_reasm;
       return;
     end
     sb_taken.delete(block);
+    sb_bad_lines.delete(block);
     sb_handed.delete(block);
     sb_read_last.delete(block);
     sb_pool.push_back(block);
@@ -947,6 +1108,10 @@ module tb_reasm;
         sb_alloc_q.push_back(answer);
       end
       SB_FREE: begin
+        if (sb_cmp_open.exists(rq.block)) begin
+          $error("tb_reasm: free of block %0d while a compare reads it", rq.block);
+          errors++;
+        end
         if (!sb_taken.exists(rq.block) || sb_handed.exists(rq.block)) begin
           $error("tb_reasm: free of block %0d, which is not held", rq.block);
           errors++;
@@ -962,6 +1127,10 @@ module tb_reasm;
         if (!sb_taken.exists(rq.block) || sb_handed.exists(rq.block) ||
             sb_read_last.exists(rq.block)) begin
           $error("tb_reasm: copy into block %0d, which is not held", rq.block);
+          errors++;
+        end
+        if (sb_cmp_open.exists(rq.block)) begin
+          $error("tb_reasm: write of block %0d while a compare reads it", rq.block);
           errors++;
         end
         if (rq.len == 0 || int'(rq.offset) + int'(rq.len) > 256) begin
@@ -985,6 +1154,32 @@ module tb_reasm;
         sb_write_q.push_back(answer);
         sb_writes++;
       end
+      SB_COMPARE: begin
+        // A compare reads after every write accepted before it, as mly_sbuf orders them
+        if (!sb_taken.exists(rq.block) || sb_handed.exists(rq.block) ||
+            sb_read_last.exists(rq.block) || !frame_busy[rq.store_cell] || rq.len == 0 ||
+            int'(rq.offset) + int'(rq.len) > 256) begin
+          $error("tb_reasm: compare of block %0d at %0d+%0d from frame %0d is not a held piece",
+                 rq.block, rq.offset, rq.len, rq.store_cell);
+          errors++;
+        end
+        answer.block = rq.block;
+        answer.frame = rq.store_cell;
+        answer.offset = rq.offset;
+        answer.len = rq.len;
+        answer.byte_offset = rq.byte_offset;
+        answer.writes_before = sb_writes;
+        answer.due = cycle + $urandom_range(2, 60);
+        if (sb_write_q.size() != 0 && sb_write_q[$].due >= answer.due) begin
+          answer.due = sb_write_q[$].due + 1;
+        end
+        if (sb_cmp_q.size() != 0 && sb_cmp_q[$].due >= answer.due) begin
+          answer.due = sb_cmp_q[$].due + 1;
+        end
+        sb_cmp_open[rq.block] = sb_cmp_open.exists(rq.block) ? sb_cmp_open[rq.block] + 1 : 1;
+        sb_cmp_q.push_back(answer);
+        sb_compares++;
+      end
       default: begin
         $error("tb_reasm: unexpected segment-buffer request %s", rq.op.name());
         errors++;
@@ -1000,6 +1195,7 @@ module tb_reasm;
     rsp = answer.rsp;
     frame = answer.frame;
     offset = frame_off[frame] + 64'(answer.byte_offset) - 64'(frame_pl[frame]);
+    sb_writes_done++;
     if (!frame_busy[frame]) begin
       $error("tb_reasm: frame %0d freed before its copy was answered", frame);
       errors++;
@@ -1007,15 +1203,58 @@ module tb_reasm;
     if ($urandom_range(0, 99) < sb_err_pct) begin
       rsp.status = SBS_ERR;
       sb_errors++;
+      if (!sb_bad_lines.exists(answer.block)) sb_bad_lines[answer.block] = '0;
       for (int i = 0; i < int'(answer.len); i++) begin
+        sb_bad_lines[answer.block][(answer.offset+i)/64] = 1'b1;
         bad_slice[slice_key(frame_flow[frame], frame_dir[frame], offset + 64'(i))] = 1'b1;
       end
     end else begin
       rsp.status = SBS_OK;
       for (int i = 0; i < int'(answer.len); i++) begin
-        sb_mem[64'(answer.block) * 256 + 64'(answer.offset + i)] = stream_byte(
-            frame_flow[frame], frame_gen[frame], frame_dir[frame], offset + 64'(i)
+        sb_mem[64'(answer.block) * 256 + 64'(answer.offset + i)] = frame_byte(
+            frame, offset + 64'(i)
         );
+      end
+    end
+    return rsp;
+  endfunction
+
+  // A compare answers with the first and last differing byte of its piece
+  function automatic sb_rsp_t sb_cmp_answer(sb_answer_t answer);
+    sb_rsp_t rsp;
+    int unsigned frame;
+    longint unsigned offset;
+    rsp = answer.rsp;
+    frame = answer.frame;
+    offset = frame_off[frame] + 64'(answer.byte_offset) - 64'(frame_pl[frame]);
+    if (sb_cmp_open[answer.block] == 1) begin
+      sb_cmp_open.delete(answer.block);
+    end else begin
+      sb_cmp_open[answer.block]--;
+    end
+    if (!frame_busy[frame]) begin
+      $error("tb_reasm: frame %0d freed before its compare was answered", frame);
+      errors++;
+    end
+    rsp.status = SBS_OK;
+    rsp.block = BLOCK_W'(answer.block);
+    for (int i = 0; i < int'(answer.len); i++) begin
+      if (sb_bad_lines.exists(answer.block) && sb_bad_lines[answer.block][(answer.offset+i)/64]) begin
+        rsp.status = SBS_ERR;
+      end
+    end
+    if (cmp_fail || rsp.status == SBS_ERR) begin
+      rsp.status = SBS_ERR;
+      sb_cmp_errors++;
+      return rsp;
+    end
+    for (int i = 0; i < int'(answer.len); i++) begin
+      longint unsigned place;
+      place = 64'(answer.block) * 256 + 64'(answer.offset + i);
+      if (!sb_mem.exists(place) || sb_mem[place] != frame_byte(frame, offset + 64'(i))) begin
+        if (!rsp.differ) rsp.diff_first = BOFF_W'(i);
+        rsp.diff_last = BOFF_W'(i);
+        rsp.differ = 1'b1;
       end
     end
     return rsp;
@@ -1029,12 +1268,18 @@ module tb_reasm;
     end else begin
       bit alloc_due;
       bit write_due;
+      bit cmp_due;
       if (sb_rq_valid && sb_rq_ready) begin
         sb_request(sb_rq);
       end
       alloc_due = sb_alloc_q.size() != 0 && sb_alloc_q[0].due <= cycle;
       write_due = sb_write_q.size() != 0 && sb_write_q[0].due <= cycle;
-      if (alloc_due && (!write_due || $urandom_range(0, 1))) begin
+      cmp_due = sb_cmp_q.size() != 0 && sb_cmp_q[0].due <= cycle &&
+          sb_writes_done >= sb_cmp_q[0].writes_before;
+      if (cmp_due && ((!alloc_due && !write_due) || $urandom_range(0, 2) == 0)) begin
+        sb_rs <= sb_cmp_answer(sb_cmp_q.pop_front());
+        sb_rs_valid <= 1'b1;
+      end else if (alloc_due && (!write_due || $urandom_range(0, 1))) begin
         sb_rs <= sb_alloc_q.pop_front().rsp;
         sb_rs_valid <= 1'b1;
       end else if (write_due) begin
@@ -1080,7 +1325,8 @@ module tb_reasm;
           piece = 256 - int'(want.odesc.hdr.offset % 256);
           if (piece > want.odesc.hdr.len) piece = want.odesc.hdr.len;
           ok = ok && got.odesc.hdr.len == piece &&
-              got.odesc.hdr.flags.fin == (want.odesc.hdr.flags.fin && piece == want.odesc.hdr.len);
+              got.odesc.hdr.flags.fin == (want.odesc.hdr.flags.fin && piece == want.odesc.hdr.len) &&
+              got.odesc.hdr.flags.conflict == want.odesc.hdr.flags.conflict;
           if (got.odesc.hdr.rtype == REC_GAP) begin
             ok = ok && got.odesc.src == OSRC_NONE &&
                 bad_slice.exists(slice_key(flow, want.dir, want.odesc.hdr.offset));
@@ -1097,6 +1343,7 @@ module tb_reasm;
           ok = ok && got.odesc.hdr.rtype == want.odesc.hdr.rtype &&
               got.odesc.hdr.len == want.odesc.hdr.len &&
               got.odesc.hdr.flags.fin == want.odesc.hdr.flags.fin &&
+              got.odesc.hdr.flags.conflict == want.odesc.hdr.flags.conflict &&
               got.odesc.src == want.odesc.src && got.odesc.free_frame == want.odesc.free_frame;
           if (want.odesc.src == OSRC_STORE) begin
             ok = ok && got.odesc.store_cell == want.odesc.store_cell &&
@@ -1169,7 +1416,7 @@ module tb_reasm;
           longint unsigned place;
           byte unsigned want_byte;
           place = 64'(od.block) * 256 + 64'(od.byte_offset) + 64'(i);
-          want_byte = stream_byte(flow, gen[flow], d, od.hdr.offset + 64'(i));
+          want_byte = content_byte(flow, d, od.hdr.offset + 64'(i));
           if (!sb_mem.exists(place) || sb_mem[place] != want_byte) begin
             $error("tb_reasm: flow %0d dir %0d byte %0d from block %0d is wrong", flow, d,
                    od.hdr.offset + 64'(i), od.block);
@@ -1259,6 +1506,43 @@ module tb_reasm;
     end
   end
 
+  // Conflict events, in order per flow
+  always @(posedge clk) begin
+    evt_ready <= $urandom_range(0, 99) < ready_pct;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !reset_now && evt_valid && evt_ready) begin
+      int flow;
+      event_body_t want;
+      flow = -1;
+      for (int f = 0; f < FLOWS; f++) begin
+        if (id_of(f) == evt.body.flow_id) flow = f;
+      end
+      events_seen++;
+      if (verbose) begin
+        $display("[%0d] event type %0d flow %0d dir %0d offset %0d len %0d", cycle,
+                 evt.body.etype, flow, evt.body.dir, evt.body.offset, evt.body.len);
+      end
+      if (flow < 0 || exp_evt[flow].size() == 0) begin
+        $error("tb_reasm: unexpected event type %0d flow %h offset %0d len %0d", evt.body.etype,
+               evt.body.flow_id, evt.body.offset, evt.body.len);
+        errors++;
+      end else begin
+        want = exp_evt[flow].pop_front();
+        if (evt.body != want) begin
+          $error("tb_reasm: flow %0d event dir %0d offset %0d len %0d, want dir %0d offset %0d len %0d",
+                 flow, evt.body.dir, evt.body.offset, evt.body.len, want.dir, want.offset,
+                 want.len);
+          errors++;
+        end
+      end
+    end
+    if (rst_n && !reset_now) begin
+      conflict_counts += cnt_inc[CNT_CONFLICT];
+    end
+  end
+
   // Drains of idle slots, some followed by a new flow in the slot
 
   task automatic drain_flow(int unsigned flow, bit new_flow);
@@ -1325,6 +1609,7 @@ module tb_reasm;
     end
     for (int flow = 0; flow < FLOWS; flow++) begin
       exp_q[flow].delete();
+      exp_evt[flow].delete();
     end
     for (int frame = 0; frame < FRAMES; frame++) begin
       frame_busy[frame] = 1'b0;
@@ -1360,6 +1645,8 @@ module tb_reasm;
     void'($value$plusargs("quota=%d", quota_flow));
     void'($value$plusargs("errors=%d", sb_err_pct));
     void'($value$plusargs("sbready=%d", sb_ready_pct));
+    last_wins = $test$plusargs("lastwins");
+    cmp_fail = $test$plusargs("cmpfail");
     cfg = '0;
     cfg.quota_flow = 16'(quota_flow);
     cfg.hole_timeout = 32'($urandom_range(100, 600));
@@ -1416,6 +1703,51 @@ module tb_reasm;
       directed_q.push_back('{flow: 0, d: 1'b0, rel: 1100, len: 100});
       count = 0;
     end
+    // Overlapping segments that carry other bytes, on flows of different engines at once: inside
+    // one range, over two ranges and the hole between them, from a hole filler, with equal bytes
+    // and with changed bytes outside the overlap only
+    if (test == "conflict_one") begin
+      push_directed(0, 300, 200, 0, 0);
+      push_directed(0, 350, 100, 0, 100);
+      push_directed(0, 0, 300, 0, 0);
+      want_conflicts = 1;
+      count = 0;
+    end
+    if (test == "conflict_span") begin
+      push_directed(0, 300, 100, 0, 0);
+      push_directed(0, 500, 100, 0, 0);
+      push_directed(1, 1000, 100, 0, 0);
+      push_directed(1, 1200, 100, 0, 0);
+      push_directed(0, 350, 200, 10, 190);
+      push_directed(1, 1050, 200, 0, 200);
+      push_directed(0, 0, 300, 0, 0);
+      push_directed(1, 0, 1000, 0, 0);
+      want_conflicts = 2;
+      count = 0;
+    end
+    if (test == "conflict_lead") begin
+      push_directed(0, 300, 200, 0, 0);
+      push_directed(1, 300, 100, 0, 0);
+      push_directed(0, 0, 400, 320, 360);
+      push_directed(1, 200, 150, 0, 150);
+      push_directed(1, 0, 200, 0, 0);
+      want_conflicts = 2;
+      count = 0;
+    end
+    if (test == "conflict_equal") begin
+      push_directed(0, 300, 200, 0, 0);
+      push_directed(1, 300, 100, 0, 0);
+      push_directed(0, 350, 100, 0, 0);
+      push_directed(1, 350, 100, 50, 100);
+      push_directed(0, 0, 400, 0, 0);
+      push_directed(1, 0, 300, 0, 0);
+      want_conflicts = 0;
+      count = 0;
+    end
+    if (cmp_fail) begin
+      want_conflicts = 0;
+    end
+
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     reset_now = 1'b0;
@@ -1465,6 +1797,20 @@ module tb_reasm;
         $error("tb_reasm: flow %0d still expects %0d return items", flow, exp_q[flow].size());
         errors++;
       end
+    end
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      if (exp_evt[flow].size() != 0) begin
+        $error("tb_reasm: flow %0d still expects %0d conflict events", flow, exp_evt[flow].size());
+        errors++;
+      end
+    end
+    if (test == "reset" ? conflict_counts > conflicts : conflict_counts != conflicts) begin
+      $error("tb_reasm: %0d conflicts, counted %0d", conflicts, conflict_counts);
+      errors++;
+    end
+    if (want_conflicts >= 0 && conflicts != want_conflicts) begin
+      $error("tb_reasm: the test made %0d conflicts, not %0d", conflicts, want_conflicts);
+      errors++;
     end
     // Every block back in the pool, every copied segment retired
     if (test != "reset" && sb_taken.size() != 0) begin
@@ -1517,6 +1863,8 @@ module tb_reasm;
              sb_allocs, sb_refused, sb_writes, sb_errors, seg_records, bad_gaps);
     $display("tb_reasm: hand-backs %0d taken %0d refused, drains %0d, resets %0d", handbacks_taken,
              handbacks_refused, drains, resets);
+    $display("tb_reasm: %0d segments compared, %0d compare reads %0d failed, %0d conflicts, %0d events",
+             compares, sb_compares, sb_cmp_errors, conflicts, events_seen);
     if (test == "ninth" && (range_drops != 1 || inserts != 10)) begin
       $error("tb_reasm: the ninth range was not dropped once (%0d drops, %0d inserts)", range_drops,
              inserts);
