@@ -427,11 +427,44 @@ buffers data, its window base is the stream offset of ``rcv_nxt`` rounded down t
 and it moves up by whole slices once no buffered byte is left below it. The blocks a flow holds are
 its reassembly record, one index block per direction that buffers data, and one data block for each
 slice that holds a buffered byte. A data block is freed when its last buffered byte is released or
-dropped. A segment whose kept bytes need more blocks than it can get keeps none of them
-(``CNT_QUOTA_DROP`` once), and the blocks it did get are freed. A segment that fills the lowest hole
-is delivered from the packet store and needs no block for those bytes. Released records carry the
-timestamp of the frame that brought their bytes, and ``flags.conflict`` is set on every record
-released from a range into which a conflicting overlap was merged.
+dropped. The blocks a segment needs are allocated in this order: the reassembly record when the
+flow has none, the index block when the direction has none, then the data blocks. A segment whose
+kept bytes need more blocks than it can get keeps none of them (``CNT_QUOTA_DROP`` once), and the
+blocks it did get are freed. Its allocations count one refusal, by the first check that failed
+(see Quotas). A segment that fills the lowest hole
+is delivered from the packet store and needs no block for those bytes.
+``flags.conflict`` is set on every record released from a range into which a conflicting overlap
+was merged.
+
+Released bytes are cut into records by where they come from:
+
+* A released range leaves as one data record per slice piece. It is cut at every stream offset
+  that is a multiple of 256, and every piece carries the timestamp of the range.
+* A segment that fills the lowest hole delivers its own bytes from its frame, as one data record
+  for each hole it fills and one for its bytes above the last range it reaches. These records are
+  not cut at slices and carry the segment's timestamp. The ranges it reaches leave in between, in
+  stream order.
+* A gap record carries the timestamp of the segment or command that abandoned the hole. A slice
+  piece whose copy failed leaves as a gap with the timestamp of the segment or command that
+  released it.
+
+A FIN without payload above ``rcv_nxt`` is buffered with the range that ends at its sequence
+number, and is ignored when no range ends there. ``flags.fin`` of a buffered FIN goes on the last
+record of the range that ends at it.
+
+A range carries one timestamp. A segment that overlaps or touches no range opens a new range with
+its frame's timestamp. A segment that overlaps or touches ranges is merged with them, and the
+merged range keeps the timestamp of the lowest of those ranges (the one with the lowest start),
+also when the segment starts below it or fills the hole between two of them. The timestamp of a
+merging segment is therefore never kept. A range is always released whole and never trimmed, and
+a range that a segment extends downward or upward keeps its own timestamp.
+
+For example, let ``rcv_nxt`` be at stream offset 1000, with range ``[1200, 1300)`` from a frame
+with timestamp 5 and range ``[1400, 1500)`` with timestamp 7. A segment ``[1250, 1450)`` with
+timestamp 9 leaves one range ``[1200, 1500)`` with timestamp 5, and so would a segment
+``[1150, 1450)``. A segment ``[900, 1600)`` with timestamp 11 then leaves four records: 1000 to
+1199 from its frame with timestamp 11, 1200 to 1279 and 1280 to 1499 from segment memory with
+timestamp 5, and 1500 to 1599 from its frame with timestamp 11.
 
 A failed segment-memory access never delivers wrong bytes:
 
@@ -1584,7 +1617,8 @@ when both directions are empty. Per direction it holds up to eight buffered rang
 ``[start, stop)`` sequence numbers, kept sorted and disjoint, the count of segments processed, the
 window base (the sequence number that slice 0 of the index block maps), the index block, the position
 of a buffered FIN and the time the oldest hole appeared. Ranges are stored highest index first, so
-range 0 of a direction sits just above its other fields.
+range 0 of a direction sits just above its other fields. The record and the index blocks are
+written when they are allocated and when a direction starts or stops buffering.
 
 .. list-table::
    :header-rows: 1
@@ -1711,9 +1745,10 @@ range 0 of a direction sits just above its other fields.
    * - ``dirs[0].hole_since``
      - 31:0
 
-An index block holds 64 entries of 32 bits. Entry ``i`` maps the 256 bytes of the stream from
-``window_base + 256 * i``: bit 31 is set when a data block holds them and bits ``[19:0]`` are its
-number. A data block holds the stream bytes of its slice at their offset inside the slice. Bytes
+An index block holds 64 entries of 32 bits. Slice ``n`` of the stream (stream bytes
+``[256 * n, 256 * n + 256)``) is held in entry ``n mod 64``, and ``window_base`` is the sequence
+number of the first byte of the slice that holds ``rcv_nxt``. Bit 31 of an entry is set when a data
+block holds the slice, and bits ``[19:0]`` are its number. A data block holds the stream bytes of its slice at their offset inside the slice. Bytes
 beyond the 64 slices of the window are not buffered and count against the quota.
 
 Free blocks
@@ -1740,8 +1775,10 @@ Each allocation names the flow's current block count, its reassembly record incl
 sender of the bytes it will hold. It is refused, in this order of checks, when the flow holds
 ``QUOTA_FLOW`` blocks or more (``CNT_SEG_FLOW_QUOTA``), when the sender's prefix counter is at
 ``QUOTA_PREFIX`` or more (``CNT_SEG_PREFIX_QUOTA``), or when no block is free
-(``CNT_SEG_ALLOC_FAIL``). Allocations are answered in a fixed number of cycles and never wait for a
-block.
+(``CNT_SEG_ALLOC_FAIL``). The allocations of one segment count only their first refusal, because
+the segment gives up all of them on it. Allocations are answered in a fixed number of cycles and
+never wait for a block. The reassembly record and the index block of a direction are charged to the
+sender of the segment that allocated them.
 
 The prefix counters are a table of 1,024 counters of 16 bits, cleared by reset. The sender's
 address is masked to its first ``PREFIX_LEN`` bits (IPv4 length for an IPv4 sender, IPv6 length

@@ -11,9 +11,10 @@ boundaries*.
 
 The ranges of a buffered direction and the index that maps each 256-byte slice of its stream to a
 data block are kept on chip, in one of 20 buffers, of which at most 16 (``LIMIT``) are in use at a
-time. Segment memory holds only the data blocks. The
-reassembly record and the index blocks of the specification are not built, and their blocks are only
-counted against the flow's quota (see Limitations).
+time. This on-chip copy is the working copy. A flow that buffers data also holds a reassembly record
+and one index block per buffering direction in segment memory. They are allocated, charged to the
+quotas and freed as the specification says, and written when they change state (see Record and
+index blocks), but nothing reads them back yet.
 
 Pipeline
 --------
@@ -66,6 +67,8 @@ direction. The part that carries the retire always goes last.
      - overlap compare, last-wins writes of a hole filler and conflict events
    * - ``mly_reasm_ret``
      - per-engine result queue, the return items of each result and the frees of released blocks
+   * - ``mly_reasm_meta``
+     - writes of the reassembly record and the index blocks, and the frees of both
    * - ``mly_reasm_pkg``
      - internal types
 
@@ -111,7 +114,9 @@ safety net, a buffer that has not moved for ``i_hold_cycles`` (131,072 cycles in
 360 us) is abandoned whole by an internal item.
 
 A FIN is kept with the range that ends at it and counts as one stream offset when it is released.
-Bytes that arrive at or beyond the sequence number of a buffered FIN win over the FIN.
+A FIN without payload above ``rcv_nxt`` is kept the same way when a range ends at its sequence
+number, and is dropped otherwise. Bytes that arrive at or beyond the sequence number of a buffered
+FIN win over the FIN.
 
 Segment memory
 --------------
@@ -123,13 +128,17 @@ A data block is allocated for a slice when its first byte is buffered and is fre
 is released.
 
 A segment that needs new blocks goes to ``mly_reasm_alloc`` after its first pass and changes
-nothing there. The unit asks mly_sbuf for every block (``SB_ALLOC``), with ``held`` counting the
-flow's data blocks plus one index block per buffered direction and one reassembly record, as the
-specification charges them. The granted numbers go into the index as they are answered. Then the
-segment goes through the pipeline a second time with the outcome: it is merged when every block was
-granted, and otherwise dropped (``CNT_QUOTA_DROP``) while the blocks it got are freed again
-(``SB_FREE`` with ``handoff`` clear). The whole flow waits meanwhile, about 20 cycles, so nothing can
-change the ranges between the two passes.
+nothing there. The unit asks mly_sbuf for every block (``SB_ALLOC``): first the reassembly record
+when neither direction of the flow buffers yet, then the index block when this direction does not,
+then the data blocks in stream order. All of them are charged to the sender of the segment, and
+``held`` counts the blocks the flow holds plus those asked for before. The record request has
+``record`` set and names the flow's key and ID, so mly_sbuf appends the flow to the eviction list.
+Every request after the first has ``chained`` set, so mly_sbuf counts only the first refusal of the
+set, and no further request is sent once a refusal is answered. The granted data blocks go into the
+index as they are answered. Then the segment goes through the pipeline a second time with the
+outcome: it is merged when every block was granted, and otherwise dropped (``CNT_QUOTA_DROP``)
+while the blocks it got are freed again (``SB_FREE`` with ``handoff`` clear). The whole flow waits
+meanwhile, about 20 cycles, so nothing can change the ranges between the two passes.
 
 Every merged segment with new bytes gives ``mly_reasm_copy`` a job. The job walks the segment, skips
 the bytes already buffered and cuts the rest at slice ends, one ``SB_WRITE_PS`` per piece. Writes are
@@ -140,13 +149,47 @@ first. A direction waits while copies into its blocks are still to be issued, so
 written after it was handed to mly_out.
 
 Released ranges leave as ``OSRC_SEGMENT`` records, one per slice piece, with ``block`` from the
-index and ``byte_offset`` the position inside the block. The record that ends the use of a block has
+index and ``byte_offset`` the position inside the block. A range keeps one timestamp: that of the
+segment that opened it, or after a merge that of the lowest range merged. Every piece carries it. The record that ends the use of a block has
 ``free_frame`` set, and ``mly_reasm_ret`` sends ``SB_FREE`` with ``handoff`` set for it, so mly_out
 returns the block to the pool after its read. A direction waits while records of its blocks are in a
 return queue, and such a record waits until the copies into its buffer are answered. When a copy
 into a slice failed, the pieces of that slice leave as gap records of the same offset and length,
 and the block is freed at once. mly_sbuf also answers mly_out's reads of such lines with an error,
 and mly_out then sends a gap of its own.
+
+Record and index blocks
+-----------------------
+
+The record of a flow is kept in the buffer of the direction that allocated it. When that direction
+empties while the other one still buffers, the record moves to the other buffer, and when no
+direction is left, the record is freed. The index block of a direction is freed when the direction
+empties. Both frees carry the source that was charged for the block.
+
+``mly_reasm_meta`` writes the blocks through ``SB_WRITE``, one line per request, from a queue of
+four jobs. A direction waits while a job of its buffer is queued, and a buffer is not taken again
+before its jobs are done, so a job reads the buffer's state when it sends. The writes are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - write
+   * - record allocated
+     - the whole record: key, flow ID and the fields of the allocating direction, the other
+       direction zero
+   * - index block allocated beside an existing record
+     - the fields of that direction in the record (two lines with byte strobes)
+   * - data blocks granted
+     - their entries of the index block, bit 31 set and the block number in bits ``[19:0]``
+   * - direction empties while the record stays
+     - the fields of that direction in the record, cleared
+
+Entry ``n mod 64`` of the index block holds slice ``n``, as on chip, and ``window_base`` is the
+sequence number of the first byte of the slice that holds ``rcv_nxt``. The answers to these writes
+are not used. For example, the first buffered segment of a flow, 200 bytes inside one slice, takes
+three blocks (the record, the index block and one data block) and sends five writes: the four
+lines of the record and one line of the index block.
 
 Overlaps
 --------
@@ -170,7 +213,7 @@ records of a hole filler that reaches it.
 Under last-wins, a segment above ``rcv_nxt`` writes over the buffered bytes with its copy job, which
 then skips no range, so a segment that buffers nothing new gets a copy and an async retire as well.
 A hole filler delivers its buffered part from the blocks, so ``mly_reasm_cmp`` writes its
-overlapping pieces into them (``SB_WRITE_PS`` with tag 2) before the second pass, and only after
+overlapping pieces into them (``SB_WRITE_PS`` with ``TAG_OVERLAP``) before the second pass, and only after
 every compare of the segment is answered, because mly_sbuf does not hold a write behind an earlier
 read of its lines. A failed write marks its slice like a failed copy, so those pieces leave as gaps.
 For example, with ``rcv_nxt = 100`` and a range ``[300, 500)``, a filler ``[100, 400)`` under
@@ -224,8 +267,9 @@ Verification
 The unit testbench (``dv/unit/reasm``) drives the four engine channels with an engine model that
 keeps the flow record's view (``rcv_nxt``, ``ooo_active``, ``sent_count``), settles in-order
 segments itself and applies summaries and hand-backs as the engine does. A reference model written
-from this document predicts the return items of every flow in order. It predicts each run of
-segment bytes as a whole, and the records must cut it at slice ends. The retires of copied segments
+from this document predicts the return items of every flow in order, with the timestamp of every
+record except the gaps of failed copies. It predicts each run of segment bytes as a whole, and the
+records must cut it at slice ends. The retires of copied segments
 are checked as a set, because their order depends on the memory. Every record is also checked on
 its own: the offsets of each stream must be covered exactly once, a frame record must point at the
 stream bytes it claims, and a block record must find the stream's bytes in the block.
@@ -236,8 +280,11 @@ random order, accepts requests 80 % of the time, and applies a write's bytes onl
 With ``+errors`` it fails that share of the writes, and the testbench then accepts a gap for those
 slices only. Frames must be freed exactly once and only after their copies are answered, blocks
 must be freed exactly once and never written after they went to mly_out, every item must be
-retired once, and the counters must match. Each run ends by acknowledging past every hole, so all
-buffers empty and every block must be back in the pool.
+retired once, and the counters must match. A record or index write (``SB_WRITE``) must be one line
+into a held block that never took segment bytes, and no copy may go into a block that took such a
+write. Each run ends by acknowledging past every hole, so all buffers empty and every block, records
+and index blocks included, must be back in the pool. The contents of the record and index writes
+are not checked.
 
 Compares are answered 2 to 60 cycles late from the block bytes at that time, each after every write
 accepted before it, and fail when they cover a line whose write failed. A write or free of a block
@@ -281,6 +328,14 @@ are sent and a parked segment lets later ones overtake it.
    * - ``random +quota=12 +sbready=40``
      - a flow quota of 12 blocks, so allocations fail and granted blocks are freed again, with
        mly_sbuf taking a request 40 % of the time
+   * - ``random +lonefin=5``
+     - one data item in twenty a FIN without payload, mostly at the end of a buffered range
+   * - ``random +cmds=10 +noretire=50``
+     - half of the flow ends without a retire of their own
+   * - ``evict``
+     - both directions of a flow buffer and the flow is evicted, then it buffers again and is
+       evicted after one direction emptied (so its record has moved), and a flow without data is
+       evicted. Two evictions must be counted and two records allocated
    * - ``ninth``
      - eight ranges, a ninth that is dropped, a segment that joins two ranges, the same ninth again,
        then the filler of the lowest hole
@@ -302,7 +357,7 @@ are sent and a parked segment lets later ones overtake it.
    * - ``conflict_equal +lastwins``
      - overlaps with equal bytes, one of them with changed bytes just beyond the overlap
 
-Commands are 2 % of the items in the other runs. All twenty-eight runs passed with assertions on
+Commands are 2 % of the items in the other runs. All thirty-one runs passed with assertions on
 (``make unit U=reasm``).
 
 Limitations
@@ -310,16 +365,17 @@ Limitations
 
 * The ranges and the index of a buffered direction are kept on chip, in 20 buffers of eight ranges
   and 64 index entries in flops (about 56,000 flops). At most sixteen directions buffer data at a
-  time. The reassembly record and the index blocks are not kept in segment memory, only charged
-  to the quota, so nothing has to be written back at a drain and ``o_drain_done_lost`` is never set.
+  time. The reassembly record in segment memory holds the state of the moment it was written.
+  Later changes of the ranges, of ``processed`` and of ``hole_since`` are not written, and index
+  entries of freed data blocks are not cleared. Nothing reads the record or the index back, so
+  nothing is written back at a drain and ``o_drain_done_lost`` is never set.
 * A direction that holds ranges keeps one retire and its opening frame until it empties, as a stand-in
   for the reassembly record. A flow with buffered data therefore never drains.
 * A segment that overlaps buffered bytes holds up its flow for a memory round trip, and a hole
   filler under last-wins for two. Past eight such segments in the unit, data segments of buffering
   directions wait at acceptance.
-* Released bytes leave as one record per slice piece, where the reference model sends one record
-  per contiguous run. A record cannot span blocks, and frame and block bytes cannot share a record.
-* A merged range keeps the timestamp of its lowest part, and its records carry it.
+* The gaps of a buffer abandoned for the hold limit carry timestamp zero, because that item
+  comes from no frame.
 * A segment that needs blocks holds up its whole flow for its allocations, one segment at a time
   for the unit, and an item of a direction waits while the records of its blocks are in a return
   queue. A flow with steady reordering therefore runs slower than one segment per cycle.

@@ -60,12 +60,13 @@ module mly_reasm
   localparam int unsigned FLIGHT_W = $clog2(STAGES + 1);
   localparam int unsigned ALLOC_DEPTH = 4;
   localparam int unsigned COPY_DEPTH = 8;
+  localparam int unsigned META_DEPTH = 4;
   localparam int unsigned COPY_WRITES = 16;
   localparam int unsigned WCNT_BITS = $clog2(COPY_WRITES + 1);
   localparam int unsigned EMIT_W = 4;
   localparam int unsigned COUNT_W = $clog2(SLICES + 1);
   localparam int unsigned CMP_DEPTH = 8;
-  localparam int unsigned SOURCES = NUM_ENGINES + 3;
+  localparam int unsigned SOURCES = NUM_ENGINES + 4;
   localparam int unsigned SRC_W = $clog2(SOURCES);
 
   // Pipeline registers. The later stages read only some fields of the item.
@@ -108,6 +109,7 @@ module mly_reasm
   logic [COUNT_W-1:0] s3_own_blocks_r;
   logic [COUNT_W-1:0] s3_other_blocks_r;
   logic s3_other_used_r;
+  logic [BUF_W-1:0] s3_other_buf_r;
   logic [RTIME_W-1:0] item_time;
   logic [RTIME_W-1:0] age_wait;
   logic [RTIME_W-1:0] s3_time_r;
@@ -141,6 +143,9 @@ module mly_reasm
   logic [HELD_BLOCKS_W-1:0] s4_held_base_r;
   logic [COUNT_W-1:0] s4_other_blocks_r;
   logic s4_other_used_r;
+  logic [BUF_W-1:0] s4_other_buf_r;
+  logic s4_job_record_r;
+  logic s4_job_index_r;
   logic s4_range_drop_r;
   logic s4_quota_drop_r;
   logic [MAX_RANGES-1:0] s4_released_r;
@@ -169,6 +174,11 @@ module mly_reasm
   logic [BUFFERS-1:0][EMIT_W-1:0] buf_emit_r;
   logic [BUFFERS-1:0][COUNT_W-1:0] buf_blocks_r;
   logic [BUFFERS-1:0][WCNT_BITS-1:0] buf_copies_r;
+  logic [BUFFERS-1:0][BLOCK_W-1:0] buf_index_block_r;
+  logic [BUFFERS-1:0] buf_record_r;
+  logic [BUFFERS-1:0][BLOCK_W-1:0] buf_record_block_r;
+  logic [BUFFERS-1:0] buf_record_ipv6_r;
+  logic [BUFFERS-1:0][127:0] buf_record_addr_r;
   logic [1:0][HELD_W-1:0] held_cells_r;
   logic [1:0][HELD_W-1:0] held_cells_next;
   logic [TIME_W-1:0] now_r;
@@ -206,6 +216,7 @@ module mly_reasm
   rout_t [OUTS-1:0] range_outs;
   rout_t [OUTS-1:0] outs_marked;
   hrange_t [MAX_RANGES-1:0] range_new;
+  hrange_t [MAX_RANGES-1:0] ranges_fin;
   logic [RANGE_W-1:0] range_count;
   logic [REL_W-1:0] range_advance;
   logic range_fin;
@@ -275,6 +286,22 @@ module mly_reasm
   logic [SLOT_BITS-1:0] alloc_idx_slot;
   logic [BLOCK_W-1:0] alloc_idx_block;
   logic [SLICES-1:0] alloc_granted;
+  logic alloc_record_got;
+  logic [BLOCK_W-1:0] alloc_record_block;
+  logic alloc_index_got;
+  logic [BLOCK_W-1:0] alloc_index_block;
+  logic record_move;
+  logic meta_push;
+  meta_job_t meta_job;
+  logic [$clog2(META_DEPTH+2)-1:0] meta_jobs;
+  logic [2**BUF_IDX_W-1:0] meta_pending;
+  // Buffer numbers are narrowed to the buffers built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BUF_IDX_W-1:0] meta_lookup_buffer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic meta_rq_valid;
+  logic meta_rq_ready;
+  sb_req_t meta_rq;
   logic alloc_job_push;
   logic alloc_finish;
   logic [$clog2(COPY_DEPTH+1)-1:0] copy_jobs;
@@ -348,7 +375,8 @@ module mly_reasm
     // Room for a job in each unit behind the pipeline, and in the engine's result queue
     assign credit_ok[engine] = 32'(res_count[engine]) + 32'(in_flight_r[engine]) < RES_DEPTH &&
         32'(alloc_jobs) + 32'(in_flight_all) < ALLOC_DEPTH &&
-        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH && (!cmp_may[engine] || cmp_room);
+        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH &&
+        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH && (!cmp_may[engine] || cmp_room);
     // Only a data segment of a direction that already buffers can overlap buffered bytes, so only
     // those wait for room in the compare
     always_comb begin
@@ -373,10 +401,12 @@ module mly_reasm
     cand[REQ_ABANDON].rdir = abandon_addr_r[0];
     cand_valid[REQ_ABANDON] = abandon_valid_r;
     credit_ok[REQ_ABANDON] = 32'(res_count[cand[REQ_ABANDON].engine]) +
-        32'(in_flight_r[cand[REQ_ABANDON].engine]) < RES_DEPTH;
+        32'(in_flight_r[cand[REQ_ABANDON].engine]) < RES_DEPTH &&
+        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH;
     credit_ok[REQ_AGAIN] = 32'(res_count[cand[REQ_AGAIN].engine]) +
         32'(in_flight_r[cand[REQ_AGAIN].engine]) < RES_DEPTH &&
-        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH;
+        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH &&
+        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH;
     credit_ok[REQ_COPIED] = 32'(res_count[cand[REQ_COPIED].engine]) +
         32'(in_flight_r[cand[REQ_COPIED].engine]) < RES_DEPTH;
     credit_ok[REQ_CMP] = 32'(res_count[cand[REQ_CMP].engine]) +
@@ -403,10 +433,12 @@ module mly_reasm
   end
 
   // A flow waits while allocations of one of its directions are out, and a direction waits while
-  // copies into its blocks are still to be issued and while records of its blocks wait in a return
-  // queue. The second pass and copy retires are exempt, because they are what the flow waits for.
+  // copies into its blocks are still to be issued, while records of its blocks wait in a return
+  // queue and while its record or index writes wait. The second pass and copy retires are exempt,
+  // because they are what the flow waits for.
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buf_lock
-    assign buf_locked[b] = buf_used_r[b] && (buf_emit_r[b] != '0 || copy_issuing[b]);
+    assign buf_locked[b] = buf_used_r[b] &&
+        (buf_emit_r[b] != '0 || copy_issuing[b] || meta_pending[b]);
   end
 
   always_comb begin
@@ -570,6 +602,7 @@ module mly_reasm
     s3_own_blocks_r <= s2_buffered_r ? buf_blocks_r[s2_buf_r] : '0;
     s3_other_blocks_r <= s2_other_r ? buf_blocks_r[s2_other_buf_r] : '0;
     s3_other_used_r <= s2_other_r;
+    s3_other_buf_r <= s2_other_buf_r;
     for (int i = 0; i < MAX_RANGES; i++) begin
       s3_start_rel_r[i] <= REL_W'(buf_ranges_r[s2_buf_r][i].start - s2_rcv_r);
       s3_stop_rel_r[i]  <= REL_W'(buf_ranges_r[s2_buf_r][i].stop - s2_rcv_r);
@@ -619,7 +652,7 @@ module mly_reasm
     // The item in the last stage is counted as done, so the decision follows the item order
     free_mask = ~buf_used_r;
     for (int b = 0; b < BUFFERS; b++) begin
-      if (buf_emit_r[b] != '0 || copy_issuing[b] || buf_copies_r[b] != '0) begin
+      if (buf_emit_r[b] != '0 || copy_issuing[b] || buf_copies_r[b] != '0 || meta_pending[b]) begin
         free_mask[b] = 1'b0;
       end
     end
@@ -697,6 +730,19 @@ module mly_reasm
     commit = range_insert && (item_r[3].pass2 ? item_r[3].granted : need == '0);
   end
 
+  // A FIN alone above rcv_nxt stays with the range that ends at it
+  always_comb begin
+    logic lone_fin;
+    lone_fin = s3_known_r && item_r[3].kind == KIND_DATA && s3_piece_fin_r &&
+        s3_piece_start_r == s3_piece_stop_r && s3_piece_start_r != '0;
+    ranges_fin = range_new;
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      if (lone_fin && RANGE_W'(i) < s3_count_r && s3_stop_rel_r[i] == s3_piece_start_r) begin
+        ranges_fin[i].fin = 1'b1;
+      end
+    end
+  end
+
   // Only the last frame record of a segment frees its frame
   always_comb begin
     logic found;
@@ -711,6 +757,10 @@ module mly_reasm
           found = 1'b1;
         end
       end
+    end
+    // A FIN alone at rcv_nxt delivers no byte, so it makes no record
+    if (range_outs[OUTS-1].len == '0 && range_outs[OUTS-1].gap == '0) begin
+      outs_marked[OUTS-1].valid = 1'b0;
     end
   end
 
@@ -731,7 +781,7 @@ module mly_reasm
     s4_piece_skip_r <= s3_piece_skip_r;
     s4_outs_r <= outs_marked;
     s4_frame_used_r <= frame_used;
-    s4_ranges_r <= (range_insert && !commit) ? s3_ranges_r : range_new;
+    s4_ranges_r <= (range_insert && !commit) ? s3_ranges_r : ranges_fin;
     s4_count_r <= (range_insert && !commit) ? s3_count_r : range_count;
     s4_advance_r <= range_advance;
     s4_fin_r <= range_fin;
@@ -741,11 +791,15 @@ module mly_reasm
     s4_new_bytes_r <= range_new_bytes;
     s4_need_r <= need;
     s4_need_count_r <= need_count;
-    // Blocks of the flow if this direction buffers, its reassembly record and index blocks counted
+    // Blocks the flow holds. A flow that buffers in either direction holds its record there.
     s4_held_base_r <= HELD_BLOCKS_W'(s3_own_blocks_r) + HELD_BLOCKS_W'(s3_other_blocks_r) +
-        HELD_BLOCKS_W'(s3_other_used_r) + HELD_BLOCKS_W'(2);
+        HELD_BLOCKS_W'(s3_buffered_r) + HELD_BLOCKS_W'(s3_other_used_r) +
+        HELD_BLOCKS_W'(s3_buffered_r || s3_other_used_r);
+    s4_job_record_r <= !s3_buffered_r && !s3_other_used_r;
+    s4_job_index_r <= !s3_buffered_r;
     s4_other_blocks_r <= s3_other_blocks_r;
     s4_other_used_r <= s3_other_used_r;
+    s4_other_buf_r <= s3_other_buf_r;
     s4_range_drop_r <= range_drop;
     s4_quota_drop_r <= quota_drop || (range_insert && item_r[3].pass2 && !item_r[3].granted);
     s4_released_r <= range_released;
@@ -828,7 +882,7 @@ module mly_reasm
       result.anomalies[ANOM_GAP] = result.anomalies[ANOM_GAP] ||
           (s4_outs_r[k].valid && s4_outs_r[k].gap != '0);
     end
-    result.anomalies[ANOM_QUOTA] = s4_range_drop_r || s4_quota_drop_r;
+    result.anomalies[ANOM_QUOTA] = s4_quota_drop_r;
     result.anomalies[ANOM_CONFLICT] = cmp_conflict;
     result.buffer = BUF_IDX_W'(s4_buf_r);
     result.uses_blocks = uses_blocks;
@@ -836,6 +890,18 @@ module mly_reasm
     result.src_addr = buf_src_addr_r[s4_buf_r];
     result.blocks = 12'(flow_blocks);
     result.at_quota = i_cfg.quota_flow != '0 && flow_blocks >= i_cfg.quota_flow;
+    // One buffer of the flow holds its record, and a record that moves keeps its block
+    result.rrec_valid = (s4_buffered_r && !buffer_freed) || s4_other_used_r;
+    if (item_r[4].pass2 && s4_commit_r && alloc_record_got) begin
+      result.rrec_block = alloc_record_block;
+    end else if (buf_record_r[s4_buf_r] && s4_buffered_r) begin
+      result.rrec_block = buf_record_block_r[s4_buf_r];
+    end else begin
+      result.rrec_block = buf_record_block_r[s4_other_buf_r];
+    end
+    if (!result.rrec_valid) begin
+      result.rrec_block = '0;
+    end
     result.held_retire = held_now;
     result.held_cell = buf_cell_r[s4_buf_r];
     // A segment copied into blocks retires once its copies are answered
@@ -936,6 +1002,8 @@ module mly_reasm
       .i_job_addr  (addr_r[4]),
       .i_job_buffer(BUF_IDX_W'(s4_buf_r)),
       .i_job_need  (s4_need_r),
+      .i_job_record(s4_job_record_r),
+      .i_job_index (s4_job_index_r),
       .i_job_held  (s4_held_base_r),
       .o_jobs      (alloc_jobs),
       .o_lock_valid(alloc_lock_valid),
@@ -954,6 +1022,10 @@ module mly_reasm
       .o_cand_addr (cand_addr[REQ_AGAIN]),
       .i_cand_take (take && grant[REQ_AGAIN]),
       .o_granted   (alloc_granted),
+      .o_record_got(alloc_record_got),
+      .o_record_block(alloc_record_block),
+      .o_index_got (alloc_index_got),
+      .o_index_block(alloc_index_block),
       .i_finish    (alloc_finish)
   );
 
@@ -1019,8 +1091,10 @@ module mly_reasm
   // Overlap compare of segments that reach buffered bytes, parked between their first pass and the
   // pass that comes back with the outcome. Write answers are told apart by tag.
   assign s3_data = valid_r[3] && s3_known_r && item_r[3].kind == KIND_DATA && !s3_window_drop_r;
-  assign copy_rs_valid = i_rs_valid && i_rs.op == SB_WRITE_PS && i_rs.tag[SB_TAG_W-1-:2] == TAG_COPY;
-  assign cmp_wr_rs_valid = i_rs_valid && i_rs.op == SB_WRITE_PS && !copy_rs_valid;
+  assign copy_rs_valid = i_rs_valid && i_rs.op == SB_WRITE_PS &&
+      i_rs.tag[SB_TAG_W-1-:2] == TAG_COPY;
+  assign cmp_wr_rs_valid = i_rs_valid && i_rs.op == SB_WRITE_PS &&
+      i_rs.tag[SB_TAG_W-1-:2] == TAG_OVERLAP;
 
   mly_reasm_cmp #(
       .DEPTH(CMP_DEPTH)
@@ -1068,9 +1142,10 @@ module mly_reasm
       .o_evt           (o_evt)
   );
 
-  // Requests to mly_sbuf: frees first, then allocations, copies and compares
+  // Requests to mly_sbuf: frees first, then record and index upkeep, allocations, copies and
+  // compares
   always_comb begin
-    rq_want = {cmp_rq_valid, copy_rq_valid, alloc_rq_valid, ret_free_valid};
+    rq_want = {cmp_rq_valid, copy_rq_valid, alloc_rq_valid, meta_rq_valid, ret_free_valid};
     rq_src = '0;
     if (rq_hold_r) begin
       rq_src = rq_hold_src_r;
@@ -1085,8 +1160,10 @@ module mly_reasm
     if (32'(rq_src) < NUM_ENGINES) begin
       o_rq = ret_free[rq_src];
     end else if (32'(rq_src) == NUM_ENGINES) begin
-      o_rq = alloc_rq;
+      o_rq = meta_rq;
     end else if (32'(rq_src) == NUM_ENGINES + 1) begin
+      o_rq = alloc_rq;
+    end else if (32'(rq_src) == NUM_ENGINES + 2) begin
       o_rq = copy_rq;
     end else begin
       o_rq = cmp_rq;
@@ -1100,9 +1177,10 @@ module mly_reasm
   end
 
   assign ret_free_ready = rq_grant[NUM_ENGINES-1:0];
-  assign alloc_rq_ready = rq_grant[NUM_ENGINES];
-  assign copy_rq_ready = rq_grant[NUM_ENGINES+1];
-  assign cmp_rq_ready = rq_grant[NUM_ENGINES+2];
+  assign meta_rq_ready = rq_grant[NUM_ENGINES];
+  assign alloc_rq_ready = rq_grant[NUM_ENGINES+1];
+  assign copy_rq_ready = rq_grant[NUM_ENGINES+2];
+  assign cmp_rq_ready = rq_grant[NUM_ENGINES+3];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1138,6 +1216,7 @@ module mly_reasm
       index_valid_r <= '0;
       index_bad_r <= '0;
       evict_found_r <= '0;
+      buf_record_r <= '0;
     end else begin
       if (valid_r[4]) begin
         held_cells_r <= held_cells_next;
@@ -1146,8 +1225,16 @@ module mly_reasm
           buf_copied_r[s4_buf_r] <= 1'b0;
           buf_blocks_r[s4_buf_r] <= '0;
           index_valid_r[s4_buf_r] <= '0;
+          buf_record_r[s4_buf_r] <= 1'b0;
         end else if (buffer_freed) begin
           buf_used_r[s4_buf_r] <= 1'b0;
+          buf_record_r[s4_buf_r] <= 1'b0;
+        end
+        if (item_r[4].pass2 && s4_commit_r && alloc_record_got) begin
+          buf_record_r[s4_buf_r] <= 1'b1;
+        end
+        if (record_move) begin
+          buf_record_r[s4_other_buf_r] <= 1'b1;
         end
         if (item_r[4].kind == KIND_COPIED && item_r[4].opening && s4_buffered_r) begin
           buf_copied_r[s4_buf_r] <= 1'b1;
@@ -1198,6 +1285,85 @@ module mly_reasm
       end
     end
   end
+
+  // Record and index blocks of a committed second pass, and a record that moves to the other
+  // direction when its own empties
+  assign record_move = valid_r[4] && emptied && buf_record_r[s4_buf_r] && s4_other_used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[4] && item_r[4].pass2 && s4_commit_r) begin
+      if (alloc_index_got) begin
+        buf_index_block_r[s4_buf_r] <= alloc_index_block;
+      end
+      if (alloc_record_got) begin
+        buf_record_block_r[s4_buf_r] <= alloc_record_block;
+        buf_record_ipv6_r[s4_buf_r] <= item_r[4].src_ipv6;
+        buf_record_addr_r[s4_buf_r] <= item_r[4].src_addr;
+      end
+    end
+    if (record_move) begin
+      buf_record_block_r[s4_other_buf_r] <= buf_record_block_r[s4_buf_r];
+      buf_record_ipv6_r[s4_other_buf_r] <= buf_record_ipv6_r[s4_buf_r];
+      buf_record_addr_r[s4_other_buf_r] <= buf_record_addr_r[s4_buf_r];
+    end
+  end
+
+  // Segment-memory upkeep: a new record is written whole, a direction that starts or stops
+  // buffering beside an existing record writes its fields, granted data blocks enter the index
+  // block, and the index block and the record are freed once nothing needs them
+  always_comb begin
+    logic [7:0] slice_pos;
+    logic committed;
+    slice_pos = s4_off_r[7:0] + 8'(s4_advance_r);
+    committed = item_r[4].pass2 && s4_commit_r;
+    meta_job = '0;
+    meta_job.buffer = BUF_IDX_W'(s4_buf_r);
+    meta_job.dir = addr_r[4][0];
+    meta_job.key = item_r[4].key;
+    meta_job.flow_id = result.flow_id;
+    meta_job.processed = s4_processed_r;
+    meta_job.window_base = result.rcv_nxt - 32'(slice_pos);
+    meta_job.index_block = committed && alloc_index_got ? alloc_index_block :
+        buf_index_block_r[s4_buf_r];
+    if (committed) begin
+      meta_job.write_record = alloc_record_got;
+      meta_job.write_dir = alloc_index_got && !alloc_record_got;
+      meta_job.entries = alloc_granted;
+      meta_job.record_block = alloc_record_got ? alloc_record_block :
+          buf_record_block_r[s4_other_buf_r];
+    end else if (emptied) begin
+      meta_job.free_index = 1'b1;
+      meta_job.free_record = buf_record_r[s4_buf_r] && !s4_other_used_r;
+      meta_job.write_dir = s4_other_used_r;
+      meta_job.dir_clear = 1'b1;
+      meta_job.record_block = buf_record_r[s4_buf_r] ? buf_record_block_r[s4_buf_r] :
+          buf_record_block_r[s4_other_buf_r];
+    end
+    meta_push = valid_r[4] && (committed || emptied);
+  end
+
+  mly_reasm_meta #(
+      .DEPTH(META_DEPTH)
+  ) u_meta (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_job_valid      (meta_push),
+      .i_job            (meta_job),
+      .o_jobs           (meta_jobs),
+      .o_pending        (meta_pending),
+      .o_lookup_buffer  (meta_lookup_buffer),
+      .i_ranges         (buf_ranges_r[BUF_W'(meta_lookup_buffer)]),
+      .i_count          (buf_count_r[BUF_W'(meta_lookup_buffer)]),
+      .i_hole_since     (buf_hole_since_r[BUF_W'(meta_lookup_buffer)]),
+      .i_index          (index_block_r[BUF_W'(meta_lookup_buffer)]),
+      .i_src_ipv6       (buf_src_ipv6_r[BUF_W'(meta_lookup_buffer)]),
+      .i_src_addr       (buf_src_addr_r[BUF_W'(meta_lookup_buffer)]),
+      .i_record_src_ipv6(buf_record_ipv6_r[BUF_W'(meta_lookup_buffer)]),
+      .i_record_src_addr(buf_record_addr_r[BUF_W'(meta_lookup_buffer)]),
+      .o_rq_valid       (meta_rq_valid),
+      .i_rq_ready       (meta_rq_ready),
+      .o_rq             (meta_rq)
+  );
 
   // Granted blocks go into the index as they are answered
   always_ff @(posedge i_clk) begin

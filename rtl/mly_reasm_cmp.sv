@@ -65,7 +65,6 @@ module mly_reasm_cmp
     output event_t                                         o_evt
 );
 
-  localparam logic [1:0] TAG_OVERLAP = 2'd2;
   localparam int unsigned WALKERS = 2;
   localparam int unsigned WALK_CMP = 0;
   localparam int unsigned WALK_WR = 1;

@@ -27,6 +27,8 @@ package mly_reasm_pkg;
   // Answer kinds in the top bits of a segment-buffer tag
   localparam logic [1:0] TAG_ALLOC = 2'd0;
   localparam logic [1:0] TAG_COPY = 2'd1;
+  localparam logic [1:0] TAG_META = 2'd2;
+  localparam logic [1:0] TAG_OVERLAP = 2'd3;
 
   // Item kinds inside the unit
   typedef enum logic [2:0] {
@@ -64,6 +66,7 @@ package mly_reasm_pkg;
     logic evict;
     logic src_ipv6;
     logic [127:0] src_addr;
+    flow_key_t key;
     // Second pass of a segment after its block allocations, and whether they all succeeded
     logic pass2;
     logic granted;
@@ -129,6 +132,25 @@ package mly_reasm_pkg;
     logic opening;
   } copy_job_t;
 
+  // Segment-memory upkeep of one item: writes of the reassembly record and the index, and frees of
+  // the blocks that held them
+  typedef struct packed {
+    logic [BUF_IDX_W-1:0] buffer;
+    logic dir;
+    logic write_record;
+    logic write_dir;
+    logic dir_clear;
+    logic [SLICES-1:0] entries;
+    logic free_index;
+    logic free_record;
+    logic [BLOCK_W-1:0] record_block;
+    logic [BLOCK_W-1:0] index_block;
+    flow_key_t key;
+    flow_id_t flow_id;
+    logic [5:0] processed;
+    logic [31:0] window_base;
+  } meta_job_t;
+
   // Everything one item returns to its engine
   typedef struct packed {
     logic [ECELL_W-1:0] ecell;
@@ -154,6 +176,8 @@ package mly_reasm_pkg;
     logic [127:0] src_addr;
     logic [11:0] blocks;
     logic at_quota;
+    logic rrec_valid;
+    logic [BLOCK_W-1:0] rrec_block;
     logic held_retire;
     logic [PS_CELL_W-1:0] held_cell;
     logic retire;
@@ -219,11 +243,12 @@ package mly_reasm_pkg;
     item.evict = seg.op == ROP_EVICT;
     item.src_ipv6 = seg.desc.key.ipv6;
     item.src_addr = seg.desc.dir ? seg.desc.key.addr_hi : seg.desc.key.addr_lo;
+    item.key = seg.desc.key;
     item.pass2 = 1'b0;
     item.granted = 1'b0;
     item.opening = 1'b0;
     item.last_wins = seg.overlap_last_wins;
-    item.retire = !first;
+    item.retire = !first && !(seg.op == ROP_END && seg.no_retire);
     item.fresh = seg.op == ROP_SEGMENT && seg.fresh && data && !first;
     item.counted = seg.op == ROP_SEGMENT && !first;
     item.pos = seg.reverse;

@@ -130,6 +130,8 @@ module mly_reasm_ret
     o_rret.rsum.blocks = head.blocks;
     o_rret.rsum.at_quota = head.at_quota;
     o_rret.fin = head.fin;
+    o_rret.rrec_valid = head.rrec_valid;
+    o_rret.rrec_block = head.rrec_block;
     o_rret.anomalies = head.anomalies;
     o_rret.odesc.hdr.flow_id = head.flow_id;
     o_rret.odesc.hdr.dir = head.rdir;
@@ -241,6 +243,7 @@ module mly_reasm_ret
     o_free.src_ipv6 = free_src_ipv6_r;
     o_free.src_addr = free_src_addr_r;
     o_free.owner = '0;
+    o_free.chained = 1'b0;
     o_free.handoff = free_handoff_r;
     o_free.line = '0;
     o_free.count = '0;

@@ -98,12 +98,14 @@ module tb_reasm;
   bit cmp_fail = 0;
   int want_conflicts = -1;
 
-  // Scripted segments of the directed tests: flow, direction, position from rcv_nxt and length
+  // Scripted items of the directed tests: flow, direction, position from rcv_nxt and length of a
+  // segment, or an eviction of the flow
   typedef struct {
     int unsigned flow;
     bit d;
     int rel;
     int unsigned len;
+    bit evict;
   } directed_t;
 
   directed_t directed_q[$];
@@ -120,7 +122,7 @@ module tb_reasm;
 
   function automatic void push_directed(int unsigned flow, int rel, int unsigned len,
                                         int unsigned lo, int unsigned hi);
-    directed_q.push_back('{flow: flow, d: 1'b0, rel: rel, len: len});
+    directed_q.push_back('{flow: flow, d: 1'b0, rel: rel, len: len, evict: 1'b0});
     tamper_q.push_back('{lo: lo, hi: hi});
   endfunction
 
@@ -137,6 +139,7 @@ module tb_reasm;
     logic [31:0] start;
     logic [31:0] stop;
     bit fin;
+    longint unsigned ts;
     bit conflict;
   } mrange_t;
 
@@ -148,6 +151,11 @@ module tb_reasm;
   logic [31:0] mod_since[FLOWS][2];
   int unsigned expired = 0;
   int unsigned expired_counts = 0;
+  int unsigned evicts = 0;
+  int unsigned lone_fins = 0;
+  int unsigned lone_fin_pct = 0;
+  int unsigned no_retire_pct = 0;
+  int unsigned evict_counts = 0;
   int unsigned bufs_used = 0;
   int unsigned held_cells[2];
   bit open_bank[FLOWS][2];
@@ -311,6 +319,11 @@ module tb_reasm;
     return (offset >= frame_tlo[frame] && offset < frame_thi[frame]) ? value ^ 8'h5a : value;
   endfunction
 
+  // Timestamp of the item being modelled. The unit's own abandon of a buffer held too long comes
+  // from no frame and carries zero.
+  longint unsigned model_ts;
+  bit model_hold = 1'b0;
+
   // A gap, then a run of bytes: from the frame, or from segment memory cut at slice ends
   function automatic void expect_gap(int unsigned flow, bit dir, longint unsigned offset,
                                      int unsigned gap);
@@ -319,15 +332,18 @@ module tb_reasm;
     item.odesc.hdr.rtype = REC_GAP;
     item.odesc.hdr.offset = offset - gap;
     item.odesc.hdr.len = gap;
+    item.odesc.hdr.ts = model_ts;
     exp_q[flow].push_back(item);
   endfunction
 
   function automatic void expect_run(int unsigned flow, bit dir, longint unsigned offset,
                                      int unsigned len, bit fin, bit segment, int unsigned frame,
-                                     int unsigned byte_offset, bit frees, bit conflict);
+                                     int unsigned byte_offset, bit frees, longint unsigned ts,
+                                     bit conflict);
     rret_t item;
     item = exp_item(RRET_OUTPUT, flow, dir);
     item.odesc.hdr.rtype = REC_DATA;
+    item.odesc.hdr.ts = ts;
     item.odesc.hdr.offset = offset;
     item.odesc.hdr.len = len;
     item.odesc.hdr.flags.fin = fin;
@@ -429,6 +445,7 @@ module tb_reasm;
     int unsigned diff_last;
 
     known = kind == 0 || mod_known[flow][cdir];
+    model_ts = model_hold ? 0 : longint'(now);
     if (fresh) begin
       if (eng_rcv[flow][cdir] != mod_rcv[flow][cdir]) begin
         $error("tb_reasm: flow %0d dir %0d fresh with rcv_nxt %h, model has %h", flow, cdir,
@@ -518,6 +535,15 @@ module tb_reasm;
       end
       merged_fin = (fin_ok && b == hi) || (tc != 0 && last_fin && last_stop == hi);
       new_bytes = above && !covering;
+      // A FIN alone above rcv_nxt stays with the range that ends at it
+      if (fin_ok && !piece && a > 0) begin
+        for (int i = 0; i < n; i++) begin
+          if (sp[i] == a) begin
+            mod_ranges[flow][cdir][i].fin = 1'b1;
+            lone_fins++;
+          end
+        end
+      end
 
       if (above) begin
         if (window_drop || !can_insert) begin
@@ -636,17 +662,19 @@ module tb_reasm;
         if (touch[i]) begin
           if (st[i] > prev) begin
             expect_run(flow, cdir, off + prev, st[i] - prev, 1'b0, 1'b0, frame, pl + skip + prev - a,
-                       last_frame == 2 * i, union_conflict);
+                       last_frame == 2 * i, model_ts, union_conflict);
           end
           expect_run(flow, cdir, off + st[i], sp[i] - st[i], !tail && i + 1 == int'(tc) &&
-                     merged_fin, 1'b1, 0, 0, 1'b0, union_conflict);
+                     merged_fin, 1'b1, 0, 0, 1'b0, mod_ranges[flow][cdir][i].ts, union_conflict);
           rel[i] = 1'b1;
           prev = sp[i];
         end
       end
-      if (tail) begin
+      // A FIN alone makes no record
+      if (tail && b > tail_start) begin
         expect_run(flow, cdir, off + tail_start, (b > tail_start) ? b - tail_start : 0, merged_fin,
-                   1'b0, frame, pl + skip + tail_start - a, last_frame == OUTS - 1, union_conflict);
+                   1'b0, frame, pl + skip + tail_start - a, last_frame == OUTS - 1, model_ts,
+                   union_conflict);
       end
       advance = hi + merged_fin;
       adv_fin = merged_fin;
@@ -672,7 +700,7 @@ module tb_reasm;
             any_gap = 1'b1;
           end
           expect_run(flow, cdir, off + st[i], sp[i] - st[i], fin_t[i], 1'b1, 0, 0, 1'b0,
-                     mod_ranges[flow][cdir][i].conflict);
+                     mod_ranges[flow][cdir][i].ts, mod_ranges[flow][cdir][i].conflict);
           advance = en[i];
           adv_fin = fin_t[i];
         end
@@ -700,6 +728,8 @@ module tb_reasm;
       for (int i = 0; i < n; i++) begin
         at += (sp[i] < a);
       end
+      // A merged range keeps the timestamp of the lowest range it reaches
+      merged.ts = (tc != 0) ? mod_ranges[flow][cdir][at].ts : model_ts;
       for (int i = 0; i < int'(tc); i++) begin
         mod_ranges[flow][cdir].delete(at);
       end
@@ -753,9 +783,10 @@ module tb_reasm;
       item.rsum.hole_end = (new_n != 0) ? mod_ranges[flow][cdir][0].start : '0;
       item.rsum.blocks = 12'(blocks);
       item.rsum.at_quota = quota_flow != 0 && blocks >= quota_flow;
+      item.rrec_valid = blocks != 0;
       item.fin = adv_fin;
       item.anomalies[ANOM_GAP] = any_gap;
-      item.anomalies[ANOM_QUOTA] = range_drop || quota_drop;
+      item.anomalies[ANOM_QUOTA] = quota_drop;
       item.anomalies[ANOM_CONFLICT] = event_now;
       exp_q[flow].push_back(item);
       fresh_seen[engine_of(flow)] = fresh_seen[engine_of(flow)] || fresh;
@@ -795,22 +826,33 @@ module tb_reasm;
     rpos_t other;
 
     item = '0;
-    if (!flush && !directed_now && $urandom_range(0, 99) < cmd_pct) begin
+    if ((!flush && !directed_now && $urandom_range(0, 99) < cmd_pct) ||
+        (directed_now && directed_item.evict)) begin
       // Age, eviction or end of the flow: one part per direction, the retire with the second
       int unsigned op;
-      op = $urandom_range(0, 3);
+      op = directed_now ? 2 : $urandom_range(0, 3);
       item.op = (op < 2) ? ROP_AGE : ((op == 2) ? ROP_EVICT : ROP_END);
+      // An eviction counts when either direction holds data as the unit takes it
+      if (item.op == ROP_EVICT &&
+          (mod_ranges[flow][0].size() != 0 || mod_ranges[flow][1].size() != 0)) begin
+        evicts++;
+      end
       item.ecell = cell_of(flow);
       item.flow_id = id_of(flow);
       item.desc.kind = KIND_CMD;
       item.desc.h2 = 32'(flow * 977);
       item.desc.pkt.ts = 64'(cycle);
+      // An end whose dispatch a later item retires gets no retire of its own
+      item.no_retire = item.op == ROP_END && no_retire_pct != 0 &&
+          $urandom_range(0, 99) < no_retire_pct;
       for (int part = 0; part < 2; part++) begin
-        model_item(flow, (item.op == ROP_AGE) ? 4 : 2, part[0], 1'b0, part == 1, 1'b0, 32'(cycle),
-                   0, 1'b0, '0, 0, 0, 1'b0, 0, 32'(cycle));
+        model_item(flow, (item.op == ROP_AGE) ? 4 : 2, part[0], 1'b0, part == 1 && !item.no_retire,
+                   1'b0, 32'(cycle), 0, 1'b0, '0, 0, 0, 1'b0, 0, 32'(cycle));
       end
-      outstanding[flow]++;
-      sent_items++;
+      if (!item.no_retire) begin
+        outstanding[flow]++;
+        sent_items++;
+      end
       return 1'b1;
     end
     d = 1'($urandom_range(0, 1));
@@ -841,6 +883,15 @@ module tb_reasm;
     end
     if (!data) begin
       len = 0;
+    end
+    // A FIN alone, mostly at the end of a buffered range
+    if (data && lone_fin_pct != 0 && $urandom_range(0, 99) < lone_fin_pct) begin
+      len = 0;
+      fin = 1'b1;
+      seq = r + 32'($urandom_range(1, 3000));
+      if (mod_ranges[flow][d].size() != 0 && $urandom_range(0, 3) != 0) begin
+        seq = mod_ranges[flow][d][$urandom_range(0, mod_ranges[flow][d].size() - 1)].stop;
+      end
     end
     if (flush) begin
       ack = mod_rcv[flow][!d] + 32'(WINDOW + 5000);
@@ -1016,6 +1067,7 @@ module tb_reasm;
     int unsigned len;
     int unsigned byte_offset;
     int unsigned writes_before;
+    bit meta;
   } sb_answer_t;
 
   localparam int unsigned SB_BLOCKS = 4096;
@@ -1023,6 +1075,13 @@ module tb_reasm;
   bit sb_taken[int unsigned];
   bit sb_handed[int unsigned];
   bit sb_read_last[int unsigned];
+  // Blocks that took copies of segment bytes, and blocks written as a record or an index
+  bit sb_data_block[int unsigned];
+  bit sb_meta_block[int unsigned];
+  int unsigned sb_meta_writes = 0;
+  int unsigned sb_record_allocs = 0;
+  // Blocks ever granted as a reassembly record
+  bit sb_record_of[int unsigned];
   // Block bytes by block * 256 + position
   byte unsigned sb_mem[longint unsigned];
   sb_answer_t sb_alloc_q[$];
@@ -1060,6 +1119,8 @@ module tb_reasm;
     sb_taken.delete();
     sb_handed.delete();
     sb_read_last.delete();
+    sb_data_block.delete();
+    sb_meta_block.delete();
     sb_alloc_q.delete();
     sb_write_q.delete();
     sb_cmp_q.delete();
@@ -1080,6 +1141,8 @@ module tb_reasm;
     sb_bad_lines.delete(block);
     sb_handed.delete(block);
     sb_read_last.delete(block);
+    sb_data_block.delete(block);
+    sb_meta_block.delete(block);
     sb_pool.push_back(block);
   endfunction
 
@@ -1102,6 +1165,10 @@ module tb_reasm;
           answer.rsp.block = BLOCK_W'(sb_pool.pop_front());
           sb_taken[answer.rsp.block] = 1'b1;
           sb_allocs++;
+          sb_record_allocs += rq.record;
+          if (rq.record) begin
+            sb_record_of[answer.rsp.block] = 1'b1;
+          end
         end
         sb_alloc_due = (sb_alloc_due >= cycle + 13) ? sb_alloc_due + 1 : cycle + 13;
         answer.due = sb_alloc_due;
@@ -1141,6 +1208,11 @@ module tb_reasm;
           $error("tb_reasm: copy from frame %0d, which is free", rq.store_cell);
           errors++;
         end
+        if (sb_meta_block.exists(rq.block)) begin
+          $error("tb_reasm: copy into block %0d, which holds a record or an index", rq.block);
+          errors++;
+        end
+        sb_data_block[rq.block] = 1'b1;
         answer.block = rq.block;
         answer.frame = rq.store_cell;
         answer.offset = rq.offset;
@@ -1179,6 +1251,28 @@ module tb_reasm;
         sb_cmp_open[rq.block] = sb_cmp_open.exists(rq.block) ? sb_cmp_open[rq.block] + 1 : 1;
         sb_cmp_q.push_back(answer);
         sb_compares++;
+      end
+      SB_WRITE: begin
+        if (!sb_taken.exists(rq.block) || sb_handed.exists(rq.block) ||
+            sb_data_block.exists(rq.block)) begin
+          $error("tb_reasm: record or index write into block %0d, which is not held for it", rq.block);
+          errors++;
+        end
+        if (rq.count != 0 || !rq.last || rq.strb == '0) begin
+          $error("tb_reasm: record or index write of line %0d is not one line", rq.line);
+          errors++;
+        end
+        sb_meta_block[rq.block] = 1'b1;
+        answer.meta = 1'b1;
+        answer.rsp.status = SBS_OK;
+        answer.rsp.last = 1'b1;
+        sb_write_due = cycle + $urandom_range(2, 60);
+        if (sb_write_q.size() != 0 && sb_write_q[$].due >= sb_write_due) begin
+          sb_write_due = sb_write_q[$].due + 1;
+        end
+        answer.due = sb_write_due;
+        sb_write_q.push_back(answer);
+        sb_meta_writes++;
       end
       default: begin
         $error("tb_reasm: unexpected segment-buffer request %s", rq.op.name());
@@ -1282,6 +1376,9 @@ module tb_reasm;
       end else if (alloc_due && (!write_due || $urandom_range(0, 1))) begin
         sb_rs <= sb_alloc_q.pop_front().rsp;
         sb_rs_valid <= 1'b1;
+      end else if (write_due && sb_write_q[0].meta) begin
+        sb_rs <= sb_write_q.pop_front().rsp;
+        sb_rs_valid <= 1'b1;
       end else if (write_due) begin
         sb_rs <= sb_write_answer(sb_write_q.pop_front());
         sb_rs_valid <= 1'b1;
@@ -1332,7 +1429,8 @@ module tb_reasm;
                 bad_slice.exists(slice_key(flow, want.dir, want.odesc.hdr.offset));
             bad_gaps++;
           end else begin
-            ok = ok && got.odesc.hdr.rtype == REC_DATA && got.odesc.src == OSRC_SEGMENT;
+            ok = ok && got.odesc.hdr.rtype == REC_DATA && got.odesc.src == OSRC_SEGMENT &&
+                got.odesc.hdr.ts == want.odesc.hdr.ts;
           end
           if (piece < want.odesc.hdr.len) begin
             want.odesc.hdr.offset += 64'(piece);
@@ -1341,7 +1439,7 @@ module tb_reasm;
           end
         end else begin
           ok = ok && got.odesc.hdr.rtype == want.odesc.hdr.rtype &&
-              got.odesc.hdr.len == want.odesc.hdr.len &&
+              got.odesc.hdr.len == want.odesc.hdr.len && got.odesc.hdr.ts == want.odesc.hdr.ts &&
               got.odesc.hdr.flags.fin == want.odesc.hdr.flags.fin &&
               got.odesc.hdr.flags.conflict == want.odesc.hdr.flags.conflict &&
               got.odesc.src == want.odesc.src && got.odesc.free_frame == want.odesc.free_frame;
@@ -1357,7 +1455,17 @@ module tb_reasm;
             got.anomalies == want.anomalies &&
             got.rsum.range_count == want.rsum.range_count &&
             got.rsum.blocks == want.rsum.blocks && got.rsum.at_quota == want.rsum.at_quota &&
-            (want.rsum.range_count == 0 || got.rsum.hole_end == want.rsum.hole_end);
+            (want.rsum.range_count == 0 || got.rsum.hole_end == want.rsum.hole_end) &&
+            got.rrec_valid == want.rrec_valid && (got.rrec_block != '0) == want.rrec_valid &&
+            (!got.rrec_valid || sb_record_of.exists(int'(got.rrec_block)));
+        // A FIN taken alone has no record, so the cover passes its stream offset here
+        if (got.fin) begin
+          longint unsigned after;
+          after = {got.wrap, 32'(got.rcv_nxt - eng_isn[flow][got.dir] - 32'd1)};
+          if (covered[flow][got.dir] + 1 == after) begin
+            covered[flow][got.dir] = after;
+          end
+        end
       end
       default: begin
         ok = ok && got.odesc.free_frame == want.odesc.free_frame &&
@@ -1369,6 +1477,8 @@ module tb_reasm;
                got.rsum.range_count, want.rsum.range_count, got.rsum.hole_end, want.rsum.hole_end,
                got.anomalies, want.anomalies, got.fin, want.fin, got.rsum.blocks,
                want.rsum.blocks);
+      $display("  record %0d/%0d block %0d ts %0d/%0d", got.rrec_valid, want.rrec_valid,
+               got.rrec_block, got.odesc.hdr.ts, want.odesc.hdr.ts);
       $error(
           "tb_reasm: flow %0d cycle %0d got %s %s cell %0d dir %0d off %0d len %0d fin %0d rcv %h wrap %0d proc %0d free %0d, want %s %s dir %0d off %0d len %0d fin %0d rcv %h wrap %0d proc %0d free %0d",
           flow, cycle, got.kind.name(), got.odesc.src.name(), got.ecell, got.dir,
@@ -1503,6 +1613,7 @@ module tb_reasm;
       range_counts += cnt_inc[CNT_RANGE_DROP];
       quota_counts += cnt_inc[CNT_QUOTA_DROP];
       expired_counts += cnt_inc[CNT_HOLE_EXPIRED];
+      evict_counts += cnt_inc[CNT_SEG_EVICT];
     end
   end
 
@@ -1590,7 +1701,9 @@ module tb_reasm;
     for (int flow = 0; flow < FLOWS; flow ++) begin
       for (int d = 0; d < 2; d++) begin
         if (mod_ranges[flow][d].size() != 0) begin
+          model_hold = 1'b1;
           model_item(flow, 2, d[0], 1'b0, 1'b0, 1'b0, '0, 0, 1'b0, '0, 0, 0, 1'b0, 0, 32'(cycle));
+          model_hold = 1'b0;
           holds++;
         end
       end
@@ -1643,6 +1756,8 @@ module tb_reasm;
     void'($value$plusargs("hold=%d", hold_cells));
     void'($value$plusargs("cmds=%d", cmd_pct));
     void'($value$plusargs("quota=%d", quota_flow));
+    void'($value$plusargs("lonefin=%d", lone_fin_pct));
+    void'($value$plusargs("noretire=%d", no_retire_pct));
     void'($value$plusargs("errors=%d", sb_err_pct));
     void'($value$plusargs("sbready=%d", sb_ready_pct));
     last_wins = $test$plusargs("lastwins");
@@ -1687,20 +1802,35 @@ module tb_reasm;
     // then the filler of the lowest hole
     if (test == "ninth") begin
       for (int i = 0; i < 9; i++) begin
-        directed_q.push_back('{flow: 0, d: 1'b0, rel: 100 + 200 * i, len: 50});
+        directed_q.push_back('{flow: 0, d: 1'b0, rel: 100 + 200 * i, len: 50, evict: 1'b0});
       end
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 340, len: 200});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1700, len: 50});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 120});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 340, len: 200, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1700, len: 50, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 120, evict: 1'b0});
       count = 0;
     end
     // A range that takes the flow near its quota, a segment whose blocks would pass it, then the
     // filler of the hole, which needs no block and is never dropped
     if (test == "quota_fill") begin
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 300, len: 600});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1200, len: 600});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 300});
-      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1100, len: 100});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 300, len: 600, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1200, len: 600, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 300, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 1100, len: 100, evict: 1'b0});
+      count = 0;
+    end
+    // Both directions buffer, the flow is evicted, buffers again and is evicted again after one
+    // direction emptied, so its record has moved. An eviction of a flow without data does nothing.
+    if (test == "evict") begin
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 300, len: 200, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b1, rel: 500, len: 100, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 900, len: 600, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 0, evict: 1'b1});
+      directed_q.push_back('{flow: 4, d: 1'b0, rel: 0, len: 0, evict: 1'b1});
+      directed_q.push_back('{flow: 0, d: 1'b1, rel: 700, len: 300, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 200, len: 100, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b1, rel: 0, len: 50, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b1, rel: 0, len: 800, evict: 1'b0});
+      directed_q.push_back('{flow: 0, d: 1'b0, rel: 0, len: 0, evict: 1'b1});
       count = 0;
     end
     // Overlapping segments that carry other bytes, on flows of different engines at once: inside
@@ -1852,6 +1982,15 @@ module tb_reasm;
              range_counts, quota_counts);
       errors++;
     end
+    if (test != "reset" && evict_counts != evicts) begin
+      $error("tb_reasm: %0d evictions found buffered data, %0d counted", evicts, evict_counts);
+      errors++;
+    end
+    if (test == "evict" && (evicts != 2 || sb_record_allocs != 2)) begin
+      $error("tb_reasm: %0d evictions with data and %0d records, two of each expected", evicts,
+             sb_record_allocs);
+      errors++;
+    end
     if (test != "reset" && expired_counts != expired) begin
       $error("tb_reasm: %0d holes expired, %0d counted", expired, expired_counts);
       errors++;
@@ -1861,6 +2000,13 @@ module tb_reasm;
     $display("tb_reasm: holes expired %0d, held buffers abandoned %0d", expired, holds);
     $display("tb_reasm: blocks %0d allocated %0d refused, %0d copies %0d failed, %0d block records %0d gaps",
              sb_allocs, sb_refused, sb_writes, sb_errors, seg_records, bad_gaps);
+    $display("tb_reasm: %0d reassembly records, %0d record and index writes", sb_record_allocs,
+             sb_meta_writes);
+    $display("tb_reasm: %0d lone FINs kept with a range", lone_fins);
+    if (lone_fin_pct != 0 && lone_fins == 0) begin
+      $error("tb_reasm: no lone FIN met the end of a range");
+      errors++;
+    end
     $display("tb_reasm: hand-backs %0d taken %0d refused, drains %0d, resets %0d", handbacks_taken,
              handbacks_refused, drains, resets);
     $display("tb_reasm: %0d segments compared, %0d compare reads %0d failed, %0d conflicts, %0d events",
