@@ -28,6 +28,7 @@ package mly_reasm_pkg;
   localparam logic [1:0] TAG_ALLOC = 2'd0;
   localparam logic [1:0] TAG_COPY = 2'd1;
   localparam logic [1:0] TAG_META = 2'd2;
+  localparam logic [1:0] TAG_OVERLAP = 2'd3;
 
   // Item kinds inside the unit
   typedef enum logic [2:0] {
@@ -71,6 +72,8 @@ package mly_reasm_pkg;
     logic granted;
     // Copy answered: the segment whose retire it carries opened its buffer
     logic opening;
+    // Overlap policy of the segment, as the engine sampled it
+    logic last_wins;
     rpos_t pos;
   } ritem_t;
 
@@ -87,6 +90,7 @@ package mly_reasm_pkg;
     logic [31:0] start;
     logic [31:0] stop;
     logic fin;
+    logic conflict;
     logic [TS_W-1:0] ts;
   } hrange_t;
 
@@ -99,6 +103,7 @@ package mly_reasm_pkg;
     logic [OFFSET_W-1:0] offset;
     logic [REL_W-1:0] len;
     logic fin;
+    logic conflict;
     logic segment;
     logic free_last;
     logic [PS_CELL_W-1:0] store_cell;
@@ -242,6 +247,7 @@ package mly_reasm_pkg;
     item.pass2 = 1'b0;
     item.granted = 1'b0;
     item.opening = 1'b0;
+    item.last_wins = seg.overlap_last_wins;
     item.retire = !first && !(seg.op == ROP_END && seg.no_retire);
     item.fresh = seg.op == ROP_SEGMENT && seg.fresh && data && !first;
     item.counted = seg.op == ROP_SEGMENT && !first;
