@@ -88,8 +88,9 @@ Normal operation
 ----------------
 
 A descriptor is accepted whenever the producer's input FIFO has room, whatever its queue. The
-queue is chosen at acceptance as ``(h2_low * queue_count) >> 16`` (a 16 by 5 multiply followed by
-the input FIFO register). A ``queue_count`` of 0 sends every record to queue 0, and a value above
+queue is chosen at acceptance as ``(h2_low * queue_count) >> 16``. We get it without a multiply
+by comparing ``h2_low`` with the bounds ``ceil(k * 65536 / queue_count)`` for k from 1 to 15, taken
+from a constant table, and counting the bounds it reaches. A ``queue_count`` of 0 sends every record to queue 0, and a value above
 16 counts as 16. At acceptance we also work out the record's beat counts and the packet-store cells
 it holds, and charge both to the queue.
 
@@ -224,7 +225,9 @@ whose stored bytes run past the payload is counted short by those beats.
 The flag is a register that reflects every acceptance and free of the previous cycle. A record read
 from the queue memory leaves the count one cycle after its grant, so the flag can stay high one cycle
 longer than the count alone would need. We accept that to keep the credit compare and the arbiter
-off the path into the flag register. An engine
+off the path into the flag register. The charges of a cycle wait one cycle in pending registers
+before they are added to the counts, and the flag compares them with the room the counts and the
+pending charges leave, so the flag is exact while the adders stay off the input paths. An engine
 samples the flag when it decides a record, a few cycles before it offers it, so up to
 ``PRODUCER_WINDOW`` (12) records of each engine can still arrive for a queue after its flag rose.
 The mark limit keeps ``4 * PRODUCER_WINDOW`` entries of every region free for them, and every one

@@ -35,7 +35,7 @@ module mly_out_in
 
   localparam int unsigned STAMP_W = 5;
   localparam int unsigned QC_W = $clog2(NUM_QUEUES + 1);
-  localparam int unsigned PROD_W = 16 + QC_W;
+  localparam int unsigned BOUND_W = 17;
 
   typedef struct packed {
     oq_entry_t entry;
@@ -43,8 +43,11 @@ module mly_out_in
     logic [STAMP_W-1:0] stamp;
   } in_entry_t;
 
+  typedef logic [NUM_QUEUES-1:1][BOUND_W-1:0] bounds_t;
+
   logic [STAMP_W-1:0] now_r;
   logic [QC_W-1:0] queue_count;
+  bounds_t bounds;
   in_entry_t [NUM_PRODUCERS-1:0] in_entry;
   logic [NUM_PRODUCERS-1:0] fifo_ready;
   logic [NUM_PRODUCERS-1:0] head_valid;
@@ -67,13 +70,51 @@ module mly_out_in
   assign queue_count = (i_cfg.queue_count > QC_W'(NUM_QUEUES)) ? QC_W'(NUM_QUEUES) :
       i_cfg.queue_count;
 
+  // Queue bounds. The queue (h2_low * N) >> 16 equals the number of k from 1 to N - 1 with
+  // h2_low >= ceil(k * 65536 / N), so we compare against bounds from a constant table instead of
+  // multiplying on the input path. Bounds of unused queues are out of reach.
+  function automatic bounds_t bounds_of(int unsigned count);
+    bounds_t result;
+    for (int unsigned k = 1; k < NUM_QUEUES; k++) begin
+      result[k] = (k < count) ? BOUND_W'((k * 65536 + count - 1) / count) : BOUND_W'(65536);
+    end
+    return result;
+  endfunction
+
+  typedef bounds_t [NUM_QUEUES:0] bound_table_t;
+
+  function automatic bound_table_t bound_table();
+    bound_table_t table_out;
+    for (int unsigned count = 0; count <= NUM_QUEUES; count++) begin
+      table_out[count] = bounds_of(count);
+    end
+    return table_out;
+  endfunction
+
+  localparam bound_table_t BOUNDS = bound_table();
+
+  assign bounds = BOUNDS[queue_count];
+
   // Queue selection and acceptance
   for (genvar p = 0; p < NUM_PRODUCERS; p++) begin : g_prod
-    logic [PROD_W-1:0] product;
+    logic [NUM_QUEUES:1] above;
+    logic [ QUEUE_W-1:0] dest;
 
-    assign product = PROD_W'(i_od[p].h2_low) * PROD_W'(queue_count);
+    // The compares form a thermometer code, so its last one names the queue
+    for (genvar k = 1; k < NUM_QUEUES; k++) begin : g_bound
+      assign above[k] = {1'b0, i_od[p].h2_low} >= bounds[k];
+    end
+    assign above[NUM_QUEUES] = 1'b0;
+
+    always_comb begin
+      dest = '0;
+      for (int k = 1; k < NUM_QUEUES; k++) begin
+        dest = dest | ((above[k] && !above[k+1]) ? QUEUE_W'(k) : '0);
+      end
+    end
+
     assign in_entry[p].entry = make_entry(i_od[p]);
-    assign in_entry[p].dest = QUEUE_W'(product >> 16);
+    assign in_entry[p].dest = dest;
     assign in_entry[p].stamp = now_r;
 
     // Nothing is accepted while in reset

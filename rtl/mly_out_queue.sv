@@ -51,6 +51,7 @@ module mly_out_queue
   localparam int unsigned ADDR_W = QUEUE_W + SLOT_W;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned ACC_SUM_W = REC_CELLS_W + PRODUCER_W + 1;
+  localparam int unsigned ROOM_W = QCELLS_W + 2;
   // An engine decides a record a few cycles before it offers it, so up to PRODUCER_WINDOW records
   // of each producer can arrive after the queue's full flag rose; the mark leaves room for them
   localparam int unsigned MARK_MAX = QUEUE_DEPTH - NUM_PRODUCERS * PRODUCER_WINDOW;
@@ -65,7 +66,9 @@ module mly_out_queue
   logic [NUM_QUEUES-1:0] wr_here;
   logic [NUM_QUEUES-1:0] head_from_wr;
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] queued_r;
+  logic [NUM_QUEUES-1:0][PRODUCER_W:0] desc_pending_r;
   logic [NUM_QUEUES-1:0][QCELLS_W-1:0] cells_r;
+  logic [NUM_QUEUES-1:0][ACC_SUM_W-1:0] cells_pending_r;
   logic [QCELLS_W-1:0] total_cells_r;
   logic [NUM_QUEUES-1:0][CREDIT_W-1:0] credit_r;
   logic [NUM_QUEUES-1:0] eligible;
@@ -147,10 +150,12 @@ module mly_out_queue
       wr_slot_r <= '0;
       rd_slot_r <= '0;
     end else begin
-      if (i_wr_valid) begin
-        wr_slot_r[i_wr_queue] <= wr_slot_r[i_wr_queue] + 1'b1;
-      end
+      // Each pointer counts from its own register, because the selected one drives the address
+      // pins of every memory tile and is late
       for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (wr_here[q]) begin
+          wr_slot_r[q] <= wr_slot_r[q] + 1'b1;
+        end
         if (grant[q]) begin
           rd_slot_r[q] <= rd_slot_r[q] + 1'b1;
         end
@@ -241,13 +246,18 @@ module mly_out_queue
 
   // Fill state, charged at acceptance. A read is taken off the count one cycle after its grant, so
   // the arbiter and the credit compare stay off the path into the flags. The flag may stay high one
-  // cycle longer, which only errs on the full side.
+  // cycle longer, which only errs on the full side. The charges come late from the inputs, so they
+  // wait a cycle in pending registers before they are added to a queue's counts, and each flag
+  // compares them with the room that the counts and the pending charges leave below the limit.
+  // The flags are the same as if the charges were added at once.
   assign mark = (32'(i_cfg.queue_mark) > MARK_MAX) ? COUNT_W'(MARK_MAX) : COUNT_W'(i_cfg.queue_mark);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queued_r <= '0;
+      desc_pending_r <= '0;
       cells_r <= '0;
+      cells_pending_r <= '0;
       total_cells_r <= '0;
       o_queue_full <= '0;
       grant_r <= '0;
@@ -256,6 +266,9 @@ module mly_out_queue
       logic [NUM_QUEUES-1:0][QCELLS_W-1:0] cells_nxt;
       logic [QCELLS_W-1:0] total_nxt;
       logic [ACC_SUM_W-1:0] total_add;
+      logic [QCELLS_W-1:0] total_free;
+      logic signed [ROOM_W-1:0] total_room;
+      logic signed [ROOM_W-1:0] total_charge;
 
       total_add = '0;
       for (int p = 0; p < NUM_PRODUCERS; p++) begin
@@ -263,12 +276,20 @@ module mly_out_queue
           total_add = total_add + ACC_SUM_W'(i_acc_cells[p]);
         end
       end
-      total_nxt = total_cells_r + QCELLS_W'(total_add) -
-          (i_free_valid ? QCELLS_W'(i_free_cells) : '0);
+      total_free = i_free_valid ? QCELLS_W'(i_free_cells) : '0;
+      total_nxt = total_cells_r + QCELLS_W'(total_add) - total_free;
+      total_room = ROOM_W'(QCELLS_W'(i_cfg.total_cell_limit)) - ROOM_W'(total_cells_r) +
+          ROOM_W'(total_free);
+      total_charge = ROOM_W'(total_add);
 
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [ACC_SUM_W-1:0] cells_add;
-        logic [ PRODUCER_W:0] desc_add;
+        logic [PRODUCER_W:0] desc_add;
+        logic [QCELLS_W-1:0] cells_free;
+        logic signed [ROOM_W-1:0] cells_room;
+        logic signed [ROOM_W-1:0] desc_room;
+        logic signed [ROOM_W-1:0] desc_charge;
+        logic signed [ROOM_W-1:0] cells_charge;
         cells_add = '0;
         desc_add  = '0;
         for (int p = 0; p < NUM_PRODUCERS; p++) begin
@@ -277,12 +298,19 @@ module mly_out_queue
             desc_add  = desc_add + 1'b1;
           end
         end
-        queued_nxt[q] = queued_r[q] + COUNT_W'(desc_add) - COUNT_W'(grant_r[q]);
-        cells_nxt[q] = cells_r[q] + QCELLS_W'(cells_add) -
-            ((i_free_valid && i_free_queue == QUEUE_W'(q)) ? QCELLS_W'(i_free_cells) : '0);
-        o_queue_full[q] <= queued_nxt[q] >= mark ||
-            cells_nxt[q] >= QCELLS_W'(i_cfg.queue_cell_limit) ||
-            total_nxt >= QCELLS_W'(i_cfg.total_cell_limit);
+        cells_free = (i_free_valid && i_free_queue == QUEUE_W'(q)) ? QCELLS_W'(i_free_cells) : '0;
+        queued_nxt[q] = queued_r[q] + COUNT_W'(desc_pending_r[q]) - COUNT_W'(grant_r[q]);
+        cells_nxt[q] = cells_r[q] + QCELLS_W'(cells_pending_r[q]) - cells_free;
+        desc_room = ROOM_W'(mark) - ROOM_W'(queued_r[q]) - ROOM_W'(desc_pending_r[q]) +
+            ROOM_W'(grant_r[q]);
+        cells_room = ROOM_W'(QCELLS_W'(i_cfg.queue_cell_limit)) - ROOM_W'(cells_r[q]) -
+            ROOM_W'(cells_pending_r[q]) + ROOM_W'(cells_free);
+        desc_charge = ROOM_W'(desc_add);
+        cells_charge = ROOM_W'(cells_add);
+        o_queue_full[q] <= desc_charge >= desc_room || cells_charge >= cells_room ||
+            total_charge >= total_room;
+        desc_pending_r[q] <= desc_add;
+        cells_pending_r[q] <= cells_add;
       end
 
       grant_r <= grant;
@@ -306,10 +334,12 @@ module mly_out_queue
       i_credit_valid && i_credit_queue == QUEUE_W'(q)
       |-> 32'(credit_r[q]) + 32'(i_credit_beats) < (32'd1 << CREDIT_W));
     a_queued_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queued_r[q]) <= QUEUE_DEPTH);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(queued_r[q]) + 32'(desc_pending_r[q]) <= QUEUE_DEPTH);
     a_cells_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_free_valid && i_free_queue == QUEUE_W'(q) |-> cells_r[q] >= QCELLS_W'(i_free_cells));
+      i_free_valid && i_free_queue == QUEUE_W'(q)
+      |-> 32'(cells_r[q]) + 32'(cells_pending_r[q]) >= 32'(i_free_cells));
   end
 
   a_grant_onehot :
