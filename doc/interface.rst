@@ -214,8 +214,9 @@ Half-open table limits
 
 The half-open table has 65,536 entries in 16,384 sets of four, selected by ``H2[15:2]``. A SYN
 creates an entry or restarts its age, and the SYN-ACK that advances an entry restarts its age too.
-Among entries of one kind, the oldest is the one created, refreshed or advanced longest ago. A SYN that finds its
-set full evicts the oldest entry that has seen only its SYN (``CNT_HO_EVICT_SYN``). An entry that has
+Among entries of one kind, the oldest is the one created, refreshed or advanced longest ago. The
+order is that of the updates as the block applies them, not of their record times, which are often
+equal. A SYN that finds its set full evicts the oldest entry that has seen only its SYN (``CNT_HO_EVICT_SYN``). An entry that has
 seen its SYN-ACK is evicted only when the set holds nothing else (``CNT_HO_EVICT_SYNACK``). An entry
 expires when it is older than the effective timeout: ``HO_TIMEOUT`` shifted right by the shift of the
 highest step of ``HO_STEP0..3`` whose threshold the occupancy has reached, and never less than
