@@ -161,6 +161,9 @@ module mly_key
 
   // Descriptor ring beside the hashes. Every advance writes one slot and reads the slot written
   // LATENCY - 1 advances earlier, so the read data is the last stage and holds while stalled.
+  // The ring writes and reads in every cycle, so that the tiles' enables do not load the advance
+  // net. While stalled, the write goes to the next free slot and is repeated at the advance, and
+  // the read repeats the slot of the last stage, which is one further back than at an advance.
   logic [SLOT_W-1:0] wr_slot_r;
   logic [SLOT_W-1:0] rd_slot;
 
@@ -172,7 +175,7 @@ module mly_key
     end
   end
 
-  assign rd_slot = wr_slot_r - SLOT_W'(LATENCY - 1);
+  assign rd_slot = wr_slot_r - (advance ? SLOT_W'(LATENCY - 1) : SLOT_W'(LATENCY));
 
   // By area the ring takes 21 narrow tiles, about half the area of 15 wide ones
   mly_ram_1r1w #(
@@ -181,10 +184,10 @@ module mly_key
       .LEAST_AREA(1'b1)
   ) u_ring (
       .i_clk  (i_clk),
-      .i_we   (advance),
+      .i_we   (1'b1),
       .i_waddr(wr_slot_r),
       .i_wdata(held_in),
-      .i_re   (advance),
+      .i_re   (1'b1),
       .i_raddr(rd_slot),
       .o_rdata(held_out)
   );
