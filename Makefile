@@ -84,10 +84,14 @@ build-%: FORCE
 	  { tail -30 $(BUILD)/unit/$*/build.log; echo "$*: build failed" | tee $(BUILD)/results/$*.fail; }
 
 # Verilator cannot split a coroutine, and a testbench's initial block with all its tasks inlined is
-# one. gcc takes a quarter of an hour to optimize that file, so every generated file far above the
-# split size is compiled at the slow-path level, with the slow-path header.
-compile = big=$$(cd $(BUILD)/unit/$(1) && find . -maxdepth 1 -name '*.cpp' -size +4M -printf '%f ' | \
-  sed 's/\.cpp/.o/g'); slow=(); [ -z "$$big" ] || slow=(--eval="$$big: override OPT_FAST = \$$(OPT_SLOW)" \
+# one. gcc takes a quarter of an hour to optimize such a file, so every generated file far above the
+# split size is compiled at the slow-path level, with the slow-path header. So are the files that
+# hold nothing but testbench processes, which a testbench can split into one coroutine per test
+# with fork ... join, because their code runs rarely next to the design's.
+compile = big=$$(cd $(BUILD)/unit/$(1) && { find . -maxdepth 1 -name '*.cpp' -size +4M -printf '%f\n'; \
+  grep -l '^VlCoroutine .*___eval_initial' *.cpp | xargs -r grep -L '^void .*) {$$'; } | \
+  sed 's/^\.\///; s/\.cpp$$/.o/' | sort -u | tr '\n' ' '); \
+  slow=(); [ -z "$$big" ] || slow=(--eval="$$big: override OPT_FAST = \$$(OPT_SLOW)" \
   --eval="$$big: VK_PCH_I_FAST = \$$(VK_PCH_I_SLOW)" --eval="$$big: Vtb_$(1)__pch.h.slow.gch"); \
   $(MAKE) -C $(BUILD)/unit/$(1) -f Vtb_$(1).mk $(OPT_FLAGS) $(OWN_JOBS) "$${slow[@]}" default
 
