@@ -821,69 +821,77 @@ task automatic run_test(string name, int seed);
     end
   end
   case (name)
-    "config": test_config(seed);
-    "handshake": test_traffic(seed, 32, 8, 0, 0, 0, 0, 0, 3);
-    "pickup": begin
-      mode_pickup = 1;
-      gen_pickup  = 1;
-      test_traffic(seed, 24, 8, 0, 0, 0, 0, 0, 2);
-    end
-    "untracked": begin
-      gen_pickup = 1;
-      test_traffic(seed, 8, 4, 0, 0, 0, 0, 0, 2);
-    end
-    "inorder": begin
-      table_log2 = 12;
-      test_traffic(seed, 256, 32, 30, 30, 20, 10, 0, 1);
-    end
-    "actions": begin
-      default_byte_limit = 1000;
-      void'($value$plusargs("action=%d", mode_action));
-      void'($value$plusargs("limit=%d", default_byte_limit));
-      test_traffic(seed, 24, 8, 30, 0, 0, 10, 0, 2);
-    end
-    "malformed": test_malformed();
-    "trace": test_trace();
-    "backpressure": test_backpressure(seed);
-    "starve": test_starve(seed);
-    "reset": test_reset(seed);
-    "latency": test_latency(seed);
-    "throughput": test_throughput(seed);
-    "reorder": test_traffic(seed, 32, 8, 0, 0, 0, 0, 5, 1);
-    "commands": test_commands(seed);
-    "aging": test_aging(seed);
-    "full_bucket": test_full_bucket(seed);
-    "mem_error": test_mem_error(seed);
-    "pickup_evicted": test_pickup_evicted();
-    "engine_move": test_engine_move();
-    "syn_flood": test_syn_flood();
-    "replace_closed": test_replace_closed();
-    "bucket_inserts": test_bucket_inserts();
-    "mem_wr_error": test_mem_wr_error(seed);
-    "fin_window": test_fin_window();
-    "window_unseen": test_window_unseen();
-    "half_open_age": test_half_open_age();
-    "ooo_ranges": test_ooo_ranges();
-    "handback": test_handback();
-    "hole_latency": test_hole_latency();
-    "long_release": test_long_release();
-    "wrap_hole": test_wrap_hole();
-    "conflict_span": test_conflict_span();
-    "full_bucket_tcp": test_full_bucket_tcp();
-    "age_kinds": test_age_kinds();
-    "age_miss": test_age_miss();
-    "flush_traffic": test_flush_traffic(seed);
-    "target1": test_target1(seed);
-    "target4": test_target4();
-    "tshark": test_tshark();
-    "seg_pressure": test_seg_pressure();
-    "seg_quota": test_seg_quota();
-    "seg_prefix": test_seg_prefix();
-    "ninth_range": test_ninth_range();
-    "seg_errors": test_seg_errors();
-    "quota_drop": test_quota_drop();
-    "evt_drop": test_evt_drop(seed);
-    "bad_place": test_bad_place();
+    "config": fork test_config(seed); join
+    "handshake": fork test_traffic(seed, 32, 8, 0, 0, 0, 0, 0, 3); join
+    "pickup": fork
+      begin
+        mode_pickup = 1;
+        gen_pickup  = 1;
+        test_traffic(seed, 24, 8, 0, 0, 0, 0, 0, 2);
+      end
+    join
+    "untracked": fork
+      begin
+        gen_pickup = 1;
+        test_traffic(seed, 8, 4, 0, 0, 0, 0, 0, 2);
+      end
+    join
+    "inorder": fork
+      begin
+        table_log2 = 12;
+        test_traffic(seed, 256, 32, 30, 30, 20, 10, 0, 1);
+      end
+    join
+    "actions": fork
+      begin
+        default_byte_limit = 1000;
+        void'($value$plusargs("action=%d", mode_action));
+        void'($value$plusargs("limit=%d", default_byte_limit));
+        test_traffic(seed, 24, 8, 30, 0, 0, 10, 0, 2);
+      end
+    join
+    "malformed": fork test_malformed(); join
+    "trace": fork test_trace(); join
+    "backpressure": fork test_backpressure(seed); join
+    "starve": fork test_starve(seed); join
+    "reset": fork test_reset(seed); join
+    "latency": fork test_latency(seed); join
+    "throughput": fork test_throughput(seed); join
+    "reorder": fork test_traffic(seed, 32, 8, 0, 0, 0, 0, 5, 1); join
+    "commands": fork test_commands(seed); join
+    "aging": fork test_aging(seed); join
+    "full_bucket": fork test_full_bucket(seed); join
+    "mem_error": fork test_mem_error(seed); join
+    "pickup_evicted": fork test_pickup_evicted(); join
+    "engine_move": fork test_engine_move(); join
+    "syn_flood": fork test_syn_flood(); join
+    "replace_closed": fork test_replace_closed(); join
+    "bucket_inserts": fork test_bucket_inserts(); join
+    "mem_wr_error": fork test_mem_wr_error(seed); join
+    "fin_window": fork test_fin_window(); join
+    "window_unseen": fork test_window_unseen(); join
+    "half_open_age": fork test_half_open_age(); join
+    "ooo_ranges": fork test_ooo_ranges(); join
+    "handback": fork test_handback(); join
+    "hole_latency": fork test_hole_latency(); join
+    "long_release": fork test_long_release(); join
+    "wrap_hole": fork test_wrap_hole(); join
+    "conflict_span": fork test_conflict_span(); join
+    "full_bucket_tcp": fork test_full_bucket_tcp(); join
+    "age_kinds": fork test_age_kinds(); join
+    "age_miss": fork test_age_miss(); join
+    "flush_traffic": fork test_flush_traffic(seed); join
+    "target1": fork test_target1(seed); join
+    "target4": fork test_target4(); join
+    "tshark": fork test_tshark(); join
+    "seg_pressure": fork test_seg_pressure(); join
+    "seg_quota": fork test_seg_quota(); join
+    "seg_prefix": fork test_seg_prefix(); join
+    "ninth_range": fork test_ninth_range(); join
+    "seg_errors": fork test_seg_errors(); join
+    "quota_drop": fork test_quota_drop(); join
+    "evt_drop": fork test_evt_drop(seed); join
+    "bad_place": fork test_bad_place(); join
     default: $fatal(1, "unknown test %s", name);
   endcase
   finish_test();
