@@ -15,7 +15,7 @@ typedef struct {
   uint64_t start;
   uint64_t stop;
   uint8_t *bytes;
-  uint64_t *stamps;
+  uint64_t ts;
   int conflict;
 } range_t;
 
@@ -76,6 +76,7 @@ typedef struct {
   int ws_resp_valid;
   unsigned ws_resp;
   uint32_t time;
+  uint64_t order;
 } ho_t;
 
 typedef struct {
@@ -104,6 +105,7 @@ typedef struct {
   unsigned buckets_log2;
   ho_t *ho;
   unsigned ho_count;
+  uint64_t ho_updates;
   uint64_t counters[MLY_NUM_COUNTERS];
   orec_t *recs;
   size_t rec_count;
@@ -558,9 +560,7 @@ static void gap(fref_t *fr, int rdir, uint64_t offset, uint64_t len, uint64_t ts
 /* Out-of-order path */
 static void range_free(range_t *r) {
   free(r->bytes);
-  free(r->stamps);
   r->bytes = NULL;
-  r->stamps = NULL;
 }
 
 static void set_rcv_to(dir_t *d, uint64_t off) {
@@ -568,31 +568,34 @@ static void set_rcv_to(dir_t *d, uint64_t off) {
   d->off_nxt = off;
 }
 
-/* A released range leaves as one record per frame that brought its bytes, each with that frame's
-   timestamp */
-static void release(fref_t *fr, int rdir, unsigned extra) {
+/* Records of bytes [from, to) of a released range, one per 256-byte slice piece, each with the
+   range's timestamp. A buffered FIN goes on the last piece of the range that ends at it. */
+static void release_pieces(fref_t *fr, int rdir, const range_t *r, uint64_t from, uint64_t to, unsigned flags) {
+  dir_t *d = &fr->f->dirs[rdir];
+  if (r->conflict) flags |= MLY_FLAG_CONFLICT;
+  while (from < to) {
+    uint64_t cut = (from | 255) + 1;
+    unsigned last = 0;
+    if (cut > to) cut = to;
+    if (cut == r->stop && d->fin_buffered && d->fin_off == r->stop) {
+      d->fin = 1;
+      d->fin_buffered = 0;
+      last = MLY_FLAG_FIN;
+    }
+    deliver(fr, rdir, from, r->bytes + (from - r->start), (uint32_t)(cut - from), r->ts, flags | last);
+    from = cut;
+  }
+}
+
+/* Ranges that have become contiguous with rcv_nxt leave whole */
+static void release(fref_t *fr, int rdir) {
   dir_t *d = &fr->f->dirs[rdir];
   while (d->nranges && d->ranges[0].start == d->off_nxt) {
     range_t r = d->ranges[0];
-    unsigned flags = extra;
-    uint64_t from = r.start;
     memmove(&d->ranges[0], &d->ranges[1], (size_t)(d->nranges - 1) * sizeof(range_t));
     d->nranges--;
     set_rcv_to(d, r.stop);
-    if (r.conflict) flags |= MLY_FLAG_CONFLICT;
-    while (from < r.stop) {
-      uint64_t to = from + 1;
-      unsigned last = 0;
-      while (to < r.stop && r.stamps[to - r.start] == r.stamps[from - r.start]) to++;
-      if (to == r.stop && d->fin_buffered && d->fin_off == d->off_nxt) {
-        d->fin = 1;
-        d->fin_buffered = 0;
-        last = MLY_FLAG_FIN;
-      }
-      deliver(fr, rdir, from, r.bytes + (from - r.start), (uint32_t)(to - from), r.stamps[from - r.start],
-              flags | last);
-      from = to;
-    }
+    release_pieces(fr, rdir, &r, r.start, r.stop, 0);
     range_free(&r);
   }
 }
@@ -604,7 +607,7 @@ static void abandon_holes(fref_t *fr, int rdir, uint32_t ack, uint64_t ts) {
     uint64_t to = d->ranges[0].start;
     gap(fr, rdir, from, to - from, ts, 0);
     set_rcv_to(d, to);
-    release(fr, rdir, 0);
+    release(fr, rdir);
   }
 }
 
@@ -615,7 +618,7 @@ static void flush_ranges(fref_t *fr, int rdir, uint64_t ts) {
     uint64_t to = d->ranges[0].start;
     gap(fr, rdir, from, to - from, ts, 0);
     set_rcv_to(d, to);
-    release(fr, rdir, 0);
+    release(fr, rdir);
   }
 }
 
@@ -715,6 +718,89 @@ static void quota_drop(flow_t *f) {
   anomaly(f, MLY_ANOM_QUOTA);
 }
 
+/* Overlap compare of a segment [start, start + len) against a buffered range. The differing bytes
+   are noted for the conflict event, and with last-wins the segment's bytes replace the range's. */
+typedef struct {
+  int found;
+  uint64_t first;
+  uint64_t last;
+} diff_t;
+
+static int compare_overlap(range_t *r, uint64_t start, const uint8_t *bytes, uint32_t len, diff_t *diff) {
+  uint64_t from = r->start > start ? r->start : start;
+  uint64_t to = r->stop < start + len ? r->stop : start + len;
+  uint64_t p;
+  int differs = 0;
+  for (p = from; p < to; p++) {
+    uint8_t *old = &r->bytes[p - r->start];
+    if (*old == bytes[p - start]) continue;
+    if (!diff->found) diff->first = p;
+    diff->found = 1;
+    diff->last = p;
+    differs = 1;
+    if (m.cfg.overlap_last_wins) *old = bytes[p - start];
+  }
+  return differs;
+}
+
+static void conflict_event(fref_t *fr, int rdir, const diff_t *diff) {
+  mly_event_t e;
+  if (!diff->found) return;
+  memset(&e, 0, sizeof(e));
+  e.etype = MLY_EVT_CONFLICT;
+  e.flow_id = fr->id;
+  e.dir = (unsigned)rdir;
+  e.offset = diff->first;
+  e.len = (uint32_t)(diff->last - diff->first + 1);
+  post_event(&e);
+  m.counters[MLY_CNT_CONFLICT]++;
+  anomaly(fr->f, MLY_ANOM_CONFLICT);
+}
+
+/* A segment from rcv_nxt on fills the lowest hole. Its own bytes leave from its frame, one record per
+   hole it fills and one above the last range it reaches, with its own timestamp, and the ranges it
+   reaches leave whole in between. */
+static void fill_hole(fref_t *fr, int rdir, uint64_t start, const uint8_t *bytes, uint32_t len, int fin,
+                      uint64_t ts) {
+  dir_t *d = &fr->f->dirs[rdir];
+  uint64_t stop = start + len;
+  uint64_t pos = start;
+  int reached = 0;
+  int i;
+  diff_t diff = {0, 0, 0};
+
+  while (reached < d->nranges && d->ranges[reached].start <= stop) {
+    if (compare_overlap(&d->ranges[reached], start, bytes, len, &diff)) d->ranges[reached].conflict = 1;
+    reached++;
+  }
+  conflict_event(fr, rdir, &diff);
+  if (fin && !d->fin) {
+    d->fin_buffered = 1;
+    d->fin_off = stop;
+  }
+
+  for (i = 0; i < reached; i++) {
+    range_t *r = &d->ranges[i];
+    if (r->start > pos) deliver(fr, rdir, pos, bytes + (pos - start), (uint32_t)(r->start - pos), ts, 0);
+    set_rcv_to(d, r->stop);
+    release_pieces(fr, rdir, r, r->start, r->stop, 0);
+    pos = r->stop;
+    range_free(r);
+  }
+  memmove(&d->ranges[0], &d->ranges[reached], (size_t)(d->nranges - reached) * sizeof(range_t));
+  d->nranges -= reached;
+  if (stop > pos) {
+    unsigned last = 0;
+    set_rcv_to(d, stop);
+    if (d->fin_buffered && d->fin_off == stop) {
+      d->fin = 1;
+      d->fin_buffered = 0;
+      last = MLY_FLAG_FIN;
+    }
+    deliver(fr, rdir, pos, bytes + (pos - start), (uint32_t)(stop - pos), ts, last);
+  }
+}
+
 /* Set when the segment being handled reaches the out-of-order path, for CNT_OOO_SEGMENTS */
 static int in_path;
 
@@ -724,15 +810,15 @@ static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *byt
   dir_t *d = &f->dirs[rdir];
   range_t merged[MLY_MAX_RANGES + 1];
   int count = 0;
+  int joined = 0;
   int i;
   uint64_t stop = start + len;
   uint64_t lo;
   uint64_t hi;
+  uint64_t range_ts = ts;
   uint8_t *buf;
-  uint64_t *stamps;
   int conflict = 0;
-  uint64_t diff_first = 0;
-  uint64_t diff_last = 0;
+  diff_t diff = {0, 0, 0};
 
   /* Segments settled at once never reach the out-of-order path: one whose bytes were all delivered,
      and at quota one from the lowest buffered range on */
@@ -784,28 +870,28 @@ static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *byt
     len -= (uint32_t)(d->off_nxt - start);
     start = d->off_nxt;
   }
+  if (start == d->off_nxt) {
+    fill_hole(fr, rdir, start, bytes, len, fin, ts);
+    return;
+  }
 
-  /* Union with the overlapping and adjacent ranges */
+  /* Union with the overlapping and adjacent ranges, which keeps the timestamp of the lowest of them */
   lo = start;
   hi = stop;
   for (i = 0; i < d->nranges; i++) {
     if (d->ranges[i].stop < start || d->ranges[i].start > stop) continue;
     if (d->ranges[i].start < lo) lo = d->ranges[i].start;
     if (d->ranges[i].stop > hi) hi = d->ranges[i].stop;
+    if (!joined++) range_ts = d->ranges[i].ts;
   }
-  for (i = 0; i < d->nranges; i++)
-    if (d->ranges[i].stop < start || d->ranges[i].start > stop) count++;
-  if (count + 1 > MLY_MAX_RANGES) {
+  if (d->nranges - joined + 1 > MLY_MAX_RANGES) {
     m.counters[MLY_CNT_RANGE_DROP]++;
     m.counters[MLY_CNT_OOO_DROP]++;
     return;
   }
 
   buf = (uint8_t *)malloc((size_t)(hi - lo));
-  stamps = (uint64_t *)malloc((size_t)(hi - lo) * sizeof(uint64_t));
   memcpy(buf + (start - lo), bytes, len);
-  for (i = 0; i < (int)len; i++) stamps[start - lo + (uint64_t)i] = ts;
-  count = 0;
   for (i = 0; i < d->nranges; i++) {
     range_t *r = &d->ranges[i];
     uint64_t p;
@@ -813,24 +899,9 @@ static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *byt
       merged[count++] = *r;
       continue;
     }
-    for (p = r->start; p < r->stop; p++) {
-      uint8_t old = r->bytes[p - r->start];
-      if (p >= start && p < stop) {
-        if (old != bytes[p - start]) {
-          if (!conflict) diff_first = p;
-          diff_last = p;
-          conflict = 1;
-        }
-        if (!m.cfg.overlap_last_wins) {
-          buf[p - lo] = old;
-          stamps[p - lo] = r->stamps[p - r->start];
-        }
-      } else {
-        buf[p - lo] = old;
-        stamps[p - lo] = r->stamps[p - r->start];
-      }
-    }
-    if (r->conflict) conflict |= 2;
+    compare_overlap(r, start, bytes, len, &diff);
+    for (p = r->start; p < r->stop; p++) buf[p - lo] = r->bytes[p - r->start];
+    conflict |= r->conflict;
     range_free(r);
   }
 
@@ -841,8 +912,8 @@ static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *byt
     nr.start = lo;
     nr.stop = hi;
     nr.bytes = buf;
-    nr.stamps = stamps;
-    nr.conflict = conflict != 0;
+    nr.ts = range_ts;
+    nr.conflict = conflict || diff.found;
     while (pos < count && merged[pos].start < lo) pos++;
     memmove(&merged[pos + 1], &merged[pos], (size_t)(count - pos) * sizeof(range_t));
     merged[pos] = nr;
@@ -851,24 +922,11 @@ static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *byt
   if (d->nranges == 0) d->hole_since = rtime(ts);
   memcpy(d->ranges, merged, (size_t)count * sizeof(range_t));
   d->nranges = count;
-
-  if (conflict & 1) {
-    mly_event_t e;
-    memset(&e, 0, sizeof(e));
-    e.etype = MLY_EVT_CONFLICT;
-    e.flow_id = fr->id;
-    e.dir = (unsigned)rdir;
-    e.offset = diff_first;
-    e.len = (uint32_t)(diff_last - diff_first + 1);
-    post_event(&e);
-    m.counters[MLY_CNT_CONFLICT]++;
-    anomaly(f, MLY_ANOM_CONFLICT);
-  }
+  conflict_event(fr, rdir, &diff);
   if (fin && !d->fin) {
     d->fin_buffered = 1;
     d->fin_off = stop;
   }
-  release(fr, rdir, 0);
 }
 
 /* Flow table */
@@ -1168,6 +1226,7 @@ static void ho_syn(const mly_key_t *k, int cdir, const mly_desc_t *d, uint32_t h
   e = ho_find(set, k);
   if (e && e->init_cdir == cdir && e->isn_init == d->seq) {
     e->time = now;
+    e->order = ++m.ho_updates;
     return;
   }
   if (!e) {
@@ -1175,11 +1234,12 @@ static void ho_syn(const mly_key_t *k, int cdir, const mly_desc_t *d, uint32_t h
       if (set[i].state == HO_FREE) e = &set[i];
     if (e) m.ho_count++;
   }
+  /* Oldest by the order of updates, not by stamp, because many updates share one record time */
   if (!e) {
     int want;
     for (want = HO_SYN; want <= HO_SYNACK && !e; want++) {
       for (i = 0; i < MLY_HO_WAYS; i++)
-        if (set[i].state == want && (!e || set[i].time - e->time > 0x80000000u)) e = &set[i];
+        if (set[i].state == want && (!e || set[i].order < e->order)) e = &set[i];
     }
     m.counters[e->state == HO_SYN ? MLY_CNT_HO_EVICT_SYN : MLY_CNT_HO_EVICT_SYNACK]++;
   }
@@ -1191,6 +1251,7 @@ static void ho_syn(const mly_key_t *k, int cdir, const mly_desc_t *d, uint32_t h
   e->ws_init_valid = d->ws_valid;
   e->ws_init = d->ws;
   e->time = now;
+  e->order = ++m.ho_updates;
 }
 
 static void ho_synack(const mly_key_t *k, int cdir, const mly_desc_t *d, uint32_t h2, uint32_t now) {
@@ -1201,6 +1262,7 @@ static void ho_synack(const mly_key_t *k, int cdir, const mly_desc_t *d, uint32_
   if (!e || e->init_cdir == cdir || d->ack != e->isn_init + 1) return;
   e->state = HO_SYNACK;
   e->time = now;
+  e->order = ++m.ho_updates;
   e->isn_resp = d->seq;
   e->ws_resp_valid = d->ws_valid;
   e->ws_resp = d->ws;
@@ -1736,7 +1798,7 @@ void mly_model_age(uint64_t ts) {
           m.counters[MLY_CNT_HOLE_EXPIRED]++;
           gap(&fr, rdir, d->off_nxt, to - d->off_nxt, ts, 0);
           set_rcv_to(d, to);
-          release(&fr, rdir, 0);
+          release(&fr, rdir);
           d->hole_since = now;
           sync_blocks(f);
         }
