@@ -160,6 +160,23 @@ static void set_err(mly_desc_t *d, unsigned err) {
   if (d->err == MLY_PERR_NONE || err < d->err) d->err = err;
 }
 
+/* A fixed L4 header of hlen bytes must lie in the frame and in its first 256 bytes, and then gives
+   the ports and the key */
+static int l4_ports(const uint8_t *f, int len, int l4, int hlen, mly_desc_t *d) {
+  if (l4 + hlen > len) {
+    set_err(d, MLY_PERR_RUNT);
+    return 0;
+  }
+  if (l4 + hlen > 256) {
+    set_err(d, MLY_PERR_CHAIN);
+    return 0;
+  }
+  d->sport = rd16(f + l4);
+  d->dport = rd16(f + l4 + 2);
+  d->key_formed = 1;
+  return 1;
+}
+
 /* Parser */
 static void parse_tcp_options(const uint8_t *h, int hlen, mly_desc_t *d) {
   int i = 20;
@@ -349,17 +366,7 @@ unsigned mly_model_parse(const uint8_t *f, int len, unsigned status, mly_desc_t 
   if (d->proto == 6) {
     int doff;
     const uint8_t *h = f + l4;
-    if (l4 + 20 > len) {
-      set_err(d, MLY_PERR_RUNT);
-      return d->err;
-    }
-    if (l4 + 20 > 256) {
-      set_err(d, MLY_PERR_CHAIN);
-      return d->err;
-    }
-    d->sport = rd16(h);
-    d->dport = rd16(h + 2);
-    d->key_formed = 1;
+    if (!l4_ports(f, len, l4, 20, d)) return d->err;
     doff = h[12] >> 4;
     if (doff < 5) {
       set_err(d, MLY_PERR_TCP_DOFF);
@@ -386,17 +393,7 @@ unsigned mly_model_parse(const uint8_t *f, int len, unsigned status, mly_desc_t 
   } else if (d->proto == 17) {
     unsigned ulen;
     const uint8_t *h = f + l4;
-    if (l4 + 8 > len) {
-      set_err(d, MLY_PERR_RUNT);
-      return d->err;
-    }
-    if (l4 + 8 > 256) {
-      set_err(d, MLY_PERR_CHAIN);
-      return d->err;
-    }
-    d->sport = rd16(h);
-    d->dport = rd16(h + 2);
-    d->key_formed = 1;
+    if (!l4_ports(f, len, l4, 8, d)) return d->err;
     ulen = rd16(h + 4);
     if (ulen < 8 || (int)ulen > ip_payload) {
       set_err(d, MLY_PERR_UDP_LEN);
