@@ -723,21 +723,18 @@ typedef struct {
   uint64_t last;
 } diff_t;
 
-static int compare_overlap(range_t *r, uint64_t start, const uint8_t *bytes, uint32_t len, diff_t *diff) {
+static void compare_overlap(range_t *r, uint64_t start, const uint8_t *bytes, uint32_t len, diff_t *diff) {
   uint64_t from = r->start > start ? r->start : start;
   uint64_t to = r->stop < start + len ? r->stop : start + len;
   uint64_t p;
-  int differs = 0;
   for (p = from; p < to; p++) {
     uint8_t *old = &r->bytes[p - r->start];
     if (*old == bytes[p - start]) continue;
     if (!diff->found) diff->first = p;
     diff->found = 1;
     diff->last = p;
-    differs = 1;
     if (m.cfg.overlap_last_wins) *old = bytes[p - start];
   }
-  return differs;
 }
 
 static void conflict_event(fref_t *fr, int rdir, const diff_t *diff) {
@@ -756,7 +753,8 @@ static void conflict_event(fref_t *fr, int rdir, const diff_t *diff) {
 
 /* A segment from rcv_nxt on fills the lowest hole. Its own bytes leave from its frame, one record per
    hole it fills and one above the last range it reaches, with its own timestamp, and the ranges it
-   reaches leave whole in between. */
+   reaches leave whole in between. It is merged with those ranges, so when it differs from one of
+   them or reaches a marked one, every record it releases carries flags.conflict. */
 static void fill_hole(fref_t *fr, int rdir, uint64_t start, const uint8_t *bytes, uint32_t len, int fin,
                       uint64_t ts) {
   dir_t *d = &fr->f->dirs[rdir];
@@ -764,12 +762,15 @@ static void fill_hole(fref_t *fr, int rdir, uint64_t start, const uint8_t *bytes
   uint64_t pos = start;
   int reached = 0;
   int i;
+  unsigned flags = 0;
   diff_t diff = {0, 0, 0};
 
   while (reached < d->nranges && d->ranges[reached].start <= stop) {
-    if (compare_overlap(&d->ranges[reached], start, bytes, len, &diff)) d->ranges[reached].conflict = 1;
+    compare_overlap(&d->ranges[reached], start, bytes, len, &diff);
+    if (d->ranges[reached].conflict) flags = MLY_FLAG_CONFLICT;
     reached++;
   }
+  if (diff.found) flags = MLY_FLAG_CONFLICT;
   conflict_event(fr, rdir, &diff);
   if (fin && !d->fin) {
     d->fin_buffered = 1;
@@ -778,23 +779,22 @@ static void fill_hole(fref_t *fr, int rdir, uint64_t start, const uint8_t *bytes
 
   for (i = 0; i < reached; i++) {
     range_t *r = &d->ranges[i];
-    if (r->start > pos) deliver(fr, rdir, pos, bytes + (pos - start), (uint32_t)(r->start - pos), ts, 0);
+    if (r->start > pos) deliver(fr, rdir, pos, bytes + (pos - start), (uint32_t)(r->start - pos), ts, flags);
     set_rcv_to(d, r->stop);
-    release_pieces(fr, rdir, r, r->start, r->stop, 0);
+    release_pieces(fr, rdir, r, r->start, r->stop, flags);
     pos = r->stop;
     range_free(r);
   }
   memmove(&d->ranges[0], &d->ranges[reached], (size_t)(d->nranges - reached) * sizeof(range_t));
   d->nranges -= reached;
   if (stop > pos) {
-    unsigned last = 0;
     set_rcv_to(d, stop);
     if (d->fin_buffered && d->fin_off == stop) {
       d->fin = 1;
       d->fin_buffered = 0;
-      last = MLY_FLAG_FIN;
+      flags |= MLY_FLAG_FIN;
     }
-    deliver(fr, rdir, pos, bytes + (pos - start), (uint32_t)(stop - pos), ts, last);
+    deliver(fr, rdir, pos, bytes + (pos - start), (uint32_t)(stop - pos), ts, flags);
   }
 }
 
@@ -1840,6 +1840,8 @@ int mly_model_next_any(int *queue, mly_hdr_t *hdr, uint8_t *payload, int max) {
   copy_out(m.any_cursor++, queue, hdr, payload, max);
   return 1;
 }
+
+int mly_model_any_waiting(void) { return m.any_cursor < m.rec_count; }
 
 int mly_model_next_event(mly_event_t *e) {
   if (m.evt_cursor >= m.evt_count) return 0;

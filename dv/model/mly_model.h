@@ -218,6 +218,7 @@ void mly_model_cache_forget(void);
 /* Expected results */
 int mly_model_next_record(int queue, mly_hdr_t *hdr, uint8_t *payload, int max);
 int mly_model_next_any(int *queue, mly_hdr_t *hdr, uint8_t *payload, int max);
+int mly_model_any_waiting(void);
 int mly_model_next_event(mly_event_t *event);
 uint64_t mly_model_counter(int index);
 void mly_model_queue_skip(int queue, uint32_t bytes);

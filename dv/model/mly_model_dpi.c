@@ -107,6 +107,8 @@ int mly_dpi_next_any(int *queue, svBitVecVal *hdr, const svOpenArrayHandle paylo
   return 1;
 }
 
+int mly_dpi_any_waiting(void) { return mly_model_any_waiting(); }
+
 int mly_dpi_next_event(svBitVecVal *event) {
   mly_event_t e;
   if (!mly_model_next_event(&e)) return 0;
