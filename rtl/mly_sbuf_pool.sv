@@ -273,6 +273,8 @@ module mly_sbuf_pool
 
   // Allocated blocks, for double allocation and double free
   bit allocated[NUM_BLOCKS+1];
+  logic take_allocated;
+  logic free_allocated;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,17 +285,22 @@ module mly_sbuf_pool
     end
   end
 
+  // Indexed outside the assertions, because Verilator keeps a sampled copy of every array an
+  // assertion names and refreshes it at every evaluation, and this one holds a million entries
+  assign take_allocated = allocated[o_block];
+  assign free_allocated = allocated[push_block];
+
   a_take_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_avail);
   a_take_free_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> o_block != '0 && 32'(o_block) <= NUM_BLOCKS && !allocated[o_block]);
+    i_take |-> o_block != '0 && 32'(o_block) <= NUM_BLOCKS && !take_allocated);
   a_free_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_free |-> push_block != '0 && 32'(push_block) <= NUM_BLOCKS && allocated[push_block]);
+    push_free |-> push_block != '0 && 32'(push_block) <= NUM_BLOCKS && free_allocated);
   a_drain_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_drain |-> push_block != '0 && 32'(push_block) <= NUM_BLOCKS && !allocated[push_block]);
+    push_drain |-> push_block != '0 && 32'(push_block) <= NUM_BLOCKS && !free_allocated);
   a_cache_bounds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(count_r) + 32'(buf_room) <= CACHE_DEPTH);
