@@ -271,8 +271,9 @@ Ownership
 1. A record is held in exactly one place: an engine cell, a cache line, the hold register or
    mly_ftab's write queue, or its table way. A cache hit moves the record to the engine and
    invalidates the line in the cycle the lookup decides.
-2. A lookup that finds its flow's record in the hold register takes it from there, and the write is
-   not sent. A record already in mly_ftab's queue is served to a later read of that record from the
+2. An evicted record goes straight into the table queue when no stage 2 request takes the queue in
+   that cycle, and waits in the hold register otherwise. A lookup that finds its flow's record in
+   the hold register takes it from there, and the write is not sent. A record already in mly_ftab's queue is served to a later read of that record from the
    write data.
 3. While a direction of a flow uses the out-of-order path, every later descriptor of the flow,
    commands included, goes through that path and takes effect on its return.
@@ -328,9 +329,11 @@ Lookup stages
     need. Record, insert and victim answers go to a release queue with two places per entry, which
     cannot fill because an entry has at most one lookup, insert or replace outstanding and a
     replace answers twice. Every full-bucket answer goes to a queue with one place per entry.
-    Failed write-backs go to the stages ahead of full-bucket answers and wait in a queue of four.
-    A write-back is sent only while fewer than four are unanswered or waiting in that queue, so
-    every failed write-back finds a place. A descriptor that never looks up (a SYN of the
+    Failed write-backs go to the stages ahead of full-bucket answers and wait in a queue with one
+    place per write-back credit. A write-back is sent only while it can take a credit, and the
+    credit comes back when the write is answered or its failure leaves that queue, so every failed
+    write-back finds a place. There are 256 credits, one per table AXI ID. One write-back per cycle
+    over a 400 ns round trip keeps about 175 in flight. A descriptor that never looks up (a SYN of the
     half-open table or an exception) needs only room in the engine queues.
 16. Retires, drains and releases never wait for the lookup stages, except for rule 14. A release
     yields the engine queue to stage 3 in the same cycle.

@@ -11,6 +11,10 @@ module mly_ctxm
     parameter  int unsigned SETS    = CACHE_SETS,
     // Signature bits kept from each hash half; unit builds narrow it so that flows collide often
     parameter  int unsigned SIG_KEEP = SIG_HALF_W,
+    // Write-backs in flight, each with a place for its failure. The memory round trip is 144 cycles
+    // at 400 ns and mly_ftab adds about 30, so at one write-back per cycle we need about 175. We
+    // take one per table AXI ID, the most that mly_ftab can have in flight.
+    parameter  int unsigned WB_CREDITS = 2 ** AXI_ID_W,
     localparam int unsigned ENTRIES = NUM_ENGINES * CELLS,
     localparam int unsigned IDX_W   = $clog2(ENTRIES),
     localparam int unsigned CELL_W  = $clog2(CELLS),
@@ -69,7 +73,6 @@ module mly_ctxm
   localparam int unsigned FQ_DEPTH = 8;
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned DRAIN_DEPTH = 4;
-  localparam int unsigned OP_DEPTH = 4;
   localparam int unsigned RETRY_DEPTH = 4;
 
   typedef struct packed {
@@ -544,6 +547,7 @@ module mly_ctxm
   logic werr_pop;
   // Evicted record waiting for its write
   logic hold_valid;
+  logic hold_next;
   flow_rec_t hold_rec;
   flow_id_t hold_id;
 
@@ -782,7 +786,7 @@ module mly_ctxm
 
   mly_ctxm_treq #(
       .DEPTH     (FQ_DEPTH),
-      .WR_CREDITS(OP_DEPTH)
+      .WR_CREDITS(WB_CREDITS)
   ) u_treq (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -792,6 +796,7 @@ module mly_ctxm
       .i_evict_rec  (evict_rec),
       .i_evict_loc  (evict_loc),
       .i_hold_take  (d_alloc && !cache_hit && hold_hit),
+      .o_hold_next  (hold_next),
       .o_hold_valid (hold_valid),
       .o_hold_rec   (hold_rec),
       .o_hold_id    (hold_id),
@@ -808,6 +813,7 @@ module mly_ctxm
   // Responses of the flow table and release jobs
 
   logic op_werr;
+  logic [$clog2(WB_CREDITS+1)-1:0] werr_count;
   full_op_t full_head;
   werr_op_t werr_op_head;
   logic job_any;
@@ -837,7 +843,7 @@ module mly_ctxm
 
   mly_ctxm_rsp #(
       .DEPTH   (JOB_DEPTH),
-      .OP_DEPTH(OP_DEPTH),
+      .OP_DEPTH(WB_CREDITS),
       .ENTRIES (ENTRIES)
   ) u_rsp (
       .i_clk        (i_clk),
@@ -852,6 +858,7 @@ module mly_ctxm
       .i_op_pop     (op_pop),
       .i_werr_pop   (werr_pop),
       .o_werr_rec   (werr_rec),
+      .o_werr_count (werr_count),
       .i_p2_push    (p2_job_push),
       .i_p2_job     (p2_job),
       .o_p2_count   (p2_job_count),
@@ -1043,7 +1050,7 @@ module mly_ctxm
       .i_home      (ift_home),
       .i_busy_valid(busy_valid),
       .i_busy_set  (busy_set),
-      .i_fill_block(fill_set_full && (take_valid || hold_valid || evict_valid)),
+      .i_fill_block(fill_set_full && (take_valid || hold_next)),
       .o_fq_push   (d1_fq_push),
       .o_fq_req    (d1_fq_req),
       .i_fq_acc    (d1_fq_acc),
@@ -1104,6 +1111,9 @@ module mly_ctxm
 
   a_alloc_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_valid |-> !alloc_dup);
+  // Every failed write-back still holds its credit, so the queue of failures never overflows
+  a_werr_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(werr_count) <= 32'(u_treq.wr_out_r));
   a_retry_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retry_push |-> !(retry_valid && p2_q.replay));

@@ -62,8 +62,8 @@ module mly_ctxm_cache
     loc_t loc;
   } tag_t;
 
-  logic [SETS-1:0] valid_r[WAYS];
-  logic [WAY_W_C-1:0] victim_r[SETS];
+  logic [WAYS-1:0][SETS-1:0] valid_r;
+  logic [SETS-1:0][WAY_W_C-1:0] victim_r;
   logic [SET_W-1:0] p1_set_r;
   logic [WAYS-1:0][TAG_W-1:0] tag_rd;
   logic [WAYS-1:0] fill_free;
@@ -120,16 +120,13 @@ module mly_ctxm_cache
   assign fill_evicts   = i_fill_valid && !(|fill_free);
   assign o_fill_evicts = !(|fill_free);
 
-  // Valid bits and victim pointers
+  // Valid bits and victim pointers. Both are packed, so that synthesis sees registers and not a
+  // memory with a write port per reset element.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int w = 0; w < WAYS; w++) begin
-        valid_r[w] <= '0;
-      end
-      for (int s = 0; s < SETS; s++) begin
-        victim_r[s] <= '0;
-      end
-      evict_r <= 1'b0;
+      valid_r  <= '0;
+      victim_r <= '0;
+      evict_r  <= 1'b0;
     end else begin
       if (i_take_valid) begin
         valid_r[i_take_way][i_take_set] <= 1'b0;

@@ -81,17 +81,18 @@ module mly_ctxm_ift
     input ift_state_e             i_drn_state
 );
 
-  ift_state_e                  state_r [ENTRIES];
-  logic       [SIG_HALF_W-1:0] sig_hi_r[ENTRIES];
-  logic       [SIG_HALF_W-1:0] sig_lo_r[ENTRIES];
-  logic       [     REF_W-1:0] ref_r   [ENTRIES];
-  logic       [     CNT_W-1:0] count_r [ENTRIES];
-  logic       [    SLOT_W-1:0] head_r  [ENTRIES];
-  logic       [    SLOT_W-1:0] tail_r  [ENTRIES];
-  logic       [     SET_W-1:0] set_r   [ENTRIES];
-  logic       [     WAY_W-1:0] way_r   [ENTRIES];
-  logic                        loc_r   [ENTRIES];
-  logic       [     WAY_W-1:0] home_r  [ENTRIES];
+  // Packed, so that synthesis sees registers and not memories with a write port per entry
+  ift_state_e [ENTRIES-1:0]                 state_r;
+  logic       [ENTRIES-1:0][SIG_HALF_W-1:0] sig_hi_r;
+  logic       [ENTRIES-1:0][SIG_HALF_W-1:0] sig_lo_r;
+  logic       [ENTRIES-1:0][     REF_W-1:0] ref_r;
+  logic       [ENTRIES-1:0][     CNT_W-1:0] count_r;
+  logic       [ENTRIES-1:0][    SLOT_W-1:0] head_r;
+  logic       [ENTRIES-1:0][    SLOT_W-1:0] tail_r;
+  logic       [ENTRIES-1:0][     SET_W-1:0] set_r;
+  logic       [ENTRIES-1:0][     WAY_W-1:0] way_r;
+  logic       [ENTRIES-1:0]                 loc_r;
+  logic       [ENTRIES-1:0][     WAY_W-1:0] home_r;
 
   // Search
   always_ff @(posedge i_clk) begin

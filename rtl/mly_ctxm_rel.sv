@@ -107,7 +107,10 @@ module mly_ctxm_rel
   // Walk
   assign can_issue = job_r && !victim && (i_ift_count != '0)
       && (!r1_r || r1_done) && (started_r || !fill_r || i_loc_ok);
-  assign list_done = job_r && !victim && started_r && (i_ift_count == '0) && !r1_r && !i_park_same;
+  // The job ends in the cycle its last descriptor leaves for its engine, so the next job's first
+  // release follows one cycle later. Until then new descriptors of the entry park behind the walk.
+  assign list_done = job_r && !victim && started_r && (i_ift_count == '0) && (!r1_r || r1_done)
+      && !i_park_same;
   // A victim job ends when its dispatch leaves, because the dispatch carries the job's record
   assign victim_issue = job_r && victim && !r1_r && !started_r;
   assign job_done = (job_r && victim && r1_done) || (list_done && (tracked || i_cell_ok));

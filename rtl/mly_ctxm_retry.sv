@@ -31,21 +31,38 @@ module mly_ctxm_retry
 );
 
   logic [DEPTH-1:0] valid_r;
-  kdesc_t [DEPTH-1:0] desc_r;
+  flow_key_t [DEPTH-1:0] key_r;
   logic [DEPTH-1:0][START_W-1:0] start_r;
   logic [PTR_W-1:0] head_r;
   logic [PTR_W-1:0] tail_r;
   logic [CNT_W-1:0] count_r;
 
   assign o_head_valid = valid_r[head_r];
-  assign o_head_desc = desc_r[head_r];
   assign o_head_start = start_r[head_r];
   assign o_count = count_r;
+
+  // Descriptors in arrival order; the keys stay in flops for the compare
+  logic desc_valid;
+
+  mly_fifo #(
+      .WIDTH($bits(kdesc_t)),
+      .DEPTH(DEPTH)
+  ) u_desc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_push),
+      .o_ready(),
+      .i_data (i_push_desc),
+      .o_valid(desc_valid),
+      .i_ready(i_pop),
+      .o_data (o_head_desc),
+      .o_count()
+  );
 
   always_comb begin
     o_cmp_hit = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (valid_r[i] && (desc_r[i].key == i_cmp_key)) begin
+      if (valid_r[i] && (key_r[i] == i_cmp_key)) begin
         o_cmp_hit = 1'b1;
       end
     end
@@ -72,7 +89,7 @@ module mly_ctxm_retry
 
   always_ff @(posedge i_clk) begin
     if (i_push) begin
-      desc_r[tail_r]  <= i_push_desc;
+      key_r[tail_r]   <= i_push_desc.key;
       start_r[tail_r] <= i_push_start;
     end
     if (i_restart) begin
@@ -85,6 +102,8 @@ module mly_ctxm_retry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !valid_r[tail_r]);
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop || i_restart |-> o_head_valid);
+  a_desc_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_valid == desc_valid);
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pop && i_restart));
 `endif

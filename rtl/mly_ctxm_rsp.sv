@@ -12,6 +12,7 @@ module mly_ctxm_rsp
     parameter  int unsigned OP_DEPTH = 4,
     parameter  int unsigned ENTRIES  = IFT_ENTRIES,
     localparam int unsigned CNT_W   = $clog2(DEPTH + 1),
+    localparam int unsigned WERR_CNT_W = $clog2(OP_DEPTH + 1),
     // An entry has at most one lookup, insert or replace outstanding, and a replace answers twice
     localparam int unsigned TAB_JOBS = 2 * ENTRIES
 ) (
@@ -30,8 +31,9 @@ module mly_ctxm_rsp
     input  logic     i_op_pop,
 
     // Record of a failed write, taken when its operation decides
-    input  logic      i_werr_pop,
-    output flow_rec_t o_werr_rec,
+    input  logic                       i_werr_pop,
+    output flow_rec_t                  o_werr_rec,
+    output logic      [WERR_CNT_W-1:0] o_werr_count,
 
     // Jobs from stage 2 and from drains
     input  logic             i_p2_push,
@@ -168,7 +170,7 @@ module mly_ctxm_rsp
       .o_valid(werr_op_valid),
       .i_ready(i_op_pop && werr_op_valid),
       .o_data (o_werr_op),
-      .o_count()
+      .o_count(o_werr_count)
   );
 
   assign o_op_valid = werr_op_valid || full_valid;

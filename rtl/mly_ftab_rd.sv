@@ -46,7 +46,7 @@ module mly_ftab_rd
     logic [DATA_W-1:0] data;
   } beat_t;
 
-  logic [1:0] beat_cnt_r[FT_ENTRIES];
+  logic [FT_ENTRIES-1:0][1:0] beat_cnt_r;
 
   // Second-beat stage
   logic s_valid_r;

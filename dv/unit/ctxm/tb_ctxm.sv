@@ -4,7 +4,9 @@ module tb_ctxm
   import mly_pkg::*;
 #(
     // Signature bits per hash half; fewer than 16 makes flows share signatures
-    parameter int unsigned SIG_KEEP = 16
+    parameter int unsigned SIG_KEEP   = 16,
+    // Few write-back credits make bursts of failed writes outrun them
+    parameter int unsigned WB_CREDITS = 4
 );
 
   localparam int unsigned CELLS = 4;
@@ -45,10 +47,11 @@ module tb_ctxm
   cnt_inc_t cnt_inc;
 
   mly_ctxm #(
-      .CELLS   (CELLS),
-      .SLOTS   (SLOTS),
-      .SETS    (SETS),
-      .SIG_KEEP(SIG_KEEP)
+      .CELLS     (CELLS),
+      .SLOTS     (SLOTS),
+      .SETS      (SETS),
+      .SIG_KEEP  (SIG_KEEP),
+      .WB_CREDITS(WB_CREDITS)
   ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
