@@ -293,7 +293,8 @@ Replacement and errors
 7. The replacement is decided when the full-bucket answer is admitted to the lookup stages. A lookup
    of the victim that reaches mly_ftab after the replace misses and starts a new flow.
 8. A way is not replaced while its flow is live, loading, cached or in the hold register. Loading
-   entries do not know their way, so a loading entry in the same set fails the insert. Allocations
+   entries do not know their way, so a loading entry of the same bucket fails the insert. Entries
+   of other buckets that share the cache set are left out of both checks. Allocations
    decided in the two cycles before the full-bucket answer's own decision count as well.
 9. A write error ends the flow from the record in the error response only when no in-flight entry,
    cache line or the hold register holds a record of that place (bucket and way). The place is then

@@ -134,8 +134,8 @@ module mly_ctxm
   logic [CACHE_WAYS-1:0] p2_cache_valid_r;
   logic p2_match_r;
   logic [IDX_W-1:0] p2_match_idx_r;
-  logic [TAB_WAYS-1:0] p2_set_way_live_r;
-  logic p2_set_loading_r;
+  logic [TAB_WAYS-1:0] p2_bucket_way_live_r;
+  logic p2_bucket_loading_r;
 
   // Decision history for the same-flow interlock
   logic h1_r;
@@ -146,7 +146,7 @@ module mly_ctxm
   logic [IDX_W-1:0] h2_idx_r;
   logic [1:0] h_alloc_r;
   logic [1:0] h_live_r;
-  logic [1:0][SET_W-1:0] h_set_r;
+  bucket_t [1:0] h_bucket_r;
   logic [1:0][WAY_W-1:0] h_way_r;
   logic recent_loading;
 
@@ -183,8 +183,8 @@ module mly_ctxm
   // Submodules
 
   logic [ENTRIES-1:0] ift_match;
-  logic [TAB_WAYS-1:0] ift_set_way_live;
-  logic [ENTRIES-1:0] ift_set_loading;
+  logic [TAB_WAYS-1:0] ift_bucket_way_live;
+  logic [ENTRIES-1:0] ift_bucket_loading;
   ift_state_e ift_rd_state;
   logic [IDX_W-1:0] rel_idx;
   logic [SLOT_W-1:0] ift_rel_head;
@@ -217,52 +217,51 @@ module mly_ctxm
 
   mly_ctxm_ift #(
       .ENTRIES(ENTRIES),
-      .SLOTS  (SLOTS),
-      .SET_W  (SET_W)
+      .SLOTS  (SLOTS)
   ) u_ift (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_search_valid  (adm_valid),
-      .i_search_sig    (signature(adm.desc.h1[31:16], adm.desc.h2[31:16])),
-      .i_search_set    (adm.set),
-      .o_match         (ift_match),
-      .o_set_way_live  (ift_set_way_live),
-      .o_set_loading   (ift_set_loading),
-      .i_rd_idx        (decide_idx),
-      .o_rd_state      (ift_rd_state),
-      .i_rel_idx       (rel_idx),
-      .o_rel_head      (ift_rel_head),
-      .o_rel_count     (ift_rel_count),
-      .i_alloc_valid   (alloc_valid),
-      .i_alloc_idx     (alloc_idx),
-      .i_alloc_sig     (signature(p2_q.desc.h1[31:16], p2_q.desc.h2[31:16])),
-      .i_alloc_set     (p2_q.set),
-      .i_alloc_live    (alloc_live),
-      .i_alloc_way     (alloc_way),
-      .i_alloc_home    (p2_q.desc.h2[WAY_W-1:0]),
-      .i_drn_rd_idx    (d1_idx),
-      .o_drn_home      (ift_home),
-      .o_drn_count     (d1_count),
-      .i_join_valid    (join_valid),
-      .i_join_idx      (join_idx),
-      .i_park_valid    (park_valid),
-      .i_park_idx      (park_idx),
-      .i_park_slot     (park_slot),
-      .o_park_tail     (ift_park_tail),
-      .o_park_count    (ift_park_count),
-      .i_fill_valid    (fill_valid),
-      .i_fill_idx      (rel_idx),
-      .i_fill_loc_valid(fill_loc_valid),
-      .i_fill_way      (fill_way),
-      .i_rel_valid     (rel_valid),
-      .i_rel_next      (tm_next),
-      .i_rel_tracked   (rel_tracked),
-      .i_ret_valid     (ret_valid),
-      .i_ret_idx       (ret_idx),
-      .o_ret_last      (ret_last),
-      .i_drn_valid     (drn_valid),
-      .i_drn_idx       (drn_idx),
-      .i_drn_state     (drn_state)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_search_valid   (adm_valid),
+      .i_search_sig     (signature(adm.desc.h1[31:16], adm.desc.h2[31:16])),
+      .i_search_bucket  (adm.bucket),
+      .o_match          (ift_match),
+      .o_bucket_way_live(ift_bucket_way_live),
+      .o_bucket_loading (ift_bucket_loading),
+      .i_rd_idx         (decide_idx),
+      .o_rd_state       (ift_rd_state),
+      .i_rel_idx        (rel_idx),
+      .o_rel_head       (ift_rel_head),
+      .o_rel_count      (ift_rel_count),
+      .i_alloc_valid    (alloc_valid),
+      .i_alloc_idx      (alloc_idx),
+      .i_alloc_sig      (signature(p2_q.desc.h1[31:16], p2_q.desc.h2[31:16])),
+      .i_alloc_bucket   (p2_q.bucket),
+      .i_alloc_live     (alloc_live),
+      .i_alloc_way      (alloc_way),
+      .i_alloc_home     (p2_q.desc.h2[WAY_W-1:0]),
+      .i_drn_rd_idx     (d1_idx),
+      .o_drn_home       (ift_home),
+      .o_drn_count      (d1_count),
+      .i_join_valid     (join_valid),
+      .i_join_idx       (join_idx),
+      .i_park_valid     (park_valid),
+      .i_park_idx       (park_idx),
+      .i_park_slot      (park_slot),
+      .o_park_tail      (ift_park_tail),
+      .o_park_count     (ift_park_count),
+      .i_fill_valid     (fill_valid),
+      .i_fill_idx       (rel_idx),
+      .i_fill_loc_valid (fill_loc_valid),
+      .i_fill_way       (fill_way),
+      .i_rel_valid      (rel_valid),
+      .i_rel_next       (tm_next),
+      .i_rel_tracked    (rel_tracked),
+      .i_ret_valid      (ret_valid),
+      .i_ret_idx        (ret_idx),
+      .o_ret_last       (ret_last),
+      .i_drn_valid      (drn_valid),
+      .i_drn_idx        (drn_idx),
+      .i_drn_state      (drn_state)
   );
 
   logic [CNT_W-1:0] tm_free;
@@ -512,8 +511,8 @@ module mly_ctxm
       p2_cache_loc_r <= c_p1_loc;
       p2_match_r <= p1_match;
       p2_match_idx_r <= p1_match_idx;
-      p2_set_way_live_r <= ift_set_way_live;
-      p2_set_loading_r <= |(ift_set_loading & ~(ENTRIES'(1) << p1_q.tag));
+      p2_bucket_way_live_r <= ift_bucket_way_live;
+      p2_bucket_loading_r <= |(ift_bucket_loading & ~(ENTRIES'(1) << p1_q.tag));
       p2_behind_r <= p1_behind;
     end
   end
@@ -650,11 +649,12 @@ module mly_ctxm
       end
       // Allocations of the last two cycles were not yet seen by this operation's search
       for (int h = 0; h < 2; h++) begin
-        if (h_alloc_r[h] && h_live_r[h] && (h_set_r[h] == p2_q.set) && (32'(h_way_r[h]) == w)) begin
+        if (h_alloc_r[h] && h_live_r[h] && (h_bucket_r[h] == p2_q.bucket) && (32'(h_way_r[h]) == w))
+        begin
           loc_cached[w] = 1'b1;
         end
       end
-      excluded[w] = !p2_q.way_valid[w] || p2_set_way_live_r[w] || loc_cached[w];
+      excluded[w] = !p2_q.way_valid[w] || p2_bucket_way_live_r[w] || loc_cached[w];
     end
     cand_valid = 1'b0;
     cand_way   = '0;
@@ -666,12 +666,12 @@ module mly_ctxm
     end
   end
 
-  assign recent_loading = (h_alloc_r[0] && !h_live_r[0] && (h_set_r[0] == p2_q.set))
-      || (h_alloc_r[1] && !h_live_r[1] && (h_set_r[1] == p2_q.set));
+  assign recent_loading = (h_alloc_r[0] && !h_live_r[0] && (h_bucket_r[0] == p2_q.bucket))
+      || (h_alloc_r[1] && !h_live_r[1] && (h_bucket_r[1] == p2_q.bucket));
   assign full_fail = p2_r && (p2_q.lop == LOP_FULL)
-      && (!cand_valid || p2_set_loading_r || recent_loading);
+      && (!cand_valid || p2_bucket_loading_r || recent_loading);
   assign werr_pop = p2_r && (p2_q.lop == LOP_WERR);
-  assign werr_victim = werr_pop && !p2_set_way_live_r[p2_q.way] && !loc_cached[p2_q.way];
+  assign werr_victim = werr_pop && !p2_bucket_way_live_r[p2_q.way] && !loc_cached[p2_q.way];
 
   // Table request of the decision
   always_comb begin
@@ -733,8 +733,8 @@ module mly_ctxm
 
   always_ff @(posedge i_clk) begin
     h_live_r <= {h_live_r[0], alloc_live};
-    h_set_r  <= {h_set_r[0], p2_q.set};
-    h_way_r  <= {h_way_r[0], alloc_way};
+    h_bucket_r <= {h_bucket_r[0], p2_q.bucket};
+    h_way_r <= {h_way_r[0], alloc_way};
     h1_key_r <= p2_q.desc.key;
     h1_idx_r <= d_alloc ? alloc_idx : decide_idx;
     h2_key_r <= h1_key_r;

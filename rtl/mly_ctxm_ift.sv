@@ -8,7 +8,6 @@ module mly_ctxm_ift
 #(
     parameter  int unsigned ENTRIES = IFT_ENTRIES,
     parameter  int unsigned SLOTS   = TM_SLOTS,
-    parameter  int unsigned SET_W   = CACHE_SET_W,
     localparam int unsigned IDX_W   = $clog2(ENTRIES),
     localparam int unsigned SLOT_W  = $clog2(SLOTS),
     localparam int unsigned CNT_W   = $clog2(SLOTS + 1),
@@ -17,13 +16,13 @@ module mly_ctxm_ift
     input logic i_clk,
     input logic i_rst_n,
 
-    // Signature and set search, answered one cycle later
-    input  logic                i_search_valid,
-    input  sig_t                i_search_sig,
-    input  logic [   SET_W-1:0] i_search_set,
-    output logic [ ENTRIES-1:0] o_match,
-    output logic [TAB_WAYS-1:0] o_set_way_live,
-    output logic [ ENTRIES-1:0] o_set_loading,
+    // Signature and bucket search, answered one cycle later
+    input  logic                   i_search_valid,
+    input  sig_t                   i_search_sig,
+    input  bucket_t                i_search_bucket,
+    output logic    [ ENTRIES-1:0] o_match,
+    output logic    [TAB_WAYS-1:0] o_bucket_way_live,
+    output logic    [ ENTRIES-1:0] o_bucket_loading,
 
     // Decision read
     input  logic       [IDX_W-1:0] i_rd_idx,
@@ -35,13 +34,13 @@ module mly_ctxm_ift
     output logic [ CNT_W-1:0] o_rel_count,
 
     // Allocation, live at once on a cache hit
-    input logic             i_alloc_valid,
-    input logic [IDX_W-1:0] i_alloc_idx,
-    input sig_t             i_alloc_sig,
-    input logic [SET_W-1:0] i_alloc_set,
-    input logic             i_alloc_live,
-    input logic [WAY_W-1:0] i_alloc_way,
-    input logic [WAY_W-1:0] i_alloc_home,
+    input logic                i_alloc_valid,
+    input logic    [IDX_W-1:0] i_alloc_idx,
+    input sig_t                i_alloc_sig,
+    input bucket_t             i_alloc_bucket,
+    input logic                i_alloc_live,
+    input logic    [WAY_W-1:0] i_alloc_way,
+    input logic    [WAY_W-1:0] i_alloc_home,
 
     // Drain read
     input  logic [IDX_W-1:0] i_drn_rd_idx,
@@ -89,7 +88,7 @@ module mly_ctxm_ift
   logic       [ENTRIES-1:0][     CNT_W-1:0] count_r;
   logic       [ENTRIES-1:0][    SLOT_W-1:0] head_r;
   logic       [ENTRIES-1:0][    SLOT_W-1:0] tail_r;
-  logic       [ENTRIES-1:0][     SET_W-1:0] set_r;
+  bucket_t    [ENTRIES-1:0]                 bucket_r;
   logic       [ENTRIES-1:0][     WAY_W-1:0] way_r;
   logic       [ENTRIES-1:0]                 loc_r;
   logic       [ENTRIES-1:0][     WAY_W-1:0] home_r;
@@ -98,20 +97,21 @@ module mly_ctxm_ift
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_match <= '0;
-      o_set_way_live <= '0;
-      o_set_loading <= '0;
+      o_bucket_way_live <= '0;
+      o_bucket_loading <= '0;
     end else if (i_search_valid) begin
       for (int i = 0; i < ENTRIES; i++) begin
         o_match[i] <= (state_r[i] != IFT_FREE) && (sig_hi_r[i] == i_search_sig.hi)
             && (sig_lo_r[i] == i_search_sig.lo);
-        o_set_loading[i] <= (state_r[i] != IFT_FREE) && !loc_r[i] && (set_r[i] == i_search_set);
+        o_bucket_loading[i] <= (state_r[i] != IFT_FREE) && !loc_r[i]
+            && (bucket_r[i] == i_search_bucket);
       end
       for (int w = 0; w < TAB_WAYS; w++) begin
-        o_set_way_live[w] <= 1'b0;
+        o_bucket_way_live[w] <= 1'b0;
         for (int i = 0; i < ENTRIES; i++) begin
-          if ((state_r[i] != IFT_FREE) && loc_r[i] && (set_r[i] == i_search_set)
+          if ((state_r[i] != IFT_FREE) && loc_r[i] && (bucket_r[i] == i_search_bucket)
               && (32'(way_r[i]) == w)) begin
-            o_set_way_live[w] <= 1'b1;
+            o_bucket_way_live[w] <= 1'b1;
           end
         end
       end
@@ -168,7 +168,7 @@ module mly_ctxm_ift
         if (alloc) begin
           sig_hi_r[i] <= i_alloc_sig.hi;
           sig_lo_r[i] <= i_alloc_sig.lo;
-          set_r[i] <= i_alloc_set;
+          bucket_r[i] <= i_alloc_bucket;
           way_r[i] <= i_alloc_way;
           home_r[i] <= i_alloc_home;
           loc_r[i] <= i_alloc_live;
