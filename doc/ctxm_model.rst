@@ -268,12 +268,13 @@ testbench and by the design review.
 Ownership
 ~~~~~~~~~
 
-1. A record is held in exactly one place: an engine cell, a cache line, the hold register or
-   mly_ftab's write queue, or its table way. A cache hit moves the record to the engine and
+1. A record is held in exactly one place: an engine cell, a cache line, the hold register, the
+   table queue or mly_ftab's write queue, or its table way. A cache hit moves the record to the engine and
    invalidates the line in the cycle the lookup decides.
 2. An evicted record goes straight into the table queue when no stage 2 request takes the queue in
    that cycle, and waits in the hold register otherwise. A lookup that finds its flow's record in
-   the hold register takes it from there, and the write is not sent. A record already in mly_ftab's queue is served to a later read of that record from the
+   the hold register takes it from there, and the write is not sent. A record already in the table
+   queue or in mly_ftab's write queue is served to a later read of that record from the
    write data.
 3. While a direction of a flow uses the out-of-order path, every later descriptor of the flow,
    commands included, goes through that path and takes effect on its return.
@@ -294,8 +295,8 @@ Replacement and errors
    of the victim that reaches mly_ftab after the replace misses and starts a new flow.
 8. A way is not replaced while its flow is live, loading, cached or in the hold register. Loading
    entries do not know their way, so a loading entry of the same bucket fails the insert. Entries
-   of other buckets that share the cache set are left out of both checks. Allocations
-   decided in the two cycles before the full-bucket answer's own decision count as well.
+   of other buckets that share the cache set are left out of both checks. Allocations decided in
+   the two cycles before the full-bucket answer's own decision count as well.
 9. A write error ends the flow from the record in the error response only when no in-flight entry,
    cache line or the hold register holds a record of that place (bucket and way). The place is then
    deleted, which clears its bad mark, and the end names the place and the record's generation.
