@@ -192,6 +192,7 @@ module mly_ctxm
   logic [SLOT_W-1:0] ift_park_tail;
   logic [CNT_W-1:0] ift_park_count;
   logic [WAY_W-1:0] ift_home;
+  logic [WAY_W-1:0] full_home;
 
   logic alloc_valid;
   logic [IDX_W-1:0] alloc_idx;
@@ -241,6 +242,8 @@ module mly_ctxm
       .i_alloc_home     (p2_q.desc.h2[WAY_W-1:0]),
       .i_drn_rd_idx     (d1_idx),
       .o_drn_home       (ift_home),
+      .i_full_idx       (p2_q.tag),
+      .o_full_home      (full_home),
       .o_drn_count      (d1_count),
       .i_join_valid     (join_valid),
       .i_join_idx       (join_idx),
@@ -691,6 +694,9 @@ module mly_ctxm
       p2_fq_req.tag = TM_W'(p2_q.tag);
       p2_fq_req.way = cand_way;
       p2_fq_req.key = key_rd;
+      // An operation carries no descriptor, so the new flow's home way comes from its entry. The
+      // table sets the displaced bit and the hint from it.
+      p2_fq_req.home_way = full_home;
     end else if (werr_victim) begin
       // A flow ended after a failed write gives up its place, which also clears the bad mark
       p2_fq_push = 1'b1;

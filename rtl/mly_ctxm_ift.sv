@@ -47,6 +47,10 @@ module mly_ctxm_ift
     output logic [WAY_W-1:0] o_drn_home,
     output logic [CNT_W-1:0] o_drn_count,
 
+    // Home way of the entry whose insert found its bucket full
+    input  logic [IDX_W-1:0] i_full_idx,
+    output logic [WAY_W-1:0] o_full_home,
+
     // Join a live context
     input logic             i_join_valid,
     input logic [IDX_W-1:0] i_join_idx,
@@ -124,6 +128,7 @@ module mly_ctxm_ift
   assign o_rel_count = count_r[i_rel_idx];
   assign o_drn_home = home_r[i_drn_rd_idx];
   assign o_drn_count = count_r[i_drn_rd_idx];
+  assign o_full_home = home_r[i_full_idx];
 
   assign o_ret_last = i_ret_valid && (ref_r[i_ret_idx] == REF_W'(1))
       && !(i_join_valid && (i_join_idx == i_ret_idx))
