@@ -11,6 +11,10 @@ module mly_ctxm
     parameter  int unsigned SETS    = CACHE_SETS,
     // Signature bits kept from each hash half; unit builds narrow it so that flows collide often
     parameter  int unsigned SIG_KEEP = SIG_HALF_W,
+    // Write-backs in flight, each with a place for its failure. The memory round trip is 144 cycles
+    // at 400 ns and mly_ftab adds about 30, so at one write-back per cycle we need about 175. We
+    // take one per table AXI ID, the most that mly_ftab can have in flight.
+    parameter  int unsigned WB_CREDITS = 2 ** AXI_ID_W,
     localparam int unsigned ENTRIES = NUM_ENGINES * CELLS,
     localparam int unsigned IDX_W   = $clog2(ENTRIES),
     localparam int unsigned CELL_W  = $clog2(CELLS),
@@ -69,7 +73,6 @@ module mly_ctxm
   localparam int unsigned FQ_DEPTH = 8;
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned DRAIN_DEPTH = 4;
-  localparam int unsigned OP_DEPTH = 4;
   localparam int unsigned RETRY_DEPTH = 4;
 
   typedef struct packed {
@@ -131,8 +134,8 @@ module mly_ctxm
   logic [CACHE_WAYS-1:0] p2_cache_valid_r;
   logic p2_match_r;
   logic [IDX_W-1:0] p2_match_idx_r;
-  logic [TAB_WAYS-1:0] p2_set_way_live_r;
-  logic p2_set_loading_r;
+  logic [TAB_WAYS-1:0] p2_bucket_way_live_r;
+  logic p2_bucket_loading_r;
 
   // Decision history for the same-flow interlock
   logic h1_r;
@@ -143,7 +146,7 @@ module mly_ctxm
   logic [IDX_W-1:0] h2_idx_r;
   logic [1:0] h_alloc_r;
   logic [1:0] h_live_r;
-  logic [1:0][SET_W-1:0] h_set_r;
+  bucket_t [1:0] h_bucket_r;
   logic [1:0][WAY_W-1:0] h_way_r;
   logic recent_loading;
 
@@ -180,8 +183,8 @@ module mly_ctxm
   // Submodules
 
   logic [ENTRIES-1:0] ift_match;
-  logic [TAB_WAYS-1:0] ift_set_way_live;
-  logic [ENTRIES-1:0] ift_set_loading;
+  logic [TAB_WAYS-1:0] ift_bucket_way_live;
+  logic [ENTRIES-1:0] ift_bucket_loading;
   ift_state_e ift_rd_state;
   logic [IDX_W-1:0] rel_idx;
   logic [SLOT_W-1:0] ift_rel_head;
@@ -189,6 +192,7 @@ module mly_ctxm
   logic [SLOT_W-1:0] ift_park_tail;
   logic [CNT_W-1:0] ift_park_count;
   logic [WAY_W-1:0] ift_home;
+  logic [WAY_W-1:0] full_home;
 
   logic alloc_valid;
   logic [IDX_W-1:0] alloc_idx;
@@ -214,52 +218,53 @@ module mly_ctxm
 
   mly_ctxm_ift #(
       .ENTRIES(ENTRIES),
-      .SLOTS  (SLOTS),
-      .SET_W  (SET_W)
+      .SLOTS  (SLOTS)
   ) u_ift (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_search_valid  (adm_valid),
-      .i_search_sig    (signature(adm.desc.h1[31:16], adm.desc.h2[31:16])),
-      .i_search_set    (adm.set),
-      .o_match         (ift_match),
-      .o_set_way_live  (ift_set_way_live),
-      .o_set_loading   (ift_set_loading),
-      .i_rd_idx        (decide_idx),
-      .o_rd_state      (ift_rd_state),
-      .i_rel_idx       (rel_idx),
-      .o_rel_head      (ift_rel_head),
-      .o_rel_count     (ift_rel_count),
-      .i_alloc_valid   (alloc_valid),
-      .i_alloc_idx     (alloc_idx),
-      .i_alloc_sig     (signature(p2_q.desc.h1[31:16], p2_q.desc.h2[31:16])),
-      .i_alloc_set     (p2_q.set),
-      .i_alloc_live    (alloc_live),
-      .i_alloc_way     (alloc_way),
-      .i_alloc_home    (p2_q.desc.h2[WAY_W-1:0]),
-      .i_drn_rd_idx    (d1_idx),
-      .o_drn_home      (ift_home),
-      .o_drn_count     (d1_count),
-      .i_join_valid    (join_valid),
-      .i_join_idx      (join_idx),
-      .i_park_valid    (park_valid),
-      .i_park_idx      (park_idx),
-      .i_park_slot     (park_slot),
-      .o_park_tail     (ift_park_tail),
-      .o_park_count    (ift_park_count),
-      .i_fill_valid    (fill_valid),
-      .i_fill_idx      (rel_idx),
-      .i_fill_loc_valid(fill_loc_valid),
-      .i_fill_way      (fill_way),
-      .i_rel_valid     (rel_valid),
-      .i_rel_next      (tm_next),
-      .i_rel_tracked   (rel_tracked),
-      .i_ret_valid     (ret_valid),
-      .i_ret_idx       (ret_idx),
-      .o_ret_last      (ret_last),
-      .i_drn_valid     (drn_valid),
-      .i_drn_idx       (drn_idx),
-      .i_drn_state     (drn_state)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_search_valid   (adm_valid),
+      .i_search_sig     (signature(adm.desc.h1[31:16], adm.desc.h2[31:16])),
+      .i_search_bucket  (adm.bucket),
+      .o_match          (ift_match),
+      .o_bucket_way_live(ift_bucket_way_live),
+      .o_bucket_loading (ift_bucket_loading),
+      .i_rd_idx         (decide_idx),
+      .o_rd_state       (ift_rd_state),
+      .i_rel_idx        (rel_idx),
+      .o_rel_head       (ift_rel_head),
+      .o_rel_count      (ift_rel_count),
+      .i_alloc_valid    (alloc_valid),
+      .i_alloc_idx      (alloc_idx),
+      .i_alloc_sig      (signature(p2_q.desc.h1[31:16], p2_q.desc.h2[31:16])),
+      .i_alloc_bucket   (p2_q.bucket),
+      .i_alloc_live     (alloc_live),
+      .i_alloc_way      (alloc_way),
+      .i_alloc_home     (p2_q.desc.h2[WAY_W-1:0]),
+      .i_drn_rd_idx     (d1_idx),
+      .o_drn_home       (ift_home),
+      .i_full_idx       (p2_q.tag),
+      .o_full_home      (full_home),
+      .o_drn_count      (d1_count),
+      .i_join_valid     (join_valid),
+      .i_join_idx       (join_idx),
+      .i_park_valid     (park_valid),
+      .i_park_idx       (park_idx),
+      .i_park_slot      (park_slot),
+      .o_park_tail      (ift_park_tail),
+      .o_park_count     (ift_park_count),
+      .i_fill_valid     (fill_valid),
+      .i_fill_idx       (rel_idx),
+      .i_fill_loc_valid (fill_loc_valid),
+      .i_fill_way       (fill_way),
+      .i_rel_valid      (rel_valid),
+      .i_rel_next       (tm_next),
+      .i_rel_tracked    (rel_tracked),
+      .i_ret_valid      (ret_valid),
+      .i_ret_idx        (ret_idx),
+      .o_ret_last       (ret_last),
+      .i_drn_valid      (drn_valid),
+      .i_drn_idx        (drn_idx),
+      .i_drn_state      (drn_state)
   );
 
   logic [CNT_W-1:0] tm_free;
@@ -509,8 +514,8 @@ module mly_ctxm
       p2_cache_loc_r <= c_p1_loc;
       p2_match_r <= p1_match;
       p2_match_idx_r <= p1_match_idx;
-      p2_set_way_live_r <= ift_set_way_live;
-      p2_set_loading_r <= |(ift_set_loading & ~(ENTRIES'(1) << p1_q.tag));
+      p2_bucket_way_live_r <= ift_bucket_way_live;
+      p2_bucket_loading_r <= |(ift_bucket_loading & ~(ENTRIES'(1) << p1_q.tag));
       p2_behind_r <= p1_behind;
     end
   end
@@ -544,6 +549,7 @@ module mly_ctxm
   logic werr_pop;
   // Evicted record waiting for its write
   logic hold_valid;
+  logic hold_next;
   flow_rec_t hold_rec;
   flow_id_t hold_id;
 
@@ -646,11 +652,12 @@ module mly_ctxm
       end
       // Allocations of the last two cycles were not yet seen by this operation's search
       for (int h = 0; h < 2; h++) begin
-        if (h_alloc_r[h] && h_live_r[h] && (h_set_r[h] == p2_q.set) && (32'(h_way_r[h]) == w)) begin
+        if (h_alloc_r[h] && h_live_r[h] && (h_bucket_r[h] == p2_q.bucket) && (32'(h_way_r[h]) == w))
+        begin
           loc_cached[w] = 1'b1;
         end
       end
-      excluded[w] = !p2_q.way_valid[w] || p2_set_way_live_r[w] || loc_cached[w];
+      excluded[w] = !p2_q.way_valid[w] || p2_bucket_way_live_r[w] || loc_cached[w];
     end
     cand_valid = 1'b0;
     cand_way   = '0;
@@ -662,12 +669,12 @@ module mly_ctxm
     end
   end
 
-  assign recent_loading = (h_alloc_r[0] && !h_live_r[0] && (h_set_r[0] == p2_q.set))
-      || (h_alloc_r[1] && !h_live_r[1] && (h_set_r[1] == p2_q.set));
+  assign recent_loading = (h_alloc_r[0] && !h_live_r[0] && (h_bucket_r[0] == p2_q.bucket))
+      || (h_alloc_r[1] && !h_live_r[1] && (h_bucket_r[1] == p2_q.bucket));
   assign full_fail = p2_r && (p2_q.lop == LOP_FULL)
-      && (!cand_valid || p2_set_loading_r || recent_loading);
+      && (!cand_valid || p2_bucket_loading_r || recent_loading);
   assign werr_pop = p2_r && (p2_q.lop == LOP_WERR);
-  assign werr_victim = werr_pop && !p2_set_way_live_r[p2_q.way] && !loc_cached[p2_q.way];
+  assign werr_victim = werr_pop && !p2_bucket_way_live_r[p2_q.way] && !loc_cached[p2_q.way];
 
   // Table request of the decision
   always_comb begin
@@ -687,6 +694,9 @@ module mly_ctxm
       p2_fq_req.tag = TM_W'(p2_q.tag);
       p2_fq_req.way = cand_way;
       p2_fq_req.key = key_rd;
+      // An operation carries no descriptor, so the new flow's home way comes from its entry. The
+      // table sets the displaced bit and the hint from it.
+      p2_fq_req.home_way = full_home;
     end else if (werr_victim) begin
       // A flow ended after a failed write gives up its place, which also clears the bad mark
       p2_fq_push = 1'b1;
@@ -729,8 +739,8 @@ module mly_ctxm
 
   always_ff @(posedge i_clk) begin
     h_live_r <= {h_live_r[0], alloc_live};
-    h_set_r  <= {h_set_r[0], p2_q.set};
-    h_way_r  <= {h_way_r[0], alloc_way};
+    h_bucket_r <= {h_bucket_r[0], p2_q.bucket};
+    h_way_r <= {h_way_r[0], alloc_way};
     h1_key_r <= p2_q.desc.key;
     h1_idx_r <= d_alloc ? alloc_idx : decide_idx;
     h2_key_r <= h1_key_r;
@@ -782,7 +792,7 @@ module mly_ctxm
 
   mly_ctxm_treq #(
       .DEPTH     (FQ_DEPTH),
-      .WR_CREDITS(OP_DEPTH)
+      .WR_CREDITS(WB_CREDITS)
   ) u_treq (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -792,6 +802,7 @@ module mly_ctxm
       .i_evict_rec  (evict_rec),
       .i_evict_loc  (evict_loc),
       .i_hold_take  (d_alloc && !cache_hit && hold_hit),
+      .o_hold_next  (hold_next),
       .o_hold_valid (hold_valid),
       .o_hold_rec   (hold_rec),
       .o_hold_id    (hold_id),
@@ -808,6 +819,7 @@ module mly_ctxm
   // Responses of the flow table and release jobs
 
   logic op_werr;
+  logic [$clog2(WB_CREDITS+1)-1:0] werr_count;
   full_op_t full_head;
   werr_op_t werr_op_head;
   logic job_any;
@@ -837,7 +849,7 @@ module mly_ctxm
 
   mly_ctxm_rsp #(
       .DEPTH   (JOB_DEPTH),
-      .OP_DEPTH(OP_DEPTH),
+      .OP_DEPTH(WB_CREDITS),
       .ENTRIES (ENTRIES)
   ) u_rsp (
       .i_clk        (i_clk),
@@ -852,6 +864,7 @@ module mly_ctxm
       .i_op_pop     (op_pop),
       .i_werr_pop   (werr_pop),
       .o_werr_rec   (werr_rec),
+      .o_werr_count (werr_count),
       .i_p2_push    (p2_job_push),
       .i_p2_job     (p2_job),
       .o_p2_count   (p2_job_count),
@@ -1043,7 +1056,7 @@ module mly_ctxm
       .i_home      (ift_home),
       .i_busy_valid(busy_valid),
       .i_busy_set  (busy_set),
-      .i_fill_block(fill_set_full && (take_valid || hold_valid || evict_valid)),
+      .i_fill_block(fill_set_full && (take_valid || hold_next)),
       .o_fq_push   (d1_fq_push),
       .o_fq_req    (d1_fq_req),
       .i_fq_acc    (d1_fq_acc),
@@ -1104,6 +1117,9 @@ module mly_ctxm
 
   a_alloc_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_valid |-> !alloc_dup);
+  // Every failed write-back still holds its credit, so the queue of failures never overflows
+  a_werr_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(werr_count) <= 32'(u_treq.wr_out_r));
   a_retry_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retry_push |-> !(retry_valid && p2_q.replay));
