@@ -72,28 +72,23 @@ module mly_out_in
 
   // Queue bounds. The queue (h2_low * N) >> 16 equals the number of k from 1 to N - 1 with
   // h2_low >= ceil(k * 65536 / N), so we compare against bounds from a constant table instead of
-  // multiplying on the input path. Bounds of unused queues are out of reach.
-  function automatic bounds_t bounds_of(int unsigned count);
-    bounds_t result;
-    for (int unsigned k = 1; k < NUM_QUEUES; k++) begin
-      result[k] = (k < count) ? BOUND_W'((k * 65536 + count - 1) / count) : BOUND_W'(65536);
-    end
-    return result;
-  endfunction
+  // multiplying on the input path. Bounds of unused queues are out of reach. Each bound has its
+  // own table of 17 entries, because synthesis would take one table of all bounds for a memory.
+  typedef logic [NUM_QUEUES:0][BOUND_W-1:0] column_t;
 
-  typedef bounds_t [NUM_QUEUES:0] bound_table_t;
-
-  function automatic bound_table_t bound_table();
-    bound_table_t table_out;
+  function automatic column_t column_of(int unsigned k);
+    column_t column;
     for (int unsigned count = 0; count <= NUM_QUEUES; count++) begin
-      table_out[count] = bounds_of(count);
+      column[count] = (k < count) ? BOUND_W'((k * 65536 + count - 1) / count) : BOUND_W'(65536);
     end
-    return table_out;
+    return column;
   endfunction
 
-  localparam bound_table_t BOUNDS = bound_table();
+  for (genvar k = 1; k < NUM_QUEUES; k++) begin : g_bounds
+    localparam column_t COLUMN = column_of(k);
 
-  assign bounds = BOUNDS[queue_count];
+    assign bounds[k] = COLUMN[queue_count];
+  end
 
   // Queue selection and acceptance
   for (genvar p = 0; p < NUM_PRODUCERS; p++) begin : g_prod
