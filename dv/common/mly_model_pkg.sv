@@ -30,6 +30,7 @@ package mly_model_pkg;
     output bit [OUT_USER_W-1:0] hdr,
     output byte unsigned payload[]
   );
+  import "DPI-C" function int mly_dpi_any_waiting();
   import "DPI-C" function int mly_dpi_next_event(output bit [EVENT_W-1:0] event_bits);
   import "DPI-C" function longint unsigned mly_dpi_counter(input int index);
   import "DPI-C" function int mly_dpi_counter_index(input string name);

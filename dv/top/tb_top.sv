@@ -341,9 +341,9 @@ module tb_top;
   bit events_may_drop = 1'b0;
   int events_dropped = 0;
 
-  // Released out-of-order data may be cut into records at other places than the model cuts it, and
-  // its ts may come from another frame of the range. With stream_compare set, data records are
-  // checked byte by byte against the stream, and FIN is checked by the offset it ends.
+  // With +stream_compare, data records are checked byte by byte against the stream wherever they
+  // are cut, FIN by the offset it ends, and ts and flags.conflict not at all. It helps to tell a
+  // wrong byte from a wrong cut.
   bit stream_compare = 1'b0;
   longint unsigned fin_want_at[string];
   longint unsigned fin_seen_at[string];
@@ -416,10 +416,10 @@ module tb_top;
     int queue_index;
     bit [OUT_USER_W-1:0] hdr_bits;
     bit [EVENT_W-1:0] event_bits;
-    while (mly_dpi_next_any(
-        queue_index, hdr_bits, payload_buf
-    ) != 0) begin
+    // The payload array is copied in and out on every call, so the model is asked first
+    while (mly_dpi_any_waiting() != 0) begin
       mly_out_record r = new();
+      void'(mly_dpi_next_any(queue_index, hdr_bits, payload_buf));
       r.hdr = out_hdr_t'(hdr_bits);
       r.queue_index = queue_index;
       if (r.hdr.rtype != REC_GAP)
@@ -1203,6 +1203,7 @@ module tb_top;
     void'($value$plusargs("watchdog=%d", watchdog_limit));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     verbose = $test$plusargs("verbose");
+    stream_compare = $test$plusargs("stream_compare");
 
     mem_events_on = $test$plusargs("mem_events");
     overflow_events_on = $test$plusargs("overflow_events");

@@ -86,7 +86,6 @@ endtask
 
 function automatic void ooo_setup();
   overflow_ok = 1'b0;
-  stream_compare = 1'b1;
   seen_on = 1'b1;
 endfunction
 
@@ -389,7 +388,8 @@ task automatic test_wrap_hole();
   drain();
 endtask
 
-// A conflicting segment over two buffered ranges and the hole between them
+// A conflicting segment over two buffered ranges and the hole between them, then a conflicting
+// hole filler
 task automatic test_conflict_span();
   if ($test$plusargs("lastwins")) mode_last_wins = 1;
   configure();
@@ -407,11 +407,32 @@ task automatic test_conflict_span();
   seg_acked(1, 0, 600);
   seg_send(1, 0, 600, 100);
   seg_acked(1, 0, 700);
+
+  // A hole filler that differs from the range it reaches marks its own records as well
+  seg_send(1, 0, 900, 100);
+  seg_send(1, 0, 700, 250, 8'h18, 8'h5a);
+  expect_model_count("CONFLICT", 2);
+  seg_acked(1, 0, 1000);
+  seg_send(1, 0, 1000, 100);
+  seg_acked(1, 0, 1100);
   drain();
 endtask
 
 // A bucket full of established TCP flows: with all four cached a fifth is refused, and once they
-// have left the cache the oldest, which holds buffered data, is replaced
+// have left the cache the oldest, which holds buffered data, is replaced. The specification does not
+// order a full-bucket decision against fills of its cache set by other buckets, so each step waits
+// until the block has counted the one before it as the model does.
+task automatic await_counter(string name);
+  longint unsigned want = mly_dpi_counter(mly_dpi_counter_index(name));
+  longint unsigned value = 0;
+  repeat (100) begin
+    counter_read(mly_dpi_counter_index(name), value);
+    if (value >= want) return;
+    repeat (200) @(negedge clk);
+  end
+  fail($sformatf("%s stayed at %0d, the step needs %0d", name, value, want));
+endtask
+
 task automatic test_full_bucket_tcp();
   longint unsigned bucket = 77;
   int size = 200;
@@ -430,6 +451,7 @@ task automatic test_full_bucket_tcp();
   conn_open(5);
   seg_send(5, 0, 0, size);
   expect_model_count("TAB_INSERT_FAIL", 1);
+  await_counter("TAB_INSERT_FAIL");
 
   // Four datagram flows of other buckets in the same cache set push the bucket's flows out
   for (int c = 20; c < 24; c++) begin
@@ -449,6 +471,7 @@ task automatic test_full_bucket_tcp();
   seg_acked(6, 0, size);
   expect_model_count("TAB_REPLACED", 1);
   expect_model_count("END_REPLACED", 1);
+  await_counter("TAB_INSERT");
   for (int c = 2; c <= 4; c++) begin
     seg_send(c, 0, size, size);
     seg_acked(c, 0, 2 * size);
@@ -793,12 +816,16 @@ task automatic seg_done();
   $finish;
 endtask
 
-// Many flows buffer more than the segment memory keeps above LOW_WATER, so the oldest are evicted
+// Many flows buffer more than the segment memory keeps above LOW_WATER, so the oldest are evicted.
+// Each flow holds 10 blocks (record, index and 8 data blocks) and 80 may stay held, so at least 8 of
+// the 16 must give up their data. An evicted flow's only hole becomes one gap of [size, 2 * size),
+// and its filler then comes too late to deliver anything.
 task automatic test_seg_pressure();
   bit [31:0] total;
   bit [31:0] free_blocks;
   longint unsigned evicted;
   longint unsigned gaps;
+  int gapped = 0;
   int size = 256;
   seg_setup();
   reg_read("FREE_BLOCKS", total);
@@ -811,6 +838,9 @@ task automatic test_seg_pressure();
     for (int k = 0; k < 8; k++) seg_send(c, 0, (2 + k) * size, size);
   end
   repeat (5000) @(negedge clk);
+  reg_read("FREE_BLOCKS", free_blocks);
+  if (free_blocks < total - 80)
+    fail($sformatf("eviction stopped at %0d free blocks, LOW_WATER is %0d", free_blocks, total - 80));
   for (int c = 1; c <= 16; c++) begin
     seg_send(c, 0, size, size);
     seg_acked(c, 0, 10 * size);
@@ -821,8 +851,23 @@ task automatic test_seg_pressure();
   seg_finish(1, 16);
   seg_counter("SEG_EVICT", evicted);
   seg_counter("GAP_RECORDS", gaps);
-  if (evicted == 0) fail("no flow was evicted past LOW_WATER");
-  if (gaps == 0) fail("eviction left no gap record");
+
+  // One gap of one slice per evicted flow, and every other byte delivered
+  for (int c = 1; c <= 16; c++) begin
+    int count = side_gaps(c, 0);
+    string key;
+    if (count < 0) continue;
+    key = seen_tagged[c*2][0];
+    if (count > 1) fail($sformatf("connection %0d: %0d gap records", c, count));
+    else if (seen_byte_at[key].size() != conns[c].sent[0] - count * size)
+      fail($sformatf("connection %0d: %0d data bytes with %0d gaps, %0d sent", c, seen_byte_at[key].size(),
+                     count, conns[c].sent[0]));
+    gapped += count;
+  end
+  $display("seg_pressure: %0d flows evicted, %0d streams with a gap", evicted, gapped);
+  if (evicted < 8) fail($sformatf("%0d flows evicted, at least 8 must be", evicted));
+  if (gaps != evicted || gapped != int'(evicted))
+    fail($sformatf("%0d gap records counted and %0d seen for %0d evicted flows", gaps, gapped, evicted));
   repeat (2000) @(negedge clk);
   reg_read("FREE_BLOCKS", free_blocks);
   if (free_blocks != total) fail($sformatf("%0d of %0d blocks free at the end", free_blocks, total));
