@@ -9,8 +9,8 @@ the flow's latest state in an engine, the context cache or the table, and the en
 The walk itself never ends a flow and never writes the table. A flush uses the same machinery with
 one pass over every bucket and a flush command for every valid way.
 
-The unit has five files. mly_age holds the block time, the pacing and the flush sequence.
-mly_age_probe reads the cache lines and keeps their decisions. mly_age_check turns walk answers into
+The unit has four files. mly_age holds the block time, the pacing, the cache probe with its kept
+decisions and the flush sequence. mly_age_check turns walk answers into
 commands and queues them. mly_age_fence tells when the flush commands have left their engines.
 mly_age_tab puts the walk's reads on the request port of mly_ftab beside mly_ctxm and steers the
 answers back.
@@ -66,7 +66,7 @@ Cache probe
 -----------
 
 The context cache is set-associative on the low ten bits of the bucket, so all cached flows of a
-bucket sit in one set of four lines. mly_age_probe reads those four lines one after the other through
+bucket sit in one set of four lines. mly_age reads those four lines one after the other through
 the walk port of mly_ctxm_cache. That port shares the cache's record RAM and is served only in cycles
 when no take and no evicting fill uses the RAM, so lookups never wait for the walk. A read is answered
 one cycle later with the line's valid bit, its flow ID and its record.

@@ -23,8 +23,9 @@ run that covers it. A row whose test does not exist yet says so.
      - mly_sbuf holds a read or a second write of a line until the line's write is answered, and
        frees a block or refills a stack line only after that answer.
      - ``make unit U=sbuf`` (every run: reads, compares and output reads right behind unanswered
-       writes of the same lines, with a memory model that answers writes late); no top-level run,
-       because the out-of-order path does not yet keep its bytes in segment memory
+       writes of the same lines, with a memory model that answers writes late); ``make unit U=top``
+       runs ``seg_quota`` and ``seg_pressure`` carry buffered bytes through segment memory, but
+       whether they meet a read behind an unanswered write is not measured
    * - 2
      - A hole is filled with eight ranges behind it, and the next in-order segment reaches mly_out
        ahead of the released ranges because the two took different paths.
@@ -32,8 +33,8 @@ run that covers it. A row whose test does not exist yet says so.
      - Everything mly_reasm produces returns through the owning engine on one ordered channel, and the
        engine has a single output queue.
      - ``make unit U=tcpt`` run ``reasm`` (return channel into the single output queue); ``make unit
-       U=top`` run ``ooo_ranges`` (a known failure: the released ranges leave as one record per frame
-       where the model expects one merged record)
+       U=top`` run ``ooo_ranges`` (a known failure: its records agree with the model, and
+       ``CNT_OOO_SEGMENTS`` counts segments that arrive while a release is leaving)
    * - 3
      - The hole filler is the flow's only descriptor in flight. It retires, the cell drains with the
        old ``rcv_nxt``, and the hand-back arrives at a freed or reused cell.
@@ -80,7 +81,7 @@ run that covers it. A row whose test does not exist yet says so.
      - The record is one 256-byte block allocated on demand, pointed to by the flow record and charged
        to the quota.
      - elaboration-time size check of ``rrec_t`` in ``mly_top`` (``make lint``); ``make unit U=top``
-       run ``seg_quota`` (a known failure: the out-of-order path does not allocate blocks yet)
+       runs ``seg_quota`` and ``seg_prefix`` (the record and index blocks are charged to both quotas)
    * - 9
      - Every visit of a flow with a hole loads its reassembly record, which exceeds the segment port
        under target 4 and breaks target 2 for a cache hit whose reverse direction has a hole.
@@ -95,8 +96,9 @@ run that covers it. A row whose test does not exist yet says so.
      - high
      - Each direction has an index block mapping every 256-byte slice of its window to its data
        block.
-     - ``make unit U=top`` run ``long_release`` (a known failure: the slice index is kept on chip
-       rather than in an index block, and the release of one record per slice overflows the queue)
+     - ``make unit U=top`` run ``long_release`` (a known failure: mly_reasm works on an on-chip copy
+       of the slice index rather than reading the index block, and the release of one record per
+       slice overflows the queue)
    * - 11
      - A flow outside its home way, and every new flow, need a second dependent table read.
      - medium
