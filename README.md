@@ -47,7 +47,8 @@ the registers through `include/mly_regs.h`.
 The checks run in CI by `.ci/run`, which installs what it needs and then calls:
 
 ```
-make lint elab test mutants
+make -k -j$(nproc) JOBS=$(nproc) lint elab test
+make mutants JOBS=$(nproc)
 ```
 
 | target | what it does |
