@@ -159,7 +159,8 @@ a reading of the code, with its reason.
 - **Eviction overshoots.** In `top.67` 13 flows are evicted where 8 would bring `FREE_BLOCKS` back to
   `LOW_WATER`, because data blocks return only after mly_out has read them while eviction commands go
   on every 256 cycles. The run checks a lower bound only, because the specification sets only a lower
-  bound on the spacing of eviction commands.
+  bound on the spacing of eviction commands. No run evicts a flow while its output queue is full, so eviction
+  against a full queue is not simulated.
 - **Lone FIN above `rcv_nxt`.** A FIN without payload above `rcv_nxt` is kept only when a buffered
   range ends at its sequence number, because a FIN needs a range to stay with. Gaps of a buffer that
   mly_reasm abandons for its hold limit carry timestamp zero, because that abandon comes from no
@@ -285,5 +286,9 @@ a reading of the code, with its reason.
   each testbench with `JOBS` compile jobs and uses ccache when installed. The top-level testbench
   built in about 3 minutes with six jobs and a warm cache, and its 76 runs took about 10 minutes with
   six in parallel, now that simulation no longer copies the segment pool's million-entry assertion
-  array at every evaluation. `make elab` still takes several minutes, and `make mutants` rebuilds a
-  testbench for each of its 36 rows.
+  array at every evaluation. A full `.ci/run` on this landing's sources, in a fresh clone with an
+  empty HOME and a cold compiler cache, took 32 minutes on this 8-core machine with one synthesis
+  run beside it: 27 minutes for lint, elab and test (266 passed, 15 failed, the 15 known failures),
+  whose tail is the 17-minute `syn_flood` run with drawn delays, and 5 minutes for `make mutants`
+  (36 rows: 34 killed, 2 waived). This is over the ten-minute aim, and a 2-core machine takes
+  longer.
