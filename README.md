@@ -119,10 +119,10 @@ mly_embr from -46,697 ps, one gate driving 1,536 tiles, to +492 ps, and mly_psto
 port), and mly_out misses by 11 ps on a port path from `cfg.queue_count` to the full flags. The
 engine met 360 MHz in every stage in the previous landing; it has not been synthesized since it got a
 key hash for victim ends. mly_ftab's synthesis, started on the previous landing's RTL at the
-beginning of this landing's work, was still in ABC after more than two and a half hours. mly_ctxm,
-whose per-entry state was packed so that Yosys no longer sees a memory with one write port per
-element, reaches ABC after about 8 minutes instead of not finishing its memory pass; its synthesis
-had not finished when this landing was cut. mly_reasm and mly_age have no figure.
+beginning of this landing's work, was still in ABC after more than two and a half hours. mly_ctxm's
+per-entry state was packed so that Yosys no longer sees a memory with one write port per element
+(its memory pass on mly_ctxm_ift alone went from over 900 s to 252 s), and its synthesis reached ABC
+after about 8 minutes, but had not finished when this landing was cut. mly_reasm and mly_age have no figure.
 
 Every array over 4,096 bits maps to the kit's macros through the RAM wrappers under
 `MLY_ASAP7_MACROS`, checked against a reference memory by `make unit U=ram`.
