@@ -74,9 +74,18 @@ set, for any TCP packet without SYN or RST. Commands pass through unchanged.
 Context manager to flow table (mly_ctxm to mly_ftab)
 ----------------------------------------------------
 
-Requests ``ftab_req_t`` and responses ``ftab_rsp_t``, valid/ready both ways. ``tag`` is the
-requester's handle and comes back unchanged. Responses may return in any order between buckets, and
-in request order for requests to one bucket. A ``FOP_WRITE`` never changes ``valid``, ``gen``,
+Two request channels and two answer channels, each ``ftab_req_t`` or ``ftab_rsp_t`` with
+valid/ready. Write-backs (``FOP_WRITE``) travel on the write-back channel (``i_wb_valid``,
+``o_wb_ready``, ``i_wb``) and are answered on their own answer channel (``o_wb_rsp_valid``,
+``i_wb_rsp_ready``, ``o_wb_rsp``). Every other operation travels on the request channel (``i_req``)
+and is answered on ``o_rsp``. mly_ftab can take one request of each channel in the same cycle, so a
+miss that evicts a dirty line costs no more issue cycles than a hit.
+
+Order between the channels is arrival order, and a write-back taken in the same cycle as a request
+counts as the earlier of the two. mly_ctxm never offers a request that reads a record while a
+write-back of that record waits on the write-back channel, so a lookup always sees the latest copy
+that left the context manager. ``tag`` is the requester's handle and comes back unchanged. Responses
+may return in any order between buckets, and in request order for requests to one bucket. A ``FOP_WRITE`` never changes ``valid``, ``gen``,
 ``key`` or the displaced mark of the stored record, except at a place whose last write failed, where
 it writes the whole record as sent. mly_ctxm takes every answer in the cycle it is offered. It
 keeps a place for every answer it can have outstanding (two per in-flight entry, because a replace

@@ -1073,6 +1073,11 @@ Occupancy
      - ro
      - 1,048,575
      - ``[19:0]`` free segment-memory blocks, counted live (every block is free after reset)
+   * - 0x0C8
+     - ``IFT_USED``
+     - ro
+     - 0
+     - ``[8:0]`` in-flight entries in use (loading, live or draining), counted live
 
 Counters
 ~~~~~~~~

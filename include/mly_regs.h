@@ -88,6 +88,7 @@
 /* Status */
 #define MLY_REG_HO_OCCUPANCY      0x0C0u
 #define MLY_REG_FREE_BLOCKS       0x0C4u
+#define MLY_REG_IFT_USED          0x0C8u
 
 /* Counters, 64 bits each: low word at the counter's offset, high word 4 bytes above */
 #define MLY_REG_COUNTER(n)        (0x400u + 8u * (n))
