@@ -9,6 +9,10 @@ JOBS ?= 2
 VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Irtl --output-split 5000 \
   --output-split-cfuncs 500 -CFLAGS -Wno-unused
 OPT_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# Coverage builds (COVERAGE=1) count line and branch points of the RTL, and each run writes its own
+# database
+COVERAGE ?=
+COV_VFLAGS = $(if $(COVERAGE),--coverage-line dv/coverage/tb_off.vlt)
 
 # Compiler cache, when installed. Paths are taken relative to the checkout, so that copies of the
 # tree (such as the mutant copies) hit the same entries, and headers that Verilator has only just
@@ -77,7 +81,7 @@ test:
 build-%: FORCE
 	@mkdir -p $(BUILD)/unit/$* $(BUILD)/results
 	@rm -f $(BUILD)/unit/$*/sim $(BUILD)/results/$*.fail
-	@+{ $(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$* -f $(call tb_dir,$*)/files.f \
+	@+{ $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) -Mdir $(BUILD)/unit/$* -f $(call tb_dir,$*)/files.f \
 	  $$(sed 's|\.\./\.\./\.\./|$(CURDIR)/|g; s|-CFLAGS -O[0-3sg]\b||g' $(call tb_dir,$*)/args 2>/dev/null) \
 	  $(call tb_dir,$*)/tb_$*.sv --top-module tb_$* -o sim && \
 	  $(call compile,$*); } > $(BUILD)/unit/$*/build.log 2>&1 || \
@@ -100,7 +104,7 @@ run-%: build-$$(basename $$*) FORCE
 	args=$$(grep -v '^#' $(call runs_file,$(basename $*)) 2>/dev/null | sed -n "$${number}p"); \
 	if [ ! -x $$dir/sim ]; then echo "FAIL $* (not built)" | tee $(BUILD)/results/$*.fail; \
 	elif (cd $$dir && timeout $(RUN_TIMEOUT) ./sim $$args +cases=$(CURDIR)/dv/tests/cases \
-	    > run$$number.log 2>&1) && grep -q "TEST PASSED" $$dir/run$$number.log; then \
+	    $(if $(COVERAGE),+verilator+coverage+file+coverage$$number.dat) > run$$number.log 2>&1) && grep -q "TEST PASSED" $$dir/run$$number.log; then \
 	  echo "PASS $* $$args" | tee $(BUILD)/results/$*.pass; \
 	else echo "FAIL $* $$args" | tee $(BUILD)/results/$*.fail; tail -15 $$dir/run$$number.log; fi
 
@@ -117,6 +121,20 @@ model:
 	  rumur $$m --output $(BUILD)/model/$$n.c && \
 	  gcc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread && \
 	  timeout 300 $(BUILD)/model/$$n || exit 1; done
+
+# Line and branch coverage of the RTL over every unit and top-level run, outside CI. The runs are
+# built apart in $(BUILD)/coverage, and their databases are merged by verilator_coverage.
+COV_DIR = $(BUILD)/coverage
+coverage:
+	@rm -rf $(COV_DIR)/results $(COV_DIR)/merged.* $(COV_DIR)/unit/*/coverage*.dat
+	@$(MAKE) --no-print-directory BUILD=$(COV_DIR) COVERAGE=1 test || true
+	@ls $(COV_DIR)/unit/*/coverage*.dat > $(COV_DIR)/databases
+	@echo "$$(wc -l < $(COV_DIR)/databases) coverage databases"
+	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/databases)
+	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat
+	verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
+	python3 dv/coverage/report.py --dat $(COV_DIR)/merged.dat \
+	  --exclude dv/coverage/exclusions --min 90 --missed $(COV_DIR)/missed.txt
 
 # Deliberate test bugs applied to copies of the RTL
 mutants:
