@@ -90,6 +90,34 @@ module mly_fifo #(
     ));
     a_full_no_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == CNT_W'(DEPTH) |-> !o_ready);
+
+    // One entry at a time is followed from push to pop, as in the proof
+    logic watch_r;
+    logic [CNT_W-1:0] ahead_r;
+    logic [WIDTH-1:0] watch_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        watch_r <= 1'b0;
+      end else if (watch_r) begin
+        if (pop && ahead_r == '0) watch_r <= 1'b0;
+      end else if (push) begin
+        watch_r <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (watch_r) begin
+        if (pop && ahead_r != '0) ahead_r <= ahead_r - 1'b1;
+      end else if (push) begin
+        ahead_r <= count_r - CNT_W'(pop);
+        watch_data_r <= i_data;
+      end
+    end
+
+    a_order_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      watch_r && pop && ahead_r == '0 |-> o_data == watch_data_r);
 `endif
   end
 

@@ -137,6 +137,41 @@ module mly_fifo_ram #(
   ));
   a_total_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(total_r) <= DEPTH);
+
+  // One entry at a time is followed from push to pop, as in the proof
+  logic push;
+  logic watch_r;
+  logic [CNT_W-1:0] ahead_r;
+  logic [WIDTH-1:0] watch_data_r;
+
+  assign push = i_valid && o_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch_r <= 1'b0;
+    end else if (watch_r) begin
+      if (out_pop && ahead_r == '0) watch_r <= 1'b0;
+    end else if (push) begin
+      watch_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (watch_r) begin
+      if (out_pop && ahead_r != '0) ahead_r <= ahead_r - 1'b1;
+    end else if (push) begin
+      ahead_r <= total_r - CNT_W'(out_pop);
+      watch_data_r <= i_data;
+    end
+  end
+
+  a_order_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    watch_r && out_pop && ahead_r == '0 |-> o_data == watch_data_r);
+  // A read of the RAM on its way leaves the head empty for one cycle at most
+  a_head_soon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    total_r != '0 && !o_valid |=> o_valid || total_r == '0);
 `endif
 
 endmodule
