@@ -307,6 +307,21 @@ module mly_sbuf_pool
   a_spill_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_spill_done |-> state_r == BUF_SPILL_WAIT);
+
+  // Free and allocated blocks add up to the pool, as in the proof at sixteen blocks
+  logic [NUM_W-1:0] allocated_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      allocated_count <= '0;
+    end else begin
+      allocated_count <= allocated_count + NUM_W'(i_take) - NUM_W'(push_free);
+    end
+  end
+
+  a_none_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(free_count_r) + 32'(allocated_count) == NUM_BLOCKS);
   /* verilator lint_on CMPCONST */
 `endif
 

@@ -303,6 +303,23 @@ module mly_sbuf_quota
   a_free_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[LAST] && !op.alloc |-> count != '0);
+
+  // Blocks held per counter, from grants and frees, against the counter the last stage reads
+  logic [15:0] held_per_prefix[PREFIX_ENTRIES];
+  logic [15:0] prefix_held;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < PREFIX_ENTRIES; n++) held_per_prefix[n] <= '0;
+    end else if (valid_r[LAST] && (granted || !op.alloc)) begin
+      held_per_prefix[op.prefix] <= op.alloc ? prefix_held + 1'b1 : prefix_held - 1'b1;
+    end
+  end
+
+  assign prefix_held = held_per_prefix[op.prefix];
+
+  a_count_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[LAST] |-> count == prefix_held);
 `endif
 
 endmodule
