@@ -409,6 +409,24 @@ module mly_pstore
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_start |-> rd_req.beats != '0);
   a_free_ready_one_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_grant[0] & free_grant[1]) == '0);
+
+  // Free and allocated cells add up to the bank, so no cell is lost or counted twice
+  for (genvar bank = 0; bank < 2; bank++) begin : g_cell_count
+    logic [IDX_W:0] allocated_count;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        allocated_count <= '0;
+      end else begin
+        allocated_count <= allocated_count + (IDX_W + 1)'(g_bank[bank].write) -
+            (IDX_W + 1)'(g_bank[bank].walk_push);
+      end
+    end
+
+    a_cells_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(o_free_cells[bank]) + 32'(allocated_count) == PS_BANK_CELLS);
+  end
 `endif
 
 endmodule
