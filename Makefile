@@ -136,6 +136,27 @@ coverage:
 	python3 dv/coverage/report.py --dat $(COV_DIR)/merged.dat \
 	  --exclude dv/coverage/exclusions --min 90 --missed $(COV_DIR)/missed.txt
 
+# SymbiYosys proofs at small sizes, outside CI. A proof is a .sby file of dv/formal, or file.task for
+# one task of it. Anything but a pass fails the target: a counterexample, an undecided induction, an
+# error or the time limit.
+PROOFS := sbuf_pool sbuf_quota pstore fifo.flops_d2 fifo.flops_d5 fifo.ram_d4 fifo.ram_d5
+PROOF_TIMEOUT := 480
+formal:
+	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal
+	@$(SUBMAKE) -k $(addprefix proof-,$(PROOFS)) || true
+	@pass=$$(ls $(BUILD)/formal/*.pass 2>/dev/null | wc -l); echo "$$pass of $(words $(PROOFS)) proofs passed"; \
+	  [ "$$pass" -eq $(words $(PROOFS)) ]
+
+proof-%: FORCE
+	@file=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); start=$$(date +%s); \
+	mode=$$(awk '$$1 == "mode" {print $$2}' dv/formal/$$file.sby); \
+	depth=$$(awk '$$1 == "depth" {print $$2}' dv/formal/$$file.sby); \
+	if (cd dv/formal && timeout $(PROOF_TIMEOUT) sby -f -d $(CURDIR)/$(BUILD)/formal/$* $$file.sby $$task \
+	    > $(CURDIR)/$(BUILD)/formal/$*.log 2>&1); then \
+	  echo "PASS $* ($$mode$${depth:+, depth $$depth}) $$(( $$(date +%s) - start )) s" | tee $(BUILD)/formal/$*.pass; \
+	else echo "FAIL $* $$(( $$(date +%s) - start )) s" | tee $(BUILD)/formal/$*.fail; \
+	  grep -E "summary|ERROR|DONE" $(BUILD)/formal/$*.log | tail -8; fi
+
 # Deliberate test bugs applied to copies of the RTL
 mutants:
 	MUTANT_JOBS=$(JOBS) dv/mutants/run.sh

@@ -186,20 +186,28 @@ Assertions
 ----------
 
 ``a_count_kept`` (mly_sbuf_pool) checks that the free count equals the numbers in the cache, the
-buffer, the stack and the fresh counter, so no block is leaked. ``a_take_free_block`` and
-``a_free_allocated`` keep a shadow bit per block and check that an allocation takes a block that is
-not allocated and that a free returns one that is. ``a_granted_in_quota`` (mly_sbuf_quota) checks that
-no granted allocation has a flow at its quota or a prefix counter at its quota.
+buffer, the stack and the fresh counter, and ``a_none_lost`` that the free count and the allocated
+blocks add up to the pool, so no block is leaked. ``a_take_free_block`` and ``a_free_allocated``
+keep a shadow bit per block and check that an allocation takes a block that is not allocated and that
+a free returns one that is. ``a_granted_in_quota`` (mly_sbuf_quota) checks that no granted
+allocation has a flow at its quota or a prefix counter at its quota, and ``a_count_held`` that the
+counter the last stage decides on equals the grants less the frees of that counter.
 ``a_read_after_write`` (mly_sbuf_rd) and ``a_one_write_per_line`` (mly_sbuf_wr) check the ordering
-rules. The shadow bits are simulation-only.
+rules. The shadow bits and counts are simulation-only.
 
-``dv/unit/sbuf/fv_sbuf_pool.sby`` checks the pool at sixteen blocks with SymbiYosys: a harness keeps
-its own set of held blocks and asserts, in one-expression form, that an allocation never takes a
-held block or one out of range, that ``o_free_blocks`` plus the held blocks is always 16, and that a
-block is available whenever one is free. It is a bounded check of 12 cycles from reset
-(``sby -f fv_sbuf_pool.sby`` in that folder, about three minutes, not in any make target), which is too
-short to hand out all sixteen blocks. Deeper runs and an unbounded ``abc pdr`` run did not finish
-within 20 minutes.
+Two proofs of ``make formal`` cover this unit. ``dv/formal/sbuf_pool.sby`` takes the pool at sixteen
+blocks with a sixteen-entry cache, where the stack is never used. Its harness keeps the set of
+blocks it holds and asserts that an allocation never takes a held block or one out of range, that
+``o_free_blocks`` plus the held blocks is always 16, and that a block is available whenever one is
+free. The proof is unbounded, by k-induction of depth 2: the harness also asserts that every block
+sits in exactly one place (the live part of the cache ring, the range the fresh counter has not
+reached, or the harness), which makes the properties inductive. ``dv/formal/sbuf_quota.sby`` takes
+the quota pipeline at full size with the keyed hash replaced by a free value in every cycle, so it
+holds for any mapping of senders to counters. It follows one counter that the solver picks and
+proves, unbounded, that the count the last stage reads, forwarded or from the RAM, equals that
+counter's grants less its frees, that a grant never takes the counter past ``QUOTA_PREFIX`` and
+that a granted allocation's ``held`` is below ``QUOTA_FLOW``. Frees are assumed to find their
+counter above zero, as they do when every block is freed with the source of its allocation.
 
 Tests
 -----

@@ -1,5 +1,5 @@
-// Free-block pool at sixteen blocks: no block handed out twice, none lost, a free block always
-// available. Frees name blocks the harness saw allocated; spill and refill cannot start at this size.
+// Free-block pool at sixteen blocks: every block is in exactly one place, so none is handed out
+// twice or lost. Frees name blocks the harness holds; spill and refill cannot start at this size.
 module fv_sbuf_pool
   import mly_pkg::*;
 (
@@ -13,6 +13,7 @@ module fv_sbuf_pool
 );
 
   localparam int unsigned BLOCKS = 16;
+  localparam int unsigned DEPTH = 16;
 
   logic avail;
   logic [BLOCK_W-1:0] block;
@@ -23,7 +24,7 @@ module fv_sbuf_pool
 
   mly_sbuf_pool #(
       .NUM_BLOCKS (BLOCKS),
-      .CACHE_DEPTH(16)
+      .CACHE_DEPTH(DEPTH)
   ) dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -54,8 +55,7 @@ module fv_sbuf_pool
   logic [BLOCKS:1] held_r;
   logic [BLOCKS:1] freed;
   logic [BLOCKS:1] taken;
-  logic past_r;
-  int unsigned held_count;
+  logic [5:0] held_count;
 
   always_comb begin
     freed = '0;
@@ -64,17 +64,15 @@ module fv_sbuf_pool
       if (i_free_valid[s] && free_ready[s]) freed[i_free_block[s]] = 1'b1;
     end
     if (i_take) taken[block] = 1'b1;
-    held_count = 0;
-    for (int n = 1; n <= BLOCKS; n++) held_count += int'(held_r[n]);
+    held_count = '0;
+    for (int n = 1; n <= BLOCKS; n++) held_count += 6'(held_r[n]);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r <= '0;
-      past_r <= 1'b0;
     end else begin
       held_r <= (held_r & ~freed) | taken;
-      past_r <= 1'b1;
     end
   end
 
@@ -101,13 +99,58 @@ module fv_sbuf_pool
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n && past_r) begin
-      a_in_range : assert (!i_take || (block >= 1 && block <= BLOCKS));
-      a_not_twice : assert (!i_take || !held_r[block]);
-      a_none_lost : assert (32'(free_blocks) + held_count == BLOCKS);
+  // Pool contents: the live part of the cache ring and the blocks the fresh counter has left
+  logic [DEPTH-1:0] live;
+  logic [DEPTH-1:0][3:0] offset;
+  logic [BLOCKS:1] fresh;
+  logic [5:0] fresh_count;
+
+  always_comb begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      offset[slot] = 4'(slot) - dut.head_r;
+      live[slot]   = 5'(offset[slot]) < dut.count_r;
+    end
+    fresh_count = '0;
+    for (int n = 1; n <= BLOCKS; n++) begin
+      fresh[n] = 32'(dut.fresh_r) <= n;
+      fresh_count += 6'(fresh[n]);
+    end
+  end
+
+  // The properties
+  always_comb begin
+    if (i_rst_n) begin
+      a_take_in_range : assert (!i_take || (block >= 1 && block <= BLOCKS));
+      a_take_not_held : assert (!i_take || !held_r[block]);
+      a_none_lost : assert (6'(free_blocks) + held_count == BLOCKS);
       a_free_available : assert (held_count == BLOCKS || avail);
       a_no_stack_traffic : assert (!spill_valid && !refill_valid);
+    end
+  end
+
+  // Strengthening for the induction: every block sits in the cache, the fresh range or the
+  // harness's hands, and in one of them only
+  always_comb begin
+    if (i_rst_n) begin
+      a_idle : assert (dut.state_r == 3'd0 && dut.mem_count_r == '0 && dut.buf_index_r == '0);
+      a_ring : assert (dut.count_r <= DEPTH && 4'(dut.tail_r - dut.head_r) == 4'(dut.count_r));
+      a_fresh_range : assert (dut.fresh_r >= 1 && dut.fresh_r <= BLOCKS + 1);
+      a_free_count : assert (6'(free_blocks) == 6'(dut.count_r) + fresh_count);
+      for (int n = 1; n <= BLOCKS; n++) begin
+        assert (!(fresh[n] && held_r[n]));
+      end
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        if (live[slot]) begin
+          assert (dut.cache_r[slot] >= 1 && dut.cache_r[slot] <= BLOCKS);
+          assert (32'(dut.cache_r[slot]) < 32'(dut.fresh_r));
+          assert (!held_r[dut.cache_r[slot]]);
+          for (int other = slot + 1; other < DEPTH; other++) begin
+            if (live[other]) begin
+              assert (dut.cache_r[slot] != dut.cache_r[other]);
+            end
+          end
+        end
+      end
     end
   end
 
