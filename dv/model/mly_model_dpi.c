@@ -283,6 +283,7 @@ int mly_dpi_reg(const char *name) {
       {"H2_KEY3", MLY_REG_H2_KEY(3)},
       {"HO_OCCUPANCY", MLY_REG_HO_OCCUPANCY},
       {"FREE_BLOCKS", MLY_REG_FREE_BLOCKS},
+      {"IFT_USED", MLY_REG_IFT_USED},
   };
   unsigned i;
   int counter = mly_model_counter_index(name);

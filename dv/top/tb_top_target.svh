@@ -120,6 +120,7 @@ task automatic test_target4();
   int delivered = 0;
   int order[int][$];
   bit [31:0] free_blocks;
+  bit [31:0] attacker_free;
   longint unsigned start;
   longint unsigned quiet = 0;
   longint unsigned seg_beats;
@@ -147,15 +148,29 @@ task automatic test_target4();
     conn_open(c);
   end
 
-  // Attackers, picked up from their first segment, then a hole and segments up to the quota
+  // Attackers, picked up from their first segment, then a hole below slice 2 and whole slices from
+  // there, so that each holds its record, its index block and quota - 2 data blocks
   for (int a = 0; a < attackers; a++) begin
     int c = 100000 + a;
     conn_new(c, 1'b0, a % 2, 32'hac10_0000 + 32'(a) * 32'd257, 16'(1024 + a % 60000), OOO_SERVER,
              16'd80);
     seg_burst(c, 0, 0, 100);
-    for (int k = 0; k <= (quota - 2) / 4; k++) seg_burst(c, 0, 300 + 1024 * k, 1024);
+    for (int slice = 2; slice < quota; slice += 4)
+      seg_burst(c, 0, 256 * slice, 256 * (slice + 4 <= quota ? 4 : quota - slice));
   end
   wait_inputs_idle();
+
+  // Every attacker at its quota
+  for (int waited = 0; waited < 50000; waited += 500) begin
+    reg_read("FREE_BLOCKS", attacker_free);
+    if (free_blocks - attacker_free >= attackers * quota) break;
+    repeat (500) @(negedge clk);
+  end
+  $display("target4: the attackers hold %0d blocks, %0d at quota", free_blocks - attacker_free,
+           attackers * quota);
+  if (free_blocks - attacker_free != attackers * quota)
+    fail($sformatf("the attackers hold %0d blocks, %0d attackers at a quota of %0d hold %0d",
+                   free_blocks - attacker_free, attackers, quota, attackers * quota));
 
   // Each legitimate stream in blocks of depth + 1 segments, shuffled within the block
   for (int c = 0; c < legit; c++) begin
@@ -167,13 +182,14 @@ task automatic test_target4();
     end
   end
 
-  // Legitimate segments in turn, each followed by a 64-byte attacker segment beyond its hole
+  // Legitimate segments in turn, each followed by an attacker segment just above its range, which
+  // the attacker's quota drops
   start = cycle;
   for (int step = 0; step < segments; step++) begin
     for (int c = 0; c < legit; c++) begin
       int a = $urandom_range(0, attackers - 1);
       seg_burst(c, 0, order[c][step] * size, size);
-      seg_burst(100000 + a, 0, 300 + 1024 * quota + 64 * step, 10);
+      seg_burst(100000 + a, 0, 256 * quota + 64 * step, 10);
     end
   end
   for (int c = 0; c < legit; c++) seg_acked(c, 0, segments * size);

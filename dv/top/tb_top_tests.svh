@@ -243,27 +243,95 @@ task automatic test_starve(int seed);
   host.give_credit(starved, 4096, 0);
 endtask
 
-// Reset in mid-traffic, then a frame, an APB access and a credit in the first cycle after it
+// Handshakes on every port, for a reset that must fall in mid-traffic
+longint unsigned port_active[string];
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (rx0_if.tvalid && rx0_if.tready) port_active["rx0"] = cycle;
+    if (rx1_if.tvalid && rx1_if.tready) port_active["rx1"] = cycle;
+    if (out_if.tvalid && out_if.tready) port_active["out"] = cycle;
+    if (credit_if.valid) port_active["credit"] = cycle;
+    if (cmd_if.tvalid && cmd_if.tready) port_active["cmd"] = cycle;
+    if (evt_if.tvalid && evt_if.tready) port_active["evt"] = cycle;
+    if ((tab0_if.arvalid && tab0_if.arready) || (tab0_if.rvalid && tab0_if.rready) ||
+        (tab0_if.awvalid && tab0_if.awready) || (tab0_if.bvalid && tab0_if.bready))
+      port_active["tab0"] = cycle;
+    if ((tab1_if.arvalid && tab1_if.arready) || (tab1_if.rvalid && tab1_if.rready) ||
+        (tab1_if.awvalid && tab1_if.awready) || (tab1_if.bvalid && tab1_if.bready))
+      port_active["tab1"] = cycle;
+    if ((seg_if.arvalid && seg_if.arready) || (seg_if.rvalid && seg_if.rready) ||
+        (seg_if.awvalid && seg_if.awready) || (seg_if.bvalid && seg_if.bready))
+      port_active["seg"] = cycle;
+  end
+end
+
+// Queries of keys that no flow has, one after the other, until they are stopped for good
+bit queries_stop = 1'b0;
+
+task automatic query_stream();
+  int tag = 0;
+  while (!queries_stop) begin
+    int f = $urandom_range(0, 63);
+    if (host.commands.size() == 0 && flow_key.exists(f)) begin
+      bit [KEY_W-1:0] missing = flow_key[f];
+      missing[20+:16] = missing[20+:16] ^ 16'h5a5a;
+      host.push_command(make_command(3, 128 + tag % 128, 0, 0, missing));
+      tag++;
+    end
+    repeat ($urandom_range(4, 40)) @(negedge clk);
+  end
+endtask
+
+function automatic bit flush_done_pending();
+  foreach (expected_events[i]) if (expected_events[i].body.etype == EVT_CMD_DONE) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Reset in mid-traffic, with both inputs inside a frame and every other port busy: out-of-order
+// segments keep the segment port going and queries the command and event streams. The first cycle
+// after the reset carries a frame on each input, an APB read, a credit and a flush command.
 task automatic test_reset(int seed);
   bit [31:0] value;
-  mly_frame frame;
+  mly_frame frames[2];
   int len;
   int port;
   int flow;
   bit ok;
+  int apb_edges = 0;
+  bit cmd_first = 1'b0;
+  int waited = 0;
   longint unsigned release_cycle;
   gen_defaults(64, seed);
   mly_gen_config("ACTIVE", 32);
+  mly_gen_config("DISPLACE_PCT", 5);
+  serial_ports = 1'b0;
+  host.ready_pct = 80;
   configure();
   grant_credits(256);
   mly_gen_start();
   fork
     send_generated(64'hffff_ffff, 0);
+    query_stream();
   join_none
   repeat (3000) @(negedge clk);
-  while (!(mac[0].current != null && mac[0].beat > 0) && !(mac[1].current != null && mac[1].beat > 0))
+  while (!(mac[0].current != null && mac[0].beat > 0 && mac[1].current != null && mac[1].beat > 0) &&
+         waited < 20000) begin
     @(negedge clk);
+    waited++;
+  end
+  if (waited >= 20000) fail("stimulus: the two inputs were never inside a frame at once");
+  if (port_active.num() != 9)
+    fail($sformatf("stimulus: %0d of 9 ports had traffic before the reset", port_active.num()));
+  foreach (port_active[name]) begin
+    $display("reset: last handshake on %s %0d cycles before the reset", name,
+             cycle - port_active[name]);
+    if (cycle - port_active[name] > 2000)
+      fail($sformatf("stimulus: port %s idle for %0d cycles before the reset", name,
+                     cycle - port_active[name]));
+  end
   traffic_stop = 1'b1;
+  queries_stop = 1'b1;
 
   // Reset edges fall between clock edges, so every driver sees the new level at its next edge
   @(posedge clk);
@@ -271,34 +339,60 @@ task automatic test_reset(int seed);
   repeat (10) @(posedge clk);
   #2;
   reset_mirrors();
+  host.commands.delete();
+  host.command_now = null;
 
-  // A frame waiting and a credit due when the reset ends
-  if (mac[0].current != null) begin
-    frame = mac[0].current;
-  end else begin
-    gen_defaults(2, seed + 7);
-    mly_gen_config("FLOW_BASE", 5000);
-    mly_gen_start();
-    gen_frame(port, flow, len, ok);
-    frame = new();
-    for (int i = 0; i < len; i++) frame.bytes.push_back(frame_buf[i]);
-    mac[0].pending.push_front(frame);
+  // A frame waiting on each input, a credit and a flush due when the reset ends
+  for (int p = 0; p < 2; p++) begin
+    if (mac[p].current != null) begin
+      frames[p] = mac[p].current;
+    end else begin
+      gen_defaults(2, seed + 7 + p);
+      mly_gen_config("FLOW_BASE", 5000 + 1000 * p);
+      mly_gen_start();
+      gen_frame(port, flow, len, ok);
+      frames[p] = new();
+      for (int i = 0; i < len; i++) frames[p].bytes.push_back(frame_buf[i]);
+      mac[p].pending.push_front(frames[p]);
+    end
   end
+  host.push_command(make_command(5, 77, 0, 0, '0));
   host.give_credit(1, 4, 0);
   rst_n = 1'b1;
   release_cycle = mac[0].cycle;
   last_progress = cycle;
-  reg_read("ID", value);
-  if (value != 32'h4D4C5953) fail($sformatf("ID after reset reads %h", value));
-  while (frame.last_cycle == 0) @(negedge clk);
-  if (frame.first_cycle != release_cycle + 1)
-    fail($sformatf(
-         "first beat after reset taken in cycle %0d after it", frame.first_cycle - release_cycle));
-  traffic_stop = 1'b0;
 
-  // A fresh start after the reset
+  // The read is set up in the first cycle and completes in the second, without a wait state
+  fork
+    begin
+      do begin
+        @(posedge clk);
+        apb_edges++;
+        if (apb_edges == 1) cmd_first = cmd_if.tvalid && cmd_if.tready;
+      end while (!(apb_if.psel && apb_if.penable && apb_if.pready) && apb_edges < 10);
+    end
+    reg_read("ID", value);
+  join
+  if (value != 32'h4D4C5953) fail($sformatf("ID after reset reads %h", value));
+  if (apb_edges != 2)
+    fail($sformatf("APB read set up in the first cycle after reset completed at edge %0d, not 2",
+                   apb_edges));
+  if (!cmd_first) fail("command beat offered in the first cycle after reset not taken");
+  for (int p = 0; p < 2; p++) begin
+    while (frames[p].last_cycle == 0) @(negedge clk);
+    if (frames[p].first_cycle != release_cycle + 1)
+      fail($sformatf("first rx%0d beat after reset taken in cycle %0d after it", p,
+                     frames[p].first_cycle - release_cycle));
+  end
+  traffic_stop = 1'b0;
+  serial_ports = 1'b1;
+  host.ready_pct = 100;
+
+  // A fresh start after the reset, once the flush that waited for the datapath has completed
   configure();
   grant_credits(256);
+  for (int wait_done = 0; wait_done < 100000 && flush_done_pending(); wait_done++) @(negedge clk);
+  if (flush_done_pending()) fail("the flush taken in the first cycle after reset never completed");
   gen_defaults(48, seed + 1);
   mly_gen_config("FLOW_BASE", 1000);
   mly_gen_start();
@@ -810,6 +904,7 @@ endtask
 `include "tb_top_ooo.svh"
 `include "tb_top_target.svh"
 `include "tb_top_counts.svh"
+`include "tb_top_hold.svh"
 
 task automatic run_test(string name, int seed);
   // Builds sit two or three levels below the repository
@@ -892,6 +987,8 @@ task automatic run_test(string name, int seed);
     "quota_drop": fork test_quota_drop(); join
     "evt_drop": fork test_evt_drop(seed); join
     "bad_place": fork test_bad_place(); join
+    "hole_hold": fork test_hole_hold(); join
+    "overlap_attack": fork test_overlap_attack(); join
     default: $fatal(1, "unknown test %s", name);
   endcase
   finish_test();
