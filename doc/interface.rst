@@ -407,6 +407,23 @@ older than ``HOLE_TIMEOUT``, or when its blocks are evicted. The acknowledgment 
 counts, whatever it carries, except that of an RST, a SYN or a segment outside the window. A ninth range or a segment over quota is
 dropped (``CNT_RANGE_DROP``, ``CNT_QUOTA_DROP``) and its bytes end up inside a gap.
 
+Whether a direction has a hole is judged on its state after every earlier segment of the flow was
+handled in full. A segment that fills the lowest hole releases every range it makes contiguous with
+``rcv_nxt`` at once, so the next segment of that direction finds no buffered data and is handled in
+order, even while the released records are still being read from segment memory. Each segment
+counts once in ``CNT_OOO_SEGMENTS`` when it goes to the out-of-order path for its bytes or for its
+acknowledgment:
+
+* for its bytes, a segment with payload that starts after ``rcv_nxt``, and a segment with payload
+  or FIN of a direction that has a hole, unless it is settled at once as above
+* for its acknowledgment, a segment with ACK set whose acknowledgment passes ``rcv_nxt`` of the
+  reverse direction while that direction has a hole, a pure ACK included
+
+Segments outside the window and RSTs never count. For example, with ``rcv_nxt`` at stream offset
+1000 and the range ``[1200, 1300)`` buffered, a segment ``[1000, 1200)`` fills the hole and counts.
+A segment ``[1300, 1400)`` right behind it is delivered in order and does not count, even when it
+arrives while the records of ``[1200, 1300)`` are still leaving.
+
 The bytes of a segment that lie inside buffered ranges are compared with the buffered bytes before
 the overlap policy is applied. Bytes before ``rcv_nxt`` are trimmed first, so delivered bytes are
 never compared. A segment dropped for its quota or the window sends no event. When at least one
