@@ -23,6 +23,13 @@ module mly_ftab
     output logic            o_rsp_valid,
     input  logic            i_rsp_ready,
     output ftab_rsp_t       o_rsp,
+    // Write-backs and their answers
+    input  logic            i_wb_valid,
+    output logic            o_wb_ready,
+    input  ftab_req_t       i_wb,
+    output logic            o_wb_rsp_valid,
+    input  logic            i_wb_rsp_ready,
+    output ftab_rsp_t       o_wb_rsp,
     // Table ports, index is the port
     output logic      [1:0] o_aw_valid,
     input  logic      [1:0] i_aw_ready,
@@ -52,9 +59,9 @@ module mly_ftab
 );
 
   localparam int unsigned INIT_CNT_W = LOG2_MAX + 1;
-  localparam int unsigned FRESH_W = FT_IDX_W + 1;
-  localparam int unsigned EV_SRC = 5;
-  localparam int unsigned FREE_CNT_W = FT_IDX_W + 2;
+  localparam int unsigned FRESH_W = TABLE_IDX_W + 1;
+  localparam int unsigned EV_SRC = 6;
+  localparam int unsigned FREE_CNT_W = TABLE_IDX_W + 2;
   localparam int unsigned WAKE_WAIT_MAX = 8;
   localparam int unsigned OUTSTANDING_W = FT_IDX_W + 2;
 
@@ -67,6 +74,7 @@ module mly_ftab
   logic [FT_ENTRIES-1:0] busy_r;
   logic [FT_ENTRIES-1:0] init_r;
   logic [FT_ENTRIES-1:0] wr_class_r;
+  logic [FT_ENTRIES-1:0] wb_wait_r;
   logic [FT_ENTRIES-1:0] dep_valid_r;
   logic [FT_ENTRIES-1:0] park_r;
   logic [FT_ENTRIES-1:0] next_valid_r;
@@ -107,25 +115,52 @@ module mly_ftab
     bucket_mask = bucket_t'((64'(1) << log2_eff) - 1);
   end
 
+  // Arrival order over both lanes: each waiting operation counts the earlier ones of the other
+  // lane that still wait for an entry. A write-back taken with a request counts as the earlier.
+  logic [1:0] wb_place_valid;
+  bucket_t [1:0] wb_place_bucket;
+  logic [1:0] req_place_valid;
+  bucket_t [1:0] req_place_bucket;
+  older_t req_head_older;
+  logic i1_waiting;
+  logic req_left;
+  logic wb_left;
+  older_t req_older;
+  older_t wb_older;
+
+  assign req_older = older_t'($countones(
+      wb_place_valid
+  )) - older_t'(wb_left) + older_t'(i_wb_valid && o_wb_ready);
+  assign wb_older = older_t'($countones(
+      req_place_valid
+  )) + older_t'(i1_waiting) - older_t'(req_left);
+
   // Request queue
   logic req_fifo_ready;
   logic req_head_valid;
   logic req_head_pop;
+  ftab_req_t req_in;
   ftab_req_t req_head;
 
-  mly_fifo #(
-      .WIDTH($bits(ftab_req_t)),
-      .DEPTH(2)
-  ) u_req (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_req_valid && o_req_ready),
-      .o_ready(req_fifo_ready),
-      .i_data (i_req),
-      .o_valid(req_head_valid),
-      .i_ready(req_head_pop),
-      .o_data (req_head),
-      .o_count()
+  always_comb begin
+    req_in = i_req;
+    req_in.bucket = i_req.bucket & bucket_mask;
+  end
+
+  mly_ftab_inq u_req (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_req_valid && o_req_ready),
+      .o_ready       (req_fifo_ready),
+      .i_req         (req_in),
+      .i_older       (req_older),
+      .i_other_left  (wb_left),
+      .o_valid       (req_head_valid),
+      .i_pop         (req_head_pop),
+      .o_req         (req_head),
+      .o_place_valid (req_place_valid),
+      .o_older       (req_head_older),
+      .o_place_bucket(req_place_bucket)
   );
 
   // Table initialization, one bucket per operation
@@ -172,16 +207,22 @@ module mly_ftab
   logic i0_valid;
   logic i0_resume;
   logic i0_new_ok;
+  logic i0_wb_first;
   ft_op_t i0_op;
   logic [FT_ENTRIES-1:0] i0_match;
   logic i1_load;
 
-  // Parked entries whose predecessor on the bucket has finished
+  // Parked entries whose predecessor on the bucket has finished, one queue per completion path
+  logic [1:0] wake_q_valid;
+  logic [1:0] wake_q_ready;
+  logic [1:0] wake_q_pop;
+  ft_idx_t [1:0] wake_q_head;
+  logic [1:0][FT_IDX_W:0] wake_q_count;
+  logic wake_sel_r;
+  logic wake_sel;
   logic wake_valid;
-  logic wake_ready;
   logic wake_pop;
   ft_idx_t wake_head;
-  logic [FT_IDX_W:0] wake_count;
 
   // Stage I1, conflict decision and allocation
   logic i1_valid_r;
@@ -224,16 +265,15 @@ module mly_ftab
   logic [1:0] i2_job_need;
   wr_job_t [1:0] i2_job;
   logic i2_key_we;
-  logic i2_wdata_we;
 
   // Free entries: fresh ones after reset, then returned ones
   logic [FRESH_W-1:0] fresh_r;
   logic fresh_avail;
   logic free_fifo_valid;
-  ft_idx_t free_fifo_head;
+  table_idx_t free_fifo_head;
   logic free_avail;
   ft_idx_t alloc_idx;
-  logic [FT_IDX_W:0] free_fifo_count;
+  logic [TABLE_IDX_W:0] free_fifo_count;
   logic [FREE_CNT_W-1:0] free_count;
 
   // Completion outputs
@@ -276,6 +316,33 @@ module mly_ftab
   logic done_cnt_rd_err;
   logic done_cnt_wr_err;
 
+  // Write-back lane
+  logic wb_alloc;
+  ft_idx_t wb_alloc_idx;
+  logic wb_alloc_park;
+  ft_idx_t wb_alloc_tail;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A write-back's op and key are not kept
+  ftab_req_t wb_alloc_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TAB_WAYS-1:0] wb_alloc_bad;
+  bucket_t wb_bad_query;
+  logic [TAB_WAYS-1:0] wb_bad_ways;
+  logic [1:0] wb_job_valid;
+  logic [1:0] wb_job_ready;
+  wr_job_t [1:0] wb_job;
+  logic [1:0] wb_b_take;
+  logic [1:0] wb_b_room;
+  logic wb_rsp_valid;
+  logic wb_rsp_ready;
+  ftab_rsp_t wb_rsp;
+  logic wb_handoff_valid;
+  ft_idx_t wb_handoff_idx;
+  logic wb_free;
+  ft_idx_t wb_free_idx;
+  logic done_free_wb;
+  logic [FT_ENTRIES-1:0] freeing;
+
   // Port queues
   logic [1:0] ar_fifo_ready;
   logic [1:0] ar_push;
@@ -314,14 +381,43 @@ module mly_ftab
   logic rsp_fifo_ready;
   logic rsp_push;
   ftab_rsp_t rsp_push_data;
+  logic done_to_wb;
+  logic done_grant;
+  logic wb_fifo_ready;
+  logic wb_push;
 
   // I0 source: a woken entry first, then initialization while it runs, then a new request. A new
   // operation enters I1 only when an entry is certain to be free for it, so that it never holds
   // I1 against the woken entries whose completion frees the entries it waits for.
-  assign free_count = (fresh_avail ? FREE_CNT_W'(FT_ENTRIES - 32'(fresh_r)) : '0) +
+  assign free_count = (fresh_avail ? FREE_CNT_W'(TABLE_ENTRIES - 32'(fresh_r)) : '0) +
       FREE_CNT_W'(free_fifo_count);
   assign i0_new_ok = free_count > FREE_CNT_W'(i1_go && i1_alloc);
   assign i0_resume = wake_valid;
+
+  // A new request waits while a write-back that came no later than it waits on its bucket
+  always_comb begin
+    i0_wb_first = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (wb_place_valid[k] && wb_place_bucket[k] == req_head.bucket &&
+          (k < int'(req_head_older))) begin
+        i0_wb_first = 1'b1;
+      end
+    end
+  end
+
+  // Woken entries of the two queues take turns
+  assign wake_sel   = wake_q_valid[1] && (!wake_q_valid[0] || !wake_sel_r);
+  assign wake_valid = wake_q_valid != '0;
+  assign wake_head  = wake_q_head[wake_sel];
+  assign wake_q_pop = {wake_pop && wake_sel, wake_pop && !wake_sel};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_sel_r <= 1'b0;
+    end else if (wake_pop) begin
+      wake_sel_r <= wake_sel;
+    end
+  end
 
   always_comb begin
     i0_op = '0;
@@ -338,23 +434,26 @@ module mly_ftab
       i0_op.init = 1'b1;
       i0_op.req.bucket = bucket_t'(init_next_r);
     end else begin
-      i0_valid = req_head_valid && i0_new_ok;
+      i0_valid  = req_head_valid && i0_new_ok && !i0_wb_first;
       i0_op.req = req_head;
-      i0_op.req.bucket = req_head.bucket & bucket_mask;
     end
   end
 
   assign wake_pop = i0_resume && i1_load;
   assign init_take = !i0_resume && init_run_r && i0_new_ok && i1_load;
-  assign req_head_pop = !i0_resume && !init_run_r && req_head_valid && i0_new_ok && i1_load;
+  assign req_head_pop = !i0_resume && !init_run_r && req_head_valid && i0_new_ok && !i0_wb_first &&
+      i1_load;
 
   always_comb begin
     for (int e = 0; e < FT_ENTRIES; e++) begin
       i0_match[e] = busy_r[e] && (bucket_r[e] == i0_op.req.bucket);
     end
-    // The entry taken in this cycle is not in the table yet
+    // The entries taken in this cycle are not in the table yet
     if (i1_go && i1_alloc && i1_op_r.req.bucket == i0_op.req.bucket) begin
       i0_match[alloc_idx] = 1'b1;
+    end
+    if (wb_alloc && wb_alloc_req.bucket == i0_op.req.bucket) begin
+      i0_match[wb_alloc_idx] = 1'b1;
     end
   end
 
@@ -380,16 +479,19 @@ module mly_ftab
   // I1: a lookup may wait on one write in flight, and every other request on a busy bucket parks
   // behind the last entry of that bucket. A woken entry goes on with the entry it holds.
   always_comb begin
-    i1_freeing = '0;
+    freeing = '0;
     if (done_free) begin
-      i1_freeing[done_free_idx] = 1'b1;
+      freeing[done_free_idx] = 1'b1;
+    end
+    if (wb_free) begin
+      freeing[wb_free_idx] = 1'b1;
     end
   end
 
   // An entry that is freed in this cycle can no longer wake a successor
+  assign i1_freeing = freeing;
   assign i1_live = i1_match_r & busy_r & ~i1_freeing;
-  assign i1_attach = i1_live & wr_class_r & (wr_pend_r[0] | wr_pend_r[1]) & ~dep_valid_r &
-      ~next_valid_r;
+  assign i1_attach = i1_live & wr_class_r & wb_wait_r & ~dep_valid_r & ~next_valid_r;
   assign i1_tail = i1_live & ~dep_valid_r & ~next_valid_r;
   assign i1_lookup = !i1_op_r.init && (i1_op_r.req.op == FOP_LOOKUP);
   assign i1_defer = !i1_resume_r && i1_lookup && (i1_attach != '0) && (i1_live == i1_attach);
@@ -414,9 +516,11 @@ module mly_ftab
     end
   end
 
-  assign fresh_avail = !fresh_r[FT_IDX_W];
+  assign fresh_avail = !fresh_r[TABLE_IDX_W];
   assign free_avail  = fresh_avail || free_fifo_valid;
-  assign alloc_idx   = fresh_avail ? fresh_r[FT_IDX_W-1:0] : free_fifo_head;
+  assign alloc_idx   = {1'b0, fresh_avail ? fresh_r[TABLE_IDX_W-1:0] : free_fifo_head};
+  assign i1_waiting  = i1_valid_r && !i1_resume_r && !i1_op_r.init;
+  assign req_left    = i1_waiting && i1_go;
   assign init_alloc  = i1_go && i1_alloc && i1_op_r.init;
   assign init_retire = done_free && init_r[done_free_idx];
 
@@ -428,15 +532,17 @@ module mly_ftab
     end
   end
 
+  assign done_free_wb = done_free && done_free_idx[TABLE_IDX_W];
+
   mly_fifo #(
-      .WIDTH(FT_IDX_W),
-      .DEPTH(FT_ENTRIES)
+      .WIDTH(TABLE_IDX_W),
+      .DEPTH(TABLE_ENTRIES)
   ) u_free (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(done_free),
+      .i_valid(done_free && !done_free_wb),
       .o_ready(),
-      .i_data (done_free_idx),
+      .i_data (done_free_idx[TABLE_IDX_W-1:0]),
       .o_valid(free_fifo_valid),
       .i_ready(i1_go && i1_alloc && !fresh_avail),
       .o_data (free_fifo_head),
@@ -465,6 +571,8 @@ module mly_ftab
       .i_clear_all   (i_init_start && !o_init_busy),
       .i_query_bucket(i1_op_r.req.bucket),
       .o_query_bad   (i1_bad),
+      .i_wb_bucket   (wb_bad_query),
+      .o_wb_bad      (wb_bad_ways),
       .i_upd_valid   (done_bad_valid),
       .i_upd_set     (done_bad_set),
       .i_upd_bucket  (done_bad_bucket),
@@ -506,7 +614,6 @@ module mly_ftab
     i2_job_need = '0;
     i2_job = '0;
     i2_key_we = 1'b0;
-    i2_wdata_we = 1'b0;
     if (i2_op_r.init) begin
       for (int q = 0; q < 2; q++) begin
         i2_job_need[q] = 1'b1;
@@ -536,29 +643,17 @@ module mly_ftab
           i2_mask = '1;
         end
         default: begin
-          // Write: the top byte is left alone, so valid, generation and the displaced bit stay
-          i2_job_need[req.way[1]] = 1'b1;
-          i2_job[req.way[1]].id = i2_idx_r;
-          i2_job[req.way[1]].addr = bucket_addr(req.bucket) |
-              (AXI_ADDR_W'(req.way[0]) << WAY_SHIFT);
-          i2_job[req.way[1]].last_beat = 2'd1;
-          i2_job[req.way[1]].strb[0] = '1;
-          // A bad place may hold an older record, so the whole record is written
-          i2_job[req.way[1]].strb[1] = i2_bad_r[req.way] ? '1 : ~(KEEP_W'(1) << TOP_BEAT_BYTE);
-          i2_job[req.way[1]].data = req.rec;
-          i2_wdata_we = 1'b1;
+          // Only a woken write-back comes here, and the completion stage sends it
         end
       endcase
     end
 
-    // Parked: store key and write data only. Woken: the stores hold them already, and a write
-    // is sent by the completion stage, which reads its data back.
+    // Parked: store the key only. Woken: the key store holds it already.
     i2_start = 1'b0;
     if (i2_park_r) begin
       i2_job_need = '0;
     end else if (i2_resume_r) begin
-      i2_key_we   = 1'b0;
-      i2_wdata_we = 1'b0;
+      i2_key_we = 1'b0;
       if (!i2_op_r.init && req.op == FOP_WRITE) begin
         i2_job_need = '0;
         i2_start = 1'b1;
@@ -588,8 +683,15 @@ module mly_ftab
   for (genvar q = 0; q < 2; q++) begin : g_port
     assign ar_push[q] = done_ar_valid[q] || (i2_fire && i2_ar_need[q]);
     assign ar_push_data[q] = done_ar_valid[q] ? done_ar[q] : i2_ar[q];
-    assign job_push[q] = (done_job_valid && done_job_port == q[0]) || (i2_fire && i2_job_need[q]);
-    assign job_push_data[q] = (done_job_valid && done_job_port == q[0]) ? done_job : i2_job[q];
+    // Completion first, then I2, then new write-backs
+    logic done_here;
+    logic i2_here;
+
+    assign done_here = done_job_valid && done_job_port == q[0];
+    assign i2_here = i2_fire && i2_job_need[q];
+    assign wb_job_ready[q] = job_ready[q] && !done_here && !i2_here;
+    assign job_push[q] = done_here || i2_here || wb_job_valid[q];
+    assign job_push_data[q] = done_here ? done_job : (i2_here ? i2_job[q] : wb_job[q]);
 
     mly_fifo #(
         .WIDTH($bits(axi_a_t)),
@@ -652,8 +754,10 @@ module mly_ftab
         .o_sum       (rd_sum[q])
     );
 
-    assign o_b_ready[q] = i_rst_n && ev_ready[2+q];
+    // Write responses of write-back entries go to the write-back lane
+    assign o_b_ready[q] = i_rst_n && ev_ready[2+q] && wb_b_room[q];
     assign b_take[q] = i_b_valid[q] && o_b_ready[q];
+    assign wb_b_take[q] = b_take[q] && i_b[q].id[TABLE_IDX_W];
   end
 
   // Phase ends; when both ports finish one entry together, port 0 reports it
@@ -661,18 +765,21 @@ module mly_ftab
     ev_push[0] = rd_last[0] &&
         !(rd_pend_r[1][rd_idx[0]] && !(rd_last[1] && rd_idx[1] == rd_idx[0]));
     ev_push[1] = rd_last[1] && !rd_pend_r[0][rd_idx[1]];
-    ev_push[2] = b_take[0] && !(wr_pend_r[1][i_b[0].id] && !(b_take[1] && i_b[1].id == i_b[0].id));
-    ev_push[3] = b_take[1] && !wr_pend_r[0][i_b[1].id];
+    ev_push[2] = b_take[0] && !wb_b_take[0] &&
+        !(wr_pend_r[1][i_b[0].id] && !(b_take[1] && i_b[1].id == i_b[0].id));
+    ev_push[3] = b_take[1] && !wb_b_take[1] && !wr_pend_r[0][i_b[1].id];
     ev_push_idx[0] = rd_idx[0];
     ev_push_idx[1] = rd_idx[1];
     ev_push_idx[2] = i_b[0].id;
     ev_push_idx[3] = i_b[1].id;
     ev_push[4] = i2_fire && i2_start;
     ev_push_idx[4] = i2_idx_r;
+    ev_push[5] = wb_handoff_valid;
+    ev_push_idx[5] = wb_handoff_idx;
   end
 
   // Woken writes wait in a queue of one place per entry, so I2 never waits on completion
-  for (genvar s = 0; s < EV_SRC - 1; s++) begin : g_ev
+  for (genvar s = 0; s < EV_SRC - 2; s++) begin : g_ev
     mly_fifo #(
         .WIDTH(FT_IDX_W),
         .DEPTH(4)
@@ -704,21 +811,47 @@ module mly_ftab
       .o_count()
   );
 
-  // Parked entries whose predecessor has finished, one place per entry
+  // Write-backs handed over by the write-back lane, one place per write-back entry
   mly_fifo_ram #(
       .WIDTH(FT_IDX_W),
-      .DEPTH(FT_ENTRIES)
-  ) u_wake (
+      .DEPTH(TABLE_ENTRIES)
+  ) u_handoff (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(done_free && next_valid_r[done_free_idx]),
-      .o_ready(wake_ready),
-      .i_data (next_idx_r[done_free_idx]),
-      .o_valid(wake_valid),
-      .i_ready(wake_pop),
-      .o_data (wake_head),
-      .o_count(wake_count)
+      .i_valid(ev_push[5]),
+      .o_ready(ev_ready[5]),
+      .i_data (ev_push_idx[5]),
+      .o_valid(ev_valid[5]),
+      .i_ready(ev_take && ev_grant[5]),
+      .o_data (ev_head[5]),
+      .o_count()
   );
+
+  // Parked entries whose predecessor has finished, one place per entry in each queue
+  logic [1:0] wake_push;
+  ft_idx_t [1:0] wake_push_idx;
+
+  assign wake_push[0] = done_free && next_valid_r[done_free_idx];
+  assign wake_push_idx[0] = next_idx_r[done_free_idx];
+  assign wake_push[1] = wb_free && next_valid_r[wb_free_idx];
+  assign wake_push_idx[1] = next_idx_r[wb_free_idx];
+
+  for (genvar k = 0; k < 2; k++) begin : g_wake
+    mly_fifo_ram #(
+        .WIDTH(FT_IDX_W),
+        .DEPTH(FT_ENTRIES)
+    ) u_wake (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(wake_push[k]),
+        .o_ready(wake_q_ready[k]),
+        .i_data (wake_push_idx[k]),
+        .o_valid(wake_q_valid[k]),
+        .i_ready(wake_q_pop[k]),
+        .o_data (wake_q_head[k]),
+        .o_count(wake_q_count[k])
+    );
+  end
 
   mly_rr_arb #(
       .N(EV_SRC)
@@ -764,11 +897,11 @@ module mly_ftab
       .i_key_we       (i2_fire && i2_key_we),
       .i_key_idx      (i2_idx_r),
       .i_key          (i2_op_r.req.key),
-      .i_wdata_we     (i2_fire && i2_wdata_we),
-      .i_wdata_idx    (i2_idx_r),
-      .i_wdata        (i2_op_r.req.rec),
+      .i_wdata_we     (wb_alloc),
+      .i_wdata_idx    (wb_alloc_idx),
+      .i_wdata        (wb_alloc_req.rec),
       .o_rsp_valid    (done_rsp_valid),
-      .i_rsp_grant    (rsp_grant[0]),
+      .i_rsp_grant    (done_grant),
       .o_rsp          (done_rsp),
       .o_ar_valid     (done_ar_valid),
       .i_ar_ready     (ar_fifo_ready),
@@ -810,8 +943,84 @@ module mly_ftab
       .o_cnt_wr_err   (done_cnt_wr_err)
   );
 
+  // Write-back lane
+  mly_ftab_wb u_wb (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_bucket_mask     (bucket_mask),
+      .i_init_busy       (o_init_busy),
+      .i_wb_valid        (i_wb_valid),
+      .o_wb_ready        (o_wb_ready),
+      .i_wb              (i_wb),
+      .i_busy            (busy_r),
+      .i_bucket          (bucket_r),
+      .i_dep_valid       (dep_valid_r),
+      .i_next_valid      (next_valid_r),
+      .i_freeing         (freeing),
+      .i_tag             (tag_r),
+      .i_way             (way_r),
+      .i_wr_err          (wr_err_r),
+      .i_bad             (bad_r),
+      .i_req_alloc       (i1_go && i1_alloc),
+      .i_req_alloc_idx   (alloc_idx),
+      .i_req_alloc_bucket(i1_op_r.req.bucket),
+      .i_older           (wb_older),
+      .i_req_left        (req_left),
+      .i_req_wait_valid  ({req_place_valid, i1_waiting}),
+      .i_req_wait_bucket ({req_place_bucket, i1_op_r.req.bucket}),
+      .o_left            (wb_left),
+      .o_place_valid     (wb_place_valid),
+      .o_place_bucket    (wb_place_bucket),
+      .o_alloc           (wb_alloc),
+      .o_alloc_idx       (wb_alloc_idx),
+      .o_alloc_park      (wb_alloc_park),
+      .o_alloc_tail      (wb_alloc_tail),
+      .o_alloc_req       (wb_alloc_req),
+      .o_alloc_bad       (wb_alloc_bad),
+      .o_bad_query       (wb_bad_query),
+      .i_bad_query       (wb_bad_ways),
+      .o_job_valid       (wb_job_valid),
+      .i_job_ready       (wb_job_ready),
+      .o_job             (wb_job),
+      .i_b_take          (wb_b_take),
+      .i_b_id            ({i_b[1].id, i_b[0].id}),
+      .o_b_room          (wb_b_room),
+      .o_rsp_valid       (wb_rsp_valid),
+      .i_rsp_ready       (wb_rsp_ready),
+      .o_rsp             (wb_rsp),
+      .o_handoff_valid   (wb_handoff_valid),
+      .i_handoff_ready   (ev_ready[5]),
+      .o_handoff_idx     (wb_handoff_idx),
+      .i_main_free       (done_free_wb),
+      .i_main_free_idx   (done_free_idx),
+      .o_free            (wb_free),
+      .o_free_idx        (wb_free_idx)
+  );
+
+  // Write-back answers: the completion stage first, then the write-back lane
+  assign done_to_wb = (done_rsp.op == FOP_WRITE);
+  assign done_grant = done_to_wb ? wb_fifo_ready : rsp_grant[0];
+  assign wb_rsp_ready = wb_fifo_ready && !(done_rsp_valid && done_to_wb);
+  assign wb_push = (done_rsp_valid && done_to_wb && wb_fifo_ready) ||
+      (wb_rsp_valid && wb_rsp_ready);
+
+  mly_fifo #(
+      .WIDTH($bits(ftab_rsp_t)),
+      .DEPTH(2)
+  ) u_wb_rsp (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wb_push),
+      .o_ready(wb_fifo_ready),
+      .i_data ((done_rsp_valid && done_to_wb) ? done_rsp : wb_rsp),
+      .o_valid(o_wb_rsp_valid),
+      .i_ready(i_wb_rsp_ready),
+      .o_data (o_wb_rsp),
+      .o_count()
+  );
+
   // Responses: completion and both read ports share one queue
-  assign rsp_req = {rd_rsp_valid, done_rsp_valid} & {3{rsp_fifo_ready}};
+  assign rsp_req = {rd_rsp_valid, done_rsp_valid && !done_to_wb} & {3{rsp_fifo_ready}};
   assign rd_rsp_grant = rsp_grant[2:1];
   assign rsp_push = (rsp_req != '0);
 
@@ -856,6 +1065,7 @@ module mly_ftab
     if (!i_rst_n) begin
       busy_r <= '0;
       wr_class_r <= '0;
+      wb_wait_r <= '0;
       dep_valid_r <= '0;
       park_r <= '0;
       next_valid_r <= '0;
@@ -865,10 +1075,24 @@ module mly_ftab
       // Allocation
       if (i1_go && i1_alloc) begin
         busy_r[alloc_idx] <= 1'b1;
-        wr_class_r[alloc_idx] <= !i1_op_r.init && (i1_op_r.req.op == FOP_WRITE);
+        wr_class_r[alloc_idx] <= 1'b0;
+        wb_wait_r[alloc_idx] <= 1'b0;
         dep_valid_r[alloc_idx] <= 1'b0;
         park_r[alloc_idx] <= i1_park;
         next_valid_r[alloc_idx] <= 1'b0;
+      end
+      if (wb_alloc) begin
+        busy_r[wb_alloc_idx] <= 1'b1;
+        wr_class_r[wb_alloc_idx] <= 1'b1;
+        wb_wait_r[wb_alloc_idx] <= !wb_alloc_park;
+        dep_valid_r[wb_alloc_idx] <= 1'b0;
+        park_r[wb_alloc_idx] <= wb_alloc_park;
+        next_valid_r[wb_alloc_idx] <= 1'b0;
+        if (wb_alloc_park) begin
+          next_valid_r[wb_alloc_tail] <= 1'b1;
+        end
+      end
+      if (i1_go && i1_alloc) begin
         if (i1_defer) begin
           dep_valid_r[attach_idx] <= 1'b1;
         end
@@ -878,6 +1102,9 @@ module mly_ftab
       end
       if (i1_go && i1_resume_r) begin
         park_r[i1_idx_r] <= 1'b0;
+        if (!i1_op_r.init && i1_op_r.req.op == FOP_WRITE) begin
+          wb_wait_r[i1_idx_r] <= 1'b1;
+        end
       end
 
       // Commands sent
@@ -902,6 +1129,13 @@ module mly_ftab
         end
       end
 
+      // New write-backs, pending from the cycle their job joins the port queue
+      for (int q = 0; q < 2; q++) begin
+        if (wb_job_valid[q] && wb_job_ready[q]) begin
+          wr_pend_r[q][wb_job[q].id] <= 1'b1;
+        end
+      end
+
       // Returns
       for (int q = 0; q < 2; q++) begin
         if (rd_last[q]) begin
@@ -909,6 +1143,7 @@ module mly_ftab
         end
         if (b_take[q]) begin
           wr_pend_r[q][i_b[q].id] <= 1'b0;
+          wb_wait_r[i_b[q].id] <= 1'b0;
         end
       end
 
@@ -916,13 +1151,32 @@ module mly_ftab
       if (done_free) begin
         busy_r[done_free_idx] <= 1'b0;
         wr_class_r[done_free_idx] <= 1'b0;
+        wb_wait_r[done_free_idx] <= 1'b0;
         dep_valid_r[done_free_idx] <= 1'b0;
         next_valid_r[done_free_idx] <= 1'b0;
+      end
+      if (wb_free) begin
+        busy_r[wb_free_idx] <= 1'b0;
+        wr_class_r[wb_free_idx] <= 1'b0;
+        wb_wait_r[wb_free_idx] <= 1'b0;
+        dep_valid_r[wb_free_idx] <= 1'b0;
+        next_valid_r[wb_free_idx] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (wb_alloc) begin
+      init_r[wb_alloc_idx] <= 1'b0;
+      op_r[wb_alloc_idx] <= FOP_WRITE;
+      tag_r[wb_alloc_idx] <= wb_alloc_req.tag;
+      bucket_r[wb_alloc_idx] <= wb_alloc_req.bucket;
+      home_r[wb_alloc_idx] <= wb_alloc_req.home_way;
+      way_r[wb_alloc_idx] <= wb_alloc_req.way;
+      if (wb_alloc_park) begin
+        next_idx_r[wb_alloc_tail] <= wb_alloc_idx;
+      end
+    end
     if (i1_go && i1_alloc) begin
       init_r[alloc_idx] <= i1_op_r.init;
       op_r[alloc_idx] <= i1_op_r.req.op;
@@ -948,6 +1202,15 @@ module mly_ftab
       wphase_r[i1_idx] <= !i1_park &&
           (i1_op_r.init || (!i1_resume_r && i1_op_r.req.op == FOP_WRITE));
       bad_r[i1_idx] <= i1_bad;
+    end
+    if (wb_alloc) begin
+      hit_r[wb_alloc_idx] <= 1'b0;
+      rd_err_r[wb_alloc_idx] <= 1'b0;
+      wr_err_r[wb_alloc_idx] <= 1'b0;
+      err_port_r[wb_alloc_idx] <= '0;
+      wphase_r[wb_alloc_idx] <= !wb_alloc_park;
+      bad_r[wb_alloc_idx] <= wb_alloc_bad;
+      rd_mask_r[wb_alloc_idx] <= '0;
     end
     if (done_bad_valid && dep_valid_r[done_bad_idx]) begin
       for (int w = 0; w < TAB_WAYS; w++) begin
@@ -1051,8 +1314,9 @@ module mly_ftab
     if (!i_rst_n) begin
       outstanding_r <= '0;
     end else begin
-      outstanding_r <= outstanding_r + OUTSTANDING_W'(i_req_valid && o_req_ready) -
-          OUTSTANDING_W'(done_free && !init_r[done_free_idx]);
+      outstanding_r <= outstanding_r + OUTSTANDING_W'(i_req_valid && o_req_ready) +
+          OUTSTANDING_W'(i_wb_valid && o_wb_ready) -
+          OUTSTANDING_W'(done_free && !init_r[done_free_idx]) - OUTSTANDING_W'(wb_free);
     end
   end
 
@@ -1069,7 +1333,7 @@ module mly_ftab
 
   a_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    outstanding_r <= OUTSTANDING_W'(FT_ENTRIES + 4));
+    outstanding_r <= OUTSTANDING_W'(FT_ENTRIES + 8));
   a_retire_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     done_free && !init_r[done_free_idx] |-> outstanding_r != '0);
@@ -1079,6 +1343,18 @@ module mly_ftab
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i1_go |-> !busy_r[alloc_idx]);
   a_release_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_free |-> busy_r[done_free_idx]);
+  a_two_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_free && wb_free |-> done_free_idx != wb_free_idx);
+  a_req_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> i_req.op != FOP_WRITE);
+  a_lane_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb_alloc && i1_valid_r && !i1_resume_r && !i1_op_r.init |->
+      wb_alloc_req.bucket != i1_op_r.req.bucket);
+  a_req_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i1_go && i1_alloc |-> !alloc_idx[TABLE_IDX_W]);
 
   for (genvar q = 0; q < 2; q++) begin : g_sva
     a_ar_id_once :
@@ -1102,17 +1378,21 @@ module mly_ftab
       !(done_ar_valid[q] && i2_fire && i2_ar_need[q]));
   end
 
-  // Parked entries: each is linked behind a busy entry of its bucket, waits in the wake queue or
+  // Parked entries: each is linked behind a busy entry of its bucket, waits in a wake queue or
   // sits in I1, so none is lost, and a woken one reaches I2 within a few free I2 cycles
-  logic [3:0] wake_wait_r;
+  logic [1:0][3:0] wake_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wake_wait_r <= '0;
-    end else if (!wake_valid || wake_pop) begin
-      wake_wait_r <= '0;
-    end else if (i2_load) begin
-      wake_wait_r <= wake_wait_r + 1'b1;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (!wake_q_valid[k] || wake_q_pop[k]) begin
+          wake_wait_r[k] <= '0;
+        end else if (i2_load) begin
+          wake_wait_r[k] <= wake_wait_r[k] + 1'b1;
+        end
+      end
     end
   end
 
@@ -1121,8 +1401,9 @@ module mly_ftab
   logic one_tail;
 
   always_comb begin
-    parked   = $countones(park_r);
-    waiting  = $countones(next_valid_r) + 32'(wake_count) + 32'(i1_valid_r && i1_resume_r);
+    parked = $countones(park_r);
+    waiting = $countones(next_valid_r) + 32'(wake_q_count[0]) + 32'(wake_q_count[1]) +
+        32'(i1_valid_r && i1_resume_r);
     one_tail = $onehot(i1_tail);
   end
 
@@ -1131,11 +1412,16 @@ module mly_ftab
   a_park_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i1_go && i1_park |-> one_tail && busy_r[tail_idx]);
-  a_wake_parked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_free && next_valid_r[done_free_idx] |-> park_r[next_idx_r[done_free_idx]] && wake_ready);
+  for (genvar k = 0; k < 2; k++) begin : g_sva_wake
+    a_wake_parked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wake_push[k] |-> park_r[wake_push_idx[k]] && wake_q_ready[k]);
+    a_wake_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_wait_r[k] < 4'(WAKE_WAIT_MAX));
+  end
   a_parked_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_free |-> !park_r[done_free_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!done_free || !park_r[done_free_idx]) && (!wb_free || !park_r[wb_free_idx]));
   a_resume_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i1_go && i1_resume_r |-> park_r[i1_idx_r] && busy_r[i1_idx_r]);
@@ -1145,8 +1431,6 @@ module mly_ftab
   a_no_bucket_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i1_valid_r && !i1_go && i2_load |-> i1_hint && !i1_park && !hint_rd_ready);
-  a_wake_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_wait_r < 4'(WAKE_WAIT_MAX));
 
   a_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,9 +11,11 @@ module mly_ftab_bad
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_clear_all,
-    // Bad ways of one bucket, from the current contents
+    // Bad ways of a request's bucket and of a write-back's bucket, from the current contents
     input  bucket_t                i_query_bucket,
     output logic    [TAB_WAYS-1:0] o_query_bad,
+    input  bucket_t                i_wb_bucket,
+    output logic    [TAB_WAYS-1:0] o_wb_bad,
     // Mark or release ways of one bucket
     input  logic                   i_upd_valid,
     input  logic                   i_upd_set,
@@ -39,18 +41,23 @@ module mly_ftab_bad
   logic full;
   logic take;
 
-  // Query
-  always_comb begin
-    o_query_bad = '0;
+  // Queries
+  function automatic logic [TAB_WAYS-1:0] query(bucket_t bucket);
+    logic [TAB_WAYS-1:0] ways;
+    ways = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (valid_r[e] && bucket_r[e] == i_query_bucket) begin
-        o_query_bad = o_query_bad | ways_r[e];
+      if (valid_r[e] && bucket_r[e] == bucket) begin
+        ways = ways | ways_r[e];
       end
     end
-    if (filter_r[i_query_bucket[FILTER_W-1:0]]) begin
-      o_query_bad = '1;
+    if (filter_r[bucket[FILTER_W-1:0]]) begin
+      ways = '1;
     end
-  end
+    return ways;
+  endfunction
+
+  assign o_query_bad = query(i_query_bucket);
+  assign o_wb_bad = query(i_wb_bucket);
 
   // Update
   always_comb begin

@@ -2,9 +2,12 @@
 package mly_ftab_pkg;
   import mly_pkg::*;
 
-  // One tracking entry per AXI ID
+  // Two tracking tables, requests and write-backs, and an entry number {table, index} that is the
+  // AXI ID of every burst the entry sends
   localparam int unsigned FT_ENTRIES = 2 ** AXI_ID_W;
   localparam int unsigned FT_IDX_W = AXI_ID_W;
+  localparam int unsigned TABLE_ENTRIES = FT_ENTRIES / 2;
+  localparam int unsigned TABLE_IDX_W = FT_IDX_W - 1;
 
   // Places with a failed write
   localparam int unsigned BAD_ENTRIES = 16;
@@ -29,6 +32,10 @@ package mly_ftab_pkg;
   localparam int unsigned TOP_BEAT_BYTE = TOP_BYTE - BEAT_BYTES;
 
   typedef logic [FT_IDX_W-1:0] ft_idx_t;
+  typedef logic [TABLE_IDX_W-1:0] table_idx_t;
+
+  // Count of the other channel's operations that were taken earlier and still wait for an entry
+  typedef logic [1:0] older_t;
 
   // Internal operation, a request or one bucket of table initialization
   typedef struct packed {

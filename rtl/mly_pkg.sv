@@ -11,7 +11,7 @@ package mly_pkg;
 
   // Memory ports
   localparam int unsigned AXI_ADDR_W = 34;
-  localparam int unsigned AXI_ID_W = 8;
+  localparam int unsigned AXI_ID_W = 9;
   localparam int unsigned AXI_LEN_W = 8;
 
   // AXI4 channels of the memory ports (64-byte beats, INCR bursts)

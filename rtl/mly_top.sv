@@ -547,55 +547,84 @@ module mly_top
       .i_rsp           (ftab_rsp)
   );
 
-  logic   [1:0] tab_aw_valid;
-  logic   [1:0] tab_aw_ready;
+  logic [1:0] tab_aw_valid;
+  logic [1:0] tab_aw_ready;
   axi_a_t [1:0] tab_aw;
-  logic   [1:0] tab_w_valid;
-  logic   [1:0] tab_w_ready;
+  logic [1:0] tab_w_valid;
+  logic [1:0] tab_w_ready;
   axi_w_t [1:0] tab_w;
-  logic   [1:0] tab_b_valid;
-  logic   [1:0] tab_b_ready;
+  logic [1:0] tab_b_valid;
+  logic [1:0] tab_b_ready;
   axi_b_t [1:0] tab_b;
-  logic   [1:0] tab_ar_valid;
-  logic   [1:0] tab_ar_ready;
+  logic [1:0] tab_ar_valid;
+  logic [1:0] tab_ar_ready;
   axi_a_t [1:0] tab_ar;
-  logic   [1:0] tab_r_valid;
-  logic   [1:0] tab_r_ready;
+  logic [1:0] tab_r_valid;
+  logic [1:0] tab_r_ready;
   axi_r_t [1:0] tab_r;
 
+  // Write-backs of the context manager split from its one request channel, and their answers
+  // merged back, while it has no write-back channel of its own
+  logic ctxm_wb_valid;
+  logic ctxm_wb_ready;
+  ftab_req_t ctxm_wb;
+  logic ctxm_wb_rsp_valid;
+  logic ctxm_wb_rsp_ready;
+  ftab_rsp_t ctxm_wb_rsp;
+  logic tab_req_valid;
+  logic tab_req_ready;
+  logic tab_rsp_valid;
+  logic tab_rsp_ready;
+  ftab_rsp_t tab_rsp;
+
+  assign ctxm_wb_valid = ftab_req_valid && (ftab_req.op == FOP_WRITE);
+  assign ctxm_wb = ftab_req;
+  assign tab_req_valid = ftab_req_valid && (ftab_req.op != FOP_WRITE);
+  assign ftab_req_ready = (ftab_req.op == FOP_WRITE) ? ctxm_wb_ready : tab_req_ready;
+  assign ftab_rsp_valid = ctxm_wb_rsp_valid || tab_rsp_valid;
+  assign ftab_rsp = ctxm_wb_rsp_valid ? ctxm_wb_rsp : tab_rsp;
+  assign ctxm_wb_rsp_ready = ftab_rsp_ready;
+  assign tab_rsp_ready = ftab_rsp_ready && !ctxm_wb_rsp_valid;
+
   mly_ftab u_ftab (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (cfg),
-      .i_req_valid (ftab_req_valid),
-      .o_req_ready (ftab_req_ready),
-      .i_req       (ftab_req),
-      .o_rsp_valid (ftab_rsp_valid),
-      .i_rsp_ready (ftab_rsp_ready),
-      .o_rsp       (ftab_rsp),
-      .o_aw_valid  (tab_aw_valid),
-      .i_aw_ready  (tab_aw_ready),
-      .o_aw        (tab_aw),
-      .o_w_valid   (tab_w_valid),
-      .i_w_ready   (tab_w_ready),
-      .o_w         (tab_w),
-      .i_b_valid   (tab_b_valid),
-      .o_b_ready   (tab_b_ready),
-      .i_b         (tab_b),
-      .o_ar_valid  (tab_ar_valid),
-      .i_ar_ready  (tab_ar_ready),
-      .o_ar        (tab_ar),
-      .i_r_valid   (tab_r_valid),
-      .o_r_ready   (tab_r_ready),
-      .i_r         (tab_r),
-      .i_init_start(init_start),
-      .o_init_busy (init_busy),
-      .o_init_done (ftab_init_done),
-      .o_evt_valid (evt_valid[EVT_TAB]),
-      .i_evt_ready (evt_ready[EVT_TAB]),
-      .o_evt       (evt[EVT_TAB]),
-      .o_bad_full  (tab_bad_full),
-      .o_cnt_inc   (cnt_inc[CNT_SRC_FTAB])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (cfg),
+      .i_req_valid   (tab_req_valid),
+      .o_req_ready   (tab_req_ready),
+      .i_req         (ftab_req),
+      .o_rsp_valid   (tab_rsp_valid),
+      .i_rsp_ready   (tab_rsp_ready),
+      .o_rsp         (tab_rsp),
+      .i_wb_valid    (ctxm_wb_valid),
+      .o_wb_ready    (ctxm_wb_ready),
+      .i_wb          (ctxm_wb),
+      .o_wb_rsp_valid(ctxm_wb_rsp_valid),
+      .i_wb_rsp_ready(ctxm_wb_rsp_ready),
+      .o_wb_rsp      (ctxm_wb_rsp),
+      .o_aw_valid    (tab_aw_valid),
+      .i_aw_ready    (tab_aw_ready),
+      .o_aw          (tab_aw),
+      .o_w_valid     (tab_w_valid),
+      .i_w_ready     (tab_w_ready),
+      .o_w           (tab_w),
+      .i_b_valid     (tab_b_valid),
+      .o_b_ready     (tab_b_ready),
+      .i_b           (tab_b),
+      .o_ar_valid    (tab_ar_valid),
+      .i_ar_ready    (tab_ar_ready),
+      .o_ar          (tab_ar),
+      .i_r_valid     (tab_r_valid),
+      .o_r_ready     (tab_r_ready),
+      .i_r           (tab_r),
+      .i_init_start  (init_start),
+      .o_init_busy   (init_busy),
+      .o_init_done   (ftab_init_done),
+      .o_evt_valid   (evt_valid[EVT_TAB]),
+      .i_evt_ready   (evt_ready[EVT_TAB]),
+      .o_evt         (evt[EVT_TAB]),
+      .o_bad_full    (tab_bad_full),
+      .o_cnt_inc     (cnt_inc[CNT_SRC_FTAB])
   );
 
   // Table ports. Every valid and ready at the block's ports is held low during reset, including

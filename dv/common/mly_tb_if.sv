@@ -40,13 +40,15 @@ interface mly_apb_if (
   logic pslverr;
 endinterface
 
-interface mly_axi_if (
+interface mly_axi_if
+  import mly_pkg::*;
+(
     input logic clk,
     input logic rst_n
 );
   logic awvalid;
   logic awready;
-  logic [7:0] awid;
+  logic [AXI_ID_W-1:0] awid;
   logic [33:0] awaddr;
   logic [7:0] awlen;
   logic [2:0] awsize;
@@ -58,18 +60,18 @@ interface mly_axi_if (
   logic wlast;
   logic bvalid;
   logic bready;
-  logic [7:0] bid;
+  logic [AXI_ID_W-1:0] bid;
   logic [1:0] bresp;
   logic arvalid;
   logic arready;
-  logic [7:0] arid;
+  logic [AXI_ID_W-1:0] arid;
   logic [33:0] araddr;
   logic [7:0] arlen;
   logic [2:0] arsize;
   logic [1:0] arburst;
   logic rvalid;
   logic rready;
-  logic [7:0] rid;
+  logic [AXI_ID_W-1:0] rid;
   logic [511:0] rdata;
   logic [1:0] rresp;
   logic rlast;

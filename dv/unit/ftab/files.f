@@ -9,6 +9,8 @@ rtl/mly_ftab_hint.sv
 rtl/mly_ftab_rd.sv
 rtl/mly_ftab_wr.sv
 rtl/mly_ftab_done.sv
+rtl/mly_ftab_inq.sv
+rtl/mly_ftab_wb.sv
 rtl/mly_ftab.sv
 dv/common/mly_axi_mem.sv
 dv/unit/ftab/tb_ftab_mem.sv

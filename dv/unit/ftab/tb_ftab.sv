@@ -23,6 +23,12 @@ module tb_ftab;
   logic rsp_valid;
   logic rsp_ready;
   ftab_rsp_t rsp;
+  logic wb_valid;
+  logic wb_ready;
+  ftab_req_t wb;
+  logic wb_rsp_valid;
+  logic wb_rsp_ready;
+  ftab_rsp_t wb_rsp;
   logic [1:0] aw_valid;
   logic [1:0] aw_ready;
   axi_a_t [1:0] aw;
@@ -48,38 +54,44 @@ module tb_ftab;
   logic bad_full;
 
   mly_ftab u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_cfg       (cfg),
-      .i_req_valid (req_valid),
-      .o_req_ready (req_ready),
-      .i_req       (req),
-      .o_rsp_valid (rsp_valid),
-      .i_rsp_ready (rsp_ready),
-      .o_rsp       (rsp),
-      .o_aw_valid  (aw_valid),
-      .i_aw_ready  (aw_ready),
-      .o_aw        (aw),
-      .o_w_valid   (w_valid),
-      .i_w_ready   (w_ready),
-      .o_w         (w),
-      .i_b_valid   (b_valid),
-      .o_b_ready   (b_ready),
-      .i_b         (b),
-      .o_ar_valid  (ar_valid),
-      .i_ar_ready  (ar_ready),
-      .o_ar        (ar),
-      .i_r_valid   (r_valid),
-      .o_r_ready   (r_ready),
-      .i_r         (r),
-      .i_init_start(init_start),
-      .o_init_busy (init_busy),
-      .o_init_done (init_done),
-      .o_evt_valid (evt_valid),
-      .i_evt_ready (evt_ready),
-      .o_evt       (evt),
-      .o_bad_full  (bad_full),
-      .o_cnt_inc   (cnt_inc)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_req_valid   (req_valid),
+      .o_req_ready   (req_ready),
+      .i_req         (req),
+      .o_rsp_valid   (rsp_valid),
+      .i_rsp_ready   (rsp_ready),
+      .o_rsp         (rsp),
+      .i_wb_valid    (wb_valid),
+      .o_wb_ready    (wb_ready),
+      .i_wb          (wb),
+      .o_wb_rsp_valid(wb_rsp_valid),
+      .i_wb_rsp_ready(wb_rsp_ready),
+      .o_wb_rsp      (wb_rsp),
+      .o_aw_valid    (aw_valid),
+      .i_aw_ready    (aw_ready),
+      .o_aw          (aw),
+      .o_w_valid     (w_valid),
+      .i_w_ready     (w_ready),
+      .o_w           (w),
+      .i_b_valid     (b_valid),
+      .o_b_ready     (b_ready),
+      .i_b           (b),
+      .o_ar_valid    (ar_valid),
+      .i_ar_ready    (ar_ready),
+      .o_ar          (ar),
+      .i_r_valid     (r_valid),
+      .o_r_ready     (r_ready),
+      .i_r           (r),
+      .i_init_start  (init_start),
+      .o_init_busy   (init_busy),
+      .o_init_done   (init_done),
+      .o_evt_valid   (evt_valid),
+      .i_evt_ready   (evt_ready),
+      .o_evt         (evt),
+      .o_bad_full    (bad_full),
+      .o_cnt_inc     (cnt_inc)
   );
 
   // Memory models: the byte models with errors and random timing, or the beat models of the
@@ -740,8 +752,20 @@ module tb_ftab;
     return 1;
   endfunction
 
+  // Answers of both channels; a write-back answer in the same cycle is checked first
   always @(posedge clk) begin
+    if (rst_n && wb_rsp_valid && wb_rsp_ready) begin
+      if (wb_rsp.op != FOP_WRITE) fail("answer to another request on the write-back channel");
+      check_rsp(wb_rsp);
+    end
     if (rst_n && rsp_valid && rsp_ready) begin
+      if (rsp.op == FOP_WRITE) fail("write-back answered on the request channel");
+      check_rsp(rsp);
+    end
+  end
+
+  task automatic check_rsp(ftab_rsp_t rsp);
+    begin
       int t;
       pending_c p;
       int k;
@@ -801,7 +825,7 @@ module tb_ftab;
         end
       end
     end
-  end
+  endtask
 
   // Counters
   always @(posedge clk) begin
@@ -827,9 +851,13 @@ module tb_ftab;
     evt_ready <= ($urandom_range(3) != 0);
   end
 
-  // Response backpressure
+  // Response backpressure. The context manager takes every write-back answer at once, and only
+  // the write-back tests hold them back.
+  int wb_rsp_stall_percent = 0;
+
   always @(posedge clk) begin
     rsp_ready <= ($urandom_range(99) >= rsp_stall_percent);
+    wb_rsp_ready <= ($urandom_range(99) >= wb_rsp_stall_percent);
   end
 
   // Watchdog
@@ -845,7 +873,7 @@ module tb_ftab;
           $countones(u_dut.wr_pend_r[0]), $countones(u_dut.wr_pend_r[1]));
       $display("i1 op %s bucket %0d live %h", u_dut.i1_op_r.req.op.name(),
                u_dut.i1_op_r.req.bucket, u_dut.i1_live);
-      for (int e = 0; e < 256; e++) begin
+      for (int e = 0; e < 2 ** AXI_ID_W; e++) begin
         if (u_dut.busy_r[e]) begin
           $display(
               "entry %0d op %s init %0b bucket %0d wphase %0b dep %0b/%0d rdp %0b%0b wrp %0b%0b",
@@ -859,28 +887,46 @@ module tb_ftab;
   end
 
   // Driver
-  // Requests are driven at the falling edge; the monitor takes them at the rising edge
+  // Requests are driven at the falling edge; the monitor takes them at the rising edge.
+  // Write-backs go on their own channel, and each channel takes one request at a time here.
   task automatic send(ftab_req_t q);
     wait (free_tags.size() != 0);
     q.tag = TM_W'(free_tags.pop_front());
     while ($urandom_range(99) < req_gap_percent) @(negedge clk);
-    req <= q;
-    req_valid <= 1'b1;
-    do @(negedge clk); while (req_valid);
+    if (q.op == FOP_WRITE) begin
+      while (wb_valid) @(negedge clk);
+      wb <= q;
+      wb_valid <= 1'b1;
+      do @(negedge clk); while (wb_valid);
+    end else begin
+      while (req_valid) @(negedge clk);
+      req <= q;
+      req_valid <= 1'b1;
+      do @(negedge clk); while (req_valid);
+    end
   endtask
 
+  function automatic void accept(ftab_req_t q);
+    pending_c p;
+    p = new();
+    p.bucket = int'(q.bucket);
+    p.op = q.op;
+    p.start = cycle;
+    rm.ref_apply(q, p);
+    pend[int'(q.tag)] = p;
+    bucket_order[p.bucket].push_back(int'(q.tag));
+    req_count++;
+    last_progress = cycle;
+  endfunction
+
+  // A write-back taken in the same cycle as a request is the earlier of the two
   always @(posedge clk) begin
+    if (rst_n && wb_valid && wb_ready) begin
+      accept(wb);
+      wb_valid <= 1'b0;
+    end
     if (rst_n && req_valid && req_ready) begin
-      pending_c p;
-      p = new();
-      p.bucket = int'(req.bucket);
-      p.op = req.op;
-      p.start = cycle;
-      rm.ref_apply(req, p);
-      pend[int'(req.tag)] = p;
-      bucket_order[p.bucket].push_back(int'(req.tag));
-      req_count++;
-      last_progress = cycle;
+      accept(req);
       req_valid <= 1'b0;
     end
   end
@@ -1713,6 +1759,7 @@ module tb_ftab;
 
   task automatic test_reset();
     ftab_req_t q;
+    ftab_req_t q2;
     set_latency(8, 200);
     table_init(4);
     fork
@@ -1723,26 +1770,35 @@ module tb_ftab;
     join_any
     disable fork;
     req_valid <= 1'b0;
+    wb_valid  <= 1'b0;
     // Reset in mid-traffic drops every operation in flight
     @(negedge clk);
     rst_n <= 1'b0;
     req_valid <= 1'b0;
+    wb_valid <= 1'b0;
     @(negedge clk);
-    if (req_ready) fail("request ready while in reset");
+    if (req_ready || wb_ready) fail("request ready while in reset");
     repeat (3) @(negedge clk);
-    if (req_ready || rsp_valid || ar_valid != '0 || aw_valid != '0 || w_valid != '0) begin
+    if (req_ready || wb_ready || rsp_valid || wb_rsp_valid || ar_valid != '0 || aw_valid != '0 ||
+        w_valid != '0) begin
       fail("port active in reset");
     end
     ref_clear();
-    // A write offered in the first cycle after reset is taken at once
+    // A write-back and a request offered in the first cycle after reset are taken at once
     q = mk(FOP_WRITE, 1, 0, 2);
     q.rec = '0;
     q.tag = TM_W'(free_tags.pop_front());
-    req <= q;
+    wb <= q;
+    wb_valid <= 1'b1;
+    q2 = mk(FOP_LOOKUP, 1, 0);
+    q2.tag = TM_W'(free_tags.pop_front());
+    req <= q2;
     req_valid <= 1'b1;
     rst_n <= 1'b1;
     @(negedge clk);
-    if (!pend.exists(int'(q.tag))) fail("request not taken in the first cycle after reset");
+    if (!pend.exists(int'(q.tag)) || !pend.exists(int'(q2.tag))) begin
+      fail("request not taken in the first cycle after reset");
+    end
     drain();
     table_init(4);
     random_ops(400, 3, 10);
@@ -1755,6 +1811,8 @@ module tb_ftab;
     rst_n = 1'b0;
     req_valid = 1'b0;
     req = '0;
+    wb_valid = 1'b0;
+    wb = '0;
     init_start = 1'b0;
     cfg = '0;
     cfg.table_log2 = 5'd4;
