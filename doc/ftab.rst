@@ -2,9 +2,11 @@ Flow table (mly_ftab)
 =====================
 
 mly_ftab keeps the flow records in the two table memories and serves the context manager's
-lookups, inserts, write-backs, deletes, replacements and walks. Every request is one entry in a
-tracking table of 256 operations in flight, and the entry index is the AXI ID of every burst the
-operation sends, so bursts on both ports complete in any order. A lookup reads only the ways that
+lookups, inserts, write-backs, deletes, replacements and walks. Write-backs come on a channel of
+their own, and mly_ftab takes one request and one write-back in the same cycle. Every operation is
+one entry in one of two tracking tables of 256 operations in flight, one for requests and one for
+write-backs. The entry number ``{table, index}`` is the AXI ID of every burst the operation sends,
+so bursts on both ports complete in any order. A lookup reads only the ways that
 can hold its flow, compares the full key of each way it reads, and takes one memory round trip
 whether it hits or misses. An insert is answered as soon as its read has chosen the way, and its
 write completes behind the answer. Operations on one bucket run in arrival order, and operations on
@@ -180,13 +182,34 @@ of a bad way. ``way_valid`` is set for every way that is not bad.
 Pipeline
 --------
 
+The two channels feed two lanes. The request lane handles every operation except
+``FOP_WRITE`` and takes request entries. The write-back lane handles ``FOP_WRITE`` and takes
+write-back entries. A write-back never reads, so read IDs 256 to 511 are never used.
+
 Requests enter a two-entry queue and then three issue stages. I0 takes a woken entry (see
-Ordering) ahead of a new request and compares the request's bucket with the bucket of all 256
-tracking entries in parallel. I1 decides whether the request goes to memory, waits on a write or
+Ordering) ahead of a new request and compares the request's bucket with the bucket of all 512
+tracking entries in parallel, and with the entries that either lane takes in the same cycle. I1 decides whether the request goes to memory, waits on a write or
 parks, takes a free entry, starts the hint read and links the request to the entry it waits for.
 I2 turns the hint bits into one read command per port (a single way of 2 beats or a pair of 4
 beats) or into write jobs, and writes the key and write data into their entry RAMs. A free entry
-comes from a counter after reset and then from a queue of released entries.
+comes from a counter after reset and then from a queue of released entries, one of each per
+table.
+
+Write-backs enter their own two-entry queue. W0 compares the bucket like I0, and W1 takes a
+write-back entry, stores the write data and reads the bad places of the bucket on a second query
+port. When nothing on the bucket is in flight, W1 puts the record write into a four-job queue of
+its port, and otherwise it parks the write-back like any other request. W1 never waits, because
+W0 moves only when a write-back entry and a job place are certain. A new write-back uses neither
+I1, I2, the hint port nor the completion stage. The write jobs of a port go out behind those of
+the completion stage and I2.
+
+A write response of a write-back entry goes to the write-back lane's own completion, which
+answers ``FST_DONE`` on ``o_wb_rsp``, frees the entry and wakes the entry parked behind it. A
+write-back that failed, wrote a bad place or has a lookup waiting on it (see Ordering) is handed to
+the main completion stage instead, which answers it on ``o_wb_rsp`` and does the rest as described
+below. The main completion stage has priority on ``o_wb_rsp`` and on the free list of write-back
+entries, and the lane waits a cycle when both want them. At the target rate each completion sees
+about 0.83 entries per cycle.
 
 Each port has a read return path. Beat 0 of a way is parked in a RAM indexed by entry and way. On
 beat 1 the record is complete, its key is compared with the entry's key, and the way's summary
@@ -207,7 +230,7 @@ completes per cycle.
      - size
      - kind
    * - tracking entries
-     - 256, one per AXI ID
+     - 256 requests and 256 write-backs, one per AXI ID
      - registers, the bucket field compared in parallel
    * - key store
      - 3 copies of 256 keys (one per read port, one for completion)
@@ -219,27 +242,44 @@ completes per cycle.
      - 4 x 256
      - ``mly_ram_1r1w``
    * - write data
-     - 256 records
+     - 512 records, used by write-back entries
      - ``mly_ram_1r1w``
+   * - write-back jobs
+     - 4 per port
+     - ``mly_fifo_ram``
    * - hint array
      - 2 bits x 4 Mi buckets
      - ``mly_ram_sp``, 32-bit words
    * - bad-location table
      - 16 places (bucket and way)
      - registers, compared in parallel, and 4 bits per tracking entry
-   * - wake queue, woken writes
+   * - two wake queues
+     - 512 entry numbers each
+     - ``mly_fifo_ram``
+   * - woken writes, handed-over write-backs
      - 256 entry numbers each
      - ``mly_fifo_ram``
 
 Ordering
 --------
 
-All operations on one bucket complete in arrival order. A request that finds an operation on its
+All operations on one bucket complete in arrival order. Arrival order over the two channels is
+the order in which they were taken, and a write-back taken in the same cycle as a request counts as
+the earlier of the two. Each operation that waits in a lane before it has an entry counts the
+waiting operations of the other lane that were taken before it. A new request leaves I0 only when
+no earlier write-back of its bucket still waits in the write-back queue, and a write-back leaves W0
+only when no earlier request of its bucket waits in the request queue or in I1. Once both have
+entries, the chain below keeps the order. For example, a write-back of bucket 7 waits in W0 because
+its port's job queue is full, and a lookup of the same record is taken the next cycle. The lookup
+stays in I0 until the write-back has its entry, then attaches to it and is answered from the write
+data.
+ A request that finds an operation on its
 bucket in flight still takes a tracking entry at once. It stores its key and write data, sends
 nothing, and parks behind the youngest entry of the bucket, so the entries of a bucket form a
 chain in arrival order and only the oldest one has memory traffic. When an entry is freed, the
-entry parked behind it goes to the wake queue, and from there through I1 and I2 again, ahead of new
-requests. There it reads the hint bits and the bad places as the finished operation left them and
+entry parked behind it goes to a wake queue, and from there through I1 and I2 again, ahead of new
+requests. There are two wake queues, one for each completion, because both can free an entry in
+the same cycle, and I0 takes their heads in turn. There it reads the hint bits and the bad places as the finished operation left them and
 sends its reads. A woken write-back is sent by the completion stage, which holds its write data.
 Requests of other buckets pass a parked request in I1, so a bucket whose operation waits for its
 answer to be taken never holds up the request queue.
@@ -250,7 +290,8 @@ reaches I1, and a lookup of bucket 9 behind it goes to memory in the next cycle.
 is taken and W is freed, the insert wakes, reads the hint bits and sends its reads.
 
 One case goes faster than the chain. A lookup that finds exactly one write-back to its bucket in
-flight and nothing else waits on the write itself. When the write completes with OKAY and its
+flight (queued for its port or sent, its response not yet in) and nothing else waits on the write
+itself. When the write completes with OKAY and its
 record holds the lookup's key, the lookup is answered with the write data right after the write's
 ``FST_DONE`` and reads no memory. Otherwise it sends its reads then. A later request of the bucket
 parks behind the lookup.
@@ -273,13 +314,16 @@ write-back of its flow is served from the write data, and every response to requ
 leaves in request order. Requests on different buckets complete in any order. Since only one
 write is ever in flight per bucket, no two writes to one record are in flight together.
 
-A parked request holds one tracking entry and nothing else, and the wake queue has a place for
-every entry, so parking needs no room of its own. A new request enters I1 only when a free entry
-is certain to be there for it. Otherwise a new request could sit in I1 without an entry while the
-woken entries whose completion would free one wait behind it. Requests wait in front of I1 only
-while all 256 entries are in use, whatever their bucket. Each chain moves on. Its oldest entry is
-either in memory, waiting only for memory and for its answer to be taken, or in the wake queue,
-which it leaves within a few cycles because it goes ahead of new requests.
+A parked request holds one tracking entry and nothing else, and each wake queue has a place for
+every entry, so parking needs no room of its own. A new request enters I1 only when a free request
+entry is certain to be there for it. Otherwise a new request could sit in I1 without an entry while
+the woken entries whose completion would free one wait behind it. Requests wait in front of I1 only
+while all 256 request entries are in use, whatever their bucket, and write-backs wait in front of
+W1 only while all 256 write-back entries are in use. Either table can be full while the other lane
+goes on (``+test=wb_full``). Each chain moves on. Its oldest entry is either in memory, waiting only
+for memory and for its answer to be taken, or in a wake queue. The head of each wake queue leaves it
+within 8 cycles in which I2 has room, so an entry at place ``p`` of its queue leaves within
+``8 * (p + 1)`` such cycles, whatever waits in the request queue.
 
 Errors
 ------
@@ -400,9 +444,15 @@ Ports
    * - ``o_rsp_valid``, ``i_rsp_ready``, ``o_rsp`` (``ftab_rsp_t``)
      - out
      - responses
+   * - ``i_wb_valid``, ``o_wb_ready``, ``i_wb`` (``ftab_req_t``)
+     - in
+     - write-backs, ``op = FOP_WRITE`` only
+   * - ``o_wb_rsp_valid``, ``i_wb_rsp_ready``, ``o_wb_rsp`` (``ftab_rsp_t``)
+     - out
+     - answers to write-backs
    * - ``o_aw_valid[p]``, ``i_aw_ready[p]``, ``o_aw[p]`` (``axi_a_t``)
      - out
-     - write address of port ``p`` (packed arrays indexed by port)
+     - write address of port ``p`` (packed arrays indexed by port), ID ``{table, index}``
    * - ``o_w_valid[p]``, ``i_w_ready[p]``, ``o_w[p]`` (``axi_w_t``)
      - out
      - write data
@@ -471,8 +521,8 @@ cycles (400 ns) from the read address to the first data beat, we measured:
      - lookups in flight (mean, peak)
      - beats per lookup
    * - back to back, 2,000 flows in 64 Ki buckets
-     - 0.984
-     - 222.3, 255
+     - 0.985
+     - 222.7, 256
      - 2.013
    * - 0.83 per cycle offered, 2,000 flows in 64 Ki buckets
      - 0.822
@@ -483,12 +533,16 @@ cycles (400 ns) from the read address to the first data beat, we measured:
      - 130.0, 149
      - 2.156
    * - back to back, 2,000 flows in 2 Ki buckets
-     - 0.693
-     - 241.4, 255
+     - 0.692
+     - 242.3, 256
      - 2.854
    * - 0.83 per cycle offered, 1 M flows in 4 Mi buckets
      - 0.829
      - 131.7, 161
+     - 2.151
+   * - the same with one write-back per lookup
+     - 0.818
+     - 130.0, 161 (write-backs 126.2, 142)
      - 2.151
 
 The throughput runs insert 2,000 flows into a 64 Ki-bucket table, spread over the number of
@@ -503,7 +557,10 @@ would put it, with the hint bits written into the hint array to match. It skips 
 since unplaced ways read as zero. 999,975 flows were placed, 29,552 of them outside their home
 way, and the 25 flows that found their bucket full were left out. It then sends 200,000 lookups of
 placed flows drawn uniformly, at 0.83 per cycle offered, and every one must hit with the placed
-record. The run takes about 25 s and 570 MB. The figures come from these commands, run from the
+record. With ``+wb`` it also sends one write-back of another placed flow for every lookup, as at
+target 1, where almost every packet misses the cache and evicts a dirty line. That makes 1.64 table
+requests per cycle, and lookups after a write-back of their flow must return the written record.
+The run takes about 25 s and 570 MB. The figures come from these commands, run from the
 repository root:
 
 .. code-block:: sh
@@ -516,6 +573,7 @@ repository root:
    build/ftab/sim +test=throughput +count=20000 +gap=17 +buckets=8192
    build/ftab/sim +test=throughput +count=20000 +buckets=2048
    build/ftab/sim +test=full_size +count=200000 +gap=17
+   build/ftab/sim +test=full_size +count=200000 +gap=17 +wb
 
 ``make unit U=ftab`` builds the same binary and runs every line of ``dv/unit/ftab/runs``.
 
@@ -563,7 +621,7 @@ Tests
    * - ``throughput``
      - the throughput table above, failing below 128 lookups in flight
    * - ``full_size``
-     - the full-size run above, failing below 0.8 lookups per cycle
+     - the full-size run above, with or without write-backs, failing below 0.8 lookups per cycle
    * - ``order``
      - an insert that needs its second read, followed 1, 16, 145 or 200 cycles later by an insert,
        delete, replace or lookup of the same bucket: the C and D example above, the same with
@@ -571,6 +629,19 @@ Tests
    * - ``reset``
      - reset in mid-traffic, no port active in reset, a request taken in the first cycle after
        reset, then initialization and random traffic
+   * - ``two_lane``
+     - a write-back and a lookup, lookup-insert, delete, replace or walk of one bucket taken in one
+       cycle, a lookup of the written record answered from the write data with no read, a request
+       0 to 2 cycles before or after a write-back of its record, the same while port 0 takes write
+       addresses only one cycle in ten, then random traffic on both channels over three buckets
+       with random latency and stalls
+   * - ``wb_full``
+     - write-back answers are held until all 256 write-back entries are busy and the channel is
+       not ready, then 2,000 lookups of other buckets must run at 0.8 per cycle or more
+   * - ``wake``
+     - with the request table full and new requests waiting for an entry, an insert's write
+       response wakes a lookup, then a write-back, parked behind it, which must reach memory within
+       16 cycles
    * - ``park``
      - answers are held back while a write-back of bucket 3 is in flight, then eight requests of
        every kind queue on bucket 3 (two of them write-backs) and sixteen inserts of other buckets
@@ -593,8 +664,10 @@ response channels hold their payload while stalled. For parking they check that 
 entries equal the links from busy entries plus the wake queue plus a woken entry in I1, so none is
 lost, that a request links to exactly one youngest entry of its bucket, that a parked entry is
 never freed, that a new request in I1 always has a free entry, that I1 waits only for the hint
-port when I2 has room, and that a woken entry leaves the wake queue within eight cycles in which
-I2 has room. The submodules check their own handshakes,
+port when I2 has room, and that the head of each wake queue leaves it within eight cycles in which
+I2 has room. For the two lanes they check that a write-back never takes its entry while an earlier
+request of its bucket waits in I1, that a link is never written twice, and that only one answer a
+cycle enters the write-back answer queue. The submodules check their own handshakes,
 the last-beat flag against the expected burst length, the hint array's port sharing, and that a
 place is held at most once in the bad-location table.
 
@@ -603,7 +676,8 @@ Limitations
 
 - A request that waits for its bucket goes through I1 and I2 a second time when it wakes, so it
   takes a few cycles more than the operation in front of it.
-- When all 256 entries are in use, every new request waits in front of I1, whatever its bucket.
+- When all 256 request entries are in use, every new request waits in front of I1, whatever its
+  bucket, and a write-back of the bucket of such a request waits behind it.
 - An insert whose home way is taken and whose partner was not read needs a second read round trip
   (see Insert placement).
 - A request that meets an answered insert whose write is still in flight waits for the write
@@ -612,6 +686,8 @@ Limitations
   is not seen. The testbench keeps write-backs out of its random runs while read errors are
   injected.
 - Two lookups of one bucket never overlap, even for different flows.
+- A lookup whose bucket has a write-back in flight of another flow waits for that write, so it
+  takes two memory round trips. At 1 M flows in 4 Mi buckets this is about 3 lookups in 100,000.
 - A failed write that finds the bad-location table full takes its bucket and the buckets that share
   its filter bit out of use until the next initialization.
 - Which bucket finds the table full depends on the order of operations on different buckets, so the

@@ -83,21 +83,22 @@ the segment memory. Each port has the usual five channels with these signals (``
 
    * - signals
      - use
-   * - ``o_P_awvalid``, ``i_P_awready``, ``o_P_awid[7:0]``, ``o_P_awaddr[33:0]``, ``o_P_awlen[7:0]``,
+   * - ``o_P_awvalid``, ``i_P_awready``, ``o_P_awid[8:0]``, ``o_P_awaddr[33:0]``, ``o_P_awlen[7:0]``,
        ``o_P_awsize[2:0]``, ``o_P_awburst[1:0]``
      - write address; size is always 6 (64 bytes), burst always INCR
    * - ``o_P_wvalid``, ``i_P_wready``, ``o_P_wdata[511:0]``, ``o_P_wstrb[63:0]``, ``o_P_wlast``
      - write data, in the order of the write addresses
-   * - ``i_P_bvalid``, ``o_P_bready``, ``i_P_bid[7:0]``, ``i_P_bresp[1:0]``
+   * - ``i_P_bvalid``, ``o_P_bready``, ``i_P_bid[8:0]``, ``i_P_bresp[1:0]``
      - write response
-   * - ``o_P_arvalid``, ``i_P_arready``, ``o_P_arid[7:0]``, ``o_P_araddr[33:0]``, ``o_P_arlen[7:0]``,
+   * - ``o_P_arvalid``, ``i_P_arready``, ``o_P_arid[8:0]``, ``o_P_araddr[33:0]``, ``o_P_arlen[7:0]``,
        ``o_P_arsize[2:0]``, ``o_P_arburst[1:0]``
      - read address
-   * - ``i_P_rvalid``, ``o_P_rready``, ``i_P_rid[7:0]``, ``i_P_rdata[511:0]``, ``i_P_rresp[1:0]``,
+   * - ``i_P_rvalid``, ``o_P_rready``, ``i_P_rid[8:0]``, ``i_P_rdata[511:0]``, ``i_P_rresp[1:0]``,
        ``i_P_rlast``
      - read data
 
-Addresses are byte addresses and bursts never cross a 256-byte boundary. The block uses AXI IDs
+Addresses are byte addresses and bursts never cross a 256-byte boundary. On ``tab0`` and
+``tab1`` the write IDs 256 to 511 belong to write-backs, which never read. The block uses AXI IDs
 freely: the memory may return responses of different IDs in any order, and responses of one ID in
 issue order. The block keeps its own order where it needs one (see Ordering), so no response order
 between the read and write channels is assumed. ``OKAY`` is the only successful response; ``SLVERR``

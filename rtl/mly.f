@@ -33,6 +33,8 @@ rtl/mly_ftab_wr.sv
 rtl/mly_ftab_done.sv
 rtl/mly_ftab_inq.sv
 rtl/mly_ftab_wb.sv
+rtl/mly_ftab_entry.sv
+rtl/mly_ftab_issue.sv
 rtl/mly_ftab.sv
 rtl/mly_out_in.sv
 rtl/mly_out_queue.sv

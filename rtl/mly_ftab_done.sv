@@ -26,10 +26,6 @@ module mly_ftab_done
     input  logic      [FT_ENTRIES-1:0][TAB_WAYS-1:0] i_rd_mask,
     input  logic      [FT_ENTRIES-1:0]               i_dep_valid,
     input  ft_idx_t   [FT_ENTRIES-1:0]               i_dep_idx,
-    input  logic      [FT_ENTRIES-1:0][   GEN_W-1:0] i_gen,
-    input  logic      [FT_ENTRIES-1:0]               i_disp,
-    input  logic      [FT_ENTRIES-1:0][         1:0] i_hint_mask,
-    input  logic      [FT_ENTRIES-1:0][         1:0] i_hint_value,
     input  logic      [FT_ENTRIES-1:0][TAB_WAYS-1:0] i_bad,
     // Way summaries from the read ports
     input  logic      [           1:0]               i_sum_we,
@@ -80,10 +76,6 @@ module mly_ftab_done
     output ft_idx_t                                  o_wr_idx,
     output logic      [           1:0]               o_wr_pend,
     output way_t                                     o_wr_way,
-    output logic      [     GEN_W-1:0]               o_wr_gen,
-    output logic                                     o_wr_disp,
-    output logic      [           1:0]               o_wr_hint_mask,
-    output logic      [           1:0]               o_wr_hint_value,
     output logic                                     o_cnt_insert,
     output logic                                     o_cnt_rd_err,
     output logic                                     o_cnt_wr_err
@@ -179,6 +171,30 @@ module mly_ftab_done
       .i_re   (i_ev_valid && o_ev_ready),
       .i_raddr(key_raddr),
       .o_rdata(key_rdata)
+  );
+
+  // Generation, displaced bit and hint update of the record write, kept from the cycle the
+  // write is sent until its response comes back
+  typedef struct packed {
+    logic [GEN_W-1:0] gen;
+    logic disp;
+    logic [1:0] hint_mask;
+    logic [1:0] hint_value;
+  } wr_state_t;
+
+  wr_state_t wr_state;
+
+  mly_ram_1r1w #(
+      .WIDTH($bits(wr_state_t)),
+      .DEPTH(FT_ENTRIES)
+  ) u_wr_state (
+      .i_clk  (i_clk),
+      .i_we   (o_wr_set),
+      .i_waddr(act_r.idx),
+      .i_wdata({act_r.wr_gen, act_r.wr_disp, act_r.wr_hint_mask, act_r.wr_hint_value}),
+      .i_re   (i_ev_valid && o_ev_ready),
+      .i_raddr(i_ev_idx),
+      .o_rdata(wr_state)
   );
 
   mly_ram_1r1w #(
@@ -360,7 +376,7 @@ module mly_ftab_done
       act.bad_set = i_wr_err[idx];
       act.bad_ways = TAB_WAYS'(1) << way;
       act.merr_flow.way = way;
-      act.merr_flow.gen = (op == FOP_WRITE) ? wdata_rdata.body.gen : i_gen[idx];
+      act.merr_flow.gen = (op == FOP_WRITE) ? wdata_rdata.body.gen : wr_state.gen;
       act.hint.bucket = bucket;
       if (i_wr_err[idx]) begin
         // A failed write returns its place and the record it carried
@@ -368,12 +384,12 @@ module mly_ftab_done
         act.rsp.way = way;
         case (op)
           FOP_WRITE: act.rsp.rec = wdata_rdata;
-          FOP_DELETE: act.rsp.rec[REC_W-1:DATA_W] = cleared_beat(i_gen[idx], i_disp[idx]);
-          default: act.rsp.rec = new_record(key_rdata, i_gen[idx], i_disp[idx]);
+          FOP_DELETE: act.rsp.rec[REC_W-1:DATA_W] = cleared_beat(wr_state.gen, wr_state.disp);
+          default: act.rsp.rec = new_record(key_rdata, wr_state.gen, wr_state.disp);
         endcase
         // Only bits being set are kept, since a later write-back can bring the new flow back
-        act.hint_en = (op != FOP_WRITE) && ((i_hint_mask[idx] & i_hint_value[idx]) != 2'b00);
-        act.hint.mask = i_hint_mask[idx] & i_hint_value[idx];
+        act.hint_en = (op != FOP_WRITE) && ((wr_state.hint_mask & wr_state.hint_value) != 2'b00);
+        act.hint.mask = wr_state.hint_mask & wr_state.hint_value;
         act.hint.value = act.hint.mask;
       end else begin
         case (op)
@@ -384,16 +400,16 @@ module mly_ftab_done
           FOP_REPLACE: begin
             act.rsp.status = FST_INSERTED;
             act.rsp.way = way;
-            act.rsp.rec = new_record(key_rdata, i_gen[idx], i_disp[idx]);
+            act.rsp.rec = new_record(key_rdata, wr_state.gen, wr_state.disp);
             act.cnt_insert = 1'b1;
           end
           default: begin
             act.rsp.status = FST_DONE;
           end
         endcase
-        act.hint_en = (op != FOP_WRITE) && (i_hint_mask[idx] != 2'b00);
-        act.hint.mask = i_hint_mask[idx];
-        act.hint.value = i_hint_value[idx];
+        act.hint_en = (op != FOP_WRITE) && (wr_state.hint_mask != 2'b00);
+        act.hint.mask = wr_state.hint_mask;
+        act.hint.value = wr_state.hint_value;
       end
 
       // A lookup parked behind this write is answered from the write data or sent to memory
@@ -632,10 +648,6 @@ module mly_ftab_done
   assign o_wr_idx = act_r.idx;
   assign o_wr_pend = act_r.wr_pend;
   assign o_wr_way = act_r.wr_way;
-  assign o_wr_gen = act_r.wr_gen;
-  assign o_wr_disp = act_r.wr_disp;
-  assign o_wr_hint_mask = act_r.wr_hint_mask;
-  assign o_wr_hint_value = act_r.wr_hint_value;
   assign o_cnt_insert = fire && !c2_second_r && act_r.cnt_insert;
   assign o_cnt_rd_err = fire && !c2_second_r && act_r.cnt_rd_err;
   assign o_cnt_wr_err = fire && !c2_second_r && act_r.cnt_wr_err;

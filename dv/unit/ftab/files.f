@@ -11,6 +11,8 @@ rtl/mly_ftab_wr.sv
 rtl/mly_ftab_done.sv
 rtl/mly_ftab_inq.sv
 rtl/mly_ftab_wb.sv
+rtl/mly_ftab_entry.sv
+rtl/mly_ftab_issue.sv
 rtl/mly_ftab.sv
 dv/common/mly_axi_mem.sv
 dv/unit/ftab/tb_ftab_mem.sv

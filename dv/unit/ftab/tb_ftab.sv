@@ -230,6 +230,15 @@ module tb_ftab;
   pending_c pend[int];
   int bucket_order[int][$];
   int free_tags[$];
+  // Write-backs have tags of their own, kept in the model under TAGS + tag
+  int free_wb_tags[$];
+  int open_req = 0;
+  int open_wb = 0;
+  // With wb_by_bucket every write-back carries tag 0, as the context manager sends them, and the
+  // model keeps it under WB_BY_BUCKET + bucket, so a test can have more than TAGS of them open
+  // as long as no two of them share a bucket
+  localparam int WB_BY_BUCKET = 1 << 24;
+  bit wb_by_bucket = 1'b0;
   int errors = 0;
   int dut_inserts = 0;
   int dut_replaced = 0;
@@ -756,20 +765,21 @@ module tb_ftab;
   always @(posedge clk) begin
     if (rst_n && wb_rsp_valid && wb_rsp_ready) begin
       if (wb_rsp.op != FOP_WRITE) fail("answer to another request on the write-back channel");
-      check_rsp(wb_rsp);
+      check_rsp(wb_rsp, 1'b1);
     end
     if (rst_n && rsp_valid && rsp_ready) begin
       if (rsp.op == FOP_WRITE) fail("write-back answered on the request channel");
-      check_rsp(rsp);
+      check_rsp(rsp, 1'b0);
     end
   end
 
-  task automatic check_rsp(ftab_rsp_t rsp);
+  task automatic check_rsp(ftab_rsp_t rsp, bit write_back);
     begin
       int t;
       pending_c p;
       int k;
-      t = int'(rsp.tag);
+      t = (write_back ? TAGS : 0) + int'(rsp.tag);
+      if (write_back && wb_by_bucket) t = WB_BY_BUCKET + int'(rsp.bucket);
       last_progress = cycle;
       rsp_count++;
       if (!pend.exists(t)) begin
@@ -807,6 +817,9 @@ module tb_ftab;
                p.items[0].rsp.status.name(),
                p.items[0].rsp.way
                ));
+          $display("  answered key port_lo %0d, taken at %0d, bucket order head %0d of %0d",
+                   rsp.rec.body.key.port_lo, p.start, bucket_order[p.bucket][0],
+                   bucket_order[p.bucket].size());
           p.items.delete();
         end else begin
           p.items.delete(k);
@@ -821,7 +834,15 @@ module tb_ftab;
             flow_open.delete(flow_of_tag[t]);
             flow_of_tag.delete(t);
           end
-          free_tags.push_back(t);
+          if (t >= WB_BY_BUCKET) begin
+            open_wb--;
+          end else if (t >= TAGS) begin
+            free_wb_tags.push_back(t - TAGS);
+            open_wb--;
+          end else begin
+            free_tags.push_back(t);
+            open_req--;
+          end
         end
       end
     end
@@ -867,12 +888,12 @@ module tb_ftab;
     if (rst_n && pend.size() != 0 && cycle - last_progress > 20000) begin
       $display(
           "busy %0d i1 %0b park %0b go %0b i2 %0b fire %0b free %0b rdpend %0d/%0d wrpend %0d/%0d",
-          $countones(u_dut.busy_r), u_dut.i1_valid_r, u_dut.i1_park, u_dut.i1_go, u_dut.i2_valid_r,
-          u_dut.i2_fire, u_dut.free_avail, $countones(u_dut.rd_pend_r[0]), $countones(
-                                                                               u_dut.rd_pend_r[1]),
+          $countones(u_dut.busy_r), u_dut.u_issue.i1_valid_r, u_dut.i1_park, u_dut.i1_go,
+          u_dut.u_issue.i2_valid_r, u_dut.i2_fire, u_dut.u_issue.free_avail,
+          $countones(u_dut.rd_pend_r[0]), $countones(u_dut.rd_pend_r[1]),
           $countones(u_dut.wr_pend_r[0]), $countones(u_dut.wr_pend_r[1]));
       $display("i1 op %s bucket %0d live %h", u_dut.i1_op_r.req.op.name(),
-               u_dut.i1_op_r.req.bucket, u_dut.i1_live);
+               u_dut.i1_op_r.req.bucket, u_dut.u_issue.i1_live);
       for (int e = 0; e < 2 ** AXI_ID_W; e++) begin
         if (u_dut.busy_r[e]) begin
           $display(
@@ -890,8 +911,15 @@ module tb_ftab;
   // Requests are driven at the falling edge; the monitor takes them at the rising edge.
   // Write-backs go on their own channel, and each channel takes one request at a time here.
   task automatic send(ftab_req_t q);
-    wait (free_tags.size() != 0);
-    q.tag = TM_W'(free_tags.pop_front());
+    if (q.op == FOP_WRITE && wb_by_bucket) begin
+      q.tag = '0;
+    end else if (q.op == FOP_WRITE) begin
+      wait (free_wb_tags.size() != 0);
+      q.tag = TM_W'(free_wb_tags.pop_front());
+    end else begin
+      wait (free_tags.size() != 0);
+      q.tag = TM_W'(free_tags.pop_front());
+    end
     while ($urandom_range(99) < req_gap_percent) @(negedge clk);
     if (q.op == FOP_WRITE) begin
       while (wb_valid) @(negedge clk);
@@ -906,15 +934,38 @@ module tb_ftab;
     end
   endtask
 
+  longint unsigned taken_at[int];
+
+  function automatic int tag_key(ftab_req_t q);
+    if (q.op == FOP_WRITE && wb_by_bucket) return WB_BY_BUCKET + int'(q.bucket);
+    return (q.op == FOP_WRITE ? TAGS : 0) + int'(q.tag);
+  endfunction
+
+  int trace_bucket = -1;
+
   function automatic void accept(ftab_req_t q);
     pending_c p;
+    int key;
+    key = tag_key(q);
+    if (int'(q.bucket) == trace_bucket) begin
+      $display("%0d take %s key %0d way %0d port_lo %0d home %0d hint %b", cycle, q.op.name(), key,
+               q.way, (q.op == FOP_WRITE) ? q.rec.body.key.port_lo : q.key.port_lo, q.home_way,
+               rm.hint[trace_bucket]);
+      for (int w = 0; w < TAB_WAYS; w++) begin
+        $display("    way %0d valid %0b port_lo %0d", w, rm.rec_at(trace_bucket, w).body.valid,
+                 rm.rec_at(trace_bucket, w).body.key.port_lo);
+      end
+    end
+    taken_at[key] = cycle;
     p = new();
     p.bucket = int'(q.bucket);
     p.op = q.op;
     p.start = cycle;
     rm.ref_apply(q, p);
-    pend[int'(q.tag)] = p;
-    bucket_order[p.bucket].push_back(int'(q.tag));
+    pend[key] = p;
+    bucket_order[p.bucket].push_back(key);
+    if (key >= TAGS) open_wb++;
+    else open_req++;
     req_count++;
     last_progress = cycle;
   endfunction
@@ -979,6 +1030,8 @@ module tb_ftab;
     bucket_order.delete();
     free_tags.delete();
     for (int t = 0; t < TAGS; t++) free_tags.push_back(t);
+    free_wb_tags.delete();
+    for (int t = 0; t < TAGS; t++) free_wb_tags.push_back(t);
   endfunction
 
   task automatic table_init(int log2);
@@ -1646,7 +1699,8 @@ module tb_ftab;
     skipped = 0;
     displaced = 0;
     placed = new[flows];
-    for (int word = 0; word < (1 << TAB_LOG2_MAX) / 16; word++) u_dut.u_hint.u_ram.mem[word] = '0;
+    for (int word = 0; word < (1 << TAB_LOG2_MAX) / 16; word++)
+      u_dut.u_issue.u_hint.u_ram.mem[word] = '0;
     for (int f = 0; f < flows; f++) begin
       int bkt;
       int home;
@@ -1684,16 +1738,51 @@ module tb_ftab;
     end
     foreach (rm.hint[bkt]) begin
       if (rm.hint[bkt] != 2'b00) begin
-        u_dut.u_hint.u_ram.mem[bkt>>4][2*(bkt%16)+:2] = rm.hint[bkt];
+        u_dut.u_issue.u_hint.u_ram.mem[bkt>>4][2*(bkt%16)+:2] = rm.hint[bkt];
       end
     end
     $display("placed %0d flows in %0d buckets, %0d outside their home way, %0d left out",
              flows - skipped, spread, displaced, skipped);
   endtask
 
+  // Way of a placed flow, from the model
+  function automatic int placed_way(int f, int spread);
+    for (int w = 0; w < TAB_WAYS; w++) begin
+      if (rm.rec_at(flow_bucket(f, spread), w).body.key == rm.key_of(flow_bucket(f, spread), f))
+        return w;
+    end
+    return 0;
+  endfunction
+
+  function automatic longint unsigned wr_beats();
+    return u_mem0.wr_beats + u_mem1.wr_beats + u_wide0.wr_beats + u_wide1.wr_beats;
+  endfunction
+
+  // Write-backs of placed flows, one per lookup sent, none to a bucket with an operation open
+  int lookups_sent;
+
+  task automatic wb_stream(int count, int flows, int spread);
+    for (int i = 0; i < count; i++) begin
+      int f;
+      wait (free_wb_tags.size() != 0 && lookups_sent > i);
+      do
+      f = $urandom_range(flows - 1);
+      while (!placed[f] || flow_open.exists(
+          flow_bucket(f, spread)
+      ));
+      flow_open[flow_bucket(f, spread)] = 1'b1;
+      flow_of_tag[TAGS+free_wb_tags[0]] = flow_bucket(f, spread);
+      send(mk_write(flow_bucket(f, spread), placed_way(f, spread), FST_OPEN, i));
+    end
+  endtask
+
   task automatic test_throughput(int count, int flows, bit full_size);
     longint unsigned t0;
     longint unsigned b0;
+    longint unsigned w0;
+    longint unsigned wb_open_sum;
+    int wb_open_max;
+    bit with_wb;
     longint unsigned open_sum;
     longint unsigned open_n;
     int open_max;
@@ -1716,20 +1805,34 @@ module tb_ftab;
     open_sum = 0;
     open_n = 0;
     open_max = 0;
+    wb_open_sum = 0;
+    wb_open_max = 0;
     measuring = 1;
     fork
       begin
         while (measuring) begin
           @(posedge clk);
-          open_sum += longint'(pend.size());
+          open_sum += longint'(open_req);
           open_n++;
-          if (pend.size() > open_max) open_max = pend.size();
+          if (open_req > open_max) open_max = open_req;
+          wb_open_sum += longint'(open_wb);
+          if (open_wb > wb_open_max) wb_open_max = open_wb;
         end
       end
     join_none
     if (!$value$plusargs("gap=%d", req_gap_percent)) req_gap_percent = 0;
+    with_wb = $test$plusargs("wb");
+    lookups_sent = 0;
     t0 = cycle;
     b0 = rd_beats();
+    w0 = wr_beats();
+    // One write-back of another placed flow per lookup, as at target 1 where almost every miss
+    // evicts a dirty line
+    if (with_wb) begin
+      fork
+        wb_stream(count, flows, spread);
+      join_none
+    end
     // Never two lookups of one bucket at a time, as with the context manager at full table size
     for (int i = 0; i < count; i++) begin
       int f;
@@ -1742,6 +1845,7 @@ module tb_ftab;
       flow_open[flow_bucket(f, spread)] = 1'b1;
       flow_of_tag[free_tags[0]] = flow_bucket(f, spread);
       send(mk(FOP_LOOKUP, flow_bucket(f, spread), f));
+      lookups_sent++;
     end
     drain();
     measuring = 0;
@@ -1750,11 +1854,276 @@ module tb_ftab;
     $display("throughput: lookups in flight %0.1f on average, %0d at most",
              real'(open_sum) / real'(open_n), open_max);
     $display("throughput: %0.3f beats per lookup", real'(rd_beats() - b0) / real'(count));
+    if (with_wb) begin
+      $display("throughput: write-backs in flight %0.1f on average, %0d at most, %0d write beats",
+               real'(wb_open_sum) / real'(open_n), wb_open_max, wr_beats() - w0);
+    end
     if (full_size) begin
       if (real'(count) / real'(cycle - t0) < 0.8) fail("fewer than 0.8 lookups per cycle");
     end else if (open_max < 128) begin
       fail("fewer than 128 lookups in flight");
     end
+  endtask
+
+
+  // A write-back and a request offered together, which must both be taken in one cycle
+  task automatic send_both(ftab_req_t w, ftab_req_t r);
+    wait (free_tags.size() != 0 && free_wb_tags.size() != 0);
+    w.tag = TM_W'(free_wb_tags.pop_front());
+    r.tag = TM_W'(free_tags.pop_front());
+    while (wb_valid || req_valid) @(negedge clk);
+    wb <= w;
+    wb_valid <= 1'b1;
+    req <= r;
+    req_valid <= 1'b1;
+    do @(negedge clk); while (wb_valid || req_valid);
+    if (taken_at[tag_key(w)] != taken_at[tag_key(r)]) begin
+      fail($sformatf(
+           "write-back and %s of bucket %0d not taken in one cycle", r.op.name(), int'(r.bucket)));
+    end
+  endtask
+
+  // Random traffic on both channels at once. Write-backs go to ways 0 and 1 while they hold a
+  // flow, and the request thread deletes and replaces only ways 2 and 3, so every write-back
+  // carries the top byte that its way holds when it is taken.
+  task automatic dual_ops(int count, int buckets, int keys);
+    bit wb_done;
+    wb_done = 1'b0;
+    fork
+      begin
+        for (int i = 0; i < count / 3; i++) begin
+          int bkt;
+          int way;
+          bkt = $urandom_range(buckets - 1) * 5;
+          rm.ref_bucket(bkt);
+          way = $urandom_range(1);
+          if (!rm.rec_at(bkt, way).body.valid) way ^= 1;
+          if (rm.rec_at(bkt, way).body.valid) begin
+            send(mk_write(bkt, way, flow_state_e'($urandom_range(4)), $urandom_range(50)));
+          end else begin
+            @(negedge clk);
+          end
+        end
+        wb_done = 1'b1;
+      end
+      begin
+        for (int i = 0; i < count; i++) begin
+          int bkt;
+          int n;
+          int pct;
+          bkt = $urandom_range(buckets - 1) * 5;
+          rm.ref_bucket(bkt);
+          n   = $urandom_range(keys - 1);
+          pct = $urandom_range(99);
+          if (pct < 40) send(mk(FOP_LOOKUP, bkt, n));
+          else if (pct < 75) send(mk(FOP_LOOKUP_INSERT, bkt, n));
+          else if (pct < 85) send(mk(FOP_DELETE, bkt, 0, 2 + $urandom_range(1)));
+          else if (pct < 93) begin
+            // A flow already in the bucket is looked up instead, so no key is stored twice
+            bit present;
+            present = 0;
+            for (int w = 0; w < TAB_WAYS; w++) begin
+              if (rm.rec_at(bkt, w).body.valid && rm.rec_at(bkt, w).body.key == rm.key_of(bkt, n))
+                present = 1;
+            end
+            if (present) send(mk(FOP_LOOKUP, bkt, n));
+            else send(mk(FOP_REPLACE, bkt, n, 2 + $urandom_range(1)));
+          end else send(mk(FOP_WALK, bkt));
+        end
+      end
+    join
+    wait (wb_done);
+  endtask
+
+  // Two requests in one cycle on one bucket and on one record, then random traffic on both
+  // channels. The model applies the write-back first.
+  task automatic test_two_lane(int count);
+    longint unsigned beats;
+    longint unsigned b0;
+    flow_rec_t old_rec;
+    set_latency(LAT_400NS, LAT_400NS);
+    table_init(6);
+    for (int b = 7; b <= 14; b++) begin
+      single(mk(FOP_LOOKUP_INSERT, b, 0), beats);
+      single(mk(FOP_LOOKUP_INSERT, b, 1), beats);
+    end
+
+    // One record: the lookup is answered from the write data and reads nothing
+    b0 = rd_beats();
+    send_both(mk_write(7, 0, FST_OPEN, 40), mk(FOP_LOOKUP, 7, 0));
+    drain();
+    if (rd_beats() != b0) fail($sformatf("forwarded lookup read %0d beats", rd_beats() - b0));
+    if (rm.rec_at(7, 0).body.last_seen != 32'd40) fail("model missed the write-back");
+
+    // One record, lookup-insert: it reads after the write and finds the new record
+    send_both(mk_write(8, 0, FST_CLOSED, 41), mk(FOP_LOOKUP_INSERT, 8, 0));
+    drain();
+
+    // One bucket, other records
+    send_both(mk_write(9, 0, FST_OPEN, 42), mk(FOP_LOOKUP_INSERT, 9, 2));
+    send_both(mk_write(10, 0, FST_OPEN, 43), mk(FOP_DELETE, 10, 0, 1));
+    send_both(mk_write(11, 1, FST_OPEN, 44), mk(FOP_REPLACE, 11, 6, 0));
+    send_both(mk_write(12, 0, FST_OPEN, 45), mk(FOP_WALK, 12));
+    send_both(mk_write(13, 1, FST_OPEN, 46), mk(FOP_LOOKUP, 13, 0));
+    drain();
+    expect_key("insert beside a write-back", 9, 2, 2);
+    if (rm.rec_at(10, 1).body.valid) fail("delete beside a write-back: model keeps way 1");
+    expect_key("replace beside a write-back", 11, 0, 6);
+
+    // A request one cycle ahead of the write-back sees the old record, one behind sees the new
+    for (int gap = 0; gap < 3; gap++) begin
+      old_rec = rm.rec_at(14, 0);
+      send_pair(mk(FOP_LOOKUP, 14, 0), mk_write(14, 0, FST_OPEN, 50 + gap), gap);
+      send_pair(mk_write(14, 1, FST_OPEN, 60 + gap), mk(FOP_LOOKUP, 14, 1), gap);
+      send_pair(mk(FOP_LOOKUP_INSERT, 14, 4 + gap), mk_write(14, 0, FST_OPEN, 70 + gap), gap);
+      drain();
+    end
+    if (rm.rec_at(14, 0).body.key != old_rec.body.key)
+      fail("two lanes: way 0 of bucket 14 changed");
+
+    // Port 0 takes write addresses slowly, so write-backs wait in the lane for a job place while
+    // a lookup of the last one's record is taken behind it
+    u_mem0.stall_percent = 90;
+    for (int k = 0; k < 3; k++) begin
+      for (int b = 7; b <= 13; b++) send(mk_write(b, 1, FST_OPEN, 80 + b));
+      send_pair(mk_write(7, 0, FST_OPEN, 90 + k), mk(FOP_LOOKUP, 7, 0), k);
+      send_pair(mk_write(8, 1, FST_OPEN, 90 + k), mk(FOP_LOOKUP_INSERT, 8, 1), k);
+    end
+    drain();
+    u_mem0.stall_percent = 0;
+
+    // Random traffic over three buckets on both channels with random latency and stalls
+    set_latency(8, 220);
+    u_mem0.stall_percent = 10;
+    u_mem1.stall_percent = 10;
+    rsp_stall_percent = 20;
+    req_gap_percent = 20;
+    table_init(4);
+    dual_ops(count / 2, 3, 10);
+    rsp_stall_percent = 0;
+    req_gap_percent   = 0;
+    dual_ops(count / 2, 3, 10);
+    drain();
+  endtask
+
+  // Write-back answers are held until every write-back entry is busy, and lookups of other
+  // buckets must still flow at the full rate
+  task automatic test_wb_full();
+    localparam int unsigned WB_FLOWS = 300;
+    localparam int unsigned LOOKUPS = 2000;
+    localparam int unsigned LOOKUP_BUCKETS = 1000;
+    longint unsigned beats;
+    longint unsigned t0;
+    int wb_busy;
+    int open_lookups;
+    bit wb_sent;
+    set_latency(LAT_400NS, LAT_400NS);
+    table_init(12);
+    for (int b = 0; b < WB_FLOWS; b++) send(mk(FOP_LOOKUP_INSERT, b, 0));
+    // Home ways spread over both ports
+    for (int b = 0; b < LOOKUP_BUCKETS; b++) send(mk(FOP_LOOKUP_INSERT, 1000 + b, b % 4));
+    drain();
+
+    wb_by_bucket = 1'b1;
+    wb_rsp_stall_percent = 100;
+    wb_sent = 1'b0;
+    fork
+      begin
+        for (int b = 0; b < WB_FLOWS; b++) send(mk_write(b, 0, FST_OPEN, b));
+        wb_sent = 1'b1;
+      end
+    join_none
+    repeat (600) @(negedge clk);
+    wb_busy = $countones(u_dut.busy_r[2**AXI_ID_W-1:2**(AXI_ID_W-1)]);
+    if (wb_busy != 2 ** (AXI_ID_W - 1) || wb_ready) begin
+      fail($sformatf("%0d write-back entries busy, channel ready %0b", wb_busy, wb_ready));
+    end
+
+    // Lookups flow meanwhile
+    t0 = cycle;
+    for (int i = 0; i < LOOKUPS; i++) begin
+      send(mk(FOP_LOOKUP, 1000 + i % LOOKUP_BUCKETS, (i % LOOKUP_BUCKETS) % 4));
+    end
+    do begin
+      @(negedge clk);
+      open_lookups = 0;
+      foreach (pend[t]) if (pend[t].op == FOP_LOOKUP) open_lookups++;
+    end while (open_lookups != 0);
+    $display("wb_full: %0d lookups in %0d cycles, %0.3f per cycle, %0d write-back entries busy",
+             LOOKUPS, cycle - t0, real'(LOOKUPS) / real'(cycle - t0),
+             $countones(u_dut.busy_r[2**AXI_ID_W-1:2**(AXI_ID_W-1)]));
+    if (real'(LOOKUPS) / real'(cycle - t0) < 0.8) fail("lookups below 0.8 per cycle");
+    if (wb_sent) fail("write-backs were all taken while their answers were held");
+    wb_rsp_stall_percent = 0;
+    wait (wb_sent);
+    drain();
+    wb_by_bucket = 1'b0;
+  endtask
+
+  // The request table is full and new requests wait for an entry when an insert finishes and
+  // wakes the lookup (then a write-back) parked behind it. The woken one must go to memory first.
+  longint unsigned wake_b_at = 0;
+  longint unsigned wake_ar_at = 0;
+  int wake_bucket = -1;
+  logic [AXI_ID_W-1:0] wake_aw_id;
+  bit wake_aw_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && wake_bucket >= 0) begin
+      for (int q = 0; q < 2; q++) begin
+        if (aw_valid[q] && aw_ready[q] && int'(aw[q].addr >> 8) == wake_bucket) begin
+          if (!wake_aw_seen) wake_aw_id = aw[q].id;
+          else if (wake_b_at != 0 && wake_ar_at == 0) wake_ar_at = cycle;
+          wake_aw_seen = 1'b1;
+        end
+        if (b_valid[q] && b_ready[q] && wake_aw_seen && b[q].id == wake_aw_id && wake_b_at == 0)
+        begin
+          wake_b_at = cycle;
+        end
+        if (ar_valid[q] && ar_ready[q] && int'(ar[q].addr >> 8) == wake_bucket &&
+            wake_b_at != 0 && wake_ar_at == 0) begin
+          wake_ar_at = cycle;
+        end
+      end
+    end
+  end
+
+  task automatic test_wake();
+    set_latency(LAT_400NS, LAT_400NS);
+    table_init(11);
+    for (int v = 0; v < 2; v++) begin
+      wake_bucket = 5 + v;
+      wake_b_at = 0;
+      wake_ar_at = 0;
+      wake_aw_seen = 1'b0;
+
+      // The insert X keeps its entry until its write is in, and P parks behind it. Inserts into
+      // free buckets are answered a round trip before their entries free, so a stream of them
+      // fills the request table with few tags open and new requests wait for an entry.
+      fork
+        begin
+          send(mk(FOP_LOOKUP_INSERT, wake_bucket, 1));
+          if (v == 0) send(mk(FOP_LOOKUP, wake_bucket, 1));
+          else send(mk_write(wake_bucket, 1, FST_OPEN, 7));
+          for (int i = 0; i < 600; i++) send(mk(FOP_LOOKUP_INSERT, 100 + 600 * v + i, 0));
+        end
+        begin
+          repeat (290) @(negedge clk);
+          if ($countones(
+                  u_dut.busy_r[2**(AXI_ID_W-1)-1:0]
+              ) != 2 ** (AXI_ID_W - 1) || req_ready) begin
+            fail("request table not full with a request waiting");
+          end
+        end
+      join
+      drain();
+      $display("wake: write response of the insert at %0d, woken request sent at %0d", wake_b_at,
+               wake_ar_at);
+      if (wake_ar_at == 0 || wake_ar_at - wake_b_at > 16) begin
+        fail("woken request sent nothing within 16 cycles of the insert's write response");
+      end
+    end
+    wake_bucket = -1;
   endtask
 
   task automatic test_reset();
@@ -1787,7 +2156,7 @@ module tb_ftab;
     // A write-back and a request offered in the first cycle after reset are taken at once
     q = mk(FOP_WRITE, 1, 0, 2);
     q.rec = '0;
-    q.tag = TM_W'(free_tags.pop_front());
+    q.tag = TM_W'(free_wb_tags.pop_front());
     wb <= q;
     wb_valid <= 1'b1;
     q2 = mk(FOP_LOOKUP, 1, 0);
@@ -1796,7 +2165,7 @@ module tb_ftab;
     req_valid <= 1'b1;
     rst_n <= 1'b1;
     @(negedge clk);
-    if (!pend.exists(int'(q.tag)) || !pend.exists(int'(q2.tag))) begin
+    if (!pend.exists(tag_key(q)) || !pend.exists(tag_key(q2))) begin
       fail("request not taken in the first cycle after reset");
     end
     drain();
@@ -1819,6 +2188,7 @@ module tb_ftab;
     if (!$value$plusargs("test=%s", test)) test = "random";
     wide = (test == "full_size");
     if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
+    if (!$value$plusargs("trace_bucket=%d", trace_bucket)) trace_bucket = -1;
     if (!$value$plusargs("count=%d", count)) count = 4000;
     process::self().srandom(seed_value);
     u_mem0.seed(64'(seed_value) * 64'h9e37_79b9 + 1);
@@ -1841,6 +2211,9 @@ module tb_ftab;
       "reset": test_reset();
       "order": test_order();
       "park": test_park();
+      "two_lane": test_two_lane(count);
+      "wb_full": test_wb_full();
+      "wake": test_wake();
       default: $fatal(1, "unknown test %s", test);
     endcase
     drain();

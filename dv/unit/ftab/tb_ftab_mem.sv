@@ -30,6 +30,7 @@ module tb_ftab_mem
 
   logic [DATA_W-1:0] mem[longint unsigned];
   longint unsigned rd_beats = 0;
+  longint unsigned wr_beats = 0;
   longint unsigned cycle = 0;
 
   burst_t rd_q[$];
@@ -72,7 +73,10 @@ module tb_ftab_mem
       if (i_aw_valid && o_aw_ready) aw_q.push_back(i_aw);
 
       // A whole burst lands under its strobes once its address and data are in
-      if (i_w_valid && o_w_ready) w_q.push_back(i_w);
+      if (i_w_valid && o_w_ready) begin
+        w_q.push_back(i_w);
+        wr_beats++;
+      end
       if (aw_q.size() != 0 && w_q.size() > int'(aw_q[0].len)) begin
         for (int i = 0; i <= int'(aw_q[0].len); i++) begin
           longint unsigned addr;

@@ -1,0 +1,615 @@
+// Flow table request lane. Requests and initialization buckets pass I0, which takes woken entries
+// first and compares the bucket with every entry in flight, I1, which parks, attaches or takes a
+// request entry and reads the hint bits, and I2, which plans the reads from the hint bits. A new
+// request enters I1 only with an entry certain, and never before an earlier write-back of its bucket.
+/* verilator lint_off PINCONNECTEMPTY */
+// Unused FIFO counts and arbiter outputs are left open
+module mly_ftab_issue
+  import mly_pkg::*;
+  import mly_ftab_pkg::*;
+#(
+    parameter int unsigned LOG2_MAX = TAB_LOG2_MAX
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the table size is used here
+    input cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Requests and table initialization
+    input logic i_req_valid,
+    output logic o_req_ready,
+    input ftab_req_t i_req,
+    input logic i_init_start,
+    output logic o_init_busy,
+    output logic o_init_done,
+    // Write-back lane and tracking entries
+    input logic i_wb_taken,
+    input logic i_wb_left,
+    input logic [1:0] i_wb_place_valid,
+    input bucket_t [1:0] i_wb_place_bucket,
+    input logic [FT_ENTRIES-1:0] i_busy,
+    input bucket_t [FT_ENTRIES-1:0] i_bucket,
+    input logic [FT_ENTRIES-1:0] i_dep_valid,
+    input logic [FT_ENTRIES-1:0] i_next_valid,
+    input logic [FT_ENTRIES-1:0] i_wr_class,
+    input logic [FT_ENTRIES-1:0] i_wb_wait,
+    input logic [FT_ENTRIES-1:0] i_park,
+    input logic [FT_ENTRIES-1:0] i_init,
+    input ftab_op_e [FT_ENTRIES-1:0] i_op,
+    input logic [FT_ENTRIES-1:0][TM_W-1:0] i_tag,
+    input way_t [FT_ENTRIES-1:0] i_home,
+    input way_t [FT_ENTRIES-1:0] i_way,
+    input ft_idx_t [FT_ENTRIES-1:0] i_next_idx,
+    input logic [FT_ENTRIES-1:0] i_freeing,
+    input logic i_wb_alloc,
+    input ft_idx_t i_wb_alloc_idx,
+    input bucket_t i_wb_alloc_bucket,
+    input logic i_wb_alloc_park,
+    input ft_idx_t i_wb_alloc_tail,
+    input logic i_done_free,
+    input ft_idx_t i_done_free_idx,
+    input logic i_done_free_wb,
+    input logic i_wb_free,
+    input ft_idx_t i_wb_free_idx,
+    input logic i_done_hint_valid,
+    input hint_upd_t i_done_hint,
+    input logic [TAB_WAYS-1:0] i_i1_bad,
+    input logic [1:0] i_ar_fifo_ready,
+    input logic [1:0] i_done_ar_valid,
+    input logic [1:0] i_job_ready,
+    input logic i_done_job_valid,
+    input logic i_done_job_port,
+    input logic i_start_ready,
+    // Decisions and commands
+    output bucket_t o_bucket_mask,
+    output ft_idx_t o_alloc_idx,
+    output ft_idx_t o_attach_idx,
+    output logic o_i1_alloc,
+    output logic o_i1_defer,
+    output logic o_i1_go,
+    output ft_idx_t o_i1_idx,
+    output ft_idx_t o_i1_resume_idx,
+    output ft_op_t o_i1_op,
+    output logic o_i1_park,
+    output logic o_i1_resume,
+    output ft_idx_t o_tail_idx,
+    output logic o_i1_waiting,
+    output logic o_req_left,
+    output older_t o_wb_older,
+    output logic [1:0] o_req_place_valid,
+    output bucket_t [1:0] o_req_place_bucket,
+    output axi_a_t [1:0] o_i2_ar,
+    output logic [1:0] o_i2_ar_need,
+    output logic o_i2_fire,
+    output ft_idx_t o_i2_idx,
+    output wr_job_t [1:0] o_i2_job,
+    output logic [1:0] o_i2_job_need,
+    output logic o_i2_key_we,
+    output logic [TAB_WAYS-1:0] o_i2_mask,
+    output logic o_i2_start,
+    output logic o_hint_upd_ready,
+    output flow_key_t o_i2_key
+);
+
+  localparam int unsigned INIT_CNT_W = LOG2_MAX + 1;
+  localparam int unsigned FRESH_W = TABLE_IDX_W + 1;
+  localparam int unsigned FREE_CNT_W = TABLE_IDX_W + 2;
+  localparam int unsigned WAKE_WAIT_MAX = 8;
+
+  // Configured size
+  logic [4:0] log2_eff;
+
+  always_comb begin
+    log2_eff = i_cfg.table_log2;
+    if (log2_eff < 5'(TAB_LOG2_MIN)) begin
+      log2_eff = 5'(TAB_LOG2_MIN);
+    end else if (log2_eff > 5'(LOG2_MAX)) begin
+      log2_eff = 5'(LOG2_MAX);
+    end
+    o_bucket_mask = bucket_t'((64'(1) << log2_eff) - 1);
+  end
+
+  // Arrival order over both lanes: each waiting operation counts the earlier ones of the other
+  // lane that still wait for an entry. A write-back taken with a request counts as the earlier.
+  older_t req_head_older;
+  older_t req_older;
+
+  assign req_older = older_t'($countones(
+      i_wb_place_valid
+  )) - older_t'(i_wb_left) + older_t'(i_wb_taken);
+  assign o_wb_older = older_t'($countones(
+      o_req_place_valid
+  )) + older_t'(o_i1_waiting) - older_t'(o_req_left);
+
+  // Request queue
+  logic req_fifo_ready;
+  logic req_head_valid;
+  logic req_head_pop;
+  ftab_req_t req_in;
+  ftab_req_t req_head;
+
+  always_comb begin
+    req_in = i_req;
+    req_in.bucket = i_req.bucket & o_bucket_mask;
+  end
+
+  mly_ftab_inq u_req (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_req_valid && o_req_ready),
+      .o_ready       (req_fifo_ready),
+      .i_req         (req_in),
+      .i_older       (req_older),
+      .i_other_left  (i_wb_left),
+      .o_valid       (req_head_valid),
+      .i_pop         (req_head_pop),
+      .o_req         (req_head),
+      .o_place_valid (o_req_place_valid),
+      .o_older       (req_head_older),
+      .o_place_bucket(o_req_place_bucket)
+  );
+
+  // Table initialization, one bucket per operation
+  logic init_run_r;
+  logic [INIT_CNT_W-1:0] init_next_r;
+  logic [INIT_CNT_W-1:0] init_last_r;
+  logic [INIT_CNT_W-1:0] init_out_r;
+  logic init_done_r;
+  logic init_take;
+  logic init_alloc;
+  logic init_retire;
+
+  assign o_init_busy = init_run_r || (init_out_r != '0);
+  assign o_init_done = init_done_r;
+  assign o_req_ready = i_rst_n && req_fifo_ready && !o_init_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_run_r  <= 1'b0;
+      init_next_r <= '0;
+      init_last_r <= '0;
+      init_out_r  <= '0;
+      init_done_r <= 1'b0;
+    end else begin
+      if (i_init_start && !o_init_busy) begin
+        init_run_r  <= 1'b1;
+        init_next_r <= '0;
+        init_last_r <= INIT_CNT_W'((64'(1) << log2_eff) - 1);
+        init_done_r <= 1'b0;
+      end else if (init_take) begin
+        init_next_r <= init_next_r + 1'b1;
+        if (init_next_r == init_last_r) begin
+          init_run_r <= 1'b0;
+        end
+      end
+      init_out_r <= init_out_r + INIT_CNT_W'(init_alloc) - INIT_CNT_W'(init_retire);
+      if (!init_run_r && init_out_r == INIT_CNT_W'(init_retire) && init_retire) begin
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  // Stage I0, bucket compare against every entry in flight
+  logic i0_valid;
+  logic i0_resume;
+  logic i0_new_ok;
+  logic i0_wb_first;
+  ft_op_t i0_op;
+  logic [FT_ENTRIES-1:0] i0_match;
+  logic i1_load;
+
+  // Parked entries whose predecessor on the bucket has finished, one queue per completion path
+  logic [1:0] wake_q_valid;
+  logic [1:0] wake_q_ready;
+  logic [1:0] wake_q_pop;
+  ft_idx_t [1:0] wake_q_head;
+  logic [1:0][FT_IDX_W:0] wake_q_count;
+  logic wake_sel_r;
+  logic wake_sel;
+  logic wake_valid;
+  logic wake_pop;
+  ft_idx_t wake_head;
+
+  // Stage I1, conflict decision and allocation
+  logic i1_valid_r;
+  logic [FT_ENTRIES-1:0] i1_match_r;
+  logic [FT_ENTRIES-1:0] i1_freeing;
+  logic [FT_ENTRIES-1:0] i1_live;
+  logic [FT_ENTRIES-1:0] i1_attach;
+  logic [FT_ENTRIES-1:0] i1_tail;
+  logic i1_lookup;
+  logic i1_hint;
+
+  // Stage I2, hint bits and memory commands
+  logic i2_valid_r;
+  ft_op_t i2_op_r;
+  logic i2_defer_r;
+  logic i2_park_r;
+  logic i2_resume_r;
+  logic [TAB_WAYS-1:0] i2_bad_r;
+  logic i2_load;
+  logic [1:0] hint_bits;
+  logic hint_rd_ready;
+
+  // Free entries: fresh ones after reset, then returned ones
+  logic [FRESH_W-1:0] fresh_r;
+  logic fresh_avail;
+  logic free_fifo_valid;
+  table_idx_t free_fifo_head;
+  logic free_avail;
+  logic [TABLE_IDX_W:0] free_fifo_count;
+  logic [FREE_CNT_W-1:0] free_count;
+
+  // I0 source: a woken entry first, then initialization while it runs, then a new request. A new
+  // operation enters I1 only when an entry is certain to be free for it, so that it never holds
+  // I1 against the woken entries whose completion frees the entries it waits for.
+  assign free_count = (fresh_avail ? FREE_CNT_W'(TABLE_ENTRIES - 32'(fresh_r)) : '0) +
+      FREE_CNT_W'(free_fifo_count);
+  assign i0_new_ok = free_count > FREE_CNT_W'(o_i1_go && o_i1_alloc);
+  assign i0_resume = wake_valid;
+
+  // A new request waits while a write-back that came no later than it waits on its bucket
+  always_comb begin
+    i0_wb_first = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (i_wb_place_valid[k] && i_wb_place_bucket[k] == req_head.bucket &&
+          (k < int'(req_head_older))) begin
+        i0_wb_first = 1'b1;
+      end
+    end
+  end
+
+  // Woken entries of the two queues take turns
+  assign wake_sel   = wake_q_valid[1] && (!wake_q_valid[0] || !wake_sel_r);
+  assign wake_valid = wake_q_valid != '0;
+  assign wake_head  = wake_q_head[wake_sel];
+  assign wake_q_pop = {wake_pop && wake_sel, wake_pop && !wake_sel};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_sel_r <= 1'b0;
+    end else if (wake_pop) begin
+      wake_sel_r <= wake_sel;
+    end
+  end
+
+  always_comb begin
+    i0_op = '0;
+    if (i0_resume) begin
+      i0_valid = 1'b1;
+      i0_op.init = i_init[wake_head];
+      i0_op.req.op = i_op[wake_head];
+      i0_op.req.tag = i_tag[wake_head];
+      i0_op.req.bucket = i_bucket[wake_head];
+      i0_op.req.home_way = i_home[wake_head];
+      i0_op.req.way = i_way[wake_head];
+    end else if (init_run_r) begin
+      i0_valid = i0_new_ok;
+      i0_op.init = 1'b1;
+      i0_op.req.bucket = bucket_t'(init_next_r);
+    end else begin
+      i0_valid  = req_head_valid && i0_new_ok && !i0_wb_first;
+      i0_op.req = req_head;
+    end
+  end
+
+  assign wake_pop = i0_resume && i1_load;
+  assign init_take = !i0_resume && init_run_r && i0_new_ok && i1_load;
+  assign req_head_pop = !i0_resume && !init_run_r && req_head_valid && i0_new_ok && !i0_wb_first &&
+      i1_load;
+
+  always_comb begin
+    for (int e = 0; e < FT_ENTRIES; e++) begin
+      i0_match[e] = i_busy[e] && (i_bucket[e] == i0_op.req.bucket);
+    end
+    // The entries taken in this cycle are not in the table yet
+    if (o_i1_go && o_i1_alloc && o_i1_op.req.bucket == i0_op.req.bucket) begin
+      i0_match[o_alloc_idx] = 1'b1;
+    end
+    if (i_wb_alloc && i_wb_alloc_bucket == i0_op.req.bucket) begin
+      i0_match[i_wb_alloc_idx] = 1'b1;
+    end
+  end
+
+  assign i1_load = !i1_valid_r || o_i1_go;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      i1_valid_r <= 1'b0;
+    end else if (i1_load) begin
+      i1_valid_r <= i0_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i1_load && i0_valid) begin
+      o_i1_op <= i0_op;
+      i1_match_r <= i0_match;
+      o_i1_resume <= i0_resume;
+      o_i1_resume_idx <= wake_head;
+    end
+  end
+
+  // I1: a lookup may wait on one write in flight, and every other request on a busy bucket parks
+  // behind the last entry of that bucket. A woken entry goes on with the entry it holds.
+  // An entry that is freed in this cycle can no longer wake a successor
+  assign i1_freeing = i_freeing;
+  assign i1_live = i1_match_r & i_busy & ~i1_freeing;
+  assign i1_attach = i1_live & i_wr_class & i_wb_wait & ~i_dep_valid & ~i_next_valid;
+  assign i1_tail = i1_live & ~i_dep_valid & ~i_next_valid;
+  assign i1_lookup = !o_i1_op.init && (o_i1_op.req.op == FOP_LOOKUP);
+  assign o_i1_defer = !o_i1_resume && i1_lookup && (i1_attach != '0) && (i1_live == i1_attach);
+  assign o_i1_park = !o_i1_resume && !o_i1_defer && (i1_live != '0);
+  assign o_i1_alloc = !o_i1_resume;
+  assign i1_hint = !o_i1_op.init &&
+      (o_i1_op.req.op == FOP_LOOKUP || o_i1_op.req.op == FOP_LOOKUP_INSERT);
+  assign o_i1_go = i1_valid_r && (o_i1_resume || free_avail) &&
+      (!i1_hint || o_i1_park || hint_rd_ready) && i2_load;
+  assign o_i1_idx = o_i1_resume ? o_i1_resume_idx : o_alloc_idx;
+
+  always_comb begin
+    o_attach_idx = '0;
+    o_tail_idx   = '0;
+    for (int e = 0; e < FT_ENTRIES; e++) begin
+      if (i1_attach[e]) begin
+        o_attach_idx = o_attach_idx | ft_idx_t'(e);
+      end
+      if (i1_tail[e]) begin
+        o_tail_idx = o_tail_idx | ft_idx_t'(e);
+      end
+    end
+  end
+
+  assign fresh_avail  = !fresh_r[TABLE_IDX_W];
+  assign free_avail   = fresh_avail || free_fifo_valid;
+  assign o_alloc_idx  = {1'b0, fresh_avail ? fresh_r[TABLE_IDX_W-1:0] : free_fifo_head};
+  assign o_i1_waiting = i1_valid_r && !o_i1_resume && !o_i1_op.init;
+  assign o_req_left   = o_i1_waiting && o_i1_go;
+  assign init_alloc   = o_i1_go && o_i1_alloc && o_i1_op.init;
+  assign init_retire  = i_done_free && i_init[i_done_free_idx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= '0;
+    end else if (o_i1_go && o_i1_alloc && fresh_avail) begin
+      fresh_r <= fresh_r + 1'b1;
+    end
+  end
+
+  mly_fifo #(
+      .WIDTH(TABLE_IDX_W),
+      .DEPTH(TABLE_ENTRIES)
+  ) u_free (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_done_free && !i_done_free_wb),
+      .o_ready(),
+      .i_data (i_done_free_idx[TABLE_IDX_W-1:0]),
+      .o_valid(free_fifo_valid),
+      .i_ready(o_i1_go && o_i1_alloc && !fresh_avail),
+      .o_data (free_fifo_head),
+      .o_count(free_fifo_count)
+  );
+
+  mly_ftab_hint #(
+      .LOG2_MAX(LOG2_MAX)
+  ) u_hint (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rd_en    (o_i1_go && i1_hint && !o_i1_park),
+      .i_rd_bucket(o_i1_op.req.bucket),
+      .o_rd_ready (hint_rd_ready),
+      .o_rd_bits  (hint_bits),
+      .i_upd_valid(i_done_hint_valid),
+      .o_upd_ready(o_hint_upd_ready),
+      .i_upd      (i_done_hint)
+  );
+
+
+  // I2: read plan from the hint bits, then the commands
+  assign i2_load = !i2_valid_r || o_i2_fire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      i2_valid_r <= 1'b0;
+    end else if (i2_load) begin
+      i2_valid_r <= o_i1_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_i1_go) begin
+      i2_op_r <= o_i1_op;
+      o_i2_idx <= o_i1_idx;
+      i2_defer_r <= o_i1_defer;
+      i2_park_r <= o_i1_park;
+      i2_resume_r <= o_i1_resume;
+      i2_bad_r <= i_i1_bad;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The request copy carries fields that other operations use
+  always_comb begin
+    ftab_req_t req;
+    logic home_pair;
+    req = i2_op_r.req;
+    home_pair = req.home_way[1];
+    o_i2_mask = '0;
+    o_i2_job_need = '0;
+    o_i2_job = '0;
+    o_i2_key_we = 1'b0;
+    if (i2_op_r.init) begin
+      for (int q = 0; q < 2; q++) begin
+        o_i2_job_need[q] = 1'b1;
+        o_i2_job[q].id = o_i2_idx;
+        o_i2_job[q].addr = bucket_addr(req.bucket);
+        o_i2_job[q].last_beat = 2'd3;
+        o_i2_job[q].zero = 1'b1;
+      end
+    end else begin
+      case (req.op)
+        FOP_LOOKUP, FOP_LOOKUP_INSERT: begin
+          // Home way always, its partner and the other pair as their bits say
+          o_i2_mask[2*home_pair+:2] = hint_bits[home_pair] ? 2'b11 :
+              (req.home_way[0] ? 2'b10 : 2'b01);
+          o_i2_mask[2*(!home_pair)+:2] = hint_bits[!home_pair] ? 2'b11 : 2'b00;
+          o_i2_key_we = 1'b1;
+        end
+        FOP_DELETE, FOP_REPLACE: begin
+          o_i2_mask[2*req.way[1]+:2] = 2'b11;
+          o_i2_key_we = (req.op == FOP_REPLACE);
+          // A replace of a bad way reads the whole bucket to answer it as full
+          if (req.op == FOP_REPLACE && i2_bad_r[req.way]) begin
+            o_i2_mask = '1;
+          end
+        end
+        FOP_WALK: begin
+          o_i2_mask = '1;
+        end
+        default: begin
+          // Only a woken write-back comes here, and the completion stage sends it
+        end
+      endcase
+    end
+
+    // Parked: store the key only. Woken: the key store holds it already.
+    o_i2_start = 1'b0;
+    if (i2_park_r) begin
+      o_i2_job_need = '0;
+    end else if (i2_resume_r) begin
+      o_i2_key_we = 1'b0;
+      if (!i2_op_r.init && req.op == FOP_WRITE) begin
+        o_i2_job_need = '0;
+        o_i2_start = 1'b1;
+      end
+    end
+
+    for (int q = 0; q < 2; q++) begin
+      o_i2_ar_need[q] = (o_i2_mask[2*q+:2] != 2'b00) && !i2_defer_r && !i2_park_r;
+      o_i2_ar[q] = read_cmd(o_i2_idx, req.bucket, o_i2_mask[2*q+:2]);
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    o_i2_fire = i2_valid_r && (!o_i2_start || i_start_ready);
+    for (int q = 0; q < 2; q++) begin
+      if (o_i2_ar_need[q] && (!i_ar_fifo_ready[q] || i_done_ar_valid[q])) begin
+        o_i2_fire = 1'b0;
+      end
+      if (o_i2_job_need[q] && (!i_job_ready[q] || (i_done_job_valid && i_done_job_port == q[0]))) begin
+        o_i2_fire = 1'b0;
+      end
+    end
+  end
+
+  // Parked entries whose predecessor has finished, one place per entry in each queue
+  logic [1:0] wake_push;
+  ft_idx_t [1:0] wake_push_idx;
+
+  assign wake_push[0] = i_done_free && i_next_valid[i_done_free_idx];
+  assign wake_push_idx[0] = i_next_idx[i_done_free_idx];
+  assign wake_push[1] = i_wb_free && i_next_valid[i_wb_free_idx];
+  assign wake_push_idx[1] = i_next_idx[i_wb_free_idx];
+
+  for (genvar k = 0; k < 2; k++) begin : g_wake
+    mly_fifo_ram #(
+        .WIDTH(FT_IDX_W),
+        .DEPTH(FT_ENTRIES)
+    ) u_wake (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(wake_push[k]),
+        .o_ready(wake_q_ready[k]),
+        .i_data (wake_push_idx[k]),
+        .o_valid(wake_q_valid[k]),
+        .i_ready(wake_q_pop[k]),
+        .o_data (wake_q_head[k]),
+        .o_count(wake_q_count[k])
+    );
+  end
+
+
+`ifndef SYNTHESIS
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_i1_go && o_i1_alloc |-> !i_busy[o_alloc_idx]);
+  a_link_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!(o_i1_go && o_i1_park) || !i_next_valid[o_tail_idx]) &&
+    (!(i_wb_alloc && i_wb_alloc_park) || !i_next_valid[i_wb_alloc_tail]) &&
+    (!(o_i1_go && o_i1_park && i_wb_alloc && i_wb_alloc_park) || o_tail_idx != i_wb_alloc_tail));
+  a_lane_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wb_alloc && i1_valid_r && !o_i1_resume && !o_i1_op.init |->
+      i_wb_alloc_bucket != o_i1_op.req.bucket);
+  a_req_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_i1_go && o_i1_alloc |-> !o_alloc_idx[TABLE_IDX_W]);
+  // Parked entries: each is linked behind a busy entry of its bucket, waits in a wake queue or
+  // sits in I1, so none is lost, and a woken one reaches I2 within a few free I2 cycles
+  logic [1:0][3:0] wake_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_wait_r <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (!wake_q_valid[k] || wake_q_pop[k]) begin
+          wake_wait_r[k] <= '0;
+        end else if (i2_load) begin
+          wake_wait_r[k] <= wake_wait_r[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  int unsigned parked;
+  int unsigned waiting;
+  logic one_tail;
+
+  always_comb begin
+    parked = $countones(i_park);
+    waiting = $countones(i_next_valid) + 32'(wake_q_count[0]) + 32'(wake_q_count[1]) +
+        32'(i1_valid_r && o_i1_resume);
+    one_tail = $onehot(i1_tail);
+  end
+
+  a_park_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) parked == waiting);
+  a_park_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_i1_go && o_i1_park |-> one_tail && i_busy[o_tail_idx]);
+  for (genvar k = 0; k < 2; k++) begin : g_sva_wake
+    a_wake_parked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wake_push[k] |-> i_park[wake_push_idx[k]] && wake_q_ready[k]);
+    a_wake_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_wait_r[k] < 4'(WAKE_WAIT_MAX));
+  end
+  a_parked_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_done_free || !i_park[i_done_free_idx]) && (!i_wb_free || !i_park[i_wb_free_idx]));
+  a_resume_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_i1_go && o_i1_resume |-> i_park[o_i1_resume_idx] && i_busy[o_i1_resume_idx]);
+  a_new_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i1_valid_r && !o_i1_resume |-> free_avail);
+  a_no_bucket_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i1_valid_r && !o_i1_go && i2_load |-> i1_hint && !o_i1_park && !hint_rd_ready);
+
+  for (genvar q = 0; q < 2; q++) begin : g_sva
+    a_one_ar_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_done_ar_valid[q] && o_i2_fire && o_i2_ar_need[q]));
+  end
+
+`endif
+
+  assign o_i2_key = i2_op_r.req.key;
+
+endmodule
