@@ -191,7 +191,7 @@ Ordering) ahead of a new request and compares the request's bucket with the buck
 tracking entries in parallel, and with the entries that either lane takes in the same cycle. I1 decides whether the request goes to memory, waits on a write or
 parks, takes a free entry, starts the hint read and links the request to the entry it waits for.
 I2 turns the hint bits into one read command per port (a single way of 2 beats or a pair of 4
-beats) or into write jobs, and writes the key and write data into their entry RAMs. A free entry
+beats) or into write jobs, and writes the key into the key RAMs. A free entry
 comes from a counter after reset and then from a queue of released entries, one of each per
 table.
 
@@ -244,6 +244,9 @@ completes per cycle.
    * - write data
      - 512 records, used by write-back entries
      - ``mly_ram_1r1w``
+   * - write state (generation, displaced bit and hint update of the record write)
+     - 512 entries
+     - ``mly_ram_1r1w``
    * - write-back jobs
      - 4 per port
      - ``mly_fifo_ram``
@@ -274,7 +277,7 @@ its port's job queue is full, and a lookup of the same record is taken the next 
 stays in I0 until the write-back has its entry, then attaches to it and is answered from the write
 data.
  A request that finds an operation on its
-bucket in flight still takes a tracking entry at once. It stores its key and write data, sends
+bucket in flight still takes a tracking entry at once. It stores its key or write data, sends
 nothing, and parks behind the youngest entry of the bucket, so the entries of a bucket form a
 chain in arrival order and only the oldest one has memory traffic. When an entry is freed, the
 entry parked behind it goes to a wake queue, and from there through I1 and I2 again, ahead of new
