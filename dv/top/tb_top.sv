@@ -337,6 +337,11 @@ module tb_top;
   event_body_t anomalies_waiting[$];
   bit gap_flag_free[int unsigned];
 
+  // Waiting anomalies are tried again only after an expected event or a free gap flag was added,
+  // because nothing else can let one match, and a failing run may hold thousands of each
+  int unsigned anomaly_epoch = 0;
+  int unsigned anomaly_epoch_tried = 0;
+
   // A run that holds the event stream lets events be dropped; the ones that never came are counted
   bit events_may_drop = 1'b0;
   int events_dropped = 0;
@@ -352,9 +357,14 @@ module tb_top;
   byte unsigned frame_buf[MODEL_BUF_BYTES];
   byte unsigned payload_buf[MODEL_BUF_BYTES];
 
+  // A run stops after +max_errors errors (200 by default), so that a badly failing run does not
+  // spend its time on the checks of everything after the first faults
+  int max_errors = 200;
+
   function automatic void fail(string text);
     errors++;
     $display("ERROR: [%0d] %s", cycle, text);
+    if (errors >= max_errors) $fatal(1, "%s: stopped after %0d errors", test_name, errors);
   endfunction
 
   function automatic string stream_key(out_hdr_t hdr);
@@ -430,6 +440,7 @@ module tb_top;
       event_t e = event_t'(event_bits);
       if (e.body.etype == EVT_MEM_ERROR && !mem_events_on) continue;
       expected_events.push_back(e);
+      anomaly_epoch++;
     end
   endfunction
 
@@ -490,7 +501,10 @@ module tb_top;
     case (mly_dpi_gap_seen(seen.hdr.flow_id))
       1: collect_model();
       0: ;
-      default: gap_flag_free[seen.hdr.flow_id] = 1'b1;
+      default: begin
+        gap_flag_free[seen.hdr.flow_id] = 1'b1;
+        anomaly_epoch++;
+      end
     endcase
     while (expected[key].size() > 0 && covered < 64'(seen.hdr.len)) begin
       mly_out_record want = expected[key][0];
@@ -740,7 +754,10 @@ module tb_top;
         collect_model();
         while (host.records.size() > 0) check_record(host.records.pop_front());
         while (host.events.size() > 0) check_event(host.events.pop_front());
-        if (anomalies_waiting.size() > 0) retry_anomalies();
+        if (anomalies_waiting.size() > 0 && anomaly_epoch != anomaly_epoch_tried) begin
+          anomaly_epoch_tried = anomaly_epoch;
+          retry_anomalies();
+        end
       end else if (mac[0] != null) begin
         // Without the scoreboard, frames still free their flows and buckets for the next frame,
         // and frames taken and records seen count as progress
@@ -1202,6 +1219,7 @@ module tb_top;
     void'($urandom(seed));
     void'($value$plusargs("watchdog=%d", watchdog_limit));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("max_errors=%d", max_errors));
     verbose = $test$plusargs("verbose");
     stream_compare = $test$plusargs("stream_compare");
 

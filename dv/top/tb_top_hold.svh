@@ -46,11 +46,12 @@ task automatic ift_settle(string when);
   fail($sformatf("%s: IFT_USED stays at %0d with no traffic in flight", when, used));
 endtask
 
-// Every record and event the model expects so far has come out
+// Every record and event the model expects so far has come out. The count runs over every stream
+// seen, so it is taken every 64 cycles.
 task automatic settle_expected(string when);
   wait_inputs_idle();
-  for (int waited = 0; waited < int'(DRAIN_CYCLES) && pending_expected() > 0; waited++)
-    @(negedge clk);
+  for (int waited = 0; waited < int'(DRAIN_CYCLES) && pending_expected() > 0; waited += 64)
+    repeat (64) @(negedge clk);
   if (pending_expected() > 0)
     fail($sformatf("%s: %0d expected records and events still missing", when, pending_expected()));
 endtask
