@@ -1,5 +1,4 @@
-// FIFO proof harness: one entry, picked by the solver as it is pushed, must leave with its data
-// after exactly the entries pushed before it, and the count must follow pushes and pops.
+// Proof harness of mly_fifo and mly_fifo_ram
 module fv_fifo #(
     parameter bit RAM = 1'b0,
     parameter int unsigned DEPTH = 4,
@@ -57,7 +56,8 @@ module fv_fifo #(
   assign push = i_valid && ready;
   assign pop  = valid && i_ready;
 
-  // Entries inside, and the watched one with the entries ahead of it
+  // Entries inside, and the watched one with the entries ahead of it. The solver picks the
+  // watched entry with i_watch, so every entry is covered.
   logic [CNT_W-1:0] held_r;
   logic watch_r;
   logic [CNT_W-1:0] ahead_r;

@@ -1,5 +1,4 @@
-// Stand-in for the keyed hash in proofs: any value in every cycle. The quota proof holds for every
-// mapping of senders to counters, so the hash itself need not be carried into the solver.
+// Keyed hash stand-in for proofs, a free value in every cycle
 module mly_key_hash
   import mly_pkg::*;
 (
@@ -10,7 +9,8 @@ module mly_key_hash
     output logic      [ 31:0] o_hash
 );
 
-  // Left undriven on purpose: the proof script turns it into a free input
+  // Left undriven on purpose, so the proof script turns it into a free input. The quota proof
+  // holds for every mapping of senders to counters.
   logic [31:0] value;
 
   assign o_hash = value;

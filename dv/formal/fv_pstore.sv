@@ -1,6 +1,4 @@
-// Packet store proof harness: both writers send whole frames, and frees name heads of frames that
-// are complete and not yet freed. A shadow bit per cell checks that an allocation takes a free cell
-// and a free walk returns an allocated one, and the free count must add up with the allocated cells.
+// Proof harness of mly_pstore, checked to a bounded depth
 module fv_pstore
   import mly_pkg::*;
 #(

@@ -1,5 +1,4 @@
-// Free-block pool at sixteen blocks: every block is in exactly one place, so none is handed out
-// twice or lost. Frees name blocks the harness holds; spill and refill cannot start at this size.
+// Proof harness of the free-block pool at sixteen blocks
 module fv_sbuf_pool
   import mly_pkg::*;
 (
@@ -85,7 +84,8 @@ module fv_sbuf_pool
     if (first_r) assume (!i_rst_n);
   end
 
-  // Environment: takes only what is offered, frees only held blocks, one block per free input
+  // Environment: takes only what is offered, frees only held blocks, one block per free input.
+  // A pool smaller than one burst never spills or refills, so the stack ports stay idle.
   always_comb begin
     if (i_rst_n) begin
       assume (!i_take || avail);

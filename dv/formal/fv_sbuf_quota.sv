@@ -1,6 +1,4 @@
-// Quota pipeline proof harness: the counter that the last stage checks is the number of blocks the
-// prefix holds, and no grant takes a flow or a prefix past its quota. One prefix, picked by the
-// solver, is followed, with quotas fixed for the whole trace.
+// Proof harness of the quota pipeline, following one prefix counter
 module fv_sbuf_quota
   import mly_pkg::*;
 (
