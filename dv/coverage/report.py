@@ -42,7 +42,7 @@ def read_points(path):
 
 
 def read_exclusions(path):
-    """File, exact source line and reason, one exclusion per line, fields split by ' | '."""
+    """File, exact source line (or 'function NAME' for a whole function) and reason, split by ' | '."""
     exclusions = []
     with open(path) as table:
         for number, text in enumerate(table, 1):
@@ -79,10 +79,26 @@ def main():
     exclusions = read_exclusions(args.exclude)
     used = set()
 
+    def function_span(path, name):
+        """Lines of a function, from its header to endfunction."""
+        source_line(path, 1)
+        lines = sources[path]
+        for first, text in enumerate(lines, 1):
+            if re.match(rf"function\b.*\b{re.escape(name)}\s*\(", text):
+                for last in range(first, len(lines) + 1):
+                    if lines[last - 1].startswith("endfunction"):
+                        return range(first, last + 1)
+        return range(0)
+
     def excluded(path, number):
         text = source_line(path, number)
         for index, (file, line, _) in enumerate(exclusions):
-            if file == path and line == text:
+            if file != path:
+                continue
+            if line.startswith("function ") and number in function_span(path, line.split()[1]):
+                used.add(index)
+                return True
+            if line == text:
                 used.add(index)
                 return True
         return False
