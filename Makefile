@@ -124,10 +124,15 @@ model:
 
 # Line and branch coverage of the RTL over every unit and top-level run, outside CI. The runs are
 # built apart in $(BUILD)/coverage, and their databases are merged by verilator_coverage.
+# Instrumented runs are slower, so they get a longer time limit. A run that stops on an assertion
+# or its time limit writes no database, and is named.
 COV_DIR = $(BUILD)/coverage
 coverage:
 	@rm -rf $(COV_DIR)/results $(COV_DIR)/merged.* $(COV_DIR)/unit/*/coverage*.dat
-	@$(MAKE) --no-print-directory BUILD=$(COV_DIR) COVERAGE=1 test || true
+	@$(MAKE) --no-print-directory BUILD=$(COV_DIR) COVERAGE=1 RUN_TIMEOUT=5400 test || true
+	@for result in $(COV_DIR)/results/*.*.pass $(COV_DIR)/results/*.*.fail; do \
+	  run=$$(basename $${result%.*}); \
+	  [ -e $(COV_DIR)/unit/$${run%.*}/coverage$${run##*.}.dat ] || echo "no database: $$run"; done
 	@ls $(COV_DIR)/unit/*/coverage*.dat > $(COV_DIR)/databases
 	@echo "$$(wc -l < $(COV_DIR)/databases) coverage databases"
 	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/databases)
