@@ -29,6 +29,7 @@ module mly_csr
     input  logic                   i_tab_bad_full,
     input  logic     [       16:0] i_ho_occupancy,
     input  logic     [BLOCK_W-1:0] i_free_blocks,
+    input  logic     [  IFT_W:0]   i_ift_used,
     // Counter increments
     input  cnt_inc_t               i_cnt_inc     [NUM_CNT_SRC]
 );
@@ -72,6 +73,7 @@ module mly_csr
   localparam logic [7:0] ADDR_H2_KEY3 = 8'h9C;
   localparam logic [7:0] ADDR_HO_OCCUPANCY = 8'hC0;
   localparam logic [7:0] ADDR_FREE_BLOCKS = 8'hC4;
+  localparam logic [7:0] ADDR_IFT_USED = 8'hC8;
 
   // Counter window at 0x400, 8 bytes per counter
   localparam logic [6:0] COUNTER_PAGE = 7'h02;
@@ -237,6 +239,7 @@ module mly_csr
         ADDR_H2_KEY3: read_value = cfg_r.h2_key[127:96];
         ADDR_HO_OCCUPANCY: read_value = 32'(i_ho_occupancy);
         ADDR_FREE_BLOCKS: read_value = 32'(i_free_blocks);
+        ADDR_IFT_USED: read_value = 32'(i_ift_used);
         default: read_mapped = 1'b0;
       endcase
     end else begin

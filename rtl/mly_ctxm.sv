@@ -12,9 +12,8 @@ module mly_ctxm
     // Signature bits kept from each hash half; unit builds narrow it so that flows collide often
     parameter  int unsigned SIG_KEEP = SIG_HALF_W,
     // Write-backs in flight, each with a place for its failure. The memory round trip is 144 cycles
-    // at 400 ns and mly_ftab adds about 30, so at one write-back per cycle we need about 175. We
-    // take one per table AXI ID, the most that mly_ftab can have in flight.
-    parameter  int unsigned WB_CREDITS = 2 ** AXI_ID_W,
+    // at 400 ns, and mly_ftab and the queues add about 40, so one write-back per cycle needs 184.
+    parameter  int unsigned WB_CREDITS = 192,
     localparam int unsigned ENTRIES = NUM_ENGINES * CELLS,
     localparam int unsigned IDX_W   = $clog2(ENTRIES),
     localparam int unsigned CELL_W  = $clog2(CELLS),
@@ -34,13 +33,19 @@ module mly_ctxm
     output logic   o_desc_ready,
     input  kdesc_t i_desc,
 
-    // Flow table
+    // Flow table, requests and write-backs
     output logic      o_ftab_req_valid,
     input  logic      i_ftab_req_ready,
     output ftab_req_t o_ftab_req,
     input  logic      i_ftab_rsp_valid,
     output logic      o_ftab_rsp_ready,
     input  ftab_rsp_t i_ftab_rsp,
+    output logic      o_ftab_wb_valid,
+    input  logic      i_ftab_wb_ready,
+    output ftab_req_t o_ftab_wb,
+    input  logic      i_ftab_wb_rsp_valid,
+    output logic      o_ftab_wb_rsp_ready,
+    input  ftab_rsp_t i_ftab_wb_rsp,
 
     // Engines
     output logic      [NUM_ENGINES-1:0] o_disp_valid,
@@ -65,14 +70,24 @@ module mly_ctxm
     output flow_id_t              o_age_rsp_id,
     output flow_rec_t             o_age_rsp_rec,
 
-    output logic     o_init_done,
-    output cnt_inc_t o_cnt_inc
+    // Drains of the out-of-order path's state
+    output logic             o_drain_valid,
+    input  logic             i_drain_ready,
+    output logic [IFT_W-1:0] o_drain_slot,
+    input  logic             i_drain_done_valid,
+    output logic             o_drain_done_ready,
+    input  logic [IFT_W-1:0] i_drain_done_slot,
+    input  logic             i_drain_done_lost,
+
+    output logic             o_init_done,
+    output logic [IDX_W:0]   o_ift_used,
+    output cnt_inc_t         o_cnt_inc
 );
 
   localparam int unsigned DISP_DEPTH = 8;
-  localparam int unsigned FQ_DEPTH = 8;
+  localparam int unsigned FQ_DEPTH = 16;
+  localparam int unsigned WB_DEPTH = 8;
   localparam int unsigned JOB_DEPTH = 4;
-  localparam int unsigned DRAIN_DEPTH = 4;
   localparam int unsigned RETRY_DEPTH = 4;
 
   typedef struct packed {
@@ -154,6 +169,9 @@ module mly_ctxm
   logic [IDX_W-1:0] decide_idx;
   logic walker_on;
   logic rel_active;
+  logic rel_r1_active;
+  logic [IDX_W-1:0] rel_r1_idx;
+  logic orphan;
   logic [IDX_W-1:0] d1_idx;
   logic loc_re;
   logic [IFT_W-1:0] loc_raddr;
@@ -264,7 +282,8 @@ module mly_ctxm
       .o_ret_last       (ret_last),
       .i_drn_valid      (drn_valid),
       .i_drn_idx        (drn_idx),
-      .i_drn_state      (drn_state)
+      .i_drn_state      (drn_state),
+      .o_used           (o_ift_used)
   );
 
   logic [CNT_W-1:0] tm_free;
@@ -618,7 +637,7 @@ module mly_ctxm
   assign d_untracked = p2_desc && untracked;
   // A live entry whose parked descriptors are still leaving through the releaser takes a new
   // descriptor into its list, so it cannot overtake them on the way to the engine
-  assign walker_on = rel_active && (rel_idx == decide_idx);
+  assign walker_on = (rel_active && (rel_idx == decide_idx)) || (rel_r1_active && (rel_r1_idx == decide_idx));
   assign d_join = p2_desc && !untracked && !retry_now && entry_hit && (ift_rd_state == IFT_LIVE)
       && !walker_on;
   assign d_park = p2_desc && !untracked && !retry_now && entry_hit
@@ -705,12 +724,16 @@ module mly_ctxm
     end
   end
 
+  // A descriptor that parks onto a live entry whose last descriptor is still in the releaser's
+  // dispatch stage has no walk to take it, so it gets a walk of its own
+  assign orphan = d_park && (ift_rd_state == IFT_LIVE);
+
   // Release job of the decision
   always_comb begin
-    p2_job_push = full_fail || werr_victim;
+    p2_job_push = full_fail || werr_victim || orphan;
     p2_job = '0;
-    p2_job.mode = full_fail ? REL_INSERT_FAIL : REL_WERR_END;
-    p2_job.idx = IFT_W'(p2_q.tag);
+    p2_job.mode = orphan ? REL_JOIN : (full_fail ? REL_INSERT_FAIL : REL_WERR_END);
+    p2_job.idx = orphan ? IFT_W'(decide_idx) : IFT_W'(p2_q.tag);
     p2_job.fill = full_fail;
     p2_job.rec = werr_rec;
     p2_job.flow_id.bucket = p2_q.bucket;
@@ -787,11 +810,14 @@ module mly_ctxm
 
   // A write frees its credit when answered, or when its failure leaves the lookup stages
   logic wr_done;
-  assign wr_done = werr_pop || (i_ftab_rsp_valid && o_ftab_rsp_ready
-      && (i_ftab_rsp.op == FOP_WRITE) && (i_ftab_rsp.status != FST_WR_ERR));
+  logic wb_done;
+  logic [$clog2(WB_CREDITS+1)-1:0] wr_out;
+  assign wr_done = werr_pop || wb_done;
+
 
   mly_ctxm_treq #(
       .DEPTH     (FQ_DEPTH),
+      .WB_DEPTH  (WB_DEPTH),
       .WR_CREDITS(WB_CREDITS)
   ) u_treq (
       .i_clk        (i_clk),
@@ -807,13 +833,17 @@ module mly_ctxm
       .o_hold_rec   (hold_rec),
       .o_hold_id    (hold_id),
       .i_wr_done    (wr_done),
+      .o_wr_out     (wr_out),
       .i_drain_push (d1_fq_push),
       .i_drain_req  (d1_fq_req),
       .o_drain_acc  (d1_fq_acc),
       .o_req_valid  (o_ftab_req_valid),
       .i_req_ready  (i_ftab_req_ready),
       .o_req        (o_ftab_req),
-      .o_count      (fq_count)
+      .o_count      (fq_count),
+      .o_wb_valid   (o_ftab_wb_valid),
+      .i_wb_ready   (i_ftab_wb_ready),
+      .o_wb         (o_ftab_wb)
   );
 
   // Responses of the flow table and release jobs
@@ -857,6 +887,10 @@ module mly_ctxm
       .i_rsp_valid  (i_ftab_rsp_valid),
       .o_rsp_ready  (o_ftab_rsp_ready),
       .i_rsp        (i_ftab_rsp),
+      .i_wb_rsp_valid(i_ftab_wb_rsp_valid),
+      .o_wb_rsp_ready(o_ftab_wb_rsp_ready),
+      .i_wb_rsp     (i_ftab_wb_rsp),
+      .o_wb_done    (wb_done),
       .o_op_valid   (op_valid),
       .o_op_werr    (op_werr),
       .o_full_op    (full_head),
@@ -930,7 +964,9 @@ module mly_ctxm
       .i_cell_ok       (rel_cell_ok),
       .o_parked_drop   (parked_drop),
       .o_insert_fail   (insert_fail),
-      .o_job_active    (rel_active)
+      .o_job_active    (rel_active),
+      .o_r1_active     (rel_r1_active),
+      .o_r1_idx        (rel_r1_idx)
   );
 
   // Dispatch queues, one per engine; stage 3 goes first
@@ -1026,52 +1062,61 @@ module mly_ctxm
   );
 
   // Drains
-  drain_t drain_in;
+  drain_rec_t drain_rec;
   logic [2:0] busy_valid;
   logic [2:0][SET_W-1:0] busy_set;
   logic [IFT_W-1:0] d1_idx_w;
   logic [IFT_W-1:0] drn_idx_w;
-  assign drain_in.idx = IFT_W'(ret_idx);
-  assign drain_in.end_flow = ret_q.end_flow;
-  assign drain_in.rec = ret_q.rec;
+  logic [IFT_W-1:0] drain_slot;
+  assign drain_rec.end_flow = ret_q.end_flow;
+  assign drain_rec.rec = ret_q.rec;
   assign busy_valid = {adm_valid, p1_r, p2_r};
   assign busy_set = {adm.set, p1_q.set, p2_q.set};
   assign d1_idx = IDX_W'(d1_idx_w);
   assign drn_idx = IDX_W'(drn_idx_w);
+  assign o_drain_slot = drain_slot;
 
   mly_ctxm_drain #(
-      .SET_W(SET_W),
-      .DEPTH(DRAIN_DEPTH)
+      .SET_W  (SET_W),
+      .ENTRIES(ENTRIES)
   ) u_drain (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (ret_last),
-      .o_ready     (drain_ready),
-      .i_drain     (drain_in),
-      .o_loc_re    (loc_re),
-      .o_loc_raddr (loc_raddr),
-      .i_loc       (loc_rd),
-      .o_idx       (d1_idx_w),
-      .i_count     (d1_count),
-      .i_home      (ift_home),
-      .i_busy_valid(busy_valid),
-      .i_busy_set  (busy_set),
-      .i_fill_block(fill_set_full && (take_valid || hold_next)),
-      .o_fq_push   (d1_fq_push),
-      .o_fq_req    (d1_fq_req),
-      .i_fq_acc    (d1_fq_acc),
-      .o_job_push  (d1_job_push),
-      .o_job       (d1_job),
-      .i_job_ready (d1_job_ready),
-      .o_fill_valid(c_fill_valid),
-      .o_fill_set  (d1_set),
-      .o_fill_loc  (d1_loc),
-      .o_fill_rec  (d1_rec),
-      .o_drn_valid (drn_valid),
-      .o_drn_idx   (drn_idx_w),
-      .o_drn_state (drn_state),
-      .o_free      (d1_free),
-      .o_hold_adm  (hold_adm)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (ret_last),
+      .o_ready      (drain_ready),
+      .i_idx        (IFT_W'(ret_idx)),
+      .i_rec        (drain_rec),
+      .o_reasm_valid(o_drain_valid),
+      .i_reasm_ready(i_drain_ready),
+      .o_reasm_slot (drain_slot),
+      .i_done_valid (i_drain_done_valid),
+      .o_done_ready (o_drain_done_ready),
+      .i_done_slot  (IFT_W'(i_drain_done_slot)),
+      .i_done_lost  (i_drain_done_lost),
+      .o_loc_re     (loc_re),
+      .o_loc_raddr  (loc_raddr),
+      .i_loc        (loc_rd),
+      .o_idx        (d1_idx_w),
+      .i_count      (d1_count),
+      .i_home       (ift_home),
+      .i_busy_valid (busy_valid),
+      .i_busy_set   (busy_set),
+      .i_fill_block (fill_set_full && (take_valid || hold_next)),
+      .o_fq_push    (d1_fq_push),
+      .o_fq_req     (d1_fq_req),
+      .i_fq_acc     (d1_fq_acc),
+      .o_job_push   (d1_job_push),
+      .o_job        (d1_job),
+      .i_job_ready  (d1_job_ready),
+      .o_fill_valid (c_fill_valid),
+      .o_fill_set   (d1_set),
+      .o_fill_loc   (d1_loc),
+      .o_fill_rec   (d1_rec),
+      .o_drn_valid  (drn_valid),
+      .o_drn_idx    (drn_idx_w),
+      .o_drn_state  (drn_state),
+      .o_free       (d1_free),
+      .o_hold_adm   (hold_adm)
   );
 
   assign rel_cell_ok = !d1_free;
@@ -1119,7 +1164,7 @@ module mly_ctxm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_valid |-> !alloc_dup);
   // Every failed write-back still holds its credit, so the queue of failures never overflows
   a_werr_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(werr_count) <= 32'(u_treq.wr_out_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(werr_count) <= 32'(wr_out));
   a_retry_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retry_push |-> !(retry_valid && p2_q.replay));

@@ -1,23 +1,37 @@
-// Drain of the context manager. When an entry's last reference retires, its record is written back
-// once: into the cache, to the table as a delete when the flow ended, or straight back to the releaser
-// when descriptors parked on the entry meanwhile. Stage D0 reads the record's location, stage D1 acts
-// once no lookup of its cache set is in the stages, so a descriptor parking on the entry is never lost.
+// Drain of the context manager. When an entry's last reference retires, its record waits in a RAM
+// indexed by entry while mly_reasm writes the entry's reassembly state back. Once mly_reasm answers,
+// the record is written back once: into the cache, to the table as a delete when the flow ended, or
+// straight back to the releaser when descriptors parked on the entry meanwhile. Stage D0 reads the
+// record and its location, stage D1 acts once no lookup of its cache set is in the stages, so a
+// descriptor parking on the entry is never lost.
 module mly_ctxm_drain
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
 #(
     parameter  int unsigned SET_W      = CACHE_SET_W,
-    parameter  int unsigned DEPTH      = 4,
+    parameter  int unsigned ENTRIES    = IFT_ENTRIES,
     parameter  int unsigned HOLD_LIMIT = 2,
     parameter  int unsigned SLOTS      = TM_SLOTS,
-    localparam int unsigned CNT_W      = $clog2(SLOTS + 1)
+    localparam int unsigned CNT_W      = $clog2(SLOTS + 1),
+    localparam int unsigned IDX_W      = $clog2(ENTRIES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic   i_valid,
-    output logic   o_ready,
-    input  drain_t i_drain,
+    // Last retire of an entry
+    input  logic             i_valid,
+    output logic             o_ready,
+    input  logic [IFT_W-1:0] i_idx,
+    input  drain_rec_t       i_rec,
+
+    // Drain handshake with mly_reasm
+    output logic             o_reasm_valid,
+    input  logic             i_reasm_ready,
+    output logic [IFT_W-1:0] o_reasm_slot,
+    input  logic             i_done_valid,
+    output logic             o_done_ready,
+    input  logic [IFT_W-1:0] i_done_slot,
+    input  logic             i_done_lost,
 
     // Location of the entry's record
     output logic                 o_loc_re,
@@ -59,20 +73,57 @@ module mly_ctxm_drain
   logic d0_take;
   logic d1_r;
   drain_t d1_q;
+  drain_rec_t d1_rec_rd;
+  drain_rec_t d1_rec;
+  drain_t done_in;
   logic d1_done;
   logic step_r;
   logic [1:0] wait_r;
   logic set_busy;
 
-  mly_fifo #(
-      .WIDTH($bits(drain_t)),
-      .DEPTH(DEPTH)
-  ) u_fifo (
+  // Records of draining entries
+  mly_ram_1r1w #(
+      .WIDTH($bits(drain_rec_t)),
+      .DEPTH(ENTRIES)
+  ) u_rec (
+      .i_clk  (i_clk),
+      .i_we   (i_valid && o_ready),
+      .i_waddr(IDX_W'(i_idx)),
+      .i_wdata(i_rec),
+      .i_re   (d0_take),
+      .i_raddr(IDX_W'(head.idx)),
+      .o_rdata(d1_rec_rd)
+  );
+
+  // Drains offered to mly_reasm, and its answers, each with a place per entry, so retires never wait
+  // for mly_reasm and its answers are always taken
+  mly_fifo_ram #(
+      .WIDTH(IFT_W),
+      .DEPTH(ENTRIES)
+  ) u_req (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
       .o_ready(o_ready),
-      .i_data (i_drain),
+      .i_data (i_idx),
+      .o_valid(o_reasm_valid),
+      .i_ready(i_reasm_ready),
+      .o_data (o_reasm_slot),
+      .o_count()
+  );
+
+  assign done_in.idx  = i_done_slot;
+  assign done_in.lost = i_done_lost;
+
+  mly_fifo_ram #(
+      .WIDTH($bits(drain_t)),
+      .DEPTH(ENTRIES)
+  ) u_done (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_done_valid),
+      .o_ready(o_done_ready),
+      .i_data (done_in),
       .o_valid(head_valid),
       .i_ready(d0_take),
       .o_data (head),
@@ -114,12 +165,19 @@ module mly_ctxm_drain
     end
   end
 
-  // Stage D1
+  // Stage D1. A reassembly record that could not be written is no longer pointed to.
+  always_comb begin
+    d1_rec = d1_rec_rd;
+    if (d1_q.lost) begin
+      d1_rec.rec.body.rrec_valid = 1'b0;
+    end
+  end
+
   assign o_idx = d1_q.idx;
   assign o_fill_set = SET_W'(i_loc.bucket);
   assign o_fill_loc.flow_id = i_loc;
   assign o_fill_loc.home_way = i_home;
-  assign o_fill_rec = d1_q.rec;
+  assign o_fill_rec = d1_rec.rec;
   assign o_hold_adm = (wait_r == 2'(HOLD_LIMIT));
 
   always_comb begin
@@ -138,20 +196,20 @@ module mly_ctxm_drain
     o_fq_req.bucket = i_loc.bucket;
     o_fq_req.way = i_loc.way;
     o_fq_req.home_way = i_home;
-    o_fq_req.key = d1_q.rec.body.key;
+    o_fq_req.key = d1_rec.rec.body.key;
     o_fq_req.op = step_r ? FOP_LOOKUP : FOP_DELETE;
     o_job_push = 1'b0;
     o_job = '0;
     o_job.mode = REL_RECORD;
     o_job.idx = d1_q.idx;
-    o_job.rec = d1_q.rec;
+    o_job.rec = d1_rec.rec;
     o_job.flow_id = i_loc;
     o_fill_valid = 1'b0;
     d1_done = 1'b0;
     o_free = 1'b0;
     o_drn_state = IFT_FREE;
     if (d1_r && !set_busy) begin
-      if (d1_q.end_flow) begin
+      if (d1_rec.end_flow) begin
         // Delete, then look the flow up again for descriptors that parked meanwhile
         o_fq_push = 1'b1;
         if (i_fq_acc && (step_r || i_count == '0)) begin
@@ -179,6 +237,33 @@ module mly_ctxm_drain
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drn_valid |-> !set_busy);
   a_job_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_push |-> i_job_ready);
+  a_answer_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> o_done_ready);
+  a_drain_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> o_ready);
+
+  // One drain per entry at a time, and an answer only for a drain that was sent
+  logic [ENTRIES-1:0] sent_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_r <= '0;
+    end else begin
+      if (o_reasm_valid && i_reasm_ready) begin
+        sent_r[IDX_W'(o_reasm_slot)] <= 1'b1;
+      end
+      if (i_done_valid && o_done_ready) begin
+        sent_r[IDX_W'(i_done_slot)] <= 1'b0;
+      end
+    end
+  end
+
+  a_answer_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_done_valid |-> sent_r[IDX_W'(i_done_slot)]
+      || (o_reasm_valid && i_reasm_ready && (o_reasm_slot == i_done_slot)));
+  a_drain_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_reasm_valid |-> !sent_r[IDX_W'(o_reasm_slot)]);
 `endif
 
 endmodule

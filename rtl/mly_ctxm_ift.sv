@@ -81,7 +81,10 @@ module mly_ctxm_ift
     // Drain outcome
     input logic                   i_drn_valid,
     input logic       [IDX_W-1:0] i_drn_idx,
-    input ift_state_e             i_drn_state
+    input ift_state_e             i_drn_state,
+
+    // Entries in use
+    output logic [IDX_W:0] o_used
 );
 
   // Packed, so that synthesis sees registers and not memories with a write port per entry
@@ -196,6 +199,12 @@ module mly_ctxm_ift
           state_next = i_rel_tracked ? IFT_LIVE : IFT_FREE;
         end
 
+        // A park onto a live entry (its last descriptor still on the way to the engine) waits for
+        // a walk of its own, and so do the descriptors behind it
+        if (park && (state_r[i] == IFT_LIVE)) begin
+          state_next = IFT_RELEASING;
+        end
+
         // Last reference gone
         if (retire && (ref_next == '0) && (state_r[i] == IFT_LIVE)) begin
           state_next = IFT_DRAINING;
@@ -230,10 +239,37 @@ module mly_ctxm_ift
     end
   end
 
+  // Entries in use, counted live: one allocation and up to two frees per cycle
+  logic [IDX_W:0] used_r;
+  logic rel_free;
+  logic drn_free;
+
+  assign rel_free = i_rel_valid && !i_rel_tracked && (count_r[i_rel_idx] == CNT_W'(1))
+      && !(i_park_valid && (i_park_idx == i_rel_idx));
+  assign drn_free = i_drn_valid && (i_drn_state == IFT_FREE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+    end else begin
+      used_r <= used_r + (IDX_W + 1)'(i_alloc_valid) - (IDX_W + 1)'(rel_free)
+          - (IDX_W + 1)'(drn_free);
+    end
+  end
+
+  assign o_used = used_r;
+
   assign o_park_tail  = tail_r[i_park_idx];
   assign o_park_count = count_r[i_park_idx];
 
 `ifndef SYNTHESIS
+  logic [ENTRIES-1:0] used_shadow;
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      used_shadow[i] = (state_r[i] == IFT_FREE);
+    end
+  end
+
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_valid |-> state_r[i_alloc_idx] == IFT_FREE);
@@ -253,6 +289,9 @@ module mly_ctxm_ift
   a_drain_draining :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_drn_valid |-> state_r[i_drn_idx] == IFT_DRAINING);
+  a_used_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(used_r) == ENTRIES - 32'($countones(used_shadow)));
   a_park_not_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_park_valid && !(i_alloc_valid && i_alloc_idx == i_park_idx)

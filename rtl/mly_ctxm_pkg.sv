@@ -34,7 +34,8 @@ package mly_ctxm_pkg;
     REL_DROP = 3'd3,
     REL_VICTIM = 3'd4,
     REL_WERR_END = 3'd5,
-    REL_INSERT_FAIL = 3'd6
+    REL_INSERT_FAIL = 3'd6,
+    REL_JOIN = 3'd7
   } rel_mode_e;
 
   // Location of a record, kept per in-flight entry and per cache line
@@ -67,11 +68,16 @@ package mly_ctxm_pkg;
     way_t way;
   } werr_op_t;
 
-  // Record of an entry whose last reference retired
+  // Record of an entry whose last reference retired, kept while mly_reasm writes its state back
   typedef struct packed {
-    logic [IFT_W-1:0] idx;
     logic end_flow;
     flow_rec_t rec;
+  } drain_rec_t;
+
+  // Answer of mly_reasm for a drained entry
+  typedef struct packed {
+    logic [IFT_W-1:0] idx;
+    logic lost;
   } drain_t;
 
 

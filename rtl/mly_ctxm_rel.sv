@@ -1,9 +1,9 @@
-// Releaser of the context manager. It takes one job at a time (a record arrived, a flow was inserted,
-// a lookup or an insert failed, a read failed, a victim record came back, or a flow ends after a
-// failed write) and walks the entry's parked list one descriptor per cycle while the list is not
-// empty. Descriptors parked during the walk are released by the same walk, so a flow's descriptors
-// leave in arrival order. A tracked walk leaves the entry live and an untracked or dropping walk
-// frees it.
+// Releaser of the context manager. A job (a record arrived, a flow was inserted, a lookup or an insert
+// failed, a read failed, a victim record came back, a drain found descriptors parked, or a flow ends
+// after a failed write) walks its entry's parked list in stage R0, one descriptor per cycle, and stage
+// R1 dispatches each one with everything it needs, so the next job starts in the cycle after the last
+// descriptor of a job is read. A descriptor that parks onto an entry that only R1 still holds gets a
+// continuation job from stage 2, so a flow's descriptors leave in arrival order.
 module mly_ctxm_rel
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
@@ -67,10 +67,14 @@ module mly_ctxm_rel
 
     output logic o_parked_drop,
     output logic o_insert_fail,
-    output logic o_job_active
+
+    // Entries being walked: R0's job, and R1's tracked descriptor
+    output logic             o_job_active,
+    output logic             o_r1_active,
+    output logic [IDX_W-1:0] o_r1_idx
 );
 
-  // Active job
+  // Job in R0
   logic job_r;
   logic started_r;
   rel_mode_e mode_r;
@@ -80,40 +84,52 @@ module mly_ctxm_rel
   flow_id_t flow_id_r;
   logic [ENGINE_W-1:0] engine_r;
 
-  // Descriptor read out of the transaction memory
+  // Descriptor in R1
   logic r1_r;
   logic r1_first_r;
   logic r1_victim_r;
+  logic r1_cell_r;
   rel_mode_e r1_mode_r;
   logic [IDX_W-1:0] r1_idx_r;
+  flow_rec_t r1_rec_r;
+  flow_id_t r1_flow_id_r;
+  logic [ENGINE_W-1:0] r1_engine_r;
 
   logic tracked;
   logic victim;
+  logic r1_free;
   logic r1_done;
   logic can_issue;
-  logic list_done;
+  logic last_issue;
+  logic empty_job;
   logic job_done;
   logic victim_issue;
+  logic r1_load;
   kdesc_t victim_desc;
 
-  assign tracked = (mode_r == REL_RECORD) || (mode_r == REL_NEW);
+  function automatic logic is_tracked(rel_mode_e mode);
+    return (mode == REL_RECORD) || (mode == REL_NEW) || (mode == REL_JOIN);
+  endfunction
+
+  assign tracked = is_tracked(mode_r);
   assign victim = (mode_r == REL_VICTIM) || (mode_r == REL_WERR_END);
   assign o_ift_idx = idx_r;
   assign o_tm_slot = i_ift_head;
 
-  // Output of the read stage
-  assign r1_done = r1_r && ((r1_mode_r == REL_DROP) ? i_free_ok : i_disp_ok);
+  // R1 leaves when its dispatch or frame free is taken, and its cell when that returns too
+  assign r1_free = r1_r && (r1_mode_r == REL_DROP);
+  assign r1_done = r1_r && (r1_free ? i_free_ok : i_disp_ok) && (!r1_cell_r || i_cell_ok);
 
-  // Walk
+  // R0
   assign can_issue = job_r && !victim && (i_ift_count != '0)
       && (!r1_r || r1_done) && (started_r || !fill_r || i_loc_ok);
-  // The job ends in the cycle its last descriptor leaves for its engine, so the next job's first
-  // release follows one cycle later. Until then new descriptors of the entry park behind the walk.
-  assign list_done = job_r && !victim && started_r && (i_ift_count == '0) && (!r1_r || r1_done)
-      && !i_park_same;
-  // A victim job ends when its dispatch leaves, because the dispatch carries the job's record
-  assign victim_issue = job_r && victim && !r1_r && !started_r;
-  assign job_done = (job_r && victim && r1_done) || (list_done && (tracked || i_cell_ok));
+  // The job ends with the read of its entry's last descriptor, unless one parks onto it meanwhile
+  assign last_issue = can_issue && (i_ift_count == CNT_W'(1)) && !i_park_same;
+  // Every job is made for a non-empty list, so this only guards against a lost job
+  assign empty_job = job_r && !victim && (i_ift_count == '0) && !i_park_same;
+  assign victim_issue = job_r && victim && (!r1_r || r1_done);
+  assign job_done = last_issue || victim_issue || empty_job;
+  assign r1_load = can_issue || victim_issue;
 
   assign o_rel_valid = can_issue;
   assign o_rel_tracked = tracked;
@@ -123,12 +139,12 @@ module mly_ctxm_rel
   assign o_loc_we = can_issue && !started_r && fill_r && tracked;
   assign o_loc_idx = idx_r;
   assign o_loc = flow_id_r;
-  assign o_cell_valid = list_done && !tracked;
-  assign o_cell_idx = idx_r;
   assign o_job_ready = !job_r || job_done;
   // A victim job names no entry of its own (its index is the answering request's tag), so only a
   // walk holds back the joins of its entry
   assign o_job_active = job_r && !victim;
+  assign o_r1_active = r1_r && !r1_victim_r && is_tracked(r1_mode_r);
+  assign o_r1_idx = r1_idx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -141,11 +157,11 @@ module mly_ctxm_rel
         started_r <= 1'b0;
       end else if (job_done) begin
         job_r <= 1'b0;
-      end else if (can_issue || victim_issue) begin
+      end else if (can_issue) begin
         started_r <= 1'b1;
       end
 
-      if (can_issue || victim_issue) begin
+      if (r1_load) begin
         r1_r <= 1'b1;
       end else if (r1_done) begin
         r1_r <= 1'b0;
@@ -162,11 +178,15 @@ module mly_ctxm_rel
       flow_id_r <= i_job_flow_id;
       engine_r <= i_job_engine;
     end
-    if (can_issue || victim_issue) begin
+    if (r1_load) begin
       r1_first_r <= !started_r;
       r1_victim_r <= victim_issue;
+      r1_cell_r <= last_issue && !tracked;
       r1_mode_r <= mode_r;
       r1_idx_r <= idx_r;
+      r1_rec_r <= rec_r;
+      r1_flow_id_r <= flow_id_r;
+      r1_engine_r <= engine_r;
     end
   end
 
@@ -174,10 +194,10 @@ module mly_ctxm_rel
   always_comb begin
     victim_desc = '0;
     victim_desc.kind = KIND_CMD;
-    victim_desc.cmd.op = (mode_r == REL_WERR_END) ? CMD_WERR_END : CMD_VICTIM;
+    victim_desc.cmd.op = (r1_mode_r == REL_WERR_END) ? CMD_WERR_END : CMD_VICTIM;
     victim_desc.cmd.src = CSRC_CTXM;
-    victim_desc.cmd.key = rec_r.body.key;
-    victim_desc.key = rec_r.body.key;
+    victim_desc.cmd.key = r1_rec_r.body.key;
+    victim_desc.key = r1_rec_r.body.key;
     victim_desc.no_lookup = 1'b1;
   end
 
@@ -186,20 +206,23 @@ module mly_ctxm_rel
     o_disp = '0;
     o_disp.desc = r1_victim_r ? victim_desc : i_tm_desc;
     o_disp.ecell = r1_idx_r[CELL_W-1:0];
-    o_disp.flow_id = flow_id_r;
-    o_disp.rec = rec_r;
+    o_disp.flow_id = r1_flow_id_r;
+    o_disp.rec = r1_rec_r;
     case (r1_mode_r)
       REL_RECORD: o_disp.load = r1_first_r ? LOAD_RECORD : LOAD_JOIN;
       REL_NEW: o_disp.load = r1_first_r ? LOAD_NEW : LOAD_JOIN;
+      REL_JOIN: o_disp.load = LOAD_JOIN;
       default: o_disp.load = LOAD_UNTRACKED;
     endcase
   end
 
-  assign o_disp_valid = r1_r && (r1_mode_r != REL_DROP);
-  assign o_disp_engine = r1_victim_r ? engine_r : r1_idx_r[IDX_W-1:CELL_W];
-  assign o_free_valid = r1_r && (r1_mode_r == REL_DROP);
+  assign o_disp_valid = r1_r && !r1_free && (!r1_cell_r || i_cell_ok);
+  assign o_disp_engine = r1_victim_r ? r1_engine_r : r1_idx_r[IDX_W-1:CELL_W];
+  assign o_free_valid = r1_free && (!r1_cell_r || i_cell_ok);
   assign o_free = i_tm_desc.pkt.store_cell;
-  assign o_parked_drop = r1_done && (r1_mode_r == REL_DROP);
+  assign o_cell_valid = r1_done && r1_cell_r;
+  assign o_cell_idx = r1_idx_r;
+  assign o_parked_drop = r1_done && r1_free;
 
   // Every descriptor that would have inserted counts as a failed insert, as if it had asked alone
   assign o_insert_fail = r1_done && (r1_mode_r == REL_INSERT_FAIL)
@@ -207,14 +230,15 @@ module mly_ctxm_rel
       || ((i_tm_desc.kind == KIND_CMD) && (i_tm_desc.cmd.op == CMD_INSERT)));
 
 `ifndef SYNTHESIS
-  // The record travels with the first descriptor of a job, so the job must stay until it leaves
-  a_record_kept :
+  a_r1_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r1_r && r1_first_r && !r1_done |=> r1_r && $stable(
-      rec_r
-  ));
+    r1_r && !r1_done |=> r1_r && $stable(r1_rec_r) && $stable(r1_idx_r) && $stable(r1_mode_r));
   a_issue_needs_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) can_issue |-> job_r);
+  a_no_empty_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !empty_job);
+  a_cell_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cell_valid |-> i_cell_ok);
 `endif
 
 endmodule

@@ -1,9 +1,9 @@
 // Answers of the flow table and the release queues of the context manager. Record, insert, miss,
 // read-error and victim answers become release jobs, and so does a replace whose write failed.
-// Full-bucket answers and failed write-backs become operations that go down the lookup stages. Jobs
-// from the table, from stage 2 and from drains wait in three queues served round-robin. Every
-// answer is taken in the cycle it is offered, so answers that wait for engine room never hold
-// up the answers to write-backs and deletes queued behind them in mly_ftab.
+// Full-bucket answers and failed write-backs (which come on their own answer channel) become
+// operations that go down the lookup stages. Jobs from the table, from stage 2 and from drains wait
+// in three queues served round-robin. Every answer is taken in the cycle it is offered, so answers
+// that wait for engine room never hold up the answers to deletes queued behind them in mly_ftab.
 module mly_ctxm_rsp
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
@@ -22,6 +22,15 @@ module mly_ctxm_rsp
     input  logic      i_rsp_valid,
     output logic      o_rsp_ready,
     input  ftab_rsp_t i_rsp,
+
+    // Answers of write-backs; a success returns its credit
+    input  logic      i_wb_rsp_valid,
+    output logic      o_wb_rsp_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A write-back answer carries no victim order
+    input  ftab_rsp_t i_wb_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      o_wb_done,
 
     // Operations for the lookup stages, a failed write-back ahead of a full bucket
     output logic     o_op_valid,
@@ -55,7 +64,7 @@ module mly_ctxm_rsp
   logic takes_job;
   logic takes_op;
   logic is_werr;
-  logic op_ready;
+  logic werr_push;
   logic op_push;
   logic werr_ready;
   logic full_ready;
@@ -112,7 +121,6 @@ module mly_ctxm_rsp
         // a flow that ended already. Only a failed write-back can end a flow.
         rsp_job.mode = REL_NEW;
         takes_job = (i_rsp.op == FOP_REPLACE);
-        takes_op = (i_rsp.op == FOP_WRITE);
       end
       default: begin
         rsp_job.mode = REL_UNTRACKED;
@@ -122,12 +130,17 @@ module mly_ctxm_rsp
     endcase
   end
 
-  assign is_werr = (i_rsp.status == FST_WR_ERR);
-  assign op_ready = is_werr ? (werr_op_ready && werr_ready) : full_ready;
-  assign o_rsp_ready = takes_op ? op_ready : (takes_job ? ready[0] : 1'b1);
-  assign op_push = i_rsp_valid && takes_op && op_ready;
+  assign o_rsp_ready = takes_op ? full_ready : (takes_job ? ready[0] : 1'b1);
+  assign op_push = i_rsp_valid && takes_op && full_ready;
   assign o_rd_err = i_rsp_valid && o_rsp_ready && (i_rsp.status == FST_RD_ERR);
-  assign o_wr_err = i_rsp_valid && o_rsp_ready && (i_rsp.status == FST_WR_ERR);
+  assign o_wr_err = (i_rsp_valid && o_rsp_ready && (i_rsp.status == FST_WR_ERR))
+      || (i_wb_rsp_valid && o_wb_rsp_ready && is_werr);
+
+  // Write-back answers
+  assign is_werr = (i_wb_rsp.status == FST_WR_ERR);
+  assign werr_push = i_wb_rsp_valid && is_werr && werr_op_ready && werr_ready;
+  assign o_wb_rsp_ready = !is_werr || (werr_op_ready && werr_ready);
+  assign o_wb_done = i_wb_rsp_valid && !is_werr;
 
   // Operations
   always_comb begin
@@ -135,9 +148,9 @@ module mly_ctxm_rsp
     full_in.bucket = i_rsp.bucket;
     full_in.victim_order = i_rsp.victim_order;
     full_in.way_valid = i_rsp.way_valid;
-    werr_op_in.idx = IFT_W'(i_rsp.tag);
-    werr_op_in.bucket = i_rsp.bucket;
-    werr_op_in.way = i_rsp.way;
+    werr_op_in.idx = IFT_W'(i_wb_rsp.tag);
+    werr_op_in.bucket = i_wb_rsp.bucket;
+    werr_op_in.way = i_wb_rsp.way;
   end
 
   // Every full-bucket answer is taken at once, because mly_ftab may hold its requests until it is,
@@ -149,7 +162,7 @@ module mly_ctxm_rsp
   ) u_full (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(op_push && !is_werr),
+      .i_valid(op_push),
       .o_ready(full_ready),
       .i_data (full_in),
       .o_valid(full_valid),
@@ -164,7 +177,7 @@ module mly_ctxm_rsp
   ) u_werr_op (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(op_push && is_werr),
+      .i_valid(werr_push),
       .o_ready(werr_op_ready),
       .i_data (werr_op_in),
       .o_valid(werr_op_valid),
@@ -183,9 +196,9 @@ module mly_ctxm_rsp
   ) u_werr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(op_push && is_werr),
+      .i_valid(werr_push),
       .o_ready(werr_ready),
-      .i_data (i_rsp.rec),
+      .i_data (i_wb_rsp.rec),
       .o_valid(),
       .i_ready(i_werr_pop),
       .o_data (o_werr_rec),
@@ -249,10 +262,15 @@ module mly_ctxm_rsp
 `ifndef SYNTHESIS
   // A failed write-back is always taken, because mly_ftab may hold every request behind it
   a_werr_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rsp_valid && (i_rsp.status == FST_WR_ERR) && (i_rsp.op == FOP_WRITE) |-> op_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_rsp_valid |-> o_wb_rsp_ready);
   a_answer_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> o_rsp_ready);
+  a_wb_answer_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wb_rsp_valid |-> (i_wb_rsp.op == FOP_WRITE)
+      && ((i_wb_rsp.status == FST_DONE) || (i_wb_rsp.status == FST_WR_ERR)));
+  a_no_write_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> i_rsp.op != FOP_WRITE);
   a_p2_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_push |-> ready[1]);
   a_drain_room :

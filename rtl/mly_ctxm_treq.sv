@@ -1,13 +1,15 @@
-// Requests of the context manager to the flow table. A stage 2 decision goes first, then the write of
-// an evicted cache line, then a drain. An evicted line goes straight into the queue when it is free,
-// and otherwise waits in the hold register, where a lookup of that flow can take the record back.
-// Writes in flight are limited to the places for failed writes, because an answer that finds no
-// place would stop mly_ftab.
+// Requests of the context manager to the flow table, on two channels. Stage 2 decisions and drain
+// requests share the request queue, and writes of evicted cache lines have a queue of their own. An
+// evicted line waits in the hold register while that queue is full or out of credits, and a lookup
+// of the flow can take the record back from there. The request head is held back while a write to
+// its bucket waits in the write-back queue, so mly_ftab never reads a record older than one that has
+// left the context manager.
 module mly_ctxm_treq
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
 #(
-    parameter  int unsigned DEPTH      = 8,
+    parameter  int unsigned DEPTH      = 16,
+    parameter  int unsigned WB_DEPTH   = 8,
     parameter  int unsigned WR_CREDITS = 4,
     localparam int unsigned CNT_W      = $clog2(DEPTH + 1),
     localparam int unsigned WR_W       = $clog2(WR_CREDITS + 1)
@@ -30,19 +32,27 @@ module mly_ctxm_treq
     output flow_id_t  o_hold_id,
 
     // A write answered, or its failure taken by the lookup stages
-    input logic i_wr_done,
+    input  logic            i_wr_done,
+    output logic [WR_W-1:0] o_wr_out,
 
-    // Drain, taken in a free cycle
+    // Drain, taken in a cycle without a decision
     input  logic      i_drain_push,
     input  ftab_req_t i_drain_req,
     output logic      o_drain_acc,
 
-    // Flow table
+    // Request channel
     output logic                  o_req_valid,
     input  logic                  i_req_ready,
     output ftab_req_t             o_req,
-    output logic      [CNT_W-1:0] o_count
+    output logic      [CNT_W-1:0] o_count,
+
+    // Write-back channel
+    output logic      o_wb_valid,
+    input  logic      i_wb_ready,
+    output ftab_req_t o_wb
 );
+
+  localparam int unsigned WB_PTR_W = $clog2(WB_DEPTH);
 
   logic hold_r;
   flow_rec_t hold_rec_r;
@@ -52,10 +62,14 @@ module mly_ctxm_treq
   logic evict_push;
   logic wr_room;
   ftab_req_t evict_req;
-  logic push;
-  ftab_req_t push_req;
-  logic ready;
+  logic wb_push;
+  logic wb_ready;
+  logic wb_pop;
   logic [WR_W-1:0] wr_out_r;
+  logic req_push;
+  logic req_ready;
+  logic req_head_valid;
+  logic req_blocked;
 
   // Write of an evicted record
   function automatic ftab_req_t write_req(flow_rec_t rec, loc_t loc);
@@ -70,35 +84,112 @@ module mly_ctxm_treq
     return req;
   endfunction
 
-  assign hold_req = write_req(hold_rec_r, hold_loc_r);
+  assign hold_req  = write_req(hold_rec_r, hold_loc_r);
   assign evict_req = write_req(i_evict_rec, i_evict_loc);
 
-  // Merge
-  assign wr_room = ready && (32'(wr_out_r) < WR_CREDITS) && !i_p2_push;
+  // Request queue, the decision first
+  assign o_drain_acc = i_drain_push && req_ready && !i_p2_push;
+  assign req_push = i_p2_push || o_drain_acc;
+
+  mly_fifo #(
+      .WIDTH($bits(ftab_req_t)),
+      .DEPTH(DEPTH)
+  ) u_req (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(req_push),
+      .o_ready(req_ready),
+      .i_data (i_p2_push ? i_p2_req : i_drain_req),
+      .o_valid(req_head_valid),
+      .i_ready(i_req_ready && !req_blocked),
+      .o_data (o_req),
+      .o_count(o_count)
+  );
+
+  // Write-back queue and its credits
+  assign wr_room = wb_ready && (32'(wr_out_r) < WR_CREDITS);
   assign hold_push = hold_r && !i_hold_take && wr_room;
   assign evict_push = i_evict_valid && !hold_r && wr_room;
+  assign wb_push = hold_push || evict_push;
+  assign wb_pop = o_wb_valid && i_wb_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_out_r <= '0;
     end else begin
-      wr_out_r <= wr_out_r + WR_W'(hold_push || evict_push) - WR_W'(i_wr_done);
+      wr_out_r <= wr_out_r + WR_W'(wb_push) - WR_W'(i_wr_done);
     end
   end
-  assign o_drain_acc = i_drain_push && ready && !i_p2_push && !hold_push && !evict_push;
-  assign push = i_p2_push || hold_push || evict_push || o_drain_acc;
+
+  assign o_wr_out = wr_out_r;
+
+  mly_fifo #(
+      .WIDTH($bits(ftab_req_t)),
+      .DEPTH(WB_DEPTH)
+  ) u_wb (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wb_push),
+      .o_ready(wb_ready),
+      .i_data (hold_push ? hold_req : evict_req),
+      .o_valid(o_wb_valid),
+      .i_ready(i_wb_ready),
+      .o_data (o_wb),
+      .o_count()
+  );
+
+  // Buckets of the queued write-backs, kept in step with the queue
+  bucket_t [WB_DEPTH-1:0] wb_bucket_r;
+  logic [WB_DEPTH-1:0] wb_used_r;
+  logic [WB_PTR_W-1:0] wb_wr_r;
+  logic [WB_PTR_W-1:0] wb_rd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_used_r <= '0;
+      wb_wr_r   <= '0;
+      wb_rd_r   <= '0;
+    end else begin
+      if (wb_pop) begin
+        wb_used_r[wb_rd_r] <= 1'b0;
+        wb_rd_r <= (32'(wb_rd_r) == WB_DEPTH - 1) ? '0 : wb_rd_r + 1'b1;
+      end
+      if (wb_push) begin
+        wb_used_r[wb_wr_r] <= 1'b1;
+        wb_wr_r <= (32'(wb_wr_r) == WB_DEPTH - 1) ? '0 : wb_wr_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wb_push) begin
+      wb_bucket_r[wb_wr_r] <= hold_push ? hold_loc_r.flow_id.bucket : i_evict_loc.flow_id.bucket;
+    end
+  end
+
+  // Every request reads its bucket, so the head waits for the writes queued to that bucket. Once
+  // offered it stays offered. A write queued after that is of another record, because a flow whose
+  // read waits has no copy on chip.
+  logic offered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offered_r <= 1'b0;
+    end else begin
+      offered_r <= o_req_valid && !i_req_ready;
+    end
+  end
 
   always_comb begin
-    if (i_p2_push) begin
-      push_req = i_p2_req;
-    end else if (hold_push) begin
-      push_req = hold_req;
-    end else if (evict_push) begin
-      push_req = evict_req;
-    end else begin
-      push_req = i_drain_req;
+    req_blocked = 1'b0;
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      if (wb_used_r[i] && (wb_bucket_r[i] == o_req.bucket) && !offered_r) begin
+        req_blocked = 1'b1;
+      end
     end
   end
+
+  assign o_req_valid = req_head_valid && !req_blocked;
 
   // Hold register. A fill may evict only when the register will be free in the next cycle, which
   // lets evicting fills run back to back while the queue takes their writes.
@@ -125,25 +216,10 @@ module mly_ctxm_treq
   assign o_hold_rec   = hold_rec_r;
   assign o_hold_id    = hold_loc_r.flow_id;
 
-  mly_fifo #(
-      .WIDTH($bits(ftab_req_t)),
-      .DEPTH(DEPTH)
-  ) u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(push),
-      .o_ready(ready),
-      .i_data (push_req),
-      .o_valid(o_req_valid),
-      .i_ready(i_req_ready),
-      .o_data (o_req),
-      .o_count(o_count)
-  );
-
 `ifndef SYNTHESIS
   // Admission reserved room for every decision
   a_p2_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_push |-> ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_push |-> req_ready);
   a_hold_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evict_valid |-> !hold_r);
   a_wr_done_known :
@@ -152,6 +228,17 @@ module mly_ctxm_treq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wr_out_r) <= WR_CREDITS);
   a_take_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold_take |-> hold_r);
+  a_wb_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_valid |-> o_wb.op == FOP_WRITE);
+  a_req_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> o_req.op != FOP_WRITE);
+  // The shadow of queued buckets follows the queue
+  a_wb_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wb_valid |-> wb_used_r[wb_rd_r] && (wb_bucket_r[wb_rd_r] == o_wb.bucket));
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_valid && !i_req_ready |=> o_req_valid && $stable(o_req));
 `endif
 
 endmodule

@@ -179,6 +179,7 @@ module mly_top
   logic tab_bad_full;
   logic init_done;
   logic [16:0] ho_occupancy;
+  logic [IFT_W:0] ift_used;
 
   mly_csr u_csr (
       .i_clk         (i_clk),
@@ -200,6 +201,7 @@ module mly_top
       .i_tab_bad_full(tab_bad_full),
       .i_ho_occupancy(ho_occupancy),
       .i_free_blocks (free_blocks),
+      .i_ift_used    (ift_used),
       .i_cnt_inc     (cnt_inc)
   );
 
@@ -389,6 +391,25 @@ module mly_top
   logic ctxm_rsp_valid;
   logic ctxm_rsp_ready;
   ftab_rsp_t ctxm_rsp;
+  logic ctxm_lk_valid;
+  logic ctxm_lk_ready;
+  ftab_req_t ctxm_lk;
+  logic ctxm_lk_rsp_valid;
+  logic ctxm_lk_rsp_ready;
+  ftab_rsp_t ctxm_lk_rsp;
+  logic ctxm_wb_valid;
+  logic ctxm_wb_ready;
+  ftab_req_t ctxm_wb;
+  logic ctxm_wb_rsp_valid;
+  logic ctxm_wb_rsp_ready;
+  ftab_rsp_t ctxm_wb_rsp;
+  logic drain_valid;
+  logic drain_ready;
+  logic [IFT_W-1:0] drain_slot;
+  logic drain_done_valid;
+  logic drain_done_ready;
+  logic [IFT_W-1:0] drain_done_slot;
+  logic drain_done_lost;
   logic [NUM_ENGINES-1:0] disp_valid;
   logic [NUM_ENGINES-1:0] disp_ready;
   dispatch_t [NUM_ENGINES-1:0] disp;
@@ -413,12 +434,18 @@ module mly_top
       .i_desc_valid    (embr_valid),
       .o_desc_ready    (embr_ready),
       .i_desc          (embr_desc),
-      .o_ftab_req_valid(ctxm_req_valid),
-      .i_ftab_req_ready(ctxm_req_ready),
-      .o_ftab_req      (ctxm_req),
-      .i_ftab_rsp_valid(ctxm_rsp_valid),
-      .o_ftab_rsp_ready(ctxm_rsp_ready),
-      .i_ftab_rsp      (ctxm_rsp),
+      .o_ftab_req_valid(ctxm_lk_valid),
+      .i_ftab_req_ready(ctxm_lk_ready),
+      .o_ftab_req      (ctxm_lk),
+      .i_ftab_rsp_valid(ctxm_lk_rsp_valid),
+      .o_ftab_rsp_ready(ctxm_lk_rsp_ready),
+      .i_ftab_rsp      (ctxm_lk_rsp),
+      .o_ftab_wb_valid (ctxm_wb_valid),
+      .i_ftab_wb_ready (ctxm_wb_ready),
+      .o_ftab_wb       (ctxm_wb),
+      .i_ftab_wb_rsp_valid(ctxm_wb_rsp_valid),
+      .o_ftab_wb_rsp_ready(ctxm_wb_rsp_ready),
+      .i_ftab_wb_rsp   (ctxm_wb_rsp),
       .o_disp_valid    (disp_valid),
       .i_disp_ready    (disp_ready),
       .o_disp          (disp),
@@ -436,9 +463,29 @@ module mly_top
       .o_age_rsp_live  (age_cache_rsp_live),
       .o_age_rsp_id    (age_cache_rsp_id),
       .o_age_rsp_rec   (age_cache_rsp_rec),
+      .o_drain_valid   (drain_valid),
+      .i_drain_ready   (drain_ready),
+      .o_drain_slot    (drain_slot),
+      .i_drain_done_valid(drain_done_valid),
+      .o_drain_done_ready(drain_done_ready),
+      .i_drain_done_slot(drain_done_slot),
+      .i_drain_done_lost(drain_done_lost),
       .o_init_done     (ctxm_init_done),
+      .o_ift_used      (ift_used),
       .o_cnt_inc       (cnt_inc[CNT_SRC_CTXM])
   );
+
+  // Write-backs share the request port of a flow table without a write-back channel, ahead of
+  // the other requests, and their answers are told apart by their operation
+  assign ctxm_req_valid = ctxm_wb_valid || ctxm_lk_valid;
+  assign ctxm_req = ctxm_wb_valid ? ctxm_wb : ctxm_lk;
+  assign ctxm_wb_ready = ctxm_req_ready;
+  assign ctxm_lk_ready = ctxm_req_ready && !ctxm_wb_valid;
+  assign ctxm_wb_rsp_valid = ctxm_rsp_valid && (ctxm_rsp.op == FOP_WRITE);
+  assign ctxm_wb_rsp = ctxm_rsp;
+  assign ctxm_lk_rsp_valid = ctxm_rsp_valid && (ctxm_rsp.op != FOP_WRITE);
+  assign ctxm_lk_rsp = ctxm_rsp;
+  assign ctxm_rsp_ready = (ctxm_rsp.op == FOP_WRITE) ? ctxm_wb_rsp_ready : ctxm_lk_rsp_ready;
 
   assign init_done = ftab_init_done && ctxm_init_done;
 
@@ -708,9 +755,7 @@ module mly_top
     );
   end
 
-  // Out-of-order path. A flow that holds buffered data keeps a reference, so it never drains with
-  // data in the unit and the context manager's drain handshake is not needed yet. At most a quarter
-  // of each packet-store bank is held, and a buffer is abandoned after about 360 us.
+  // Out-of-order path. At most a quarter of each packet-store bank is held, and a buffer is abandoned after about 360 us.
   localparam logic [11:0] REASM_HOLD_CELLS = 12'(PS_BANK_CELLS / 4);
   localparam logic [23:0] REASM_HOLD_CYCLES = 24'd131072;
 
@@ -733,13 +778,13 @@ module mly_top
       .o_rret_valid      (rret_valid),
       .i_rret_ready      (rret_ready),
       .o_rret            (rret),
-      .i_drain_valid     (1'b0),
-      .o_drain_ready     (),
-      .i_drain_slot      ('0),
-      .o_drain_done_valid(),
-      .i_drain_done_ready(1'b1),
-      .o_drain_done_slot (),
-      .o_drain_done_lost (),
+      .i_drain_valid     (drain_valid),
+      .o_drain_ready     (drain_ready),
+      .i_drain_slot      (drain_slot),
+      .o_drain_done_valid(drain_done_valid),
+      .i_drain_done_ready(drain_done_ready),
+      .o_drain_done_slot (drain_done_slot),
+      .o_drain_done_lost (drain_done_lost),
       .o_rq_valid        (sb_rq_valid),
       .i_rq_ready        (sb_rq_ready),
       .o_rq              (sb_rq),

@@ -12,7 +12,7 @@ module tb_ctxm
   localparam int unsigned CELLS = 4;
   localparam int unsigned SLOTS = 16;
   localparam int unsigned SETS = 2;
-  localparam int unsigned MAX_FLOWS = 16;
+  localparam int unsigned MAX_FLOWS = 32;
   localparam int unsigned BUCKETS = 4;
   localparam int unsigned WATCHDOG = 200000;
 
@@ -35,6 +35,20 @@ module tb_ctxm
   logic fr_valid;
   logic fr_ready;
   ftab_rsp_t fr;
+  logic wq_valid;
+  logic wq_ready;
+  ftab_req_t wq;
+  logic wr_valid;
+  logic wr_ready;
+  ftab_rsp_t wr;
+  logic dr_valid;
+  logic dr_ready;
+  logic [IFT_W-1:0] dr_slot;
+  logic dd_valid;
+  logic dd_ready;
+  logic [IFT_W-1:0] dd_slot;
+  logic dd_lost;
+  logic [$clog2(NUM_ENGINES * CELLS):0] ift_used;
   logic [NUM_ENGINES-1:0] disp_valid;
   logic [NUM_ENGINES-1:0] disp_ready;
   dispatch_t [NUM_ENGINES-1:0] disp;
@@ -65,6 +79,12 @@ module tb_ctxm
       .i_ftab_rsp_valid(fr_valid),
       .o_ftab_rsp_ready(fr_ready),
       .i_ftab_rsp      (fr),
+      .o_ftab_wb_valid (wq_valid),
+      .i_ftab_wb_ready (wq_ready),
+      .o_ftab_wb       (wq),
+      .i_ftab_wb_rsp_valid(wr_valid),
+      .o_ftab_wb_rsp_ready(wr_ready),
+      .i_ftab_wb_rsp   (wr),
       .o_disp_valid    (disp_valid),
       .i_disp_ready    (disp_ready),
       .o_disp          (disp),
@@ -74,7 +94,15 @@ module tb_ctxm
       .o_ps_free_valid (free_valid),
       .i_ps_free_ready (1'b1),
       .o_ps_free       (free),
+      .o_drain_valid   (dr_valid),
+      .i_drain_ready   (dr_ready),
+      .o_drain_slot    (dr_slot),
+      .i_drain_done_valid(dd_valid),
+      .o_drain_done_ready(dd_ready),
+      .i_drain_done_slot(dd_slot),
+      .i_drain_done_lost(dd_lost),
       .o_init_done     (init_done),
+      .o_ift_used      (ift_used),
       .o_cnt_inc       (cnt_inc)
   );
 
@@ -99,10 +127,15 @@ module tb_ctxm
   bit same_set;
   bit one_bucket;
   bit no_gaps;
+  bit sweep;
   bit couple;
   bit hold_all;
   int unsigned stall_window = 0;
   int unsigned wr_lat = 0;
+  int unsigned wb_stall_pct;
+  int unsigned drain_lat;
+  int unsigned lost_pct;
+  int unsigned drain_stall_pct;
 
   // Flows
   flow_key_t flow_key[MAX_FLOWS];
@@ -126,6 +159,14 @@ module tb_ctxm
   int unsigned wr_errs = 0;
   int unsigned werr_ends = 0;
   int unsigned werr_ends_live = 0;
+  int unsigned both_cycles = 0;
+  int unsigned drains = 0;
+  int unsigned drains_lost = 0;
+  int unsigned reloads = 0;
+  int unsigned job_takes = 0;
+  int unsigned job_stalls = 0;
+  int unsigned walk_parks = 0;
+  bit exp_rrec[MAX_FLOWS];
 
   function automatic int flow_of(input flow_key_t key);
     for (int f = 0; f < MAX_FLOWS; f++) begin
@@ -173,8 +214,11 @@ module tb_ctxm
   int unsigned ins_errs = 0;
   int unsigned replace_errs = 0;
   int unsigned seen_clock = 0;
+  int unsigned writes_served = 0;
   ftab_rsp_t rsp_q[$];
   longint unsigned rsp_due[$];
+  ftab_rsp_t wrsp_q[$];
+  longint unsigned wrsp_due[$];
 
   function automatic int find_way(input int b, input flow_key_t key);
     for (int w = 0; w < TAB_WAYS; w++) begin
@@ -186,9 +230,13 @@ module tb_ctxm
   // With +wr_lat=N a write-back is answered N cycles late, and the answers behind it wait, so
   // failed write-backs come back to back
   task automatic push_rsp(input ftab_rsp_t r);
-    rsp_q.push_back(r);
-    rsp_due.push_back(
-        cycle + ((r.op == FOP_WRITE && wr_lat != 0) ? wr_lat : ftab_lat) + $urandom_range(0, 6));
+    if (r.op == FOP_WRITE) begin
+      wrsp_q.push_back(r);
+      wrsp_due.push_back(cycle + ((wr_lat != 0) ? wr_lat : ftab_lat) + $urandom_range(0, 6));
+    end else begin
+      rsp_q.push_back(r);
+      rsp_due.push_back(cycle + ftab_lat + $urandom_range(0, 6));
+    end
   endtask
 
   task automatic new_record(input int b, input int w, input flow_key_t key);
@@ -255,7 +303,10 @@ module tb_ctxm
           fail("write-back to a way that holds another flow");
         r.way = q.way;
         r.rec = q.rec;
-        if (($urandom_range(0, 99) < wr_err_pct) || (wr_burst_left != 0)) begin
+        writes_served++;
+        // A burst run starts its first burst at the tenth write whatever the draws say
+        if (($urandom_range(0, 99) < wr_err_pct) || (wr_burst_left != 0)
+            || (wr_burst != 0 && wr_errs == 0 && writes_served == 10)) begin
           failed_write_t failed;
           // A burst fails the writes that follow the first one
           wr_burst_left = (wr_burst_left != 0) ? wr_burst_left - 1 : wr_burst;
@@ -339,9 +390,11 @@ module tb_ctxm
 
   // Random back-pressure, changed away from the sampling edge
   logic [NUM_ENGINES:0] stall_r;
+  logic wb_stall_r;
   always @(negedge clk) begin
     for (int i = 0; i < NUM_ENGINES; i++) stall_r[i] <= ($urandom_range(0, 99) < stall_pct);
     stall_r[NUM_ENGINES] <= ($urandom_range(0, 99) < req_stall_pct);
+    wb_stall_r <= ($urandom_range(0, 99) < wb_stall_pct);
   end
 
   // With +couple a request waits while an answer for its bucket is not yet taken, and holds every
@@ -352,6 +405,9 @@ module tb_ctxm
     if (couple && fq_valid) begin
       foreach (rsp_q[i]) begin
         if (rsp_q[i].bucket == fq.bucket) bucket_wait_r <= 1'b1;
+      end
+      foreach (wrsp_q[i]) begin
+        if (wrsp_q[i].bucket == fq.bucket) bucket_wait_r <= 1'b1;
       end
     end
   end
@@ -364,10 +420,28 @@ module tb_ctxm
   always @(negedge clk) window_stall <= (stall_window != 0) && ((cycle / stall_window) % 2 == 1);
 
   assign fq_ready = rst_n && !stall_r[NUM_ENGINES] && !bucket_wait_r && !window_stall
-      && !(hold_all && fr_valid && !fr_ready);
+      && !(hold_all && ((fr_valid && !fr_ready) || (wr_valid && !wr_ready)));
+  // Write-backs are taken whatever the request channel does
+  assign wq_ready = rst_n && !wb_stall_r && !window_stall;
 
   always @(posedge clk) begin
+    // A write-back taken in the same cycle as a request is the earlier of the two
+    if (rst_n && wq_valid && wq_ready) begin
+      if (wq.op != FOP_WRITE) fail("a request other than a write on the write-back channel");
+      if (trace)
+        $display("[%0d] ftab wb b%0d w%0d recflow %0d last %0d", cycle, wq.bucket, wq.way,
+                 flow_of(wq.rec.body.key), wq.rec.body.dirs[0].pkts);
+      ftab_serve(wq);
+    end
+    if (rst_n && fq_valid && fq_ready && wq_valid && wq_ready) both_cycles++;
+    // A read of a record is never offered while a write-back of that record waits
+    if (rst_n && fq_valid && wq_valid && !wq_ready && (fq.bucket == wq.bucket)
+        && ((fq.key == wq.rec.body.key) || ((fq.op == FOP_REPLACE || fq.op == FOP_DELETE)
+        && fq.way == wq.way)))
+      fail($sformatf("%s of b%0d offered while a write-back of its record waits", fq.op.name(),
+                     fq.bucket));
     if (rst_n && fq_valid && fq_ready) begin
+      if (fq.op == FOP_WRITE) fail("a write on the request channel");
       if (trace)
         $display(
             "[%0d] ftab %s tag %0d b%0d w%0d flow %0d recflow %0d last %0d",
@@ -402,12 +476,18 @@ module tb_ctxm
       void'(rsp_q.pop_front());
       void'(rsp_due.pop_front());
     end
+    if (rst_n && wr_valid && wr_ready) begin
+      void'(wrsp_q.pop_front());
+      void'(wrsp_due.pop_front());
+    end
   end
 
   // Outputs of the models change at the falling edge, after the queues moved
   always @(negedge clk) begin
     fr_valid <= rst_n && rsp_q.size() != 0 && rsp_due[0] <= cycle;
     fr <= rsp_q.size() != 0 ? rsp_q[0] : '0;
+    wr_valid <= rst_n && wrsp_q.size() != 0 && wrsp_due[0] <= cycle;
+    wr <= wrsp_q.size() != 0 ? wrsp_q[0] : '0;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -525,8 +605,18 @@ module tb_ctxm
                d.rec.body.dirs[0].pkts,
                last_applied[f]
                ));
-        if (d.load == LOAD_NEW) cells[e][c].rec.body.dirs[0].pkts = last_applied[f];
+        if (d.load == LOAD_RECORD && d.rec.body.rrec_valid != exp_rrec[f])
+          fail($sformatf(
+               "flow %0d loaded with rrec_valid %0d, expected %0d", f, d.rec.body.rrec_valid,
+               exp_rrec[f]
+               ));
+        if (d.load == LOAD_NEW) begin
+          cells[e][c].rec.body.dirs[0].pkts = last_applied[f];
+          exp_rrec[f] = 1'b0;
+        end
       end
+      if (drain_out[e*CELLS+c])
+        fail($sformatf("engine %0d cell %0d used before its drain was answered", e, c));
       cells[e][c].refs++;
 
       // Apply
@@ -544,6 +634,10 @@ module tb_ctxm
         account(f, s, "applied");
         last_applied[f] = s;
         cells[e][c].rec.body.dirs[0].pkts = s;
+        // Odd packets leave the flow pointing at a reassembly record
+        cells[e][c].rec.body.rrec_valid = s[0];
+        cells[e][c].rec.body.rrec_block = BLOCK_W'(s);
+        exp_rrec[f] = s[0];
         applied_total++;
       end else if (d.desc.cmd.op == CMD_DELETE) begin
         cells[e][c].ended = 1'b1;
@@ -611,6 +705,83 @@ module tb_ctxm
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Out-of-order path model: takes drains, answers each after a random delay in any order, and
+  // reports some reassembly records as lost
+
+  bit drain_out[NUM_ENGINES*CELLS];
+  int drain_flow[NUM_ENGINES*CELLS];
+  int unsigned dans_slot[$];
+  bit dans_lost[$];
+  longint unsigned dans_due[$];
+  int dans_pick;
+  logic drain_stall_r;
+
+  always @(negedge clk) drain_stall_r <= ($urandom_range(0, 99) < drain_stall_pct);
+  assign dr_ready = rst_n && !drain_stall_r;
+
+  always @(posedge clk) begin
+    if (rst_n && dr_valid && dr_ready) begin
+      int unsigned slot;
+      int e;
+      int c;
+      slot = int'(dr_slot);
+      e = slot / CELLS;
+      c = slot % CELLS;
+      if (slot >= NUM_ENGINES * CELLS) fail($sformatf("drain of slot %0d out of range", slot));
+      else begin
+        if (drain_out[slot]) fail($sformatf("slot %0d drained again before its answer", slot));
+        if (!cells[e][c].valid || cells[e][c].refs != 0)
+          fail($sformatf("slot %0d drained with %0d references", slot, cells[e][c].refs));
+        drain_out[slot] = 1'b1;
+        drain_flow[slot] = cells[e][c].flow;
+        drains++;
+        dans_slot.push_back(slot);
+        dans_lost.push_back($urandom_range(0, 99) < lost_pct);
+        dans_due.push_back(cycle + $urandom_range(0, drain_lat));
+      end
+    end
+    if (rst_n && dd_valid && dd_ready) begin
+      int unsigned slot;
+      slot = dans_slot[dans_pick];
+      drain_out[slot] = 1'b0;
+      if (dans_lost[dans_pick]) begin
+        exp_rrec[drain_flow[slot]] = 1'b0;
+        drains_lost++;
+      end
+      dans_slot.delete(dans_pick);
+      dans_lost.delete(dans_pick);
+      dans_due.delete(dans_pick);
+    end
+    if (rst_n && u_dut.d1_job_push) reloads++;
+  end
+
+  // One answer that is due, picked at random, held until it is taken
+  always @(negedge clk) begin
+    if (!(dd_valid && !dd_ready)) begin
+      int due[$];
+      due = {};
+      foreach (dans_due[i]) if (dans_due[i] <= cycle) due.push_back(i);
+      dd_valid <= rst_n && due.size() != 0;
+      if (due.size() != 0) begin
+        dans_pick = due[$urandom_range(0, due.size() - 1)];
+        dd_slot <= IFT_W'(dans_slot[dans_pick]);
+        dd_lost <= dans_lost[dans_pick];
+      end
+    end
+  end
+
+  // Releaser: jobs taken, and cycles where a job of one waiting descriptor waits for the releaser
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_rel.i_job_valid && u_dut.u_rel.o_job_ready) job_takes++;
+      if (u_dut.u_rel.i_job_valid && !u_dut.u_rel.o_job_ready && u_dut.u_rel.job_r
+          && !u_dut.u_rel.victim && (u_dut.u_rel.i_ift_count == 1) && !u_dut.u_rel.i_park_same)
+        job_stalls++;
+      if (u_dut.u_rel.o_job_active && u_dut.u_rel.i_park_same) walk_parks++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Stimulus
 
   task automatic make_desc(input int f, input bit is_cmd, input cmd_op_e op);
@@ -652,6 +823,7 @@ module tb_ctxm
       @(posedge clk);
       quiet++;
       if (fq_valid || rsp_q.size() != 0 || |disp_valid) quiet = 0;
+      if (wq_valid || wrsp_q.size() != 0 || dr_valid || dans_slot.size() != 0) quiet = 0;
       for (int e = 0; e < NUM_ENGINES; e++) if (ret_q[e].size() != 0) quiet = 0;
     end
   endtask
@@ -661,7 +833,10 @@ module tb_ctxm
     int f;
     f = 0;
     for (int unsigned n = 0; n < count; n++) begin
-      if ($urandom_range(0, 99) >= burst_pct) f = $urandom_range(0, num_flows - 1);
+      // With sweep, flows in turn, more than the cache holds, so nearly every packet misses
+      if ($urandom_range(0, 99) >= burst_pct) begin
+        f = sweep ? (f + 1) % num_flows : $urandom_range(0, num_flows - 1);
+      end
       if ($urandom_range(0, 99) < cmd_pct) begin
         send(f, 1'b1, ($urandom_range(0, 99) < del_pct) ? CMD_DELETE : CMD_AGE);
       end else begin
@@ -700,6 +875,8 @@ module tb_ctxm
       end
     end
     if (u_dut.total_free != NUM_ENGINES * CELLS) fail("in-flight entries not all free");
+    if (ift_used != 0) fail($sformatf("IFT_USED reads %0d with nothing in flight", ift_used));
+    foreach (drain_out[i]) if (drain_out[i]) fail($sformatf("slot %0d drain never answered", i));
   endtask
 
   longint unsigned start_cycle;
@@ -724,6 +901,9 @@ module tb_ctxm
     same_set = 1'b0;
     one_bucket = 1'b0;
     no_gaps = 1'b0;
+    sweep = 1'b0;
+    drain_lat = 6;
+    lost_pct = 0;
     case (test_name)
       "random": ;
       "errors": begin
@@ -806,6 +986,38 @@ module tb_ctxm
         stall_pct = 0;
         couple = 1'b1;
       end
+      // Evictions at every fill, so write-backs and lookups meet in one cycle
+      "wb_pair": begin
+        num_flows = 32;
+        sweep     = 1'b1;
+        burst_pct = 0;
+        stall_pct = 0;
+        cmd_pct   = 0;
+        no_gaps   = 1'b1;
+      end
+      // Misses back to back, each job with one descriptor, and bursts that park onto walked entries
+      "rel_rate": begin
+        num_flows = 32;
+        sweep     = 1'b1;
+        burst_pct = 30;
+        stall_pct = 0;
+        cmd_pct   = 0;
+        no_gaps   = 1'b1;
+        ftab_lat  = 20;
+      end
+      // Drain answers a long time late, some with the reassembly record lost
+      "drain_late": begin
+        burst_pct = 50;
+        drain_lat = 300;
+        lost_pct  = 30;
+      end
+      // Packets of a flow that keep arriving while its entry waits for the drain answer
+      "drain_park": begin
+        num_flows = 4;
+        burst_pct = 90;
+        drain_lat = 60;
+        lost_pct  = 20;
+      end
       default: begin
         $fatal(1, "unknown test %s", test_name);
       end
@@ -817,6 +1029,12 @@ module tb_ctxm
     void'($value$plusargs("wr_lat=%d", wr_lat));
     req_stall_pct = (test_name == "full_burst") ? 70 : stall_pct;
     void'($value$plusargs("req_stall=%d", req_stall_pct));
+    wb_stall_pct = req_stall_pct;
+    void'($value$plusargs("wb_stall=%d", wb_stall_pct));
+    drain_stall_pct = stall_pct;
+    void'($value$plusargs("drain_stall=%d", drain_stall_pct));
+    void'($value$plusargs("drain_lat=%d", drain_lat));
+    void'($value$plusargs("lost=%d", lost_pct));
     void'($value$plusargs("rd_err=%d", rd_err_pct));
     void'($value$plusargs("wr_err=%d", wr_err_pct));
     if (test_name != "werr_burst") wr_burst = 0;
@@ -845,6 +1063,7 @@ module tb_ctxm
       flow_h2[f] = {16'(16'h8765 + f * 16'h0301), 14'd0, 2'(f % 4)};
       sent_seq[f] = 0;
       last_applied[f] = 0;
+      exp_rrec[f] = 1'b0;
       live_engine[f] = -1;
       live_cell[f] = -1;
     end
@@ -897,6 +1116,21 @@ module tb_ctxm
       fail("no burst of write errors longer than the queue of failed writes");
     if (test_name == "errors" && (dropped_total == 0 || wr_errs == 0 || werr_ends == 0))
       fail("error test injected no read or write error, or ended no flow after one");
+    $display("same-cycle lookup and write-back %0d, drains %0d (lost %0d), reloads after a drain %0d",
+             both_cycles, drains, drains_lost, reloads);
+    $display("release jobs %0d, cycles a one-descriptor job waited %0d, parks onto the walk %0d",
+             job_takes, job_stalls, walk_parks);
+    if (test_name == "wb_pair" && both_cycles == 0)
+      fail("no lookup and write-back were taken in the same cycle");
+    // One job per cycle: a job of one descriptor waits only for the dispatch stage to yield to
+    // stage 3 or for the location write port
+    if (test_name == "rel_rate" && (job_stalls * 20 > job_takes || walk_parks == 0))
+      fail("releaser slower than one job per cycle, or no park onto a walked entry");
+    if ((test_name == "drain_late" || test_name == "drain_park") && drains_lost == 0)
+      fail("no drain answer reported a lost reassembly record");
+    if (test_name == "drain_park" && reloads == 0)
+      fail("no descriptor parked on a draining entry");
+    if (drains == 0) fail("no drain was sent");
     if (applied_total == 0) fail("nothing applied");
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
