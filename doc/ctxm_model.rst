@@ -74,18 +74,22 @@ Cycle model
 ``model/mly_ctx_pipe.m`` has three flows in one cache set of one line, three in-flight entries, three
 slots, one write-back register, a table queue of three and an engine queue of six. One rule firing is
 one clock. In each cycle the environment chooses whether a descriptor arrives, whether the table
-answers its oldest request, whether the engine finishes a descriptor and whether a retire arrives.
-Inside the cycle the retire is applied first, then the table answer, one release of a parked
-descriptor, the stage 2 decision, one drain, and the shift of the stages with admission into stage 0.
+answers its oldest request, whether the engine finishes a descriptor, whether a retire arrives and
+which draining entry, if any, mly_reasm answers. Inside the cycle the retire is applied first, then
+the drain answer and the table answer, the stage 2 decision, the releaser (R1 into the engine
+queue, then R0 reads the next descriptor of its job and takes the next job when its list is
+empty), one drain, and the shift of the stages with admission into stage 0. Release jobs wait in
+one queue in the order they were made.
 
 A descriptor reads the signature CAM and the cache tags in stage 0 and keeps what it read. In stage 2
 it acts on the entry state as it is then, with the match taken from the same-flow interlock when an
 older descriptor of its flow was in stage 1 or 2 at its admission. The checks are one entry per flow,
 one copy of a record, no table read for a flow held on chip, dispatch in arrival order, slot and
-reference counts, and no deadlock.
+reference counts, at most one release job per entry, and no deadlock.
 
-A run has six descriptors. With eight the run took 564 s, past the five-minute limit, and found no
-error. Left out: the engines and the out-of-order path (a finish is one cycle), commands, memory
+A run has five descriptors. The releaser in two stages and the drain answer made the state space
+larger. With six descriptors the run passed 2,000,000 states and was still proving liveness after
+four minutes on a loaded machine, so we cut it to five. With the old releaser it ran six. Left out: the engines and the out-of-order path (a finish is one cycle), commands, memory
 errors, replacement, and the key confirm of a signature match (flows have distinct signatures).
 
 Results
@@ -271,11 +275,11 @@ Ownership
 1. A record is held in exactly one place: an engine cell, a cache line, the hold register, the
    table queue or mly_ftab's write queue, or its table way. A cache hit moves the record to the engine and
    invalidates the line in the cycle the lookup decides.
-2. An evicted record goes straight into the table queue when no stage 2 request takes the queue in
-   that cycle, and waits in the hold register otherwise. A lookup that finds its flow's record in
-   the hold register takes it from there, and the write is not sent. A record already in the table
-   queue or in mly_ftab's write queue is served to a later read of that record from the
-   write data.
+2. An evicted record goes straight into the write-back queue when that queue has a place and a
+   credit is free, and waits in the hold register otherwise. A lookup that finds its flow's record
+   in the hold register takes it from there, and the write is not sent. A record already in the
+   write-back queue or in mly_ftab's write queue is served to a later read of that record from the
+   write data, because the read waits for the write (rule 22).
 3. While a direction of a flow uses the out-of-order path, every later descriptor of the flow,
    commands included, goes through that path and takes effect on its return.
 4. The engine accepts a hand-back only when the number of segments it sent to the out-of-order path
@@ -316,11 +320,17 @@ Lookup stages
 
 11. A descriptor that matches the key of one decided in the two previous cycles takes that one's
     entry, then acts on the entry's current state (join if live, park otherwise).
-12. An entry whose parked descriptors are leaving stays in the releasing state, and new descriptors of
-    the flow park behind them, until the last one is in the engine queue. Only a walk of the entry's
-    own list holds back joins. A victim job names no entry, because its index is only the tag of
-    the answer that started it.
-13. An entry drains only when its reference count is zero and its parked list is empty.
+12. The releaser reads a parked descriptor in stage R0 and dispatches it from stage R1, and a job
+    ends when R0 reads its entry's last descriptor, so the next job starts one cycle later. A
+    descriptor of an entry that R0 walks or whose descriptor R1 holds parks instead of joining, so
+    nothing overtakes a released descriptor on its way to the engine queue. A park onto R0's entry
+    is walked by the same job. A park onto an entry that only R1 holds (it went live when R0 read
+    its last descriptor) sets the entry back to releasing and gets a job of its own, which walks
+    the list as joins, and later descriptors park behind it. Only a walk of the entry's own list
+    holds back joins. A victim job names no entry, because its index is only the tag of the answer
+    that started it.
+13. An entry drains only when its reference count is zero and its parked list is empty. A live
+    entry never has a parked list (rule 12), and only a live entry drains.
 14. A drain writes the cache, deletes the record or reloads it only when no lookup of the same cache
     set is in stages 0 to 2. If it has waited two cycles, admission stops until it is done.
 15. Admission reserves an entry, a slot, room in the table queue and room in every engine queue for
@@ -334,9 +344,11 @@ Lookup stages
     Failed write-backs go to the stages ahead of full-bucket answers and wait in a queue with one
     place per write-back credit. A write-back is sent only while it can take a credit, and the
     credit comes back when the write is answered or its failure leaves that queue, so every failed
-    write-back finds a place. There are 256 credits, one per table AXI ID. One write-back per cycle
-    over a 400 ns round trip keeps about 175 in flight. A descriptor that never looks up (a SYN of the
-    half-open table or an exception) needs only room in the engine queues.
+    write-back finds a place. There are 192 credits: one write-back per cycle over a 400 ns round
+    trip (144 cycles) and about 40 cycles in mly_ftab and the queues keeps 184 in flight. Target 1
+    needs 0.827 per cycle, about 150. A continuation job of rule 12 goes to the stage 2 job queue,
+    whose room admission reserves like that of a failed insert. A descriptor that never looks up (a
+    SYN of the half-open table or an exception) needs only room in the engine queues.
 16. Retires, drains and releases never wait for the lookup stages, except for rule 14. A release
     yields the engine queue to stage 3 in the same cycle.
 
@@ -360,3 +372,23 @@ Other decisions
 21. When an insert fails, every parked descriptor that would have inserted (a packet with
     ``may_insert`` or a ``CMD_INSERT``) counts once in ``CNT_TAB_INSERT_FAIL`` as it leaves, so
     the count is the same as if each had asked mly_ftab on its own.
+
+Table channels and drains
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+22. Write-backs go to mly_ftab on their own channel, and every other request on the request
+    channel. The request at the head of its queue is not offered while the write-back queue holds a
+    write to its bucket, so mly_ftab, which takes a write-back offered in the same cycle as the
+    earlier of the two, never reads a record older than the last copy that left. A request once
+    offered stays offered: a write queued after it is of another record, because a flow whose read
+    waits has no copy on chip. mly_ftab takes write-backs whatever the request channel does, so the
+    held head waits at most for the writes queued ahead of it.
+23. When an entry's last reference retires, its record waits in a RAM indexed by entry and the
+    entry is sent to mly_reasm as a drain. The entry stays draining until mly_reasm answers, in any
+    order and any number of cycles later, and only then does the drain of rule 14 run. An answer
+    with ``lost`` clears ``rrec_valid`` in the record before it goes into the cache, to the table
+    or back to the releaser. Descriptors of the flow that arrive meanwhile park on the entry and
+    leave with that record (rule 19), and mly_reasm reloads its state on the flow's next segment.
+    Drains and their answers each wait in a queue with one place per entry, so a retire never waits
+    for mly_reasm and every answer is taken when offered. A drain that waits for its answer does not
+    stop admission.

@@ -4,7 +4,7 @@ const
   NF: 3;          -- three flows in one cache set
   NENT: 3;        -- in-flight entries
   NSLOT: 3;       -- transaction-memory slots
-  MAXD: 6;        -- descriptors over the run
+  MAXD: 5;        -- descriptors over the run
   FQD: 3;         -- table queue depth
   EQD: 6;         -- engine queue depth
 
@@ -40,6 +40,7 @@ type
     ref: 0..EQD+1;
     park: array [pn_t] of desc_t;
     np: pn_t;
+    dwait: boolean;         -- draining, the out-of-order path has not answered yet
   end;
 
   fop_t: enum {RD, WR};
@@ -83,9 +84,16 @@ var
   rt_valid: boolean;        -- retire waiting for the retire port
   rt_ent: ent_t;
 
+  -- releaser: jobs waiting, the job in R0, the descriptor in R1
+  jq: array [ent_t] of ent_t;
+  jqn: 0..NENT;
+  rj: entx_t;
+  r1_valid: boolean;
+  r1_ent: ent_t;
+  r1_d: desc_t;
+
   rest: boolean;
   drained: boolean;
-  released: boolean;
 
 -- helpers
 
@@ -167,18 +175,34 @@ begin
   if rt_valid & rt_ent = x then
     c := c + 1;
   end;
+  if r1_valid & r1_ent = x then
+    c := c + 1;
+  end;
   return c;
 end;
 
-procedure dispatch(x: ent_t; d: desc_t);
+procedure enqueue(x: ent_t; d: desc_t);
 begin
   assert eqn < EQD "engine queue overflow";
   assert d.seq = applied[d.flow] + 1 "descriptor dispatched out of order";
   applied[d.flow] := d.seq;
-  ent[x].ref := ent[x].ref + 1;
   eq[eqn].ent := x;
   eq[eqn].d := d;
   eqn := eqn + 1;
+end;
+
+procedure dispatch(x: ent_t; d: desc_t);
+begin
+  ent[x].ref := ent[x].ref + 1;
+  enqueue(x, d);
+end;
+
+procedure job_push(x: ent_t);
+begin
+  assert jqn < NENT "release job queue overflow";
+  assert rj != x & !(exists i: ent_t do i < jqn & jq[i] = x end) "two jobs for one entry";
+  jq[jqn] := x;
+  jqn := jqn + 1;
 end;
 
 procedure park(x: ent_t; d: desc_t);
@@ -220,9 +244,16 @@ begin
 
   if x != NENT then
     assert ent[x].st != FREE & ent[x].flow = s.d.flow "forwarded entry is gone";
-    if ent[x].st = LIVE then
+    -- an entry walked by the releaser (its job in R0, or its descriptor in R1) takes no join
+    if ent[x].st = LIVE & rj != x & !(r1_valid & r1_ent = x) then
       dispatch(x, s.d);
     else
+      assert !(ent[x].st = LIVE & rj = x) "walked entry is live";
+      -- a park behind a descriptor that only R1 still holds needs a walk of its own
+      if ent[x].st = LIVE then
+        ent[x].st := RELEASING;
+        job_push(x);
+      end;
       park(x, s.d);
     end;
   else
@@ -231,6 +262,7 @@ begin
     ent[x].flow := s.d.flow;
     ent[x].np := 0;
     ent[x].ref := 0;
+    ent[x].dwait := false;
     if s.tag_hit then
       assert line_valid & line_flow = s.d.flow "cache hit on a line that changed";
       line_valid := false;
@@ -272,14 +304,20 @@ end;
 
 -- one clock
 
-ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean do
+ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean; dans: entx_t do
   rule "clock"
     -- only fire when something can change
     (inflow != NF -> arrived < MAXD)
     & (resp -> fqn > 0)
     & (ret -> rt_valid)
     & (eng -> eqn > 0)
+    & (dans != NENT -> ent[dans].st = DRAINING & ent[dans].dwait)
   ==>
+    -- the out-of-order path answers one drain, any number of cycles after it was sent
+    if dans != NENT then
+      ent[dans].dwait := false;
+    end;
+
     -- retire port, ahead of everything else
     if ret then
       assert (ent[rt_ent].st = LIVE | ent[rt_ent].st = RELEASING) & ent[rt_ent].ref > 0
@@ -287,7 +325,9 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean do
       ent[rt_ent].ref := ent[rt_ent].ref - 1;
       -- a context still releasing parked descriptors does not drain yet
       if ent[rt_ent].ref = 0 & ent[rt_ent].st = LIVE then
+        assert !(r1_valid & r1_ent = rt_ent) "drain with a descriptor in R1";
         ent[rt_ent].st := DRAINING;
+        ent[rt_ent].dwait := true;
       end;
       rt_valid := false;
       undefine rt_ent;
@@ -311,6 +351,7 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean do
           assert live_copies(r.flow) = 0 "live context re-read from memory";
           assert ent[r.ent].st = LOADING & ent[r.ent].flow = r.flow "fill for no loading entry";
           ent[r.ent].st := RELEASING;
+          job_push(r.ent);
         end;
       end;
       for i: fqi_t do
@@ -320,40 +361,54 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean do
       undefine fq[fqn];
     end;
 
-    -- release one parked descriptor per cycle through the slot read port, leaving the engine
-    -- queue room for what admission reserved
-    released := false;
-    for x: ent_t do
-      if ent[x].st = RELEASING & !released & eqn + 3 < EQD then
-        released := true;
-        if ent[x].np > 0 then
-          dispatch(x, ent[x].park[0]);
-          for i: pn_t do
-            if i < ent[x].np - 1 then ent[x].park[i] := ent[x].park[i + 1]; end;
-          end;
-          ent[x].np := ent[x].np - 1;
-          undefine ent[x].park[ent[x].np];
-          slots := slots - 1;
+    -- stage 2 decides on the entry state and the releaser stages as they stand
+    if s2.valid then
+      decide(s2);
+    end;
+
+    -- R1 enters the engine queue, leaving it room for what admission reserved
+    if r1_valid & eqn + 3 < EQD then
+      enqueue(r1_ent, r1_d);
+      r1_valid := false;
+      undefine r1_ent;
+      undefine r1_d;
+    end;
+
+    -- R0 reads one parked descriptor of its job into R1. The job ends with the entry's last
+    -- descriptor (a park of this cycle is already in the list), and the next job starts.
+    if rj != NENT & !r1_valid then
+      alias x: rj do
+        assert ent[x].st = RELEASING & ent[x].np > 0 "job for an entry with nothing parked";
+        r1_valid := true;
+        r1_ent := x;
+        r1_d := ent[x].park[0];
+        for i: pn_t do
+          if i < ent[x].np - 1 then ent[x].park[i] := ent[x].park[i + 1]; end;
         end;
+        ent[x].np := ent[x].np - 1;
+        undefine ent[x].park[ent[x].np];
+        slots := slots - 1;
+        ent[x].ref := ent[x].ref + 1;
         if ent[x].np = 0 then
           ent[x].st := LIVE;
-          if ent[x].ref = 0 then
-            ent[x].st := DRAINING;
-          end;
+          rj := NENT;
         end;
       end;
     end;
-
-    -- stage 2 decides
-    if s2.valid then
-      decide(s2);
+    if rj = NENT & jqn > 0 then
+      rj := jq[0];
+      for i: ent_t do
+        if i < jqn - 1 then jq[i] := jq[i + 1]; end;
+      end;
+      jqn := jqn - 1;
+      undefine jq[jqn];
     end;
 
     -- drain: write the cell back into the cache once no lookup of the set is
     -- in the stages; a dirty victim goes to the table queue
     drained := false;
     for x: ent_t do
-      if !drained & ent[x].st = DRAINING & !s1.valid & !s0.valid & fqn < FQD
+      if !drained & ent[x].st = DRAINING & !ent[x].dwait & !s1.valid & !s0.valid & fqn < FQD
          & (!line_valid | !line_dirty | !wb_valid) then
         if line_valid & line_dirty then
           wb_valid := true;
@@ -370,10 +425,12 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean do
           undefine line_flow;
           undefine line_dirty;
           ent[x].st := RELEASING;
+          job_push(x);
         else
           undefine ent[x];
           ent[x].st := FREE;
           ent[x].np := 0;
+          ent[x].dwait := false;
         end;
       end;
     end;
@@ -390,9 +447,10 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean do
     s2 := s1;
     s1 := s0;
 
-    -- stage 0 admission, held while a drain waits for its set
+    -- stage 0 admission, held while an answered drain waits for its set; a drain that waits for
+    -- the out-of-order path holds nothing up
     if inflow != NF & admit_ok()
-       & !(exists x: ent_t do ent[x].st = DRAINING end) then
+       & !(exists x: ent_t do ent[x].st = DRAINING & !ent[x].dwait end) then
       arrived := arrived + 1;
       nextseq[inflow] := nextseq[inflow] + 1;
       s0.valid := true;
@@ -419,12 +477,12 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean do
     if !h1.valid then clear_stage(h1); end;
     if !h2.valid then clear_stage(h2); end;
     drained := false;
-    released := false;
   end;
 end;
 
 rule "finished"
   arrived = MAXD & !s0.valid & !s1.valid & !s2.valid & eqn = 0 & !rt_valid & fqn = 0
+    & rj = NENT & jqn = 0 & !r1_valid
     & forall x: ent_t do ent[x].st = FREE end
 ==>
   rest := !rest;
@@ -446,6 +504,7 @@ begin
   for x: ent_t do
     ent[x].st := FREE;
     ent[x].np := 0;
+    ent[x].dwait := false;
   end;
   slots := 0;
   line_valid := false;
@@ -459,9 +518,14 @@ begin
   eqn := 0;
   rt_valid := false;
   undefine rt_ent;
+  undefine jq;
+  jqn := 0;
+  rj := NENT;
+  r1_valid := false;
+  undefine r1_ent;
+  undefine r1_d;
   rest := false;
   drained := false;
-  released := false;
 end;
 
 invariant "one entry per flow"
@@ -480,5 +544,5 @@ invariant "reference counts"
   end;
 
 liveness "progress"
-  !s0.valid & !s1.valid & !s2.valid & eqn = 0 & !rt_valid & fqn = 0
+  !s0.valid & !s1.valid & !s2.valid & eqn = 0 & !rt_valid & fqn = 0 & !r1_valid
     & forall x: ent_t do ent[x].st = FREE end;

@@ -19,10 +19,10 @@ module mly_ctxm_drain
     input logic i_rst_n,
 
     // Last retire of an entry
-    input  logic             i_valid,
-    output logic             o_ready,
-    input  logic [IFT_W-1:0] i_idx,
-    input  drain_rec_t       i_rec,
+    input  logic                   i_valid,
+    output logic                   o_ready,
+    input  logic       [IFT_W-1:0] i_idx,
+    input  drain_rec_t             i_rec,
 
     // Drain handshake with mly_reasm
     output logic             o_reasm_valid,

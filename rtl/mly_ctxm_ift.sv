@@ -259,7 +259,7 @@ module mly_ctxm_ift
 
   assign o_used = used_r;
 
-  assign o_park_tail  = tail_r[i_park_idx];
+  assign o_park_tail = tail_r[i_park_idx];
   assign o_park_count = count_r[i_park_idx];
 
 `ifndef SYNTHESIS
@@ -290,8 +290,9 @@ module mly_ctxm_ift
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_drn_valid |-> state_r[i_drn_idx] == IFT_DRAINING);
   a_used_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(used_r) == ENTRIES - 32'($countones(used_shadow)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_r) == ENTRIES - 32'($countones(
+      used_shadow
+  )));
   a_park_not_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_park_valid && !(i_alloc_valid && i_alloc_idx == i_park_idx)

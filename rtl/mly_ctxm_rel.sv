@@ -231,8 +231,13 @@ module mly_ctxm_rel
 
 `ifndef SYNTHESIS
   a_r1_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r1_r && !r1_done |=> r1_r && $stable(r1_rec_r) && $stable(r1_idx_r) && $stable(r1_mode_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r1_r && !r1_done |=> r1_r && $stable(
+      r1_rec_r
+  ) && $stable(
+      r1_idx_r
+  ) && $stable(
+      r1_mode_r
+  ));
   a_issue_needs_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) can_issue |-> job_r);
   a_no_empty_job :

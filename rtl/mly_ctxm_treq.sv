@@ -84,7 +84,7 @@ module mly_ctxm_treq
     return req;
   endfunction
 
-  assign hold_req  = write_req(hold_rec_r, hold_loc_r);
+  assign hold_req = write_req(hold_rec_r, hold_loc_r);
   assign evict_req = write_req(i_evict_rec, i_evict_loc);
 
   // Request queue, the decision first
@@ -228,6 +228,9 @@ module mly_ctxm_treq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wr_out_r) <= WR_CREDITS);
   a_take_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold_take |-> hold_r);
+  // A record taken back by a lookup is never also queued for its write
+  a_take_not_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold_take |-> !hold_push);
   a_wb_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_valid |-> o_wb.op == FOP_WRITE);
   a_req_channel :
@@ -238,7 +241,9 @@ module mly_ctxm_treq
     o_wb_valid |-> wb_used_r[wb_rd_r] && (wb_bucket_r[wb_rd_r] == o_wb.bucket));
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_req_valid && !i_req_ready |=> o_req_valid && $stable(o_req));
+    o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+      o_req
+  ));
 `endif
 
 endmodule

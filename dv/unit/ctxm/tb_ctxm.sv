@@ -67,43 +67,43 @@ module tb_ctxm
       .SIG_KEEP  (SIG_KEEP),
       .WB_CREDITS(WB_CREDITS)
   ) u_dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_cfg           (cfg),
-      .i_desc_valid    (desc_valid),
-      .o_desc_ready    (desc_ready),
-      .i_desc          (desc),
-      .o_ftab_req_valid(fq_valid),
-      .i_ftab_req_ready(fq_ready),
-      .o_ftab_req      (fq),
-      .i_ftab_rsp_valid(fr_valid),
-      .o_ftab_rsp_ready(fr_ready),
-      .i_ftab_rsp      (fr),
-      .o_ftab_wb_valid (wq_valid),
-      .i_ftab_wb_ready (wq_ready),
-      .o_ftab_wb       (wq),
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_cfg              (cfg),
+      .i_desc_valid       (desc_valid),
+      .o_desc_ready       (desc_ready),
+      .i_desc             (desc),
+      .o_ftab_req_valid   (fq_valid),
+      .i_ftab_req_ready   (fq_ready),
+      .o_ftab_req         (fq),
+      .i_ftab_rsp_valid   (fr_valid),
+      .o_ftab_rsp_ready   (fr_ready),
+      .i_ftab_rsp         (fr),
+      .o_ftab_wb_valid    (wq_valid),
+      .i_ftab_wb_ready    (wq_ready),
+      .o_ftab_wb          (wq),
       .i_ftab_wb_rsp_valid(wr_valid),
       .o_ftab_wb_rsp_ready(wr_ready),
-      .i_ftab_wb_rsp   (wr),
-      .o_disp_valid    (disp_valid),
-      .i_disp_ready    (disp_ready),
-      .o_disp          (disp),
-      .i_ret_valid     (ret_valid),
-      .o_ret_ready     (ret_ready),
-      .i_ret           (ret),
-      .o_ps_free_valid (free_valid),
-      .i_ps_free_ready (1'b1),
-      .o_ps_free       (free),
-      .o_drain_valid   (dr_valid),
-      .i_drain_ready   (dr_ready),
-      .o_drain_slot    (dr_slot),
-      .i_drain_done_valid(dd_valid),
-      .o_drain_done_ready(dd_ready),
-      .i_drain_done_slot(dd_slot),
-      .i_drain_done_lost(dd_lost),
-      .o_init_done     (init_done),
-      .o_ift_used      (ift_used),
-      .o_cnt_inc       (cnt_inc)
+      .i_ftab_wb_rsp      (wr),
+      .o_disp_valid       (disp_valid),
+      .i_disp_ready       (disp_ready),
+      .o_disp             (disp),
+      .i_ret_valid        (ret_valid),
+      .o_ret_ready        (ret_ready),
+      .i_ret              (ret),
+      .o_ps_free_valid    (free_valid),
+      .i_ps_free_ready    (1'b1),
+      .o_ps_free          (free),
+      .o_drain_valid      (dr_valid),
+      .i_drain_ready      (dr_ready),
+      .o_drain_slot       (dr_slot),
+      .i_drain_done_valid (dd_valid),
+      .o_drain_done_ready (dd_ready),
+      .i_drain_done_slot  (dd_slot),
+      .i_drain_done_lost  (dd_lost),
+      .o_init_done        (init_done),
+      .o_ift_used         (ift_used),
+      .o_cnt_inc          (cnt_inc)
   );
 
   // Test controls
@@ -166,6 +166,7 @@ module tb_ctxm
   int unsigned job_takes = 0;
   int unsigned job_stalls = 0;
   int unsigned walk_parks = 0;
+  int unsigned orphan_parks = 0;
   bit exp_rrec[MAX_FLOWS];
 
   function automatic int flow_of(input flow_key_t key);
@@ -305,8 +306,10 @@ module tb_ctxm
         r.rec = q.rec;
         writes_served++;
         // A burst run starts its first burst at the tenth write whatever the draws say
-        if (($urandom_range(0, 99) < wr_err_pct) || (wr_burst_left != 0)
-            || (wr_burst != 0 && wr_errs == 0 && writes_served == 10)) begin
+        if (($urandom_range(
+                0, 99
+            ) < wr_err_pct) || (wr_burst_left != 0) ||
+                (wr_burst != 0 && wr_errs == 0 && writes_served == 10)) begin
           failed_write_t failed;
           // A burst fails the writes that follow the first one
           wr_burst_left = (wr_burst_left != 0) ? wr_burst_left - 1 : wr_burst;
@@ -429,8 +432,16 @@ module tb_ctxm
     if (rst_n && wq_valid && wq_ready) begin
       if (wq.op != FOP_WRITE) fail("a request other than a write on the write-back channel");
       if (trace)
-        $display("[%0d] ftab wb b%0d w%0d recflow %0d last %0d", cycle, wq.bucket, wq.way,
-                 flow_of(wq.rec.body.key), wq.rec.body.dirs[0].pkts);
+        $display(
+            "[%0d] ftab wb b%0d w%0d recflow %0d last %0d",
+            cycle,
+            wq.bucket,
+            wq.way,
+            flow_of(
+                wq.rec.body.key
+            ),
+            wq.rec.body.dirs[0].pkts
+        );
       ftab_serve(wq);
     end
     if (rst_n && fq_valid && fq_ready && wq_valid && wq_ready) both_cycles++;
@@ -438,8 +449,8 @@ module tb_ctxm
     if (rst_n && fq_valid && wq_valid && !wq_ready && (fq.bucket == wq.bucket)
         && ((fq.key == wq.rec.body.key) || ((fq.op == FOP_REPLACE || fq.op == FOP_DELETE)
         && fq.way == wq.way)))
-      fail($sformatf("%s of b%0d offered while a write-back of its record waits", fq.op.name(),
-                     fq.bucket));
+      fail($sformatf(
+           "%s of b%0d offered while a write-back of its record waits", fq.op.name(), fq.bucket));
     if (rst_n && fq_valid && fq_ready) begin
       if (fq.op == FOP_WRITE) fail("a write on the request channel");
       if (trace)
@@ -607,7 +618,9 @@ module tb_ctxm
                ));
         if (d.load == LOAD_RECORD && d.rec.body.rrec_valid != exp_rrec[f])
           fail($sformatf(
-               "flow %0d loaded with rrec_valid %0d, expected %0d", f, d.rec.body.rrec_valid,
+               "flow %0d loaded with rrec_valid %0d, expected %0d",
+               f,
+               d.rec.body.rrec_valid,
                exp_rrec[f]
                ));
         if (d.load == LOAD_NEW) begin
@@ -688,11 +701,11 @@ module tb_ctxm
   always @(posedge clk) begin
     if (rst_n) begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (u_dut.disp_push[e] && u_dut.disp_in[e].load == LOAD_UNTRACKED
-            && u_dut.disp_in[e].desc.kind == KIND_PKT) begin
+        if (u_dut.u_ret.disp_push[e] && u_dut.u_ret.disp_in[e].load == LOAD_UNTRACKED
+            && u_dut.u_ret.disp_in[e].desc.kind == KIND_PKT) begin
           int f;
-          f = flow_of(u_dut.disp_in[e].desc.key);
-          account(f, u_dut.disp_in[e].desc.pkt.seq, "untracked");
+          f = flow_of(u_dut.u_ret.disp_in[e].desc.key);
+          account(f, u_dut.u_ret.disp_in[e].desc.pkt.seq, "untracked");
           untracked_total++;
         end
       end
@@ -732,7 +745,7 @@ module tb_ctxm
         if (drain_out[slot]) fail($sformatf("slot %0d drained again before its answer", slot));
         if (!cells[e][c].valid || cells[e][c].refs != 0)
           fail($sformatf("slot %0d drained with %0d references", slot, cells[e][c].refs));
-        drain_out[slot] = 1'b1;
+        drain_out[slot]  = 1'b1;
         drain_flow[slot] = cells[e][c].flow;
         drains++;
         dans_slot.push_back(slot);
@@ -763,7 +776,7 @@ module tb_ctxm
       foreach (dans_due[i]) if (dans_due[i] <= cycle) due.push_back(i);
       dd_valid <= rst_n && due.size() != 0;
       if (due.size() != 0) begin
-        dans_pick = due[$urandom_range(0, due.size() - 1)];
+        dans_pick = due[$urandom_range(0, due.size()-1)];
         dd_slot <= IFT_W'(dans_slot[dans_pick]);
         dd_lost <= dans_lost[dans_pick];
       end
@@ -778,6 +791,7 @@ module tb_ctxm
           && !u_dut.u_rel.victim && (u_dut.u_rel.i_ift_count == 1) && !u_dut.u_rel.i_park_same)
         job_stalls++;
       if (u_dut.u_rel.o_job_active && u_dut.u_rel.i_park_same) walk_parks++;
+      if (u_dut.u_lk.orphan) orphan_parks++;
     end
   end
 
@@ -999,11 +1013,20 @@ module tb_ctxm
       "rel_rate": begin
         num_flows = 32;
         sweep     = 1'b1;
-        burst_pct = 30;
+        burst_pct = 60;
         stall_pct = 0;
         cmd_pct   = 0;
-        no_gaps   = 1'b1;
-        ftab_lat  = 20;
+        ftab_lat  = 2;
+      end
+      // Engines that stall hold the releaser's dispatch stage, so packets park behind the
+      // descriptor it holds after its walk has ended
+      "rel_orphan": begin
+        num_flows = 32;
+        sweep     = 1'b1;
+        burst_pct = 60;
+        stall_pct = 50;
+        cmd_pct   = 0;
+        ftab_lat  = 2;
       end
       // Drain answers a long time late, some with the reassembly record lost
       "drain_late": begin
@@ -1116,20 +1139,23 @@ module tb_ctxm
       fail("no burst of write errors longer than the queue of failed writes");
     if (test_name == "errors" && (dropped_total == 0 || wr_errs == 0 || werr_ends == 0))
       fail("error test injected no read or write error, or ended no flow after one");
-    $display("same-cycle lookup and write-back %0d, drains %0d (lost %0d), reloads after a drain %0d",
-             both_cycles, drains, drains_lost, reloads);
+    $display(
+        "same-cycle lookup and write-back %0d, drains %0d (lost %0d), reloads after a drain %0d",
+        both_cycles, drains, drains_lost, reloads);
     $display("release jobs %0d, cycles a one-descriptor job waited %0d, parks onto the walk %0d",
              job_takes, job_stalls, walk_parks);
+    $display("parks behind a descriptor in the dispatch stage of the releaser %0d", orphan_parks);
     if (test_name == "wb_pair" && both_cycles == 0)
       fail("no lookup and write-back were taken in the same cycle");
     // One job per cycle: a job of one descriptor waits only for the dispatch stage to yield to
     // stage 3 or for the location write port
     if (test_name == "rel_rate" && (job_stalls * 20 > job_takes || walk_parks == 0))
       fail("releaser slower than one job per cycle, or no park onto a walked entry");
+    if (test_name == "rel_orphan" && orphan_parks == 0)
+      fail("no park behind a descriptor in the dispatch stage of the releaser");
     if ((test_name == "drain_late" || test_name == "drain_park") && drains_lost == 0)
       fail("no drain answer reported a lost reassembly record");
-    if (test_name == "drain_park" && reloads == 0)
-      fail("no descriptor parked on a draining entry");
+    if (test_name == "drain_park" && reloads == 0) fail("no descriptor parked on a draining entry");
     if (drains == 0) fail("no drain was sent");
     if (applied_total == 0) fail("nothing applied");
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);

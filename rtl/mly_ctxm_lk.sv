@@ -1,0 +1,556 @@
+// Lookup stages of the context manager. Stage 0 admits a full-bucket or write-error answer, a
+// descriptor waiting after a signature collision or a new descriptor, and searches the in-flight
+// signatures and the cache tags. Stage 1 encodes the match and compares the tags, and stage 2 acts on
+// the entry state as it stands: join a live context, park behind a loading or walked one, move a
+// cached record to an engine, or park and ask mly_ftab. Stage 3 dispatches what stage 2 decided.
+module mly_ctxm_lk
+  import mly_pkg::*;
+  import mly_ctxm_pkg::*;
+#(
+    parameter  int unsigned CELLS       = CELLS_PER_ENGINE,
+    parameter  int unsigned SLOTS       = TM_SLOTS,
+    parameter  int unsigned SETS        = CACHE_SETS,
+    parameter  int unsigned SIG_KEEP    = SIG_HALF_W,
+    parameter  int unsigned DISP_DEPTH  = 8,
+    parameter  int unsigned FQ_DEPTH    = 16,
+    parameter  int unsigned JOB_DEPTH   = 4,
+    parameter  int unsigned RETRY_DEPTH = 4,
+    localparam int unsigned ENTRIES     = NUM_ENGINES * CELLS,
+    localparam int unsigned IDX_W       = $clog2(ENTRIES),
+    localparam int unsigned CELL_W      = $clog2(CELLS),
+    localparam int unsigned CNT_W       = $clog2(SLOTS + 1),
+    localparam int unsigned SET_W       = $clog2(SETS),
+    localparam int unsigned CW          = $clog2(CACHE_WAYS)
+) (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic [4:0] i_table_log2,
+    input logic       i_init_done,
+    input logic       i_hold_adm,
+
+    // Descriptors
+    input  logic   i_desc_valid,
+    output logic   o_desc_ready,
+    input  kdesc_t i_desc,
+
+    // Room for everything in the stages
+    input logic [NUM_ENGINES-1:0][$clog2(DISP_DEPTH+1)-1:0] i_disp_count,
+    input logic [$clog2(FQ_DEPTH+1)-1:0] i_fq_count,
+    input logic [$clog2(JOB_DEPTH+1)-1:0] i_job_count,
+    input logic [CNT_W-1:0] i_tm_free,
+    input logic [CELL_W+2:0] i_total_free,
+
+    // Full-bucket and write-error answers
+    input  logic      i_op_valid,
+    input  logic      i_op_werr,
+    input  full_op_t  i_full_op,
+    input  werr_op_t  i_werr_op,
+    output logic      o_op_pop,
+    input  flow_rec_t i_werr_rec,
+
+    // Search of stage 0, answered in stage 1
+    output logic                                  o_adm_valid,
+    output sig_t                                  o_adm_sig,
+    output bucket_t                               o_adm_bucket,
+    output logic      [     SET_W-1:0]            o_adm_set,
+    input  logic      [   ENTRIES-1:0]            i_ift_match,
+    input  logic      [  TAB_WAYS-1:0]            i_ift_way_live,
+    input  logic      [   ENTRIES-1:0]            i_ift_loading,
+    output flow_key_t                             o_p1_key,
+    input  logic      [CACHE_WAYS-1:0]            i_cache_hit,
+    input  logic      [CACHE_WAYS-1:0]            i_cache_valid,
+    input  loc_t      [CACHE_WAYS-1:0]            i_cache_loc,
+    output logic      [           2:0]            o_busy_valid,
+    output logic      [           2:0][SET_W-1:0] o_busy_set,
+
+    // Entry and records read in stage 2
+    output logic       [   IDX_W-1:0] o_decide_idx,
+    input  ift_state_e                i_ift_state,
+    output logic       [   IDX_W-1:0] o_full_idx,
+    input  logic       [   WAY_W-1:0] i_full_home,
+    input  logic                      i_hold_valid,
+    input  flow_rec_t                 i_hold_rec,
+    input  flow_id_t                  i_hold_id,
+    output logic                      o_hold_take,
+    output logic                      o_take_valid,
+    output logic       [   SET_W-1:0] o_take_set,
+    output logic       [      CW-1:0] o_take_way,
+    input  flow_rec_t                 i_take_rec,
+    input  logic       [   IDX_W-1:0] i_cell_idx,
+    input  logic       [ENGINE_W-1:0] i_best_engine,
+
+    // Entries the releaser walks
+    input logic             i_rel_active,
+    input logic [IDX_W-1:0] i_rel_idx,
+    input logic             i_r1_active,
+    input logic [IDX_W-1:0] i_r1_idx,
+
+    // Decision
+    output logic                  o_alloc_valid,
+    output logic      [IDX_W-1:0] o_alloc_idx,
+    output sig_t                  o_alloc_sig,
+    output bucket_t               o_alloc_bucket,
+    output logic                  o_alloc_live,
+    output logic      [WAY_W-1:0] o_alloc_way,
+    output logic      [WAY_W-1:0] o_alloc_home,
+    output flow_id_t              o_alloc_loc,
+    output logic                  o_join_valid,
+    output logic      [IDX_W-1:0] o_join_idx,
+    output logic                  o_park_valid,
+    output logic      [IDX_W-1:0] o_park_idx,
+    output kdesc_t                o_park_desc,
+    output logic                  o_werr_pop,
+    output logic                  o_fq_push,
+    output ftab_req_t             o_fq_req,
+    output logic                  o_job_push,
+    output job_t                  o_job,
+
+    // Stage 3
+    output logic                     o_p3_valid,
+    output logic      [ENGINE_W-1:0] o_p3_engine,
+    output dispatch_t                o_p3_disp
+);
+
+  typedef struct packed {
+    lop_e lop;
+    kdesc_t desc;
+    logic [IDX_W-1:0] tag;
+    bucket_t bucket;
+    logic [SET_W-1:0] set;
+    logic [TAB_WAYS-1:0][WAY_W-1:0] victim_order;
+    logic [TAB_WAYS-1:0] way_valid;
+    way_t way;
+    logic replay;
+  } lk_t;
+
+  // The top halves of H1 and H2, narrowed to SIG_KEEP bits each
+  function automatic sig_t signature(logic [SIG_HALF_W-1:0] h1_top, logic [SIG_HALF_W-1:0] h2_top);
+    sig_t sig;
+    sig.hi = h1_top & SIG_HALF_W'((64'd1 << SIG_KEEP) - 64'd1);
+    sig.lo = h2_top & SIG_HALF_W'((64'd1 << SIG_KEEP) - 64'd1);
+    return sig;
+  endfunction
+
+  lk_t adm;
+  logic room_ok;
+  logic room_op;
+  logic room_disp;
+  logic room_desc;
+  logic desc_plain;
+  logic room_retry;
+  logic replay_go;
+  lk_t replay_lk;
+  logic retry_valid;
+  kdesc_t retry_desc;
+  logic [IDX_W:0] retry_start;
+  logic [$clog2(RETRY_DEPTH+1)-1:0] retry_count;
+  logic retry_push;
+  logic retry_pop;
+  logic retry_restart;
+  logic [IDX_W:0] retry_next_start;
+  logic retry_cmp_hit;
+  logic p1_behind;
+  logic p2_behind_r;
+  logic [IDX_W:0] p1_start_r;
+
+  logic p1_r;
+  lk_t p1_q;
+  logic p2_r;
+  lk_t p2_q;
+  logic [CACHE_WAYS-1:0] p2_cache_hit_r;
+  loc_t [CACHE_WAYS-1:0] p2_cache_loc_r;
+  logic [CACHE_WAYS-1:0] p2_cache_valid_r;
+  logic p2_match_r;
+  logic [IDX_W-1:0] p2_match_idx_r;
+  logic [TAB_WAYS-1:0] p2_bucket_way_live_r;
+  logic p2_bucket_loading_r;
+
+  // Decision history for the same-flow interlock
+  logic h1_r;
+  flow_key_t h1_key_r;
+  logic [IDX_W-1:0] h1_idx_r;
+  logic h2_r;
+  flow_key_t h2_key_r;
+  logic [IDX_W-1:0] h2_idx_r;
+  logic walker_on;
+  logic orphan;
+
+  // Stage 3
+  dispatch_t p3_disp_r;
+  logic p3_from_cache_r;
+  logic p3_from_hold_r;
+  flow_rec_t p3_hold_rec_r;
+
+  // Keys of the entries
+  flow_key_t key_rd;
+  logic [IDX_W-1:0] p1_key_addr;
+  logic [IDX_W-1:0] p1_match_idx;
+  logic p1_match;
+
+  mly_ram_1r1w #(
+      .WIDTH(KEY_W),
+      .DEPTH(ENTRIES)
+  ) u_key (
+      .i_clk  (i_clk),
+      .i_we   (o_alloc_valid),
+      .i_waddr(o_alloc_idx),
+      .i_wdata(p2_q.desc.key),
+      .i_re   (p1_r),
+      .i_raddr(p1_key_addr),
+      .o_rdata(key_rd)
+  );
+
+  // Admission
+
+  bucket_t bucket_mask;
+  lk_t desc_lk;
+
+  lk_t op_head;
+
+  assign bucket_mask = bucket_t'((64'd1 << i_table_log2) - 64'd1);
+
+  // Room for the worst case of everything in the stages. Operations never park or take an entry,
+  // so a full transaction memory cannot hold back the answer that empties it.
+  always_comb begin
+    room_op   = (32'(i_fq_count) + 5 <= FQ_DEPTH) && (32'(i_job_count) + 3 <= JOB_DEPTH);
+    room_disp = 1'b1;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (32'(i_disp_count[e]) + 5 > DISP_DEPTH) begin
+        room_disp = 1'b0;
+      end
+    end
+    room_ok = room_op && room_disp && (32'(i_tm_free) >= 4) && (32'(i_total_free) >= 4);
+  end
+
+  // A descriptor that never looks up (a SYN of the half-open table, an exception) only needs a
+  // dispatch place, so a busy flow table cannot hold off a SYN flood behind it
+  assign desc_plain = i_desc.no_lookup || (i_desc.kind == KIND_EXC);
+  assign room_desc  = desc_plain ? room_disp : (room_ok && room_retry);
+
+
+  always_comb begin
+    desc_lk = '0;
+    desc_lk.lop = LOP_DESC;
+    desc_lk.desc = i_desc;
+    desc_lk.bucket = bucket_t'(i_desc.h1) & bucket_mask;
+    desc_lk.set = SET_W'(desc_lk.bucket);
+  end
+
+  // Waiting descriptors go ahead of new ones, one lookup at a time. A new descriptor needs room in
+  // the retry queue for itself and the two ahead of it.
+  assign replay_go  = retry_valid && !(p1_r && p1_q.replay) && !(p2_r && p2_q.replay);
+  assign room_retry = 32'(retry_count) + 3 <= RETRY_DEPTH;
+
+  always_comb begin
+    replay_lk = '0;
+    replay_lk.lop = LOP_DESC;
+    replay_lk.desc = retry_desc;
+    replay_lk.bucket = bucket_t'(retry_desc.h1) & bucket_mask;
+    replay_lk.set = SET_W'(replay_lk.bucket);
+    replay_lk.replay = 1'b1;
+  end
+
+  assign o_adm_valid = i_init_done && !i_hold_adm && (i_op_valid ? room_op :
+      (replay_go ? room_ok : (room_desc && i_desc_valid)));
+  assign adm = i_op_valid ? op_head : (replay_go ? replay_lk : desc_lk);
+  assign o_op_pop = o_adm_valid && i_op_valid;
+  assign o_desc_ready = i_init_done && !i_hold_adm && room_desc && !i_op_valid && !replay_go;
+
+  // Stage 1: encode the match, compare the cache
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_r <= 1'b0;
+    end else begin
+      p1_r <= o_adm_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_adm_valid) begin
+      p1_q <= adm;
+      p1_start_r <= (!i_op_valid && replay_go) ? retry_start : '0;
+    end
+  end
+
+  // A lookup again after a collision skips the entries it has already compared
+  logic [ENTRIES-1:0] p1_search;
+
+  assign p1_search = i_ift_match & ({ENTRIES{1'b1}} << p1_start_r);
+
+  always_comb begin
+    p1_match = |p1_search;
+    p1_match_idx = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (p1_search[i]) begin
+        p1_match_idx = IDX_W'(i);
+      end
+    end
+  end
+
+  // A descriptor goes behind an older one of its flow that waits to look up again
+  assign p1_behind = (p1_q.lop == LOP_DESC) && !p1_q.replay
+      && (retry_cmp_hit || (retry_push && (p2_q.desc.key == p1_q.desc.key)));
+
+  assign p1_key_addr = (p1_q.lop == LOP_DESC) ? p1_match_idx : p1_q.tag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_r <= 1'b0;
+    end else begin
+      p2_r <= p1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p1_r) begin
+      p2_q <= p1_q;
+      p2_cache_hit_r <= i_cache_hit;
+      p2_cache_valid_r <= i_cache_valid;
+      p2_cache_loc_r <= i_cache_loc;
+      p2_match_r <= p1_match;
+      p2_match_idx_r <= p1_match_idx;
+      p2_bucket_way_live_r <= i_ift_way_live;
+      p2_bucket_loading_r <= |(i_ift_loading & ~(ENTRIES'(1) << p1_q.tag));
+      p2_behind_r <= p1_behind;
+    end
+  end
+
+  // Stage 2: decide
+
+  logic fwd1;
+  logic fwd2;
+  logic cam_ok;
+  logic entry_hit;
+  logic untracked;
+  logic collision;
+  logic retry_now;
+  logic cache_hit;
+  logic hold_hit;
+  logic d_join;
+  logic d_park;
+  logic d_alloc;
+  logic d_untracked;
+
+  assign fwd1 = h1_r && (h1_key_r == p2_q.desc.key);
+  assign fwd2 = h2_r && (h2_key_r == p2_q.desc.key);
+  assign cam_ok = p2_match_r && (key_rd == p2_q.desc.key);
+  assign collision = p2_match_r && !cam_ok && !fwd1 && !fwd2;
+  assign untracked = p2_q.desc.no_lookup || (p2_q.desc.kind == KIND_EXC);
+
+  always_comb begin
+    if (fwd1) begin
+      o_decide_idx = h1_idx_r;
+    end else if (fwd2) begin
+      o_decide_idx = h2_idx_r;
+    end else begin
+      o_decide_idx = p2_match_idx_r;
+    end
+  end
+
+  assign entry_hit = (fwd1 || fwd2 || cam_ok) && (i_ift_state != IFT_FREE);
+  assign cache_hit = |p2_cache_hit_r;
+  assign hold_hit  = i_hold_valid && (i_hold_rec.body.key == p2_q.desc.key);
+
+  always_comb begin
+    o_take_way = '0;
+    for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
+      if (p2_cache_hit_r[w]) begin
+        o_take_way = $clog2(CACHE_WAYS)'(w);
+      end
+    end
+    o_alloc_loc = (hold_hit && !cache_hit) ? i_hold_id : p2_cache_loc_r[o_take_way].flow_id;
+  end
+
+  wire p2_desc = p2_r && (p2_q.lop == LOP_DESC);
+
+  // A signature that matched another flow's entry looks up again from the next entry on, so a
+  // collision never loses a descriptor or joins it to the wrong flow
+  assign retry_now = p2_desc && !untracked && (collision || p2_behind_r);
+  assign retry_push = retry_now && !p2_q.replay;
+  assign retry_restart = retry_now && p2_q.replay;
+  assign retry_pop = p2_desc && p2_q.replay && !retry_now;
+  // A descriptor sent behind an older one of its flow searches from entry 0 again, because the
+  // older one may take an entry below its collision
+  assign retry_next_start = (collision && !p2_behind_r) ? ((IDX_W + 1)'(p2_match_idx_r) + 1'b1) : '0;
+
+  mly_ctxm_retry #(
+      .DEPTH  (RETRY_DEPTH),
+      .ENTRIES(ENTRIES)
+  ) u_retry (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_push         (retry_push),
+      .i_push_desc    (p2_q.desc),
+      .i_push_start   (retry_next_start),
+      .o_head_valid   (retry_valid),
+      .o_head_desc    (retry_desc),
+      .o_head_start   (retry_start),
+      .i_pop          (retry_pop),
+      .i_restart      (retry_restart),
+      .i_restart_start(retry_next_start),
+      .i_cmp_key      (p1_q.desc.key),
+      .o_cmp_hit      (retry_cmp_hit),
+      .o_count        (retry_count)
+  );
+
+  assign d_untracked = p2_desc && untracked;
+  // A live entry whose parked descriptors are still leaving through the releaser takes a new
+  // descriptor into its list, so it cannot overtake them on the way to the engine
+  assign walker_on = (i_rel_active && (i_rel_idx == o_decide_idx)) || (i_r1_active && (i_r1_idx == o_decide_idx));
+  assign d_join = p2_desc && !untracked && !retry_now && entry_hit && (i_ift_state == IFT_LIVE)
+      && !walker_on;
+  assign d_park = p2_desc && !untracked && !retry_now && entry_hit
+      && ((i_ift_state != IFT_LIVE) || walker_on);
+  assign d_alloc = p2_desc && !untracked && !retry_now && !entry_hit;
+
+  assign o_alloc_valid = d_alloc;
+  assign o_alloc_idx = i_cell_idx;
+  assign o_alloc_live = cache_hit || hold_hit;
+  assign o_alloc_way = o_alloc_loc.way;
+  assign o_take_valid = d_alloc && cache_hit;
+  assign o_join_valid = d_join;
+  assign o_join_idx = o_decide_idx;
+  assign o_park_valid = d_park || (d_alloc && !o_alloc_live);
+  assign o_park_idx = d_alloc ? o_alloc_idx : o_decide_idx;
+
+
+  // A descriptor that parks onto a live entry whose last descriptor is still in the releaser's
+  // dispatch stage has no walk to take it, so it gets a walk of its own
+  assign orphan = d_park && (i_ift_state == IFT_LIVE);
+
+  mly_ctxm_full #(
+      .IDX_W(IDX_W)
+  ) u_full (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_p2_valid(p2_r),
+      .i_lop(p2_q.lop),
+      .i_key(p2_q.desc.key),
+      .i_home_way(p2_q.desc.h2[WAY_W-1:0]),
+      .i_insert        (p2_q.desc.may_insert || (p2_q.desc.kind == KIND_CMD
+          && p2_q.desc.cmd.op == CMD_INSERT)),
+      .i_tag(p2_q.tag),
+      .i_bucket(p2_q.bucket),
+      .i_way(p2_q.way),
+      .i_victim_order(p2_q.victim_order),
+      .i_way_valid(p2_q.way_valid),
+      .i_cache_valid(p2_cache_valid_r),
+      .i_cache_loc(p2_cache_loc_r),
+      .i_way_live(p2_bucket_way_live_r),
+      .i_bucket_loading(p2_bucket_loading_r),
+      .i_hold_valid(i_hold_valid),
+      .i_hold_bucket(i_hold_id.bucket),
+      .i_hold_way(i_hold_id.way),
+      .i_entry_key(key_rd),
+      .i_entry_home(i_full_home),
+      .i_werr_rec(i_werr_rec),
+      .i_alloc(d_alloc),
+      .i_alloc_live(o_alloc_live),
+      .i_alloc_way(o_alloc_way),
+      .i_park_idx(o_park_idx),
+      .i_orphan(orphan),
+      .i_decide_idx(o_decide_idx),
+      .o_werr_pop(o_werr_pop),
+      .o_fq_push(o_fq_push),
+      .o_fq_req(o_fq_req),
+      .o_job_push(o_job_push),
+      .o_job(o_job)
+  );
+
+  // History for the interlock
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      h1_r <= 1'b0;
+      h2_r <= 1'b0;
+    end else begin
+      h1_r <= d_join || d_park || d_alloc;
+      h2_r <= h1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    h1_key_r <= p2_q.desc.key;
+    h1_idx_r <= d_alloc ? o_alloc_idx : o_decide_idx;
+    h2_key_r <= h1_key_r;
+    h2_idx_r <= h1_idx_r;
+  end
+
+  // Stage 3: dispatch a join, a cache hit or an untracked descriptor
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_p3_valid <= 1'b0;
+    end else begin
+      o_p3_valid <= d_join || d_untracked || (d_alloc && o_alloc_live);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p3_disp_r.desc <= p2_q.desc;
+    p3_disp_r.ecell <= d_join ? o_decide_idx[CELL_W-1:0] : o_alloc_idx[CELL_W-1:0];
+    p3_disp_r.load <= d_join ? LOAD_JOIN : (d_untracked ? LOAD_UNTRACKED : LOAD_RECORD);
+    p3_disp_r.flow_id <= o_alloc_loc;
+    p3_disp_r.rec <= '0;
+    o_p3_engine <= d_join ? o_decide_idx[IDX_W-1:CELL_W] : i_best_engine;
+    p3_from_cache_r <= d_alloc && cache_hit;
+    p3_from_hold_r <= d_alloc && !cache_hit && hold_hit;
+    p3_hold_rec_r <= i_hold_rec;
+  end
+
+  always_comb begin
+    o_p3_disp = p3_disp_r;
+    if (p3_from_cache_r) begin
+      o_p3_disp.rec = i_take_rec;
+    end else if (p3_from_hold_r) begin
+      o_p3_disp.rec = p3_hold_rec_r;
+    end
+  end
+
+  // Operation for the lookup stages
+  always_comb begin
+    op_head = '0;
+    if (i_op_werr) begin
+      op_head.lop = LOP_WERR;
+      op_head.tag = IDX_W'(i_werr_op.idx);
+      op_head.bucket = i_werr_op.bucket;
+      op_head.way = i_werr_op.way;
+    end else begin
+      op_head.lop = LOP_FULL;
+      op_head.tag = IDX_W'(i_full_op.idx);
+      op_head.bucket = i_full_op.bucket;
+      op_head.victim_order = i_full_op.victim_order;
+      op_head.way_valid = i_full_op.way_valid;
+    end
+    op_head.set = SET_W'(op_head.bucket);
+  end
+
+
+  // Search and cache ports
+  assign o_adm_sig = signature(adm.desc.h1[31:16], adm.desc.h2[31:16]);
+  assign o_adm_bucket = adm.bucket;
+  assign o_adm_set = adm.set;
+  assign o_p1_key = p1_q.desc.key;
+  assign o_busy_valid = {o_adm_valid, p1_r, p2_r};
+  assign o_busy_set = {adm.set, p1_q.set, p2_q.set};
+  assign o_full_idx = p2_q.tag;
+  assign o_take_set = p2_q.set;
+  assign o_hold_take = d_alloc && !cache_hit && hold_hit;
+  assign o_alloc_sig = signature(p2_q.desc.h1[31:16], p2_q.desc.h2[31:16]);
+  assign o_alloc_bucket = p2_q.bucket;
+  assign o_alloc_home = p2_q.desc.h2[WAY_W-1:0];
+  assign o_park_desc = p2_q.desc;
+
+`ifndef SYNTHESIS
+  a_take_new_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take_valid |-> o_alloc_valid);
+  a_retry_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    retry_push |-> !(retry_valid && p2_q.replay));
+  a_decide_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {d_join, d_park && !d_alloc, d_alloc, d_untracked}
+  ));
+`endif
+
+endmodule
