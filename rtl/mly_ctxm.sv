@@ -1,7 +1,7 @@
-// Context manager. Stage 0 reads the in-flight signature CAM and the cache tags, stage 1 encodes the
-// match and compares the tags, and stage 2 decides on the entry state as it stands: join a live
-// context, park behind a loading one, move a cached record to an engine, or park and ask mly_ftab.
-// Retires, drains and releases run beside the lookup, and a drain waits only for its own cache set.
+// Context manager. The lookup stages (mly_ctxm_lk) match each descriptor against the in-flight
+// table and the context cache and join, park or dispatch it; the releaser walks parked lists when
+// mly_ftab answers; retires drain entries back into the cache once mly_reasm has written its state
+// back. This level connects them to the flow table's two channels, the engines and mly_reasm.
 module mly_ctxm
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
@@ -16,7 +16,6 @@ module mly_ctxm
     parameter  int unsigned WB_CREDITS = 192,
     localparam int unsigned ENTRIES = NUM_ENGINES * CELLS,
     localparam int unsigned IDX_W   = $clog2(ENTRIES),
-    localparam int unsigned CELL_W  = $clog2(CELLS),
     localparam int unsigned SLOT_W  = $clog2(SLOTS),
     localparam int unsigned CNT_W   = $clog2(SLOTS + 1),
     localparam int unsigned SET_W   = $clog2(SETS)
@@ -91,15 +90,16 @@ module mly_ctxm
   localparam int unsigned RETRY_DEPTH = 4;
 
   logic init_done;
-  logic tm_init_done;
+  logic rel_loc_we;
+  logic [IDX_W-1:0] rel_loc_idx;
+  flow_id_t rel_loc;
+  kdesc_t tm_rel_desc;
 
   // Decision and drain signals used across sections
   logic rel_active;
   logic rel_r1_active;
   logic [IDX_W-1:0] rel_r1_idx;
   logic [IDX_W-1:0] d1_idx;
-  logic loc_re;
-  logic [IFT_W-1:0] loc_raddr;
   logic [SET_W-1:0] d1_set;
   loc_t d1_loc;
   flow_rec_t d1_rec;
@@ -113,10 +113,7 @@ module mly_ctxm
   // Free cells per engine
   logic rel_cell_valid;
   logic [IDX_W-1:0] rel_cell_idx;
-  logic [IDX_W-1:0] cells_alloc_idx;
   logic [ENGINE_W-1:0] best_engine;
-  logic [CELL_W+2:0] total_free;
-  logic cells_init_done;
   logic d1_free;
 
 
@@ -143,7 +140,6 @@ module mly_ctxm
   bucket_t alloc_bucket;
   logic [WAY_W-1:0] alloc_home;
   flow_id_t alloc_loc;
-  kdesc_t park_desc;
   logic hold_take;
   logic [SET_W-1:0] take_set;
   logic p2_fq_push;
@@ -245,26 +241,6 @@ module mly_ctxm
       .o_used           (o_ift_used)
   );
 
-  logic [CNT_W-1:0] tm_free;
-  kdesc_t tm_rel_desc;
-
-  mly_ctxm_tm #(
-      .SLOTS(SLOTS)
-  ) u_tm (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .o_init_done (tm_init_done),
-      .o_free_count(tm_free),
-      .i_park_valid(park_valid),
-      .i_park_desc (park_desc),
-      .i_link_valid(ift_park_count != '0 && !(alloc_valid && alloc_idx == park_idx)),
-      .i_link_tail (ift_park_tail),
-      .o_park_slot (park_slot),
-      .i_rel_valid (rel_valid),
-      .i_rel_slot  (ift_rel_head),
-      .o_rel_next  (tm_next),
-      .o_rel_desc  (tm_rel_desc)
-  );
 
   logic [CACHE_WAYS-1:0] c_p1_hit;
   logic [CACHE_WAYS-1:0] c_p1_valid;
@@ -313,53 +289,11 @@ module mly_ctxm
       .o_walk_rec   (o_age_rsp_rec)
   );
 
-  mly_ctxm_cells #(
-      .CELLS(CELLS)
-  ) u_cells (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .o_init_done  (cells_init_done),
-      .i_alloc      (alloc_valid),
-      .o_best_engine(best_engine),
-      .o_alloc_idx  (cells_alloc_idx),
-      .o_total_free (total_free),
-      .i_free_a     (d1_free),
-      .i_free_a_idx (d1_idx),
-      .i_free_b     (rel_cell_valid),
-      .i_free_b_idx (rel_cell_idx)
-  );
 
 
-  // Keys and locations of the entries
-
-  logic loc_we;
-  logic [IDX_W-1:0] loc_widx;
-  flow_id_t loc_wdata;
-  flow_id_t loc_rd;
-  logic rel_loc_we;
-  logic [IDX_W-1:0] rel_loc_idx;
-  flow_id_t rel_loc;
-
-  assign loc_we = (alloc_valid && alloc_live) || rel_loc_we;
-  assign loc_widx = (alloc_valid && alloc_live) ? alloc_idx : rel_loc_idx;
-  assign loc_wdata = (alloc_valid && alloc_live) ? alloc_loc : rel_loc;
-
-  mly_ram_1r1w #(
-      .WIDTH(FLOW_ID_W),
-      .DEPTH(ENTRIES)
-  ) u_loc (
-      .i_clk  (i_clk),
-      .i_we   (loc_we),
-      .i_waddr(loc_widx),
-      .i_wdata(loc_wdata),
-      .i_re   (loc_re),
-      .i_raddr(IDX_W'(loc_raddr)),
-      .o_rdata(loc_rd)
-  );
 
   // Lookup stages
 
-  assign init_done   = tm_init_done && cells_init_done;
   assign o_init_done = init_done;
 
   mly_ctxm_lk #(
@@ -375,7 +309,7 @@ module mly_ctxm
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_table_log2  (i_cfg.table_log2),
-      .i_init_done   (init_done),
+      .o_init_done   (init_done),
       .i_hold_adm    (hold_adm),
       .i_desc_valid  (i_desc_valid),
       .o_desc_ready  (o_desc_ready),
@@ -383,8 +317,6 @@ module mly_ctxm
       .i_disp_count  (disp_count),
       .i_fq_count    (fq_count),
       .i_job_count   (p2_job_count),
-      .i_tm_free     (tm_free),
-      .i_total_free  (total_free),
       .i_op_valid    (op_valid),
       .i_op_werr     (op_werr),
       .i_full_op     (full_head),
@@ -416,8 +348,18 @@ module mly_ctxm
       .o_take_set    (take_set),
       .o_take_way    (take_way),
       .i_take_rec    (take_rec),
-      .i_cell_idx    (cells_alloc_idx),
-      .i_best_engine (best_engine),
+      .o_best_engine (best_engine),
+      .i_free_a      (d1_free),
+      .i_free_a_idx  (d1_idx),
+      .i_free_b      (rel_cell_valid),
+      .i_free_b_idx  (rel_cell_idx),
+      .i_park_count  (ift_park_count),
+      .i_park_tail   (ift_park_tail),
+      .o_park_slot   (park_slot),
+      .i_rel_valid   (rel_valid),
+      .i_rel_slot    (ift_rel_head),
+      .o_rel_next    (tm_next),
+      .o_rel_desc    (tm_rel_desc),
       .i_rel_active  (rel_active),
       .i_rel_idx     (rel_idx),
       .i_r1_active   (rel_r1_active),
@@ -434,7 +376,6 @@ module mly_ctxm
       .o_join_idx    (join_idx),
       .o_park_valid  (park_valid),
       .o_park_idx    (park_idx),
-      .o_park_desc   (park_desc),
       .o_werr_pop    (werr_pop),
       .o_fq_push     (p2_fq_push),
       .o_fq_req      (p2_fq_req),
@@ -657,9 +598,12 @@ module mly_ctxm
       .o_done_ready (o_drain_done_ready),
       .i_done_slot  (IFT_W'(i_drain_done_slot)),
       .i_done_lost  (i_drain_done_lost),
-      .o_loc_re     (loc_re),
-      .o_loc_raddr  (loc_raddr),
-      .i_loc        (loc_rd),
+      .i_alloc_we   (alloc_valid && alloc_live),
+      .i_alloc_idx  (IFT_W'(alloc_idx)),
+      .i_alloc_loc  (alloc_loc),
+      .i_rel_we     (rel_loc_we),
+      .i_rel_idx    (IFT_W'(rel_loc_idx)),
+      .i_rel_loc    (rel_loc),
       .o_idx        (d1_idx_w),
       .i_count      (d1_count),
       .i_home       (ift_home),
@@ -705,7 +649,7 @@ module mly_ctxm
   always_comb begin
     alloc_dup = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
-      if ((u_ift.state_r[i] != IFT_FREE) && (u_lk.u_key.mem[i] == park_desc.key)) begin
+      if ((u_ift.state_r[i] != IFT_FREE) && (u_lk.u_key.mem[i] == u_lk.p2_q.desc.key)) begin
         alloc_dup = 1'b1;
       end
     end

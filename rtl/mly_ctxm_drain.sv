@@ -33,10 +33,13 @@ module mly_ctxm_drain
     input  logic [IFT_W-1:0] i_done_slot,
     input  logic             i_done_lost,
 
-    // Location of the entry's record
-    output logic                 o_loc_re,
-    output logic     [IFT_W-1:0] o_loc_raddr,
-    input  flow_id_t             i_loc,
+    // Record locations of the entries, written when an entry goes live
+    input logic                 i_alloc_we,
+    input logic     [IFT_W-1:0] i_alloc_idx,
+    input flow_id_t             i_alloc_loc,
+    input logic                 i_rel_we,
+    input logic     [IFT_W-1:0] i_rel_idx,
+    input flow_id_t             i_rel_loc,
 
     // Entry state
     output logic [IFT_W-1:0] o_idx,
@@ -68,6 +71,7 @@ module mly_ctxm_drain
     output logic                   o_hold_adm
 );
 
+  flow_id_t loc;
   logic head_valid;
   drain_t head;
   logic d0_take;
@@ -132,8 +136,18 @@ module mly_ctxm_drain
 
   // Stage D0
   assign d0_take = head_valid && (!d1_r || d1_done);
-  assign o_loc_re = d0_take;
-  assign o_loc_raddr = head.idx;
+  mly_ram_1r1w #(
+      .WIDTH(FLOW_ID_W),
+      .DEPTH(ENTRIES)
+  ) u_loc (
+      .i_clk  (i_clk),
+      .i_we   (i_alloc_we || i_rel_we),
+      .i_waddr(IDX_W'(i_alloc_we ? i_alloc_idx : i_rel_idx)),
+      .i_wdata(i_alloc_we ? i_alloc_loc : i_rel_loc),
+      .i_re   (d0_take),
+      .i_raddr(IDX_W'(head.idx)),
+      .o_rdata(loc)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -174,8 +188,8 @@ module mly_ctxm_drain
   end
 
   assign o_idx = d1_q.idx;
-  assign o_fill_set = SET_W'(i_loc.bucket);
-  assign o_fill_loc.flow_id = i_loc;
+  assign o_fill_set = SET_W'(loc.bucket);
+  assign o_fill_loc.flow_id = loc;
   assign o_fill_loc.home_way = i_home;
   assign o_fill_rec = d1_rec.rec;
   assign o_hold_adm = (wait_r == 2'(HOLD_LIMIT));
@@ -193,8 +207,8 @@ module mly_ctxm_drain
     o_fq_push = 1'b0;
     o_fq_req = '0;
     o_fq_req.tag = TM_W'(d1_q.idx);
-    o_fq_req.bucket = i_loc.bucket;
-    o_fq_req.way = i_loc.way;
+    o_fq_req.bucket = loc.bucket;
+    o_fq_req.way = loc.way;
     o_fq_req.home_way = i_home;
     o_fq_req.key = d1_rec.rec.body.key;
     o_fq_req.op = step_r ? FOP_LOOKUP : FOP_DELETE;
@@ -203,7 +217,7 @@ module mly_ctxm_drain
     o_job.mode = REL_RECORD;
     o_job.idx = d1_q.idx;
     o_job.rec = d1_rec.rec;
-    o_job.flow_id = i_loc;
+    o_job.flow_id = loc;
     o_fill_valid = 1'b0;
     d1_done = 1'b0;
     o_free = 1'b0;

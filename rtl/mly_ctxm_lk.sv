@@ -19,14 +19,15 @@ module mly_ctxm_lk
     localparam int unsigned IDX_W       = $clog2(ENTRIES),
     localparam int unsigned CELL_W      = $clog2(CELLS),
     localparam int unsigned CNT_W       = $clog2(SLOTS + 1),
+    localparam int unsigned SLOT_W      = $clog2(SLOTS),
     localparam int unsigned SET_W       = $clog2(SETS),
     localparam int unsigned CW          = $clog2(CACHE_WAYS)
 ) (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input logic [4:0] i_table_log2,
-    input logic       i_init_done,
-    input logic       i_hold_adm,
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic [4:0] i_table_log2,
+    output logic       o_init_done,
+    input  logic       i_hold_adm,
 
     // Descriptors
     input  logic   i_desc_valid,
@@ -37,8 +38,6 @@ module mly_ctxm_lk
     input logic [NUM_ENGINES-1:0][$clog2(DISP_DEPTH+1)-1:0] i_disp_count,
     input logic [$clog2(FQ_DEPTH+1)-1:0] i_fq_count,
     input logic [$clog2(JOB_DEPTH+1)-1:0] i_job_count,
-    input logic [CNT_W-1:0] i_tm_free,
-    input logic [CELL_W+2:0] i_total_free,
 
     // Full-bucket and write-error answers
     input  logic      i_op_valid,
@@ -64,20 +63,34 @@ module mly_ctxm_lk
     output logic      [           2:0][SET_W-1:0] o_busy_set,
 
     // Entry and records read in stage 2
-    output logic       [   IDX_W-1:0] o_decide_idx,
-    input  ift_state_e                i_ift_state,
-    output logic       [   IDX_W-1:0] o_full_idx,
-    input  logic       [   WAY_W-1:0] i_full_home,
-    input  logic                      i_hold_valid,
-    input  flow_rec_t                 i_hold_rec,
-    input  flow_id_t                  i_hold_id,
-    output logic                      o_hold_take,
-    output logic                      o_take_valid,
-    output logic       [   SET_W-1:0] o_take_set,
-    output logic       [      CW-1:0] o_take_way,
-    input  flow_rec_t                 i_take_rec,
-    input  logic       [   IDX_W-1:0] i_cell_idx,
-    input  logic       [ENGINE_W-1:0] i_best_engine,
+    output logic       [IDX_W-1:0] o_decide_idx,
+    input  ift_state_e             i_ift_state,
+    output logic       [IDX_W-1:0] o_full_idx,
+    input  logic       [WAY_W-1:0] i_full_home,
+    input  logic                   i_hold_valid,
+    input  flow_rec_t              i_hold_rec,
+    input  flow_id_t               i_hold_id,
+    output logic                   o_hold_take,
+    output logic                   o_take_valid,
+    output logic       [SET_W-1:0] o_take_set,
+    output logic       [   CW-1:0] o_take_way,
+    input  flow_rec_t              i_take_rec,
+
+    // Engine cells; a drain and the releaser return them
+    output logic [ENGINE_W-1:0] o_best_engine,
+    input  logic                i_free_a,
+    input  logic [   IDX_W-1:0] i_free_a_idx,
+    input  logic                i_free_b,
+    input  logic [   IDX_W-1:0] i_free_b_idx,
+
+    // Transaction memory: parks linked behind the entry's tail, releases by the releaser
+    input  logic   [ CNT_W-1:0] i_park_count,
+    input  logic   [SLOT_W-1:0] i_park_tail,
+    output logic   [SLOT_W-1:0] o_park_slot,
+    input  logic                i_rel_valid,
+    input  logic   [SLOT_W-1:0] i_rel_slot,
+    output logic   [SLOT_W-1:0] o_rel_next,
+    output kdesc_t              o_rel_desc,
 
     // Entries the releaser walks
     input logic             i_rel_active,
@@ -98,7 +111,6 @@ module mly_ctxm_lk
     output logic      [IDX_W-1:0] o_join_idx,
     output logic                  o_park_valid,
     output logic      [IDX_W-1:0] o_park_idx,
-    output kdesc_t                o_park_desc,
     output logic                  o_werr_pop,
     output logic                  o_fq_push,
     output ftab_req_t             o_fq_req,
@@ -181,6 +193,51 @@ module mly_ctxm_lk
   logic p3_from_hold_r;
   flow_rec_t p3_hold_rec_r;
 
+  // Transaction memory and free cells
+  logic init_done;
+  logic tm_init_done;
+  logic cells_init_done;
+  logic [CNT_W-1:0] tm_free;
+  logic [CELL_W+2:0] total_free;
+  logic [IDX_W-1:0] cell_idx;
+
+  assign init_done   = tm_init_done && cells_init_done;
+  assign o_init_done = init_done;
+
+  mly_ctxm_tm #(
+      .SLOTS(SLOTS)
+  ) u_tm (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_init_done (tm_init_done),
+      .o_free_count(tm_free),
+      .i_park_valid(o_park_valid),
+      .i_park_desc (p2_q.desc),
+      .i_link_valid(i_park_count != '0 && !(o_alloc_valid && o_alloc_idx == o_park_idx)),
+      .i_link_tail (i_park_tail),
+      .o_park_slot (o_park_slot),
+      .i_rel_valid (i_rel_valid),
+      .i_rel_slot  (i_rel_slot),
+      .o_rel_next  (o_rel_next),
+      .o_rel_desc  (o_rel_desc)
+  );
+
+  mly_ctxm_cells #(
+      .CELLS(CELLS)
+  ) u_cells (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .o_init_done  (cells_init_done),
+      .i_alloc      (o_alloc_valid),
+      .o_best_engine(o_best_engine),
+      .o_alloc_idx  (cell_idx),
+      .o_total_free (total_free),
+      .i_free_a     (i_free_a),
+      .i_free_a_idx (i_free_a_idx),
+      .i_free_b     (i_free_b),
+      .i_free_b_idx (i_free_b_idx)
+  );
+
   // Keys of the entries
   flow_key_t key_rd;
   logic [IDX_W-1:0] p1_key_addr;
@@ -219,7 +276,7 @@ module mly_ctxm_lk
         room_disp = 1'b0;
       end
     end
-    room_ok = room_op && room_disp && (32'(i_tm_free) >= 4) && (32'(i_total_free) >= 4);
+    room_ok = room_op && room_disp && (32'(tm_free) >= 4) && (32'(total_free) >= 4);
   end
 
   // A descriptor that never looks up (a SYN of the half-open table, an exception) only needs a
@@ -250,11 +307,11 @@ module mly_ctxm_lk
     replay_lk.replay = 1'b1;
   end
 
-  assign o_adm_valid = i_init_done && !i_hold_adm && (i_op_valid ? room_op :
+  assign o_adm_valid = init_done && !i_hold_adm && (i_op_valid ? room_op :
       (replay_go ? room_ok : (room_desc && i_desc_valid)));
   assign adm = i_op_valid ? op_head : (replay_go ? replay_lk : desc_lk);
   assign o_op_pop = o_adm_valid && i_op_valid;
-  assign o_desc_ready = i_init_done && !i_hold_adm && room_desc && !i_op_valid && !replay_go;
+  assign o_desc_ready = init_done && !i_hold_adm && room_desc && !i_op_valid && !replay_go;
 
   // Stage 1: encode the match, compare the cache
 
@@ -405,7 +462,7 @@ module mly_ctxm_lk
   assign d_alloc = p2_desc && !untracked && !retry_now && !entry_hit;
 
   assign o_alloc_valid = d_alloc;
-  assign o_alloc_idx = i_cell_idx;
+  assign o_alloc_idx = cell_idx;
   assign o_alloc_live = cache_hit || hold_hit;
   assign o_alloc_way = o_alloc_loc.way;
   assign o_take_valid = d_alloc && cache_hit;
@@ -492,7 +549,7 @@ module mly_ctxm_lk
     p3_disp_r.load <= d_join ? LOAD_JOIN : (d_untracked ? LOAD_UNTRACKED : LOAD_RECORD);
     p3_disp_r.flow_id <= o_alloc_loc;
     p3_disp_r.rec <= '0;
-    o_p3_engine <= d_join ? o_decide_idx[IDX_W-1:CELL_W] : i_best_engine;
+    o_p3_engine <= d_join ? o_decide_idx[IDX_W-1:CELL_W] : o_best_engine;
     p3_from_cache_r <= d_alloc && cache_hit;
     p3_from_hold_r <= d_alloc && !cache_hit && hold_hit;
     p3_hold_rec_r <= i_hold_rec;
@@ -539,7 +596,6 @@ module mly_ctxm_lk
   assign o_alloc_sig = signature(p2_q.desc.h1[31:16], p2_q.desc.h2[31:16]);
   assign o_alloc_bucket = p2_q.bucket;
   assign o_alloc_home = p2_q.desc.h2[WAY_W-1:0];
-  assign o_park_desc = p2_q.desc;
 
 `ifndef SYNTHESIS
   a_take_new_entry :

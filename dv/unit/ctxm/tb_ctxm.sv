@@ -872,7 +872,7 @@ module tb_ctxm
       end
       if (live_engine[f] >= 0) fail($sformatf("flow %0d still live after the drain", f));
     end
-    if (!u_dut.u_tm.o_init_done || u_dut.tm_free != SLOTS) fail("transaction memory not empty");
+    if (!u_dut.u_lk.u_tm.o_init_done || u_dut.u_lk.tm_free != SLOTS) fail("transaction memory not empty");
     // The place of a flow ended after a write error was deleted, which clears its bad mark
     for (int b = 0; b < BUCKETS; b++) begin
       for (int w = 0; w < TAB_WAYS; w++) begin
@@ -888,7 +888,7 @@ module tb_ctxm
           fail($sformatf("bucket %0d way %0d still marked bad after its flow ended", b, w));
       end
     end
-    if (u_dut.total_free != NUM_ENGINES * CELLS) fail("in-flight entries not all free");
+    if (u_dut.u_lk.total_free != NUM_ENGINES * CELLS) fail("in-flight entries not all free");
     if (ift_used != 0) fail($sformatf("IFT_USED reads %0d with nothing in flight", ift_used));
     foreach (drain_out[i]) if (drain_out[i]) fail($sformatf("slot %0d drain never answered", i));
   endtask
