@@ -96,7 +96,8 @@ Results
 -------
 
 The figures below are from ``make model`` on the build machine (rumur 2025.02.02, gcc -O2 -mcx16,
-eight threads).
+eight threads). The cycle model's row is from its run with five descriptors, the two-stage releaser
+and the drain answer, on a machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -112,9 +113,9 @@ eight threads).
      - 50 s
      - no error
    * - mly_ctx_pipe
-     - 811,717
-     - 5,101,681
-     - 44 s
+     - 459,487
+     - 2,219,824
+     - 89 s
      - no error
 
 Counterexamples
@@ -258,9 +259,32 @@ RTL and repeat the model's hazards at a level the model leaves out.
        answer wait before the change, because its engines and table are too small to fill the
        release queue.
 
+   * - P6 (removed)
+     - Without R1 in the walk check, a descriptor of an entry whose last parked descriptor waits in
+       R1 joins, and stage 3 puts it into the engine queue ahead of that descriptor.
+     - Rule 12, an entry is walked while R1 holds one of its descriptors.
+     - The cycle model (dispatch out of order after 223 states). In the RTL, R1 waits only when
+       stage 3 takes its engine queue in the same cycle, and with the check taken out no unit run
+       dispatched out of order; ``+test=rel_orphan`` fails only because no descriptor parks behind
+       R1 any more.
+   * - P7 (removed)
+     - Without the continuation job, a descriptor that parks behind a descriptor in R1 has no walk,
+       and the next descriptor of the flow joins ahead of it.
+     - Rule 12, such a park reopens the entry and gets a job of its own.
+     - The cycle model (dispatch out of order after 545 states). In the RTL the parked
+       descriptor is never released: ``+test=rel_orphan``, ``+test=release_join``,
+       ``+test=random +seed=2`` and ``+test=burst`` stop on the watchdog.
+   * - T14
+     - The first RTL of the two-stage releaser returned the cell of an untracked walk from R1 in a
+       cycle where a drain returned a cell too, when R1 held a dropped descriptor.
+     - R1 returns its cell only in the cycle it leaves, and leaves only when the cell port is free.
+     - ``+test=errors`` (seeds 1, 3, 4, 5, 8, 9), assertion ``a_cell_once``.
+
 The tests named for the rows marked "removed" and for T1, T2 and T4 were checked by building the RTL
 with that mechanism taken out and running every test in ``dv/unit/ctxm/runs``. Each such build failed
-the tests named. Taking out the check of the hold register in the replacement filter (part of rule 8)
+the tests named. For P6 and P7 the RTL builds were run only on ``+test=rel_orphan``,
+``+test=rel_rate``, ``+test=release_join``, ``+test=drain_park``, ``+test=random +seed=2`` and
+``+test=burst``. Taking out the check of the hold register in the replacement filter (part of rule 8)
 failed no test, so that part has no covering test yet.
 
 Rules
