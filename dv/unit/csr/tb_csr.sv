@@ -39,6 +39,7 @@ module tb_csr;
   logic tab_bad_full = 1'b0;
   logic [16:0] ho_occupancy = '0;
   logic [BLOCK_W-1:0] free_blocks = '0;
+  logic [IFT_W:0] ift_used = '0;
   cnt_inc_t inc[NUM_CNT_SRC];
 
   mly_csr dut (
@@ -61,6 +62,7 @@ module tb_csr;
       .i_tab_bad_full(tab_bad_full),
       .i_ho_occupancy(ho_occupancy),
       .i_free_blocks (free_blocks),
+      .i_ift_used    (ift_used),
       .i_cnt_inc     (inc)
   );
 
@@ -85,6 +87,7 @@ module tb_csr;
     RK_STATUS,
     RK_OCCUPANCY,
     RK_FREE,
+    RK_IFT_USED,
     RK_CTRL,
     RK_SIZE,
     RK_RW
@@ -159,6 +162,7 @@ module tb_csr;
     add_reg("H2_KEY3", 16'h09C, RK_RW, 32'hEC4E_6C89, '1);
     add_reg("HO_OCCUPANCY", 16'h0C0, RK_OCCUPANCY, 32'h0, '0);
     add_reg("FREE_BLOCKS", 16'h0C4, RK_FREE, 32'h0, '0);
+    add_reg("IFT_USED", 16'h0C8, RK_IFT_USED, 32'h0, '0);
   endfunction
 
   function automatic int find_reg(logic [15:0] addr);
@@ -191,7 +195,7 @@ module tb_csr;
       return 1'b1;
     end
     case (regs[index].kind)
-      RK_CONST, RK_STATUS, RK_OCCUPANCY, RK_FREE: return 1'b1;
+      RK_CONST, RK_STATUS, RK_OCCUPANCY, RK_FREE, RK_IFT_USED: return 1'b1;
       RK_SIZE: begin
         if (model[A_CTRL][0] || data < regs[index].min || data > regs[index].max) begin
           return 1'b1;
@@ -209,6 +213,7 @@ module tb_csr;
       RK_STATUS: return {27'h0, tab_bad_full, model[A_CTRL][0], flush_busy, init_busy, init_done};
       RK_OCCUPANCY: return 32'(ho_occupancy);
       RK_FREE: return 32'(free_blocks);
+      RK_IFT_USED: return 32'(ift_used);
       default: return model[addr];
     endcase
   endfunction
@@ -633,6 +638,7 @@ module tb_csr;
           {tab_bad_full, init_busy, init_done, flush_busy} = op.data[3:0];
           ho_occupancy = op.value[16:0];
           free_blocks = op.value[32+:BLOCK_W];
+          ift_used = op.value[52+:IFT_W+1];
           released_at = $realtime;
         end
         OP_RESET: apply_reset(op.count);
@@ -671,7 +677,7 @@ module tb_csr;
         16'h07C,
         16'h0A0,
         16'h0BC,
-        16'h0C8,
+        16'h0CC,
         16'h0FC,
         16'h100,
         16'h3FC,
@@ -705,11 +711,12 @@ module tb_csr;
       push_read(16'h00C);
       push_read(16'h0C0);
       push_read(16'h0C4);
+      push_read(16'h0C8);
     end
 
     // Read-only registers and counters
     foreach (regs[i]) begin
-      if (regs[i].kind inside {RK_CONST, RK_STATUS, RK_OCCUPANCY, RK_FREE}) begin
+      if (regs[i].kind inside {RK_CONST, RK_STATUS, RK_OCCUPANCY, RK_FREE, RK_IFT_USED}) begin
         push_write(regs[i].addr, $urandom());
         push_read(regs[i].addr);
       end
@@ -915,7 +922,7 @@ module tb_csr;
         0, 1: addr = 16'h01C;
         2, 3: addr = A_TABLE_LOG2;
         4: addr = counter_addr(round, 1'b0);
-        default: addr = 16'h0C8;
+        default: addr = 16'h0CC;
       endcase
       push_write(16'h01C, $urandom());
       push_write(A_CTRL, 32'h1);

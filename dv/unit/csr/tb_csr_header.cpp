@@ -48,6 +48,7 @@ const Entry registers[] = {
     {"H2_KEY3", MLY_REG_H2_KEY(3)},
     {"HO_OCCUPANCY", MLY_REG_HO_OCCUPANCY},
     {"FREE_BLOCKS", MLY_REG_FREE_BLOCKS},
+    {"IFT_USED", MLY_REG_IFT_USED},
 };
 
 const Entry counters[] = {
