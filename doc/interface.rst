@@ -487,8 +487,12 @@ A failed segment-memory access never delivers wrong bytes:
        every later acknowledgment past ``rcv_nxt`` sends a gap up to the acknowledged sequence
        number. Blocks that only the unreadable block named stay allocated until reset.
    * - write-back of a reassembly record or an index block at a drain
-     - the drain is answered with ``lost``, every block of the flow is freed, and the flow record
-       is written with ``rrec_valid`` clear, so the direction goes on as after a failed load
+     - the drain is answered with ``lost`` and every block of the flow is freed. The flow record is
+       written with ``rrec_valid`` clear and with ``ooo_active``, ``sent_count``, ``range_count``,
+       ``hole_end``, ``blocks`` and ``at_quota`` of both directions cleared, and ``rcv_nxt`` as it
+       was. Both directions go on in order from ``rcv_nxt``, a later segment above it opens a new
+       buffer, and the lost bytes become a gap through the usual hole rules (an acknowledgment past
+       that hole, the hole timeout or an eviction)
 
 RST and FIN window
 ~~~~~~~~~~~~~~~~~~

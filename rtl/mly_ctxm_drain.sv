@@ -179,11 +179,20 @@ module mly_ctxm_drain
     end
   end
 
-  // Stage D1. A reassembly record that could not be written is no longer pointed to.
+  // Stage D1. A reassembly record that could not be written is no longer pointed to, and both
+  // directions go on with nothing buffered from rcv_nxt on, so a later segment opens a new buffer.
   always_comb begin
     d1_rec = d1_rec_rd;
     if (d1_q.lost) begin
       d1_rec.rec.body.rrec_valid = 1'b0;
+      for (int d = 0; d < 2; d++) begin
+        d1_rec.rec.body.dirs[d].rsum.ooo_active = 1'b0;
+        d1_rec.rec.body.dirs[d].rsum.sent_count = '0;
+        d1_rec.rec.body.dirs[d].rsum.range_count = '0;
+        d1_rec.rec.body.dirs[d].rsum.hole_end = '0;
+        d1_rec.rec.body.dirs[d].rsum.blocks = '0;
+        d1_rec.rec.body.dirs[d].rsum.at_quota = 1'b0;
+      end
     end
   end
 

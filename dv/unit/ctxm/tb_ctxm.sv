@@ -168,6 +168,21 @@ module tb_ctxm
   int unsigned walk_parks = 0;
   int unsigned orphan_parks = 0;
   bit exp_rrec[MAX_FLOWS];
+  rsum_t exp_rsum[MAX_FLOWS][2];
+
+  // Out-of-order summary that a packet leaves in both directions of the record
+  function automatic rsum_t rsum_of(input int unsigned s);
+    rsum_t r;
+    r.ooo_active = s[1];
+    r.sent_count = 6'(s);
+    r.range_count = 4'(s);
+    r.hole_end = 32'(s);
+    r.blocks = 12'(s);
+    r.at_quota = s[2];
+    r.gap_pending = s[3];
+    r.gap_start = 32'(s * 3);
+    return r;
+  endfunction
 
   function automatic int flow_of(input flow_key_t key);
     for (int f = 0; f < MAX_FLOWS; f++) begin
@@ -623,9 +638,16 @@ module tb_ctxm
                d.rec.body.rrec_valid,
                exp_rrec[f]
                ));
+        if (d.load == LOAD_RECORD && (d.rec.body.dirs[0].rsum != exp_rsum[f][0]
+            || d.rec.body.dirs[1].rsum != exp_rsum[f][1]))
+          fail($sformatf("flow %0d loaded with a stale out-of-order summary", f));
         if (d.load == LOAD_NEW) begin
           cells[e][c].rec.body.dirs[0].pkts = last_applied[f];
           exp_rrec[f] = 1'b0;
+          exp_rsum[f][0] = '0;
+          exp_rsum[f][1] = '0;
+          exp_rsum[f][0] = '0;
+          exp_rsum[f][1] = '0;
         end
       end
       if (drain_out[e*CELLS+c])
@@ -651,6 +673,10 @@ module tb_ctxm
         cells[e][c].rec.body.rrec_valid = s[0];
         cells[e][c].rec.body.rrec_block = BLOCK_W'(s);
         exp_rrec[f] = s[0];
+        cells[e][c].rec.body.dirs[0].rsum = rsum_of(s);
+        cells[e][c].rec.body.dirs[1].rsum = rsum_of(s + 1);
+        exp_rsum[f][0] = rsum_of(s);
+        exp_rsum[f][1] = rsum_of(s + 1);
         applied_total++;
       end else if (d.desc.cmd.op == CMD_DELETE) begin
         cells[e][c].ended = 1'b1;
@@ -759,6 +785,15 @@ module tb_ctxm
       drain_out[slot] = 1'b0;
       if (dans_lost[dans_pick]) begin
         exp_rrec[drain_flow[slot]] = 1'b0;
+        // Nothing stays buffered: the summary keeps only the pending gap of a full queue
+        for (int d = 0; d < 2; d++) begin
+          exp_rsum[drain_flow[slot]][d].ooo_active = 1'b0;
+          exp_rsum[drain_flow[slot]][d].sent_count = '0;
+          exp_rsum[drain_flow[slot]][d].range_count = '0;
+          exp_rsum[drain_flow[slot]][d].hole_end = '0;
+          exp_rsum[drain_flow[slot]][d].blocks = '0;
+          exp_rsum[drain_flow[slot]][d].at_quota = 1'b0;
+        end
         drains_lost++;
       end
       dans_slot.delete(dans_pick);
@@ -872,7 +907,8 @@ module tb_ctxm
       end
       if (live_engine[f] >= 0) fail($sformatf("flow %0d still live after the drain", f));
     end
-    if (!u_dut.u_lk.u_tm.o_init_done || u_dut.u_lk.tm_free != SLOTS) fail("transaction memory not empty");
+    if (!u_dut.u_lk.u_tm.o_init_done || u_dut.u_lk.tm_free != SLOTS)
+      fail("transaction memory not empty");
     // The place of a flow ended after a write error was deleted, which clears its bad mark
     for (int b = 0; b < BUCKETS; b++) begin
       for (int w = 0; w < TAB_WAYS; w++) begin
