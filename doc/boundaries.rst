@@ -289,8 +289,9 @@ Out-of-order path to context manager (drain)
 
 mly_ctxm frees an in-flight entry only after it has taken ``o_drain_done_valid`` for that slot and
 its own write-back of the flow record is complete. It writes the flow record back only after the
-drain answer, and when ``o_drain_done_lost`` is set it clears ``rrec_valid`` in the record it
-writes, because the reassembly record could not be written. mly_reasm answers at once for a slot
+drain answer, and when ``o_drain_done_lost`` is set it clears ``rrec_valid`` and the out-of-order
+summary of both directions in the record it writes, because the reassembly record could not be
+written (see the memory errors of the interface specification). mly_reasm answers at once for a slot
 that holds no reassembly record, and otherwise once the record's write has been answered. A slot
 is not used again before its answer is taken.
 

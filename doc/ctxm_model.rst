@@ -410,8 +410,8 @@ Table channels and drains
 23. When an entry's last reference retires, its record waits in a RAM indexed by entry and the
     entry is sent to mly_reasm as a drain. The entry stays draining until mly_reasm answers, in any
     order and any number of cycles later, and only then does the drain of rule 14 run. An answer
-    with ``lost`` clears ``rrec_valid`` in the record before it goes into the cache, to the table
-    or back to the releaser. Descriptors of the flow that arrive meanwhile park on the entry and
+    with ``lost`` clears ``rrec_valid`` and the out-of-order summary of both directions in the
+    record before it goes into the cache, to the table or back to the releaser. Descriptors of the flow that arrive meanwhile park on the entry and
     leave with that record (rule 19), and mly_reasm reloads its state on the flow's next segment.
     Drains and their answers each wait in a queue with one place per entry, so a retire never waits
     for mly_reasm and every answer is taken when offered. A drain that waits for its answer does not
