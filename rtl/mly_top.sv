@@ -391,12 +391,6 @@ module mly_top
   logic ctxm_rsp_valid;
   logic ctxm_rsp_ready;
   ftab_rsp_t ctxm_rsp;
-  logic ctxm_lk_valid;
-  logic ctxm_lk_ready;
-  ftab_req_t ctxm_lk;
-  logic ctxm_lk_rsp_valid;
-  logic ctxm_lk_rsp_ready;
-  ftab_rsp_t ctxm_lk_rsp;
   logic ctxm_wb_valid;
   logic ctxm_wb_ready;
   ftab_req_t ctxm_wb;
@@ -428,64 +422,53 @@ module mly_top
   flow_rec_t age_cache_rsp_rec;
 
   mly_ctxm u_ctxm (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cfg           (cfg),
-      .i_desc_valid    (embr_valid),
-      .o_desc_ready    (embr_ready),
-      .i_desc          (embr_desc),
-      .o_ftab_req_valid(ctxm_lk_valid),
-      .i_ftab_req_ready(ctxm_lk_ready),
-      .o_ftab_req      (ctxm_lk),
-      .i_ftab_rsp_valid(ctxm_lk_rsp_valid),
-      .o_ftab_rsp_ready(ctxm_lk_rsp_ready),
-      .i_ftab_rsp      (ctxm_lk_rsp),
-      .o_ftab_wb_valid (ctxm_wb_valid),
-      .i_ftab_wb_ready (ctxm_wb_ready),
-      .o_ftab_wb       (ctxm_wb),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (cfg),
+      .i_desc_valid       (embr_valid),
+      .o_desc_ready       (embr_ready),
+      .i_desc             (embr_desc),
+      .o_ftab_req_valid   (ctxm_req_valid),
+      .i_ftab_req_ready   (ctxm_req_ready),
+      .o_ftab_req         (ctxm_req),
+      .i_ftab_rsp_valid   (ctxm_rsp_valid),
+      .o_ftab_rsp_ready   (ctxm_rsp_ready),
+      .i_ftab_rsp         (ctxm_rsp),
+      .o_ftab_wb_valid    (ctxm_wb_valid),
+      .i_ftab_wb_ready    (ctxm_wb_ready),
+      .o_ftab_wb          (ctxm_wb),
       .i_ftab_wb_rsp_valid(ctxm_wb_rsp_valid),
       .o_ftab_wb_rsp_ready(ctxm_wb_rsp_ready),
-      .i_ftab_wb_rsp   (ctxm_wb_rsp),
-      .o_disp_valid    (disp_valid),
-      .i_disp_ready    (disp_ready),
-      .o_disp          (disp),
-      .i_ret_valid     (ret_valid),
-      .o_ret_ready     (ret_ready),
-      .i_ret           (ret),
-      .o_ps_free_valid (ps_free_valid[FREE_CTXM]),
-      .i_ps_free_ready (ps_free_ready[FREE_CTXM]),
-      .o_ps_free       (ps_free[FREE_CTXM]),
-      .i_age_valid     (age_cache_valid),
-      .o_age_ready     (age_cache_ready),
-      .i_age_set       (age_cache_set),
-      .i_age_way       (age_cache_way),
-      .o_age_rsp_valid (age_cache_rsp_valid),
-      .o_age_rsp_live  (age_cache_rsp_live),
-      .o_age_rsp_id    (age_cache_rsp_id),
-      .o_age_rsp_rec   (age_cache_rsp_rec),
-      .o_drain_valid   (drain_valid),
-      .i_drain_ready   (drain_ready),
-      .o_drain_slot    (drain_slot),
-      .i_drain_done_valid(drain_done_valid),
-      .o_drain_done_ready(drain_done_ready),
-      .i_drain_done_slot(drain_done_slot),
-      .i_drain_done_lost(drain_done_lost),
-      .o_init_done     (ctxm_init_done),
-      .o_ift_used      (ift_used),
-      .o_cnt_inc       (cnt_inc[CNT_SRC_CTXM])
+      .i_ftab_wb_rsp      (ctxm_wb_rsp),
+      .o_disp_valid       (disp_valid),
+      .i_disp_ready       (disp_ready),
+      .o_disp             (disp),
+      .i_ret_valid        (ret_valid),
+      .o_ret_ready        (ret_ready),
+      .i_ret              (ret),
+      .o_ps_free_valid    (ps_free_valid[FREE_CTXM]),
+      .i_ps_free_ready    (ps_free_ready[FREE_CTXM]),
+      .o_ps_free          (ps_free[FREE_CTXM]),
+      .i_age_valid        (age_cache_valid),
+      .o_age_ready        (age_cache_ready),
+      .i_age_set          (age_cache_set),
+      .i_age_way          (age_cache_way),
+      .o_age_rsp_valid    (age_cache_rsp_valid),
+      .o_age_rsp_live     (age_cache_rsp_live),
+      .o_age_rsp_id       (age_cache_rsp_id),
+      .o_age_rsp_rec      (age_cache_rsp_rec),
+      .o_drain_valid      (drain_valid),
+      .i_drain_ready      (drain_ready),
+      .o_drain_slot       (drain_slot),
+      .i_drain_done_valid (drain_done_valid),
+      .o_drain_done_ready (drain_done_ready),
+      .i_drain_done_slot  (drain_done_slot),
+      .i_drain_done_lost  (drain_done_lost),
+      .o_init_done        (ctxm_init_done),
+      .o_ift_used         (ift_used),
+      .o_cnt_inc          (cnt_inc[CNT_SRC_CTXM])
   );
 
-  // Write-backs share the request port of a flow table without a write-back channel, ahead of
-  // the other requests, and their answers are told apart by their operation
-  assign ctxm_req_valid = ctxm_wb_valid || ctxm_lk_valid;
-  assign ctxm_req = ctxm_wb_valid ? ctxm_wb : ctxm_lk;
-  assign ctxm_wb_ready = ctxm_req_ready;
-  assign ctxm_lk_ready = ctxm_req_ready && !ctxm_wb_valid;
-  assign ctxm_wb_rsp_valid = ctxm_rsp_valid && (ctxm_rsp.op == FOP_WRITE);
-  assign ctxm_wb_rsp = ctxm_rsp;
-  assign ctxm_lk_rsp_valid = ctxm_rsp_valid && (ctxm_rsp.op != FOP_WRITE);
-  assign ctxm_lk_rsp = ctxm_rsp;
-  assign ctxm_rsp_ready = (ctxm_rsp.op == FOP_WRITE) ? ctxm_wb_rsp_ready : ctxm_lk_rsp_ready;
 
   assign init_done = ftab_init_done && ctxm_init_done;
 
@@ -594,55 +577,33 @@ module mly_top
       .i_rsp           (ftab_rsp)
   );
 
-  logic [1:0] tab_aw_valid;
-  logic [1:0] tab_aw_ready;
+  logic   [1:0] tab_aw_valid;
+  logic   [1:0] tab_aw_ready;
   axi_a_t [1:0] tab_aw;
-  logic [1:0] tab_w_valid;
-  logic [1:0] tab_w_ready;
+  logic   [1:0] tab_w_valid;
+  logic   [1:0] tab_w_ready;
   axi_w_t [1:0] tab_w;
-  logic [1:0] tab_b_valid;
-  logic [1:0] tab_b_ready;
+  logic   [1:0] tab_b_valid;
+  logic   [1:0] tab_b_ready;
   axi_b_t [1:0] tab_b;
-  logic [1:0] tab_ar_valid;
-  logic [1:0] tab_ar_ready;
+  logic   [1:0] tab_ar_valid;
+  logic   [1:0] tab_ar_ready;
   axi_a_t [1:0] tab_ar;
-  logic [1:0] tab_r_valid;
-  logic [1:0] tab_r_ready;
+  logic   [1:0] tab_r_valid;
+  logic   [1:0] tab_r_ready;
   axi_r_t [1:0] tab_r;
 
-  // Write-backs of the context manager split from its one request channel, and their answers
-  // merged back, while it has no write-back channel of its own
-  logic ctxm_wb_valid;
-  logic ctxm_wb_ready;
-  ftab_req_t ctxm_wb;
-  logic ctxm_wb_rsp_valid;
-  logic ctxm_wb_rsp_ready;
-  ftab_rsp_t ctxm_wb_rsp;
-  logic tab_req_valid;
-  logic tab_req_ready;
-  logic tab_rsp_valid;
-  logic tab_rsp_ready;
-  ftab_rsp_t tab_rsp;
-
-  assign ctxm_wb_valid = ftab_req_valid && (ftab_req.op == FOP_WRITE);
-  assign ctxm_wb = ftab_req;
-  assign tab_req_valid = ftab_req_valid && (ftab_req.op != FOP_WRITE);
-  assign ftab_req_ready = (ftab_req.op == FOP_WRITE) ? ctxm_wb_ready : tab_req_ready;
-  assign ftab_rsp_valid = ctxm_wb_rsp_valid || tab_rsp_valid;
-  assign ftab_rsp = ctxm_wb_rsp_valid ? ctxm_wb_rsp : tab_rsp;
-  assign ctxm_wb_rsp_ready = ftab_rsp_ready;
-  assign tab_rsp_ready = ftab_rsp_ready && !ctxm_wb_rsp_valid;
 
   mly_ftab u_ftab (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cfg         (cfg),
-      .i_req_valid   (tab_req_valid),
-      .o_req_ready   (tab_req_ready),
+      .i_req_valid   (ftab_req_valid),
+      .o_req_ready   (ftab_req_ready),
       .i_req         (ftab_req),
-      .o_rsp_valid   (tab_rsp_valid),
-      .i_rsp_ready   (tab_rsp_ready),
-      .o_rsp         (tab_rsp),
+      .o_rsp_valid   (ftab_rsp_valid),
+      .i_rsp_ready   (ftab_rsp_ready),
+      .o_rsp         (ftab_rsp),
       .i_wb_valid    (ctxm_wb_valid),
       .o_wb_ready    (ctxm_wb_ready),
       .i_wb          (ctxm_wb),
