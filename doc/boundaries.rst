@@ -259,8 +259,9 @@ from mly_reasm. ``ROP_EVICT`` and ``ROP_END`` abandon every hole of both directi
 data is delivered behind gap records before the flow's end, and every block of the flow is freed.
 A segment whose bytes are copied into segment blocks gets its ``RRET_RETIRE``, with ``free_frame``
 set and ``store_cell`` of its frame, once the copies are answered. That retire may come after
-return items of later segments of the flow. The retire of the segment that opened a direction's
-buffer is kept until the buffer empties, so the flow cannot drain while bytes are buffered.
+return items of later segments of the flow. No retire is kept for buffered bytes, so a flow that
+holds them drains like any other, and its reassembly record is written back at the drain (see
+*Out-of-order path to context manager (drain)*).
 Released bytes come as ``OSRC_SEGMENT`` records, one per 256-byte slice piece, and the record that
 ends the use of a block has ``free_frame`` set, so mly_out returns the block after reading it.
 When the engine skips an ``RRET_OUTPUT`` record from the packet store for a full queue, it still

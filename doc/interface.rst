@@ -483,12 +483,15 @@ A failed segment-memory access never delivers wrong bytes:
    * - read of a block for an output record
      - a gap record of the same offset and length goes out instead
    * - load of a reassembly record or an index block
-     - the direction's buffered bytes are lost. The direction goes on with nothing buffered, and
-       every later acknowledgment past ``rcv_nxt`` sends a gap up to the acknowledged sequence
-       number. Blocks that only the unreadable block named stay allocated until reset.
+     - the buffered bytes of the directions it covers are lost (both for the record, one for an
+       index block). Such a direction goes on with nothing buffered, so its lost bytes fall into
+       the hole that the next acknowledgment or age check abandons as a gap once the direction
+       buffers again. The summary that follows clears ``rrec_valid`` when no direction is left.
+       Blocks that only the unreadable block named stay allocated until reset.
    * - write-back of a reassembly record or an index block at a drain
-     - the drain is answered with ``lost``, every block of the flow is freed, and the flow record
-       is written with ``rrec_valid`` clear, so the direction goes on as after a failed load
+     - the drain is answered with ``lost`` after every block of the flow is freed, and the flow
+       record is written with ``rrec_valid`` clear, so the directions go on as after a failed
+       load
 
 RST and FIN window
 ~~~~~~~~~~~~~~~~~~
@@ -1624,7 +1627,11 @@ when both directions are empty. Per direction it holds up to eight buffered rang
 window base (the sequence number that slice 0 of the index block maps), the index block, the position
 of a buffered FIN and the time the oldest hole appeared. Ranges are stored highest index first, so
 range 0 of a direction sits just above its other fields. The record and the index blocks are
-written when they are allocated and when a direction starts or stops buffering.
+written when they are allocated and when a direction starts or stops buffering, and both
+directions with their index blocks are written back when the flow's in-flight entry drains. The
+record is read back, with the index blocks of the directions that buffer, on the first item of the
+flow's next live period that needs it. ``processed`` of a direction that buffers is kept there
+across the drain.
 
 .. list-table::
    :header-rows: 1
@@ -1633,7 +1640,19 @@ written when they are allocated and when a direction starts or stops buffering.
    * - field
      - bits
    * - ``pad``
-     - 2047:1621
+     - 2047:1629
+   * - ``dirs[1].untracked``
+     - 1628
+   * - ``dirs[0].untracked``
+     - 1627
+   * - ``dirs[1].src_hi``
+     - 1626
+   * - ``dirs[0].src_hi``
+     - 1625
+   * - ``record_src_hi``
+     - 1624
+   * - ``pad``
+     - 1623:1621
    * - ``key.ipv6``
      - 1620
    * - ``key.addr_lo``
@@ -1751,11 +1770,23 @@ written when they are allocated and when a direction starts or stops buffering.
    * - ``dirs[0].hole_since``
      - 31:0
 
+``record_src_hi`` is set when the sender that was charged for the record is the key's ``hi``
+endpoint, and ``dirs[d].src_hi`` likewise for the data and index blocks of direction ``d``.
+``dirs[d].untracked`` is set when the count of processed items of direction ``d`` restarted
+without a fresh segment after a record was lost (see *Out-of-order segments*), so the direction
+gets no hand-back until a fresh segment. Bits 1621 to 1623 and the rest of ``pad`` are zero.
+
 An index block holds 64 entries of 32 bits. Slice ``n`` of the stream (stream bytes
 ``[256 * n, 256 * n + 256)``) is held in entry ``n mod 64``, and ``window_base`` is the sequence
 number of the first byte of the slice that holds ``rcv_nxt``. Bit 31 of an entry is set when a data
-block holds the slice, and bits ``[19:0]`` are its number. A data block holds the stream bytes of its slice at their offset inside the slice. Bytes
-beyond the 64 slices of the window are not buffered and count against the quota.
+block holds the slice, and bits ``[19:0]`` are its number. Bit 30 is set when a copy of segment
+bytes into that block failed, and an entry without a data block is zero in bits 31, 30 and
+``[19:0]``. Bits ``[29:20]`` of the 64 entries, entry 0 lowest, form one 640-bit vector of the
+direction's range attributes: bits ``[64i+63:64i]`` are the timestamp of range ``i`` and bit
+``512+i`` its conflict mark, for the ranges below ``range_count``, and the other bits are zero.
+An entry written when its data block is granted has bits ``[30:20]`` zero until the drain writes
+the whole block. A data block holds the stream bytes of its slice at their offset inside the slice.
+Bytes beyond the 64 slices of the window are not buffered and count against the quota.
 
 Free blocks
 ^^^^^^^^^^^

@@ -9,12 +9,14 @@ engine's return channel: records, a summary of the direction, a hand-back when t
 nothing any more, and one retire for each item it took. The channels are described in *Unit
 boundaries*.
 
-The ranges of a buffered direction and the index that maps each 256-byte slice of its stream to a
-data block are kept on chip, in one of 20 buffers, of which at most 16 (``LIMIT``) are in use at a
-time. This on-chip copy is the working copy. A flow that buffers data also holds a reassembly record
-and one index block per buffering direction in segment memory. They are allocated, charged to the
-quotas and freed as the specification says, and written when they change state (see Record and
-index blocks), but nothing reads them back yet.
+The state of a flow that buffers data lives in segment memory: its reassembly record holds the
+ranges of both directions, and an index block per buffering direction maps each 256-byte slice of
+the stream to its data block. While the flow is live, the ranges and the index of each buffering
+direction are worked on in an on-chip buffer bound to the flow's slot. The first item of a live
+period that needs them loads the record and the index blocks into buffers, and the drain of the
+in-flight entry writes them back and frees the buffers. The buffers therefore bound only the
+directions that buffer data in live flows, never the flows that hold holes. Each item gets its own
+retire, so a flow with buffered bytes drains like any other (see Record load and write-back).
 
 Pipeline
 --------
@@ -25,11 +27,14 @@ Pipeline
    * - stage
      - work
    * - accept
-     - round-robin over the four engines, one abandon of a buffer held too long, the second pass of
-       a segment after its allocations and the retire of a copied segment; read of the slot state RAM
+     - round-robin over the four engines, the pass after a record load, the second pass of a
+       segment after its allocations, the retire of a copied segment and the pass after a compare;
+       read of the slot state RAM
    * - 1
-     - picks the position to trust (the one kept in the slot, or the engine's for a fresh segment),
-       finds the buffers of both directions by owner compare, computes ``seq - rcv_nxt``
+     - picks the position to trust (the one kept in the slot, or the engine's for a fresh segment
+       or a direction just loaded), finds the buffers of both directions by owner compare, sends
+       the item to the record load when its flow's record is not on chip, computes
+       ``seq - rcv_nxt``
    * - 2
      - reads the buffer and rebases every range, the segment and the acknowledgment to
        ``rcv_nxt``, clamped to the window
@@ -55,8 +60,11 @@ direction. The part that carries the retire always goes last.
    * - module
      - job
    * - ``mly_reasm``
-     - arbitration, slot state, buffers and index, pipeline, hold limit, requests to mly_sbuf,
-       counters
+     - arbitration, slot state, buffers and index, pipeline, requests to mly_sbuf, counters
+   * - ``mly_reasm_load``
+     - record loads: reads of the record and the index blocks, and the fill of the buffers
+   * - ``mly_reasm_wb``
+     - drains: write-back of the record and the index blocks, and the drain answers
    * - ``mly_reasm_range``
      - which bytes of a segment are kept, merging, releases and abandoned holes
    * - ``mly_reasm_alloc``
@@ -95,23 +103,20 @@ ninth range (``CNT_RANGE_DROP``) when it touches none of eight ranges. A segment
 ``rcv_nxt`` needs no block and is never dropped. Its bytes end up inside a gap unless the peer sends
 them again.
 
-A new buffer is taken by the first segment of a direction that has to be kept. The retire of that
-segment is kept until the buffer empties, so the flow stays live in its engine while bytes are
-buffered. Its frame counts against ``i_hold_cells`` of its packet-store bank (a quarter of a bank
-in mly_top), and at most ``LIMIT`` buffers are in use. The four spare buffers let a freed buffer
-send its last records and finish its copies before it is taken again, so the limit does not depend
-on their timing. A segment that finds no
-room is dropped (``CNT_QUOTA_DROP``). When the direction holds nothing yet, such a segment instead
-abandons its hole at once: a gap up to the segment, then the segment.
+A new buffer is taken by the first segment of a direction that has to be kept, and at most
+``LIMIT`` buffers (28 in mly_top) are in use. The four spare buffers let a freed buffer send its
+last records and finish its copies before it is taken again, so the limit does not depend on their
+timing. A segment that finds no buffer abandons its hole at once: a gap up to the segment, then
+the segment. Because buffers are given back at every drain, this happens only when more than
+``LIMIT`` directions of live flows buffer at the same time.
 
 An acknowledgment abandons every hole that starts before it: a gap record covers the hole and the
 range behind it is released, and so on up the list. ``ROP_EVICT`` and ``ROP_END`` abandon every hole
 of both directions, so the buffered data is delivered before the flow's end. ``ROP_AGE`` abandons the
 lowest hole of a direction when ``now - hole_since`` is positive and above ``HOLE_TIMEOUT``, where
 ``now`` is ``desc.pkt.ts >> TIME_SHIFT`` and ``hole_since`` is the record time of the segment that
-opened the buffer, or of the last age check that abandoned a hole in it (``CNT_HOLE_EXPIRED``). As a
-safety net, a buffer that has not moved for ``i_hold_cycles`` (131,072 cycles in mly_top, about
-360 us) is abandoned whole by an internal item.
+opened the buffer, or of the last age check that abandoned a hole in it (``CNT_HOLE_EXPIRED``).
+``hole_since`` travels with the record, so the age walk finds the holes of idle flows too.
 
 A FIN is kept with the range that ends at it and counts as one stream offset when it is released.
 A FIN without payload above ``rcv_nxt`` is kept the same way when a range ends at its sequence
@@ -143,10 +148,8 @@ meanwhile, about 20 cycles, so nothing can change the ranges between the two pas
 Every merged segment with new bytes gives ``mly_reasm_copy`` a job. The job walks the segment, skips
 the bytes already buffered and cuts the rest at slice ends, one ``SB_WRITE_PS`` per piece. Writes are
 answered in issue order. Once all writes of a job are answered, an internal item returns the
-segment's retire with ``free_frame``, which frees its frame. The retire of the segment that opened a
-buffer is sent instead when the buffer empties, or with that copy's answer when the buffer emptied
-first. A direction waits while copies into its blocks are still to be issued, so a block is never
-written after it was handed to mly_out.
+segment's retire with ``free_frame``, which frees its frame. A direction waits while copies into
+its blocks are still to be issued, so a block is never written after it was handed to mly_out.
 
 Released ranges leave as ``OSRC_SEGMENT`` records, one per slice piece, with ``block`` from the
 index and ``byte_offset`` the position inside the block. A range keeps one timestamp: that of the
@@ -190,6 +193,46 @@ sequence number of the first byte of the slice that holds ``rcv_nxt``. The answe
 are not used. For example, the first buffered segment of a flow, 200 bytes inside one slice, takes
 three blocks (the record, the index block and one data block) and sends five writes: the four
 lines of the record and one line of the index block.
+
+Record load and write-back
+--------------------------
+
+Every item carries the flow record's ``rrec_valid`` and ``rrec_block``. The first item of a live
+period whose flow has a record leaves the pipeline after its first pass, changing nothing, and
+waits in ``mly_reasm_load`` while its flow is locked. The load reads the four lines of the record
+(``SB_READ``), then the four lines of the index block of every direction whose ``range_count`` is
+not zero, and fills a buffer for each such direction in one cycle, once enough buffers are free.
+The item then goes through the pipeline again and finds the flow on chip, and so do later items of
+the flow. Up to four loads (``LOAD_DEPTH``) are in flight, and their reads are answered in request
+order. A data item whose other direction may hold ranges in a record not loaded yet is taken in
+two parts, so the acknowledgment part loads the record.
+
+A direction just loaded has no slot state of its own. Its next item trusts the engine's
+``rcv_nxt`` and takes ``processed`` from the record. This is exact, because every return item of
+the flow was applied by its engine before the flow drained.
+
+When the in-flight entry drains, ``mly_reasm_wb`` answers at once for a slot without a buffer,
+at one drain per cycle. For a slot with buffers it waits until nothing of the slot is in flight
+(pipeline, allocation, compare, copies, records of its blocks in a return queue, record and index
+writes), then writes lines 0 to 2 of the record with the fields of both directions, the byte of
+line 3 that holds the senders and the count marks, and all four lines of the index block of each
+buffering direction. Entries of slices without a data block are written as zero, so entries of
+freed data blocks are cleared. Once every write is answered, the buffers are given back and the
+drain is answered. Up to four write-backs (``WB_WAITS``) wait for their answers at a time, and drains
+behind one that waits for a place wait too.
+
+Beyond the fields of the package layout, the record and the index block keep what the buffers need
+again after a load (see *Interface*, Segment memory): the sender that was charged for the record and
+for each direction's blocks, the copy-failed mark of each slice, and the timestamp and conflict
+mark of each range, spread over bits ``[29:20]`` of the 64 index entries.
+
+A failed read makes the load give up the directions it covers: a failed record read loses both,
+and a failed index read loses its direction. Those directions go on with nothing buffered, their
+bytes become part of a hole that the next acknowledgment or age check abandons once the direction
+buffers again, and the blocks that only the unreadable block named stay allocated until reset. A
+failed write-back frees every block of the flow, the data blocks named by the index, the index
+blocks and the record, before the drain is answered with ``o_drain_done_lost``. mly_ctxm then
+clears ``rrec_valid``, and the flow's directions go on as after a failed load.
 
 Overlaps
 --------
@@ -238,9 +281,14 @@ the direction holds no range. The engine takes the hand-back only when the count
 Hand-backs are sent only after the engine has marked one fresh segment, because an engine that does
 not mark them could match a count by chance. The summary carries ``blocks``, the flow's blocks as
 charged to its quota, ``at_quota`` when that count has reached ``QUOTA_FLOW``, and ``rrec_valid``
-with ``rrec_block`` while either direction of the flow buffers. The summary of the item that
-empties the flow's last buffer clears ``rrec_valid`` ahead of the retire that buffer kept, so a flow
-record that drains never points at a record.
+with ``rrec_block`` while either direction of the flow buffers.
+
+``processed`` survives a drain in the record of a direction that buffers, and is loaded with it. A
+direction that holds no range at a drain has been handed back by its last counted item, because
+every item was processed by then. When a record is lost, the count of its directions restarts at
+one without a fresh segment and can no longer match the engine's. Such a direction is marked
+untracked, in the slot state and in the record, and gets no hand-back until a fresh segment
+restarts both counts, so it stays on this path.
 
 Counters
 --------
@@ -286,8 +334,18 @@ must be freed exactly once and never written after they went to mly_out, every i
 retired once, and the counters must match. A record or index write (``SB_WRITE``) must be one line
 into a held block that never took segment bytes, and no copy may go into a block that took such a
 write. Each run ends by acknowledging past every hole, so all buffers empty and every block, records
-and index blocks included, must be back in the pool. The contents of the record and index writes
-are not checked.
+and index blocks included, must be back in the pool, except the blocks of records whose load the
+run made fail. The model keeps the lines of record and index writes as they are answered, and a
+read (``SB_READ``) returns them, answered after every write accepted before it, in order among
+reads. A read of a block that is not a held record or index block fails the run.
+
+The engine model passes ``rrec_valid`` and ``rrec_block`` as the last summary left them, and a drain
+of a flow is sent only when the flow has nothing outstanding. A drain of a flow with buffered data
+must be answered without ``lost`` unless the run fails write-backs (``+wberr``), and a lost drain
+drops the flow's ranges in the model. With ``+loadfail`` the first item after a drain makes the
+record read fail for that share of the loads, every later read of that record fails too, and the
+model drops the flow's ranges before that item. The model counts the buffers of the directions of
+flows that have sent since their last drain against ``LIMIT``.
 
 Compares are answered 2 to 60 cycles late from the block bytes at that time, each after every write
 accepted before it, and fail when they cover a line whose write failed. A write or free of a block
@@ -320,12 +378,20 @@ are sent and a parked segment lets later ones overtake it.
    * - ``b2b``
      - one flow per engine, back-to-back segments of one direction
    * - ``quota``
-     - one engine, 20 directions, a cell limit of 80, so the buffers and cells run out
+     - one engine, 20 directions, so the buffers run out
    * - ``random +cmds=10``
      - one item in ten an age check, eviction or end, with a hole timeout of 100 to 600 cycles
-   * - ``hold``
-     - one buffered direction, a hold limit of 400 cycles and pauses of 800, so the unit abandons
-       the buffer itself
+   * - ``drain_all``
+     - pauses in which every flow drains, so every buffered direction is written back and loaded
+       again by its next item; also with commands, a flow quota of 12 and a slow mly_sbuf
+   * - ``many``
+     - 152 flows whose two directions each buffer a range, four flows live at a time and drained
+       before the next four, so 304 directions hold ranges in segment memory at once; then random
+       traffic with at most eight flows live and drains in between
+   * - ``drain +loadfail=20``, ``drain +wberr=10``
+     - a fifth of the record loads and a tenth of the write-back lines fail
+   * - ``drain +cmds=10 +errors=2 +lastwins``
+     - drains of buffered flows with commands, failed copies and last-wins overlaps
    * - ``random +errors=3``, ``random +cmds=10 +errors=2``
      - 3 % and 2 % of the copies fail
    * - ``random +quota=12 +sbready=40``
@@ -366,19 +432,21 @@ Commands are 2 % of the items in the other runs. All thirty-one runs passed with
 Limitations
 -----------
 
-* The ranges and the index of a buffered direction are kept on chip, in 20 buffers of eight ranges
-  and 64 index entries in flops (about 56,000 flops). At most sixteen directions buffer data at a
-  time. The reassembly record in segment memory holds the state of the moment it was written.
-  Later changes of the ranges, of ``processed`` and of ``hole_since`` are not written, and index
-  entries of freed data blocks are not cleared. Nothing reads the record or the index back, so
-  nothing is written back at a drain and ``o_drain_done_lost`` is never set.
-* A direction that holds ranges keeps one retire and its opening frame until it empties, as a stand-in
-  for the reassembly record. A flow with buffered data therefore never drains.
+* The working buffers are flops, 32 of them in mly_top (``LIMIT`` 28 and four spares, about 90,000
+  flops), not 256 slots in RAM. At most 28 directions of live flows buffer at a time. Past that, a
+  direction that starts to buffer abandons its hole at once, and a record load waits for buffers.
+* A load that waits for buffers holds its engine's channel for the later items of its flow, and so
+  do compares and allocations. Items of other flows on that engine wait behind them. When every
+  engine channel is held by a load that waits, and every buffer belongs to a flow whose items wait
+  behind them, nothing moves, because no buffer is given back before a drain. No run has shown it.
+* The index blocks of a loaded direction are read whole at the load, four lines each, rather than
+  one line at a release or a compare.
 * A segment that overlaps buffered bytes holds up its flow for a memory round trip, and a hole
   filler under last-wins for two. Past eight such segments in the unit, data segments of buffering
   directions wait at acceptance.
-* The gaps of a buffer abandoned for the hold limit carry timestamp zero, because that item
-  comes from no frame.
 * A segment that needs blocks holds up its whole flow for its allocations, one segment at a time
   for the unit, and an item of a direction waits while the records of its blocks are in a return
   queue. A flow with steady reordering therefore runs slower than one segment per cycle.
+* A direction whose record was lost stays on this path until a fresh segment, because its count no
+  longer matches the engine's.
+* ``mly_reasm.sv`` holds about 1,600 lines and is not split yet.

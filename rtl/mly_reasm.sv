@@ -1,18 +1,16 @@
 // Out-of-order path shared by the four engines. Each item reads the state of its direction in the
 // slot of the flow's in-flight entry and the ranges that direction holds, is decided over four
 // stages and returns its records, summary, hand-back and retire on the owning engine's channel.
-// Buffered bytes are copied into 256-byte blocks of segment memory through mly_sbuf, one block per
-// slice of the stream, and leave from there. A direction that holds ranges keeps the retire of the
-// segment that opened its buffer until the buffer empties, so the flow stays live meanwhile.
+// Buffered bytes are copied into 256-byte blocks of segment memory, and the ranges and index of a
+// live flow are kept in on-chip buffers that are loaded from its reassembly record on the first item
+// that needs them and written back to it when the flow drains.
 module mly_reasm
   import mly_pkg::*;
   import mly_reasm_pkg::*;
 #(
-    parameter  int unsigned LIMIT   = 16,
+    parameter  int unsigned LIMIT   = 28,
     localparam int unsigned BUFFERS = LIMIT + 4,
-    localparam int unsigned BUF_W   = $clog2(BUFFERS),
-    localparam int unsigned HELD_W  = 12,
-    localparam int unsigned TIME_W  = 24
+    localparam int unsigned BUF_W   = $clog2(BUFFERS)
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -20,8 +18,6 @@ module mly_reasm
     // Only the hole timeout, the time shift and the flow quota are used here
     input  cfg_t                       i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [     HELD_W-1:0] i_hold_cells,
-    input  logic     [     TIME_W-1:0] i_hold_cycles,
     input  logic     [NUM_ENGINES-1:0] i_rseg_valid,
     output logic     [NUM_ENGINES-1:0] o_rseg_ready,
     input  rseg_t    [NUM_ENGINES-1:0] i_rseg,
@@ -39,10 +35,7 @@ module mly_reasm
     input  logic                       i_rq_ready,
     output sb_req_t                    o_rq,
     input  logic                       i_rs_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Read data is not asked for
     input  sb_rsp_t                    i_rs,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                       o_evt_valid,
     input  logic                       i_evt_ready,
     output event_t                     o_evt,
@@ -50,7 +43,7 @@ module mly_reasm
 );
 
   localparam int unsigned STAGES = 4;
-  localparam int unsigned REQ_ABANDON = NUM_ENGINES;
+  localparam int unsigned REQ_LOAD = NUM_ENGINES;
   localparam int unsigned REQ_AGAIN = NUM_ENGINES + 1;
   localparam int unsigned REQ_COPIED = NUM_ENGINES + 2;
   localparam int unsigned REQ_CMP = NUM_ENGINES + 3;
@@ -66,7 +59,10 @@ module mly_reasm
   localparam int unsigned EMIT_W = 4;
   localparam int unsigned COUNT_W = $clog2(SLICES + 1);
   localparam int unsigned CMP_DEPTH = 8;
-  localparam int unsigned SOURCES = NUM_ENGINES + 4;
+  localparam int unsigned LOAD_DEPTH = 4;
+  localparam int unsigned WB_WAITS = 4;
+  localparam int unsigned SOURCES = NUM_ENGINES + 6;
+  localparam int unsigned SLOT_ADDR_W = STATE_ADDR_W - 1;
   localparam int unsigned SRC_W = $clog2(SOURCES);
 
   // Pipeline registers. The later stages read only some fields of the item.
@@ -81,12 +77,18 @@ module mly_reasm
   logic [31:0] s2_rcv_r;
   logic [OFFSET_W-1:0] s2_off_r;
   logic [5:0] s2_processed_r;
+  logic s2_untracked_r;
+  logic s3_untracked_r;
+  logic s4_untracked_r;
   logic [31:0] s2_rel_r;
   logic [31:0] s2_ack_rel_r;
   logic s2_buffered_r;
   logic [BUF_W-1:0] s2_buf_r;
   logic s2_other_r;
   logic [BUF_W-1:0] s2_other_buf_r;
+  logic s2_load_r;
+  logic s3_load_r;
+  logic s4_load_r;
 
   // Stage 3 inputs
   logic s3_known_r;
@@ -160,17 +162,14 @@ module mly_reasm
   logic [BUFFERS-1:0][STATE_ADDR_W-1:0] buf_owner_r;
   logic [BUFFERS-1:0][RANGE_W-1:0] buf_count_r;
   hrange_t [BUFFERS-1:0][MAX_RANGES-1:0] buf_ranges_r;
-  logic [BUFFERS-1:0][TIME_W-1:0] buf_since_r;
   logic [BUFFERS-1:0][RTIME_W-1:0] buf_hole_since_r;
-  flow_id_t [BUFFERS-1:0] buf_flow_id_r;
-  logic [BUFFERS-1:0][15:0] buf_h2_low_r;
-  logic [BUFFERS-1:0] buf_udp_r;
   logic [BUFFERS-1:0] buf_src_ipv6_r;
   logic [BUFFERS-1:0][127:0] buf_src_addr_r;
-  logic [BUFFERS-1:0] buf_bank_r;
-  logic [BUFFERS-1:0][CELLS_W-1:0] buf_cells_r;
-  logic [BUFFERS-1:0][PS_CELL_W-1:0] buf_cell_r;
-  logic [BUFFERS-1:0] buf_copied_r;
+  logic [BUFFERS-1:0] buf_src_hi_r;
+  logic [BUFFERS-1:0][5:0] buf_processed_r;
+  logic [BUFFERS-1:0] buf_loaded_r;
+  logic [BUFFERS-1:0] buf_untracked_r;
+  logic [BUFFERS-1:0][31:0] buf_base_r;
   logic [BUFFERS-1:0][EMIT_W-1:0] buf_emit_r;
   logic [BUFFERS-1:0][COUNT_W-1:0] buf_blocks_r;
   logic [BUFFERS-1:0][WCNT_BITS-1:0] buf_copies_r;
@@ -179,9 +178,8 @@ module mly_reasm
   logic [BUFFERS-1:0][BLOCK_W-1:0] buf_record_block_r;
   logic [BUFFERS-1:0] buf_record_ipv6_r;
   logic [BUFFERS-1:0][127:0] buf_record_addr_r;
-  logic [1:0][HELD_W-1:0] held_cells_r;
-  logic [1:0][HELD_W-1:0] held_cells_next;
-  logic [TIME_W-1:0] now_r;
+  logic [BUFFERS-1:0] buf_record_src_hi_r;
+  logic [IFT_ENTRIES-1:0] slot_loaded_r;
 
   // Index: the data block of each slice of a buffered direction
   logic [BUFFERS-1:0][SLICES-1:0] index_valid_r;
@@ -207,9 +205,6 @@ module mly_reasm
   logic [NUM_ENGINES-1:0][FLIGHT_W-1:0] in_flight_r;
   logic [FLIGHT_W-1:0] in_flight_all;
   logic [NUM_ENGINES-1:0][RES_CNT_W-1:0] res_count;
-  logic abandon_valid_r;
-  logic [STATE_ADDR_W-1:0] abandon_addr_r;
-  logic [BUF_W-1:0] scan_r;
   logic [BUFFERS-1:0] buf_locked;
 
   // Stage 3 decision
@@ -229,7 +224,9 @@ module mly_reasm
   logic gap_through;
   logic [BUF_W-1:0] free_buf;
   logic free_buf_valid;
+  logic [BUFFERS-1:0] free_base;
   logic [BUF_W:0] used_count;
+  logic [1:0] load_room;
   logic [SLICES-1:0] piece_slots;
   logic [SLICES-1:0] need;
   logic [COUNT_W-1:0] need_count;
@@ -240,7 +237,6 @@ module mly_reasm
   logic [SLICES-1:0] done_slots;
   logic [COUNT_W-1:0] done_count;
   logic emptied;
-  logic held_now;
   logic buffer_freed;
   logic uses_blocks;
   logic [COUNT_W-1:0] own_blocks_next;
@@ -253,9 +249,50 @@ module mly_reasm
   cnt_inc_t cnt_nxt;
   logic [NUM_ENGINES-1:0] evict_found_r;
   logic evict_count;
-  logic drain_done_r;
-  logic [SLOT_W-1:0] drain_slot_r;
   logic drain_take;
+
+  // Record loads and write-backs
+  logic [$clog2(LOAD_DEPTH+1)-1:0] load_jobs;
+  logic [LOAD_DEPTH-1:0] load_lock_valid;
+  logic [LOAD_DEPTH-1:0][STATE_ADDR_W-1:0] load_lock_addr;
+  logic load_rq_valid;
+  logic load_rq_ready;
+  sb_req_t load_rq;
+  logic load_fill;
+  logic [SLOT_ADDR_W-1:0] load_fill_slot;
+  logic [1:0] load_fill_used;
+  logic [1:0][BUF_W-1:0] load_fill_buffer;
+  rrec_t load_fill_record;
+  logic [1:0][LINES_PER_BLOCK*DATA_W-1:0] load_fill_index;
+  logic [BUFFERS-1:0] load_free;
+  logic [SLOT_ADDR_W-1:0] wb_head_slot;
+  logic wb_head_bound;
+  logic [SLOT_ADDR_W-1:0] wb_slot;
+  logic [1:0] wb_bound;
+  logic [1:0][BUF_W-1:0] wb_buffer;
+  logic wb_idle;
+  rrec_t wb_record;
+  logic [1:0][LINES_PER_BLOCK*DATA_W-1:0] wb_index;
+  logic [1:0] wb_src_ipv6;
+  logic [1:0][127:0] wb_src_addr;
+  logic wb_record_held;
+  logic [BUF_W-1:0] wb_record_buffer;
+  logic [WB_WAITS:0] wb_lock_valid;
+  logic [WB_WAITS:0][SLOT_ADDR_W-1:0] wb_lock_slot;
+  logic wb_unbind;
+  logic [SLOT_ADDR_W-1:0] wb_unbind_slot;
+  logic wb_rq_valid;
+  logic wb_rq_ready;
+  sb_req_t wb_rq;
+  // Only the addresses and family of the key are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  flow_key_t load_item_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BLOCK_W-1:0] load_item_block;
+  logic [1:0][SLICES-1:0] load_valid;
+  logic [1:0][SLICES-1:0] load_bad;
+  logic [1:0][SLICES-1:0][BLOCK_W-1:0] load_blocks;
+  hrange_t [1:0][MAX_RANGES-1:0] load_ranges;
 
   // Return channels
   logic [NUM_ENGINES-1:0][BUF_IDX_W-1:0] lookup_buffer;
@@ -318,7 +355,6 @@ module mly_reasm
   logic copy_answer_err;
   logic copy_job_push;
   copy_job_t copy_job;
-  logic copy_release;
 
   // Overlap compare
   logic [$clog2(2*CMP_DEPTH+1)-1:0] cmp_jobs;
@@ -352,8 +388,8 @@ module mly_reasm
   logic rq_hold_r;
   logic [SRC_W-1:0] rq_hold_src_r;
 
-  // Candidates: the four engines, one abandon of a buffer held too long, the second pass of a
-  // segment after its allocations and the retire of a copied segment
+  // Candidates: the four engines, the pass of an item after its record load, the second pass of a
+  // segment after its allocations, the retire of a copied segment and the pass after a compare
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_cand
     // The first part of a two-part item goes before the part that carries the retire, which may
     // be the flow's last reference
@@ -366,6 +402,9 @@ module mly_reasm
       for (int b = 0; b < BUFFERS; b++) begin
         other_busy[engine] = other_busy[engine] || (buf_used_r[b] && buf_owner_r[b] == other_addr[engine]);
       end
+      // Ranges of a record not loaded yet may be waiting in segment memory
+      other_busy[engine] = other_busy[engine] ||
+          (i_rseg[engine].rrec_valid && !slot_loaded_r[other_addr[engine][STATE_ADDR_W-1:1]]);
     end
     assign first_part[engine] = !part_done_r[engine] && two_parts(
         i_rseg[engine], other_busy[engine]
@@ -376,7 +415,8 @@ module mly_reasm
     assign credit_ok[engine] = 32'(res_count[engine]) + 32'(in_flight_r[engine]) < RES_DEPTH &&
         32'(alloc_jobs) + 32'(in_flight_all) < ALLOC_DEPTH &&
         32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH &&
-        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH && (!cmp_may[engine] || cmp_room);
+        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH &&
+        32'(load_jobs) + 32'(in_flight_all) < LOAD_DEPTH && (!cmp_may[engine] || cmp_room);
     // Only a data segment of a direction that already buffers can overlap buffered bytes, so only
     // those wait for room in the compare
     always_comb begin
@@ -392,17 +432,11 @@ module mly_reasm
   assign cmp_room = 32'(cmp_jobs) + 32'(in_flight_all) < CMP_DEPTH;
 
   always_comb begin
-    cand[REQ_ABANDON] = '0;
-    cand[REQ_ABANDON].kind = KIND_ABANDON;
-    cand[REQ_ABANDON].internal = 1'b1;
-    cand[REQ_ABANDON].engine = abandon_addr_r[STATE_ADDR_W-1-:ENGINE_W];
-    cand[REQ_ABANDON].ecell = abandon_addr_r[ECELL_W:1];
-    cand[REQ_ABANDON].cdir = abandon_addr_r[0];
-    cand[REQ_ABANDON].rdir = abandon_addr_r[0];
-    cand_valid[REQ_ABANDON] = abandon_valid_r;
-    credit_ok[REQ_ABANDON] = 32'(res_count[cand[REQ_ABANDON].engine]) +
-        32'(in_flight_r[cand[REQ_ABANDON].engine]) < RES_DEPTH &&
-        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH;
+    credit_ok[REQ_LOAD] = 32'(res_count[cand[REQ_LOAD].engine]) +
+        32'(in_flight_r[cand[REQ_LOAD].engine]) < RES_DEPTH &&
+        32'(alloc_jobs) + 32'(in_flight_all) < ALLOC_DEPTH &&
+        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH &&
+        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH && cmp_room;
     credit_ok[REQ_AGAIN] = 32'(res_count[cand[REQ_AGAIN].engine]) +
         32'(in_flight_r[cand[REQ_AGAIN].engine]) < RES_DEPTH &&
         32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH &&
@@ -432,10 +466,11 @@ module mly_reasm
         credit_ok[source];
   end
 
-  // A flow waits while allocations of one of its directions are out, and a direction waits while
-  // copies into its blocks are still to be issued, while records of its blocks wait in a return
-  // queue and while its record or index writes wait. The second pass and copy retires are exempt,
-  // because they are what the flow waits for.
+  // A flow waits while allocations, a compare or a record load of one of its directions are out or
+  // its write-back is on its way, and a direction waits while copies into its blocks are still to
+  // be issued, while records of its blocks wait in a return queue and while its record or index
+  // writes wait. The passes that come back from those units are exempt, because they are what the
+  // flow waits for.
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buf_lock
     assign buf_locked[b] = buf_used_r[b] &&
         (buf_emit_r[b] != '0 || copy_issuing[b] || meta_pending[b]);
@@ -444,7 +479,7 @@ module mly_reasm
   always_comb begin
     for (int source = 0; source < REQUESTERS; source++) begin
       locked[source] = 1'b0;
-      if (source <= REQ_ABANDON) begin
+      if (source < NUM_ENGINES) begin
         for (int j = 0; j <= ALLOC_DEPTH; j++) begin
           locked[source] = locked[source] || (alloc_lock_valid[j] &&
               alloc_lock_addr[j][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
@@ -452,6 +487,14 @@ module mly_reasm
         for (int j = 0; j < CMP_DEPTH; j++) begin
           locked[source] = locked[source] || (cmp_lock_valid[j] &&
               cmp_lock_addr[j][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
+        end
+        for (int j = 0; j < LOAD_DEPTH; j++) begin
+          locked[source] = locked[source] || (load_lock_valid[j] &&
+              load_lock_addr[j][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
+        end
+        for (int j = 0; j <= WB_WAITS; j++) begin
+          locked[source] = locked[source] ||
+              (wb_lock_valid[j] && wb_lock_slot[j] == cand_addr[source][STATE_ADDR_W-1:1]);
         end
         for (int b = 0; b < BUFFERS; b++) begin
           locked[source] = locked[source] ||
@@ -521,9 +564,13 @@ module mly_reasm
       .o_rdata(state_rdata)
   );
 
-  // Stage 1: which position to trust, and the buffers of both directions
+  // Stage 1: which position to trust, and the buffers of both directions. A slot whose record is
+  // not on chip yet sends the item to the load first. After a load, and whenever the slot state
+  // was lost at a drain, the engine's position is exact, because every return item of the flow was
+  // applied before it drained.
   always_ff @(posedge i_clk) begin
     logic own;
+    logic load;
     logic [31:0] rcv;
     logic [OFFSET_W-1:0] off;
     logic known;
@@ -536,6 +583,8 @@ module mly_reasm
     rcv = item_r[1].pos.rcv_nxt;
     off = {item_r[1].pos.wrap, item_r[1].pos.rcv_nxt - item_r[1].pos.isn - 32'd1};
     known = item_r[1].kind == KIND_DATA;
+    load = !item_r[1].internal && !item_r[1].loaded && item_r[1].rrec_valid &&
+        !slot_loaded_r[addr_r[1][STATE_ADDR_W-1:1]] && item_r[1].kind != KIND_RETIRE_ONLY;
     // Only a data segment brings a position of its own; the other kinds trust the state kept here
     if (own && !item_r[1].fresh) begin
       known = 1'b1;
@@ -560,18 +609,31 @@ module mly_reasm
         other_hit   = 1'b1;
       end
     end
-    s2_known_r <= known && item_r[1].kind != KIND_RETIRE_ONLY && item_r[1].kind != KIND_COPIED;
-    s2_rcv_r   <= rcv;
-    s2_off_r   <= off;
+    // A direction loaded in this live period has no state of its own until its first item
+    if (!own && hit && buf_loaded_r[index] && !item_r[1].fresh) begin
+      known = 1'b1;
+    end
+    s2_known_r <= known && !load && item_r[1].kind != KIND_RETIRE_ONLY &&
+        item_r[1].kind != KIND_COPIED;
+    s2_load_r <= load;
+    s2_rcv_r <= rcv;
+    s2_off_r <= off;
+    // A count that restarts without a fresh segment, after its record was lost, cannot match the
+    // engine's any more, so that direction gets no hand-back until a fresh segment restarts both
     if (own && !item_r[1].fresh) begin
       s2_processed_r <= state_rdata.processed + 6'(item_r[1].counted);
+      s2_untracked_r <= state_rdata.untracked;
+    end else if (hit && buf_loaded_r[index] && !item_r[1].fresh) begin
+      s2_processed_r <= buf_processed_r[index] + 6'(item_r[1].counted);
+      s2_untracked_r <= buf_untracked_r[index];
     end else begin
       s2_processed_r <= 6'd1;
+      s2_untracked_r <= !item_r[1].fresh;
     end
     s2_rel_r <= item_r[1].seq - rcv;
     s2_ack_rel_r <= item_r[1].ack - rcv;
     // The second pass of a fresh segment finds the buffer its first pass took
-    s2_buffered_r <= hit && (item_r[1].pass2 || (own && !item_r[1].fresh));
+    s2_buffered_r <= hit && (item_r[1].pass2 || !item_r[1].fresh);
     s2_buf_r <= index;
     s2_other_r <= other_hit;
     s2_other_buf_r <= other_index;
@@ -590,10 +652,12 @@ module mly_reasm
     logic [31:0] limit;
     logic negative;
     s3_known_r <= s2_known_r;
+    s3_load_r <= s2_load_r;
     s3_time_r <= item_time;
     s3_rcv_r <= s2_rcv_r;
     s3_off_r <= s2_off_r;
     s3_processed_r <= s2_processed_r;
+    s3_untracked_r <= s2_untracked_r;
     s3_buffered_r <= s2_buffered_r;
     s3_buf_r <= s2_buf_r;
     s3_ranges_r <= buf_ranges_r[s2_buf_r];
@@ -645,22 +709,11 @@ module mly_reasm
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Stage 3: the range decision, with room for a new buffer checked against the last stage
+  // Free buffers. A freed buffer is taken again only once its records and copies are done, and the
+  // one that the last stage takes or frees is not free yet. At most LIMIT are in use, and the
+  // spares let a freed buffer finish its records and copies before it is taken again, so the
+  // limit does not depend on their timing. A record load picks first.
   always_comb begin
-    logic [BUFFERS-1:0] free_mask;
-    logic [ HELD_W-1:0] held;
-    // The item in the last stage is counted as done, so the decision follows the item order
-    free_mask = ~buf_used_r;
-    for (int b = 0; b < BUFFERS; b++) begin
-      if (buf_emit_r[b] != '0 || copy_issuing[b] || buf_copies_r[b] != '0 || meta_pending[b]) begin
-        free_mask[b] = 1'b0;
-      end
-    end
-    if (valid_r[4] && s4_allocate_r) begin
-      free_mask[s4_buf_r] = 1'b0;
-    end
-    // At most LIMIT directions hold a buffer. The spares let a freed buffer finish its records and
-    // copies before it is taken again, so the limit does not depend on their timing.
     used_count = '0;
     for (int b = 0; b < BUFFERS; b++) begin
       used_count = used_count + (BUF_W + 1)'(buf_used_r[b]);
@@ -670,18 +723,40 @@ module mly_reasm
     end
     if (valid_r[4] && buffer_freed) begin
       used_count = used_count - 1'b1;
-      free_mask[s4_buf_r] = 1'b0;
+    end
+    load_room = (32'(used_count) < LIMIT) ? 2'(LIMIT - 32'(used_count) > 1 ? 2 : 1) : '0;
+    free_base = ~buf_used_r;
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (buf_emit_r[b] != '0 || copy_issuing[b] || buf_copies_r[b] != '0 || meta_pending[b]) begin
+        free_base[b] = 1'b0;
+      end
+    end
+    if (valid_r[4] && (s4_allocate_r || buffer_freed)) begin
+      free_base[s4_buf_r] = 1'b0;
+    end
+  end
+
+  assign load_free = free_base;
+
+  // Stage 3: the range decision, with room for a new buffer
+  always_comb begin
+    logic [BUFFERS-1:0] free_mask;
+    free_mask = free_base;
+    for (int d = 0; d < 2; d++) begin
+      if (load_fill && load_fill_used[d]) begin
+        free_mask[load_fill_buffer[d]] = 1'b0;
+      end
     end
     free_buf = '0;
     free_buf_valid = 1'b0;
     for (int b = BUFFERS - 1; b >= 0; b--) begin
       if (free_mask[b]) begin
         free_buf = BUF_W'(b);
-        free_buf_valid = 32'(used_count) < LIMIT;
+        free_buf_valid = 32'(used_count) + 32'(load_fill_used[0] && load_fill) +
+            32'(load_fill_used[1] && load_fill) < LIMIT;
       end
     end
-    held = held_cells_next[item_r[3].bank] + HELD_W'(item_r[3].cells);
-    can_insert = s3_buffered_r || (held <= i_hold_cells && free_buf_valid);
+    can_insert = s3_buffered_r || free_buf_valid;
     gap_through = !s3_buffered_r && !can_insert;
   end
 
@@ -766,11 +841,13 @@ module mly_reasm
 
   always_ff @(posedge i_clk) begin
     s4_known_r <= s3_known_r && !s3_compare;
+    s4_load_r <= s3_load_r;
     s4_cmp_r <= s3_compare;
     s4_time_r <= s3_time_r;
     s4_rcv_r <= s3_rcv_r;
     s4_off_r <= s3_off_r;
     s4_processed_r <= s3_processed_r;
+    s4_untracked_r <= s3_untracked_r;
     s4_buffered_r <= s3_buffered_r;
     s4_buf_r <= s3_buffered_r ? s3_buf_r : free_buf;
     s4_old_count_r <= s3_count_r;
@@ -837,10 +914,8 @@ module mly_reasm
     logic changed;
     off_new = s4_off_r + OFFSET_W'(s4_advance_r);
     changed = s4_advance_r != '0 || s4_commit_r;
-    // A buffer is freed when its ranges are gone. The retire it kept goes back with it once the
-    // copy of the segment that opened it is answered, and otherwise with that copy's answer.
+    // A buffer is freed when its ranges are gone
     emptied = s4_buffered_r && s4_old_count_r != '0 && s4_count_r == '0;
-    held_now = emptied && buf_copied_r[s4_buf_r];
     buffer_freed = emptied || (s4_refused_r && s4_old_count_r == '0 && s4_buffered_r);
     uses_blocks = 1'b0;
     for (int k = 0; k < OUTS; k++) begin
@@ -861,16 +936,10 @@ module mly_reasm
     result.flow_id = item_r[4].flow_id;
     result.h2_low = item_r[4].h2_low;
     result.udp = item_r[4].udp;
-    // The abandon of a buffer held too long knows its flow only from the buffer
-    if (item_r[4].internal && item_r[4].kind != KIND_COPIED) begin
-      result.flow_id = buf_flow_id_r[s4_buf_r];
-      result.h2_low = buf_h2_low_r[s4_buf_r];
-      result.udp = buf_udp_r[s4_buf_r];
-    end
     result.ts = item_r[4].ts;
     result.outs = s4_outs_r;
     result.status_valid = s4_known_r && !s4_job_r && (item_r[4].counted || changed);
-    result.handback_valid = result.status_valid && s4_count_r == '0 &&
+    result.handback_valid = result.status_valid && s4_count_r == '0 && !s4_untracked_r &&
         (fresh_seen_r[item_r[4].engine] || item_r[4].fresh);
     result.rcv_nxt = s4_rcv_r + 32'(s4_advance_r);
     result.wrap = off_new[OFFSET_W-1:32];
@@ -902,19 +971,17 @@ module mly_reasm
     if (!result.rrec_valid) begin
       result.rrec_block = '0;
     end
-    result.held_retire = held_now;
-    result.held_cell = buf_cell_r[s4_buf_r];
     // A segment copied into blocks retires once its copies are answered
     if (item_r[4].kind == KIND_COPIED) begin
-      result.retire = !item_r[4].opening;
+      result.retire = 1'b1;
       result.free_frame = 1'b1;
     end else begin
-      result.retire = item_r[4].retire && !s4_job_r && !s4_cmp_r &&
+      result.retire = item_r[4].retire && !s4_job_r && !s4_cmp_r && !s4_load_r &&
           !(s4_commit_r && (s4_new_bytes_r || item_r[4].last_wins));
-      result.free_frame = item_r[4].counted && !s4_frame_used_r && !s4_cmp_r;
+      result.free_frame = item_r[4].counted && !s4_frame_used_r && !s4_cmp_r && !s4_load_r;
     end
     result.store_cell = item_r[4].store_cell;
-    result_empty = !result.status_valid && !result.retire && !result.held_retire;
+    result_empty = !result.status_valid && !result.retire;
     for (int k = 0; k < OUTS; k++) begin
       result_empty = result_empty && !s4_outs_r[k].valid;
     end
@@ -924,7 +991,8 @@ module mly_reasm
         flow_id: result.flow_id,
         rcv_nxt: result.rcv_nxt,
         offset: off_new,
-        processed: s4_processed_r
+        processed: s4_processed_r,
+        untracked: s4_untracked_r
     };
   end
 
@@ -1029,10 +1097,8 @@ module mly_reasm
       .i_finish    (alloc_finish)
   );
 
-  // Copies of the new bytes of every merged segment. A buffer that empties before the copy of its
-  // opening segment is answered leaves that copy to send the kept retire.
+  // Copies of the new bytes of every merged segment
   assign copy_job_push = valid_r[4] && s4_commit_r && (s4_new_bytes_r || item_r[4].last_wins);
-  assign copy_release = valid_r[4] && emptied && !buf_copied_r[s4_buf_r];
 
   always_comb begin
     copy_job = '0;
@@ -1053,7 +1119,6 @@ module mly_reasm
     copy_job.ecell = item_r[4].ecell;
     copy_job.cdir = item_r[4].cdir;
     copy_job.flow_id = item_r[4].flow_id;
-    copy_job.opening = s4_old_count_r == '0;
   end
 
   mly_reasm_copy #(
@@ -1064,8 +1129,6 @@ module mly_reasm
       .i_rst_n        (i_rst_n),
       .i_job_valid    (copy_job_push),
       .i_job          (copy_job),
-      .i_release      (copy_release),
-      .i_release_buffer(BUF_IDX_W'(s4_buf_r)),
       .o_jobs         (copy_jobs),
       .o_issuing      (copy_issuing),
       .o_lookup_buffer(copy_lookup_buffer),
@@ -1115,7 +1178,8 @@ module mly_reasm
       .i_push_addr     (addr_r[4]),
       .i_push_job      (copy_job),
       .i_push_offset   (s4_off_r),
-      .i_finish        (valid_r[4] && item_r[4].kind == KIND_DATA && !s4_job_r && !s4_cmp_r),
+      .i_finish        (valid_r[4] && item_r[4].kind == KIND_DATA && !s4_job_r && !s4_cmp_r &&
+                        !s4_load_r),
       .i_finish_kept   (!s4_quota_drop_r && !s4_range_drop_r),
       .o_conflict      (cmp_conflict),
       .o_jobs          (cmp_jobs),
@@ -1142,10 +1206,18 @@ module mly_reasm
       .o_evt           (o_evt)
   );
 
-  // Requests to mly_sbuf: frees first, then record and index upkeep, allocations, copies and
-  // compares
+  // Requests to mly_sbuf: frees first, then write-backs, record and index upkeep, record loads,
+  // allocations, copies and compares
   always_comb begin
-    rq_want = {cmp_rq_valid, copy_rq_valid, alloc_rq_valid, meta_rq_valid, ret_free_valid};
+    rq_want = {
+      cmp_rq_valid,
+      copy_rq_valid,
+      alloc_rq_valid,
+      load_rq_valid,
+      meta_rq_valid,
+      wb_rq_valid,
+      ret_free_valid
+    };
     rq_src = '0;
     if (rq_hold_r) begin
       rq_src = rq_hold_src_r;
@@ -1160,10 +1232,14 @@ module mly_reasm
     if (32'(rq_src) < NUM_ENGINES) begin
       o_rq = ret_free[rq_src];
     end else if (32'(rq_src) == NUM_ENGINES) begin
-      o_rq = meta_rq;
+      o_rq = wb_rq;
     end else if (32'(rq_src) == NUM_ENGINES + 1) begin
-      o_rq = alloc_rq;
+      o_rq = meta_rq;
     end else if (32'(rq_src) == NUM_ENGINES + 2) begin
+      o_rq = load_rq;
+    end else if (32'(rq_src) == NUM_ENGINES + 3) begin
+      o_rq = alloc_rq;
+    end else if (32'(rq_src) == NUM_ENGINES + 4) begin
       o_rq = copy_rq;
     end else begin
       o_rq = cmp_rq;
@@ -1177,10 +1253,12 @@ module mly_reasm
   end
 
   assign ret_free_ready = rq_grant[NUM_ENGINES-1:0];
-  assign meta_rq_ready = rq_grant[NUM_ENGINES];
-  assign alloc_rq_ready = rq_grant[NUM_ENGINES+1];
-  assign copy_rq_ready = rq_grant[NUM_ENGINES+2];
-  assign cmp_rq_ready = rq_grant[NUM_ENGINES+3];
+  assign wb_rq_ready = rq_grant[NUM_ENGINES];
+  assign meta_rq_ready = rq_grant[NUM_ENGINES+1];
+  assign load_rq_ready = rq_grant[NUM_ENGINES+2];
+  assign alloc_rq_ready = rq_grant[NUM_ENGINES+3];
+  assign copy_rq_ready = rq_grant[NUM_ENGINES+4];
+  assign cmp_rq_ready = rq_grant[NUM_ENGINES+5];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1192,37 +1270,53 @@ module mly_reasm
     end
   end
 
-  // Buffers and the frame cells that their kept retires hold
-  always_comb begin
-    held_cells_next = held_cells_r;
-    if (valid_r[4]) begin
-      if (s4_allocate_r) begin
-        held_cells_next[item_r[4].bank] = held_cells_next[item_r[4].bank] +
-            HELD_W'(item_r[4].cells);
-      end
-      if (buffer_freed) begin
-        held_cells_next[buf_bank_r[s4_buf_r]] = held_cells_next[buf_bank_r[s4_buf_r]] -
-            HELD_W'(buf_cells_r[s4_buf_r]);
-      end
-    end
-  end
-
+  // Buffers: taken and freed by the last stage, filled by a record load, given back at a write-back
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       buf_used_r <= '0;
-      held_cells_r <= '0;
-      buf_copied_r <= '0;
       buf_blocks_r <= '0;
       index_valid_r <= '0;
       index_bad_r <= '0;
       evict_found_r <= '0;
       buf_record_r <= '0;
+      buf_loaded_r <= '0;
+      slot_loaded_r <= '0;
     end else begin
+      if (state_we && (s4_allocate_r || s4_buffered_r)) begin
+        buf_loaded_r[s4_buf_r] <= 1'b0;
+      end
+      // A slot is on chip once an item passed the last stage without going to the load
+      if (valid_r[4] && !item_r[4].internal && !s4_load_r) begin
+        slot_loaded_r[addr_r[4][STATE_ADDR_W-1:1]] <= 1'b1;
+      end
+      if (load_fill) begin
+        slot_loaded_r[load_fill_slot] <= 1'b1;
+      end
+      if (drain_take) begin
+        slot_loaded_r[i_drain_slot] <= 1'b0;
+      end
+      for (int d = 0; d < 2; d++) begin
+        if (load_fill && load_fill_used[d]) begin
+          buf_used_r[load_fill_buffer[d]] <= 1'b1;
+          buf_blocks_r[load_fill_buffer[d]] <= COUNT_W'($countones(load_valid[d]));
+          index_valid_r[load_fill_buffer[d]] <= load_valid[d];
+          index_bad_r[load_fill_buffer[d]] <= load_bad[d];
+          buf_record_r[load_fill_buffer[d]] <= d == 0 || !load_fill_used[0];
+          buf_loaded_r[load_fill_buffer[d]] <= 1'b1;
+        end
+      end
+      if (wb_unbind) begin
+        for (int b = 0; b < BUFFERS; b++) begin
+          if (buf_owner_r[b][STATE_ADDR_W-1:1] == wb_unbind_slot) begin
+            buf_used_r[b] <= 1'b0;
+            buf_record_r[b] <= 1'b0;
+          end
+        end
+      end
       if (valid_r[4]) begin
-        held_cells_r <= held_cells_next;
         if (s4_allocate_r) begin
           buf_used_r[s4_buf_r] <= 1'b1;
-          buf_copied_r[s4_buf_r] <= 1'b0;
+          buf_loaded_r[s4_buf_r] <= 1'b0;
           buf_blocks_r[s4_buf_r] <= '0;
           index_valid_r[s4_buf_r] <= '0;
           buf_record_r[s4_buf_r] <= 1'b0;
@@ -1236,9 +1330,6 @@ module mly_reasm
         if (record_move) begin
           buf_record_r[s4_other_buf_r] <= 1'b1;
         end
-        if (item_r[4].kind == KIND_COPIED && item_r[4].opening && s4_buffered_r) begin
-          buf_copied_r[s4_buf_r] <= 1'b1;
-        end
         if (s4_buffered_r && (s4_commit_r || done_slots != '0)) begin
           buf_blocks_r[s4_buf_r] <= own_blocks_next;
           index_valid_r[s4_buf_r] <= (index_valid_r[s4_buf_r] & ~done_slots) |
@@ -1247,7 +1338,7 @@ module mly_reasm
             index_bad_r[s4_buf_r] <= index_bad_r[s4_buf_r] & ~alloc_granted;
           end
         end
-        if (item_r[4].evict) begin
+        if (item_r[4].evict && !s4_load_r) begin
           evict_found_r[item_r[4].engine] <= !item_r[4].retire &&
               s4_buffered_r && s4_old_count_r != '0;
         end
@@ -1267,21 +1358,36 @@ module mly_reasm
       buf_count_r[s4_buf_r]  <= s4_count_r;
       if (s4_allocate_r) begin
         buf_owner_r[s4_buf_r] <= addr_r[4];
-        buf_flow_id_r[s4_buf_r] <= item_r[4].flow_id;
-        buf_h2_low_r[s4_buf_r] <= item_r[4].h2_low;
-        buf_udp_r[s4_buf_r] <= item_r[4].udp;
         buf_src_ipv6_r[s4_buf_r] <= item_r[4].src_ipv6;
         buf_src_addr_r[s4_buf_r] <= item_r[4].src_addr;
-        buf_bank_r[s4_buf_r] <= item_r[4].bank;
-        buf_cells_r[s4_buf_r] <= item_r[4].cells;
-        buf_cell_r[s4_buf_r] <= item_r[4].store_cell;
-      end
-      if (s4_allocate_r || s4_released_r != '0) begin
-        buf_since_r[s4_buf_r] <= now_r;
+        buf_src_hi_r[s4_buf_r] <= item_r[4].src_hi;
       end
       if ((s4_commit_r && s4_old_count_r == '0) ||
           (item_r[4].kind == KIND_AGE && s4_released_r != '0)) begin
         buf_hole_since_r[s4_buf_r] <= s4_time_r;
+      end
+      // What the record needs of the slot state at a write-back
+      if (state_we) begin
+        buf_processed_r[s4_buf_r] <= s4_processed_r;
+        buf_untracked_r[s4_buf_r] <= s4_untracked_r;
+        buf_base_r[s4_buf_r] <= meta_job.window_base;
+      end
+    end
+
+    // A record load fills the buffers of the directions that buffer
+    for (int d = 0; d < 2; d++) begin
+      if (load_fill && load_fill_used[d]) begin
+        buf_ranges_r[load_fill_buffer[d]] <= load_ranges[d];
+        buf_count_r[load_fill_buffer[d]] <= RANGE_W'(load_fill_record.body.dirs[d].range_count);
+        buf_owner_r[load_fill_buffer[d]] <= {load_fill_slot, 1'(d)};
+        buf_src_ipv6_r[load_fill_buffer[d]] <= load_item_key.ipv6;
+        buf_src_hi_r[load_fill_buffer[d]] <= load_fill_record[REC_SRC_BIT+1+d];
+        buf_src_addr_r[load_fill_buffer[d]] <= load_fill_record[REC_SRC_BIT+1+d] ?
+            load_item_key.addr_hi : load_item_key.addr_lo;
+        buf_hole_since_r[load_fill_buffer[d]] <= load_fill_record.body.dirs[d].hole_since;
+        buf_processed_r[load_fill_buffer[d]] <= load_fill_record.body.dirs[d].processed;
+        buf_untracked_r[load_fill_buffer[d]] <= load_fill_record[REC_UNTRACKED_BIT+d];
+        buf_base_r[load_fill_buffer[d]] <= load_fill_record.body.dirs[d].window_base;
       end
     end
   end
@@ -1299,12 +1405,24 @@ module mly_reasm
         buf_record_block_r[s4_buf_r] <= alloc_record_block;
         buf_record_ipv6_r[s4_buf_r] <= item_r[4].src_ipv6;
         buf_record_addr_r[s4_buf_r] <= item_r[4].src_addr;
+        buf_record_src_hi_r[s4_buf_r] <= item_r[4].src_hi;
       end
     end
     if (record_move) begin
       buf_record_block_r[s4_other_buf_r] <= buf_record_block_r[s4_buf_r];
       buf_record_ipv6_r[s4_other_buf_r] <= buf_record_ipv6_r[s4_buf_r];
       buf_record_addr_r[s4_other_buf_r] <= buf_record_addr_r[s4_buf_r];
+      buf_record_src_hi_r[s4_other_buf_r] <= buf_record_src_hi_r[s4_buf_r];
+    end
+    for (int d = 0; d < 2; d++) begin
+      if (load_fill && load_fill_used[d]) begin
+        buf_index_block_r[load_fill_buffer[d]] <= load_fill_record.body.dirs[d].index_block;
+        buf_record_block_r[load_fill_buffer[d]] <= load_item_block;
+        buf_record_ipv6_r[load_fill_buffer[d]] <= load_item_key.ipv6;
+        buf_record_src_hi_r[load_fill_buffer[d]] <= load_fill_record[REC_SRC_BIT];
+        buf_record_addr_r[load_fill_buffer[d]] <= load_fill_record[REC_SRC_BIT] ?
+            load_item_key.addr_hi : load_item_key.addr_lo;
+      end
     end
   end
 
@@ -1370,6 +1488,11 @@ module mly_reasm
     if (alloc_idx_we) begin
       index_block_r[BUF_W'(alloc_idx_buffer)][alloc_idx_slot] <= alloc_idx_block;
     end
+    for (int d = 0; d < 2; d++) begin
+      if (load_fill && load_fill_used[d]) begin
+        index_block_r[load_fill_buffer[d]] <= load_blocks[d];
+      end
+    end
   end
 
   // Results that read blocks, and copies not answered yet, per buffer
@@ -1395,28 +1518,193 @@ module mly_reasm
     end
   end
 
-  // Hold limit: one buffer is looked at per cycle, and one held too long is abandoned whole
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      now_r <= '0;
-      scan_r <= '0;
-      abandon_valid_r <= 1'b0;
-      abandon_addr_r <= '0;
-    end else begin
-      now_r <= now_r + 1'b1;
-      if (abandon_valid_r) begin
-        if (take && grant[REQ_ABANDON]) begin
-          abandon_valid_r <= 1'b0;
-        end
-      end else begin
-        scan_r <= scan_r + 1'b1;
-        if (buf_used_r[scan_r] && now_r - buf_since_r[scan_r] > i_hold_cycles) begin
-          abandon_valid_r <= 1'b1;
-          abandon_addr_r  <= buf_owner_r[scan_r];
-        end
+  // Record loads
+  mly_reasm_load #(
+      .DEPTH  (LOAD_DEPTH),
+      .BUFFERS(BUFFERS)
+  ) u_load (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_job_valid  (valid_r[4] && s4_load_r),
+      .i_job_item   (item_r[4]),
+      .i_job_addr   (addr_r[4]),
+      .o_jobs       (load_jobs),
+      .o_lock_valid (load_lock_valid),
+      .o_lock_addr  (load_lock_addr),
+      .o_rq_valid   (load_rq_valid),
+      .i_rq_ready   (load_rq_ready),
+      .o_rq         (load_rq),
+      .i_rs_valid   (i_rs_valid && i_rs.op == SB_READ),
+      .i_rs         (i_rs),
+      .i_free       (load_free),
+      .i_room       (load_room),
+      .o_fill       (load_fill),
+      .o_fill_slot  (load_fill_slot),
+      .o_fill_used  (load_fill_used),
+      .o_fill_buffer(load_fill_buffer),
+      .o_fill_record(load_fill_record),
+      .o_fill_index (load_fill_index),
+      .o_cand_valid (cand_valid[REQ_LOAD]),
+      .o_cand       (cand[REQ_LOAD]),
+      .i_cand_take  (take && grant[REQ_LOAD])
+  );
+
+  // The loaded record and index blocks as the buffers keep them
+  assign load_item_key = cand[REQ_LOAD].key;
+  assign load_item_block = cand[REQ_LOAD].rrec_block;
+
+  always_comb begin
+    logic [ATTR_W-1:0] attr;
+    for (int d = 0; d < 2; d++) begin
+      for (int e = 0; e < SLICES; e++) begin
+        load_valid[d][e] = load_fill_index[d][32*e+IDX_VALID_BIT];
+        load_bad[d][e] = load_fill_index[d][32*e+IDX_BAD_BIT];
+        load_blocks[d][e] = load_fill_index[d][32*e+:BLOCK_W];
+        attr[IDX_ATTR_W*e+:IDX_ATTR_W] = load_fill_index[d][32*e+IDX_ATTR_LSB+:IDX_ATTR_W];
+      end
+      for (int i = 0; i < MAX_RANGES; i++) begin
+        load_ranges[d][i].start = load_fill_record.body.dirs[d].ranges[i].start;
+        load_ranges[d][i].stop = load_fill_record.body.dirs[d].ranges[i].stop;
+        load_ranges[d][i].fin = load_fill_record.body.dirs[d].fin_valid &&
+            RANGE_W'(i) < RANGE_W'(load_fill_record.body.dirs[d].range_count) &&
+            load_fill_record.body.dirs[d].fin_seq == load_fill_record.body.dirs[d].ranges[i].stop;
+        load_ranges[d][i].conflict = attr[ATTR_CONFLICT+i];
+        load_ranges[d][i].ts = attr[TS_W*i+:TS_W];
       end
     end
   end
+
+  // The slot that the write-back looks at: its buffers, whether anything of it is still in
+  // flight, and its record and index blocks as they are written
+  always_comb begin
+    wb_head_bound = 1'b0;
+    for (int b = 0; b < BUFFERS; b++) begin
+      wb_head_bound = wb_head_bound ||
+          (buf_used_r[b] && buf_owner_r[b][STATE_ADDR_W-1:1] == wb_head_slot);
+    end
+  end
+
+  always_comb begin
+    wb_bound = '0;
+    wb_buffer = '0;
+    wb_idle = 1'b1;
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (buf_owner_r[b][STATE_ADDR_W-1:1] == wb_slot) begin
+        if (buf_used_r[b]) begin
+          wb_bound[buf_owner_r[b][0]] = 1'b1;
+          wb_buffer[buf_owner_r[b][0]] = BUF_W'(b);
+        end
+        if (buf_emit_r[b] != '0 || copy_issuing[b] || buf_copies_r[b] != '0 || meta_pending[b]) begin
+          wb_idle = 1'b0;
+        end
+      end
+    end
+    for (int stage = 1; stage <= STAGES; stage++) begin
+      if (valid_r[stage] && addr_r[stage][STATE_ADDR_W-1:1] == wb_slot) begin
+        wb_idle = 1'b0;
+      end
+    end
+    for (int j = 0; j <= ALLOC_DEPTH; j++) begin
+      if (alloc_lock_valid[j] && alloc_lock_addr[j][STATE_ADDR_W-1:1] == wb_slot) begin
+        wb_idle = 1'b0;
+      end
+    end
+    for (int j = 0; j < CMP_DEPTH; j++) begin
+      if (cmp_lock_valid[j] && cmp_lock_addr[j][STATE_ADDR_W-1:1] == wb_slot) begin
+        wb_idle = 1'b0;
+      end
+    end
+    for (int j = 0; j < LOAD_DEPTH; j++) begin
+      if (load_lock_valid[j] && load_lock_addr[j][STATE_ADDR_W-1:1] == wb_slot) begin
+        wb_idle = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [BUF_W-1:0] b;
+    logic [ATTR_W-1:0] attr;
+    wb_record = '0;
+    wb_index = '0;
+    wb_record_held = 1'b0;
+    wb_record_buffer = '0;
+    for (int d = 0; d < 2; d++) begin
+      b = wb_buffer[d];
+      wb_src_ipv6[d] = buf_src_ipv6_r[b];
+      wb_src_addr[d] = buf_src_addr_r[b];
+      if (wb_bound[d] && buf_record_r[b]) begin
+        wb_record_held = 1'b1;
+        wb_record_buffer = b;
+      end
+      attr = '0;
+      if (wb_bound[d]) begin
+        for (int i = 0; i < MAX_RANGES; i++) begin
+          if (RANGE_W'(i) < buf_count_r[b]) begin
+            wb_record.body.dirs[d].ranges[i].start = buf_ranges_r[b][i].start;
+            wb_record.body.dirs[d].ranges[i].stop = buf_ranges_r[b][i].stop;
+            attr[TS_W*i+:TS_W] = buf_ranges_r[b][i].ts;
+            attr[ATTR_CONFLICT+i] = buf_ranges_r[b][i].conflict;
+            if (buf_ranges_r[b][i].fin) begin
+              wb_record.body.dirs[d].fin_valid = 1'b1;
+              wb_record.body.dirs[d].fin_seq = buf_ranges_r[b][i].stop;
+            end
+          end
+        end
+        wb_record.body.dirs[d].range_count = 4'(buf_count_r[b]);
+        wb_record.body.dirs[d].processed = buf_processed_r[b];
+        wb_record.body.dirs[d].window_base = buf_base_r[b];
+        wb_record.body.dirs[d].index_valid = 1'b1;
+        wb_record.body.dirs[d].index_block = buf_index_block_r[b];
+        wb_record.body.dirs[d].hole_since = buf_hole_since_r[b];
+        wb_record[REC_SRC_BIT+1+d] = buf_src_hi_r[b];
+        wb_record[REC_UNTRACKED_BIT+d] = buf_untracked_r[b];
+        for (int e = 0; e < SLICES; e++) begin
+          wb_index[d][32*e+IDX_VALID_BIT] = index_valid_r[b][e];
+          wb_index[d][32*e+IDX_BAD_BIT] = index_valid_r[b][e] && index_bad_r[b][e];
+          wb_index[d][32*e+IDX_ATTR_LSB+:IDX_ATTR_W] = attr[IDX_ATTR_W*e+:IDX_ATTR_W];
+          wb_index[d][32*e+:BLOCK_W] = index_valid_r[b][e] ? index_block_r[b][e] : '0;
+        end
+      end
+    end
+    wb_record[REC_SRC_BIT] = buf_record_src_hi_r[wb_record_buffer];
+  end
+
+  // Write-backs at drains
+  mly_reasm_wb #(
+      .WAITS(WB_WAITS)
+  ) u_wb (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_drain_valid     (i_drain_valid),
+      .o_drain_ready     (o_drain_ready),
+      .i_drain_slot      (i_drain_slot),
+      .o_drain_done_valid(o_drain_done_valid),
+      .i_drain_done_ready(i_drain_done_ready),
+      .o_drain_done_slot (o_drain_done_slot),
+      .o_drain_done_lost (o_drain_done_lost),
+      .o_head_slot       (wb_head_slot),
+      .i_head_bound      (wb_head_bound),
+      .o_lookup_slot     (wb_slot),
+      .i_bound           (wb_bound),
+      .i_idle            (wb_idle),
+      .i_record          (wb_record),
+      .i_index           (wb_index),
+      .i_src_ipv6        (wb_src_ipv6),
+      .i_src_addr        (wb_src_addr),
+      .i_record_held     (wb_record_held),
+      .i_record_block    (buf_record_block_r[wb_record_buffer]),
+      .i_record_src_ipv6 (buf_record_ipv6_r[wb_record_buffer]),
+      .i_record_src_addr (buf_record_addr_r[wb_record_buffer]),
+      .o_lock_valid      (wb_lock_valid),
+      .o_lock_slot       (wb_lock_slot),
+      .o_unbind          (wb_unbind),
+      .o_unbind_slot     (wb_unbind_slot),
+      .o_rq_valid        (wb_rq_valid),
+      .i_rq_ready        (wb_rq_ready),
+      .o_rq              (wb_rq),
+      .i_rs_valid        (i_rs_valid),
+      .i_rs              (i_rs)
+  );
 
   // Valid bits of the slot state, cleared when the in-flight entry drains
   assign drain_take = i_drain_valid && o_drain_ready;
@@ -1435,32 +1723,8 @@ module mly_reasm
     end
   end
 
-  // Drain answer. A slot that holds ranges, or copies not answered, keeps a retire, so it never
-  // drains, and every drain is answered at once.
-  assign o_drain_ready = i_rst_n && !drain_done_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drain_done_r <= 1'b0;
-    end else if (drain_take) begin
-      drain_done_r <= 1'b1;
-    end else if (o_drain_done_valid && i_drain_done_ready) begin
-      drain_done_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (drain_take) begin
-      drain_slot_r <= i_drain_slot;
-    end
-  end
-
-  assign o_drain_done_valid = i_rst_n && drain_done_r;
-  assign o_drain_done_slot  = drain_slot_r;
-  assign o_drain_done_lost  = 1'b0;
-
   // Counters. Gap records are counted by mly_out as they leave.
-  assign evict_count = valid_r[4] && item_r[4].evict && item_r[4].retire &&
+  assign evict_count = valid_r[4] && item_r[4].evict && item_r[4].retire && !s4_load_r &&
       ((s4_buffered_r && s4_old_count_r != '0) || evict_found_r[item_r[4].engine]);
 
   always_comb begin
@@ -1495,12 +1759,6 @@ module mly_reasm
       res_done[engine] |-> in_flight_r[engine] != '0)
     else $error("mly_reasm: result of engine %0d without an item in flight", engine);
   end
-  a_drain_done_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_drain_done_valid && !i_drain_done_ready |=> o_drain_done_valid && $stable(
-      o_drain_done_slot
-  ))
-  else $error("mly_reasm: drain answer changed while waiting");
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[4] |-> s4_count_r <= RANGE_W'(MAX_RANGES))
@@ -1509,10 +1767,15 @@ module mly_reasm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[4] && s4_allocate_r |-> !buf_used_r[s4_buf_r])
   else $error("mly_reasm: buffer taken twice");
-  a_held_bound :
+  a_fill_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[4] && s4_allocate_r |-> held_cells_next[item_r[4].bank] <= i_hold_cells)
-  else $error("mly_reasm: more frame cells held than allowed");
+    load_fill |-> (!load_fill_used[0] || !buf_used_r[load_fill_buffer[0]]) &&
+        (!load_fill_used[1] || !buf_used_r[load_fill_buffer[1]]))
+  else $error("mly_reasm: record loaded into a buffer in use");
+  a_fill_unbound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_fill |-> !slot_loaded_r[load_fill_slot])
+  else $error("mly_reasm: record loaded twice in one live period");
   a_second_pass_same :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[4] && item_r[4].pass2 && s4_commit_r |-> s4_need_r == alloc_granted)

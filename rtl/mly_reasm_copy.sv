@@ -17,9 +17,6 @@ module mly_reasm_copy
     input  logic                       i_rst_n,
     input  logic                       i_job_valid,
     input  copy_job_t                  i_job,
-    // The buffer emptied: the copy of its opening segment sends the kept retire
-    input  logic                       i_release,
-    input  logic     [  BUF_IDX_W-1:0] i_release_buffer,
     output logic     [      CNT_W-1:0] o_jobs,
     // Buffers whose copies are not all issued yet
     output logic     [   2**BUF_IDX_W-1:0] o_issuing,
@@ -172,11 +169,6 @@ module mly_reasm_copy
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < DEPTH; i++) begin
-      if (i_release && used_r[i] && job_r[i].opening && job_r[i].buffer == i_release_buffer) begin
-        job_r[i].opening <= 1'b0;
-      end
-    end
     if (i_job_valid) begin
       job_r[tail_r] <= i_job;
       issued_r[tail_r] <= '0;
@@ -241,7 +233,6 @@ module mly_reasm_copy
     o_cand.rdir = job_r[head_r].cdir;
     o_cand.retire = 1'b1;
     o_cand.store_cell = job_r[head_r].store_cell;
-    o_cand.opening = job_r[head_r].opening;
   end
 
   assign o_cand_addr = {job_r[head_r].engine, job_r[head_r].ecell, job_r[head_r].cdir};

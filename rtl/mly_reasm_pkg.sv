@@ -15,7 +15,6 @@ package mly_reasm_pkg;
   // Buffered bytes stay within this many bytes of rcv_nxt, and rebased positions fit REL_W bits
   localparam int unsigned WINDOW = 16384;
   localparam int unsigned REL_W = 16;
-  localparam int unsigned CELLS_W = 6;
 
   // Segment-memory index of a buffered direction: one block per 256-byte slice of the stream
   localparam int unsigned SLICES = 64;
@@ -23,6 +22,21 @@ package mly_reasm_pkg;
   localparam int unsigned SLICE_BYTES = 256;
   localparam int unsigned BUF_IDX_W = 5;
   localparam int unsigned HELD_BLOCKS_W = 16;
+
+  // Index block entries: a data block holds the slice, its copy failed, and ten bits of the
+  // direction's range attributes (the timestamp of each range, then its conflict mark)
+  localparam int unsigned IDX_VALID_BIT = 31;
+  localparam int unsigned IDX_BAD_BIT = 30;
+  localparam int unsigned IDX_ATTR_LSB = 20;
+  localparam int unsigned IDX_ATTR_W = 10;
+  localparam int unsigned ATTR_W = SLICES * IDX_ATTR_W;
+  localparam int unsigned ATTR_CONFLICT = MAX_RANGES * TS_W;
+
+  // Record bits past the fields of the package layout: the sender charged for the record, the
+  // sender of each direction (set when it is the flow key's hi endpoint), then for each direction
+  // whether its count of processed items is untracked
+  localparam int unsigned REC_SRC_BIT = 1624;
+  localparam int unsigned REC_UNTRACKED_BIT = REC_SRC_BIT + 3;
 
   // Answer kinds in the top bits of a segment-buffer tag
   localparam logic [1:0] TAG_ALLOC = 2'd0;
@@ -56,8 +70,6 @@ package mly_reasm_pkg;
     logic [31:0] ack;
     logic [15:0] len;
     logic fin;
-    logic bank;
-    logic [CELLS_W-1:0] cells;
     logic [PS_CELL_W-1:0] store_cell;
     logic [FLEN_W-1:0] pl_offset;
     logic [TS_W-1:0] ts;
@@ -70,11 +82,15 @@ package mly_reasm_pkg;
     // Second pass of a segment after its block allocations, and whether they all succeeded
     logic pass2;
     logic granted;
-    // Copy answered: the segment whose retire it carries opened its buffer
-    logic opening;
     // Overlap policy of the segment, as the engine sampled it
     logic last_wins;
     rpos_t pos;
+    // The flow record's pointer to the reassembly record, and the pass after its load
+    logic rrec_valid;
+    logic [BLOCK_W-1:0] rrec_block;
+    logic loaded;
+    // The sender is the flow key's hi endpoint
+    logic src_hi;
   } ritem_t;
 
   // What the pipeline keeps of one direction of one slot
@@ -83,6 +99,8 @@ package mly_reasm_pkg;
     logic [31:0] rcv_nxt;
     logic [OFFSET_W-1:0] offset;
     logic [5:0] processed;
+    // The count restarted without a fresh segment, so it no longer matches the engine's
+    logic untracked;
   } rstate_t;
 
   // One buffered range: bytes [start, stop) in the data blocks of its slices
@@ -129,7 +147,6 @@ package mly_reasm_pkg;
     logic [ECELL_W-1:0] ecell;
     logic cdir;
     flow_id_t flow_id;
-    logic opening;
   } copy_job_t;
 
   // Segment-memory upkeep of one item: writes of the reassembly record and the index, and frees of
@@ -206,10 +223,6 @@ package mly_reasm_pkg;
     return run[SLICES-1:0] | run[2*SLICES-1:SLICES];
   endfunction
 
-  function automatic logic [CELLS_W-1:0] frame_cells(logic [FLEN_W-1:0] frame_len);
-    return CELLS_W'((32'(frame_len) + 32'd63) >> 6);
-  endfunction
-
   // An engine item that touches two directions is taken twice: a data segment first as the
   // acknowledgment of the other direction when that one holds or may hold ranges, and a command
   // once per direction
@@ -233,8 +246,6 @@ package mly_reasm_pkg;
     item.ack = seg.desc.pkt.ack;
     item.len = seg.desc.pkt.pl_len;
     item.fin = seg.desc.pkt.flags.fin;
-    item.bank = seg.desc.pkt.port;
-    item.cells = frame_cells(seg.desc.pkt.frame_len);
     item.store_cell = seg.desc.pkt.store_cell;
     item.pl_offset = seg.desc.pkt.pl_offset;
     item.ts = seg.desc.pkt.ts;
@@ -246,7 +257,10 @@ package mly_reasm_pkg;
     item.key = seg.desc.key;
     item.pass2 = 1'b0;
     item.granted = 1'b0;
-    item.opening = 1'b0;
+    item.rrec_valid = seg.rrec_valid;
+    item.rrec_block = seg.rrec_block;
+    item.loaded = 1'b0;
+    item.src_hi = seg.desc.dir;
     item.last_wins = seg.overlap_last_wins;
     item.retire = !first && !(seg.op == ROP_END && seg.no_retire);
     item.fresh = seg.op == ROP_SEGMENT && seg.fresh && data && !first;
@@ -255,6 +269,9 @@ package mly_reasm_pkg;
     if (seg.op != ROP_SEGMENT) begin
       item.kind = (seg.op == ROP_AGE) ? KIND_AGE : KIND_ABANDON;
       item.cdir = !first;
+      if (item.cdir == seg.rdir) begin
+        item.pos = '{rcv_nxt: seg.rcv_nxt, wrap: seg.wrap, isn: seg.isn};
+      end
     end else if (data && !first) begin
       item.kind = KIND_DATA;
       item.cdir = seg.rdir;

@@ -708,12 +708,7 @@ module mly_top
     );
   end
 
-  // Out-of-order path. A flow that holds buffered data keeps a reference, so it never drains with
-  // data in the unit and the context manager's drain handshake is not needed yet. At most a quarter
-  // of each packet-store bank is held, and a buffer is abandoned after about 360 us.
-  localparam logic [11:0] REASM_HOLD_CELLS = 12'(PS_BANK_CELLS / 4);
-  localparam logic [23:0] REASM_HOLD_CYCLES = 24'd131072;
-
+  // Out-of-order path
   // Requests of the out-of-order path to the segment buffer
   logic sb_rq_valid;
   logic sb_rq_ready;
@@ -725,8 +720,6 @@ module mly_top
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_cfg             (cfg),
-      .i_hold_cells      (REASM_HOLD_CELLS),
-      .i_hold_cycles     (REASM_HOLD_CYCLES),
       .i_rseg_valid      (rseg_valid),
       .o_rseg_ready      (rseg_ready),
       .i_rseg            (rseg),

@@ -9,4 +9,6 @@ rtl/mly_reasm_copy.sv
 rtl/mly_reasm_cmp.sv
 rtl/mly_reasm_ret.sv
 rtl/mly_reasm_meta.sv
+rtl/mly_reasm_load.sv
+rtl/mly_reasm_wb.sv
 rtl/mly_reasm.sv

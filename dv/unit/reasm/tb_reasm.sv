@@ -5,11 +5,10 @@ module tb_reasm;
 
   timeunit 1ns; timeprecision 100ps;
 
-  localparam int unsigned FLOWS = 40;
+  localparam int unsigned FLOWS = 160;
   localparam int unsigned FRAMES = PS_CELLS;
   localparam int unsigned WATCHDOG = 5000;
   localparam int unsigned TB_BUFFERS = 16;
-  localparam int unsigned HOLD_LIMIT = 400;
   localparam int unsigned WINDOW = mly_reasm_pkg::WINDOW;
   localparam int WIN = WINDOW;
   localparam int unsigned MAX_RANGES = mly_pkg::MAX_RANGES;
@@ -49,8 +48,6 @@ module tb_reasm;
   event_t evt;
 
   cfg_t cfg;
-  logic [11:0] hold_cells_in;
-  logic [23:0] hold_cycles_in;
 
   mly_reasm #(
       .LIMIT(TB_BUFFERS)
@@ -58,8 +55,6 @@ module tb_reasm;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_cfg             (cfg),
-      .i_hold_cells      (hold_cells_in),
-      .i_hold_cycles     (hold_cycles_in),
       .i_rseg_valid      (rseg_valid),
       .o_rseg_ready      (rseg_ready),
       .i_rseg            (rseg),
@@ -132,6 +127,8 @@ module tb_reasm;
   logic [15:0] eng_wrap[FLOWS][2];
   bit eng_ooo[FLOWS][2];
   logic [5:0] eng_sent[FLOWS][2];
+  bit eng_rrec_valid[FLOWS];
+  logic [BLOCK_W-1:0] eng_rrec_block[FLOWS];
   logic [GEN_W-1:0] gen[FLOWS];
 
   // Reference model: the true rcv_nxt, its stream offset, the buffered ranges and the resources
@@ -147,6 +144,8 @@ module tb_reasm;
   longint unsigned mod_off[FLOWS][2];
   bit mod_known[FLOWS][2];
   logic [5:0] mod_proc[FLOWS][2];
+  // The unit's count restarted without a fresh segment, after a lost record, so no hand-back
+  bit mod_untracked[FLOWS][2];
   mrange_t mod_ranges[FLOWS][2][$];
   logic [31:0] mod_since[FLOWS][2];
   int unsigned expired = 0;
@@ -157,9 +156,9 @@ module tb_reasm;
   int unsigned no_retire_pct = 0;
   int unsigned evict_counts = 0;
   int unsigned bufs_used = 0;
-  int unsigned held_cells[2];
-  bit open_bank[FLOWS][2];
-  int unsigned open_cells[FLOWS][2];
+  // Flows that have sent an item since their last drain hold the buffers of their ranges
+  bit live[FLOWS];
+  int unsigned loads_lost = 0;
   bit fresh_seen[NUM_ENGINES];
   int unsigned quota_flow = 0;
   int unsigned refusals = 0;
@@ -207,9 +206,16 @@ module tb_reasm;
   bit drain_busy[FLOWS];
   int unsigned drains = 0;
   int unsigned resets = 0;
-  int unsigned holds = 0;
+  int unsigned drains_buffered = 0;
+  int unsigned drains_lost = 0;
+  // The next item of the flow loads its record, and the run makes that load fail
+  bit load_due[FLOWS];
+  int unsigned load_fail_pct = 0;
+  int unsigned blocks_lost = 0;
+  int unsigned peak_buffered = 0;
   bit paused = 1'b0;
-  int unsigned hold_cells = 4000;
+  int unsigned live_limit = FLOWS;
+  int unsigned live_count = 0;
   int unsigned active_flows = 8;
   int unsigned engines_used = NUM_ENGINES;
 
@@ -236,6 +242,8 @@ module tb_reasm;
   // A new flow in the slot, starting both directions at a random sequence number
   function automatic void start_flow(int unsigned flow, bit near_wrap);
     gen[flow] = gen[flow] + 1'b1;
+    eng_rrec_valid[flow] = 1'b0;
+    eng_rrec_block[flow] = '0;
     for (int d = 0; d < 2; d++) begin
       eng_isn[flow][d]   = near_wrap ? 32'hffff_f000 - $urandom_range(0, 4096) : $urandom;
       eng_rcv[flow][d]   = eng_isn[flow][d] + 32'd1;
@@ -246,6 +254,7 @@ module tb_reasm;
       mod_off[flow][d]   = 0;
       mod_known[flow][d] = 1'b0;
       mod_proc[flow][d]  = '0;
+      mod_untracked[flow][d] = 1'b0;
       mod_ranges[flow][d].delete();
       covered[flow][d] = 0;
       // Start close to the end of an offset wrap, so the wrap count moves
@@ -319,10 +328,8 @@ module tb_reasm;
     return (offset >= frame_tlo[frame] && offset < frame_thi[frame]) ? value ^ 8'h5a : value;
   endfunction
 
-  // Timestamp of the item being modelled. The unit's own abandon of a buffer held too long comes
-  // from no frame and carries zero.
+  // Timestamp of the item being modelled
   longint unsigned model_ts;
-  bit model_hold = 1'b0;
 
   // A gap, then a run of bytes: from the frame, or from segment memory cut at slice ends
   function automatic void expect_gap(int unsigned flow, bit dir, longint unsigned offset,
@@ -385,12 +392,55 @@ module tb_reasm;
     return blocks == 0 ? 0 : blocks + 1;
   endfunction
 
+  // The first item after a drain loads the flow's record, and the run may make that load fail:
+  // the flow's buffered bytes are lost and its blocks stay allocated
+  function automatic void apply_load(int unsigned flow);
+    if (!load_due[flow]) begin
+      return;
+    end
+    load_due[flow] = 1'b0;
+    if (sb_unreadable.exists(eng_rrec_block[flow]) ||
+        (load_fail_pct != 0 && $urandom_range(0, 99) < load_fail_pct)) begin
+      if (!sb_unreadable.exists(eng_rrec_block[flow])) begin
+        blocks_lost += flow_blocks(flow);
+        loads_lost++;
+      end
+      sb_unreadable[eng_rrec_block[flow]] = 1'b1;
+      for (int d = 0; d < 2; d++) begin
+        if (mod_ranges[flow][d].size() != 0) begin
+          bufs_used--;
+        end
+        mod_ranges[flow][d].delete();
+        mod_known[flow][d] = 1'b0;
+      end
+    end
+  endfunction
+
+  // Directions whose ranges sit in buffers of the unit: those of flows that sent since their drain
+  function automatic int unsigned bound_dirs();
+    int unsigned n;
+    n = 0;
+    for (int f = 0; f < FLOWS; f++) begin
+      if (live[f]) begin
+        n += (mod_ranges[f][0].size() != 0) + (mod_ranges[f][1].size() != 0);
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic void mark_live(int unsigned flow);
+    if (!live[flow]) begin
+      live[flow] = 1'b1;
+      live_count++;
+    end
+  endfunction
+
   // Reference decision of one item: a data segment, an acknowledgment (counted as a pure ACK or
   // not, as the part that goes ahead of a data segment) or an abandon of every hole
   function automatic void model_item(int unsigned flow, int unsigned kind, bit cdir, bit counted,
                                      bit retire, bit fresh, logic [31:0] seq, int unsigned len,
                                      bit fin, logic [31:0] ack, int unsigned frame, int unsigned pl,
-                                     bit bank, int unsigned cells, logic [31:0] now);
+                                     logic [31:0] now);
     bit known;
     logic [5:0] proc;
     logic [31:0] r;
@@ -445,8 +495,9 @@ module tb_reasm;
     int unsigned diff_last;
 
     known = kind == 0 || mod_known[flow][cdir];
-    model_ts = model_hold ? 0 : longint'(now);
+    model_ts = longint'(now);
     if (fresh) begin
+      mod_untracked[flow][cdir] = 1'b0;
       if (eng_rcv[flow][cdir] != mod_rcv[flow][cdir]) begin
         $error("tb_reasm: flow %0d dir %0d fresh with rcv_nxt %h, model has %h", flow, cdir,
                eng_rcv[flow][cdir], mod_rcv[flow][cdir]);
@@ -457,6 +508,9 @@ module tb_reasm;
       proc = mod_proc[flow][cdir] + 6'(counted);
     end else begin
       proc = 6'd1;
+      if (known) begin
+        mod_untracked[flow][cdir] = 1'b1;
+      end
     end
     if (!known) begin
       if (retire) begin
@@ -513,7 +567,7 @@ module tb_reasm;
       limit = WINDOW - int'(off % 256);
       window_drop = s > 0 && e > int'(limit);
       piece = a < b;
-      can_insert = n > 0 || (held_cells[bank] + cells <= hold_cells && bufs_used < TB_BUFFERS);
+      can_insert = n > 0 || bound_dirs() < TB_BUFFERS;
       gap_through = n == 0 && !can_insert;
       lead = (piece && (a == 0 || gap_through)) || (fin_ok && a == 0 && b == 0);
       above = piece && !lead;
@@ -737,9 +791,6 @@ module tb_reasm;
       inserts++;
       if (n == 0) begin
         mod_since[flow][cdir] = now;
-        open_bank[flow][cdir] = bank;
-        open_cells[flow][cdir] = cells;
-        held_cells[bank] += cells;
         bufs_used++;
       end
     end
@@ -754,10 +805,12 @@ module tb_reasm;
     end
     if (n != 0 && new_n == 0) begin
       bufs_used--;
-      held_cells[open_bank[flow][cdir]] -= open_cells[flow][cdir];
     end
     range_drops += range_drop;
     quota_drops += quota_drop;
+    if (bufs_used > peak_buffered) begin
+      peak_buffered = bufs_used;
+    end
 
     mod_rcv[flow][cdir] = r + advance;
     mod_off[flow][cdir] += advance;
@@ -790,7 +843,7 @@ module tb_reasm;
       item.anomalies[ANOM_CONFLICT] = event_now;
       exp_q[flow].push_back(item);
       fresh_seen[engine_of(flow)] = fresh_seen[engine_of(flow)] || fresh;
-      if (new_n == 0 && fresh_seen[engine_of(flow)]) begin
+      if (new_n == 0 && fresh_seen[engine_of(flow)] && !mod_untracked[flow][cdir]) begin
         item.kind = RRET_HANDBACK;
         exp_q[flow].push_back(item);
       end
@@ -816,8 +869,6 @@ module tb_reasm;
     int unsigned pl;
     int unsigned frame;
     int unsigned kind;
-    int unsigned cells;
-    bit bank;
     int signed rel;
     logic [31:0] seq;
     logic [31:0] ack;
@@ -832,6 +883,7 @@ module tb_reasm;
       int unsigned op;
       op = directed_now ? 2 : $urandom_range(0, 3);
       item.op = (op < 2) ? ROP_AGE : ((op == 2) ? ROP_EVICT : ROP_END);
+      apply_load(flow);
       // An eviction counts when either direction holds data as the unit takes it
       if (item.op == ROP_EVICT &&
           (mod_ranges[flow][0].size() != 0 || mod_ranges[flow][1].size() != 0)) begin
@@ -839,6 +891,16 @@ module tb_reasm;
       end
       item.ecell = cell_of(flow);
       item.flow_id = id_of(flow);
+      item.rrec_valid = eng_rrec_valid[flow];
+      item.rrec_block = eng_rrec_block[flow];
+      item.desc.key.addr_lo = 128'(flow);
+      item.desc.key.addr_hi = 128'(flow + 1000);
+      mark_live(flow);
+      // A command names direction 0 as its own, with the positions of the flow record
+      item.rcv_nxt = eng_rcv[flow][0];
+      item.wrap = eng_wrap[flow][0];
+      item.isn = eng_isn[flow][0];
+      item.reverse = '{rcv_nxt: eng_rcv[flow][1], wrap: eng_wrap[flow][1], isn: eng_isn[flow][1]};
       item.desc.kind = KIND_CMD;
       item.desc.h2 = 32'(flow * 977);
       item.desc.pkt.ts = 64'(cycle);
@@ -847,7 +909,7 @@ module tb_reasm;
           $urandom_range(0, 99) < no_retire_pct;
       for (int part = 0; part < 2; part++) begin
         model_item(flow, (item.op == ROP_AGE) ? 4 : 2, part[0], 1'b0, part == 1 && !item.no_retire,
-                   1'b0, 32'(cycle), 0, 1'b0, '0, 0, 0, 1'b0, 0, 32'(cycle));
+                   1'b0, 32'(cycle), 0, 1'b0, '0, 0, 0, 32'(cycle));
       end
       if (!item.no_retire) begin
         outstanding[flow]++;
@@ -909,8 +971,6 @@ module tb_reasm;
       ack = mod_rcv[flow][!d] - 32'd1;
     end
     pl = $urandom_range(54, 90);
-    bank = 1'($urandom_range(0, 1));
-    cells = (pl + len + 4 + 63) / 64;
 
     if (data) begin
       rel = rel32(seq, eng_rcv[flow][d]);
@@ -960,14 +1020,19 @@ module tb_reasm;
     item.op = ROP_SEGMENT;
     item.ecell = cell_of(flow);
     item.flow_id = id_of(flow);
+    item.rrec_valid = eng_rrec_valid[flow];
+    item.rrec_block = eng_rrec_block[flow];
+    mark_live(flow);
     item.dir = d;
     item.rdir = d;
+    item.desc.dir = d;
+    item.desc.key.addr_lo = 128'(flow);
+    item.desc.key.addr_hi = 128'(flow + 1000);
     item.overlap_last_wins = last_wins;
     item.fresh = no_fresh ? 1'b0 : fresh;
     item.desc.kind = KIND_PKT;
     item.desc.h2 = 32'(flow * 977);
     item.desc.key.proto = PROTO_TCP;
-    item.desc.pkt.port = bank;
     item.desc.pkt.frame_len = FLEN_W'(pl + len + 4);
     item.desc.pkt.seq = seq;
     item.desc.pkt.ack = ack;
@@ -984,14 +1049,13 @@ module tb_reasm;
     other.wrap = eng_wrap[flow][!d];
     other.isn = eng_isn[flow][!d];
     item.reverse = other;
+    apply_load(flow);
     if (data) begin
-      model_item(flow, 1, !d, 1'b0, 1'b0, 1'b0, seq, 0, 1'b0, ack, frame, pl, bank, cells,
-                 32'(cycle));
+      model_item(flow, 1, !d, 1'b0, 1'b0, 1'b0, seq, 0, 1'b0, ack, frame, pl, 32'(cycle));
       model_item(flow, 0, d, 1'b1, 1'b1, no_fresh ? 1'b0 : fresh, seq, len, fin, ack, frame, pl,
-                 bank, cells, 32'(cycle));
-    end else begin
-      model_item(flow, 1, !d, 1'b1, 1'b1, 1'b0, seq, 0, 1'b0, ack, frame, pl, bank, cells,
                  32'(cycle));
+    end else begin
+      model_item(flow, 1, !d, 1'b1, 1'b1, 1'b0, seq, 0, 1'b0, ack, frame, pl, 32'(cycle));
     end
     outstanding[flow]++;
     sent_items++;
@@ -1022,9 +1086,9 @@ module tb_reasm;
         if (flushing) begin
           rseg_t item;
           for (int flow = engine; flow < FLOWS; flow += NUM_ENGINES) begin
-            if ((mod_ranges[flow][0].size() != 0 || mod_ranges[flow][1].size() != 0) && engine_item(
-                    flow, 1'b1, item
-                )) begin
+            if ((mod_ranges[flow][0].size() != 0 || mod_ranges[flow][1].size() != 0) &&
+                !drain_busy[flow] && (live[flow] || live_count < live_limit) &&
+                engine_item(flow, 1'b1, item)) begin
               rseg[engine] <= item;
               rseg_valid[engine] <= 1'b1;
               break;
@@ -1046,7 +1110,8 @@ module tb_reasm;
           if (test == "b2b") begin
             flow = engine;
           end
-          if (engine < engines_used && !drain_busy[flow] && engine_item(flow, 1'b0, item)) begin
+          if (engine < engines_used && !drain_busy[flow] &&
+              (live[flow] || live_count < live_limit) && engine_item(flow, 1'b0, item)) begin
             rseg[engine] <= item;
             rseg_valid[engine] <= 1'b1;
             to_send--;
@@ -1068,6 +1133,9 @@ module tb_reasm;
     int unsigned byte_offset;
     int unsigned writes_before;
     bit meta;
+    int unsigned line;
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] strb;
   } sb_answer_t;
 
   localparam int unsigned SB_BLOCKS = 4096;
@@ -1087,6 +1155,18 @@ module tb_reasm;
   sb_answer_t sb_alloc_q[$];
   sb_answer_t sb_write_q[$];
   sb_answer_t sb_cmp_q[$];
+  // Lines of record and index blocks as written, by block * 4 + line, and reads not answered yet
+  logic [DATA_W-1:0] sb_line[longint unsigned];
+  sb_answer_t sb_read_q[$];
+  int unsigned sb_reads = 0;
+  // Writes of every kind asked for and answered, which a read waits for
+  int unsigned sb_all_writes = 0;
+  int unsigned sb_all_done = 0;
+  int unsigned sb_read_errors = 0;
+  // Record blocks whose every read fails
+  bit sb_unreadable[int unsigned];
+  int unsigned sb_wb_err_pct = 0;
+  int unsigned sb_wb_errors = 0;
   longint unsigned sb_alloc_due = 0;
   longint unsigned sb_write_due = 0;
   // Compares not answered yet, by block: the unit must not write or free such a block
@@ -1124,9 +1204,12 @@ module tb_reasm;
     sb_alloc_q.delete();
     sb_write_q.delete();
     sb_cmp_q.delete();
+    sb_read_q.delete();
+    sb_line.delete();
     sb_cmp_open.delete();
     sb_bad_lines.delete();
     sb_writes_done = sb_writes;
+    sb_all_done = sb_all_writes;
     sb_alloc_due = 0;
     sb_write_due = 0;
   endfunction
@@ -1152,6 +1235,10 @@ module tb_reasm;
     answer.rsp = '0;
     answer.rsp.op = rq.op;
     answer.rsp.tag = rq.tag;
+    if (verbose) begin
+      $display("[%0d] sb %s block %0d tag %h line %0d", cycle, rq.op.name(), rq.block, rq.tag,
+               rq.line);
+    end
     case (rq.op)
       SB_ALLOC: begin
         if (quota_flow != 0 && int'(rq.held) >= int'(quota_flow)) begin
@@ -1163,6 +1250,7 @@ module tb_reasm;
         end else begin
           answer.rsp.status = SBS_OK;
           answer.rsp.block = BLOCK_W'(sb_pool.pop_front());
+          if (verbose) $display("[%0d] sb granted %0d", cycle, answer.rsp.block);
           sb_taken[answer.rsp.block] = 1'b1;
           sb_allocs++;
           sb_record_allocs += rq.record;
@@ -1225,6 +1313,7 @@ module tb_reasm;
         answer.due = sb_write_due;
         sb_write_q.push_back(answer);
         sb_writes++;
+        sb_all_writes++;
       end
       SB_COMPARE: begin
         // A compare reads after every write accepted before it, as mly_sbuf orders them
@@ -1264,8 +1353,18 @@ module tb_reasm;
         end
         sb_meta_block[rq.block] = 1'b1;
         answer.meta = 1'b1;
+        answer.block = rq.block;
+        answer.line = rq.line;
+        answer.data = rq.data;
+        answer.strb = rq.strb;
         answer.rsp.status = SBS_OK;
         answer.rsp.last = 1'b1;
+        // Only the write-back of a drain is made to fail, because nothing reads the other writes
+        // before one of them follows
+        if (rq.tag[SB_TAG_W-3] && $urandom_range(0, 99) < sb_wb_err_pct) begin
+          answer.rsp.status = SBS_ERR;
+          sb_wb_errors++;
+        end
         sb_write_due = cycle + $urandom_range(2, 60);
         if (sb_write_q.size() != 0 && sb_write_q[$].due >= sb_write_due) begin
           sb_write_due = sb_write_q[$].due + 1;
@@ -1273,12 +1372,74 @@ module tb_reasm;
         answer.due = sb_write_due;
         sb_write_q.push_back(answer);
         sb_meta_writes++;
+        sb_all_writes++;
+      end
+      SB_READ: begin
+        bit fail;
+        if (!sb_taken.exists(rq.block) || sb_handed.exists(rq.block) ||
+            !sb_meta_block.exists(rq.block)) begin
+          $error("tb_reasm: read of block %0d, which is not a held record or index", rq.block);
+          errors++;
+        end
+        fail = sb_unreadable.exists(rq.block);
+        sb_read_errors += fail;
+        sb_reads++;
+        for (int l = int'(rq.line); l <= int'(rq.line) + int'(rq.count); l++) begin
+          answer.block = rq.block;
+          answer.line = l;
+          answer.writes_before = sb_all_writes;
+          answer.rsp.line = LINE_W'(l);
+          answer.rsp.last = l == int'(rq.line) + int'(rq.count);
+          answer.rsp.status = fail ? SBS_ERR : SBS_OK;
+          answer.due = cycle + $urandom_range(2, 60);
+          if (sb_write_q.size() != 0 && sb_write_q[$].due >= answer.due) begin
+            answer.due = sb_write_q[$].due + 1;
+          end
+          if (sb_read_q.size() != 0 && sb_read_q[$].due >= answer.due) begin
+            answer.due = sb_read_q[$].due + 1;
+          end
+          sb_read_q.push_back(answer);
+        end
       end
       default: begin
         $error("tb_reasm: unexpected segment-buffer request %s", rq.op.name());
         errors++;
       end
     endcase
+  endfunction
+
+  // A read returns the lines as written, or fails on a line whose write failed
+  function automatic sb_rsp_t sb_read_answer(sb_answer_t answer);
+    sb_rsp_t rsp;
+    longint unsigned place;
+    rsp = answer.rsp;
+    place = 64'(answer.block) * 4 + 64'(answer.line);
+    rsp.data = sb_line.exists(place) ? sb_line[place] : '0;
+    if (sb_bad_lines.exists(answer.block) && sb_bad_lines[answer.block][answer.line]) begin
+      rsp.status = SBS_ERR;
+    end
+    if (verbose) begin
+      $display("[%0d] sb read answer block %0d line %0d status %0d data %h", cycle, answer.block,
+               answer.line, rsp.status, rsp.data);
+    end
+    return rsp;
+  endfunction
+
+  // A record or index write is applied when it is answered, with its byte strobes
+  function automatic sb_rsp_t sb_meta_answer(sb_answer_t answer);
+    longint unsigned place;
+    sb_all_done++;
+    place = 64'(answer.block) * 4 + 64'(answer.line);
+    if (answer.rsp.status != SBS_OK) begin
+      if (!sb_bad_lines.exists(answer.block)) sb_bad_lines[answer.block] = '0;
+      sb_bad_lines[answer.block][answer.line] = 1'b1;
+    end else begin
+      if (!sb_line.exists(place)) sb_line[place] = '0;
+      for (int b = 0; b < KEEP_W; b++) begin
+        if (answer.strb[b]) sb_line[place][8*b+:8] = answer.data[8*b+:8];
+      end
+    end
+    return answer.rsp;
   endfunction
 
   // A write is applied when it is answered; a failed one leaves the block as it was
@@ -1290,6 +1451,7 @@ module tb_reasm;
     frame = answer.frame;
     offset = frame_off[frame] + 64'(answer.byte_offset) - 64'(frame_pl[frame]);
     sb_writes_done++;
+    sb_all_done++;
     if (!frame_busy[frame]) begin
       $error("tb_reasm: frame %0d freed before its copy was answered", frame);
       errors++;
@@ -1363,6 +1525,7 @@ module tb_reasm;
       bit alloc_due;
       bit write_due;
       bit cmp_due;
+      bit read_due;
       if (sb_rq_valid && sb_rq_ready) begin
         sb_request(sb_rq);
       end
@@ -1370,14 +1533,19 @@ module tb_reasm;
       write_due = sb_write_q.size() != 0 && sb_write_q[0].due <= cycle;
       cmp_due = sb_cmp_q.size() != 0 && sb_cmp_q[0].due <= cycle &&
           sb_writes_done >= sb_cmp_q[0].writes_before;
-      if (cmp_due && ((!alloc_due && !write_due) || $urandom_range(0, 2) == 0)) begin
+      read_due = sb_read_q.size() != 0 && sb_read_q[0].due <= cycle &&
+          sb_all_done >= sb_read_q[0].writes_before;
+      if (read_due && ((!alloc_due && !write_due && !cmp_due) || $urandom_range(0, 2) == 0)) begin
+        sb_rs <= sb_read_answer(sb_read_q.pop_front());
+        sb_rs_valid <= 1'b1;
+      end else if (cmp_due && ((!alloc_due && !write_due) || $urandom_range(0, 2) == 0)) begin
         sb_rs <= sb_cmp_answer(sb_cmp_q.pop_front());
         sb_rs_valid <= 1'b1;
       end else if (alloc_due && (!write_due || $urandom_range(0, 1))) begin
         sb_rs <= sb_alloc_q.pop_front().rsp;
         sb_rs_valid <= 1'b1;
       end else if (write_due && sb_write_q[0].meta) begin
-        sb_rs <= sb_write_q.pop_front().rsp;
+        sb_rs <= sb_meta_answer(sb_write_q.pop_front());
         sb_rs_valid <= 1'b1;
       end else if (write_due) begin
         sb_rs <= sb_write_answer(sb_write_q.pop_front());
@@ -1587,8 +1755,12 @@ module tb_reasm;
             RRET_SUMMARY: begin
               eng_rcv[flow][got.dir]  = got.rcv_nxt;
               eng_wrap[flow][got.dir] = got.wrap;
+              eng_rrec_valid[flow] = got.rrec_valid;
+              eng_rrec_block[flow] = got.rrec_block;
             end
             RRET_HANDBACK: begin
+              eng_rrec_valid[flow] = got.rrec_valid;
+              eng_rrec_block[flow] = got.rrec_block;
               if (got.processed == eng_sent[flow][got.dir]) begin
                 eng_rcv[flow][got.dir]  = got.rcv_nxt;
                 eng_wrap[flow][got.dir] = got.wrap;
@@ -1614,6 +1786,24 @@ module tb_reasm;
       quota_counts += cnt_inc[CNT_QUOTA_DROP];
       expired_counts += cnt_inc[CNT_HOLE_EXPIRED];
       evict_counts += cnt_inc[CNT_SEG_EVICT];
+    end
+  end
+
+  // Loads and write-backs of the unit, for the log
+  always @(posedge clk) begin
+    if (verbose && u_dut.load_fill) begin
+      $display("[%0d] dut load slot %0d used %b buffers %0d %0d", cycle, u_dut.load_fill_slot,
+               u_dut.load_fill_used, u_dut.load_fill_buffer[0], u_dut.load_fill_buffer[1]);
+      for (int d = 0; d < 2; d++) begin
+        for (int e = 0; e < 64; e++) begin
+          if (u_dut.load_valid[d][e]) begin
+            $display("    dir %0d slice %0d block %0d", d, e, u_dut.load_blocks[d][e]);
+          end
+        end
+      end
+    end
+    if (verbose && u_dut.wb_unbind) begin
+      $display("[%0d] dut unbind slot %0d", cycle, u_dut.wb_unbind_slot);
     end
   end
 
@@ -1657,30 +1847,99 @@ module tb_reasm;
   // Drains of idle slots, some followed by a new flow in the slot
 
   task automatic drain_flow(int unsigned flow, bit new_flow);
+    bit buffered;
     drain_busy[flow] = 1'b1;
     repeat (4) @(posedge clk);
-    if (outstanding[flow] != 0 || rseg_valid[engine_of(
-            flow
-        )] || mod_ranges[flow][0].size() != 0 || mod_ranges[flow][1].size() != 0) begin
+    if (outstanding[flow] != 0 || (rseg_valid[engine_of(flow)] &&
+                                   rseg[engine_of(flow)].ecell == cell_of(flow))) begin
       drain_busy[flow] = 1'b0;
       return;
+    end
+    buffered = mod_ranges[flow][0].size() != 0 || mod_ranges[flow][1].size() != 0;
+    if (verbose) begin
+      $display("[%0d] drain of flow %0d sent, %0d items expected", cycle, flow, exp_q[flow].size());
     end
     drain_slot  <= {ENGINE_W'(engine_of(flow)), cell_of(flow)};
     drain_valid <= 1'b1;
     do @(posedge clk); while (!drain_ready);
     drain_valid <= 1'b0;
     do @(posedge clk); while (!(drain_done_valid && drain_done_ready));
-    if (drain_done_slot != {ENGINE_W'(engine_of(flow)), cell_of(flow)} || drain_done_lost) begin
+    if (drain_done_slot != {ENGINE_W'(engine_of(flow)), cell_of(flow)} ||
+        (drain_done_lost && (!buffered || sb_wb_err_pct == 0))) begin
       $error("tb_reasm: drain answer for slot %0d lost %0d", drain_done_slot, drain_done_lost);
       errors++;
     end
-    mod_known[flow][0] = 1'b0;
-    mod_known[flow][1] = 1'b0;
-    if (new_flow) begin
+    if (verbose) begin
+      $display("[%0d] drain flow %0d buffered %0d lost %0d", cycle, flow, buffered, drain_done_lost);
+    end
+    // A lost write-back frees every block of the flow, and its directions go on with nothing
+    // buffered
+    if (drain_done_lost) begin
+      for (int d = 0; d < 2; d++) begin
+        if (mod_ranges[flow][d].size() != 0) begin
+          bufs_used--;
+        end
+        mod_ranges[flow][d].delete();
+      end
+      eng_rrec_valid[flow] = 1'b0;
+      drains_lost++;
+    end
+    // A direction that buffers is loaded again with its count of processed items
+    for (int d = 0; d < 2; d++) begin
+      mod_known[flow][d] = mod_ranges[flow][d].size() != 0;
+    end
+    if (live[flow]) begin
+      live[flow] = 1'b0;
+      live_count--;
+    end
+    load_due[flow] = eng_rrec_valid[flow];
+    if (new_flow && !eng_rrec_valid[flow] && !buffered) begin
       start_flow(flow, 1'b0);
     end
     drains++;
+    drains_buffered += buffered;
     drain_busy[flow] = 1'b0;
+  endtask
+
+  // Pause the traffic and drain every flow, so every buffered direction is written back and
+  // loaded again by its next item
+  task automatic drain_all();
+    paused = 1'b1;
+    while (rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    for (int flow = 0; flow < int'(active_flows); flow++) begin
+      drain_flow(flow, 1'b0);
+    end
+    paused = 1'b0;
+  endtask
+
+  // Both directions of every flow buffer a range, four flows at a time, each drained before the
+  // next four, so every range is held in segment memory at the end
+  task automatic many_fill();
+    paused = 1'b1;
+    for (int base = 0; base < int'(active_flows); base += NUM_ENGINES) begin
+      for (int flow = base; flow < base + NUM_ENGINES; flow++) begin
+        directed_q.push_back('{flow: flow, d: 1'b0, rel: 1000, len: 100, evict: 1'b0});
+        directed_q.push_back('{flow: flow, d: 1'b1, rel: 1000, len: 100, evict: 1'b0});
+      end
+      while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+        @(posedge clk);
+      end
+      for (int flow = base; flow < base + NUM_ENGINES; flow++) begin
+        drain_flow(flow, 1'b0);
+      end
+    end
+    paused = 1'b0;
+  endtask
+
+  // Drain flows that have nothing outstanding until at most half of the live ones are left
+  task automatic drain_some();
+    for (int flow = 0; flow < int'(active_flows); flow++) begin
+      if (live[flow] && outstanding[flow] == 0 && live_count > live_limit / 2) begin
+        drain_flow(flow, 1'b0);
+      end
+    end
   endtask
 
   function automatic int unsigned expected_items();
@@ -1691,26 +1950,6 @@ module tb_reasm;
     end
     return items;
   endfunction
-
-  // Pause long enough for the hold limit: every buffer still held is abandoned whole by the unit
-  task automatic hold_pause();
-    paused = 1'b1;
-    while (rseg_valid != '0 || expected_items() != 0) begin
-      @(posedge clk);
-    end
-    for (int flow = 0; flow < FLOWS; flow ++) begin
-      for (int d = 0; d < 2; d++) begin
-        if (mod_ranges[flow][d].size() != 0) begin
-          model_hold = 1'b1;
-          model_item(flow, 2, d[0], 1'b0, 1'b0, 1'b0, '0, 0, 1'b0, '0, 0, 0, 1'b0, 0, 32'(cycle));
-          model_hold = 1'b0;
-          holds++;
-        end
-      end
-    end
-    repeat (2 * HOLD_LIMIT) @(posedge clk);
-    paused = 1'b0;
-  endtask
 
   // Reset in mid-traffic: the unit loses everything, and every flow starts again
   task automatic reset_mid_traffic();
@@ -1735,8 +1974,11 @@ module tb_reasm;
     end
     sent_items = returned;
     bufs_used = 0;
-    held_cells[0] = 0;
-    held_cells[1] = 0;
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      live[flow] = 1'b0;
+      load_due[flow] = 1'b0;
+    end
+    live_count = 0;
     resets++;
     // The engines offer again while the unit is still in reset, so its first cycle out of reset
     // can take an item
@@ -1753,7 +1995,8 @@ module tb_reasm;
     no_fresh = $test$plusargs("nofresh");
     verbose = $test$plusargs("verbose");
     void'($value$plusargs("acks=%d", ack_pct));
-    void'($value$plusargs("hold=%d", hold_cells));
+    void'($value$plusargs("loadfail=%d", load_fail_pct));
+    void'($value$plusargs("wberr=%d", sb_wb_err_pct));
     void'($value$plusargs("cmds=%d", cmd_pct));
     void'($value$plusargs("quota=%d", quota_flow));
     void'($value$plusargs("lonefin=%d", lone_fin_pct));
@@ -1767,18 +2010,14 @@ module tb_reasm;
     cfg.hole_timeout = 32'($urandom_range(100, 600));
     if (test == "quota") begin
       engines_used = 1;
-      active_flows = FLOWS;
+      active_flows = 40;
     end
-    hold_cells_in  = 12'(hold_cells);
-    hold_cycles_in = (test == "hold") ? 24'(HOLD_LIMIT) : '1;
-    if (test == "hold") begin
-      engines_used = 1;
-      active_flows = NUM_ENGINES;
-      ack_pct = 0;
-      cmd_pct = 0;
+    // Many flows that buffer, a few live at a time and drained in between
+    if (test == "many") begin
+      active_flows = 152;
+      live_limit = 8;
+      ack_pct = 2;
     end
-    held_cells[0] = 0;
-    held_cells[1] = 0;
     void'($urandom(seed));
     sb_reset();
     for (int frame = 0; frame < FRAMES; frame++) begin
@@ -1796,6 +2035,8 @@ module tb_reasm;
       gen[flow] = GEN_W'(flow);
       outstanding[flow] = 0;
       drain_busy[flow] = 1'b0;
+      live[flow] = 1'b0;
+      load_due[flow] = 1'b0;
       start_flow(flow, test == "wrap");
     end
     // Eight ranges and a ninth that is dropped, a segment that joins two ranges so the ninth fits,
@@ -1885,14 +2126,20 @@ module tb_reasm;
     to_send = count;
     last_progress = cycle;
 
+    if (test == "many") begin
+      many_fill();
+    end
+
     fork
       begin
         while (to_send != 0) begin
           repeat ($urandom_range(50, 300)) @(posedge clk);
-          if (test == "drain") begin
-            drain_flow($urandom_range(0, FLOWS - 1), $urandom_range(0, 1));
-          end else if (test == "hold") begin
-            hold_pause();
+          if (test == "drain" || load_fail_pct != 0 || sb_wb_err_pct != 0) begin
+            drain_flow($urandom_range(0, active_flows - 1), $urandom_range(0, 1));
+          end else if (test == "drain_all") begin
+            drain_all();
+          end else if (test == "many") begin
+            drain_some();
           end else if (test == "reset" && $urandom_range(0, 3) == 0) begin
             reset_mid_traffic();
           end
@@ -1907,6 +2154,9 @@ module tb_reasm;
         flushing = 1'b1;
         while (bufs_used != 0 && cycle - last_progress < WATCHDOG) begin
           @(posedge clk);
+          if (test == "many") begin
+            drain_some();
+          end
         end
         flushing = 1'b0;
         while (returned != sent_items) begin
@@ -1943,8 +2193,25 @@ module tb_reasm;
       errors++;
     end
     // Every block back in the pool, every copied segment retired
-    if (test != "reset" && sb_taken.size() != 0) begin
-      $error("tb_reasm: %0d blocks never freed", sb_taken.size());
+    if (test != "reset" && sb_taken.size() != blocks_lost) begin
+      $error("tb_reasm: %0d blocks never freed, %0d left behind by lost loads", sb_taken.size(),
+             blocks_lost);
+      errors++;
+    end
+    if ((test == "drain" || test == "drain_all" || test == "many") && drains_buffered == 0) begin
+      $error("tb_reasm: no drain of a flow with buffered data");
+      errors++;
+    end
+    if (test == "many" && peak_buffered < 300) begin
+      $error("tb_reasm: at most %0d directions buffered at once, not 300", peak_buffered);
+      errors++;
+    end
+    if (load_fail_pct != 0 && loads_lost == 0) begin
+      $error("tb_reasm: no record load failed");
+      errors++;
+    end
+    if (sb_wb_err_pct != 0 && drains_lost == 0) begin
+      $error("tb_reasm: no write-back failed");
       errors++;
     end
     for (int frame = 0; frame < FRAMES; frame++) begin
@@ -1997,7 +2264,9 @@ module tb_reasm;
     end
     $display("tb_reasm: %s items %0d retired %0d gaps %0d inserts %0d releases %0d drops %0d %0d",
              test, sent_items, returned, gaps_seen, inserts, releases, range_drops, quota_drops);
-    $display("tb_reasm: holes expired %0d, held buffers abandoned %0d", expired, holds);
+    $display("tb_reasm: holes expired %0d", expired);
+    $display("tb_reasm: %0d drains of buffered flows, %0d write-backs lost, %0d loads lost, %0d record reads, at most %0d directions buffered",
+             drains_buffered, drains_lost, loads_lost, sb_reads, peak_buffered);
     $display("tb_reasm: blocks %0d allocated %0d refused, %0d copies %0d failed, %0d block records %0d gaps",
              sb_allocs, sb_refused, sb_writes, sb_errors, seg_records, bad_gaps);
     $display("tb_reasm: %0d reassembly records, %0d record and index writes", sb_record_allocs,

@@ -1,0 +1,325 @@
+// Record loads of the out-of-order path. An item whose flow has a reassembly record in segment
+// memory that is not on chip waits here while its flow is locked. The record is read, then the index
+// block of every direction that buffers, and once buffers are free the directions are filled in one
+// cycle and the item goes through the pipeline again. A failed read leaves the direction empty.
+module mly_reasm_load
+  import mly_pkg::*;
+  import mly_reasm_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned BUFFERS = 32,
+    localparam int unsigned BUF_W   = $clog2(BUFFERS),
+    localparam int unsigned CNT_W   = $clog2(DEPTH + 1),
+    localparam int unsigned JOB_W   = $clog2(DEPTH)
+) (
+    input  logic                                                   i_clk,
+    input  logic                                                   i_rst_n,
+    input  logic                                                   i_job_valid,
+    input  ritem_t                                                 i_job_item,
+    input  logic    [STATE_ADDR_W-1:0]                             i_job_addr,
+    output logic    [       CNT_W-1:0]                             o_jobs,
+    output logic    [       DEPTH-1:0]                             o_lock_valid,
+    output logic    [       DEPTH-1:0][          STATE_ADDR_W-1:0] o_lock_addr,
+    output logic                                                   o_rq_valid,
+    input  logic                                                   i_rq_ready,
+    output sb_req_t                                                o_rq,
+    input  logic                                                   i_rs_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the status, data and last flag of a read answer are used
+    input  sb_rsp_t                                                i_rs,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Buffers free this cycle, and the fill of the job at the head
+    input  logic    [     BUFFERS-1:0]                             i_free,
+    // How many buffers may still be taken, up to two
+    input  logic    [             1:0]                             i_room,
+    output logic                                                   o_fill,
+    output logic    [STATE_ADDR_W-2:0]                             o_fill_slot,
+    output logic    [             1:0]                             o_fill_used,
+    output logic    [             1:0][                 BUF_W-1:0] o_fill_buffer,
+    output rrec_t                                                  o_fill_record,
+    output logic    [             1:0][LINES_PER_BLOCK*DATA_W-1:0] o_fill_index,
+    output logic                                                   o_cand_valid,
+    output ritem_t                                                 o_cand,
+    input  logic                                                   i_cand_take
+);
+
+  localparam int unsigned LINES = LINES_PER_BLOCK;
+  localparam int unsigned EXPECT = 2 * DEPTH + 2;
+  localparam int unsigned EXP_W = $clog2(EXPECT + 1);
+
+  typedef enum logic [2:0] {
+    ST_RECORD,
+    ST_RECORD_WAIT,
+    ST_INDEX,
+    ST_INDEX_WAIT,
+    ST_FILL,
+    ST_OFFER
+  } state_e;
+
+  // What each read answer belongs to: a job and the record or one direction's index block
+  typedef struct packed {
+    logic [JOB_W-1:0] job;
+    logic index;
+    logic dir;
+  } expect_t;
+
+  logic [DEPTH-1:0] used_r;
+  state_e [DEPTH-1:0] state_r;
+  ritem_t [DEPTH-1:0] item_r;
+  logic [DEPTH-1:0][STATE_ADDR_W-1:0] addr_r;
+  rrec_t [DEPTH-1:0] record_r;
+  logic [DEPTH-1:0][1:0][LINES*DATA_W-1:0] index_r;
+  logic [DEPTH-1:0][1:0] want_r;
+  logic [DEPTH-1:0][1:0] asked_r;
+  logic [DEPTH-1:0][1:0] lost_r;
+  logic [DEPTH-1:0][2:0] open_r;
+  logic [JOB_W-1:0] head_r;
+  logic [JOB_W-1:0] tail_r;
+  logic [CNT_W-1:0] count_r;
+
+  expect_t [EXPECT-1:0] expect_r;
+  logic [$clog2(EXPECT)-1:0] exp_head_r;
+  logic [$clog2(EXPECT)-1:0] exp_tail_r;
+  logic [EXP_W-1:0] exp_count_r;
+  logic [LINE_W-1:0] line_r;
+
+  logic [JOB_W-1:0] ask_job;
+  logic hold_r;
+  logic [JOB_W-1:0] hold_job_r;
+  logic hold_index_r;
+  logic hold_dir_r;
+  logic ask_valid;
+  logic ask_index;
+  logic ask_dir;
+  logic fire;
+  logic answer;
+  expect_t answer_to;
+  logic [1:0] need;
+  logic [BUF_W-1:0] first_free;
+  logic [BUF_W-1:0] second_free;
+  logic first_ok;
+  logic second_ok;
+  logic fill_ok;
+
+  assign o_jobs = count_r;
+
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      o_lock_valid[j] = used_r[j];
+      o_lock_addr[j]  = addr_r[j];
+    end
+  end
+
+  // Oldest job with a read still to ask for: its record first, then its index blocks. A request
+  // that waits keeps its choice.
+  always_comb begin
+    ask_valid = 1'b0;
+    ask_job   = '0;
+    ask_index = 1'b0;
+    ask_dir   = 1'b0;
+    for (int k = DEPTH - 1; k >= 0; k--) begin
+      logic [JOB_W-1:0] j;
+      j = head_r + JOB_W'(k);
+      if (used_r[j] && state_r[j] == ST_RECORD) begin
+        ask_valid = 1'b1;
+        ask_job   = j;
+        ask_index = 1'b0;
+      end else if (used_r[j] && state_r[j] == ST_INDEX && (want_r[j] & ~asked_r[j]) != '0) begin
+        ask_valid = 1'b1;
+        ask_job   = j;
+        ask_index = 1'b1;
+        ask_dir   = !(want_r[j][0] && !asked_r[j][0]);
+      end
+    end
+    if (hold_r) begin
+      ask_valid = 1'b1;
+      ask_job   = hold_job_r;
+      ask_index = hold_index_r;
+      ask_dir   = hold_dir_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+    end else begin
+      hold_r <= o_rq_valid && !i_rq_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hold_job_r   <= ask_job;
+    hold_index_r <= ask_index;
+    hold_dir_r   <= ask_dir;
+  end
+
+  always_comb begin
+    o_rq = '0;
+    o_rq.op = SB_READ;
+    o_rq.tag = {TAG_META, (SB_TAG_W - 2)'(0)};
+    o_rq.block = ask_index ? record_r[ask_job].body.dirs[ask_dir].index_block :
+        item_r[ask_job].rrec_block;
+    o_rq.line = '0;
+    o_rq.count = LINE_W'(LINES - 1);
+  end
+
+  // A read is asked for only while its answers have a place in the list of expected answers
+  assign o_rq_valid = i_rst_n && ask_valid && 32'(exp_count_r) < EXPECT;
+  assign fire = o_rq_valid && i_rq_ready;
+  assign answer = i_rs_valid;
+  assign answer_to = expect_r[exp_head_r];
+
+  // Buffers for the directions of the head job that buffer data
+  assign need = want_r[head_r] & ~lost_r[head_r];
+
+  always_comb begin
+    first_free = '0;
+    second_free = '0;
+    first_ok = 1'b0;
+    second_ok = 1'b0;
+    for (int b = BUFFERS - 1; b >= 0; b--) begin
+      if (i_free[b]) begin
+        first_free = BUF_W'(b);
+        first_ok   = 1'b1;
+      end
+    end
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (i_free[b] && BUF_W'(b) != first_free) begin
+        second_free = BUF_W'(b);
+        second_ok   = 1'b1;
+      end
+    end
+    fill_ok = (need == 2'b11) ? (first_ok && second_ok && i_room == 2'd2) :
+        (need == '0 || (first_ok && i_room != '0));
+  end
+
+  assign o_fill = used_r[head_r] && state_r[head_r] == ST_FILL && fill_ok;
+  assign o_fill_slot = addr_r[head_r][STATE_ADDR_W-1:1];
+  assign o_fill_used = need;
+  assign o_fill_buffer[0] = first_free;
+  assign o_fill_buffer[1] = need[0] ? second_free : first_free;
+  assign o_fill_record = record_r[head_r];
+  assign o_fill_index = index_r[head_r];
+
+  // The item goes through the pipeline again, marked so that it finds its flow loaded
+  assign o_cand_valid = used_r[head_r] && state_r[head_r] == ST_OFFER;
+
+  always_comb begin
+    o_cand = item_r[head_r];
+    o_cand.loaded = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+      head_r <= '0;
+      tail_r <= '0;
+      count_r <= '0;
+      exp_head_r <= '0;
+      exp_tail_r <= '0;
+      exp_count_r <= '0;
+      line_r <= '0;
+    end else begin
+      if (i_job_valid) begin
+        used_r[tail_r] <= 1'b1;
+        state_r[tail_r] <= ST_RECORD;
+        want_r[tail_r] <= '0;
+        asked_r[tail_r] <= '0;
+        lost_r[tail_r] <= '0;
+        open_r[tail_r] <= '0;
+        tail_r <= tail_r + 1'b1;
+      end
+
+      if (fire) begin
+        if (!ask_index) begin
+          state_r[ask_job] <= ST_RECORD_WAIT;
+        end else begin
+          asked_r[ask_job][ask_dir] <= 1'b1;
+        end
+      end
+      for (int j = 0; j < DEPTH; j++) begin
+        open_r[j] <= open_r[j] + 3'(fire && ask_job == JOB_W'(j)) -
+            3'(answer && i_rs.last && answer_to.job == JOB_W'(j));
+      end
+
+      // Answers in request order, LINES of them per read
+      if (answer) begin
+        line_r <= i_rs.last ? '0 : line_r + 1'b1;
+        if (!answer_to.index) begin
+          record_r[answer_to.job][32'(line_r)*DATA_W+:DATA_W] <= i_rs.data;
+          if (i_rs.status != SBS_OK) begin
+            lost_r[answer_to.job] <= 2'b11;
+          end
+        end else begin
+          index_r[answer_to.job][answer_to.dir][32'(line_r)*DATA_W+:DATA_W] <= i_rs.data;
+          if (i_rs.status != SBS_OK) begin
+            lost_r[answer_to.job][answer_to.dir] <= 1'b1;
+          end
+        end
+      end
+
+      // A record read ends with the directions that buffer, whose index blocks are read next
+      for (int j = 0; j < DEPTH; j++) begin
+        if (used_r[j] && state_r[j] == ST_RECORD_WAIT && open_r[j] == '0) begin
+          for (int d = 0; d < 2; d++) begin
+            want_r[j][d] <= !lost_r[j][d] && record_r[j].body.dirs[d].index_valid &&
+                record_r[j].body.dirs[d].range_count != '0;
+          end
+          state_r[j] <= ST_INDEX;
+        end
+        if (used_r[j] && state_r[j] == ST_INDEX && asked_r[j] == want_r[j]) begin
+          state_r[j] <= ST_INDEX_WAIT;
+        end
+        if (used_r[j] && state_r[j] == ST_INDEX_WAIT && open_r[j] == '0) begin
+          state_r[j] <= ST_FILL;
+        end
+      end
+
+      if (o_fill) begin
+        state_r[head_r] <= ST_OFFER;
+      end
+      if (o_cand_valid && i_cand_take) begin
+        used_r[head_r] <= 1'b0;
+        head_r <= head_r + 1'b1;
+      end
+      count_r <= count_r + CNT_W'(i_job_valid) - CNT_W'(o_cand_valid && i_cand_take);
+
+      if (fire) begin
+        expect_r[exp_tail_r] <= '{job: ask_job, index: ask_index, dir: ask_dir};
+        exp_tail_r <= (32'(exp_tail_r) == EXPECT - 1) ? '0 : exp_tail_r + 1'b1;
+      end
+      if (answer && i_rs.last) begin
+        exp_head_r <= (32'(exp_head_r) == EXPECT - 1) ? '0 : exp_head_r + 1'b1;
+      end
+      exp_count_r <= exp_count_r + EXP_W'(fire) - EXP_W'(answer && i_rs.last);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_job_valid) begin
+      item_r[tail_r] <= i_job_item;
+      addr_r[tail_r] <= i_job_addr;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_job_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid |-> 32'(count_r) < DEPTH)
+  else $error("mly_reasm_load: job pushed into a full table");
+  a_answer_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer |-> exp_count_r != '0)
+  else $error("mly_reasm_load: read answer that was not asked for");
+  a_rq_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rq_valid && !i_rq_ready |=> o_rq_valid && $stable(
+      o_rq
+  ))
+  else $error("mly_reasm_load: request changed while waiting");
+  a_fill_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill && o_fill_used == 2'b11 |-> o_fill_buffer[0] != o_fill_buffer[1])
+  else $error("mly_reasm_load: both directions filled into one buffer");
+`endif
+
+endmodule
