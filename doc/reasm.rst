@@ -426,7 +426,7 @@ are sent and a parked segment lets later ones overtake it.
    * - ``conflict_equal +lastwins``
      - overlaps with equal bytes, one of them with changed bytes just beyond the overlap
 
-Commands are 2 % of the items in the other runs. All thirty-one runs passed with assertions on
+Commands are 2 % of the items in the other runs. All thirty-six runs passed with assertions on
 (``make unit U=reasm``).
 
 Limitations
