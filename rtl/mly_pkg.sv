@@ -560,6 +560,8 @@ package mly_pkg;
     logic [31:0] rcv_nxt;
     logic [15:0] wrap;
     logic [5:0] processed;
+    // RRET_SUMMARY of a segment that counts in CNT_OOO_SEGMENTS
+    logic ooo_segment;
     logic fin;
     logic [7:0] anomalies;
     logic rrec_valid;

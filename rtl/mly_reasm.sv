@@ -149,6 +149,8 @@ module mly_reasm
   logic s4_range_drop_r;
   logic s4_quota_drop_r;
   logic [MAX_RANGES-1:0] s4_released_r;
+  logic s4_in_path_r;
+  logic s4_trimmed_r;
   logic s4_allocate_r;
 
   // Slot state and buffers
@@ -204,6 +206,7 @@ module mly_reasm
   logic [NUM_ENGINES-1:0] other_busy;
   logic [NUM_ENGINES-1:0][STATE_ADDR_W-1:0] other_addr;
   logic [NUM_ENGINES-1:0] part_done_r;
+  logic [NUM_ENGINES-1:0] ack_path_r;
   logic [NUM_ENGINES-1:0][FLIGHT_W-1:0] in_flight_r;
   logic [FLIGHT_W-1:0] in_flight_all;
   logic [NUM_ENGINES-1:0][RES_CNT_W-1:0] res_count;
@@ -225,6 +228,8 @@ module mly_reasm
   logic range_drop;
   logic quota_drop;
   logic [MAX_RANGES-1:0] range_released;
+  logic range_in_path;
+  logic range_trimmed;
   logic can_insert;
   logic gap_through;
   logic [BUF_W-1:0] free_buf;
@@ -370,7 +375,11 @@ module mly_reasm
     assign first_part[engine] = !part_done_r[engine] && two_parts(
         i_rseg[engine], other_busy[engine]
     );
-    assign cand[engine] = take_item(i_rseg[engine], ENGINE_W'(engine), first_part[engine]);
+    // The part that carries the retire learns whether the acknowledgment part counted
+    always_comb begin
+      cand[engine] = take_item(i_rseg[engine], ENGINE_W'(engine), first_part[engine]);
+      cand[engine].ack_path = part_done_r[engine] && ack_path_r[engine];
+    end
     assign cand_valid[engine] = i_rseg_valid[engine];
     // Room for a job in each unit behind the pipeline, and in the engine's result queue
     assign credit_ok[engine] = 32'(res_count[engine]) + 32'(in_flight_r[engine]) < RES_DEPTH &&
@@ -483,6 +492,15 @@ module mly_reasm
         part_done_r[engine] <= 1'b0;
       end else if (take && grant[engine]) begin
         part_done_r[engine] <= first_part[engine];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ack_path_r[engine] <= 1'b0;
+      end else if (valid_r[4] && !item_r[4].internal && item_r[4].engine == ENGINE_W'(engine) &&
+                   item_r[4].kind == KIND_ACK && !item_r[4].counted) begin
+        ack_path_r[engine] <= s4_in_path_r;
       end
     end
   end
@@ -694,6 +712,7 @@ module mly_reasm
       .i_piece_start(s3_piece_start_r),
       .i_piece_stop (s3_piece_stop_r),
       .i_piece_fin  (s3_piece_fin_r),
+      .i_payload    (item_r[3].len != '0),
       .i_differ     (s3_differ),
       .i_piece_skip (s3_piece_skip_r),
       .i_ack_rel    (s3_ack_rel_r),
@@ -714,7 +733,9 @@ module mly_reasm
       .o_new_bytes  (range_new_bytes),
       .o_range_drop (range_drop),
       .o_quota_drop (quota_drop),
-      .o_released   (range_released)
+      .o_released   (range_released),
+      .o_in_path    (range_in_path),
+      .o_trimmed    (range_trimmed)
   );
 
   // Blocks the segment still needs, and whether it can be merged now
@@ -803,6 +824,8 @@ module mly_reasm
     s4_range_drop_r <= range_drop;
     s4_quota_drop_r <= quota_drop || (range_insert && item_r[3].pass2 && !item_r[3].granted);
     s4_released_r <= range_released;
+    s4_in_path_r <= range_in_path;
+    s4_trimmed_r <= range_trimmed;
     s4_allocate_r <= range_insert && !item_r[3].pass2 && need != '0 && !s3_buffered_r;
   end
 
@@ -875,6 +898,8 @@ module mly_reasm
     result.rcv_nxt = s4_rcv_r + 32'(s4_advance_r);
     result.wrap = off_new[OFFSET_W-1:32];
     result.processed = s4_processed_r;
+    result.ooo_segment = result.status_valid && item_r[4].counted &&
+        (s4_in_path_r || item_r[4].ack_path);
     result.range_count = s4_count_r;
     result.hole_end = s4_ranges_r[0].start;
     result.fin = s4_fin_r;
@@ -1471,6 +1496,7 @@ module mly_reasm
     cnt_nxt[CNT_HOLE_EXPIRED] = valid_r[4] && item_r[4].kind == KIND_AGE && s4_released_r != '0;
     cnt_nxt[CNT_SEG_EVICT] = evict_count;
     cnt_nxt[CNT_CONFLICT] = cmp_conflict;
+    cnt_nxt[CNT_RETRANS_TRIM] = valid_r[4] && s4_known_r && s4_trimmed_r;
   end
 
   always_ff @(posedge i_clk) begin

@@ -74,6 +74,8 @@ package mly_reasm_pkg;
     logic opening;
     // Overlap policy of the segment, as the engine sampled it
     logic last_wins;
+    // The acknowledgment part taken ahead of this segment passed a hole of the other direction
+    logic ack_path;
     rpos_t pos;
   } ritem_t;
 
@@ -166,6 +168,7 @@ package mly_reasm_pkg;
     logic [31:0] rcv_nxt;
     logic [15:0] wrap;
     logic [5:0] processed;
+    logic ooo_segment;
     logic [RANGE_W-1:0] range_count;
     logic [31:0] hole_end;
     logic fin;
@@ -248,6 +251,7 @@ package mly_reasm_pkg;
     item.granted = 1'b0;
     item.opening = 1'b0;
     item.last_wins = seg.overlap_last_wins;
+    item.ack_path = 1'b0;
     item.retire = !first && !(seg.op == ROP_END && seg.no_retire);
     item.fresh = seg.op == ROP_SEGMENT && seg.fresh && data && !first;
     item.counted = seg.op == ROP_SEGMENT && !first;

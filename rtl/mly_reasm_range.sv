@@ -16,6 +16,7 @@ module mly_reasm_range
     input  logic       [     REL_W-1:0]            i_piece_start,
     input  logic       [     REL_W-1:0]            i_piece_stop,
     input  logic                                   i_piece_fin,
+    input  logic                                   i_payload,
     input  logic                                   i_differ,
     input  logic       [    FLEN_W-1:0]            i_piece_skip,
     input  logic       [     REL_W-1:0]            i_ack_rel,
@@ -36,7 +37,9 @@ module mly_reasm_range
     output logic                                   o_new_bytes,
     output logic                                   o_range_drop,
     output logic                                   o_quota_drop,
-    output logic       [MAX_RANGES-1:0]            o_released
+    output logic       [MAX_RANGES-1:0]            o_released,
+    output logic                                   o_in_path,
+    output logic                                   o_trimmed
 );
 
   logic [MAX_RANGES-1:0] valid;
@@ -174,6 +177,14 @@ module mly_reasm_range
   end
 
   assign o_released = releasing;
+
+  // Whether the item counts as out of order. An engine keeps sending a direction here until the
+  // hand-back arrives, so a segment that finds no range and starts at or before rcv_nxt is in
+  // order, and one whose bytes were all delivered is a trimmed retransmission.
+  assign o_trimmed = i_kind == KIND_DATA && i_payload && i_piece_stop == '0;
+  assign o_in_path = (i_kind == KIND_ACK && i_count != '0 && i_ack_rel != '0) ||
+      (i_kind == KIND_DATA && !o_trimmed &&
+       (i_count != '0 || (i_payload && i_piece_start != '0)));
 
   // The block of a range's last slice is done with unless the next range has bytes in that slice
   always_comb begin

@@ -175,6 +175,7 @@ module mly_reasm_ret
       end
     end else if (32'(step) == STEP_SUMMARY) begin
       o_rret.kind = RRET_SUMMARY;
+      o_rret.ooo_segment = head.ooo_segment;
     end else if (32'(step) == STEP_HANDBACK) begin
       o_rret.kind = RRET_HANDBACK;
     end else if (32'(step) == STEP_HELD) begin
