@@ -48,6 +48,9 @@ Ports
    * - ``o_queue_full[16]``
      - out
      - the queue takes no new record (see below)
+   * - ``o_queue_pace[16]``
+     - out
+     - records released from segment memory should wait for this queue (see Pacing)
    * - ``o_ps_req_valid``, ``i_ps_req_ready``, ``o_ps_req`` (``ps_rd_req_t``)
      - out, in, out
      - packet-store read of ``beats`` beats from beat ``first_beat`` of the frame at ``store_cell``
@@ -86,6 +89,11 @@ Ports
 
 Normal operation
 ----------------
+
+The configuration passes through a register on its way into the unit, which keeps
+``cfg.queue_count`` off the path from the port into the full flags. This is safe because the
+configuration changes only while the unit is idle. A descriptor offered in the cycle right after a
+change is still placed by the old queue count, so the testbench offers none then.
 
 A descriptor is accepted whenever the producer's input FIFO has room, whatever its queue. The
 queue is chosen at acceptance as ``(h2_low * queue_count) >> 16``. We get it without a multiply
@@ -134,7 +142,7 @@ The larger storage of the unit:
      - 48 beats of 512 bits
      - ``mly_fifo_ram``
    * - segment-memory response buffer
-     - 8 beats of 512 bits
+     - 32 beats of 512 bits
      - ``mly_fifo_ram``
    * - record FIFO
      - 12 records of 283 bits
@@ -196,8 +204,10 @@ for segment memory, and the record FIFO holds 12 records. A read is issued only 
 fit in the buffer. A buffer smaller than the longest record (a build parameter) splits reads into
 requests of half its size. With a packet store
 whose first beat comes ``L`` cycles after its request, one-beat records go out at one per cycle up
-to ``L = 9``, and at ``12 / (L + 3)`` per cycle beyond, where the record FIFO is the limit. Segment memory behind mly_sbuf and HBM is much slower, so
-a run of segment-memory records goes out at about 8 beats per memory round trip.
+to ``L = 9``, and at ``12 / (L + 3)`` per cycle beyond, where the record FIFO is the limit. Segment memory behind
+mly_sbuf and HBM is much slower. The segment buffer holds eight reads of a whole block, which is as
+many as mly_sbuf keeps open for us, so a run of segment-memory records goes out at about eight
+records per memory round trip.
 
 Frame release
 -------------
@@ -246,6 +256,18 @@ assertion ``a_no_region_stall`` fails if this happens.
 mly_out never drops a record. The engine that finds the flag high decides what is skipped. A data
 or header record becomes a pending gap of its direction, a flow-start or exception record is not
 sent, and the engine counts each skipped record in ``CNT_QUEUE_SKIP``.
+
+Pacing
+~~~~~~
+
+``o_queue_pace[q]`` tells the engines to hold back the records that mly_reasm returns for queue
+``q``. It is a register, high while the queue holds at least one record and at least ``PACE_ROOM``
+(8) fewer than the mark, so a release of many slices runs at the pace of the stream and stays below
+the mark. Each queue also counts the cycles its head record has waited for credit. After
+``STOP_CYCLES`` (64) such cycles in a row the host counts as stopped, and the flag stays low until
+the head moves, so a queue without credit holds an engine back for those 64 cycles at most. For
+example, with a mark of 16, a queue that holds 8 records asks for pacing, and a queue whose host
+returns no credit stops asking 64 cycles after its head last found none.
 
 Overflow events
 ~~~~~~~~~~~~~~~
@@ -309,6 +331,12 @@ on the flag of ten cycles earlier, as an engine may, so records keep arriving fo
 flag rose. These runs count such records and fail when there are none. With ``+mark=255`` the mark
 sits at its limit of 16, and the runs check that the late records fit in the room above the mark
 without stalling a producer.
+
+In the ``pace`` run every record comes from segment memory, the producers hold a record while its
+queue's pacing flag is high and decide on full flags three cycles old, and the host returns every
+credit. The run fails if a record is skipped or none was ever held. ``starve +pace`` holds every record
+the same way while one queue gets no credit, and the other queues must keep their rate, which they
+can only if the starved queue stops asking for pacing.
 
 With ``+free_only`` a producer that skips a segment record returning its block sends a free-only
 descriptor for that block instead, at most two per queue while the queue's flag stays high, and the

@@ -10,7 +10,7 @@ module mly_out
     parameter int unsigned QUEUE_DEPTH = 64,
     parameter int unsigned PRODUCER_WINDOW = 12,
     parameter int unsigned STORE_BUF_DEPTH = 48,
-    parameter int unsigned SEGMENT_BUF_DEPTH = 8,
+    parameter int unsigned SEGMENT_BUF_DEPTH = 32,
     parameter int unsigned REC_DEPTH = 12
 ) (
     input logic i_clk,
@@ -22,6 +22,7 @@ module mly_out
     output logic   [NUM_PRODUCERS-1:0] o_od_ready,
     input  odesc_t [NUM_PRODUCERS-1:0] i_od,
     output logic   [   NUM_QUEUES-1:0] o_queue_full,
+    output logic   [   NUM_QUEUES-1:0] o_queue_pace,
 
     // Packet-store reads and frees
     output logic       o_ps_req_valid,
@@ -103,12 +104,20 @@ module mly_out
   logic refund_valid;
   logic [QUEUE_W-1:0] refund_queue;
   logic [BEAT_CNT_W-1:0] refund_beats;
+  cfg_t cfg_r;
+
+  // The configuration changes only while the unit is idle, so we take it through a register to
+  // keep the queue count off the path from the port into the full flags. It is loaded during reset
+  // as well.
+  always_ff @(posedge i_clk) begin
+    cfg_r <= i_cfg;
+  end
 
   // Producers and merge
   mly_out_in u_in (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_cfg        (i_cfg),
+      .i_cfg        (cfg_r),
       .i_od_valid   (i_od_valid),
       .o_od_ready   (o_od_ready),
       .i_od         (i_od),
@@ -128,7 +137,7 @@ module mly_out
   ) u_queue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_cfg         (i_cfg),
+      .i_cfg         (cfg_r),
       .i_acc_valid   (acc_valid),
       .i_acc_queue   (acc_queue),
       .i_acc_cells   (acc_cells),
@@ -136,6 +145,7 @@ module mly_out
       .i_free_queue  (free_queue),
       .i_free_cells  (free_cells),
       .o_queue_full  (o_queue_full),
+      .o_queue_pace  (o_queue_pace),
       .o_queue_space (queue_space),
       .i_wr_valid    (wr_valid),
       .i_wr_queue    (wr_queue),

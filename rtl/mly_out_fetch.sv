@@ -8,7 +8,7 @@ module mly_out_fetch
   import mly_out_pkg::*;
 #(
     parameter int unsigned STORE_BUF_DEPTH = 48,
-    parameter int unsigned SEGMENT_BUF_DEPTH = 8,
+    parameter int unsigned SEGMENT_BUF_DEPTH = 32,
     parameter int unsigned REC_DEPTH = 12,
     localparam int unsigned STORE_ROOM_W = $clog2(STORE_BUF_DEPTH + 1),
     localparam int unsigned SEGMENT_ROOM_W = $clog2(SEGMENT_BUF_DEPTH + 1)

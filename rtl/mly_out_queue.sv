@@ -8,7 +8,9 @@ module mly_out_queue
   import mly_out_pkg::*;
 #(
     parameter int unsigned QUEUE_DEPTH = 64,
-    parameter int unsigned PRODUCER_WINDOW = 12
+    parameter int unsigned PRODUCER_WINDOW = 12,
+    parameter int unsigned PACE_ROOM = 8,
+    parameter int unsigned STOP_CYCLES = 64
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -25,6 +27,7 @@ module mly_out_queue
     input logic [QUEUE_W-1:0] i_free_queue,
     input logic [REC_CELLS_W-1:0] i_free_cells,
     output logic [NUM_QUEUES-1:0] o_queue_full,
+    output logic [NUM_QUEUES-1:0] o_queue_pace,
 
     // Queue memory write
     output logic      [NUM_QUEUES-1:0] o_queue_space,
@@ -55,6 +58,7 @@ module mly_out_queue
   // An engine decides a record a few cycles before it offers it, so up to PRODUCER_WINDOW records
   // of each producer can arrive after the queue's full flag rose; the mark leaves room for them
   localparam int unsigned MARK_MAX = QUEUE_DEPTH - NUM_PRODUCERS * PRODUCER_WINDOW;
+  localparam int unsigned STOP_W = $clog2(STOP_CYCLES + 1);
 
   logic [NUM_QUEUES-1:0][SLOT_W-1:0] wr_slot_r;
   logic [NUM_QUEUES-1:0][SLOT_W-1:0] rd_slot_r;
@@ -84,6 +88,8 @@ module mly_out_queue
   logic [ADDR_W-1:0] wr_addr;
   logic [ADDR_W-1:0] rd_addr;
   logic [COUNT_W-1:0] mark;
+  logic [COUNT_W-1:0] pace_mark;
+  logic [NUM_QUEUES-1:0][STOP_W-1:0] stalled_r;
 
   // Queue memory
   assign wr_addr = {i_wr_queue, wr_slot_r[i_wr_queue]};
@@ -317,6 +323,29 @@ module mly_out_queue
       queued_r <= queued_nxt;
       cells_r <= cells_nxt;
       total_cells_r <= total_nxt;
+    end
+  end
+
+  // Pacing of released records. A queue asks the engines to hold back records from mly_reasm once
+  // it holds PACE_ROOM records short of its mark, so a long release waits for the stream instead of
+  // running into the mark. A queue whose head has found no credit for STOP_CYCLES cycles has a
+  // consumer that stopped, and then releases go on and meet the full flag as any record does.
+  assign pace_mark = (mark > COUNT_W'(PACE_ROOM)) ? mark - COUNT_W'(PACE_ROOM) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stalled_r <= '0;
+      o_queue_pace <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (!head_valid_r[q] || eligible[q]) begin
+          stalled_r[q] <= '0;
+        end else if (stalled_r[q] != STOP_W'(STOP_CYCLES)) begin
+          stalled_r[q] <= stalled_r[q] + 1'b1;
+        end
+        o_queue_pace[q] <= queued_r[q] != '0 && queued_r[q] >= pace_mark &&
+            stalled_r[q] != STOP_W'(STOP_CYCLES);
+      end
     end
   end
 

@@ -136,6 +136,7 @@ module tb_out;
   logic [PRODUCERS-1:0] od_ready;
   odesc_t [PRODUCERS-1:0] od;
   logic [NUM_QUEUES-1:0] queue_full;
+  logic [NUM_QUEUES-1:0] queue_pace;
   logic ps_req_valid;
   logic ps_req_ready;
   ps_rd_req_t ps_req;
@@ -183,6 +184,7 @@ module tb_out;
       .o_od_ready     (od_ready),
       .i_od           (od),
       .o_queue_full   (queue_full),
+      .o_queue_pace   (queue_pace),
       .o_ps_req_valid (ps_req_valid),
       .i_ps_req_ready (ps_req_ready),
       .o_ps_req       (ps_req),
@@ -238,6 +240,13 @@ module tb_out;
   int big_pct;
   int host_buf;
   int return_pct;
+  // Producers that hold segment records while their queue asks for pacing, as the engines do
+  bit pace_mode;
+  bit pace_all;
+  exp_rec pace_hold[PRODUCERS];
+  odesc_t pace_desc[PRODUCERS];
+  longint pace_waits;
+  longint pace_skips;
   int starve_queue;
   longint starve_from;
   longint starve_to;
@@ -531,6 +540,7 @@ module tb_out;
     for (int p = 0; p < PRODUCERS; p++) begin
       offer[p] = null;
       pair_next[p] = null;
+      pace_hold[p] = null;
       wait_now[p] = 0;
     end
     ps.clear();
@@ -553,7 +563,8 @@ module tb_out;
     if (cur != null) return 0;
     for (int q = 0; q < NUM_QUEUES; q++)
     for (int p = 0; p < PRODUCERS; p++) if (expect_q[q][p].size() != 0) return 0;
-    for (int p = 0; p < PRODUCERS; p++) if (offer[p] != null || pair_next[p] != null) return 0;
+    for (int p = 0; p < PRODUCERS; p++)
+    if (offer[p] != null || pair_next[p] != null || pace_hold[p] != null) return 0;
     for (int c = 0; c < PS_CELLS; c++) if (frame_live[c]) return 0;
     foreach (block_handoff[b]) if (block_handoff[b] != 0) return 0;
     return 1;
@@ -600,10 +611,20 @@ module tb_out;
     skip_bytes = '0;
     evt_ready  = $urandom_range(99) < evt_ready_pct;
     for (int p = 0; p < PRODUCERS; p++) begin
-      if (offer[p] == null && (!draining || pair_next[p] != null)) begin
+      if (offer[p] == null && (!draining || pair_next[p] != null || pace_hold[p] != null)) begin
         exp_rec r;
         odesc_t d;
-        if (pair_next[p] != null) begin
+        bit chosen;
+        chosen = 0;
+        if (pace_hold[p] != null) begin
+          pace_waits++;
+          if (!queue_pace[pace_hold[p].dest]) begin
+            offer[p] = pace_hold[p];
+            offer_desc[p] = pace_desc[p];
+            pace_hold[p] = null;
+            chosen = 1;
+          end
+        end else if (pair_next[p] != null) begin
           // The second record of a frame follows the first whatever the flag, as an engine
           // emitting two records for one segment would, so it uses the engine's reserved slot
           offer[p] = pair_next[p];
@@ -632,9 +653,19 @@ module tb_out;
             offer[p] = r;
             offer_desc[p] = d;
             issued++;
+            chosen = 1;
+            if (pace_mode && (d.src == OSRC_SEGMENT || pace_all) && queue_pace[r.dest]) begin
+              pace_hold[p] = r;
+              pace_desc[p] = d;
+              offer[p] = null;
+              chosen = 0;
+            end
           end
+        end
+        if (chosen) begin
           // Engines offer nothing to a queue over its mark
           if (offer[p] != null && seen_full[offer[p].dest]) begin
+            if (pace_mode && (offer_desc[p].src == OSRC_SEGMENT || pace_all)) pace_skips++;
             skipped[offer[p].dest]++;
             skip_valid[p] = 1'b1;
             skip_queue[p] = QUEUE_W'(offer[p].dest);
@@ -1253,8 +1284,12 @@ module tb_out;
           // The queue count changes only while the unit is idle
           drain(20000);
           for (int q = 0; q < NUM_QUEUES; q++) sent_per_queue[q] = 0;
+          // The unit takes the configuration through a register, so nothing is offered until it
+          // has passed
+          draining = 1;
           apply_cfg();
           repeat (3) run_cycle();
+          draining = 0;
           run_traffic($sformatf("queue_count %0d", qc));
           for (int q = 0; q < qc; q++) begin
             if (sent_per_queue[q] == 0) begin
@@ -1289,6 +1324,12 @@ module tb_out;
         ps.lat_min = 2;
         ps.lat_max = 3;
         ps.bubble_pct = 0;
+        // With +pace a share of segment records is held while its queue asks for pacing, and the
+        // starved queue must stop asking
+        if ($test$plusargs("pace")) begin
+          pace_mode = 1;
+          pace_all = 1;
+        end
         apply_cfg();
         do_reset(4);
         starve_from = cycle + 500;
@@ -1314,6 +1355,11 @@ module tb_out;
           if (full_seen[starve_queue] - full_before < 20000) begin
             $write("ERROR at %0d: ", cycle);
             $display("starved queue not reported full");
+            errors++;
+          end
+          if (pace_mode && pace_waits == 0) begin
+            $write("ERROR at %0d: ", cycle);
+            $display("no record was held for pacing");
             errors++;
           end
           if (real'(rate_other) / real'(starve_to - starve_from) < 0.9) begin
@@ -1416,6 +1462,43 @@ module tb_out;
         $display("descriptors offered in the first cycle after reset: %0d", reset_accept_checks);
       end
 
+      // Segment records only, held while their queue asks for pacing and decided on flags three
+      // cycles old. The host returns every credit, so none may be skipped. Then one queue's host
+      // stops, and its flag must stop pacing so that the producers go on.
+      "pace": begin
+        pace_mode = 1;
+        late_cycles = 3;
+        queue_count = 2;
+        seg_pct = 100;
+        gap_pct = 0;
+        zero_pct = 0;
+        seg_free_pct = 50;
+        seg_err_pct = 0;
+        prod_pct = 50;
+        records_target = 4000;
+        tready_pct = 100;
+        return_pct = 100;
+        host_buf = 4000;
+        sb.lat_min = 40;
+        sb.lat_max = 60;
+        sb.bubble_pct = 0;
+        apply_cfg();
+        do_reset(4);
+        run_traffic("pace");
+        $display("pace: %0d producer cycles held, %0d segment records skipped", pace_waits,
+                 pace_skips);
+        if (pace_waits == 0) begin
+          $write("ERROR at %0d: ", cycle);
+          $display("no record was held for pacing");
+          errors++;
+        end
+        if (pace_skips != 0) begin
+          $write("ERROR at %0d: ", cycle);
+          $display("%0d paced segment records skipped while the host returned credits", pace_skips);
+          errors++;
+        end
+      end
+
       // Segment records that return their blocks, some of them with failed reads
       "segment": begin
         seg_pct = 50;
@@ -1463,7 +1546,8 @@ module tb_out;
     $display("longest wait of a producer for acceptance: %0d cycles", wait_max);
     if (late_cycles > 0) begin
       $display("records accepted while their queue was full: %0d", late_accepts);
-      if (late_accepts == 0) begin
+      // Paced producers should never meet a full flag, so they need not see late records
+      if (late_accepts == 0 && !pace_mode) begin
         $write("ERROR at %0d: ", cycle);
         $display("no record arrived after its queue's flag rose");
         errors++;
