@@ -240,10 +240,11 @@ flow that holds it now.
        ``rcv_nxt`` makes no record, as in order, and only the summary's ``fin`` reports it.
    * - ``RRET_SUMMARY``
      - ``dir``, ``rcv_nxt``, ``wrap``, ``rsum``, ``fin``, ``anomalies``, ``rrec_valid``,
-       ``rrec_block``, ``odesc.hdr.flow_id``
+       ``rrec_block``, ``odesc.hdr.flow_id``, ``ooo_segment``
      - sets ``rcv_nxt``, ``wrap``, ``range_count``, ``hole_end``, ``blocks`` and ``at_quota`` of
        the direction, sets its ``fin`` and the flow state as an in-order FIN does when ``fin`` is
-       set, ORs ``anomalies`` into the record and copies ``rrec_valid`` and ``rrec_block``
+       set, ORs ``anomalies`` into the record and copies ``rrec_valid`` and ``rrec_block``. It
+       counts ``CNT_OOO_SEGMENTS`` when ``ooo_segment`` is set, whatever the generation
    * - ``RRET_HANDBACK``
      - as the summary, and ``processed``
      - when ``processed`` equals ``sent_count``, as the summary, and clears ``ooo_active`` and
@@ -251,6 +252,16 @@ flow that holds it now.
    * - ``RRET_RETIRE``
      - ``odesc.free_frame``, ``odesc.store_cell``, ``odesc.hdr.flow_id``
      - a retire of the cell with its current record
+
+The engine keeps sending a direction's segments to mly_reasm until the hand-back arrives, so a
+segment sent after a release may find no hole there. mly_reasm therefore decides which
+``ROP_SEGMENT`` items count in ``CNT_OOO_SEGMENTS``, by the rule of the interface specification,
+and marks the summary of each such item with ``ooo_segment``. An item counts when its data
+segment finds ranges in its direction or starts above ``rcv_nxt`` (and is not trimmed whole), or
+when its acknowledgment passes ``rcv_nxt`` of a direction that holds ranges. An item of two parts
+has one summary, on the part that carries the retire, and it counts once. A data segment whose
+bytes all lie before ``rcv_nxt`` counts in ``CNT_RETRANS_TRIM``, which mly_reasm increments
+itself.
 
 The engine sends ``ROP_AGE`` for a ``CMD_AGE`` that does not end a flow with ``ooo_active`` in a
 direction, ``ROP_EVICT`` for every ``CMD_EVICT`` of a live flow, and ``ROP_END`` for every end of a
@@ -297,7 +308,8 @@ is not used again before its answer is taken.
 Engines to output (mly_tcpt to mly_out)
 ---------------------------------------
 
-``odesc_t`` per engine, valid/ready, and ``o_queue_full`` (one bit per queue) back. Each engine has
+``odesc_t`` per engine, valid/ready, and ``o_queue_full`` and ``o_queue_pace`` (one bit per queue
+each) back. Each engine has
 one reserved slot in every queue, so a descriptor for a queue whose bit is low is accepted at once. An
 engine never offers a data or header record to a queue whose bit is high. It records a pending gap in
 the flow's direction summary instead, and a single gap record covering the skipped bytes goes out ahead
@@ -316,6 +328,16 @@ An engine decides a record a few cycles before it offers it, so it may still off
 records that it decided before a queue's bit rose. mly_out accepts every descriptor within a bounded
 number of cycles, and keeps ``4 * 12`` entries of each 64-entry queue above the fill mark for these
 late records. ``cfg.queue_count`` changes only while mly_out is idle.
+
+``o_queue_pace`` paces the records that mly_reasm returns. It is high while the queue holds at least
+one record and no fewer than its fill mark less 8 (``PACE_ROOM``), unless the queue's head record
+has found no credit for 64 cycles (``STOP_CYCLES``). An engine does not take an ``RRET_OUTPUT`` item
+while the bit of its queue is high, so a long release leaves at the pace of the stream and stays
+below the fill mark while the host returns credits. The item waits on the return channel, so the
+return items behind it on that engine wait too, and a long release holds them up for as long as its
+records take to leave on the stream. A queue whose consumer has stopped drops the bit after 64 cycles, and released records then
+meet ``o_queue_full`` like any other record, so a stopped consumer holds up an engine for those 64
+cycles once per stop and never longer.
 
 Packet-store and segment-memory reads are answered in request order, at least one cycle after the
 request, with the tag echoed and no back-pressure on the response.

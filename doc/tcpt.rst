@@ -56,6 +56,9 @@ Ports
    * - ``i_queue_full[16]``
      - in
      - fill flags of the output queues
+   * - ``i_queue_pace[16]``
+     - in
+     - pacing flags of the output queues, for records returned by mly_reasm
    * - ``o_rseg_valid``, ``i_rseg_ready``, ``o_rseg`` (``rseg_t``)
      - out, in, out
      - segments for the out-of-order path
@@ -157,6 +160,13 @@ while it has more than one record left, or while a queue is full, and the earlie
 when the stage after them does. ``o_disp_ready`` is therefore low while the results back up, and
 also in a cycle given to the return channel. When both inputs wait, the return channel wins every
 other cycle.
+
+A returned record (``RRET_OUTPUT``) is not taken while ``i_queue_pace`` of its queue is high. We
+look the queue up from the waiting item's ``h2_low`` in a register and take the record one cycle
+later at the earliest, so the flag and the multiply stay off the ready path. Other return items
+never wait for the flag. A released range therefore leaves at the pace of its queue, and the
+return items behind it on this engine wait with it (see *Engines to output* in the unit
+boundaries).
 
 A dispatch is taken only while the segment queue has room for one segment from it and from every
 dispatch still in the decide, build and queue stages (the first two counted whether or not they will
@@ -534,7 +544,8 @@ Counters
    * - ``CNT_RETRANS_TRIM``, ``CNT_QUOTA_DROP``, ``CNT_ACTION_DROP``, ``CNT_UNTRACKED``
      - once per descriptor
    * - ``CNT_OOO_SEGMENTS``
-     - once per segment or notice sent to mly_reasm
+     - once per ``RRET_SUMMARY`` with ``ooo_segment`` set. A segment sent to mly_reasm after its
+       direction caught up there is in order and is not counted
    * - ``CNT_QUEUE_SKIP``
      - once per item that skipped a record for a full queue
    * - ``CNT_OOO_DROP``
@@ -612,6 +623,10 @@ Known limitations
   segment is not passed on.
 * A segment record skipped for a full queue after the engine has sent ``FREE_ONLY_LIMIT``
   free-only descriptors to that queue does not free its block, which stays allocated.
+* A returned record that waits for its queue's pacing holds up every later return item of the
+  engine, of other flows and queues as well. While a long release drains, the engine's other flows
+  on the out-of-order path wait with it, and once mly_reasm stops taking this engine's segments the
+  engine stops taking dispatches too. A release is only as fast as mly_out reads segment memory.
 * The stream offset has 48 significant bits and wraps after 2^48 bytes. ``bytes`` of a direction
   has 34 bits and wraps after 16 GiB.
 
@@ -657,7 +672,8 @@ hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 c
      - segments to mly_reasm, quota, pure ACKs, summary, output with full queue, hand-back with
        stale and matching count, retires, mixed traffic
    * - ``random``
-     - 12 flows, 3,000 random descriptors, random flags, stalls and returns (seeds 1 and 2)
+     - 12 flows, 3,000 random descriptors, random full and pacing flags, stalls and returns (seeds
+       1 and 2)
    * - ``reset``
      - reset in mid-traffic, then a dispatch in the first cycle after it
    * - ``latency``
@@ -716,3 +732,9 @@ hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 c
    * - ``victimqueue``
      - final gaps of a victim and a write-error end sent without H2, with queue 0 or the flow's own
        queue full, against the reference hash
+   * - ``ooocount``
+     - segments and a notice sent to mly_reasm count nothing themselves; summaries count when
+       marked, a hand-back never
+   * - ``pace``
+     - a summary passes a paced queue, a returned record waits 200 cycles while its queue is
+       paced and goes once only other queues are

@@ -29,6 +29,7 @@ module mly_tcpt
     input  logic                         i_od_ready,
     output odesc_t                       o_od,
     input  logic      [  NUM_QUEUES-1:0] i_queue_full,
+    input  logic      [  NUM_QUEUES-1:0] i_queue_pace,
     // Out-of-order path
     output logic                         o_rseg_valid,
     input  logic                         i_rseg_ready,
@@ -105,6 +106,8 @@ module mly_tcpt
 
   logic s0_take;
   logic rret_grant;
+  logic rret_go;
+  logic rret_clear_r;
   logic [2:0] rseg_claims;
   logic rseg_room;
   logic s1_adv;
@@ -231,8 +234,22 @@ module mly_tcpt
     end
   end
 
+  // Records from mly_reasm wait while their queue asks for pacing. The queue is looked up from the
+  // waiting item in one cycle and used in the next, so a record is taken one cycle after it
+  // arrives at the earliest.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rret_clear_r <= 1'b0;
+    end else begin
+      rret_clear_r <= i_rret_valid && !o_rret_ready &&
+          !i_queue_pace[QUEUE_W'((21'(i_rret.odesc.h2_low) * 21'(i_cfg.queue_count)) >> 16)];
+    end
+  end
+
+  assign rret_go = i_rret.kind != RRET_OUTPUT || rret_clear_r;
+
   // Input arbitration: the return channel wins every other contended cycle
-  assign rret_grant = i_rret_valid && (!i_disp_valid || rret_prio_r || !rseg_room);
+  assign rret_grant = i_rret_valid && rret_go && (!i_disp_valid || rret_prio_r || !rseg_room);
   assign o_disp_ready = i_rst_n && s1_free && !rret_grant && rseg_room;
   assign o_rret_ready = i_rst_n && s1_free && rret_grant;
   assign s0_take = (i_disp_valid && o_disp_ready) || (i_rret_valid && o_rret_ready);

@@ -499,7 +499,6 @@ module mly_tcpt_core
           end else begin
             st.rec.body.dirs[!dir].rsum.sent_count = reverse.rsum.sent_count + 1'b1;
           end
-          st.res.cnt[CNT_OOO_SEGMENTS] = 1'b1;
           st.res.rseg_valid = 1'b1;
           st.res.rseg = make_rseg(ROP_SEGMENT, st.rec, item, id, dir, cfg);
           st.res.rseg.desc.pkt.flags.fin = fin;
@@ -515,7 +514,6 @@ module mly_tcpt_core
         if (notice && (st.res.ret.free_frame || notice_room)) begin
           // It leaves as a pure ACK, so its retire returns from mly_reasm and holds the flow
           st.rec.body.dirs[!dir].rsum.sent_count = reverse.rsum.sent_count + 1'b1;
-          st.res.cnt[CNT_OOO_SEGMENTS] = 1'b1;
           st.res.rseg_valid = 1'b1;
           st.res.rseg = make_rseg(ROP_SEGMENT, st.rec, item, id, dir, cfg);
           st.res.rseg.desc.pkt.pl_len = '0;

@@ -225,6 +225,8 @@ module mly_tcpt_ctl
             st.res.od_count = 1;
           end
         end else begin
+          // mly_reasm does not know the pickup mark, which every record of the flow carries
+          rret.odesc.hdr.flags.pickup = st.rec.body.pickup;
           prior.rcv_nxt = prior.isn + 32'd1 + rret.odesc.hdr.offset[31:0];
           st = deliver(st, dir, prior, 32'd1, rret.odesc, item.queue_full);
           if (rret.odesc.hdr.rtype == REC_GAP && !item.queue_full) begin
@@ -241,6 +243,9 @@ module mly_tcpt_ctl
         end
       end
       RRET_SUMMARY, RRET_HANDBACK: begin
+        // mly_reasm tells which segments it took out of order, because the direction may have
+        // caught up before a segment sent here arrived
+        st.res.cnt[CNT_OOO_SEGMENTS] = rret.kind == RRET_SUMMARY && rret.ooo_segment;
         if (!earlier) begin
           // Flow-level fields apply even to a hand-back that is refused
           st.rec.body.anomalies  = st.rec.body.anomalies | rret.anomalies;

@@ -663,6 +663,7 @@ module mly_top
   logic [NUM_ENGINES-1:0] od_ready;
   odesc_t [NUM_ENGINES-1:0] od;
   logic [NUM_QUEUES-1:0] queue_full;
+  logic [NUM_QUEUES-1:0] queue_pace;
 
   logic [NUM_ENGINES-1:0] rseg_valid;
   logic [NUM_ENGINES-1:0] rseg_ready;
@@ -692,6 +693,7 @@ module mly_top
         .i_od_ready  (od_ready[engine]),
         .o_od        (od[engine]),
         .i_queue_full(queue_full),
+        .i_queue_pace(queue_pace),
         .o_rseg_valid(rseg_valid[engine]),
         .i_rseg_ready(rseg_ready[engine]),
         .o_rseg      (rseg[engine]),
@@ -770,6 +772,7 @@ module mly_top
       .o_od_ready     (od_ready),
       .i_od           (od),
       .o_queue_full   (queue_full),
+      .o_queue_pace   (queue_pace),
       .o_ps_req_valid (ps_rd_valid[PS_RD_OUT]),
       .i_ps_req_ready (ps_rd_ready[PS_RD_OUT]),
       .o_ps_req       (ps_rd[PS_RD_OUT]),

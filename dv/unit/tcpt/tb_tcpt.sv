@@ -19,6 +19,7 @@ module tb_tcpt;
   logic od_ready = 1'b1;
   odesc_t od;
   logic [NUM_QUEUES-1:0] queue_full = '0;
+  logic [NUM_QUEUES-1:0] queue_pace = '0;
   logic rseg_valid;
   logic rseg_ready = 1'b1;
   rseg_t rseg;
@@ -59,6 +60,7 @@ module tb_tcpt;
       .i_od_ready  (od_ready),
       .o_od        (od),
       .i_queue_full(queue_full),
+      .i_queue_pace(queue_pace),
       .o_rseg_valid(rseg_valid),
       .i_rseg_ready(rseg_ready),
       .o_rseg      (rseg),
@@ -90,6 +92,8 @@ module tb_tcpt;
   int ret_stall_pct = 0;
   int evt_stall_pct = 0;
   int qfull_pct = 0;
+  int pace_pct = 0;
+  bit got_od_pickup = 0;
   bit auto_reasm = 0;
   bit rseg_hold = 0;
   int next_store_cell = 0;
@@ -298,6 +302,7 @@ module tb_tcpt;
         end
       end
       if (od_valid && od_ready && od.hdr.rtype == REC_GAP) seen_gaps++;
+      if (od_valid && od_ready && od.src == OSRC_SEGMENT && od.hdr.flags.pickup) got_od_pickup = 1;
       if (od_valid && od_ready) begin
         checks++;
         seen_od++;
@@ -421,6 +426,7 @@ module tb_tcpt;
       r.rsum.hole_end = s.desc.pkt.seq;
       r.rsum.range_count = 4'($urandom_range(1, 8));
       r.rsum.blocks = 12'($urandom_range(1, 100));
+      r.ooo_segment = 1'($urandom_range(0, 1));
       rret_q.push_back(r);
     end
     if ($urandom_range(0, 2) == 0) begin
@@ -483,6 +489,9 @@ module tb_tcpt;
       end
       if (qfull_pct > 0 && $urandom_range(0, 3) == 0) begin
         for (int q = 0; q < NUM_QUEUES; q++) queue_full[q] <= ($urandom_range(0, 99) < qfull_pct);
+      end
+      if (pace_pct > 0 && $urandom_range(0, 3) == 0) begin
+        for (int q = 0; q < NUM_QUEUES; q++) queue_pace[q] <= ($urandom_range(0, 99) < pace_pct);
       end
     end
   end

@@ -830,7 +830,6 @@ package tcpt_model_pkg;
               end else begin
                 r.body.dirs[e].rsum.sent_count++;
               end
-              item_cnt[CNT_OOO_SEGMENTS] = 1;
               s = mk_rseg(ROP_SEGMENT, r, dp, id, d, p.ts);
               s.desc.pkt.flags.fin = fin;
               s.fresh = (what == "ooo") && !old.rsum.ooo_active;
@@ -845,7 +844,6 @@ package tcpt_model_pkg;
                 (rt.free_frame || keep_cell.size() < NOTICE_LIMIT)) begin
               rseg_t s;
               r.body.dirs[e].rsum.sent_count++;
-              item_cnt[CNT_OOO_SEGMENTS] = 1;
               s = mk_rseg(ROP_SEGMENT, r, dp, id, d, p.ts);
               s.desc.pkt.pl_len = 0;
               s.desc.pkt.flags.fin = 0;
@@ -907,6 +905,8 @@ package tcpt_model_pkg;
               end
             end else put_od(rr.odesc);
           end else begin
+            // Records of a picked-up flow say so, whichever path delivered them
+            rr.odesc.hdr.flags.pickup = r.body.pickup;
             emit_bytes(r, unused, d, r.body.dirs[d].isn + 1 + rr.odesc.hdr.offset[31:0], rr.odesc,
                        full, queue_of(side_h2[rr.ecell]));
             if (rr.odesc.hdr.rtype == REC_GAP && !full) r.body.anomalies[ANOM_GAP] = 1;
@@ -931,24 +931,28 @@ package tcpt_model_pkg;
             free_used[queue_of(side_h2[rr.ecell])]++;
           end
         end
-        RRET_SUMMARY, RRET_HANDBACK: if (rr.odesc.hdr.flow_id.gen == r.body.gen) begin
-          r.body.anomalies |= rr.anomalies;
-          r.body.rrec_valid = rr.rrec_valid;
-          r.body.rrec_block = rr.rrec_block;
-          if (rr.kind == RRET_SUMMARY || rr.processed == r.body.dirs[d].rsum.sent_count) begin
-            r.body.dirs[d].rcv_nxt = rr.rcv_nxt;
-            r.body.dirs[d].wrap = rr.wrap;
-            r.body.dirs[d].rsum.range_count = rr.rsum.range_count;
-            r.body.dirs[d].rsum.hole_end = rr.rsum.hole_end;
-            r.body.dirs[d].rsum.blocks = rr.rsum.blocks;
-            r.body.dirs[d].rsum.at_quota = rr.rsum.at_quota;
-            if (rr.fin) begin
-              r.body.dirs[d].fin = 1;
-              r.body.state = r.body.dirs[1-d].fin ? FST_CLOSED : FST_HALF_CLOSED;
-            end
-            if (rr.kind == RRET_HANDBACK) begin
-              r.body.dirs[d].rsum.ooo_active = 0;
-              r.body.dirs[d].rsum.sent_count = 0;
+        RRET_SUMMARY, RRET_HANDBACK: begin
+          // Segments count as out of order when mly_reasm says so, whatever the generation
+          if (rr.kind == RRET_SUMMARY && rr.ooo_segment) item_cnt[CNT_OOO_SEGMENTS] = 1;
+          if (rr.odesc.hdr.flow_id.gen == r.body.gen) begin
+            r.body.anomalies |= rr.anomalies;
+            r.body.rrec_valid = rr.rrec_valid;
+            r.body.rrec_block = rr.rrec_block;
+            if (rr.kind == RRET_SUMMARY || rr.processed == r.body.dirs[d].rsum.sent_count) begin
+              r.body.dirs[d].rcv_nxt = rr.rcv_nxt;
+              r.body.dirs[d].wrap = rr.wrap;
+              r.body.dirs[d].rsum.range_count = rr.rsum.range_count;
+              r.body.dirs[d].rsum.hole_end = rr.rsum.hole_end;
+              r.body.dirs[d].rsum.blocks = rr.rsum.blocks;
+              r.body.dirs[d].rsum.at_quota = rr.rsum.at_quota;
+              if (rr.fin) begin
+                r.body.dirs[d].fin = 1;
+                r.body.state = r.body.dirs[1-d].fin ? FST_CLOSED : FST_HALF_CLOSED;
+              end
+              if (rr.kind == RRET_HANDBACK) begin
+                r.body.dirs[d].rsum.ooo_active = 0;
+                r.body.dirs[d].rsum.sent_count = 0;
+              end
             end
           end
         end

@@ -295,6 +295,33 @@ task automatic test_pickup();
   send(mk_pkt(b, LOAD_JOIN, 1'b1, s1 - 20, s0, F_PSH_ACK, 60, 16'd2000, ts));
   s1 += 40;
   stream(b, 1'b1, s1, s0, 5, 300, ts);
+  // A record returned by mly_reasm carries the pickup mark too, which mly_reasm does not set
+  drain();
+  begin
+    rret_t r;
+    logic d;
+    d = 1'b1 ^ model.cells[b.slot].body.init_dir;
+    send(mk_pkt(b, LOAD_JOIN, 1'b1, s1 + 100, s0, F_PSH_ACK, 50, 16'd2000, ts));
+    drain();
+    r = '0;
+    r.kind = RRET_OUTPUT;
+    r.ecell = ECELL_W'(b.slot);
+    r.dir = d;
+    r.odesc.hdr.rtype = REC_DATA;
+    r.odesc.hdr.dir = d;
+    r.odesc.hdr.offset = 64'(s1 + 100 - model.cells[b.slot].body.dirs[d].isn - 32'd1);
+    r.odesc.hdr.len = 32'd50;
+    r.odesc.hdr.ts = ts;
+    r.odesc.h2_low = b.h2[15:0];
+    r.odesc.src = OSRC_SEGMENT;
+    r.odesc.block = 20'd91;
+    give(r);
+    drain();
+    if (!got_od_pickup) fail("returned record without flags.pickup");
+    give(retire_of(got_rseg[0]));
+    got_rseg.delete();
+    drain();
+  end
 endtask
 
 task automatic test_reuse();
@@ -552,6 +579,7 @@ task automatic test_reasm();
   r.rsum.hole_end = 32'd1201;
   r.rsum.range_count = 4'd1;
   r.rsum.blocks = 12'd3;
+  r.ooo_segment = 1'b1;
   give(r);
   drain();
   send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1401, 32'd3041, F_PSH_ACK, 100, 16'd20000, ts));
@@ -614,7 +642,8 @@ task automatic test_reasm();
   send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1521, 32'd3041, F_PSH_ACK, 10, 16'd20000, ts));
   drain();
   expect_now(CNT_QUOTA_DROP, 3);
-  expect_now(CNT_OOO_SEGMENTS, 4);
+  // Only the summary that marks its segment counts
+  expect_now(CNT_OOO_SEGMENTS, 1);
   expect_now(CNT_RETRANS_TRIM, 2);
   // Mixed traffic while returns arrive
   idle_pct   = 10;
@@ -645,6 +674,7 @@ task automatic test_random(int rounds);
   ret_stall_pct = 15;
   evt_stall_pct = 20;
   qfull_pct = 10;
+  pace_pct = 20;
   auto_reasm = 1;
   ts = 64'd100000;
   for (int i = 0; i < 12; i++) begin
@@ -929,6 +959,108 @@ function automatic rret_t retire_of(rseg_t s);
   return r;
 endfunction
 
+// A returned record waits while its queue asks for pacing, and the items around it do not
+task automatic test_pace();
+  tflow_t a;
+  logic [63:0] ts;
+  rret_t r;
+  int waited;
+  ts = 64'd54000;
+  a  = mk_flow(43, 0, 150);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  queue_pace = '1;
+  // A summary passes the paced queue
+  r = '0;
+  r.kind = RRET_SUMMARY;
+  r.ecell = ECELL_W'(a.slot);
+  r.dir = 1'b0;
+  r.rcv_nxt = 32'd1001;
+  r.rsum.hole_end = 32'd1201;
+  r.rsum.range_count = 4'd1;
+  give(r);
+  drain();
+  if (rret_valid) fail("summary held by a paced queue");
+  // A record waits as long as its queue is paced
+  r = '0;
+  r.kind = RRET_OUTPUT;
+  r.ecell = ECELL_W'(a.slot);
+  r.dir = 1'b0;
+  r.odesc.hdr.rtype = REC_DATA;
+  r.odesc.hdr.dir = 1'b0;
+  r.odesc.hdr.offset = 64'd200;
+  r.odesc.hdr.len = 32'd100;
+  r.odesc.hdr.ts = ts;
+  r.odesc.h2_low = a.h2[15:0];
+  r.odesc.src = OSRC_SEGMENT;
+  r.odesc.block = 20'd77;
+  give(r);
+  waited = 0;
+  repeat (200) begin
+    @(posedge clk);
+    if (rret_valid) waited++;
+    if (rret_valid && rret_ready) fail("record taken while its queue is paced");
+  end
+  if (waited < 150) fail($sformatf("record offered for %0d cycles only", waited));
+  // Pacing of another queue does not hold it
+  queue_pace = '1;
+  queue_pace[(32'(a.h2[15:0]) * 32'(cfg.queue_count)) >> 16] = 1'b0;
+  drain();
+  if (rret_valid) fail("record held by the pacing of another queue");
+  queue_pace = '0;
+  give(retire_of(got_rseg[0]));
+  got_rseg.delete();
+  drain();
+endtask
+
+// Segments sent to mly_reasm count as out of order only through a summary that marks them,
+// because the direction may have caught up before they arrive there
+task automatic test_ooocount();
+  tflow_t a;
+  logic [63:0] ts;
+  rret_t r;
+  ts = 64'd52000;
+  a  = mk_flow(41, 0, 140);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1001, 32'd3001, F_PSH_ACK, 200, 16'd20000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1301, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd3001, 32'd1150, F_ACK, 0, 16'd20000, ts));
+  drain();
+  if (got_rseg.size() != 4) fail($sformatf("%0d items to mly_reasm, expected 4", got_rseg.size()));
+  expect_now(CNT_OOO_SEGMENTS, 0);
+  r = '0;
+  r.kind = RRET_SUMMARY;
+  r.ecell = ECELL_W'(a.slot);
+  r.dir = 1'b0;
+  r.rcv_nxt = 32'd1001;
+  r.rsum.hole_end = 32'd1201;
+  r.rsum.range_count = 4'd1;
+  r.ooo_segment = 1'b1;
+  give(r);
+  drain();
+  expect_now(CNT_OOO_SEGMENTS, 1);
+  // The filler caught up with rcv_nxt and counts not
+  r.ooo_segment = 1'b0;
+  r.rcv_nxt = 32'd1301;
+  r.rsum.range_count = 4'd0;
+  give(r);
+  r.rcv_nxt = 32'd1401;
+  r.ooo_segment = 1'b1;
+  give(r);
+  // The mark on a hand-back is not read
+  r.kind = RRET_HANDBACK;
+  r.processed = 6'd3;
+  give(r);
+  drain();
+  expect_now(CNT_OOO_SEGMENTS, 2);
+  for (int i = 0; i < got_rseg.size(); i++) give(retire_of(got_rseg[i]));
+  got_rseg.delete();
+  drain();
+  want_cnt[CNT_OOO_SEGMENTS] = 2;
+endtask
+
 // ACKs on segments of the other direction while direction 0 has a hole
 task automatic test_acknotice();
   tflow_t a;
@@ -972,7 +1104,8 @@ task automatic test_acknotice();
          model.cells[a.slot].body.dirs[0].rsum.sent_count
          ));
   want_fin_record(64'd40, 32'd40, 1'b0);
-  expect_now(CNT_OOO_SEGMENTS, 4);
+  // Notices count only through the summaries of mly_reasm, and none came back here
+  expect_now(CNT_OOO_SEGMENTS, 0);
   // Only the first notice's frame is held by its record
   seen_rets.delete();
   for (int i = 0; i < got_rseg.size(); i++) give(retire_of(got_rseg[i]));
@@ -1022,7 +1155,7 @@ task automatic test_acknotice();
   send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1301, s1, F_PSH_ACK, 10, 16'd20000, ts));
   drain();
   if (got_rseg.size() != 0) fail("segment sent to mly_reasm after the hand-back");
-  want_cnt[CNT_OOO_SEGMENTS] = 1 + 3 + 4 + 1 + 1;
+  want_cnt[CNT_OOO_SEGMENTS] = 0;
 endtask
 
 // Back-to-back items of one cell, of every kind the decide stage takes from the last write
@@ -1858,6 +1991,8 @@ task automatic run_test(string name);
     "finwin": test_finwin();
     "werr": test_werr();
     "acknotice": test_acknotice();
+    "ooocount": test_ooocount();
+    "pace": test_pace();
     "b2b_kinds": test_b2b_kinds();
     "endgaps": test_endgaps();
     "reusefull": test_reusefull();
