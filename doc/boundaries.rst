@@ -335,9 +335,9 @@ has found no credit for 64 cycles (``STOP_CYCLES``). An engine does not take an 
 while the bit of its queue is high, so a long release leaves at the pace of the stream and stays
 below the fill mark while the host returns credits. The item waits on the return channel, so the
 return items behind it on that engine wait too, and a long release holds them up for as long as its
-records take to leave on the stream. A queue whose consumer has stopped drops the bit after 64 cycles, and released records then
-meet ``o_queue_full`` like any other record, so a stopped consumer holds up an engine for those 64
-cycles once per stop and never longer.
+records take to leave on the stream. A queue whose consumer has stopped drops the bit after 64
+cycles, and released records then meet ``o_queue_full`` like any other record, so a stopped
+consumer holds up an engine for those 64 cycles once per stop and never longer.
 
 Packet-store and segment-memory reads are answered in request order, at least one cycle after the
 request, with the tag echoed and no back-pressure on the response.

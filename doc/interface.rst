@@ -596,12 +596,14 @@ byte, and a flow that ends with a pending gap emits it before its flow-end event
 credit therefore never holds up another queue or the input.
 
 Bytes released from segment memory are delivered whenever the host keeps returning credits for
-their queue. Their records wait for room while the queue holds 8 records fewer than its mark or more
-(at least one), so a release of many slices leaves at the pace of the stream and is never skipped.
+their queue. Their records wait while the queue holds at least one record and no fewer than 8 below
+its mark, so a release of many slices leaves at the pace of the stream and does not reach the mark.
 Once the queue's first record has found no credit for 64 cycles, the host counts as stopped, and
 released records then follow the rule above like every other record. For example, a range of
 14,000 bytes released at once to a queue whose host grants credits goes out as 55 data records
 without a gap, and the same release to a queue whose host has stopped leaves a pending gap.
+Released records can still be skipped when a cell limit is reached, or when several engines release
+into one queue at the same time.
 
 The host also learns of an overflow from a queue-overflow event (type 6). Its ``offset`` is the
 queue number and its ``len`` the payload bytes of the data records skipped for that queue since the
