@@ -84,6 +84,8 @@ package mly_reasm_pkg;
     logic granted;
     // Overlap policy of the segment, as the engine sampled it
     logic last_wins;
+    // The acknowledgment part taken ahead of this segment passed a hole of the other direction
+    logic ack_path;
     rpos_t pos;
     // The flow record's pointer to the reassembly record, and the pass after its load
     logic rrec_valid;
@@ -183,6 +185,7 @@ package mly_reasm_pkg;
     logic [31:0] rcv_nxt;
     logic [15:0] wrap;
     logic [5:0] processed;
+    logic ooo_segment;
     logic [RANGE_W-1:0] range_count;
     logic [31:0] hole_end;
     logic fin;
@@ -262,6 +265,7 @@ package mly_reasm_pkg;
     item.loaded = 1'b0;
     item.src_hi = seg.desc.dir;
     item.last_wins = seg.overlap_last_wins;
+    item.ack_path = 1'b0;
     item.retire = !first && !(seg.op == ROP_END && seg.no_retire);
     item.fresh = seg.op == ROP_SEGMENT && seg.fresh && data && !first;
     item.counted = seg.op == ROP_SEGMENT && !first;
