@@ -542,7 +542,7 @@ module mly_reasm
       if (!i_rst_n) begin
         ack_path_r[engine] <= 1'b0;
       end else if (valid_r[4] && !item_r[4].internal && item_r[4].engine == ENGINE_W'(engine) &&
-                   item_r[4].kind == KIND_ACK && !item_r[4].counted) begin
+                   item_r[4].kind == KIND_ACK && !item_r[4].counted && !s4_load_r) begin
         ack_path_r[engine] <= s4_in_path_r;
       end
     end
