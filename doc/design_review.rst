@@ -161,3 +161,102 @@ run that covers it. A row whose test does not exist yet says so.
        records are never replaced.
      - ``make unit U=tcpt`` run ``qfull``; ``make unit U=age`` (retries of ending flows); ``make unit
        U=top`` runs ``aging`` and ``age_miss``
+
+Review of the lookup-path change
+--------------------------------
+
+The change of the lookup path for the rate of target 1 (a write-back channel into mly_ftab beside the
+request channel, write-backs tracked apart, a releaser job per cycle in mly_ctxm, and an in-flight
+entry that waits for the reassembly record's write-back) was reviewed before its RTL by a reviewer
+who got only the requirements and the changed plan. The rows are numbered L1 to L12.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 32 27
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - mly_ftab takes a write-back of record X that waits for a write-job place, mly_ctxm's check for
+       a queued write of the bucket clears, and a lookup of X overtakes the write and reads the old
+       record.
+     - high
+     - Both input queues are visible to the issue stages. A new request waits while an earlier or
+       same-cycle write-back of its bucket waits, and a write-back waits while an earlier request of
+       its bucket waits (assertion ``a_lane_order``).
+     - ``make unit U=ftab`` run ``two_lane`` (write-back then lookup of one record 0, 1 and 2 cycles
+       apart, write addresses accepted 10 % of the time)
+   * - L2
+     - A new request waiting for a request entry blocks woken entries that alone could free one.
+     - high
+     - None needed: a new request enters the decision stage only with a free entry counted for it, so
+       woken entries always pass it (assertion ``a_new_has_entry``).
+     - ``make unit U=ftab`` run ``wake``
+   * - L3
+     - A write-back and a request of one bucket move in one cycle, the request stalls a cycle, and its
+       link overwrites the write-back's link, so the write-back is never woken.
+     - high
+     - The rule of L1 keeps a write-back and an unallocated request of one bucket out of the decision
+       stages together; a link is never written twice (``a_link_once``).
+     - ``make unit U=ftab`` run ``two_lane``
+   * - L4
+     - The write-back completion and the main completion answer two write-backs in one cycle.
+     - medium
+     - Write-back answers go through one queue and the write-back lane yields to the main completion
+       (``a_wb_rsp_one``).
+     - ``make unit U=ftab`` run ``two_lane`` (random part)
+   * - L5
+     - The reassembly record's write-back fails at a drain while a packet of the flow is parked. The
+       blocks leak and the flow record still describes the lost buffer.
+     - high
+     - mly_reasm frees every block of the flow before it answers ``lost``, and mly_ctxm clears
+       ``rrec_valid`` and the out-of-order summary of both directions in the record it writes back.
+     - ``make unit U=ctxm`` runs ``drain_late`` and ``drain_park``; ``make unit U=reasm`` (write
+       errors on drain)
+   * - L6
+     - A retire drains an entry whose last descriptor still waits in the releaser's dispatch stage.
+     - high
+     - None needed: the reference is counted when the descriptor leaves the transaction memory, so
+       the entry cannot reach zero (``a_no_drain_under_r1``, and the Murphi cycle model).
+     - ``make unit U=ctxm`` runs ``rel_rate`` and ``rel_orphan``; ``make model``
+   * - L7
+     - A line in the hold register is taken back by a lookup in the cycle it moves to the write-back
+       queue.
+     - medium
+     - None needed: a take-back wins the cycle (``a_take_not_queued``).
+     - ``make unit U=ctxm`` run ``victim_hold``
+   * - L8
+     - A failed write-back of X is ordered after the miss of a lookup attached to it, and the end of X
+       deletes a new flow X' inserted meanwhile.
+     - medium
+     - None needed: a place marked bad is never free for an insert, so X' takes another way and the
+       end of X deletes only X's place.
+     - ``make unit U=ctxm`` run ``errors +seed=8``
+   * - L9
+     - A lookup of a bucket with a write-back of another way in flight waits for it and takes two
+       round trips, above the miss bound of target 2.
+     - low
+     - Not fixed. About 3 lookups in 100,000 at 1,000,000 flows; listed in the known issues.
+     - none
+   * - L10
+     - Two wake queues each wake one entry per cycle and the issue stage takes one, so a burst breaks
+       the eight-cycle bound of ``a_wake_wait``.
+     - low
+     - The bound is stated per wake-queue head: the head of each queue leaves within 8 cycles in
+       which the command stage has room.
+     - ``make unit U=ftab`` run ``wake``
+   * - L11
+     - A write-back of the same bucket arrives while the request head waits for ready, and the
+       same-bucket rule lowers valid before the handshake.
+     - low
+     - A request once offered stays offered (``a_req_stable``).
+     - ``make unit U=ctxm`` runs with request stalls (``random``, ``errors``, ``werr_burst``)
+   * - L12
+     - A full bucket picks as victim a flow whose latest copy sits in the hold register.
+     - low
+     - None needed: the filter excludes a way whose record is in the hold register, and a replace
+       waits until a queued write of its bucket has left. No unit run fails without the hold check.
+     - ``make unit U=ctxm`` run ``victim_hold``
