@@ -32,13 +32,13 @@ the registers through `include/mly_regs.h`.
 | Canonical flow key, two keyed hashes, merge of both directions and commands (mly_key) | built, unit tested |
 | 65,536-entry half-open table with SYN-flood eviction rules and shrinking timeout, its RAM fed through registered copies of its inputs (mly_embr) | built, unit tested |
 | Packet store of 1,024 linked 64-byte cells with two readers (mly_pstore) | built, unit tested |
-| Flow table with hint array, four ways on two ports, serialized buckets (a request for a busy bucket parks behind it without holding others), bad places per bucket with a full-table filter (mly_ftab) | built, unit tested |
-| Context manager with in-flight table, transaction memory, context cache, retry of signature collisions, 256 write-back credits, evicted lines sent straight to the table and table answers taken at once (mly_ctxm) | built, unit tested |
-| Four TCP/UDP engines in four pipeline stages, with in-order path, window checks, actions, commands, eviction items, anomaly events, queue-overflow reports and free-only descriptors for skipped segment records (mly_tcpt) | built, unit tested |
-| Out-of-order reassembly (mly_reasm) | built in part: buffered bytes in segment-memory data blocks through mly_sbuf, with a reassembly record and index blocks allocated, charged to the quotas, entered in the eviction list, written when they change state and freed; up to eight ranges per direction worked on chip for sixteen directions at a time; both overlap policies with a byte compare, conflict events and flags; eviction (see known issues); unit tested, at the top level |
+| Flow table with hint array, four ways on two ports, serialized buckets (a request for a busy bucket parks behind it without holding others), bad places per bucket with a full-table filter, and two lanes that take a request and a write-back in the same cycle with 256 tracking entries each (mly_ftab) | built, unit tested |
+| Context manager with in-flight table, transaction memory, context cache, retry of signature collisions, write-backs on their own channel with 192 credits, a two-stage releaser at one job per cycle, the drain handshake with mly_reasm and the `IFT_USED` count (mly_ctxm) | built, unit tested |
+| Four TCP/UDP engines in four pipeline stages, with in-order path, window checks, actions, commands, eviction items, anomaly events, queue-overflow reports, free-only descriptors for skipped segment records, released records paced by their queue and the out-of-order count taken from mly_reasm's summaries (mly_tcpt) | built, unit tested |
+| Out-of-order reassembly (mly_reasm) | built in part: buffered bytes in segment-memory data blocks through mly_sbuf; the ranges and index of a flow are loaded from its reassembly record and index blocks on the first item of a live period and written back when the flow drains, so no flow stays live because of its holes; up to eight ranges per direction; both overlap policies with a byte compare, conflict events and flags; eviction. The working buffers of live flows are flip-flops and compares and loads still hold their engine's channel (see known issues); unit tested, at the top level |
 | Segment buffer with write ordering, free-block stack, quotas, eviction commands and failed-write marks (mly_sbuf) | built, unit tested, at the top level (data, record and index blocks of mly_reasm, block return by mly_out, eviction) |
 | Age walk of the flow table and the context cache, idle and closed timeouts, hole-timeout commands, flush paced under traffic with its completion after its flow ends (mly_age) | built, unit tested, at the top level |
-| Output with 16 queues, credits, fill marks, cell limits, queue-overflow events, segment-block records with block return, free-only descriptors and read errors sent as gaps (mly_out) | built, unit tested |
+| Output with 16 queues, credits, fill marks, cell limits, queue-overflow events, segment-block records with block return, free-only descriptors, read errors sent as gaps, pacing flags for released records and the configuration through a register (mly_out) | built, unit tested |
 | Registers with atomic 64-bit counters (mly_csr) | built, unit tested |
 | Host command and event streams, command merge with the age walk and eviction commands, flow ends counted by reason (mly_host) | built, unit tested |
 
@@ -49,6 +49,7 @@ The checks run in CI by `.ci/run`, which installs what it needs and then calls:
 ```
 make -k -j$(nproc) JOBS=$(nproc) lint elab test
 make mutants JOBS=$(nproc)
+make formal JOBS=$(nproc)
 ```
 
 | target | what it does |
@@ -58,6 +59,8 @@ make mutants JOBS=$(nproc)
 | `make test` | every unit testbench in `dv/unit/` and the top-level testbench in `dv/top/`, on fixed seeds, built and run in parallel within `JOBS` |
 | `make unit U=<unit>` | one testbench (`RUNS=<file>` takes another list of runs) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL |
+| `make formal` | the SymbiYosys proofs of `dv/formal/` at small sizes; an undecided or timed-out proof fails |
+| `make coverage` | line and branch coverage of the RTL over every unit and top-level run, per unit against 90 %, exclusions with reasons in `dv/coverage/exclusions` (outside CI, about two hours on eight cores) |
 | `make targets` | the full-size target runs of `dv/top/runs_targets` (outside CI) |
 | `make model` | the Murphi models of the context protocol (outside CI) |
 | `make synth [UNIT=<module>]` | the OpenROAD flow's synthesis of `mly_top` or one unit at full size, then slow-corner timing of the netlist (outside CI) |
