@@ -88,17 +88,17 @@ run that covers it. A row whose test does not exist yet says so.
      - high
      - The flow record keeps a per-direction summary and the record is loaded only for segments that
        add, compare or release bytes.
-     - the engine's summary rules are in ``make unit U=tcpt``; ``make unit U=top`` run
-       ``hole_latency`` (43 cycles against 64); the ``target4`` run is a known failure
+     - the engine's summary rules are in ``make unit U=tcpt``; ``make unit U=top`` runs
+       ``hole_latency`` (48 cycles against 64) and ``target4`` (segment port 0.666 beats per cycle
+       in the scaled run)
    * - 10
      - Releasing a long range walks a chain of blocks one round trip each, overrunning the packet
        store.
      - high
      - Each direction has an index block mapping every 256-byte slice of its window to its data
        block.
-     - ``make unit U=top`` run ``long_release`` (a known failure: mly_reasm works on an on-chip copy
-       of the slice index rather than reading the index block, and the release of one record per
-       slice overflows the queue)
+     - ``make unit U=top`` run ``long_release`` (a known failure: every released byte is delivered,
+       but the input is held off 1,130 beats during the release)
    * - 11
      - A flow outside its home way, and every new flow, need a second dependent table read.
      - medium

@@ -29,7 +29,7 @@ module mly_csr
     input  logic                   i_tab_bad_full,
     input  logic     [       16:0] i_ho_occupancy,
     input  logic     [BLOCK_W-1:0] i_free_blocks,
-    input  logic     [  IFT_W:0]   i_ift_used,
+    input  logic     [    IFT_W:0] i_ift_used,
     // Counter increments
     input  cnt_inc_t               i_cnt_inc     [NUM_CNT_SRC]
 );

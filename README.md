@@ -79,53 +79,68 @@ otherwise.
 | Target 2: cache hit whose reverse direction has a hole | 64 cycles | 48 cycles | `make unit U=top` (`+test=hole_latency`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 205 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 200 cycles | `make unit U=top` (`+test=latency`) |
-| Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 1,999 of 2,000; the miss is connection 1626 (172.16.6.90:63008 to 198.51.100.3:80), of which no byte of either side is delivered, and the run's records agree with the reference model, which loses it too | `make unit U=top` (`+test=syn_flood`) |
+| Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 1,999 of 2,000; the miss is connection 1868 (172.16.7.76:38628 to 198.51.100.1:80), of which no byte of either side is delivered, and the run's records agree with the reference model, which loses it too | `make unit U=top` (`+test=syn_flood`) |
 | Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
 | Input hold-off during target 3 | at most 16 beats | 0 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
-| Target 4 | 99 % of legitimate flows byte-exact | not met: 0 of 40 in the scaled run, every legitimate flow missed (see known issues) | `make unit U=top` (`+test=target4`) |
+| Target 4, scaled: 300 attacker directions, each holding a hole at its quota of 40 blocks (checked through `FREE_BLOCKS`), 40 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.666 beats per cycle | `make unit U=top` (`+test=target4`) |
+| Target 4 as stated (20,000 attacker flows) | 99 % of legitimate flows byte-exact | not run in this landing | `make targets` |
+| 1,000 flows each holding a hole, in bursts of 100 with 10 new flows each | in-flight entries back to the live level between bursts, every new flow delivered | `IFT_USED` back to 0 between bursts (45 at most during them), every stream byte-exact | `make unit U=top` (`+test=hole_hold`) |
+| 200 attackers sending overlapping retransmissions at line rate beside 40 legitimate flows reordered eight deep | every legitimate flow byte-exact, input held off at most 16 beats | every stream byte-exact; not met: input held off 3,858 beats (see known issues) | `make unit U=top` (`+test=overlap_attack`) |
 | Flow-table lookups at full size: 1,000,000 flows in 4 Mi buckets, 0.83 offered per cycle, 144-cycle memory | 0.827 per cycle, 119 in flight | 0.829 per cycle, 131.7 in flight on average (161 at most), 2.151 beats per lookup | `make unit U=ftab` (`+test=full_size`) |
+| The same with one write-back per lookup (1.64 table requests per cycle) | 0.827 lookups per cycle | 0.818 lookups per cycle, 130.0 lookups (161 at most) and 126.2 write-backs (142 at most) in flight, measured on the flow table's branch | `make unit U=ftab` (`+test=full_size +wb`) |
 | Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
 | Unit and top-level test runs | all pass | 15 of the 76 top-level runs fail and are listed below; every other run passes | `make test` |
-| Murphi message model and cycle model of the context protocol | no error | no error in either model (message model 162 s, cycle model 87 s), run on the context manager's branch; the models were not changed | `make model` |
+| Murphi message model and cycle model of the context protocol | no error, each within five minutes | cycle model (two-stage releaser, drain answer, cut to five descriptors) no error in 89 s; message model (unchanged) no error in 451 s on two threads run alone, past its limit, so `make model` failed; both run on the context manager's branch | `make model` |
+| Formal proofs at small sizes (table below) | every proof passes | 7 of 7, 4 min 35 s with two jobs, run on the proofs' branch | `make formal` |
+| Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources before this landing's merge (see known issues); 139 minutes with three jobs | `make coverage` |
+
+### Formal proofs
+
+Each property is also written as concurrent SVA in the unit and runs in its Verilator testbench.
+
+| property | unit | engine | depth | time |
+|---|---|---|---|---|
+| No block leaked or handed out twice, free and held blocks add up to 16, a block available whenever one is free (16 blocks, 16-entry cache) | mly_sbuf_pool | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 133 s |
+| The count checked by the last quota stage equals its counter's grants less its frees, and no grant passes `QUOTA_PREFIX` or a flow at `QUOTA_FLOW` (full size, hash replaced by a free value) | mly_sbuf_quota | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 16 s |
+| An allocation takes a free cell, a free walk returns an allocated cell, free and allocated cells add up to 512 per bank (full size) | mly_pstore | abc bmc3 | 8 cycles from reset | 258 s |
+| A followed entry leaves in order with its data, count and ready follow pushes and pops (depths 2 and 5) | mly_fifo | abc pdr | unbounded | 2 s, 22 s |
+| The same, and the head is never empty two cycles running while entries are held (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 10 s, 20 s |
 
 ### Synthesis
 
-A synthesis of the whole block (`make synth`) was not run in this landing, because the one started
-in the previous landing was stopped after 56 minutes at 11.6 GB of memory, still in Yosys's check
-after flattening. Units are synthesized one at a time at full size with `syn/config.mk` and
+A synthesis of the whole block (`make synth`) was not run in this landing, because the last one, two
+landings ago, was stopped after 56 minutes at 11.6 GB of memory, still in Yosys's check after
+flattening. Units are synthesized one at a time at full size with `syn/config.mk` and
 `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate maximum and minimum delays of
 1,111 ps and 20 ps on every port), and the netlist is timed at the slow corner before placement.
 Port-to-port paths of a unit run get only 506 ps, so the register-to-register column is the one that
-holds inside the block. Rows of this landing were run on the unit's own branch just before the
-merge, with the unit's RTL as merged, except that mly_out's row predates the free-only descriptor
-hunk of the engines.
+holds inside the block. The landing column names the landing whose RTL was synthesized.
 
 | unit | cells | area (um2) | worst slack (ps) | register to register (ps) | landing | make target |
 |---|---|---|---|---|---|---|
-| mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | previous | `make synth UNIT=mly_parse` |
-| mly_key | 58,312 | 10,173 | +107 | +1,470 | this | `make synth UNIT=mly_key` |
-| mly_out | 159,502 | 35,222 | -11 | +37 | this | `make synth UNIT=mly_out` |
-| mly_tcpt (one engine, before the victim-end key hash) | 148,117 | 30,383 | +107 | +660 | previous | `make synth UNIT=mly_tcpt` |
-| mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | previous | `make synth UNIT=mly_sbuf` |
-| mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | two before | `make synth UNIT=mly_ctxm_ift` |
-| mly_csr | 41,473 | 5,719 | +344 | +1,998 | previous | `make synth UNIT=mly_csr` |
-| mly_pstore | 11,073 | 28,233 | +953 | +1,744 | this | `make synth UNIT=mly_pstore` |
-| mly_embr | 137,522 | 450,560 | +492 | +1,058 | this | `make synth UNIT=mly_embr` |
-| mly_host | 14,400 | 3,240 | +113 | +1,667 | previous | `make synth UNIT=mly_host` |
+| mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | two before | `make synth UNIT=mly_parse` |
+| mly_key | 58,312 | 10,173 | +107 | +1,470 | previous | `make synth UNIT=mly_key` |
+| mly_out | 159,905 | 35,355 | +50 | +130 | this | `make synth UNIT=mly_out` |
+| mly_tcpt (one engine, before the pacing of released records) | 172,380 | 34,379 | +92 | +441 | previous | `make synth UNIT=mly_tcpt` |
+| mly_age | 18,490 | 3,929 | +830 | +1,838 | this | `make synth UNIT=mly_age` |
+| mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | two before | `make synth UNIT=mly_sbuf` |
+| mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | three before | `make synth UNIT=mly_ctxm_ift` |
+| mly_csr | 41,473 | 5,719 | +344 | +1,998 | two before | `make synth UNIT=mly_csr` |
+| mly_pstore | 11,073 | 28,233 | +953 | +1,744 | previous | `make synth UNIT=mly_pstore` |
+| mly_embr | 137,522 | 450,560 | +492 | +1,058 | previous | `make synth UNIT=mly_embr` |
+| mly_host | 14,400 | 3,240 | +113 | +1,667 | two before | `make synth UNIT=mly_host` |
 
-The half-open table's RAM and the packet store's data RAM now take address, data and enables from
-registered copies that drive at most 16 tiles each (`READ_LATENCY` 3 of the RAM wrapper), which took
-mly_embr from -46,697 ps, one gate driving 1,536 tiles, to +492 ps, and mly_pstore from -8 ps to
-+1,744 ps register to register. mly_key's worst path is now `i_cmd_valid` to `o_cmd_ready` (port to
-port), and mly_out misses by 11 ps on a port path from `cfg.queue_count` to the full flags. The
-engine met 360 MHz in every stage in the previous landing; it has not been synthesized since it got a
-key hash for victim ends. mly_ftab's synthesis, started on the previous landing's RTL at the
-beginning of this landing's work, was still in ABC after more than two and a half hours. mly_ctxm's
-per-entry state was packed so that Yosys no longer sees a memory with one write port per element
-(its memory pass on mly_ctxm_ift alone went from over 900 s to 252 s), and its synthesis reached ABC
-after about 8 minutes, but had not finished when this landing was cut. mly_reasm and mly_age have no figure.
+In this landing mly_age and mly_tcpt were synthesized on the sources of the previous landing (mly_age
+has not changed since, and the engine has since gained the pacing of released records and the
+out-of-order count), and mly_out on its final RTL, where the registered configuration took the port
+path from -11 ps to +50 ps. mly_ctxm's synthesis on this landing's split context manager ran for more
+than three hours, most of it in ABC, and had not finished when this landing was cut. mly_ftab was not
+synthesized, because its per-entry fields are still flip-flop arrays, and mly_reasm has no figure.
+The half-open table's RAM and the packet store's data RAM take address, data and enables from
+registered copies that drive at most 16 tiles each (`READ_LATENCY` 3 of the RAM wrapper). mly_key's
+worst path is `i_cmd_valid` to `o_cmd_ready` (port to port).
 
 Every array over 4,096 bits maps to the kit's macros through the RAM wrappers under
 `MLY_ASAP7_MACROS`, checked against a reference memory by `make unit U=ram`.
@@ -135,89 +150,93 @@ Every array over 4,096 bits maps to the kit's macros through the RAM wrappers un
 Each line is a failing test, a missed target, a feature not built or a weakness found by a test or
 a reading of the code, with its reason.
 
-- **Reassembly state on chip.** mly_reasm allocates a reassembly record and an index block per
-  buffering direction in segment memory, charges them to both quotas, enters the flow in the
-  eviction list and frees them, but works on its on-chip copy of each buffered direction's ranges and
-  slice index (20 buffers, at most 16 in use). The record and index blocks hold the state of their
-  last write (allocation, or a direction starting or stopping to buffer), and entries of freed data
-  blocks are not cleared, because nothing reads them back yet. So at most 16 directions buffer at a
-  time (target 4 fails), and a direction with buffered data keeps one retire and its opening frame,
-  so its flow does not drain while bytes are buffered. The contents of these writes are checked by no
-  test.
-- **Segments after a release.** A segment that arrives while a release of its direction is still
-  leaving is taken by the out-of-order path, so `CNT_OOO_SEGMENTS` counts it although the
-  specification counts it as in order (`top.26`, `top.28`, `top.46`, `top.50`, `top.51`, `top.52`,
-  `top.63`, `top.73`). Fixing it needs a bit from mly_reasm to the engine that counts.
-- **Overlap compare holds its flow.** A segment that overlaps buffered bytes waits one memory round
-  trip for its compare (a hole filler under last-wins a second one for its writes) while its flow is
-  locked, and with eight segments parked, data segments of buffering directions wait at acceptance.
-  The test for overlapping bytes sits in front of the range decision of mly_reasm's stage 3, whose
-  timing is not known because mly_reasm has no synthesis figure. The reference model does not model
-  failed compare reads.
-- **Out-of-order throughput.** Both directions of a flow are taken at least five cycles apart, a
-  segment that needs blocks holds up its flow while they are allocated (one such segment at a time
-  in the unit), and a direction waits while the records of its blocks are in a return queue or its
-  record and index writes are pending. A long release makes one record per 256-byte slice and can
-  overflow its queue (`top.49`: records skipped, input held off 421 beats).
+- **Out-of-order working buffers.** While a flow is live, the ranges and index of each buffering
+  direction are worked on in on-chip buffers of flip-flops, 32 in mly_top (`LIMIT` 28 and four
+  spares, about 90,000 flip-flops), not in 256 RAM slots as the architecture plans. Past 28 live
+  buffering directions a new hole is abandoned at once and a record load waits. A record load reads
+  the record and every index block of the flow whole, and a write-back writes them all, so a visit
+  costs up to 4 + 4 lines per direction to load and 3 + 1 + 4 to write, above the architecture's
+  4 + 4. The timing of the write-back encode and the one-cycle load fill (wide multiplexers over
+  every buffer) is not known, because mly_reasm has no synthesis figure.
+- **Out-of-order throughput.** An overlap compare, a block allocation and a record load hold their
+  engine's return channel, so an attacker that sends overlapping retransmissions on many flows slows
+  the other flows of the same engines (`top.78`, `overlap_attack`: every legitimate flow is delivered
+  byte-exact, but the input is held off 3,858 beats and 2,560 frames take 287,917 cycles against
+  19,380 at line rate). Displaced segments at line rate are slowed in the same way (`top.29`). A load
+  waiting for a buffer holds its engine's channel, and if every channel were held by loads whose
+  buffers belong to flows stuck behind them nothing would move; no run has shown it. Only four
+  write-backs wait at once, and later drains queue behind one that waits. Both directions of a flow
+  are taken at least five cycles apart.
+- **Long releases.** A released record waits while its queue is near its fill mark and the host
+  returns credits (`o_queue_pace` of mly_out), so a long release is no longer skipped, but it holds up
+  every later return item of its engine for as long as the stream takes. `top.49` (`long_release`)
+  delivers every released byte (143 records, no skip, no gap) but holds the input off 1,130 beats;
+  the cause is not traced. mly_out keeps eight segment reads open, mly_sbuf's limit. A stopped
+  consumer holds up an engine for 64 cycles each time it stops. Released records can still be
+  skipped at a cell limit or when several engines release into one queue at once, because the
+  eight-record margin covers about one engine.
+- **Lost reassembly records.** After a failed write-back of a reassembly record at a drain, the
+  flow's out-of-order summary is cleared and `rcv_nxt` kept, so the lost bytes become a gap only once
+  a later segment opens a hole and an acknowledgment, the hole timeout or an eviction passes it, not
+  on an acknowledgment alone. Blocks named only by a record that cannot be read stay allocated until
+  reset. A failed index-block read is tested by no run, only failed record reads.
 - **Eviction overshoots.** In `top.67` 13 flows are evicted where 8 would bring `FREE_BLOCKS` back to
   `LOW_WATER`, because data blocks return only after mly_out has read them while eviction commands go
   on every 256 cycles. The run checks a lower bound only, because the specification sets only a lower
   bound on the spacing of eviction commands. No run evicts a flow while its output queue is full, so eviction
   against a full queue is not simulated.
 - **Lone FIN above `rcv_nxt`.** A FIN without payload above `rcv_nxt` is kept only when a buffered
-  range ends at its sequence number, because a FIN needs a range to stay with. Gaps of a buffer that
-  mly_reasm abandons for its hold limit carry timestamp zero, because that abandon comes from no
-  frame.
+  range ends at its sequence number, because a FIN needs a range to stay with.
 - **Skipped segment records.** An engine returns the block of a segment record it skips for a full
   queue with a free-only descriptor, at most two per queue while the queue stays full, because more
   would not fit the room mly_out keeps above the fill mark. Blocks of further skipped records stay
-  allocated. No top-level run reaches the free-only path or the two-item port reuse; unit runs do.
+  allocated. With pacing, a segment record is skipped only after its queue's head has waited 64
+  cycles for credit, at a cell limit, or when several engines release into one queue at once. No
+  top-level run reaches the free-only path or the two-item port reuse; unit runs do.
 - **Known failing top-level runs** (listed in `dv/known_failures`, so they do not fail `make test`):
-  - `top.26`, `top.28`, `top.63` (reordered traces and `reorder`), `top.46` (`ooo_ranges`),
-    `top.50` (`wrap_hole`), `top.51`, `top.52` (`conflict_span`, both policies), `top.73`
-    (`quota_drop`): segments after a release, above. The record cuts, timestamps, conflict events
-    and flags of these runs agree with the reference model.
-  - `top.29` (throughput with displaced segments): holes are given up as gaps when no on-chip buffer
-    is free, which the model does not do.
-  - `top.49` (`long_release`): records skipped at a full queue, above.
-  - `top.53` (`full_bucket_tcp`): a flow with buffered out-of-order data stays live in its engine,
-    so it is never the replaced flow that the model picks, and a loading entry of the same bucket
-    refuses the sixth insert because its way is not known yet.
-  - `top.57`, `top.58` (`target1`, with and without the walk): the assertion `a_wake_wait` of
-    mly_ftab fails, and target 1 is not met (next item).
-  - `top.59` (`target4`): the attackers hold all 16 on-chip buffers, so legitimate flows are not
-    delivered byte-exact in the scaled run.
+  - `top.29` (throughput with displaced segments): the records agree with the model, but the offered
+    frames take 66,049 cycles against 24,194 at line rate and the input is held off 1,407 beats
+    (out-of-order throughput, above).
+  - `top.49` (`long_release`): input held off 1,130 beats, above.
+  - `top.53` (`full_bucket_tcp`): the flow-end event of the replaced flow differs from the model's in
+    one field, and three records and one gap of that stream never come; not traced on this design.
+  - `top.57`, `top.58` (`target1`, with and without the walk): see Target 1 below.
   - `top.74` (`quota_drop +quota=3`): a segment that needs no new block is buffered although the
-    flow is at its quota, and the later hole filler is then dropped, so 200 bytes never come; not
-    traced to the end.
-- **Target 1 not met.** mly_ctxm now has 256 write-back credits and sends an evicted line straight
-  to the table queue, which took the scaled run from 0.036 to 0.539 frames per cycle on the context
-  manager's branch. On the merged design both `target1` runs stop on the assertion `a_wake_wait` of
-  mly_ftab, which allows a woken parked request at most eight free cycles of the second stage before
-  it enters. Read from the code, not traced: with all 256 tracking entries in use, a new request in
-  the first stage waits there for a free entry, and a woken request, which needs no new entry, waits
-  behind it for up to a memory round trip. The change that lets a woken request pass a new request
-  waiting for an entry is not built. What limits the rate beyond that is mly_ftab as well: its 256
-  tracking entries (one per AXI ID) are shared by lookups and write-backs and are all in use at 0.76
-  requests per cycle, and it takes one request per cycle while every miss costs a lookup and a
-  write-back, about 1.1 requests per cycle in the scaled run and 1.65 at full size. The releaser of
-  mly_ctxm takes one job every two cycles and would be the next limit.
-- **Flow table.** A parked request holds a tracking entry, so with all 256 entries in use every new
-  request waits in front of the issue stage whatever its bucket, for at most a memory round trip. A
-  failed place that finds the bad-place table full takes its bucket and every bucket equal to it
-  modulo 1,024 out of use until table initialization.
+    flow is at its quota, and the later hole filler is then dropped, so 300 bytes never come and an
+    anomaly event the model does not expect is sent; not traced to the end.
+  - `top.78` (`overlap_attack`): input hold-off, above.
+- **Target 1 not met.** TARGET1_TEXT
+- **Flow table.** Per-entry fields read by index (operation, tag, ways, links, masks, bad bits) are
+  still flip-flop arrays, now for 512 entries; only the write state sits in a RAM, so mly_ftab's
+  synthesis is not expected to finish (it was not run). A parked request holds a tracking entry, so
+  with all 256 request entries in use every new request waits in front of the issue stage. A
+  write-back waits behind an earlier request of its bucket that waits for a request entry, so while
+  the request table is full the write-back channel can depend on the request channel for that one
+  bucket; no deadlock was found. A lookup of a bucket with a write-back of another way in flight waits
+  for that write and takes two round trips (about 3 lookups in 100,000 at 1,000,000 flows), above
+  target 2's miss bound. If write-back answers were not taken at once, a port's write-response queue
+  would hold those of request entries too; mly_ctxm always takes them. With one write-back per
+  lookup the full-size rate drops from 0.829 to 0.818 lookups per cycle, not traced. A failed place
+  that finds the bad-place table full takes its bucket and every bucket equal to it modulo 1,024 out
+  of use until table initialization.
 - **Context manager.** The full-bucket answer is decided two table reads after the packet, and a
   loading entry of the same bucket still refuses an insert, because its way is not known yet. The
-  home way of a replace request (now sent, it was always 0) is checked by no unit test, because the
-  unit testbench's table model ignores it. No test injects write errors near 256 write-backs in
-  flight. The signature-collision retry is covered by the `ctxm_sig` unit build, not by the Murphi
-  models.
-- **Timing.** See the synthesis table. mly_out misses by 11 ps on its path from `cfg.queue_count`
-  to the full flags, which a register on the configuration would fix. The half-open table's RAM and
-  the packet store's data RAM take their inputs from registered copies of at most 16 tiles each; those
-  copies still drive up to about 128 flip-flop inputs, and synthesis keeps them apart only through a
-  keep attribute. mly_ctxm, mly_ftab, mly_reasm and mly_age have no synthesis figure, and mly_tcpt's
-  figure predates the key hash each engine now has for victim ends.
+  request head waits for any queued write-back of its bucket, not only one of its own record. No test
+  fails if the hold-register check is taken out of the replacement filter. No unit run reaches the
+  releaser window in which a descriptor parks behind a dispatch still in its second stage more than
+  about twice. In-flight entries are not measured with drains that wait for reassembly-record writes
+  under target 4 at line rate. The drain adds a 256 x 1,025-bit record RAM and two 256-place queues.
+  The signature-collision retry is covered by the `ctxm_sig` unit build, not by the Murphi models.
+- **Murphi models.** The cycle model now runs five descriptors instead of six to stay within five
+  minutes (89 s). The message model, unchanged, took 451 s on two threads run alone and passed its
+  five-minute limit under load, so `make model` failed in this landing; it was last within the limit
+  (162 s) in the previous landing.
+- **Timing.** See the synthesis table. The half-open table's RAM and the packet store's data RAM take
+  their inputs from registered copies of at most 16 tiles each; those copies still drive up to about
+  128 flip-flop inputs, and synthesis keeps them apart only through a keep attribute. mly_ftab and
+  mly_reasm have no synthesis figure, mly_ctxm's did not finish, and mly_tcpt's figure predates the
+  pacing of released records. mly_out applies a new queue count one cycle late, which is safe only
+  because the configuration changes while the unit is idle.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
   bytes per queue, not one by one, because the block decides when to send them. The walk's
@@ -245,16 +264,17 @@ a reading of the code, with its reason.
   every accepted write. Copies and compares run one at a time through the packet-store reader.
   Eviction-list entries stay after their flow frees its blocks. A change of `PREFIX_LEN` or `H1_KEY`
   while blocks are held leaves prefix counters off until those blocks are freed, and prefixes that
-  share one of the 1,024 counters share one quota. The sixteen-block pool check
-  (`dv/unit/sbuf/fv_sbuf_pool.sby`) is bounded at 12 cycles and run by hand, in no make target. The
-  sbuf unit testbench does not exercise the `chained` flag of allocations.
+  share one of the 1,024 counters share one quota. The sbuf unit testbench does not exercise the
+  `chained` flag of allocations. Read from the code and not simulated: at full size `o_avail` of the
+  pool can be low while free blocks sit only in the stack, so an allocation can be refused although
+  `FREE_BLOCKS` is above zero.
 - **Reference model.** It models segment blocks and both quotas but not eviction under `LOW_WATER`
   nor segment-port errors, whose outcome depends on timing it does not see, so `seg_pressure` and
   `seg_errors` check each stream's coverage, byte values and free blocks. `CNT_SEG_ALLOC_FAIL` is
   incremented by no top-level run, because running out of 1,048,575 blocks takes far longer than a
-  simulation. The model decides points the interface specification does not state in so many words:
-  a ninth range counts in `CNT_OOO_DROP` as well as `CNT_RANGE_DROP`, a segment of the other
-  direction counts in `CNT_OOO_SEGMENTS` when its acknowledgment passes a hole, an acknowledgment
+  simulation, and the pool size is set on chip, so no setting of the memory model can shrink it. The
+  model decides points the interface specification does not state in so many words: a ninth range
+  counts in `CNT_OOO_DROP` as well as `CNT_RANGE_DROP`, an acknowledgment
   abandons only the holes open when it arrives, and a flow started by a reused handshake sends an
   anomaly event for bit 7.
 - **Parser and key.** Home Address options are not read. `o_cmd_ready` of mly_key follows
@@ -278,13 +298,28 @@ a reading of the code, with its reason.
   files that hold only testbench processes are compiled at -O0. The tcpt unit testbench still builds
   as one 18.8 MB coroutine.
 - **Mutant table.** Rows were drawn by unit as each unit's tests first passed, each draw rounding its
-  control share up, so the table has 36 rows (23 control, 13 datapath) rather than 30 split half and
-  half. Row M017 (the byte limit of the bypass action) mutates the compare against the room computed
-  a stage early, and names run `actions`. Row M032 (the hold-limit abandon of mly_reasm) names run
-  `hold`, because the first random run never reaches the hold limit. Rows M001 and M008 are waived in
-  `dv/mutants/waivers.tsv` as equivalent, argued from the code and not proved with eqy. mly_reasm's
-  overlap compare, record and index blocks have no row yet. Formal proofs and coverage are not in CI
-  yet, because mly_reasm does not yet run at the top level as specified.
+  control share up. Rows M013, M030 and M032 left the table because their lines are gone (the flow
+  table's and context manager's issue stages were rebuilt, and the hold limit of mly_reasm was
+  removed). Rows M038 to M041 were drawn for the record load, the write-back, the overlap compare and
+  the return path of mly_reasm. The table has 37 rows (25 control, 12 datapath) rather than 30 split
+  half and half. Row M017 (the byte limit of the bypass action) mutates the compare against the room
+  computed a stage early, and names run `actions`. Rows M001 and M008 are waived in
+  `dv/mutants/waivers.tsv` as equivalent, argued from the code and not proved with eqy.
+- **Formal proofs.** At sixteen blocks the pool never spills to or refills from its stack, so those
+  paths are checked only in simulation. The packet-store check is bounded at 8 cycles, so link chains
+  are not proved beyond one recycle. The quota proof replaces the keyed hash by a free value, assumes
+  that frees find their counter above zero, and trusts `held` per flow from mly_reasm. The FIFO
+  checks in simulation follow one entry at a time. No proof covers mly_ctxm, mly_ftab, mly_reasm or
+  the output offsets yet.
+- **Coverage.** `make coverage` ran on the sources before this landing's merge of the context
+  manager, flow table, reassembly and engine changes, so its figures are not of this landing's RTL.
+  Verilator counts only procedural code and conditional operators as line and branch points, so
+  continuous assigns are not measured, and runs that stop on `$fatal` or a time-out (the known
+  failures, and `syn_flood` in that run) write no database.
+- **Testbench.** A top-level run stops after 200 errors (`+max_errors=N`). The credit returned in the
+  first cycle after reset is checked only as offered, and no top-level run resets during an APB
+  transfer. `overlap_attack` lets the block drop conflict events, which are checked against
+  `CNT_EVT_DROP`.
 - **CI time.** `.ci/run` now runs lint, elab and test as one make with one pool of job slots, builds
   each testbench with `JOBS` compile jobs and uses ccache when installed. The top-level testbench
   built in about 3 minutes with six jobs and a warm cache, and its 76 runs took about 10 minutes with
