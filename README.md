@@ -74,7 +74,8 @@ otherwise.
 | figure | requirement | measured | make target (run) |
 |---|---|---|---|
 | Target 1, scaled: 1,024 flows, 20,000 frames of 64 bytes over both inputs, in order, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.827 frames per cycle, input never held off; the cache holds these flows, so this is not target 1 | `make unit U=top` (`+test=throughput`) |
-| Target 1 as stated (1,000,000 flows, 2 % displaced) | 0.827 frames per cycle, input held off at most 16 beats | not met: on this landing's merged design the scaled runs `target1` and `target1 +walk=64` (16,384 flows in a table of 2^14 buckets) stop on the assertion `a_wake_wait` of mly_ftab (see known issues). On the context manager's branch before the merge they ran to their end at 0.539 frames per cycle with rx0 held off up to 53 beats and 162 lookups in flight on average (199 at most), and with the walk 0.528 frames per cycle and 43 beats (the previous landing: 0.036 and 594 beats) | `make unit U=top` (`+test=target1`, `+test=target1 +walk=64`) |
+| Target 1, scaled: 16,384 flows in a table of 2^14 buckets, 20,000 frames of 64 bytes over both inputs, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 95.1 lookups in flight on average (117 at most); with the walk 0.8266, never held off, 101.4 (131 at most). Both runs fail on their records (see known issues), so target 1 is not met | `make unit U=top` (`+test=target1`, `+test=target1 +walk=64`) |
+| Target 1 as stated (1,000,000 flows, 2 % displaced, 200,000 packets) | 0.827 frames per cycle, input held off at most 16 beats | not run in this landing | `make targets` |
 | Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 48 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: cache hit whose reverse direction has a hole | 64 cycles | 48 cycles | `make unit U=top` (`+test=hole_latency`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 205 cycles | `make unit U=top` (`+test=latency`) |
@@ -91,7 +92,8 @@ otherwise.
 | Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
-| Unit and top-level test runs | all pass | 15 of the 76 top-level runs fail and are listed below; every other run passes | `make test` |
+| Unit and top-level test runs | all pass | 296 passed, 7 failed: 7 of the 78 top-level runs fail and are listed below, every other run passes | `make test` |
+| Deliberate test bugs | every row killed or waived | 37 rows: 35 killed, 2 waived | `make mutants` |
 | Murphi message model and cycle model of the context protocol | no error, each within five minutes | cycle model (two-stage releaser, drain answer, cut to five descriptors) no error in 89 s; message model (unchanged) no error in 451 s on two threads run alone, past its limit, so `make model` failed; both run on the context manager's branch | `make model` |
 | Formal proofs at small sizes (table below) | every proof passes | 7 of 7, 4 min 35 s with two jobs, run on the proofs' branch | `make formal` |
 | Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources before this landing's merge (see known issues); 139 minutes with three jobs | `make coverage` |
@@ -205,7 +207,15 @@ a reading of the code, with its reason.
     flow is at its quota, and the later hole filler is then dropped, so 300 bytes never come and an
     anomaly event the model does not expect is sent; not traced to the end.
   - `top.78` (`overlap_attack`): input hold-off, above.
-- **Target 1 not met.** TARGET1_TEXT
+- **Target 1 not met.** The rate is met in the scaled runs: mly_ftab takes a request and a
+  write-back in one cycle with 256 tracking entries each, mly_ctxm's releaser takes a job per cycle
+  and mly_reasm answers drains of empty slots at one per cycle, and both `target1` runs accept 0.8266
+  of the offered 0.8267 frames per cycle with the input never held off. Both still fail on their
+  records (13 errors without the walk, 40 with it): after a full-bucket replacement the block ends
+  another flow than the one the reference model picks (`END_REPLACED` events and the records of the
+  flows behind them); not traced. Target 1's 2 % displaced segments are not in these runs, and
+  displaced segments at line rate are slowed by the out-of-order path (`top.29`). The full-size run
+  (`make targets`) was not run in this landing.
 - **Flow table.** Per-entry fields read by index (operation, tag, ways, links, masks, bad bits) are
   still flip-flop arrays, now for 512 entries; only the write state sits in a RAM, so mly_ftab's
   synthesis is not expected to finish (it was not run). A parked request holds a tracking entry, so
