@@ -95,7 +95,7 @@ otherwise.
 | Unit and top-level test runs | all pass | 296 passed, 7 failed: 7 of the 78 top-level runs fail and are listed below, every other run passes | `make test` |
 | Deliberate test bugs | every row killed or waived | 37 rows: 35 killed, 2 waived | `make mutants` |
 | Murphi message model and cycle model of the context protocol | no error, each within five minutes | cycle model (two-stage releaser, drain answer, cut to five descriptors) no error in 89 s; message model (unchanged) no error in 451 s on two threads run alone, past its limit, so `make model` failed; both run on the context manager's branch | `make model` |
-| Formal proofs at small sizes (table below) | every proof passes | 7 of 7, 4 min 35 s with two jobs, run on the proofs' branch | `make formal` |
+| Formal proofs at small sizes (table below) | every proof passes | 7 of 7 (the packet-store check bounded at 8 cycles), 72 s for the longest proof with three jobs | `make formal` |
 | Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources before this landing's merge (see known issues); 139 minutes with three jobs | `make coverage` |
 
 ### Formal proofs
