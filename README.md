@@ -137,8 +137,8 @@ holds inside the block. The landing column names the landing whose RTL was synth
 In this landing mly_age and mly_tcpt were synthesized on the sources of the previous landing (mly_age
 has not changed since, and the engine has since gained the pacing of released records and the
 out-of-order count), and mly_out on its final RTL, where the registered configuration took the port
-path from -11 ps to +50 ps. mly_ctxm's synthesis on this landing's split context manager ran for more
-than three hours, most of it in ABC, and had not finished when this landing was cut. mly_ftab was not
+path from -11 ps to +50 ps. mly_ctxm's synthesis, on an intermediate version of this landing's context
+manager, was stopped after 2 hours 20 minutes, 2 hours 14 minutes of them in ABC. mly_ftab was not
 synthesized, because its per-entry fields are still flip-flop arrays, and mly_reasm has no figure.
 The half-open table's RAM and the packet store's data RAM take address, data and enables from
 registered copies that drive at most 16 tiles each (`READ_LATENCY` 3 of the RAM wrapper). mly_key's
@@ -330,13 +330,10 @@ a reading of the code, with its reason.
   first cycle after reset is checked only as offered, and no top-level run resets during an APB
   transfer. `overlap_attack` lets the block drop conflict events, which are checked against
   `CNT_EVT_DROP`.
-- **CI time.** `.ci/run` now runs lint, elab and test as one make with one pool of job slots, builds
-  each testbench with `JOBS` compile jobs and uses ccache when installed. The top-level testbench
-  built in about 3 minutes with six jobs and a warm cache, and its 76 runs took about 10 minutes with
-  six in parallel, now that simulation no longer copies the segment pool's million-entry assertion
-  array at every evaluation. A full `.ci/run` on this landing's sources, in a fresh clone with an
-  empty HOME and a cold compiler cache, took 32 minutes on this 8-core machine with one synthesis
-  run beside it: 27 minutes for lint, elab and test (266 passed, 15 failed, the 15 known failures),
-  whose tail is the 17-minute `syn_flood` run with drawn delays, and 5 minutes for `make mutants`
-  (36 rows: 34 killed, 2 waived). This is over the ten-minute aim, and a 2-core machine takes
-  longer.
+- **CI time.** `.ci/run` runs lint, elab and test as one make with one pool of job slots, then
+  `make mutants` and `make formal`, builds each testbench with `JOBS` compile jobs and uses ccache
+  when installed. A full `.ci/run` on this landing's sources, in a fresh clone with an empty HOME,
+  took 36 minutes on this 8-core machine: about 30 minutes for lint, elab and test (296 passed,
+  7 failed, the 7 known failures), whose tail is the 17-minute `syn_flood` run with drawn delays,
+  about 5 minutes for `make mutants` (37 rows: 35 killed, 2 waived) and under 2 minutes for
+  `make formal` (7 of 7). This is over the ten-minute aim, and a 2-core machine takes longer.
