@@ -756,6 +756,12 @@ write. The fields are:
 Other fields are zero. For example, a write-back of flow ``{bucket 5, way 3, gen 2}`` that gets
 ``SLVERR`` on ``tab1`` sends an event with that flow ID and ``status`` 0x5.
 
+Every segment-memory burst that is answered with an error sends one memory-error event with
+``status`` 0x2 for a read and 0x6 for a write, and every other field zero. These are exactly the
+bursts that ``CNT_SEG_RD_ERR`` and ``CNT_SEG_WR_ERR`` count, so a read that fails because it meets a
+failed write sends no event. The segment port keeps up to 15 such events of each kind waiting for
+the event queue, and drops further ones with a count in ``CNT_EVT_DROP``.
+
 The event queue is shared by all units. Command completions and query events have reserved space. When
 the queue is full, other events are dropped and counted in ``CNT_EVT_DROP``.
 

@@ -58,6 +58,10 @@ module mly_sbuf
     input  logic                     i_r_valid,
     output logic                     o_r_ready,
     input  axi_r_t                   i_r,
+    // Memory-error events
+    output logic                     o_evt_valid,
+    input  logic                     i_evt_ready,
+    output event_t                   o_evt,
     // Status and counters
     output logic       [BLOCK_W-1:0] o_free_blocks,
     output cnt_inc_t                 o_cnt_inc
@@ -66,6 +70,8 @@ module mly_sbuf
   localparam int unsigned REGION_W = AXI_ADDR_W - $clog2(BLOCK_BYTES);
   localparam int unsigned OWNER_DEPTH = 16;
   localparam int unsigned FREE_DEPTH = 16;
+  localparam int unsigned EVT_WAIT_W = 4;
+  localparam logic [1:0] SEG_PORT = 2'd2;
 
   // Requests of mly_reasm by kind
   logic to_quota;
@@ -494,10 +500,60 @@ module mly_sbuf
     end
   end
 
+  // Memory-error events
+  // Failed bursts are only counted per kind while they wait, so a burst of errors costs no queue.
+  // A count at its limit drops the event and counts it like a full event queue would.
+  logic [EVT_WAIT_W-1:0] rd_wait_r;
+  logic [EVT_WAIT_W-1:0] wr_wait_r;
+  logic                  evt_valid_r;
+  logic                  evt_write_r;
+  logic                  prefer_write_r;
+  logic                  evt_load;
+  logic                  load_write;
+  logic                  rd_full;
+  logic                  wr_full;
+  logic                  evt_drop;
+
+  assign evt_load = !evt_valid_r || i_evt_ready;
+  assign load_write = wr_wait_r != '0 && (rd_wait_r == '0 || prefer_write_r);
+  assign rd_full = rd_wait_r == '1;
+  assign wr_full = wr_wait_r == '1;
+  assign evt_drop = (rd_err && rd_full) || (wr_err && wr_full);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_wait_r <= '0;
+      wr_wait_r <= '0;
+      evt_valid_r <= 1'b0;
+      evt_write_r <= 1'b0;
+      prefer_write_r <= 1'b0;
+    end else begin
+      rd_wait_r <= rd_wait_r + EVT_WAIT_W'(rd_err && !rd_full)
+          - EVT_WAIT_W'(evt_load && rd_wait_r != '0 && !load_write);
+      wr_wait_r <= wr_wait_r + EVT_WAIT_W'(wr_err && !wr_full)
+          - EVT_WAIT_W'(evt_load && load_write);
+      if (evt_load) begin
+        evt_valid_r <= rd_wait_r != '0 || wr_wait_r != '0;
+        evt_write_r <= load_write;
+        if (rd_wait_r != '0 || wr_wait_r != '0) prefer_write_r <= !load_write;
+      end
+    end
+  end
+
+  always_comb begin
+    o_evt = '0;
+    o_evt.body.etype = EVT_MEM_ERROR;
+    o_evt.body.status[1:0] = SEG_PORT;
+    o_evt.body.status[2] = evt_write_r;
+  end
+
+  assign o_evt_valid = evt_valid_r;
+
   always_comb begin
     o_cnt_inc = quota_cnt;
     o_cnt_inc[CNT_SEG_RD_ERR] = rd_err;
     o_cnt_inc[CNT_SEG_WR_ERR] = wr_err;
+    o_cnt_inc[CNT_EVT_DROP] = evt_drop;
   end
 
 `ifndef SYNTHESIS
@@ -505,6 +561,11 @@ module mly_sbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rs_valid && !i_rs_ready |=> o_rs_valid && $stable(
       o_rs
+  ));
+  a_evt_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_evt_valid && !i_evt_ready |=> o_evt_valid && $stable(
+      o_evt
   ));
   a_rq_op_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -160,10 +160,11 @@ module mly_top
   localparam int unsigned PS_READERS = 2;
   localparam int unsigned PS_RD_OUT = 0;
   localparam int unsigned PS_RD_SBUF = 1;
-  localparam int unsigned NUM_EVT = NUM_ENGINES + 3;
+  localparam int unsigned NUM_EVT = NUM_ENGINES + 4;
   localparam int unsigned EVT_OUT = NUM_ENGINES;
   localparam int unsigned EVT_TAB = NUM_ENGINES + 1;
   localparam int unsigned EVT_REASM = NUM_ENGINES + 2;
+  localparam int unsigned EVT_SEG = NUM_ENGINES + 3;
   localparam logic [2:0] AXI_SIZE_64 = 3'd6;
   localparam logic [1:0] AXI_BURST_INCR = 2'd1;
 
@@ -893,6 +894,9 @@ module mly_top
       .i_r_valid      (i_seg_rvalid),
       .o_r_ready      (seg_r_ready),
       .i_r            ('{id: i_seg_rid, data: i_seg_rdata, resp: i_seg_rresp, last: i_seg_rlast}),
+      .o_evt_valid    (evt_valid[EVT_SEG]),
+      .i_evt_ready    (evt_ready[EVT_SEG]),
+      .o_evt          (evt[EVT_SEG]),
       .o_free_blocks  (free_blocks),
       .o_cnt_inc      (cnt_inc[CNT_SRC_SBUF])
   );

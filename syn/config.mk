@@ -11,7 +11,7 @@ export ADDER_MAP_FILE :=
 
 # Units synthesized alone get the parameters that mly_top gives them
 UNIT_PARAMS_mly_pstore = NUM_FREE 2
-UNIT_PARAMS_mly_host = NUM_SRC 4
+UNIT_PARAMS_mly_host = NUM_SRC 8
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(UNIT))
 
 # RAM macros used by the RAM wrappers

@@ -30,6 +30,9 @@ module tb_sbuf;
   logic out_rsp_valid;
   ps_rd_rsp_t out_rsp;
   logic out_rsp_err;
+  logic evt_valid;
+  logic evt_ready;
+  event_t evt;
   logic ps_valid;
   logic ps_ready;
   ps_rd_req_t ps_req;
@@ -104,6 +107,9 @@ module tb_sbuf;
       .i_r_valid      (r_valid),
       .o_r_ready      (r_ready),
       .i_r            (r),
+      .o_evt_valid    (evt_valid),
+      .i_evt_ready    (evt_ready),
+      .o_evt          (evt),
       .o_free_blocks  (free_blocks),
       .o_cnt_inc      (cnt_inc)
   );
@@ -572,6 +578,25 @@ module tb_sbuf;
   end
 
 
+
+  // Memory-error events, taken with random stalls
+  int unsigned evt_rd = 0;
+  int unsigned evt_wr = 0;
+  int unsigned evt_ready_pct = 75;
+
+  initial void'($value$plusargs("evt_ready=%d", evt_ready_pct));
+
+  always @(posedge clk) begin
+    evt_ready <= ($urandom % 100) < evt_ready_pct;
+    if (rst_n && evt_valid && evt_ready) begin
+      event_t expected = '0;
+      expected.body.etype  = EVT_MEM_ERROR;
+      expected.body.status = {1'b0, evt.body.status[2], 2'd2};
+      if (evt != expected) fail($sformatf("memory-error event %h", evt));
+      if (evt.body.status[2]) evt_wr++;
+      else evt_rd++;
+    end
+  end
 
   // Answers
   always @(posedge clk) begin
@@ -1211,6 +1236,7 @@ module tb_sbuf;
     // follow its order
     evict_strict  = 0;
     random_traffic(3000);
+    evt_ready_pct = 100;
     cfg.low_water = '0;
     u_mem.rd_err_permille = 0;
     u_mem.wr_err_permille = 0;
@@ -1222,10 +1248,20 @@ module tb_sbuf;
     if (!reset_mid) begin
       if (cnt_seen[CNT_SEG_RD_ERR] != u_mem.rd_errs) fail("read-error count differs");
       if (cnt_seen[CNT_SEG_WR_ERR] != u_mem.wr_errs) fail("write-error count differs");
+      if (evt_rd > u_mem.rd_errs || evt_wr > u_mem.wr_errs ||
+          evt_rd + evt_wr + cnt_seen[CNT_EVT_DROP] != u_mem.rd_errs + u_mem.wr_errs)
+        fail($sformatf(
+             "memory-error events: %0d reads and %0d writes with %0d dropped",
+             evt_rd,
+             evt_wr,
+             cnt_seen[CNT_EVT_DROP]
+             ));
       if (cnt_seen[CNT_SEG_FLOW_QUOTA] != seen_flow_quota) fail("flow-quota count differs");
       if (cnt_seen[CNT_SEG_PREFIX_QUOTA] != seen_prefix_quota) fail("prefix-quota count differs");
       if (cnt_seen[CNT_SEG_ALLOC_FAIL] != seen_no_block) fail("allocation-fail count differs");
     end
+    $display("memory-error events: %0d reads, %0d writes, %0d dropped", evt_rd, evt_wr,
+             cnt_seen[CNT_EVT_DROP]);
     $display("allocations %0d, refused flow %0d prefix %0d empty %0d, read errors %0d", seen_ok,
              seen_flow_quota, seen_prefix_quota, seen_no_block, seen_rd_err);
     $display("write errors %0d, differing compares %0d, bytes checked %0d, early reads %0d",
