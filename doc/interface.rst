@@ -225,6 +225,13 @@ highest step of ``HO_STEP0..3`` whose threshold the occupancy has reached, and n
 timestamp shifted right by ``TIME_SHIFT``. An effective timeout of 2^31 units or more acts as
 2^31 - 1, because ages compare in serial-number order.
 
+An expired entry is freed by the next TCP segment of its set or by a sweep, whichever comes first,
+and counts once in ``CNT_HO_EXPIRED`` when it is freed. The sweep visits the 16,384 sets in order,
+one in every cycle in which no TCP descriptor enters the half-open table and at least one every 64
+cycles, and judges each set at the record time of the last descriptor. ``HO_OCCUPANCY`` counts an
+expired entry until it is freed. Once the input has been idle for two passes (32,768 cycles), every
+entry that had expired at the time of the last descriptor is freed and counted.
+
 Table placement
 ~~~~~~~~~~~~~~~
 
@@ -467,9 +474,11 @@ Released bytes are cut into records by where they come from:
   piece whose copy failed leaves as a gap with the timestamp of the segment or command that
   released it.
 
-A FIN without payload above ``rcv_nxt`` is buffered with the range that ends at its sequence
-number, and is ignored when no range ends there. ``flags.fin`` of a buffered FIN goes on the last
-record of the range that ends at it.
+A FIN without payload above ``rcv_nxt`` and in the window is buffered with the range that ends at
+its sequence number. It is ignored when no range ends there, also when the direction buffers
+nothing. An ignored FIN is not counted, and a range that grows up to its sequence number later
+leaves without it. ``flags.fin`` of a buffered FIN goes on the last record of the range that ends
+at it.
 
 A range carries one timestamp. A segment that overlaps or touches no range opens a new range with
 its frame's timestamp. A segment that overlaps or touches ranges is merged with them, and the
@@ -520,12 +529,12 @@ RST and FIN window
 The receive window of a direction is ``[rcv_nxt, rcv_nxt + W)``, where ``W`` is the last window
 advertised by the other side in a segment that reached the flow, shifted by that side's window
 scale. Until the other side has sent such a segment, ``W`` is 65,535 shifted by that scale, because
-the windows of the SYN and the SYN-ACK are not kept. A segment with payload whose ``seq`` lies
-``W`` or more ahead of ``rcv_nxt`` is outside the window. It is dropped, counted in
-``CNT_OOW_DATA`` and raises anomaly bit 2. An RST is accepted when its
+the windows of the SYN and the SYN-ACK are not kept. A segment with payload whose ``seq`` lies ``W``
+or more ahead of ``rcv_nxt`` is outside the window, so with ``W = 0`` even payload at ``rcv_nxt``
+is. It is dropped, counted in ``CNT_OOW_DATA`` and raises anomaly bit 2. An RST is accepted when its
 sequence number lies in the window. An RST exactly at the right edge ``rcv_nxt + W`` is outside and
-ignored (``CNT_OOW_RST``). An RST at ``rcv_nxt`` with ``W = 0`` is accepted. An accepted RST ends the
-flow with reason ``END_RST``.
+ignored (``CNT_OOW_RST``). An RST at ``rcv_nxt`` with ``W = 0`` is accepted. An accepted RST ends
+the flow with reason ``END_RST``.
 
 The sequence number of a FIN is ``seq + len``. A FIN is in the window when that number lies in the
 window as it stood before the segment, or equals ``rcv_nxt``. A FIN outside the window is ignored and
@@ -533,6 +542,10 @@ counted (``CNT_OOW_FIN``), and the segment's payload is handled as if it had no 
 ``rcv_nxt = 1000`` and ``W = 500``, a segment at 900 with 200 bytes and FIN delivers bytes 1000 to
 1099, and its FIN at 1100 is accepted. With 600 bytes, bytes 1000 to 1499 are delivered and the FIN at
 1500 is ignored. A FIN alone at 999 is ignored.
+
+An accepted FIN holds a sequence number of its own, so the window of its direction then starts one
+past it. A copy of that FIN, alone or with its data, is therefore outside the window and counted in
+``CNT_OOW_FIN``.
 
 Per-flow actions
 ~~~~~~~~~~~~~~~~

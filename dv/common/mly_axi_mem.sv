@@ -60,11 +60,17 @@ module mly_axi_mem
   int unsigned rd_open_max = 0;
   longint unsigned wr_err_count = 0;
 
+  // Read bursts answered with an error, leaving out those that touch a line whose last write failed,
+  // because the block fails such reads itself and does not count them
+  longint unsigned rd_err_count = 0;
+  bit wr_failed_at[addr_t];
+
   burst_t rd_q[$];
   burst_t wr_q[$];
   axi_a_t aw_q[$];
   axi_w_t w_q[$];
   burst_t rd_cur;
+  logic rd_cur_counted;
   logic rd_active;
   int unsigned rd_beat;
   logic [63:0] cycle;
@@ -133,6 +139,12 @@ module mly_axi_mem
     return (rd_err_permille != 0) && (pick(1000) < rd_err_permille);
   endfunction
 
+  function automatic logic touches_failed_write(burst_t b);
+    for (int i = 0; i <= int'(b.len); i++)
+    if (wr_failed_at.exists(addr_t'(b.addr) + addr_t'(i * BEAT_BYTES))) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Oldest burst of each ID is eligible once due; one is chosen at random
   function automatic int choose(ref burst_t q[$]);
     int cand[$];
@@ -183,6 +195,7 @@ module mly_axi_mem
         b.due = cycle + 64'(latency()) - 1;
         b.seq = seq;
         seq = seq + 1;
+        b.err = touches_failed_write(b);
         rd_q.push_back(b);
         rd_bursts++;
         rd_open++;
@@ -242,6 +255,7 @@ module mly_axi_mem
           k = choose(rd_q);
           if (k >= 0) begin
             rd_cur = rd_q[k];
+            rd_cur_counted = rd_cur.err;
             rd_q.delete(k);
             rd_beat = 0;
             active  = 1'b1;
@@ -254,7 +268,13 @@ module mly_axi_mem
           o_r_valid <= 1'b1;
           o_r.id <= rd_cur.id;
           o_r.data <= peek_beat(addr);
-          o_r.resp <= beat_rd_err(addr) ? AXI_SLVERR : AXI_OKAY;
+          if (beat_rd_err(addr)) begin
+            o_r.resp <= AXI_SLVERR;
+            if (!rd_cur_counted) rd_err_count++;
+            rd_cur_counted = 1'b1;
+          end else begin
+            o_r.resp <= AXI_OKAY;
+          end
           o_r.last <= (rd_beat == int'(rd_cur.len));
         end else begin
           o_r_valid <= 1'b0;
@@ -278,9 +298,16 @@ module mly_axi_mem
               logic [DATA_W-1:0] data;
               addr = addr_t'(b.addr) + addr_t'(i * BEAT_BYTES);
               data = peek_beat(addr);
-              for (int j = 0; j < BEAT_BYTES; j++) if (b.strb[i][j]) data[8*j+:8] = b.data[i][8*j+:8];
+              for (int j = 0; j < BEAT_BYTES; j++)
+              if (b.strb[i][j]) data[8*j+:8] = b.data[i][8*j+:8];
               poke_beat(addr, data);
             end
+          end
+          for (int i = 0; i <= int'(b.len); i++) begin
+            addr_t addr;
+            addr = addr_t'(b.addr) + addr_t'(i * BEAT_BYTES);
+            if (b.err) wr_failed_at[addr] = 1'b1;
+            else wr_failed_at.delete(addr);
           end
           if (b.err) wr_err_count++;
           o_b_valid <= 1'b1;

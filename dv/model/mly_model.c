@@ -798,6 +798,13 @@ static void fill_hole(fref_t *fr, int rdir, uint64_t start, const uint8_t *bytes
   }
 }
 
+static int range_ends_at(const dir_t *d, uint64_t off) {
+  int i;
+  for (i = 0; i < d->nranges; i++)
+    if (d->ranges[i].stop == off) return 1;
+  return 0;
+}
+
 /* Set when the segment being handled reaches the out-of-order path, for CNT_OOO_SEGMENTS */
 static int in_path;
 
@@ -1340,8 +1347,8 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
     return;
   }
 
-  /* Payload that starts the window or more ahead */
-  if (len > 0 && SEQ_LT(next, desc->seq) && (uint64_t)(uint32_t)(desc->seq - next) >= window) {
+  /* Payload that starts the window or more ahead, so at rcv_nxt itself when the window is closed */
+  if (len > 0 && SEQ_LEQ(next, desc->seq) && (uint64_t)(uint32_t)(desc->seq - next) >= window) {
     m.counters[MLY_CNT_OOW_DATA]++;
     anomaly(f, MLY_ANOM_OOW_DATA);
     if (fin) {
@@ -1396,9 +1403,14 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
     if (desc->seq == d->rcv_nxt && d->nranges == 0) {
       d->fin = 1;
       fin_ok = 1;
-    } else if (m.cfg.reasm_model && d->nranges && SEQ_LT(d->rcv_nxt, desc->seq) && fin_in_window) {
-      d->fin_buffered = 1;
-      d->fin_off = d->off_nxt + (desc->seq - d->rcv_nxt);
+    } else if (SEQ_LT(d->rcv_nxt, desc->seq) && fin_in_window) {
+      /* A lone FIN above rcv_nxt stays only with the range that ends at it. Otherwise it is
+         dropped uncounted, and a range that grows up to it later leaves without it. */
+      uint64_t off = d->off_nxt + (desc->seq - d->rcv_nxt);
+      if (m.cfg.reasm_model && range_ends_at(d, off)) {
+        d->fin_buffered = 1;
+        d->fin_off = off;
+      }
       fin_ok = 1;
     }
   }

@@ -170,6 +170,76 @@ task automatic test_window_unseen();
   drain();
 endtask
 
+// FIN of in-order data on and inside the right edge, and a FIN without payload above rcv_nxt, which
+// stays only with a buffered range that ends at it. The responder advertises 8 << 7 = 1,024 bytes.
+task automatic test_fin_edges();
+  configure();
+  grant_credits(512);
+  seen_on = 1'b1;
+  frame_window = 16'd8;
+  conn_new(1, 1'b0, 0, 32'h0a54_0001, 16'd44001, OOO_SERVER, 16'd80);
+  conn_open(1);
+
+  // In-order data that fills the window puts its FIN on the edge, outside, and the FIN alone at the
+  // new rcv_nxt is taken
+  seg_send(1, 0, 0, 1024, 8'h19);
+  seg_acked(1, 0, 1024);
+  expect_model_count("OOW_FIN", 1);
+  seg_send(1, 0, 1024, 0, 8'h11);
+  conns[1].fin[0] = 1'b1;
+  expect_model_count("OOW_FIN", 1);
+
+  // No range ends at the responder's FIN, so it is dropped, and the range that later reaches that
+  // sequence number leaves without it
+  seg_send(1, 1, 0, 100);
+  seg_acked(1, 1, 100);
+  seg_send(1, 1, 200, 100);
+  seg_send(1, 1, 400, 0, 8'h11);
+  seg_send(1, 1, 300, 100);
+  seg_send(1, 1, 100, 100);
+  seg_acked(1, 1, 400);
+
+  // A FIN that ends a buffered range goes out on the range's last record
+  seg_send(1, 1, 500, 100);
+  seg_send(1, 1, 600, 0, 8'h11);
+  seg_send(1, 1, 400, 100);
+  seg_acked(1, 1, 600);
+  conns[1].fin[1] = 1'b1;
+  expect_model_count("OOW_FIN", 1);
+
+  // With nothing buffered, a FIN alone above rcv_nxt is dropped uncounted as well, and the FIN at
+  // rcv_nxt is then taken
+  conn_new(2, 1'b0, 1, 32'h0a54_0002, 16'd44002, OOO_SERVER, 16'd80);
+  conn_open(2);
+  seg_send(2, 0, 0, 100);
+  seg_send(2, 0, 200, 0, 8'h11);
+  seg_send(2, 0, 100, 100);
+  seg_acked(2, 0, 200);
+  seg_send(2, 0, 200, 0, 8'h11);
+  conns[2].fin[0] = 1'b1;
+  expect_model_count("OOW_FIN", 1);
+  ooo_verdicts(1, 2);
+endtask
+
+// A closed window takes no payload, not even at rcv_nxt, and a later window update opens it again
+task automatic test_zero_window();
+  configure();
+  grant_credits(512);
+  seen_on = 1'b1;
+  frame_window = 16'd0;
+  conn_new(1, 1'b0, 0, 32'h0a55_0001, 16'd45001, OOO_SERVER, 16'd80);
+  conn_open(1);
+  seg_send(1, 0, 0, 100);
+  expect_model_count("OOW_DATA", 1);
+
+  frame_window = 16'd8;
+  conn_send(1, STEP_ACK, 1);
+  seg_send(1, 0, 0, 100);
+  seg_acked(1, 0, 100);
+  expect_model_count("OOW_DATA", 1);
+  ooo_verdicts(1, 1);
+endtask
+
 // Half-open ages: the SYN-ACK restarts an entry's age, and the sweep alone frees expired entries
 task automatic test_half_open_age();
   bit [31:0] occupancy;
@@ -1026,6 +1096,21 @@ task automatic test_seg_errors();
   seg_counter("SEG_RD_ERR", read_errors);
   seg_counter("SEG_WR_ERR", write_errors);
   if (read_errors + write_errors == 0) fail("no segment-port error was counted");
+
+  // Each burst that the memory failed counts once, and a read of a line whose write failed not at all
+  if ($test$plusargs("exact_counts")) begin
+    if (read_errors != u_seg_mem.rd_err_count)
+      fail(
+          $sformatf(
+          "SEG_RD_ERR = %0d, the memory failed %0d read bursts", read_errors, u_seg_mem.rd_err_count
+          ));
+    if (write_errors != u_seg_mem.wr_err_count)
+      fail($sformatf(
+           "SEG_WR_ERR = %0d, the memory failed %0d write bursts",
+           write_errors,
+           u_seg_mem.wr_err_count
+           ));
+  end
   repeat (2000) @(negedge clk);
   reg_read("FREE_BLOCKS", free_blocks);
   if (free_blocks != total) fail($sformatf("%0d of %0d blocks free at the end", free_blocks, total));

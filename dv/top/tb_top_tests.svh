@@ -965,6 +965,8 @@ task automatic run_test(string name, int seed);
     "mem_wr_error": fork test_mem_wr_error(seed); join
     "fin_window": fork test_fin_window(); join
     "window_unseen": fork test_window_unseen(); join
+    "fin_edges": fork test_fin_edges(); join
+    "zero_window": fork test_zero_window(); join
     "half_open_age": fork test_half_open_age(); join
     "ooo_ranges": fork test_ooo_ranges(); join
     "handback": fork test_handback(); join
