@@ -188,7 +188,9 @@ a reading of the code, with its reason.
   bound on the spacing of eviction commands. No run evicts a flow while its output queue is full, so eviction
   against a full queue is not simulated.
 - **Lone FIN above `rcv_nxt`.** A FIN without payload above `rcv_nxt` is kept only when a buffered
-  range ends at its sequence number, because a FIN needs a range to stay with.
+  range ends at its sequence number, because a FIN needs a range to stay with. Otherwise it is
+  dropped without a count, also when the direction buffers nothing (`fin_edges`), so a peer whose
+  FIN overtakes its last data segment must send the FIN again.
 - **Skipped segment records.** An engine returns the block of a segment record it skips for a full
   queue with a free-only descriptor, at most two per queue while the queue stays full, because more
   would not fit the room mly_out keeps above the fill mark. Blocks of further skipped records stay
@@ -280,9 +282,16 @@ a reading of the code, with its reason.
   `FREE_BLOCKS` is above zero.
 - **Reference model.** It models segment blocks and both quotas but not eviction under `LOW_WATER`
   nor segment-port errors, whose outcome depends on timing it does not see, so `seg_pressure` and
-  `seg_errors` check each stream's coverage, byte values and free blocks. `CNT_SEG_ALLOC_FAIL` is
+  `seg_errors` check each stream's coverage, byte values and free blocks. For the same reason
+  `CNT_SEG_EVICT` is checked against the flows whose streams show an eviction gap (`seg_pressure`),
+  and `CNT_SEG_RD_ERR` and `CNT_SEG_WR_ERR` against the bursts that the memory model failed
+  (`seg_errors +exact_counts`), not against the model. `CNT_QUEUE_SKIP`, `CNT_GAP_RECORDS` and
+  `CNT_EVT_DROP` are checked against the model's count plus the skips, gaps and dropped events that
+  the testbench saw, because the model does not time queues. `CNT_SEG_ALLOC_FAIL` is
   incremented by no top-level run, because running out of 1,048,575 blocks takes far longer than a
   simulation, and the pool size is set on chip, so no setting of the memory model can shrink it. The
+  model does not sweep the half-open table by itself: a run that needs the sweep waits two passes
+  and then calls it (`half_open_age`), and other runs compare `CNT_HO_EXPIRED` without a sweep. The
   model decides points the interface specification does not state in so many words: a ninth range
   counts in `CNT_OOO_DROP` as well as `CNT_RANGE_DROP`, an acknowledgment
   abandons only the holes open when it arrives, and a flow started by a reused handshake sends an
