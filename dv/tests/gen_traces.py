@@ -358,6 +358,43 @@ def routing_trace(rng):
     return trace
 
 
+def routing_handshake_trace(rng):
+    """Connections whose handshake carries routing headers too: one with them both ways, one with them
+    from the client only. Each must still be one flow from its SYN on."""
+    trace = Trace("tcp_v6_routing_hs")
+    hops = ["2001:db8:%x::%x" % (0x200 + n, 0x60 + 5 * n) for n in range(1, 4)]
+    headers = [
+        lambda: IPv6ExtHdrSegmentRouting(segleft=1, lastentry=1, addresses=[hops[0], hops[1]]),
+        lambda: IPv6ExtHdrRouting(type=0, segleft=1, addresses=[hops[1], hops[2]]),
+        lambda: IPv6ExtHdrRouting(type=2, segleft=1, addresses=[hops[2]]),
+    ]
+    count = [0]
+
+    def add(flow, direction, packet):
+        if direction == 0 or flow.index == 2:
+            packet = routed(packet, headers[count[0] % len(headers)]())
+            count[0] += 1
+        trace.add(packet)
+
+    for index in (2, 3):
+        flow = TcpFlow(rng, index, ipv6=True, sizes=(rng.randint(1000, 2500), rng.randint(300, 1200)))
+        add(flow, 0, flow.packet(0, flow.isn[0], 0, "S", options=[("MSS", 1460), ("WScale", 7)], window=65535))
+        add(flow, 1, flow.packet(1, flow.isn[1], flow.isn[0] + 1, "SA", options=[("MSS", 1460), ("WScale", 7)],
+                                 window=65535))
+        add(flow, 0, flow.packet(0, flow.isn[0] + 1, flow.isn[1] + 1, "A"))
+        pieces = [(direction, start, stop) for direction in (0, 1)
+                  for start, stop in cut(rng, len(flow.data[direction]), 500)]
+        pieces.sort(key=lambda piece: (piece[1], piece[0]))
+        for direction, start, stop in pieces:
+            add(flow, direction, flow.segment(direction, start, stop))
+        add(flow, 0, flow.packet(0, flow.isn[0] + 1 + len(flow.data[0]), flow.isn[1] + 1 + len(flow.data[1]), "FA"))
+        add(flow, 1, flow.packet(1, flow.isn[1] + 1 + len(flow.data[1]), flow.isn[0] + 2 + len(flow.data[0]), "FA"))
+        for direction in (0, 1):
+            trace.expect(index, direction, flow.data[direction])
+    trace.lines.append("counter FLOW_END 0")
+    return trace
+
+
 def main():
     os.makedirs(OUT, exist_ok=True)
     rng = random.Random(20261220)
@@ -373,6 +410,7 @@ def main():
         rst_trace(rng),
         malformed_trace(),
         routing_trace(rng),
+        routing_handshake_trace(rng),
     ]
     for trace in traces:
         trace.write()
