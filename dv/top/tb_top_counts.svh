@@ -117,3 +117,85 @@ task automatic test_bad_place();
   foreach (second[f]) send_taken(second[f], second_port[f]);
   drain();
 endtask
+
+// A copy of a connection's segment whose TCP checksum is broken, so it becomes an exception record
+task automatic send_bad_checksum(int c, int side, int offset, int len);
+  byte unsigned bytes[$];
+  longint unsigned ts;
+  int port = conn_at(c, side, offset, len, 8'h18, 8'h00, bytes);
+  bytes[bytes.size()-1] ^= 8'h01;
+  push_spaced(port, bytes, ts);
+endtask
+
+// Exception records of malformed frames go to queue 0 and are judged by its fill alone. With
+// +starve=flow the queue that the frames' key picks has no credit and is filled by its flow, and
+// every exception record must still arrive on queue 0. With +starve=0 queue 0 has no credit, and
+// every exception record is either delivered once credit returns or counted in CNT_QUEUE_SKIP.
+task automatic test_exc_queue();
+  string starve = "flow";
+  int unsigned h1;
+  int unsigned h2;
+  int flow_queue;
+  int starved;
+  int copies = 30;
+  longint unsigned skipped;
+  void'($value$plusargs("starve=%s", starve));
+  overflow_ok = 1'b0;
+  seen_on = 1'b1;
+  mode_exc_malformed = 1'b1;
+  event_tolerated[EVT_QUEUE_OVERFLOW] = 1'b1;
+  counters_ignored.push_back("QUEUE_SKIP");
+  counters_ignored.push_back("GAP_RECORDS");
+  configure();
+  config_write("QUEUE_MARK", 8);
+
+  // A connection whose key picks a queue other than 0
+  do begin
+    bit [31:0] client = 32'h0a56_0000 | 32'($urandom_range(1, 65000));
+    bit [15:0] port = 16'($urandom_range(1024, 65535));
+    conn_new(1, 1'b0, 0, client, port, OOO_SERVER, 16'd80);
+    conn_hash(1, h1, h2);
+    flow_queue = queue_of(h2);
+  end while (flow_queue == 0);
+  starved = starve == "0" ? 0 : flow_queue;
+  host.credit_auto[starved] = 1'b0;
+  lenient[starved] = 1'b1;
+  grant_credits(512);
+  conn_open(1);
+
+  // The flow's own queue fills first when it is the starved one
+  if (starved != 0)
+    for (int i = 0; i < 20; i++) begin
+      seg_send(1, 0, i * 100, 100);
+      seg_acked(1, 0, (i + 1) * 100);
+    end
+  for (int i = 0; i < copies; i++) send_bad_checksum(1, 0, 0, 100);
+  wait_inputs_idle();
+  repeat (2000) @(negedge clk);
+  if (mac[0].longest_hold > int'(HOLD_LIMIT) || mac[1].longest_hold > int'(HOLD_LIMIT))
+    fail($sformatf(
+         "input held off %0d/%0d beats while queue %0d had no credit",
+         mac[0].longest_hold,
+         mac[1].longest_hold,
+         starved
+         ));
+  if (starved == 0 && seen_records[0] != 0)
+    fail($sformatf("%0d records left queue 0 without credit", seen_records[0]));
+
+  host.credit_auto[starved] = 1'b1;
+  host.give_credit(starved, 4096, 0);
+  drain();
+  counter_read(mly_dpi_counter_index("QUEUE_SKIP"), skipped);
+  $display(
+      "exc_queue: queue %0d starved, flow on queue %0d, %0d records on queue 0, QUEUE_SKIP %0d",
+      starved, flow_queue, seen_records[0], skipped);
+  if (starved == 0 && longint'(seen_records[0]) + skipped != longint'(copies))
+    fail($sformatf(
+         "%0d exception records delivered and %0d skipped, %0d sent",
+         seen_records[0],
+         skipped,
+         copies
+         ));
+  if (starved != 0 && seen_records[0] != copies)
+    fail($sformatf("%0d of %0d exception records on queue 0", seen_records[0], copies));
+endtask

@@ -221,6 +221,32 @@ task automatic test_fin_edges();
   ooo_verdicts(1, 2);
 endtask
 
+// A FIN that comes with out-of-order data goes out on the last record of its range, once the
+// hole below it is filled, also when it is filled in two steps
+task automatic test_fin_buffered();
+  configure();
+  grant_credits(512);
+  seen_on = 1'b1;
+  conn_new(1, 1'b0, 0, 32'h0a57_0001, 16'd47001, OOO_SERVER, 16'd80);
+  conn_open(1);
+  seg_send(1, 0, 0, 100);
+  seg_acked(1, 0, 100);
+  seg_send(1, 0, 200, 100, 8'h19);
+  seg_send(1, 0, 100, 100);
+  seg_acked(1, 0, 300);
+  conns[1].fin[0] = 1'b1;
+
+  seg_send(1, 1, 0, 100);
+  seg_acked(1, 1, 100);
+  seg_send(1, 1, 300, 100, 8'h19);
+  seg_send(1, 1, 100, 100);
+  seg_send(1, 1, 200, 100);
+  seg_acked(1, 1, 400);
+  conns[1].fin[1] = 1'b1;
+  expect_model_count("OOW_FIN", 0);
+  ooo_verdicts(1, 1);
+endtask
+
 // A closed window takes no payload, not even at rcv_nxt, and a later window update opens it again
 task automatic test_zero_window();
   configure();

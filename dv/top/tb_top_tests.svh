@@ -967,6 +967,8 @@ task automatic run_test(string name, int seed);
     "window_unseen": fork test_window_unseen(); join
     "fin_edges": fork test_fin_edges(); join
     "zero_window": fork test_zero_window(); join
+    "fin_buffered": fork test_fin_buffered(); join
+    "exc_queue": fork test_exc_queue(); join
     "half_open_age": fork test_half_open_age(); join
     "ooo_ranges": fork test_ooo_ranges(); join
     "handback": fork test_handback(); join
