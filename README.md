@@ -209,6 +209,9 @@ a reading of the code, with its reason.
     flow is at its quota, and the later hole filler is then dropped, so 300 bytes never come and an
     anomaly event the model does not expect is sent; not traced to the end.
   - `top.78` (`overlap_attack`): input hold-off, above.
+  - `top.81` (`zero_window`): payload at `rcv_nxt` into a closed window is delivered, where the
+    specification takes it as outside the window (`CNT_OOW_DATA`, anomaly bit 2); the engine seems
+    to judge only payload that starts after `rcv_nxt`.
 - **Target 1 not met.** The rate is met in the scaled runs: mly_ftab takes a request and a
   write-back in one cycle with 256 tracking entries each, mly_ctxm's releaser takes a job per cycle
   and mly_reasm answers drains of empty slots at one per cycle, and both `target1` runs accept 0.8266
@@ -253,7 +256,9 @@ a reading of the code, with its reason.
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
   bytes per queue, not one by one, because the block decides when to send them. The walk's
   memory-error events are not modelled, because no run injects errors where the walk reads.
-  `long_release` with `+overflow_events` fails like `top.49`.
+  `long_release` with `+overflow_events` fails like `top.49`. The specification names the `seg` port
+  in the status of a memory-error event but says nothing of when one is sent. The model sends none,
+  and `seg_errors` discards the events it gets without comparing them.
 - **Engines.** A victim or write-error end loses its final gaps when its own queue is full, because
   its record is not kept, and such an end with a final gap waits 12 cycles in the engine while its
   H2 is computed from the key. Such an end sends no end item to mly_reasm, which is harmless while a
