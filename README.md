@@ -188,7 +188,9 @@ a reading of the code, with its reason.
   bound on the spacing of eviction commands. No run evicts a flow while its output queue is full, so eviction
   against a full queue is not simulated.
 - **Lone FIN above `rcv_nxt`.** A FIN without payload above `rcv_nxt` is kept only when a buffered
-  range ends at its sequence number, because a FIN needs a range to stay with.
+  range ends at its sequence number, because a FIN needs a range to stay with. Otherwise it is
+  dropped without a count, also when the direction buffers nothing (`fin_edges`), so a peer whose
+  FIN overtakes its last data segment must send the FIN again.
 - **Skipped segment records.** An engine returns the block of a segment record it skips for a full
   queue with a free-only descriptor, at most two per queue while the queue stays full, because more
   would not fit the room mly_out keeps above the fill mark. Blocks of further skipped records stay
@@ -207,6 +209,9 @@ a reading of the code, with its reason.
     flow is at its quota, and the later hole filler is then dropped, so 300 bytes never come and an
     anomaly event the model does not expect is sent; not traced to the end.
   - `top.78` (`overlap_attack`): input hold-off, above.
+  - `top.81` (`zero_window`): payload at `rcv_nxt` into a closed window is delivered, where the
+    specification takes it as outside the window (`CNT_OOW_DATA`, anomaly bit 2); the engine seems
+    to judge only payload that starts after `rcv_nxt`.
 - **Target 1 not met.** The rate is met in the scaled runs: mly_ftab takes a request and a
   write-back in one cycle with 256 tracking entries each, mly_ctxm's releaser takes a job per cycle
   and mly_reasm answers drains of empty slots at one per cycle, and both `target1` runs accept 0.8266
@@ -251,7 +256,9 @@ a reading of the code, with its reason.
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
   bytes per queue, not one by one, because the block decides when to send them. The walk's
   memory-error events are not modelled, because no run injects errors where the walk reads.
-  `long_release` with `+overflow_events` fails like `top.49`.
+  `long_release` with `+overflow_events` fails like `top.49`. The specification names the `seg` port
+  in the status of a memory-error event but says nothing of when one is sent. The model sends none,
+  and `seg_errors` discards the events it gets without comparing them.
 - **Engines.** A victim or write-error end loses its final gaps when its own queue is full, because
   its record is not kept, and such an end with a final gap waits 12 cycles in the engine while its
   H2 is computed from the key. Such an end sends no end item to mly_reasm, which is harmless while a
@@ -280,9 +287,16 @@ a reading of the code, with its reason.
   `FREE_BLOCKS` is above zero.
 - **Reference model.** It models segment blocks and both quotas but not eviction under `LOW_WATER`
   nor segment-port errors, whose outcome depends on timing it does not see, so `seg_pressure` and
-  `seg_errors` check each stream's coverage, byte values and free blocks. `CNT_SEG_ALLOC_FAIL` is
+  `seg_errors` check each stream's coverage, byte values and free blocks. For the same reason
+  `CNT_SEG_EVICT` is checked against the flows whose streams show an eviction gap (`seg_pressure`),
+  and `CNT_SEG_RD_ERR` and `CNT_SEG_WR_ERR` against the bursts that the memory model failed
+  (`seg_errors +exact_counts`), not against the model. `CNT_QUEUE_SKIP`, `CNT_GAP_RECORDS` and
+  `CNT_EVT_DROP` are checked against the model's count plus the skips, gaps and dropped events that
+  the testbench saw, because the model does not time queues. `CNT_SEG_ALLOC_FAIL` is
   incremented by no top-level run, because running out of 1,048,575 blocks takes far longer than a
   simulation, and the pool size is set on chip, so no setting of the memory model can shrink it. The
+  model does not sweep the half-open table by itself: a run that needs the sweep waits two passes
+  and then calls it (`half_open_age`), and other runs compare `CNT_HO_EXPIRED` without a sweep. The
   model decides points the interface specification does not state in so many words: a ninth range
   counts in `CNT_OOO_DROP` as well as `CNT_RANGE_DROP`, an acknowledgment
   abandons only the holes open when it arrives, and a flow started by a reused handshake sends an
