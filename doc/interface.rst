@@ -619,6 +619,14 @@ The direction's next record that finds room is preceded by one gap record coveri
 byte, and a flow that ends with a pending gap emits it before its flow-end event. A queue without
 credit therefore never holds up another queue or the input.
 
+A flow ended as a table victim or after a failed write-back has no record left in which a pending
+gap could wait. Its final gaps are queued even when the queue is over its mark, up to two records
+per engine and queue until the queue falls below every limit again. Final gaps beyond that are lost
+and counted in ``CNT_QUEUE_SKIP``, and the flow-end event is still sent. A reused handshake that
+finds the old flow's queue over a limit while the old flow has a pending gap or buffered
+out-of-order data does not start the new flow. The old flow is marked ending with reason
+``END_REUSED`` and ends as described in *Ending a flow*, and the segment is handled as untracked.
+
 Bytes released from segment memory are delivered whenever the host keeps returning credits for
 their queue. Their records wait while the queue holds at least one record and no fewer than 8 below
 its mark, so a release of many slices leaves at the pace of the stream and does not reach the mark.

@@ -443,7 +443,8 @@ OSRC_FREE``, the record's ``block``, ``h2_low``, flow ID, direction and offset, 
 ``len`` zero). mly_out keeps it in the queue like a record, so the block goes back to mly_sbuf only
 after the earlier records of the same block in that queue were read, and sends nothing for it.
 Such descriptors use the room that mly_out keeps above the fill mark, so an engine sends at most
-``FREE_ONLY_LIMIT`` (2) of them to a queue while its flag stays high. With the records it decided
+``FORCED_LIMIT`` (2) of them to a queue while its flag stays high. The final gaps of victim and
+write-error ends share that count (see Commands and untracked descriptors). With the records it decided
 before the flag rose (at most 10), that keeps it within the 12 places mly_out keeps for one engine. The count of a queue starts again in any cycle in which its flag is low. A block whose
 record is skipped beyond that limit stays allocated. For example, with a queue full from the
 start, four skipped records that end blocks 70 to 73 return blocks 70 and 71, and after the flag
@@ -479,9 +480,9 @@ Commands and untracked descriptors
        idle_timeout``. ``now`` is ``desc.cmd.ts >> time_shift``, and a negative ``now -
        last_seen`` (bit 31 set) counts as zero.
    * - ``CMD_VICTIM`` (``LOAD_UNTRACKED``)
-     - the pending gaps of ``rec`` to the flow's own queue (lost with ``CNT_QUEUE_SKIP`` when it
-       is full), then ``EVT_FLOW_END`` with ``END_REPLACED`` and the counters of ``rec``,
-       ``end_flow``
+     - the pending gaps of ``rec`` to the flow's own queue, then ``EVT_FLOW_END`` with
+       ``END_REPLACED`` and the counters of ``rec``, ``end_flow``. A full queue takes the gaps
+       anyway while they fit in ``FORCED_LIMIT``, otherwise they are lost with ``CNT_QUEUE_SKIP``
    * - ``CMD_WERR_END`` (``LOAD_UNTRACKED``)
      - as ``CMD_VICTIM`` with ``END_WRITE_ERR``, for a flow whose write-back failed while it was
        neither live nor cached
@@ -518,8 +519,9 @@ the segment's bytes are dropped and counted in ``CNT_OOO_DROP``, and they later 
 Return items of the old flow can reach the cell after the new flow has started. The engine tells
 them by ``odesc.hdr.flow_id.gen`` against the cell's generation. An ``RRET_OUTPUT`` of an older
 generation is queued unchanged, or dropped with ``CNT_QUEUE_SKIP`` when its queue is full, and an
-``RRET_SUMMARY`` or ``RRET_HANDBACK`` of an older generation is ignored. When the old
-flow has a pending gap and the queue is full, the reuse is not taken. The old flow is parked as
+``RRET_SUMMARY`` or ``RRET_HANDBACK`` of an older generation is ignored. When the queue is full
+and the old flow has a pending gap, a reassembly record or ``ooo_active`` in a direction, the reuse
+is not taken. The old flow is parked as
 ending with ``END_REUSED`` and the packet is handled as untracked, so the old stream keeps its
 final gap. The new connection is tracked again from a later packet, by pickup or a new handshake.
 
@@ -613,15 +615,19 @@ Known limitations
   flow's end item and the segment queue has no room for the second item, or the cell still owes a
   retire from an earlier reuse.
 * A record of the old flow returned after a port reuse and skipped for a full queue is lost
-  without a gap record, because no record of that flow is kept.
+  without a gap record, because no record of that flow is kept. A reuse that finds the queue full
+  waits for the retry, so this needs a queue that fills while mly_reasm releases the old flow
+  and whose host then stops for 64 cycles, or a cell limit.
 * The hole timeout of ``ROP_AGE`` is checked by mly_reasm after the engine has taken its own
   idle and closed decision on the same command, not before.
-* A victim or write-error end whose queue is full loses its final gaps, because its record is not
-  kept.
+* A victim or write-error end whose queue is full loses its final gaps once the engine has sent
+  ``FORCED_LIMIT`` forced records to that queue while its flag stayed high, because the record is
+  not kept and its place in the table already belongs to another flow. A host that has stopped
+  taking a queue therefore loses the final gaps of all but the first such ends.
 * The decide stage makes the segment compares three times side by side, which costs area.
 * With four notices outstanding whose records hold their frames, the ACK of a further settled
   segment is not passed on.
-* A segment record skipped for a full queue after the engine has sent ``FREE_ONLY_LIMIT``
+* A segment record skipped for a full queue after the engine has sent ``FORCED_LIMIT``
   free-only descriptors to that queue does not free its block, which stays allocated.
 * A returned record that waits for its queue's pacing holds up every later return item of the
   engine, of other flows and queues as well. While a long release drains, the engine's other flows
@@ -732,6 +738,12 @@ hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 c
    * - ``victimqueue``
      - final gaps of a victim and a write-error end sent without H2, with queue 0 or the flow's own
        queue full, against the reference hash
+   * - ``victimfull``
+     - three victim ends with two final gaps each at a full queue: the first sends them, the
+       second loses them, the third sends them after the flag was low for a cycle
+   * - ``reuseooofull``
+     - port reuse of a flow with a hole while the queue is full: the old flow waits as ending,
+       and its end item leaves with the age retry
    * - ``ooocount``
      - segments and a notice sent to mly_reasm count nothing themselves; summaries count when
        marked, a hand-back never

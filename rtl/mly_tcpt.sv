@@ -168,8 +168,12 @@ module mly_tcpt
   logic [PS_CELL_W-1:0] dispatch_frame;
   logic s2_owed_hit_r;
   logic free_room;
+  logic end_room;
+  logic end_forced;
+  logic [1:0] end_gaps;
   logic free_take;
   logic s2_free_room_r;
+  logic s2_end_room_r;
   logic two_room;
   logic extra_hit;
   logic [CELLS_PER_ENGINE-1:0] extra_retire_r;
@@ -457,6 +461,7 @@ module mly_tcpt
       .i_notice_hit(notice_hit),
       .i_owed_hit  (owed_hit),
       .i_free_room (free_room),
+      .i_end_room  (end_room),
       .i_extra_hit (extra_hit),
       .i_pre       ('0),
       .o_rec       (control_rec),
@@ -535,28 +540,38 @@ module mly_tcpt
     end
   end
 
-  // Free-only descriptors. While a queue's flag stays high, each engine sends at most
-  // FREE_ONLY_LIMIT of them to it, so that with the records it decided before the flag rose it
-  // stays within the room mly_out keeps above the fill mark for one engine. Past the limit, the
-  // block of a skipped segment record is left allocated.
-  localparam int unsigned FREE_ONLY_LIMIT = 2;
-  localparam int unsigned FREE_USED_W = $clog2(FREE_ONLY_LIMIT + 1);
-  logic [NUM_QUEUES-1:0][FREE_USED_W-1:0] free_used_r;
+  // Records sent to a full queue anyway: free-only descriptors, and the final gaps of victim and
+  // write-error ends, whose record is not kept. While the flag stays high an engine sends at most
+  // FORCED_LIMIT of them to the queue, which with the records decided before the flag rose fits
+  // the room mly_out keeps above the mark for one engine. Past that, a skipped block stays
+  // allocated and such a final gap is lost.
+  localparam int unsigned FORCED_LIMIT = 2;
+  localparam int unsigned FORCED_W = $clog2(FORCED_LIMIT + 1);
+  logic [NUM_QUEUES-1:0][FORCED_W-1:0] forced_r;
 
-  assign free_room = 32'(free_used_r[s1_item_r.out_queue]) < FREE_ONLY_LIMIT;
+  assign free_room = 32'(forced_r[s1_item_r.out_queue]) < FORCED_LIMIT;
   assign free_take = s1_item_r.is_rret && s1_item_r.rret.kind == RRET_OUTPUT &&
       s1_item.queue_full && s1_item_r.rret.odesc.free_frame &&
       s1_item_r.rret.odesc.src == OSRC_SEGMENT && free_room;
 
+  assign end_gaps = 2'(s1_item_r.disp.rec.body.dirs[0].rsum.gap_pending) +
+      2'(s1_item_r.disp.rec.body.dirs[1].rsum.gap_pending);
+  assign end_room = 32'(forced_r[s1_item_r.out_queue]) + 32'(end_gaps) <= FORCED_LIMIT;
+  assign end_forced = !s1_item_r.is_rret && s1_item_r.disp.desc.kind == KIND_CMD &&
+      s1_item_r.disp.load == LOAD_UNTRACKED &&
+      (s1_item_r.disp.desc.cmd.op == CMD_VICTIM || s1_item_r.disp.desc.cmd.op == CMD_WERR_END) &&
+      s1_item.queue_full && end_room;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_used_r <= '0;
+      forced_r <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (!i_queue_full[q]) begin
-          free_used_r[q] <= '0;
-        end else if (s1_adv && free_take && s1_item_r.out_queue == QUEUE_W'(q)) begin
-          free_used_r[q] <= free_used_r[q] + 1'b1;
+          forced_r[q] <= '0;
+        end else if (s1_adv && s1_item_r.out_queue == QUEUE_W'(q)) begin
+          forced_r[q] <= forced_r[q] + FORCED_W'(free_take) +
+              FORCED_W'(end_forced ? end_gaps : 2'd0);
         end
       end
     end
@@ -596,6 +611,7 @@ module mly_tcpt
       s2_notice_hit_r <= notice_hit;
       s2_owed_hit_r <= owed_hit;
       s2_free_room_r <= free_room;
+      s2_end_room_r <= end_room;
       s2_two_room_r <= two_room;
       s2_extra_hit_r <= extra_hit;
       s2_two_r <= s1_is_segment && decide_segment_res.rseg_two;
@@ -638,6 +654,7 @@ module mly_tcpt
       .i_notice_hit(s2_notice_hit_r),
       .i_owed_hit  (s2_owed_hit_r),
       .i_free_room (s2_free_room_r),
+      .i_end_room  (s2_end_room_r),
       .i_extra_hit (s2_extra_hit_r),
       .i_pre       (s2_pre_r),
       .o_rec       (build_control_rec),
@@ -965,6 +982,9 @@ module mly_tcpt
   ) && $onehot0(
       notice_clear
   ));
+  a_forced_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_adv && s1_item.queue_full |-> 32'(forced_r[s1_item_r.out_queue]) <= FORCED_LIMIT);
   a_core_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> 32'(core_res.od_count) <= MAX_OD);

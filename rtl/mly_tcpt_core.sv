@@ -160,9 +160,12 @@ module mly_tcpt_core
     if (!st.rec.body.valid || st.rec.body.state == FST_ENDING) begin
       st = untracked_packet(st, item, cfg);
     end else if (st.pre.reuse && item.queue_full &&
-                 (st.rec.body.dirs[0].rsum.gap_pending || st.rec.body.dirs[1].rsum.gap_pending)) begin
-      // The old flow keeps its final gaps and waits to end, and the packet goes untracked, so the
-      // old stream is still covered exactly once
+                 (st.rec.body.dirs[0].rsum.gap_pending || st.rec.body.dirs[1].rsum.gap_pending ||
+                  st.rec.body.rrec_valid || st.rec.body.dirs[0].rsum.ooo_active ||
+                  st.rec.body.dirs[1].rsum.ooo_active)) begin
+      // The old flow waits to end and the packet goes untracked. Records that mly_reasm releases
+      // for an old flow after a reuse have no record to keep a pending gap in, so the end item
+      // waits for the retry.
       st.rec.body.state = FST_ENDING;
       st.rec.body.end_reason = END_REUSED;
       st = untracked_packet(st, item, cfg);

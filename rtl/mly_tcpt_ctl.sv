@@ -20,6 +20,7 @@ module mly_tcpt_ctl
     input  logic      i_notice_hit,
     input  logic      i_owed_hit,
     input  logic      i_free_room,
+    input  logic      i_end_room,
     input  logic      i_extra_hit,
     input  tpre_t     i_pre,
     output flow_rec_t o_rec,
@@ -132,7 +133,8 @@ module mly_tcpt_ctl
   endfunction
 
   // A victim or a flow whose write-back failed ends from the record in the dispatch
-  function automatic tstate_t end_untracked(input tstate_t st, input titem_t item);
+  function automatic tstate_t end_untracked(input tstate_t st, input titem_t item,
+                                            input logic end_room);
     kdesc_t desc;
     flow_id_t id;
     rec_flags_t flags;
@@ -143,9 +145,9 @@ module mly_tcpt_ctl
     flags = flow_flags(st.rec);
     flags.flow_end = 1'b1;
 
-    // The record is not kept, so gaps that find the queue full are lost
+    // The record is not kept, so a full queue takes the gaps in its forced room or loses them
     for (int d = 0; d < 2; d++) begin
-      if (st.rec.body.dirs[d].rsum.gap_pending && item.queue_full) begin
+      if (st.rec.body.dirs[d].rsum.gap_pending && item.queue_full && !end_room) begin
         st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
       end else if (st.rec.body.dirs[d].rsum.gap_pending) begin
         st = final_gap(st, d, id, item.ts, flags, item.h2_low);
@@ -168,7 +170,8 @@ module mly_tcpt_ctl
   endfunction
 
   // Descriptor without a flow context
-  function automatic tstate_t do_untracked(input tstate_t st, input titem_t item, input cfg_t cfg);
+  function automatic tstate_t do_untracked(input tstate_t st, input titem_t item, input cfg_t cfg,
+                                           input logic end_room);
     kdesc_t desc;
     desc = item.disp.desc;
     st.res.ret.untracked = 1'b1;
@@ -177,7 +180,7 @@ module mly_tcpt_ctl
       st.res.ret.free_frame = 1'b0;
       st.res.ret.store_cell = '0;
       if (desc.cmd.op == CMD_VICTIM || desc.cmd.op == CMD_WERR_END) begin
-        st = end_untracked(st, item);
+        st = end_untracked(st, item, end_room);
       end else if (desc.cmd.src == CSRC_HOST) begin
         st.res.ev[0] = make_event(
             (desc.cmd.op == CMD_QUERY) ? EVT_QUERY : EVT_CMD_DONE,
@@ -312,7 +315,7 @@ module mly_tcpt_ctl
       st = do_return(st, i_item, i_notice_hit, i_owed_hit, i_free_room, i_extra_hit);
     end else if (i_item.disp.desc.kind == KIND_EXC || i_item.disp.load == LOAD_UNTRACKED) begin
       o_rec_we = 1'b0;
-      st = do_untracked(st, i_item, i_cfg);
+      st = do_untracked(st, i_item, i_cfg, i_end_room);
       st.rec = i_item.disp.rec;
     end else begin
       st = do_command(st, i_item, i_cfg);

@@ -40,8 +40,9 @@ package tcpt_model_pkg;
     // Skip reports: queue and payload bytes of each data record skipped for a full queue
     int exp_skip_queue[$];
     int exp_skip_bytes[$];
-    // Free-only descriptors sent to each queue since its flag was last seen low
-    localparam int FREE_ONLY_LIMIT = 2;
+    // Free-only descriptors and final gaps of victim ends sent to each full queue since its flag
+    // was last seen low
+    localparam int FORCED_LIMIT = 2;
     int free_used[NUM_QUEUES];
     // Room in the engine's segment queue for a port reuse's two items, taken from the engine like
     // the queue flags, and the cells that owe a retire standing for no dispatch
@@ -423,14 +424,20 @@ package tcpt_model_pkg;
         if (k.cmd.op == CMD_VICTIM || k.cmd.op == CMD_WERR_END) begin
           flow_id_t  id;
           flow_rec_t ended;
+          int gaps;
           id = dp.flow_id;
           id.gen = dp.rec.body.gen;
           ended = dp.rec;
           anom_told = ended.body.anomalies;
-          // The record is gone after this, so final gaps that find the queue full are lost
-          if (full && (ended.body.dirs[0].rsum.gap_pending || ended.body.dirs[1].rsum.gap_pending))
+          // The record is gone after this, so final gaps that find the queue full go to the room
+          // kept above its mark while there is some, and are lost otherwise
+          gaps = int'(ended.body.dirs[0].rsum.gap_pending) + int'(ended.body.dirs[1].rsum.gap_pending);
+          if (full && gaps != 0 && free_used[queue_of(ended_h2(dp))] + gaps > FORCED_LIMIT) begin
             item_cnt[CNT_QUEUE_SKIP] = 1;
-          else end_gaps(ended, id, k.pkt.ts, ended_h2(dp), 0);
+          end else begin
+            if (full) free_used[queue_of(ended_h2(dp))] += gaps;
+            end_gaps(ended, id, k.pkt.ts, ended_h2(dp), 0);
+          end
           tell(ended, id);
           // The anomaly flags of the specification: bit 6 marks a failed write-back
           if (k.cmd.op == CMD_WERR_END) ended.body.anomalies[ANOM_WRITE_ERR] = 1'b1;
@@ -626,7 +633,8 @@ package tcpt_model_pkg;
         rt.end_flow = !r.body.valid;
         untracked_pkt(dp, full, rt);
       end else if (reuse && full &&
-                   (r.body.dirs[0].rsum.gap_pending || r.body.dirs[1].rsum.gap_pending)) begin
+                   (r.body.dirs[0].rsum.gap_pending || r.body.dirs[1].rsum.gap_pending ||
+                    has_reasm(r))) begin
         // The old flow waits to send its final gaps, and the packet is untracked
         r.body.state = FST_ENDING;
         r.body.end_reason = END_REUSED;
@@ -915,7 +923,7 @@ package tcpt_model_pkg;
             owe_frame(rr.ecell, int'(rr.odesc.store_cell));
           // The block of a skipped segment record goes back behind its queue's records
           if (full && rr.odesc.free_frame && rr.odesc.src == OSRC_SEGMENT &&
-              free_used[queue_of(side_h2[rr.ecell])] < FREE_ONLY_LIMIT) begin
+              free_used[queue_of(side_h2[rr.ecell])] < FORCED_LIMIT) begin
             odesc_t f;
             f = '0;
             f.hdr.rtype = REC_DATA;

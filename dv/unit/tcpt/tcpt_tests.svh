@@ -1845,7 +1845,7 @@ task automatic test_victimqueue();
     dp.rec = made_rec(v, 32'd1000, 32'd500, 16'd0, 32'd2000);
     dp.rec.body.dirs[0].rsum.gap_pending = 1'b1;
     dp.rec.body.dirs[0].rsum.gap_start = 32'd1301;
-    // Queue 0 full: the gap still goes out. Own queue full: it is lost.
+    // Queue 0 full: the gap goes out. Own queue full: it goes out in the room above the mark.
     queue_full = '0;
     queue_full[round == 0 ? 0 : queue] = 1'b1;
     send(dp);
@@ -1860,10 +1860,98 @@ task automatic test_victimqueue();
         fail($sformatf("gap of the victim for H2 %h, expected %h", seen_ods[i].h2_low, h2[15:0]));
     end
   end
-  if (found != 1) fail($sformatf("%0d final gaps, expected 1", found));
-  want_cnt[CNT_QUEUE_SKIP] = 1;
+  if (found != 2) fail($sformatf("%0d final gaps, expected 2", found));
+  want_cnt[CNT_QUEUE_SKIP] = 0;
   want_end[END_REPLACED] = 1;
   want_end[END_WRITE_ERR] = 1;
+endtask
+
+// Victim ends with two final gaps each while their queue stays full: the first sends its gaps in
+// the room above the mark, the second finds that room used and loses them, and after one cycle
+// with the flag low the third sends its gaps again
+task automatic test_victimfull();
+  tflow_t v[3];
+  logic [63:0] ts;
+  dispatch_t dp;
+  int h1;
+  int h2;
+  int queue;
+  int index;
+  ts = 64'd190000;
+  index = 300;
+  for (int i = 0; i < 3; i++) begin
+    do begin
+      v[i] = mk_flow(59 + i, 0, index++);
+      tcpt_model_pkg::mly_hash(v[i].key, cfg.h1_key, cfg.h2_key, h1, h2);
+    end while (i > 0 && ((int'(h2[15:0]) * 16) >> 16) != queue);
+    queue = (int'(h2[15:0]) * 16) >> 16;
+  end
+  queue_full = '1;
+  for (int i = 0; i < 3; i++) begin
+    if (i == 2) begin
+      queue_full = '0;
+      repeat (2) @(posedge clk);
+      queue_full = '1;
+      repeat (2) @(posedge clk);
+    end
+    dp = mk_cmd(v[i], LOAD_UNTRACKED, CMD_VICTIM, 8'd0, ts);
+    dp.desc.cmd.src = CSRC_CTXM;
+    dp.rec = made_rec(v[i], 32'd1000, 32'd500, 16'd0, 32'd2000);
+    dp.rec.body.dirs[0].rsum.gap_pending = 1'b1;
+    dp.rec.body.dirs[0].rsum.gap_start = 32'd1301;
+    dp.rec.body.dirs[1].rcv_nxt = 32'd2301;
+    dp.rec.body.dirs[1].rsum.gap_pending = 1'b1;
+    dp.rec.body.dirs[1].rsum.gap_start = 32'd2101;
+    send(dp);
+    drain();
+  end
+  queue_full = '0;
+  want_record(REC_GAP, 64'd300, 32'd200);
+  want_record(REC_GAP, 64'd100, 32'd200);
+  want_gaps = 4;
+  want_cnt[CNT_QUEUE_SKIP] = 1;
+  want_end[END_REPLACED] = 3;
+endtask
+
+// A port reuse that meets a full queue while the old flow has a hole: the old flow waits to end,
+// and its end item leaves with the retry
+task automatic test_reuseooofull();
+  tflow_t a;
+  logic [63:0] ts;
+  rret_t r;
+  rseg_t hole;
+  rseg_t ended;
+  ts = 64'd200000;
+  a = mk_flow(62, 0, 320);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  hole = got_rseg[$];
+  queue_full = '1;
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd611, 32'd401, F_PSH_ACK, 20, 16'd20000, ts));
+  disp_q[$].desc.ho = done_note(1'b0, 32'd600, 32'd400, 1'b0, 4'd0, 4'd0);
+  drain();
+  if (got_rseg.size() != 1) fail("the old flow's end item left while its queue was full");
+  queue_full = '0;
+  send(mk_cmd(a, LOAD_JOIN, CMD_AGE, 8'd0, ts));
+  drain();
+  ended = got_rseg[$];
+  if (got_rseg.size() != 2 || ended.op != ROP_END || ended.flow_id.gen != a.gen)
+    fail("no end item of the old flow after the retry");
+  r = '0;
+  r.kind = RRET_RETIRE;
+  r.ecell = ECELL_W'(a.slot);
+  r.odesc.hdr.flow_id = {a.bucket, a.way, a.gen};
+  r.odesc.store_cell = hole.desc.pkt.store_cell;
+  r.odesc.free_frame = 1'b1;
+  give(r);
+  r.odesc.store_cell = ended.desc.pkt.store_cell;
+  r.odesc.free_frame = 1'b0;
+  give(r);
+  drain();
+  want_end[END_REUSED] = 1;
+  want_cnt[CNT_UNTRACKED] = 1;
+  want_cnt[CNT_REUSED_PORTS] = 0;
 endtask
 
 // A port reuse whose first segment is ahead sends it behind the old flow's end item, and the
@@ -2007,6 +2095,8 @@ task automatic run_test(string name);
     "reuseend": test_reuseend();
     "segfree": test_segfree();
     "victimqueue": test_victimqueue();
+    "victimfull": test_victimfull();
+    "reuseooofull": test_reuseooofull();
     "reusetwo": test_reusetwo();
     "evictitem": test_evictitem();
     "reset": test_reset();
