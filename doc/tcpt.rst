@@ -20,7 +20,10 @@ mly_reasm, whose output comes back through the engine on one ordered channel.
    * - module
      - job
    * - ``mly_tcpt``
-     - input arbitration, cell RAM and side state, forwarding, result queues, retire gate
+     - input arbitration, cell RAM and side state, forwarding, notice slots, owed frames and forced
+       records
+   * - ``mly_tcpt_queue``
+     - queue stage: result queues, retire gate, counter increments and skip reports
    * - ``mly_tcpt_core``
      - decision for packets of tracked flows, one copy in the decide stage and one in the build
        stage (``BUILD``, see Pipeline)

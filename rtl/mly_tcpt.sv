@@ -48,14 +48,7 @@ module mly_tcpt
     output logic      [SKIP_BYTES_W-1:0] o_skip_bytes
 );
 
-  localparam int unsigned OD_W = $bits(odesc_t);
-  localparam int unsigned EV_W = $bits(event_t);
-  localparam int unsigned RSEG_W = $bits(rseg_t);
-  localparam int unsigned RETQ_W = $bits(tret_entry_t);
-  localparam int unsigned OD_CW = $clog2(OD_DEPTH + 1);
-  localparam int unsigned EV_CW = $clog2(EV_DEPTH + 1);
   localparam int unsigned RSEG_CW = $clog2(RSEG_DEPTH + 1);
-  localparam int unsigned RET_CW = $clog2(RET_DEPTH + 1);
 
   // Pipeline state
   logic s1_valid_r;
@@ -67,17 +60,9 @@ module mly_tcpt
   logic s2_is_segment_r;
   logic s2_notice_room_r;
   logic s2_notice_hit_r;
-  logic s3_valid_r;
-  tres_t s3_res_r;
-  logic s3_first_r;
-  logic [OD_CNT_W-1:0] s3_od_sent_r;
-  logic [EV_CNT_W-1:0] s3_ev_sent_r;
-  logic s3_rseg_done_r;
-  logic s3_end_done_r;
   logic s2_two_r;
   logic s2_two_room_r;
   logic s2_extra_hit_r;
-  logic s3_ret_done_r;
   logic rret_prio_r;
 
   // Write-stage forwarding
@@ -98,13 +83,11 @@ module mly_tcpt
   // Frames owed a free by the next retire from mly_reasm that names them, by first cell
   logic [PS_CELLS-1:0] owed_frame_r;
 
-  // Output counts for the retire gate
-  logic [MARK_W-1:0] od_push_cnt_r;
-  logic [MARK_W-1:0] od_pop_cnt_r;
-  logic [MARK_W-1:0] ev_push_cnt_r;
-  logic [MARK_W-1:0] ev_pop_cnt_r;
 
   logic s0_take;
+  logic queue_ready;
+  logic [1:0] rseg_left;
+  logic [RSEG_CW-1:0] rseg_q_count;
   logic rret_grant;
   logic rret_go;
   logic rret_clear_r;
@@ -114,7 +97,6 @@ module mly_tcpt
   logic s1_free;
   logic s2_adv;
   logic s2_free;
-  logic s3_done;
   titem_t s0_item;
   logic [ECELL_W-1:0] s0_cell;
   logic [ECELL_W-1:0] s1_cell;
@@ -178,52 +160,20 @@ module mly_tcpt
   logic extra_hit;
   logic [CELLS_PER_ENGINE-1:0] extra_retire_r;
 
-  logic od_push;
-  logic od_q_ready;
-  logic od_q_valid;
-  odesc_t od_q_data;
-  logic [OD_CW-1:0] od_q_count;
-  logic ev_push;
-  logic ev_q_ready;
-  logic ev_q_valid;
-  event_t ev_q_data;
-  logic [EV_CW-1:0] ev_q_count;
-  logic rseg_push;
-  logic end_push;
-  logic rseg_q_ready;
-  logic rseg_q_valid;
-  logic [RSEG_CW-1:0] rseg_q_count;
-  logic ret_push;
-  logic ret_q_ready;
-  logic ret_q_valid;
-  tret_entry_t ret_q_data;
-  tret_entry_t ret_entry;
-  logic [RET_CW-1:0] ret_q_count;
-  logic [MARK_W-1:0] od_wait;
-  logic [MARK_W-1:0] ev_wait;
-  logic ret_clear;
-  logic od_pop;
-  logic ev_pop;
-  logic ret_pop;
-  logic od_left;
-  logic ev_left;
-  cnt_inc_t cnt_nxt;
 
   // A dispatch is taken only while the segment queue has room for every segment that the items
   // in flight may still push. Otherwise the queue stage could wait on mly_reasm, which waits for
   // this engine to take its return items, and both would stop.
   assign rseg_claims = 3'(s1_valid_r && !s1_item_r.is_rret) +
       3'(s2_valid_r && !s2_item_r.is_rret) + 3'(s2_valid_r && s2_two_r) +
-      3'(s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r) +
-      3'(s3_valid_r && s3_res_r.rseg_two && !s3_end_done_r);
+      3'(rseg_left);
   assign rseg_room = 32'(rseg_q_count) + 32'(rseg_claims) < RSEG_DEPTH;
 
   // A port reuse may send the old flow's end item and the new flow's first segment, but only while
   // the segment queue has room for both and for a dispatch accepted in the same cycle. Its cell
   // then owes one retire that stands for no dispatch.
   assign two_room = 32'(rseg_q_count) + 32'(s2_valid_r && !s2_item_r.is_rret) +
-      32'(s2_valid_r && s2_two_r) + 32'(s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r) +
-      32'(s3_valid_r && s3_res_r.rseg_two && !s3_end_done_r) + 32'd3 <= RSEG_DEPTH &&
+      32'(s2_valid_r && s2_two_r) + 32'(rseg_left) + 32'd3 <= RSEG_DEPTH &&
       !extra_retire_r[s1_cell];
   assign extra_hit = s1_item_r.is_rret && s1_item_r.rret.kind == RRET_RETIRE &&
       extra_retire_r[s1_cell];
@@ -668,214 +618,46 @@ module mly_tcpt
     core_res.ret.rec = s2_rec_new_r;
   end
 
-  assign s2_adv = s2_valid_r && (!s3_valid_r || s3_done);
+  assign s2_adv  = s2_valid_r && queue_ready;
   assign s2_free = !s2_valid_r || s2_adv;
 
-  // Queue stage: one record per cycle, the event, segment and retire alongside
-  assign od_left = s3_od_sent_r != s3_res_r.od_count;
-  assign ev_left = s3_ev_sent_r != s3_res_r.ev_count;
-  assign od_push = s3_valid_r && od_left && od_q_ready;
-  assign ev_push = s3_valid_r && ev_left && ev_q_ready;
-  assign rseg_push = s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r && rseg_q_ready;
-  assign end_push = rseg_push && s3_res_r.rseg_two && !s3_end_done_r;
-  assign ret_push = s3_valid_r && s3_res_r.ret_valid && !s3_ret_done_r && ret_q_ready;
-  assign s3_done = (!od_left || (od_push && s3_od_sent_r + 1'b1 == s3_res_r.od_count)) &&
-      (!ev_left || (ev_push && s3_ev_sent_r + 1'b1 == s3_res_r.ev_count)) &&
-      (!s3_res_r.rseg_valid || s3_rseg_done_r || (rseg_push && !end_push)) &&
-      (!s3_res_r.ret_valid || s3_ret_done_r || ret_push);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
-      s3_first_r <= 1'b0;
-      s3_od_sent_r <= '0;
-      s3_ev_sent_r <= '0;
-      s3_rseg_done_r <= 1'b0;
-      s3_end_done_r <= 1'b0;
-      s3_ret_done_r <= 1'b0;
-    end else if (!s3_valid_r || s3_done) begin
-      s3_valid_r <= s2_adv;
-      s3_first_r <= s2_adv;
-      s3_od_sent_r <= '0;
-      s3_ev_sent_r <= '0;
-      s3_rseg_done_r <= 1'b0;
-      s3_end_done_r <= 1'b0;
-      s3_ret_done_r <= 1'b0;
-    end else begin
-      s3_first_r <= 1'b0;
-      s3_od_sent_r <= s3_od_sent_r + OD_CNT_W'(od_push);
-      s3_ev_sent_r <= s3_ev_sent_r + EV_CNT_W'(ev_push);
-      s3_rseg_done_r <= s3_rseg_done_r || (rseg_push && !end_push);
-      s3_end_done_r <= s3_end_done_r || end_push;
-      s3_ret_done_r <= s3_ret_done_r || ret_push;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s2_adv) begin
-      s3_res_r <= core_res;
-    end
-  end
-
-  // The retire waits for the records and events counted up to its own
-  always_comb begin
-    ret_entry.ret = s3_res_r.ret;
-    ret_entry.od_mark = od_push_cnt_r + MARK_W'(s3_res_r.od_count - s3_od_sent_r);
-    ret_entry.ev_mark = ev_push_cnt_r + MARK_W'(s3_res_r.ev_count - s3_ev_sent_r);
-  end
-
-  mly_fifo #(
-      .WIDTH(OD_W),
-      .DEPTH(OD_DEPTH)
-  ) u_od_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(od_push),
-      .o_ready(od_q_ready),
-      .i_data (s3_res_r.od[s3_od_sent_r[OD_IDX_W-1:0]]),
-      .o_valid(od_q_valid),
-      .i_ready(i_od_ready),
-      .o_data (od_q_data),
-      .o_count(od_q_count)
+  // Queue stage
+  mly_tcpt_queue #(
+      .ENGINE    (ENGINE),
+      .OD_DEPTH  (OD_DEPTH),
+      .EV_DEPTH  (EV_DEPTH),
+      .RSEG_DEPTH(RSEG_DEPTH),
+      .RET_DEPTH (RET_DEPTH)
+  ) u_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (s2_valid_r),
+      .o_ready     (queue_ready),
+      .i_res       (core_res),
+      .o_rseg_left (rseg_left),
+      .o_rseg_count(rseg_q_count),
+      .o_ret_valid (o_ret_valid),
+      .i_ret_ready (i_ret_ready),
+      .o_ret       (o_ret),
+      .o_od_valid  (o_od_valid),
+      .i_od_ready  (i_od_ready),
+      .o_od        (o_od),
+      .o_rseg_valid(o_rseg_valid),
+      .i_rseg_ready(i_rseg_ready),
+      .o_rseg      (o_rseg),
+      .o_evt_valid (o_evt_valid),
+      .i_evt_ready (i_evt_ready),
+      .o_evt       (o_evt),
+      .o_cnt_inc   (o_cnt_inc),
+      .o_skip_valid(o_skip_valid),
+      .o_skip_queue(o_skip_queue),
+      .o_skip_bytes(o_skip_bytes)
   );
-
-  mly_fifo #(
-      .WIDTH(EV_W),
-      .DEPTH(EV_DEPTH)
-  ) u_ev_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ev_push),
-      .o_ready(ev_q_ready),
-      .i_data (s3_res_r.ev[s3_ev_sent_r[EV_IDX_W-1:0]]),
-      .o_valid(ev_q_valid),
-      .i_ready(i_evt_ready),
-      .o_data (ev_q_data),
-      .o_count(ev_q_count)
-  );
-
-  mly_fifo #(
-      .WIDTH(RSEG_W),
-      .DEPTH(RSEG_DEPTH)
-  ) u_rseg_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(rseg_push),
-      .o_ready(rseg_q_ready),
-      .i_data (end_push ? s3_res_r.rseg_end : s3_res_r.rseg),
-      .o_valid(rseg_q_valid),
-      .i_ready(i_rseg_ready),
-      .o_data (o_rseg),
-      .o_count(rseg_q_count)
-  );
-
-  mly_fifo #(
-      .WIDTH(RETQ_W),
-      .DEPTH(RET_DEPTH)
-  ) u_ret_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ret_push),
-      .o_ready(ret_q_ready),
-      .i_data (ret_entry),
-      .o_valid(ret_q_valid),
-      .i_ready(i_ret_ready && ret_clear),
-      .o_data (ret_q_data),
-      .o_count(ret_q_count)
-  );
-
-  // Outputs
-  assign o_od_valid = i_rst_n && od_q_valid;
-  assign o_od = od_q_data;
-  assign o_evt_valid = i_rst_n && ev_q_valid;
-  assign o_evt = ev_q_data;
-  assign o_rseg_valid = i_rst_n && rseg_q_valid;
-  assign od_wait = ret_q_data.od_mark - od_pop_cnt_r;
-  assign ev_wait = ret_q_data.ev_mark - ev_pop_cnt_r;
-  assign ret_clear = (od_wait == '0 || od_wait[MARK_W-1]) && (ev_wait == '0 || ev_wait[MARK_W-1]);
-  assign o_ret_valid = i_rst_n && ret_q_valid && ret_clear;
-  assign o_ret = ret_q_data.ret;
-  assign od_pop = o_od_valid && i_od_ready;
-  assign ev_pop = o_evt_valid && i_evt_ready;
-  assign ret_pop = o_ret_valid && i_ret_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      od_push_cnt_r <= '0;
-      od_pop_cnt_r  <= '0;
-      ev_push_cnt_r <= '0;
-      ev_pop_cnt_r  <= '0;
-    end else begin
-      od_push_cnt_r <= od_push_cnt_r + MARK_W'(od_push);
-      od_pop_cnt_r  <= od_pop_cnt_r + MARK_W'(od_pop);
-      ev_push_cnt_r <= ev_push_cnt_r + MARK_W'(ev_push);
-      ev_pop_cnt_r  <= ev_pop_cnt_r + MARK_W'(ev_pop);
-    end
-  end
-
-  // Counters
-  // A first segment can skip both its flow-start and its data record, but the counter takes one
-  // increment per cycle, so the second is owed and added in a cycle without a skip.
-  localparam int unsigned OWED_W = 8;
-  logic [OWED_W-1:0] skip_owed_r;
-  logic skip_owe;
-  logic skip_pay;
-
-  assign skip_owe = s3_valid_r && s3_first_r && s3_res_r.skip_extra;
-  assign skip_pay = (skip_owed_r != '0)
-      && !(s3_valid_r && s3_first_r && s3_res_r.cnt[CNT_QUEUE_SKIP]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      skip_owed_r <= '0;
-    end else begin
-      skip_owed_r <= skip_owed_r + OWED_W'(skip_owe) - OWED_W'(skip_pay);
-    end
-  end
-
-  always_comb begin
-    cnt_nxt = '0;
-    if (s3_valid_r && s3_first_r) begin
-      cnt_nxt = s3_res_r.cnt;
-    end
-    if (skip_pay) begin
-      cnt_nxt[CNT_QUEUE_SKIP] = 1'b1;
-    end
-    if (ev_push && s3_res_r.ev[s3_ev_sent_r[EV_IDX_W-1:0]].body.etype == EVT_FLOW_END) begin
-      cnt_nxt[CNT_FLOW_END] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_cnt_inc <= '0;
-    end else begin
-      o_cnt_inc <= cnt_nxt;
-    end
-  end
-
-  // Skip reports, one per item with skipped payload
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_skip_valid <= 1'b0;
-    end else begin
-      o_skip_valid <= s3_valid_r && s3_first_r && s3_res_r.skip_bytes != '0;
-    end
-    o_skip_queue <= s3_res_r.skip_queue;
-    o_skip_bytes <= s3_res_r.skip_bytes;
-  end
 
 `ifndef SYNTHESIS
   // Reference copy of every cell for the forwarding check
   flow_rec_t shadow_rec[CELLS_PER_ENGINE];
   logic [CELLS_PER_ENGINE-1:0] shadow_valid;
-  logic [MARK_W-1:0] last_od_mark;
-  logic [MARK_W-1:0] mark_step;
-  logic [MARK_W-1:0] od_in_flight;
-  logic last_mark_valid;
-
-  assign mark_step = ret_q_data.od_mark - last_od_mark;
-  assign od_in_flight = od_push_cnt_r - od_pop_cnt_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -886,66 +668,16 @@ module mly_tcpt
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_mark_valid <= 1'b0;
-      last_od_mark <= '0;
-    end else if (ret_pop) begin
-      last_mark_valid <= 1'b1;
-      last_od_mark <= ret_q_data.od_mark;
-    end
-  end
-
   a_forward_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r && s1_from_cell && shadow_valid[s1_cell] |-> s1_rec == shadow_rec[s1_cell])
   else $error("mly_tcpt %0d: cell %0d read a stale record", ENGINE, s1_cell);
-  a_rseg_never_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s3_valid_r && s3_res_r.rseg_valid && !s3_rseg_done_r |-> rseg_q_ready);
   a_two_items_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r && s1_is_segment && decide_segment_res.rseg_two |-> two_room);
   a_one_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_disp_valid && o_disp_ready && i_rret_valid && o_rret_ready));
-  a_retire_after_records :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ret_pop |-> (od_wait == '0 || od_wait[MARK_W-1]) && (ev_wait == '0 || ev_wait[MARK_W-1]));
-  a_retire_marks_ordered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ret_pop && last_mark_valid |-> !mark_step[MARK_W-1]);
-  a_od_pushes_fit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(od_in_flight) <= OD_DEPTH);
-  a_ret_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ret_valid && !i_ret_ready |=> o_ret_valid && $stable(
-      o_ret
-  ));
-  a_od_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_od_valid && !i_od_ready |=> o_od_valid && $stable(
-      o_od
-  ));
-  a_evt_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_evt_valid && !i_evt_ready |=> o_evt_valid && $stable(
-      o_evt
-  ));
-  a_rseg_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rseg_valid && !i_rseg_ready |=> o_rseg_valid && $stable(
-      o_rseg
-  ));
-  a_s3_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s3_valid_r |-> s3_od_sent_r <= s3_res_r.od_count && s3_ev_sent_r <= s3_res_r.ev_count);
-  a_queue_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(od_q_count) <= OD_DEPTH && 32'(ev_q_count) <= EV_DEPTH &&
-    32'(rseg_q_count) <= RSEG_DEPTH && ret_q_count != '0 || !ret_q_valid);
-  a_skip_owed_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_owe |-> skip_owed_r != '1);
   a_one_retire_per_dispatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r && !s2_item_r.is_rret |-> core_res.ret_valid != core_res.rseg_valid);
