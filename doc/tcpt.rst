@@ -112,7 +112,8 @@ the same cell returns the old record, so the decide stage takes the record from 
 holds the last write whenever the cells match. That register always holds the newest copy of the
 cell it names, so forwarding is correct even while the pipeline is stalled. The side state of a
 cell (bucket, way and the low 16 bits of H2) is kept in flops and written on ``LOAD_RECORD`` and
-``LOAD_NEW``. Items from mly_reasm take their queue and flow location from it.
+``LOAD_NEW``. Items from mly_reasm take their flow location from it, and their queue too, except
+that a returned record (``RRET_OUTPUT``) uses its own ``odesc.h2_low``.
 
 The loop from the record register through the decision back into the register must fit in one
 cycle, so we keep it down to one serial subtraction and a few multiplexer levels. The compares
@@ -461,7 +462,11 @@ ended record has a pending gap, the item waits in the decide stage while the eng
 from ``rec.key`` and ``cfg.h2_key`` with its own copy of the key unit's hash. The result takes 11
 cycles and is registered as the item's ``h2_low`` and queue, so the item decides 12 cycles after it
 arrived, and its gaps go to the queue of that H2. The engine takes no other item meanwhile. An end
-without a pending gap sends no record and does not wait.
+without a pending gap sends no record and does not wait. A victim on ``LOAD_RECORD`` also waits when
+it holds reassembly state, and the H2 replaces ``desc.h2``, so its ``ROP_END`` carries it to
+mly_reasm. Records that come back for it take the flag of the queue of their own ``odesc.h2_low``,
+as every returned record does, because the flow that replaced the victim has rewritten the cell's
+side state by then.
 
 Commands and untracked descriptors
 ----------------------------------
@@ -489,6 +494,10 @@ Commands and untracked descriptors
    * - ``CMD_WERR_END`` (``LOAD_UNTRACKED``)
      - as ``CMD_VICTIM`` with ``END_WRITE_ERR``, for a flow whose write-back failed while it was
        neither live nor cached
+   * - ``CMD_VICTIM`` or ``CMD_WERR_END`` (``LOAD_RECORD``)
+     - as above, never put off. The cell's record is written with ``valid`` clear, and when
+       ``rec`` has ``rrec_valid`` or ``ooo_active`` in a direction, ``ROP_END`` goes to mly_reasm
+       and the retire comes back from there
    * - host command on an ended flow or without a flow
      - ``EVT_CMD_DONE`` with status 1
    * - ``KIND_EXC``
@@ -612,8 +621,13 @@ Known limitations
   records decided before: at most ``OD_DEPTH + 2 * MAX_OD`` (10), and one to three in normal
   traffic. mly_out reserves one record per engine and holds an engine back beyond that, so a
   queue without credits can still hold an engine that had records for it in flight.
-* A victim end and a write-error end do not send ``ROP_END``, because such a flow holds no slot of
-  mly_reasm. A reassembly record named by the ended record is neither read nor freed.
+* A victim end and a write-error end on ``LOAD_UNTRACKED`` do not send ``ROP_END``, because such
+  a flow holds no slot of mly_reasm. A reassembly record named by the ended record is neither read
+  nor freed. mly_ctxm must send a victim that holds reassembly state on ``LOAD_RECORD``.
+* An end that sends ``ROP_END`` (an RST, a command or a victim with reassembly state) queues its
+  flow-end event at once, ahead of the gaps and records that mly_reasm then returns. Those gaps
+  raise no anomaly event and the flow-end event lacks ``ANOM_GAP``, while the specification puts
+  the abandoned holes first.
 * The first segment of a reused port is dropped when it would go to mly_reasm beside the old
   flow's end item and the segment queue has no room for the second item, or the cell still owes a
   retire from an earlier reuse.
@@ -747,6 +761,9 @@ hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 c
    * - ``reuseooofull``
      - port reuse of a flow with a hole while the queue is full: the old flow waits as ending,
        and its end item leaves with the age retry
+   * - ``victimooo``
+     - victim with buffered data on a tracked load: end item with the H2 of its key, and its
+       returned record judged by its own queue's flag after the replacing flow took the cell
    * - ``ooocount``
      - segments and a notice sent to mly_reasm count nothing themselves; summaries count when
        marked, a hand-back never

@@ -236,7 +236,9 @@ module mly_tcpt
     s0_item.isn_init_next = i_disp.desc.ho.isn_init + 32'd1;
     s0_item.isn_resp_next = i_disp.desc.ho.isn_resp + 32'd1;
     if (rret_grant) begin
-      s0_item.h2_low = side_h2_r[i_rret.ecell];
+      // A returned record goes to the queue of its own H2. The cell's may already be that of the
+      // flow that replaced a victim.
+      s0_item.h2_low = (i_rret.kind == RRET_OUTPUT) ? i_rret.odesc.h2_low : side_h2_r[i_rret.ecell];
       s0_item.bucket = side_bucket_r[i_rret.ecell];
       s0_item.way = side_way_r[i_rret.ecell];
     end else if (i_disp.load == LOAD_JOIN && i_disp.desc.kind != KIND_EXC) begin
@@ -277,9 +279,9 @@ module mly_tcpt
   end
 
   // Queue of an ended flow without H2. mly_ctxm keeps no H2 for a victim or a write-error end, so
-  // such an item with a final gap waits in the decide stage while H2 is computed from its key, and
-  // its gaps go to the flow's own queue. It is rare, so we take the hash's latency rather than
-  // give it a stage.
+  // such an item with a final gap or reassembly state waits in the decide stage while H2 is
+  // computed from its key, and its gaps and end item carry the flow's own H2. It is rare, so we
+  // take the hash's latency rather than give it a stage.
   localparam int unsigned HASH_LATENCY = 11;
   localparam int unsigned HASH_WAIT_W = $clog2(HASH_LATENCY + 1);
   logic s0_needs_h2;
@@ -287,15 +289,14 @@ module mly_tcpt
   logic h2_done;
   logic [QUEUE_W-1:0] ended_queue;
   logic [HASH_WAIT_W-1:0] hash_wait_r;
-  // The queue takes only the low half of H2
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] ended_h2;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign s0_needs_h2 = !rret_grant && i_disp.desc.kind == KIND_CMD &&
-      i_disp.load == LOAD_UNTRACKED &&
+      (i_disp.load == LOAD_UNTRACKED || i_disp.load == LOAD_RECORD) &&
       (i_disp.desc.cmd.op == CMD_VICTIM || i_disp.desc.cmd.op == CMD_WERR_END) &&
-      (i_disp.rec.body.dirs[0].rsum.gap_pending || i_disp.rec.body.dirs[1].rsum.gap_pending);
+      (i_disp.rec.body.dirs[0].rsum.gap_pending || i_disp.rec.body.dirs[1].rsum.gap_pending ||
+       (i_disp.load == LOAD_RECORD && (i_disp.rec.body.rrec_valid ||
+        i_disp.rec.body.dirs[0].rsum.ooo_active || i_disp.rec.body.dirs[1].rsum.ooo_active)));
   assign h2_done = s1_valid_r && s1_h2_wait_r && 32'(hash_wait_r) == HASH_LATENCY;
   assign ended_queue = QUEUE_W'((21'(ended_h2[15:0]) * 21'(i_cfg.queue_count)) >> 16);
 
@@ -328,6 +329,7 @@ module mly_tcpt
     end else if (h2_done) begin
       s1_item_r.h2_low <= ended_h2[15:0];
       s1_item_r.out_queue <= ended_queue;
+      s1_item_r.disp.desc.h2 <= ended_h2;
     end
   end
 
@@ -508,7 +510,7 @@ module mly_tcpt
       2'(s1_item_r.disp.rec.body.dirs[1].rsum.gap_pending);
   assign end_room = 32'(forced_r[s1_item_r.out_queue]) + 32'(end_gaps) <= FORCED_LIMIT;
   assign end_forced = !s1_item_r.is_rret && s1_item_r.disp.desc.kind == KIND_CMD &&
-      s1_item_r.disp.load == LOAD_UNTRACKED &&
+      (s1_item_r.disp.load == LOAD_UNTRACKED || s1_item_r.disp.load == LOAD_RECORD) &&
       (s1_item_r.disp.desc.cmd.op == CMD_VICTIM || s1_item_r.disp.desc.cmd.op == CMD_WERR_END) &&
       s1_item.queue_full && end_room;
 

@@ -30,7 +30,8 @@ module mly_tcpt_ctl
 );
 
   // Command on a tracked flow
-  function automatic tstate_t do_command(input tstate_t st, input titem_t item, input cfg_t cfg);
+  function automatic tstate_t do_command(input tstate_t st, input titem_t item, input cfg_t cfg,
+                                         input logic end_room);
     icmd_t cmd;
     flow_id_t id;
     logic host;
@@ -59,7 +60,7 @@ module mly_tcpt_ctl
       end
     end else begin
       start_rec = st.rec;
-      st = apply_command(st, item, cfg, id);
+      st = apply_command(st, item, cfg, id, end_room);
       st = end_reassembly(st, start_rec, item, id, cfg);
 
       // A live flow with holes hears of age checks and evictions, and mly_reasm retires the item
@@ -76,7 +77,7 @@ module mly_tcpt_ctl
   endfunction
 
   function automatic tstate_t apply_command(input tstate_t st, input titem_t item, input cfg_t cfg,
-                                            input flow_id_t id);
+                                            input flow_id_t id, input logic end_room);
     icmd_t cmd;
     cmd = item.disp.desc.cmd;
     case (cmd.op)
@@ -125,6 +126,11 @@ module mly_tcpt_ctl
         end else if (st.pre.due_idle) begin
           st = end_flow(st, END_IDLE, cmd.tag, id, item.queue_full, item.ts, item.h2_low);
         end
+      end
+      CMD_VICTIM, CMD_WERR_END: begin
+        // The place already belongs to the flow that replaced this one, so the end is never put off
+        st = end_untracked(st, item, end_room);
+        st.rec.body.valid = 1'b0;
       end
       default: begin
       end
@@ -318,7 +324,7 @@ module mly_tcpt_ctl
       st = do_untracked(st, i_item, i_cfg, i_end_room);
       st.rec = i_item.disp.rec;
     end else begin
-      st = do_command(st, i_item, i_cfg);
+      st = do_command(st, i_item, i_cfg, i_end_room);
     end
 
     if (BUILD && st.res.rseg_valid) begin

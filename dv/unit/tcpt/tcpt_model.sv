@@ -375,16 +375,27 @@ package tcpt_model_pkg;
     endfunction
 
     // An ended flow with a final gap sends it to the queue of its own H2, computed from its key
-    function automatic logic [15:0] ended_h2(dispatch_t dp);
+    function automatic bit hashes_key(dispatch_t dp);
+      return dp.desc.kind == KIND_CMD && (dp.load == LOAD_UNTRACKED || dp.load == LOAD_RECORD) &&
+          (dp.desc.cmd.op == CMD_VICTIM || dp.desc.cmd.op == CMD_WERR_END) &&
+          (dp.rec.body.dirs[0].rsum.gap_pending || dp.rec.body.dirs[1].rsum.gap_pending ||
+           (dp.load == LOAD_RECORD && has_reasm(dp.rec)));
+    endfunction
+
+    function automatic logic [31:0] ended_h2_full(dispatch_t dp);
       int h1;
       int h2;
-      if (dp.desc.kind == KIND_CMD && dp.load == LOAD_UNTRACKED &&
-          (dp.desc.cmd.op == CMD_VICTIM || dp.desc.cmd.op == CMD_WERR_END) &&
-          (dp.rec.body.dirs[0].rsum.gap_pending || dp.rec.body.dirs[1].rsum.gap_pending)) begin
+      if (hashes_key(dp)) begin
         mly_hash(dp.rec.body.key, cfg.h1_key, cfg.h2_key, h1, h2);
-        return h2[15:0];
+        return h2;
       end
-      return dp.desc.h2[15:0];
+      return dp.desc.h2;
+    endfunction
+
+    function automatic logic [15:0] ended_h2(dispatch_t dp);
+      logic [31:0] h2;
+      h2 = ended_h2_full(dp);
+      return h2[15:0];
     endfunction
 
     function void dispatch(dispatch_t dp, logic [NUM_QUEUES-1:0] qfull);
@@ -553,6 +564,29 @@ package tcpt_model_pkg;
               finish_flow(r, rt, END_FIN, c.tag, id, full, ts, h2);
             else if (quiet > cfg.idle_timeout)
               finish_flow(r, rt, END_IDLE, c.tag, id, full, ts, h2);
+          end
+          CMD_VICTIM, CMD_WERR_END: begin
+            // A victim on a tracked load ends at once, and its end item carries its own H2
+            int gaps;
+            h2 = ended_h2(dp);
+            dp.desc.h2 = ended_h2_full(dp);
+            gaps = int'(r.body.dirs[0].rsum.gap_pending) + int'(r.body.dirs[1].rsum.gap_pending);
+            if (full && gaps != 0 && free_used[queue_of(h2)] + gaps > FORCED_LIMIT) begin
+              item_cnt[CNT_QUEUE_SKIP] = 1;
+            end else begin
+              if (full) free_used[queue_of(h2)] += gaps;
+              end_gaps(r, id, ts, h2, 0);
+            end
+            tell(r, id);
+            begin
+              flow_rec_t ended;
+              ended = r;
+              if (c.op == CMD_WERR_END) ended.body.anomalies[ANOM_WRITE_ERR] = 1'b1;
+              put_ev(EVT_FLOW_END, c.tag, 0, (c.op == CMD_WERR_END) ? END_WRITE_ERR : END_REPLACED,
+                     id, ended);
+            end
+            r.body.valid = 0;
+            rt.end_flow = 1;
           end
           default:   ;
         endcase
@@ -893,11 +927,14 @@ package tcpt_model_pkg;
     function void give_back(rret_t rr, logic [NUM_QUEUES-1:0] qfull);
       flow_rec_t r;
       int d;
+      int rq;
       bit full;
       item_cnt = '0;
       r = cells[rr.ecell];
       d = rr.dir;
-      full = qfull[queue_of(side_h2[rr.ecell])];
+      // A returned record goes to the queue of its own H2
+      rq = (rr.kind == RRET_OUTPUT) ? queue_of(rr.odesc.h2_low) : queue_of(side_h2[rr.ecell]);
+      full = qfull[rq];
       anom_told = r.body.anomalies;
       case (rr.kind)
         RRET_OUTPUT: begin
@@ -908,7 +945,7 @@ package tcpt_model_pkg;
             if (full) begin
               item_cnt[CNT_QUEUE_SKIP] = 1;
               if (rr.odesc.hdr.rtype == REC_DATA && rr.odesc.hdr.len != 0) begin
-                exp_skip_queue.push_back(queue_of(side_h2[rr.ecell]));
+                exp_skip_queue.push_back(rq);
                 exp_skip_bytes.push_back((rr.odesc.hdr.len > 65535) ? 65535 : int'(rr.odesc.hdr.len));
               end
             end else put_od(rr.odesc);
@@ -916,14 +953,14 @@ package tcpt_model_pkg;
             // Records of a picked-up flow say so, whichever path delivered them
             rr.odesc.hdr.flags.pickup = r.body.pickup;
             emit_bytes(r, unused, d, r.body.dirs[d].isn + 1 + rr.odesc.hdr.offset[31:0], rr.odesc,
-                       full, queue_of(side_h2[rr.ecell]));
+                       full, rq);
             if (rr.odesc.hdr.rtype == REC_GAP && !full) r.body.anomalies[ANOM_GAP] = 1;
           end
           if (full && rr.odesc.free_frame && rr.odesc.src == OSRC_STORE)
             owe_frame(rr.ecell, int'(rr.odesc.store_cell));
           // The block of a skipped segment record goes back behind its queue's records
           if (full && rr.odesc.free_frame && rr.odesc.src == OSRC_SEGMENT &&
-              free_used[queue_of(side_h2[rr.ecell])] < FORCED_LIMIT) begin
+              free_used[rq] < FORCED_LIMIT) begin
             odesc_t f;
             f = '0;
             f.hdr.rtype = REC_DATA;
@@ -936,7 +973,7 @@ package tcpt_model_pkg;
             f.block = rr.odesc.block;
             f.free_frame = 1;
             put_od(f);
-            free_used[queue_of(side_h2[rr.ecell])]++;
+            free_used[rq]++;
           end
         end
         RRET_SUMMARY, RRET_HANDBACK: begin

@@ -1913,6 +1913,78 @@ task automatic test_victimfull();
   want_end[END_REPLACED] = 3;
 endtask
 
+// A victim that holds buffered data arrives on a tracked load in the cell of the flow that replaces
+// it: it ends at once, its end item carries the H2 of its own key, and a record that mly_reasm
+// returns for it after the new flow started is judged by the flag of its own queue
+task automatic test_victimooo();
+  tflow_t v;
+  tflow_t n;
+  logic [63:0] ts;
+  dispatch_t dp;
+  rret_t r;
+  rseg_t ended;
+  int h1;
+  int h2;
+  int queue;
+  int index;
+  int skips;
+  ts = 64'd210000;
+  index = 400;
+  do begin
+    v = mk_flow(63, 0, index++);
+    tcpt_model_pkg::mly_hash(v.key, cfg.h1_key, cfg.h2_key, h1, h2);
+    queue = (int'(h2[15:0]) * 16) >> 16;
+    n = mk_flow(63, 0, index++);
+  end while (queue == ((int'(n.h2[15:0]) * 16) >> 16));
+  n.bucket = v.bucket;
+  n.way = v.way;
+  n.gen = v.gen + 8'd1;
+  dp = mk_cmd(v, LOAD_RECORD, CMD_VICTIM, 8'd0, ts);
+  dp.desc.cmd.src = CSRC_CTXM;
+  dp.desc.h2 = '0;
+  dp.rec = made_rec(v, 32'd1000, 32'd500, 16'd0, 32'd2000);
+  dp.rec.body.rrec_valid = 1'b1;
+  dp.rec.body.rrec_block = BLOCK_W'(77);
+  dp.rec.body.dirs[0].rsum.ooo_active = 1'b1;
+  dp.rec.body.dirs[1].rcv_nxt = 32'd2301;
+  dp.rec.body.dirs[1].rsum.gap_pending = 1'b1;
+  dp.rec.body.dirs[1].rsum.gap_start = 32'd2101;
+  send(dp);
+  drain();
+  ended = got_rseg[$];
+  if (got_rseg.size() != 1 || ended.op != ROP_END || ended.flow_id.gen != v.gen ||
+      ended.desc.h2[15:0] != h2[15:0])
+    fail("no end item with the victim's own H2");
+  // The replacing flow takes the cell, then a record of the victim comes back while only the
+  // victim's queue is full
+  open_flow(n, 32'd5000, 32'd6000, 1'b0, 4'd0, 16'd20000, ts);
+  drain();
+  skips = seen_cnt[CNT_QUEUE_SKIP];
+  queue_full = '0;
+  queue_full[queue] = 1'b1;
+  r = '0;
+  r.kind = RRET_OUTPUT;
+  r.ecell = ECELL_W'(v.slot);
+  r.odesc.hdr.rtype = REC_GAP;
+  r.odesc.hdr.flow_id = {v.bucket, v.way, v.gen};
+  r.odesc.hdr.offset = 64'd500;
+  r.odesc.hdr.len = 32'd100;
+  r.odesc.h2_low = h2[15:0];
+  give(r);
+  drain();
+  if (seen_cnt[CNT_QUEUE_SKIP] != skips + 1)
+    fail("the victim's record was not judged by the flag of its own queue");
+  queue_full = '0;
+  r = '0;
+  r.kind = RRET_RETIRE;
+  r.ecell = ECELL_W'(v.slot);
+  r.odesc.hdr.flow_id = {v.bucket, v.way, v.gen};
+  give(r);
+  drain();
+  want_record(REC_GAP, 64'd100, 32'd200);
+  want_end[END_REPLACED] = 1;
+endtask
+
 // A port reuse that meets a full queue while the old flow has a hole: the old flow waits to end,
 // and its end item leaves with the retry
 task automatic test_reuseooofull();
@@ -2097,6 +2169,7 @@ task automatic run_test(string name);
     "victimqueue": test_victimqueue();
     "victimfull": test_victimfull();
     "reuseooofull": test_reuseooofull();
+    "victimooo": test_victimooo();
     "reusetwo": test_reusetwo();
     "evictitem": test_evictitem();
     "reset": test_reset();

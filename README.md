@@ -253,17 +253,21 @@ a reading of the code, with its reason.
   memory-error events are not modelled, because no run injects errors where the walk reads.
   `long_release` with `+overflow_events` fails like `top.49`.
 - **Engines.** A victim or write-error end whose queue is full sends its final gaps in the room
-  mly_out keeps above the mark, at most two records per engine and queue while the queue stays
-  full, and loses the rest, because its record is not kept. Such an end with a final gap waits 12
-  cycles in the engine while its H2 is computed from the key. Such an end sends no end item to mly_reasm, which is harmless while a
-  stored flow never points at a reassembly record. The first segment of a reused port is dropped
-  (`CNT_OOO_DROP`) when it would go to mly_reasm beside the old flow's end item and the engine's
-  segment queue has no room for both items. A record of the old flow returned after a port reuse and
-  skipped for a full queue is lost without a gap record. A reuse that finds the queue full while
-  the old flow has buffered data waits for the age retry, so this takes a queue that fills during
-  the old flow's release and a host that then stops for 64 cycles. The decide stage makes every segment compare
-  three times side by side, which costs area. Byte counters of the flow record are 34 bits and wrap
-  after 16 GiB per direction.
+  mly_out keeps above the mark, at most two records per engine and queue while the queue stays full,
+  and loses the rest, because its record is not kept. Such an end with a final gap waits 12 cycles
+  in the engine while its H2 is computed from the key. A victim that holds reassembly state ends its
+  holes and buffered bytes through mly_reasm only when mly_ctxm sends it on a tracked load
+  (`LOAD_RECORD`). Sent untracked, its holes are never abandoned and its reassembly record and
+  blocks are never freed (`top.53`). An end that goes through mly_reasm (RST, command or such a
+  victim) queues its flow-end event before the gaps that mly_reasm returns, so the event lacks the
+  gap-sent bit that the specification's order would give it. The first segment of a reused port is
+  dropped (`CNT_OOO_DROP`) when it would go to mly_reasm beside the old flow's end item and the
+  engine's segment queue has no room for both items. A record of the old flow returned after a port
+  reuse and skipped for a full queue is lost without a gap record. A reuse that finds the queue full
+  while the old flow has buffered data waits for the age retry, so this takes a queue that fills
+  during the old flow's release and a host that then stops for 64 cycles. The decide stage makes
+  every segment compare three times side by side, which costs area. Byte counters of the flow record
+  are 34 bits and wrap after 16 GiB per direction.
 - **Aging.** A flow live in an engine is judged on its older table copy, because engines are not
   walked, so it may get an age command every pass that does nothing. A flush completion can come
   before the flow-end event of a flow that an earlier packet or command left ending at a full queue.
