@@ -170,13 +170,21 @@ a reading of the code, with its reason.
   write-backs wait at once, and later drains queue behind one that waits. Both directions of a flow
   are taken at least five cycles apart.
 - **Long releases.** A released record waits while its queue is near its fill mark and the host
-  returns credits (`o_queue_pace` of mly_out), so a long release is no longer skipped, but it holds up
-  every later return item of its engine for as long as the stream takes. `top.49` (`long_release`)
-  delivers every released byte (143 records, no skip, no gap) but holds the input off 1,130 beats;
-  the cause is not traced. mly_out keeps eight segment reads open, mly_sbuf's limit. A stopped
-  consumer holds up an engine for 64 cycles each time it stops. Released records can still be
-  skipped at a cell limit or when several engines release into one queue at once, because the
-  eight-record margin covers about one engine.
+  returns credits (`o_queue_pace` of mly_out), so a long release is no longer skipped, but it holds
+  up every later return item of its engine for as long as the stream takes. `top.49`
+  (`long_release`) delivers every released byte (143 records, no skip, no gap) but holds the input
+  off 1,130 beats, because the packet store fills. About two thirds of that time is the intake of
+  the buffered segments before the release: mly_reasm takes them at about one per memory round trip,
+  because each 1,400-byte segment shares a 64-byte line with the one before it, and a second write
+  to a line waits for the answer to the first. The rest is the release itself, read at eight slices
+  per round trip, because mly_out keeps eight segment reads open (mly_sbuf's limit), about 14 bytes
+  a cycle at 400 ns against the 35 a cycle that the input brings. With 32 reads open (a 128-beat
+  segment buffer and a 32-record FIFO in mly_out, 32 open reads in mly_sbuf) the run held the input
+  off 544 beats, but `top.29` then showed five record mismatches and one out-of-order count too
+  many, which were not traced, so that change was not kept. A stopped consumer holds up an engine
+  for 64 cycles each time it stops. Released records can still be skipped at a cell limit or when
+  several engines release into one queue at once, because the eight-record margin covers about one
+  engine.
 - **Lost reassembly records.** After a failed write-back of a reassembly record at a drain, the
   flow's out-of-order summary is cleared and `rcv_nxt` kept, so the lost bytes become a gap only once
   a later segment opens a hole and an acknowledgment, the hole timeout or an eviction passes it, not
@@ -200,12 +208,16 @@ a reading of the code, with its reason.
     frames take 66,049 cycles against 24,194 at line rate and the input is held off 1,407 beats
     (out-of-order throughput, above).
   - `top.49` (`long_release`): input held off 1,130 beats, above.
-  - `top.53` (`full_bucket_tcp`): the flow-end event of the replaced flow differs from the model's in
-    one field, and three records and one gap of that stream never come; not traced on this design.
+  - `top.53` (`full_bucket_tcp`): the replaced flow holds buffered data, but mly_ctxm sends its
+    end untracked, so its holes are not abandoned (one gap and three records never come), its
+    flow-end event lacks the gap-sent bit and its reassembly record is never freed (Engines, below).
   - `top.57`, `top.58` (`target1`, with and without the walk): see Target 1 below.
-  - `top.74` (`quota_drop +quota=3`): a segment that needs no new block is buffered although the
-    flow is at its quota, and the later hole filler is then dropped, so 300 bytes never come and an
-    anomaly event the model does not expect is sent; not traced to the end.
+  - `top.74` (`quota_drop +quota=3`): two segments that start beyond the lowest hole reach
+    mly_reasm before the summary that marks the flow at its quota is back in the engine. mly_reasm
+    buffers the one that needs no new block, although the specification drops every such segment
+    at quota. The 300 bytes at offset 400 then arrive as a 50-byte gap and 50 bytes of data, the
+    other 200 never come, and an anomaly event the model does not expect is sent. mly_reasm must
+    apply the rule itself.
   - `top.78` (`overlap_attack`): input hold-off, above.
 - **Target 1 not met.** The rate is met in the scaled runs: mly_ftab takes a request and a
   write-back in one cycle with 256 tracking entries each, mly_ctxm's releaser takes a job per cycle
