@@ -448,8 +448,9 @@ OSRC_FREE``, the record's ``block``, ``h2_low``, flow ID, direction and offset, 
 after the earlier records of the same block in that queue were read, and sends nothing for it.
 Such descriptors use the room that mly_out keeps above the fill mark, so an engine sends at most
 ``FORCED_LIMIT`` (2) of them to a queue while its flag stays high. The final gaps of victim and
-write-error ends share that count (see Commands and untracked descriptors). With the records it decided
-before the flag rose (at most 10), that keeps it within the 12 places mly_out keeps for one engine. The count of a queue starts again in any cycle in which its flag is low. A block whose
+write-error ends share that count (see Commands and untracked descriptors). With the records it
+decided before the flag rose (at most 10), that keeps it within the 12 places mly_out keeps for one
+engine. The count of a queue starts again in any cycle in which its flag is low. A block whose
 record is skipped beyond that limit stays allocated. For example, with a queue full from the
 start, four skipped records that end blocks 70 to 73 return blocks 70 and 71, and after the flag
 has been low for a cycle the next one returns its block again (run ``segfree``).
@@ -533,9 +534,8 @@ them by ``odesc.hdr.flow_id.gen`` against the cell's generation. An ``RRET_OUTPU
 generation is queued unchanged, or dropped with ``CNT_QUEUE_SKIP`` when its queue is full, and an
 ``RRET_SUMMARY`` or ``RRET_HANDBACK`` of an older generation is ignored. When the queue is full
 and the old flow has a pending gap, a reassembly record or ``ooo_active`` in a direction, the reuse
-is not taken. The old flow is parked as
-ending with ``END_REUSED`` and the packet is handled as untracked, so the old stream keeps its
-final gap. The new connection is tracked again from a later packet, by pickup or a new handshake.
+is not taken. The old flow is parked as ending with ``END_REUSED`` and the packet is handled as
+untracked, so the old stream keeps its final gap. The new connection is tracked again from a later packet, by pickup or a new handshake.
 
 Retire order
 ------------
@@ -640,7 +640,7 @@ Known limitations
 * A victim or write-error end whose queue is full loses its final gaps once the engine has sent
   ``FORCED_LIMIT`` forced records to that queue while its flag stayed high, because the record is
   not kept and its place in the table already belongs to another flow. A host that has stopped
-  taking a queue therefore loses the final gaps of all but the first such ends.
+  taking a queue therefore gets the final gaps of only the first one or two such ends.
 * The decide stage makes the segment compares three times side by side, which costs area.
 * With four notices outstanding whose records hold their frames, the ACK of a further settled
   segment is not passed on.
