@@ -250,6 +250,8 @@ scaled window). The segment is *behind* when ``rel`` is negative, *ahead* when i
      - in window: the flow ends (``END_RST``, state ``FST_RESET``), else ``CNT_OOW_RST``
    * - payload or FIN, ahead and not in window
      - ``CNT_OOW_FIN`` when FIN is set, else ``CNT_OOW_DATA``
+   * - payload at ``rcv_nxt`` while ``W = 0``
+     - the same, because a closed window takes no payload
    * - FIN without payload, FIN not in window
      - ``CNT_OOW_FIN``
    * - payload, ends at or before ``rcv_nxt``, no FIN in window
@@ -764,6 +766,9 @@ hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 c
    * - ``victimooo``
      - victim with buffered data on a tracked load: end item with the H2 of its key, and its
        returned record judged by its own queue's flag after the replacing flow took the cell
+   * - ``zerowin``
+     - payload at ``rcv_nxt`` into a closed window is out of window, and goes through once a
+       window update opens it
    * - ``ooocount``
      - segments and a notice sent to mly_reasm count nothing themselves; summaries count when
        marked, a hand-back never

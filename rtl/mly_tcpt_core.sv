@@ -310,6 +310,9 @@ module mly_tcpt_core
       disp = check.in_window ? DISP_RST : DISP_OOW;
     end else if ((payload || fin) && check.ahead && !check.in_window) begin
       disp = DISP_OOW;
+    end else if (payload && !check.behind && !check.ahead && reverse.window == '0) begin
+      // A closed window takes no payload, even at rcv_nxt
+      disp = DISP_OOW;
     end else if (fin && !check.fin_ok && !payload) begin
       disp = DISP_OOW;
     end else if (payload || fin) begin

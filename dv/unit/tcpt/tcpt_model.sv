@@ -758,6 +758,7 @@ package tcpt_model_pkg;
         else if (p.flags.syn) what = "free";
         else if (p.flags.rst) what = in_win ? "rst" : "oow";
         else if ((data || fin) && fwd && !in_win) what = "oow";
+        else if (data && !back && !fwd && win == 0) what = "oow";
         else if (fin && !fin_in && !data) what = "oow";
         else if (data || fin) begin
           if (data && stale && !fin_in) what = "trim";

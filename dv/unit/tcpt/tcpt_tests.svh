@@ -1985,6 +1985,25 @@ task automatic test_victimooo();
   want_end[END_REPLACED] = 1;
 endtask
 
+// Payload at rcv_nxt while the receiver's window is closed is out of window, and the same bytes go
+// through once the window opens
+task automatic test_zerowin();
+  tflow_t a;
+  logic [63:0] ts;
+  ts = 64'd220000;
+  a = mk_flow(60, 0, 420);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd0, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1001, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  expect_now(CNT_OOW_DATA, 1);
+  send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd3001, 32'd1001, F_ACK, 0, 16'd8, ts));
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1001, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  want_record(REC_DATA, 64'd0, 32'd100);
+  want_cnt[CNT_OOW_DATA] = 1;
+  want_cnt[CNT_RETRANS_TRIM] = 0;
+endtask
+
 // A port reuse that meets a full queue while the old flow has a hole: the old flow waits to end,
 // and its end item leaves with the retry
 task automatic test_reuseooofull();
@@ -2170,6 +2189,7 @@ task automatic run_test(string name);
     "victimfull": test_victimfull();
     "reuseooofull": test_reuseooofull();
     "victimooo": test_victimooo();
+    "zerowin": test_zerowin();
     "reusetwo": test_reusetwo();
     "evictitem": test_evictitem();
     "reset": test_reset();
