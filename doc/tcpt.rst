@@ -20,7 +20,10 @@ mly_reasm, whose output comes back through the engine on one ordered channel.
    * - module
      - job
    * - ``mly_tcpt``
-     - input arbitration, cell RAM and side state, forwarding, result queues, retire gate
+     - input arbitration, cell RAM and side state, forwarding, notice slots, owed frames and forced
+       records
+   * - ``mly_tcpt_queue``
+     - queue stage: result queues, retire gate, counter increments and skip reports
    * - ``mly_tcpt_core``
      - decision for packets of tracked flows, one copy in the decide stage and one in the build
        stage (``BUILD``, see Pipeline)
@@ -109,7 +112,8 @@ the same cell returns the old record, so the decide stage takes the record from 
 holds the last write whenever the cells match. That register always holds the newest copy of the
 cell it names, so forwarding is correct even while the pipeline is stalled. The side state of a
 cell (bucket, way and the low 16 bits of H2) is kept in flops and written on ``LOAD_RECORD`` and
-``LOAD_NEW``. Items from mly_reasm take their queue and flow location from it.
+``LOAD_NEW``. Items from mly_reasm take their flow location from it, and their queue too, except
+that a returned record (``RRET_OUTPUT``) uses its own ``odesc.h2_low``.
 
 The loop from the record register through the decision back into the register must fit in one
 cycle, so we keep it down to one serial subtraction and a few multiplexer levels. The compares
@@ -246,6 +250,8 @@ scaled window). The segment is *behind* when ``rel`` is negative, *ahead* when i
      - in window: the flow ends (``END_RST``, state ``FST_RESET``), else ``CNT_OOW_RST``
    * - payload or FIN, ahead and not in window
      - ``CNT_OOW_FIN`` when FIN is set, else ``CNT_OOW_DATA``
+   * - payload at ``rcv_nxt`` while ``W = 0``
+     - the same, because a closed window takes no payload
    * - FIN without payload, FIN not in window
      - ``CNT_OOW_FIN``
    * - payload, ends at or before ``rcv_nxt``, no FIN in window
@@ -443,8 +449,10 @@ OSRC_FREE``, the record's ``block``, ``h2_low``, flow ID, direction and offset, 
 ``len`` zero). mly_out keeps it in the queue like a record, so the block goes back to mly_sbuf only
 after the earlier records of the same block in that queue were read, and sends nothing for it.
 Such descriptors use the room that mly_out keeps above the fill mark, so an engine sends at most
-``FREE_ONLY_LIMIT`` (2) of them to a queue while its flag stays high. With the records it decided
-before the flag rose (at most 10), that keeps it within the 12 places mly_out keeps for one engine. The count of a queue starts again in any cycle in which its flag is low. A block whose
+``FORCED_LIMIT`` (2) of them to a queue while its flag stays high. The final gaps of victim and
+write-error ends share that count (see Commands and untracked descriptors). With the records it
+decided before the flag rose (at most 10), that keeps it within the 12 places mly_out keeps for one
+engine. The count of a queue starts again in any cycle in which its flag is low. A block whose
 record is skipped beyond that limit stays allocated. For example, with a queue full from the
 start, four skipped records that end blocks 70 to 73 return blocks 70 and 71, and after the flag
 has been low for a cycle the next one returns its block again (run ``segfree``).
@@ -457,7 +465,11 @@ ended record has a pending gap, the item waits in the decide stage while the eng
 from ``rec.key`` and ``cfg.h2_key`` with its own copy of the key unit's hash. The result takes 11
 cycles and is registered as the item's ``h2_low`` and queue, so the item decides 12 cycles after it
 arrived, and its gaps go to the queue of that H2. The engine takes no other item meanwhile. An end
-without a pending gap sends no record and does not wait.
+without a pending gap sends no record and does not wait. A victim on ``LOAD_RECORD`` also waits when
+it holds reassembly state, and the H2 replaces ``desc.h2``, so its ``ROP_END`` carries it to
+mly_reasm. Records that come back for it take the flag of the queue of their own ``odesc.h2_low``,
+as every returned record does, because the flow that replaced the victim has rewritten the cell's
+side state by then.
 
 Commands and untracked descriptors
 ----------------------------------
@@ -479,12 +491,16 @@ Commands and untracked descriptors
        idle_timeout``. ``now`` is ``desc.cmd.ts >> time_shift``, and a negative ``now -
        last_seen`` (bit 31 set) counts as zero.
    * - ``CMD_VICTIM`` (``LOAD_UNTRACKED``)
-     - the pending gaps of ``rec`` to the flow's own queue (lost with ``CNT_QUEUE_SKIP`` when it
-       is full), then ``EVT_FLOW_END`` with ``END_REPLACED`` and the counters of ``rec``,
-       ``end_flow``
+     - the pending gaps of ``rec`` to the flow's own queue, then ``EVT_FLOW_END`` with
+       ``END_REPLACED`` and the counters of ``rec``, ``end_flow``. A full queue takes the gaps
+       anyway while they fit in ``FORCED_LIMIT``, otherwise they are lost with ``CNT_QUEUE_SKIP``
    * - ``CMD_WERR_END`` (``LOAD_UNTRACKED``)
      - as ``CMD_VICTIM`` with ``END_WRITE_ERR``, for a flow whose write-back failed while it was
        neither live nor cached
+   * - ``CMD_VICTIM`` or ``CMD_WERR_END`` (``LOAD_RECORD``)
+     - as above, never put off. The cell's record is written with ``valid`` clear, and when
+       ``rec`` has ``rrec_valid`` or ``ooo_active`` in a direction, ``ROP_END`` goes to mly_reasm
+       and the retire comes back from there
    * - host command on an ended flow or without a flow
      - ``EVT_CMD_DONE`` with status 1
    * - ``KIND_EXC``
@@ -518,10 +534,10 @@ the segment's bytes are dropped and counted in ``CNT_OOO_DROP``, and they later 
 Return items of the old flow can reach the cell after the new flow has started. The engine tells
 them by ``odesc.hdr.flow_id.gen`` against the cell's generation. An ``RRET_OUTPUT`` of an older
 generation is queued unchanged, or dropped with ``CNT_QUEUE_SKIP`` when its queue is full, and an
-``RRET_SUMMARY`` or ``RRET_HANDBACK`` of an older generation is ignored. When the old
-flow has a pending gap and the queue is full, the reuse is not taken. The old flow is parked as
-ending with ``END_REUSED`` and the packet is handled as untracked, so the old stream keeps its
-final gap. The new connection is tracked again from a later packet, by pickup or a new handshake.
+``RRET_SUMMARY`` or ``RRET_HANDBACK`` of an older generation is ignored. When the queue is full
+and the old flow has a pending gap, a reassembly record or ``ooo_active`` in a direction, the reuse
+is not taken. The old flow is parked as ending with ``END_REUSED`` and the packet is handled as
+untracked, so the old stream keeps its final gap. The new connection is tracked again from a later packet, by pickup or a new handshake.
 
 Retire order
 ------------
@@ -607,21 +623,30 @@ Known limitations
   records decided before: at most ``OD_DEPTH + 2 * MAX_OD`` (10), and one to three in normal
   traffic. mly_out reserves one record per engine and holds an engine back beyond that, so a
   queue without credits can still hold an engine that had records for it in flight.
-* A victim end and a write-error end do not send ``ROP_END``, because such a flow holds no slot of
-  mly_reasm. A reassembly record named by the ended record is neither read nor freed.
+* A victim end and a write-error end on ``LOAD_UNTRACKED`` do not send ``ROP_END``, because such
+  a flow holds no slot of mly_reasm. A reassembly record named by the ended record is neither read
+  nor freed. mly_ctxm must send a victim that holds reassembly state on ``LOAD_RECORD``.
+* An end that sends ``ROP_END`` (an RST, a command or a victim with reassembly state) queues its
+  flow-end event at once, ahead of the gaps and records that mly_reasm then returns. Those gaps
+  raise no anomaly event and the flow-end event lacks ``ANOM_GAP``, while the specification puts
+  the abandoned holes first.
 * The first segment of a reused port is dropped when it would go to mly_reasm beside the old
   flow's end item and the segment queue has no room for the second item, or the cell still owes a
   retire from an earlier reuse.
 * A record of the old flow returned after a port reuse and skipped for a full queue is lost
-  without a gap record, because no record of that flow is kept.
+  without a gap record, because no record of that flow is kept. A reuse that finds the queue full
+  waits for the retry, so this needs a queue that fills while mly_reasm releases the old flow
+  and whose host then stops for 64 cycles, or a cell limit.
 * The hole timeout of ``ROP_AGE`` is checked by mly_reasm after the engine has taken its own
   idle and closed decision on the same command, not before.
-* A victim or write-error end whose queue is full loses its final gaps, because its record is not
-  kept.
+* A victim or write-error end whose queue is full loses its final gaps once the engine has sent
+  ``FORCED_LIMIT`` forced records to that queue while its flag stayed high, because the record is
+  not kept and its place in the table already belongs to another flow. A host that has stopped
+  taking a queue therefore gets the final gaps of only the first one or two such ends.
 * The decide stage makes the segment compares three times side by side, which costs area.
 * With four notices outstanding whose records hold their frames, the ACK of a further settled
   segment is not passed on.
-* A segment record skipped for a full queue after the engine has sent ``FREE_ONLY_LIMIT``
+* A segment record skipped for a full queue after the engine has sent ``FORCED_LIMIT``
   free-only descriptors to that queue does not free its block, which stays allocated.
 * A returned record that waits for its queue's pacing holds up every later return item of the
   engine, of other flows and queues as well. While a long release drains, the engine's other flows
@@ -732,6 +757,18 @@ hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 c
    * - ``victimqueue``
      - final gaps of a victim and a write-error end sent without H2, with queue 0 or the flow's own
        queue full, against the reference hash
+   * - ``victimfull``
+     - three victim ends with two final gaps each at a full queue: the first sends them, the
+       second loses them, the third sends them after the flag was low for a cycle
+   * - ``reuseooofull``
+     - port reuse of a flow with a hole while the queue is full: the old flow waits as ending,
+       and its end item leaves with the age retry
+   * - ``victimooo``
+     - victim with buffered data on a tracked load: end item with the H2 of its key, and its
+       returned record judged by its own queue's flag after the replacing flow took the cell
+   * - ``zerowin``
+     - payload at ``rcv_nxt`` into a closed window is out of window, and goes through once a
+       window update opens it
    * - ``ooocount``
      - segments and a notice sent to mly_reasm count nothing themselves; summaries count when
        marked, a hand-back never

@@ -20,6 +20,7 @@ module mly_tcpt_ctl
     input  logic      i_notice_hit,
     input  logic      i_owed_hit,
     input  logic      i_free_room,
+    input  logic      i_end_room,
     input  logic      i_extra_hit,
     input  tpre_t     i_pre,
     output flow_rec_t o_rec,
@@ -29,7 +30,8 @@ module mly_tcpt_ctl
 );
 
   // Command on a tracked flow
-  function automatic tstate_t do_command(input tstate_t st, input titem_t item, input cfg_t cfg);
+  function automatic tstate_t do_command(input tstate_t st, input titem_t item, input cfg_t cfg,
+                                         input logic end_room);
     icmd_t cmd;
     flow_id_t id;
     logic host;
@@ -58,7 +60,7 @@ module mly_tcpt_ctl
       end
     end else begin
       start_rec = st.rec;
-      st = apply_command(st, item, cfg, id);
+      st = apply_command(st, item, cfg, id, end_room);
       st = end_reassembly(st, start_rec, item, id, cfg);
 
       // A live flow with holes hears of age checks and evictions, and mly_reasm retires the item
@@ -75,7 +77,7 @@ module mly_tcpt_ctl
   endfunction
 
   function automatic tstate_t apply_command(input tstate_t st, input titem_t item, input cfg_t cfg,
-                                            input flow_id_t id);
+                                            input flow_id_t id, input logic end_room);
     icmd_t cmd;
     cmd = item.disp.desc.cmd;
     case (cmd.op)
@@ -125,6 +127,11 @@ module mly_tcpt_ctl
           st = end_flow(st, END_IDLE, cmd.tag, id, item.queue_full, item.ts, item.h2_low);
         end
       end
+      CMD_VICTIM, CMD_WERR_END: begin
+        // The place already belongs to the flow that replaced this one, so the end is never put off
+        st = end_untracked(st, item, end_room);
+        st.rec.body.valid = 1'b0;
+      end
       default: begin
       end
     endcase
@@ -132,7 +139,8 @@ module mly_tcpt_ctl
   endfunction
 
   // A victim or a flow whose write-back failed ends from the record in the dispatch
-  function automatic tstate_t end_untracked(input tstate_t st, input titem_t item);
+  function automatic tstate_t end_untracked(input tstate_t st, input titem_t item,
+                                            input logic end_room);
     kdesc_t desc;
     flow_id_t id;
     rec_flags_t flags;
@@ -143,9 +151,9 @@ module mly_tcpt_ctl
     flags = flow_flags(st.rec);
     flags.flow_end = 1'b1;
 
-    // The record is not kept, so gaps that find the queue full are lost
+    // The record is not kept, so a full queue takes the gaps in its forced room or loses them
     for (int d = 0; d < 2; d++) begin
-      if (st.rec.body.dirs[d].rsum.gap_pending && item.queue_full) begin
+      if (st.rec.body.dirs[d].rsum.gap_pending && item.queue_full && !end_room) begin
         st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
       end else if (st.rec.body.dirs[d].rsum.gap_pending) begin
         st = final_gap(st, d, id, item.ts, flags, item.h2_low);
@@ -168,7 +176,8 @@ module mly_tcpt_ctl
   endfunction
 
   // Descriptor without a flow context
-  function automatic tstate_t do_untracked(input tstate_t st, input titem_t item, input cfg_t cfg);
+  function automatic tstate_t do_untracked(input tstate_t st, input titem_t item, input cfg_t cfg,
+                                           input logic end_room);
     kdesc_t desc;
     desc = item.disp.desc;
     st.res.ret.untracked = 1'b1;
@@ -177,7 +186,7 @@ module mly_tcpt_ctl
       st.res.ret.free_frame = 1'b0;
       st.res.ret.store_cell = '0;
       if (desc.cmd.op == CMD_VICTIM || desc.cmd.op == CMD_WERR_END) begin
-        st = end_untracked(st, item);
+        st = end_untracked(st, item, end_room);
       end else if (desc.cmd.src == CSRC_HOST) begin
         st.res.ev[0] = make_event(
             (desc.cmd.op == CMD_QUERY) ? EVT_QUERY : EVT_CMD_DONE,
@@ -312,10 +321,10 @@ module mly_tcpt_ctl
       st = do_return(st, i_item, i_notice_hit, i_owed_hit, i_free_room, i_extra_hit);
     end else if (i_item.disp.desc.kind == KIND_EXC || i_item.disp.load == LOAD_UNTRACKED) begin
       o_rec_we = 1'b0;
-      st = do_untracked(st, i_item, i_cfg);
+      st = do_untracked(st, i_item, i_cfg, i_end_room);
       st.rec = i_item.disp.rec;
     end else begin
-      st = do_command(st, i_item, i_cfg);
+      st = do_command(st, i_item, i_cfg, i_end_room);
     end
 
     if (BUILD && st.res.rseg_valid) begin

@@ -40,8 +40,9 @@ package tcpt_model_pkg;
     // Skip reports: queue and payload bytes of each data record skipped for a full queue
     int exp_skip_queue[$];
     int exp_skip_bytes[$];
-    // Free-only descriptors sent to each queue since its flag was last seen low
-    localparam int FREE_ONLY_LIMIT = 2;
+    // Free-only descriptors and final gaps of victim ends sent to each full queue since its flag
+    // was last seen low
+    localparam int FORCED_LIMIT = 2;
     int free_used[NUM_QUEUES];
     // Room in the engine's segment queue for a port reuse's two items, taken from the engine like
     // the queue flags, and the cells that owe a retire standing for no dispatch
@@ -374,16 +375,27 @@ package tcpt_model_pkg;
     endfunction
 
     // An ended flow with a final gap sends it to the queue of its own H2, computed from its key
-    function automatic logic [15:0] ended_h2(dispatch_t dp);
+    function automatic bit hashes_key(dispatch_t dp);
+      return dp.desc.kind == KIND_CMD && (dp.load == LOAD_UNTRACKED || dp.load == LOAD_RECORD) &&
+          (dp.desc.cmd.op == CMD_VICTIM || dp.desc.cmd.op == CMD_WERR_END) &&
+          (dp.rec.body.dirs[0].rsum.gap_pending || dp.rec.body.dirs[1].rsum.gap_pending ||
+           (dp.load == LOAD_RECORD && has_reasm(dp.rec)));
+    endfunction
+
+    function automatic logic [31:0] ended_h2_full(dispatch_t dp);
       int h1;
       int h2;
-      if (dp.desc.kind == KIND_CMD && dp.load == LOAD_UNTRACKED &&
-          (dp.desc.cmd.op == CMD_VICTIM || dp.desc.cmd.op == CMD_WERR_END) &&
-          (dp.rec.body.dirs[0].rsum.gap_pending || dp.rec.body.dirs[1].rsum.gap_pending)) begin
+      if (hashes_key(dp)) begin
         mly_hash(dp.rec.body.key, cfg.h1_key, cfg.h2_key, h1, h2);
-        return h2[15:0];
+        return h2;
       end
-      return dp.desc.h2[15:0];
+      return dp.desc.h2;
+    endfunction
+
+    function automatic logic [15:0] ended_h2(dispatch_t dp);
+      logic [31:0] h2;
+      h2 = ended_h2_full(dp);
+      return h2[15:0];
     endfunction
 
     function void dispatch(dispatch_t dp, logic [NUM_QUEUES-1:0] qfull);
@@ -423,14 +435,20 @@ package tcpt_model_pkg;
         if (k.cmd.op == CMD_VICTIM || k.cmd.op == CMD_WERR_END) begin
           flow_id_t  id;
           flow_rec_t ended;
+          int gaps;
           id = dp.flow_id;
           id.gen = dp.rec.body.gen;
           ended = dp.rec;
           anom_told = ended.body.anomalies;
-          // The record is gone after this, so final gaps that find the queue full are lost
-          if (full && (ended.body.dirs[0].rsum.gap_pending || ended.body.dirs[1].rsum.gap_pending))
+          // The record is gone after this, so final gaps that find the queue full go to the room
+          // kept above its mark while there is some, and are lost otherwise
+          gaps = int'(ended.body.dirs[0].rsum.gap_pending) + int'(ended.body.dirs[1].rsum.gap_pending);
+          if (full && gaps != 0 && free_used[queue_of(ended_h2(dp))] + gaps > FORCED_LIMIT) begin
             item_cnt[CNT_QUEUE_SKIP] = 1;
-          else end_gaps(ended, id, k.pkt.ts, ended_h2(dp), 0);
+          end else begin
+            if (full) free_used[queue_of(ended_h2(dp))] += gaps;
+            end_gaps(ended, id, k.pkt.ts, ended_h2(dp), 0);
+          end
           tell(ended, id);
           // The anomaly flags of the specification: bit 6 marks a failed write-back
           if (k.cmd.op == CMD_WERR_END) ended.body.anomalies[ANOM_WRITE_ERR] = 1'b1;
@@ -547,6 +565,29 @@ package tcpt_model_pkg;
             else if (quiet > cfg.idle_timeout)
               finish_flow(r, rt, END_IDLE, c.tag, id, full, ts, h2);
           end
+          CMD_VICTIM, CMD_WERR_END: begin
+            // A victim on a tracked load ends at once, and its end item carries its own H2
+            int gaps;
+            h2 = ended_h2(dp);
+            dp.desc.h2 = ended_h2_full(dp);
+            gaps = int'(r.body.dirs[0].rsum.gap_pending) + int'(r.body.dirs[1].rsum.gap_pending);
+            if (full && gaps != 0 && free_used[queue_of(h2)] + gaps > FORCED_LIMIT) begin
+              item_cnt[CNT_QUEUE_SKIP] = 1;
+            end else begin
+              if (full) free_used[queue_of(h2)] += gaps;
+              end_gaps(r, id, ts, h2, 0);
+            end
+            tell(r, id);
+            begin
+              flow_rec_t ended;
+              ended = r;
+              if (c.op == CMD_WERR_END) ended.body.anomalies[ANOM_WRITE_ERR] = 1'b1;
+              put_ev(EVT_FLOW_END, c.tag, 0, (c.op == CMD_WERR_END) ? END_WRITE_ERR : END_REPLACED,
+                     id, ended);
+            end
+            r.body.valid = 0;
+            rt.end_flow = 1;
+          end
           default:   ;
         endcase
         if (rt.end_flow && has_reasm(start)) begin
@@ -626,7 +667,8 @@ package tcpt_model_pkg;
         rt.end_flow = !r.body.valid;
         untracked_pkt(dp, full, rt);
       end else if (reuse && full &&
-                   (r.body.dirs[0].rsum.gap_pending || r.body.dirs[1].rsum.gap_pending)) begin
+                   (r.body.dirs[0].rsum.gap_pending || r.body.dirs[1].rsum.gap_pending ||
+                    has_reasm(r))) begin
         // The old flow waits to send its final gaps, and the packet is untracked
         r.body.state = FST_ENDING;
         r.body.end_reason = END_REUSED;
@@ -716,6 +758,7 @@ package tcpt_model_pkg;
         else if (p.flags.syn) what = "free";
         else if (p.flags.rst) what = in_win ? "rst" : "oow";
         else if ((data || fin) && fwd && !in_win) what = "oow";
+        else if (data && !back && !fwd && win == 0) what = "oow";
         else if (fin && !fin_in && !data) what = "oow";
         else if (data || fin) begin
           if (data && stale && !fin_in) what = "trim";
@@ -885,11 +928,14 @@ package tcpt_model_pkg;
     function void give_back(rret_t rr, logic [NUM_QUEUES-1:0] qfull);
       flow_rec_t r;
       int d;
+      int rq;
       bit full;
       item_cnt = '0;
       r = cells[rr.ecell];
       d = rr.dir;
-      full = qfull[queue_of(side_h2[rr.ecell])];
+      // A returned record goes to the queue of its own H2
+      rq = (rr.kind == RRET_OUTPUT) ? queue_of(rr.odesc.h2_low) : queue_of(side_h2[rr.ecell]);
+      full = qfull[rq];
       anom_told = r.body.anomalies;
       case (rr.kind)
         RRET_OUTPUT: begin
@@ -900,7 +946,7 @@ package tcpt_model_pkg;
             if (full) begin
               item_cnt[CNT_QUEUE_SKIP] = 1;
               if (rr.odesc.hdr.rtype == REC_DATA && rr.odesc.hdr.len != 0) begin
-                exp_skip_queue.push_back(queue_of(side_h2[rr.ecell]));
+                exp_skip_queue.push_back(rq);
                 exp_skip_bytes.push_back((rr.odesc.hdr.len > 65535) ? 65535 : int'(rr.odesc.hdr.len));
               end
             end else put_od(rr.odesc);
@@ -908,14 +954,14 @@ package tcpt_model_pkg;
             // Records of a picked-up flow say so, whichever path delivered them
             rr.odesc.hdr.flags.pickup = r.body.pickup;
             emit_bytes(r, unused, d, r.body.dirs[d].isn + 1 + rr.odesc.hdr.offset[31:0], rr.odesc,
-                       full, queue_of(side_h2[rr.ecell]));
+                       full, rq);
             if (rr.odesc.hdr.rtype == REC_GAP && !full) r.body.anomalies[ANOM_GAP] = 1;
           end
           if (full && rr.odesc.free_frame && rr.odesc.src == OSRC_STORE)
             owe_frame(rr.ecell, int'(rr.odesc.store_cell));
           // The block of a skipped segment record goes back behind its queue's records
           if (full && rr.odesc.free_frame && rr.odesc.src == OSRC_SEGMENT &&
-              free_used[queue_of(side_h2[rr.ecell])] < FREE_ONLY_LIMIT) begin
+              free_used[rq] < FORCED_LIMIT) begin
             odesc_t f;
             f = '0;
             f.hdr.rtype = REC_DATA;
@@ -928,7 +974,7 @@ package tcpt_model_pkg;
             f.block = rr.odesc.block;
             f.free_frame = 1;
             put_od(f);
-            free_used[queue_of(side_h2[rr.ecell])]++;
+            free_used[rq]++;
           end
         end
         RRET_SUMMARY, RRET_HANDBACK: begin
