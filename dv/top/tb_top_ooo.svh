@@ -1140,5 +1140,143 @@ task automatic test_seg_errors();
   repeat (2000) @(negedge clk);
   reg_read("FREE_BLOCKS", free_blocks);
   if (free_blocks != total) fail($sformatf("%0d of %0d blocks free at the end", free_blocks, total));
+  seg_error_events(1'b0);
+  seg_done();
+endtask
+
+// Memory-error events of the segment port against the bursts the memory failed. Flow-table events
+// are passed over, as in every run without +mem_events. When events were dropped, each kind may
+// have lost some, and together they must make up CNT_EVT_DROP.
+task automatic seg_error_events(bit drops_wanted);
+  longint unsigned read_events = 0;
+  longint unsigned write_events = 0;
+  longint unsigned failed_reads;
+  longint unsigned failed_writes;
+  longint unsigned dropped;
+  longint unsigned quiet = 0;
+
+  // Quiet memory and event stream
+  while (quiet < 2000) begin
+    int waiting = host.events.size();
+    @(negedge clk);
+    quiet = host.events.size() == waiting && u_seg_mem.idle() ? quiet + 1 : 0;
+  end
+  failed_reads  = u_seg_mem.rd_err_count;
+  failed_writes = u_seg_mem.wr_err_count;
+
+  // Fields and kinds
+  while (host.events.size() > 0) begin
+    event_t seen = host.events.pop_front();
+    event_body_t want = '0;
+    if (seen.body.etype != EVT_MEM_ERROR || seen.body.status[1:0] != 2'd2) continue;
+    want.etype  = EVT_MEM_ERROR;
+    want.status = seen.body.status;
+    if (seen.body != want)
+      fail($sformatf("segment memory-error event with fields other than status set: %h", seen.body
+           ));
+    if (seen.body.status == 4'h2) read_events++;
+    else if (seen.body.status == 4'h6) write_events++;
+    else fail($sformatf("segment memory-error event with status %h", seen.body.status));
+  end
+
+  // Counts
+  seg_counter("EVT_DROP", dropped);
+  $display("%s: %0d read and %0d write memory-error events, the memory failed %0d and %0d bursts",
+           test_name, read_events, write_events, failed_reads, failed_writes);
+  if (dropped == 0) begin
+    if (read_events != failed_reads)
+      fail($sformatf(
+           "%0d read memory-error events, the memory failed %0d read bursts",
+           read_events,
+           failed_reads
+           ));
+    if (write_events != failed_writes)
+      fail($sformatf(
+           "%0d write memory-error events, the memory failed %0d write bursts",
+           write_events,
+           failed_writes
+           ));
+  end else begin
+    if (read_events > failed_reads || write_events > failed_writes)
+      fail($sformatf(
+           "%0d read and %0d write memory-error events for %0d and %0d failed bursts",
+           read_events,
+           write_events,
+           failed_reads,
+           failed_writes
+           ));
+    if (read_events + write_events + dropped != failed_reads + failed_writes)
+      fail($sformatf(
+           "%0d memory-error events and %0d dropped, the memory failed %0d bursts",
+           read_events + write_events,
+           dropped,
+           failed_reads + failed_writes
+           ));
+  end
+  if (drops_wanted && dropped == 0) fail("no event was dropped while the event stream was held");
+endtask
+
+// Buffered segments fail every write while the host holds the event stream, so the segment port
+// has more memory-error events than it and the event queue can keep. Nothing else may send an
+// event during the hold, because every drop is taken for a memory-error event. Read errors come
+// after the hold, when the holes are filled.
+task automatic test_seg_event_drop();
+  bit [31:0] total;
+  bit [31:0] free_blocks;
+  longint unsigned read_errors;
+  longint unsigned write_errors;
+  int size = 300;
+  int connections = 16;
+  void'($value$plusargs("connections=%d", connections));
+  seg_setup();
+  reg_read("FREE_BLOCKS", total);
+  for (int c = 1; c <= connections; c++) begin
+    conn_new(c, 1'b0, c % 2, 32'h0a69_0000 | 32'(c), 16'(57000 + c), OOO_SERVER, 16'd80);
+    conn_open(c);
+    seg_send(c, 0, 0, size);
+    seg_acked(c, 0, size);
+  end
+  wait_inputs_idle();
+  repeat (2000) @(negedge clk);
+
+  // Held stream, failing writes
+  host.evt_ready_pct = 0;
+  u_seg_mem.wr_err_permille = 1000;
+  for (int c = 1; c <= connections; c++) for (int k = 5; k > 1; k--) seg_send(c, 0, k * size, size);
+  wait_inputs_idle();
+  while (!u_seg_mem.idle()) @(negedge clk);
+  repeat (2000) @(negedge clk);
+  u_seg_mem.wr_err_permille = 0;
+  host.evt_ready_pct = 100;
+
+  // Holes filled with some reads failing
+  u_seg_mem.rd_err_permille = 30;
+  for (int c = 1; c <= connections; c++) begin
+    seg_send(c, 0, size, size);
+    seg_acked(c, 0, 6 * size);
+    seg_send(c, 0, 6 * size, size);
+    seg_acked(c, 0, 7 * size);
+    conn_send(c, STEP_ACK, 1);
+    conn_close(c);
+  end
+  seg_finish(1, connections);
+  u_seg_mem.rd_err_permille = 0;
+
+  seg_counter("SEG_RD_ERR", read_errors);
+  seg_counter("SEG_WR_ERR", write_errors);
+  if (read_errors != u_seg_mem.rd_err_count)
+    fail($sformatf(
+         "SEG_RD_ERR = %0d, the memory failed %0d read bursts", read_errors, u_seg_mem.rd_err_count
+         ));
+  if (write_errors != u_seg_mem.wr_err_count)
+    fail(
+        $sformatf(
+        "SEG_WR_ERR = %0d, the memory failed %0d write bursts", write_errors, u_seg_mem.wr_err_count
+        ));
+  repeat (2000) @(negedge clk);
+  reg_read("FREE_BLOCKS", free_blocks);
+  if (free_blocks != total)
+    fail($sformatf("%0d of %0d blocks free at the end", free_blocks, total));
+  seg_error_events(1'b1);
   seg_done();
 endtask

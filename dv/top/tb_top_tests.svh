@@ -988,6 +988,7 @@ task automatic run_test(string name, int seed);
     "seg_prefix": fork test_seg_prefix(); join
     "ninth_range": fork test_ninth_range(); join
     "seg_errors": fork test_seg_errors(); join
+    "seg_event_drop": fork test_seg_event_drop(); join
     "quota_drop": fork test_quota_drop(); join
     "evt_drop": fork test_evt_drop(seed); join
     "bad_place": fork test_bad_place(); join
