@@ -347,15 +347,15 @@ record read fail for that share of the loads, every later read of that record fa
 model drops the flow's ranges before that item. The model counts the buffers of the directions of
 flows that have sent since their last drain against ``LIMIT``.
 
-Compares are answered 2 to 60 cycles late from the block bytes at that time, each after every write
-accepted before it, and fail when they cover a line whose write failed. A write or free of a block
-while a compare of it is open fails the run. The directed overlap tests send segments whose frames
-carry other bytes than the stream over a span that the test names. The model keeps every delivered
-byte that differs from the stream, predicts each conflict event by flow, and block records must
-hold those bytes. With ``+lastwins`` every segment carries the last-wins policy, and with
-``+cmpfail`` every compare fails. In the ``quota`` run the engine model offers nothing while an item
-is in the pipeline or parked for its compare, because the model counts buffers in the order items
-are sent and a parked segment lets later ones overtake it.
+Compares are answered 2 to 60 cycles late (with ``+cmpdelay``, that many cycles late) from the block
+bytes at that time, each after every write accepted before it, and fail when they cover a line whose
+write failed. A write or free of a block while a compare of it is open fails the run. The directed
+overlap tests send segments whose frames carry other bytes than the stream over a span that the test
+names. The model keeps every delivered byte that differs from the stream, predicts each conflict
+event by flow, and block records must hold those bytes. With ``+lastwins`` every segment carries the
+last-wins policy, and with ``+cmpfail`` every compare fails. In the ``quota`` run the engine model
+offers nothing while an item is in the pipeline or parked for its compare, because the model counts
+buffers in the order items are sent and a parked segment lets later ones overtake it.
 
 .. list-table::
    :header-rows: 1
@@ -425,9 +425,14 @@ are sent and a parked segment lets later ones overtake it.
        range
    * - ``conflict_equal +lastwins``
      - overlaps with equal bytes, one of them with changed bytes just beyond the overlap
+   * - ``overtake +cmpdelay=400``
+     - two flows of engine 0 with a range each, then on the first flow a segment whose compare is
+       answered 400 cycles late and its hole filler, then the filler of the second flow. The second
+       flow must be done before the first
 
-Commands are 2 % of the items in the other runs. All thirty-six runs passed with assertions on
-(``make unit U=reasm``).
+Commands are 2 % of the items in the other runs. With assertions on (``make unit U=reasm``),
+thirty-six of the thirty-seven runs pass. ``overtake`` fails, because the filler of the first flow
+waits at engine 0 for the compare and holds up the second flow behind it (see Limitations).
 
 Limitations
 -----------
@@ -439,6 +444,7 @@ Limitations
   do compares and allocations. Items of other flows on that engine wait behind them. When every
   engine channel is held by a load that waits, and every buffer belongs to a flow whose items wait
   behind them, nothing moves, because no buffer is given back before a drain. No run has shown it.
+  The unit run ``overtake`` shows the hold-up for a compare and fails.
 * The index blocks of a loaded direction are read whole at the load, four lines each, rather than
   one line at a release or a compare.
 * A segment that overlaps buffered bytes holds up its flow for a memory round trip, and a hole

@@ -162,6 +162,8 @@ module tb_reasm;
   bit fresh_seen[NUM_ENGINES];
   int unsigned quota_flow = 0;
   int unsigned refusals = 0;
+  int unsigned cmp_delay = 0;
+  longint unsigned done_at[FLOWS];
 
   // Cover check: next stream offset that a record must start at
   longint unsigned covered[FLOWS][2];
@@ -1330,7 +1332,7 @@ module tb_reasm;
         answer.len = rq.len;
         answer.byte_offset = rq.byte_offset;
         answer.writes_before = sb_writes;
-        answer.due = cycle + $urandom_range(2, 60);
+        answer.due = cycle + (cmp_delay != 0 ? longint'(cmp_delay) : $urandom_range(2, 60));
         if (sb_write_q.size() != 0 && sb_write_q[$].due >= answer.due) begin
           answer.due = sb_write_q[$].due + 1;
         end
@@ -1579,6 +1581,9 @@ module tb_reasm;
       return;
     end
     want = exp_q[flow].pop_front();
+    if (exp_q[flow].size() == 0) begin
+      done_at[flow] = cycle;
+    end
     ok   = got.kind == want.kind && got.ecell == want.ecell && got.dir == want.dir;
     case (want.kind)
       RRET_OUTPUT: begin
@@ -2003,6 +2008,7 @@ module tb_reasm;
     void'($value$plusargs("noretire=%d", no_retire_pct));
     void'($value$plusargs("errors=%d", sb_err_pct));
     void'($value$plusargs("sbready=%d", sb_ready_pct));
+    void'($value$plusargs("cmpdelay=%d", cmp_delay));
     last_wins = $test$plusargs("lastwins");
     cmp_fail = $test$plusargs("cmpfail");
     cfg = '0;
@@ -2081,6 +2087,16 @@ module tb_reasm;
       push_directed(0, 300, 200, 0, 0);
       push_directed(0, 350, 100, 0, 100);
       push_directed(0, 0, 300, 0, 0);
+      want_conflicts = 1;
+      count = 0;
+    end
+    // A flow that waits for its compare must not hold up another flow of the same engine
+    if (test == "overtake") begin
+      push_directed(0, 300, 200, 0, 0);
+      push_directed(4, 300, 200, 0, 0);
+      push_directed(0, 350, 100, 0, 100);
+      push_directed(0, 0, 300, 0, 0);
+      push_directed(4, 0, 300, 0, 0);
       want_conflicts = 1;
       count = 0;
     end
@@ -2186,6 +2202,10 @@ module tb_reasm;
     end
     if (test == "reset" ? conflict_counts > conflicts : conflict_counts != conflicts) begin
       $error("tb_reasm: %0d conflicts, counted %0d", conflicts, conflict_counts);
+      errors++;
+    end
+    if (test == "overtake" && done_at[4] >= done_at[0]) begin
+      $error("tb_reasm: flow 4 was done at cycle %0d, after flow 0 at %0d", done_at[4], done_at[0]);
       errors++;
     end
     if (want_conflicts >= 0 && conflicts != want_conflicts) begin
