@@ -95,7 +95,7 @@ otherwise.
 | Unit and top-level test runs | all pass | 296 passed, 7 failed: 7 of the 78 top-level runs fail and are listed below, every other run passes | `make test` |
 | Deliberate test bugs | every row killed or waived | 37 rows: 35 killed, 2 waived | `make mutants` |
 | Murphi message model and cycle model of the context protocol | no error, each within five minutes | cycle model (two-stage releaser, drain answer, cut to five descriptors) no error in 89 s; message model (unchanged) no error in 451 s on two threads run alone, past its limit, so `make model` failed; both run on the context manager's branch | `make model` |
-| Formal proofs at small sizes (table below) | every proof passes | 7 of 7 (the packet-store check bounded at 8 cycles), 72 s for the longest proof with three jobs | `make formal` |
+| Formal proofs at small sizes (table below) | every proof passes | 7 of 7 (the packet-store check bounded at 8 cycles), 72 s for the longest proof with three jobs; the request-queue proof of mly_ftab, added since, passes on its own | `make formal` |
 | Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources before this landing's merge (see known issues); 139 minutes with three jobs | `make coverage` |
 
 ### Formal proofs
@@ -109,6 +109,7 @@ Each property is also written as concurrent SVA in the unit and runs in its Veri
 | An allocation takes a free cell, a free walk returns an allocated cell, free and allocated cells add up to 512 per bank (full size) | mly_pstore | abc bmc3 | 8 cycles from reset | 258 s |
 | A followed entry leaves in order with its data, count and ready follow pushes and pops (depths 2 and 5) | mly_fifo | abc pdr | unbounded | 2 s, 22 s |
 | The same, and the head is never empty two cycles running while entries are held (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 10 s, 20 s |
+| An operation leaves a two-place queue of the flow table in order with its request and with its count of older operations of the other channel, less one for each that got its entry and never below zero. Its bucket shows in the place it holds, and place flags and ready follow pushes and pops | mly_ftab_inq | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 18 s |
 
 ### Synthesis
 
@@ -319,7 +320,9 @@ a reading of the code, with its reason.
   paths are checked only in simulation. The packet-store check is bounded at 8 cycles, so link chains
   are not proved beyond one recycle. The quota proof replaces the keyed hash by a free value, assumes
   that frees find their counter above zero, and trusts `held` per flow from mly_reasm. The FIFO
-  checks in simulation follow one entry at a time. No proof covers mly_ctxm, mly_ftab, mly_reasm or
+  checks in simulation follow one entry at a time. Of mly_ftab only the request queue is proved, and
+  its properties are not written as concurrent SVA in the unit, so they run in simulation only
+  through the flow-table testbench's bucket-order checks. No proof covers mly_ctxm, mly_reasm or
   the output offsets yet.
 - **Coverage.** `make coverage` ran on the sources before this landing's merge of the context
   manager, flow table, reassembly and engine changes, so its figures are not of this landing's RTL.
