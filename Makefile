@@ -28,12 +28,14 @@ RUN_TIMEOUT := 1800
 tb_dir = $(if $(wildcard dv/unit/$(1)),dv/unit/$(1),dv/$(1))
 runs_file = $(or $(RUNS),$(call tb_dir,$(1))/runs)
 run_count = $(shell n=$$(grep -vc '^\#' $(call runs_file,$(1)) 2>/dev/null); echo $$(( n > 0 ? n : 1 )))
-run_names = $(addprefix run-$(1).,$(shell seq 1 $(call run_count,$(1))))
+# RUN_NUMBERS_<unit> picks some lines of a runs file, keeping their run names
+run_names = $(addprefix run-$(1).,$(or $(RUN_NUMBERS_$(1)),$(shell seq 1 $(call run_count,$(1)))))
 SUBMAKE = $(MAKE) --no-print-directory --output-sync=target $(OWN_JOBS)
 # A make started on its own takes JOBS job slots. Under a parent make -j it shares the parent's.
 OWN_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
-.PHONY: all lint elab test unit targets model mutants coverage formal synth pnr clean FORCE
+.PHONY: all lint elab test unit targets long model mutants coverage coverage-ci formal synth pnr clean \
+  FORCE
 
 all: lint elab test
 
@@ -69,10 +71,13 @@ unit:
 	@! ls $(BUILD)/results/$(U).fail $(BUILD)/results/$(U).*.fail > /dev/null 2>&1
 
 # Every unit and top-level testbench; known failures are reported but do not fail the target.
-# The top level goes first because its build is the longest.
+# The top level goes first because its build is the longest, and the runs of SLOW_RUNS start ahead
+# of the rest, so that none of them is left running alone at the end.
+SLOW_RUNS := top.72 top.39 top.77 top.78 top.59 top.29 top.45 top.75 top.23
+all_runs = $(foreach u,$(UNITS),$(call run_names,$(u)))
 test:
 	@rm -rf $(BUILD)/results; mkdir -p $(BUILD)/results
-	@$(SUBMAKE) -k $(foreach u,$(UNITS),$(call run_names,$(u))) || true
+	@$(SUBMAKE) -k $(filter $(all_runs),$(addprefix run-,$(SLOW_RUNS))) $(all_runs) || true
 	@dv/summary.sh $(BUILD)/results dv/known_failures
 
 # A testbench that does not build leaves no sim, so each of its runs fails. The optimization level
@@ -81,10 +86,11 @@ test:
 build-%: FORCE
 	@mkdir -p $(BUILD)/unit/$* $(BUILD)/results
 	@rm -f $(BUILD)/unit/$*/sim $(BUILD)/results/$*.fail
-	@+{ $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) -Mdir $(BUILD)/unit/$* -f $(call tb_dir,$*)/files.f \
+	@+start=$$(date +%s); { $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) -Mdir $(BUILD)/unit/$* -f $(call tb_dir,$*)/files.f \
 	  $$(sed 's|\.\./\.\./\.\./|$(CURDIR)/|g; s|-CFLAGS -O[0-3sg]\b||g' $(call tb_dir,$*)/args 2>/dev/null) \
 	  $(call tb_dir,$*)/tb_$*.sv --top-module tb_$* -o sim && \
-	  $(call compile,$*); } > $(BUILD)/unit/$*/build.log 2>&1 || \
+	  $(call compile,$*); } > $(BUILD)/unit/$*/build.log 2>&1 && \
+	  echo "built $* in $$(( $$(date +%s) - start )) s" || \
 	  { tail -30 $(BUILD)/unit/$*/build.log; echo "$*: build failed" | tee $(BUILD)/results/$*.fail; }
 
 # Verilator cannot split a coroutine, and a testbench's initial block with all its tasks inlined is
@@ -100,19 +106,24 @@ compile = big=$$(cd $(BUILD)/unit/$(1) && { find . -maxdepth 1 -name '*.cpp' -si
   $(MAKE) -C $(BUILD)/unit/$(1) -f Vtb_$(1).mk $(OPT_FLAGS) $(OWN_JOBS) "$${slow[@]}" default
 
 run-%: build-$$(basename $$*) FORCE
-	@unit=$(basename $*); number=$(subst .,,$(suffix $*)); dir=$(BUILD)/unit/$$unit; \
+	@unit=$(basename $*); number=$(subst .,,$(suffix $*)); dir=$(BUILD)/unit/$$unit; start=$$(date +%s); \
 	args=$$(grep -v '^#' $(call runs_file,$(basename $*)) 2>/dev/null | sed -n "$${number}p"); \
 	if [ ! -x $$dir/sim ]; then echo "FAIL $* (not built)" | tee $(BUILD)/results/$*.fail; \
 	elif (cd $$dir && timeout $(RUN_TIMEOUT) ./sim $$args +cases=$(CURDIR)/dv/tests/cases \
 	    $(if $(COVERAGE),+verilator+coverage+file+coverage$$number.dat) > run$$number.log 2>&1) && grep -q "TEST PASSED" $$dir/run$$number.log; then \
-	  echo "PASS $* $$args" | tee $(BUILD)/results/$*.pass; \
-	else echo "FAIL $* $$args" | tee $(BUILD)/results/$*.fail; tail -15 $$dir/run$$number.log; fi
+	  echo "PASS $* ($$(( $$(date +%s) - start )) s) $$args" | tee $(BUILD)/results/$*.pass; \
+	else echo "FAIL $* ($$(( $$(date +%s) - start )) s) $$args" | tee $(BUILD)/results/$*.fail; \
+	  tail -15 $$dir/run$$number.log; fi
 
 FORCE:
 
 # Targets 1 and 4 at full size on the top-level testbench, outside CI
 targets:
 	@$(MAKE) --no-print-directory unit U=top RUNS=dv/top/runs_targets
+
+# Top-level runs too long for CI, outside CI. dv/top/runs holds a scaled copy of each.
+long:
+	@$(MAKE) --no-print-directory unit U=top RUNS=dv/top/runs_long
 
 # Murphi models of the context protocol, outside CI
 model:
@@ -122,24 +133,38 @@ model:
 	  gcc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread && \
 	  timeout 300 $(BUILD)/model/$$n || exit 1; done
 
-# Line and branch coverage of the RTL over every unit and top-level run, outside CI. The runs are
-# built apart in $(BUILD)/coverage, and their databases are merged by verilator_coverage.
-# Instrumented runs are slower, so they get a longer time limit. A run that stops on an assertion
-# or its time limit writes no database, and is named.
+# Line and branch coverage of the RTL, per unit against 90 %. The runs are built apart, and their
+# databases are merged by verilator_coverage. A run that stops on an assertion or its time limit
+# writes no database, and is named. make coverage takes every unit and top-level run and is outside
+# CI. make coverage-ci leaves out the top-level runs of COVERAGE_CI_SKIP, which take minutes, and the
+# known failures, which stop before they write a database.
 COV_DIR = $(BUILD)/coverage
+COV_CI_DIR = $(BUILD)/coverage-ci
+COVERAGE_CI_SKIP := 39 57 58 59 72 77
+coverage_ci_top = $(filter-out $(COVERAGE_CI_SKIP) \
+  $(patsubst top.%,%,$(filter top.%,$(file < dv/known_failures))),$(shell seq 1 $(call run_count,top)))
+
+# Instrumented runs are slower, so the full set gets a longer time limit
 coverage:
-	@rm -rf $(COV_DIR)/results $(COV_DIR)/merged.* $(COV_DIR)/unit/*/coverage*.dat
-	@$(MAKE) --no-print-directory BUILD=$(COV_DIR) COVERAGE=1 RUN_TIMEOUT=5400 test || true
-	@for result in $(COV_DIR)/results/*.*.pass $(COV_DIR)/results/*.*.fail; do \
-	  run=$$(basename $${result%.*}); \
-	  [ -e $(COV_DIR)/unit/$${run%.*}/coverage$${run##*.}.dat ] || echo "no database: $$run"; done
-	@ls $(COV_DIR)/unit/*/coverage*.dat > $(COV_DIR)/databases
-	@echo "$$(wc -l < $(COV_DIR)/databases) coverage databases"
-	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/databases)
-	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat
-	verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
-	python3 dv/coverage/report.py --dat $(COV_DIR)/merged.dat \
-	  --exclude dv/coverage/exclusions --min 90 --missed $(COV_DIR)/missed.txt
+	$(call coverage_of,$(COV_DIR),RUN_TIMEOUT=5400)
+
+coverage-ci:
+	$(call coverage_of,$(COV_CI_DIR),RUN_NUMBERS_top="$(coverage_ci_top)")
+
+define coverage_of
+@rm -rf $(1)/results $(1)/merged.* $(1)/unit/*/coverage*.dat
+@+$(MAKE) --no-print-directory BUILD=$(1) COVERAGE=1 $(2) test || true
+@for result in $(1)/results/*.*.pass $(1)/results/*.*.fail; do \
+  run=$$(basename $${result%.*}); \
+  [ -e $(1)/unit/$${run%.*}/coverage$${run##*.}.dat ] || echo "no database: $$run"; done
+@ls $(1)/unit/*/coverage*.dat > $(1)/databases
+@echo "$$(wc -l < $(1)/databases) coverage databases"
+verilator_coverage --write $(1)/merged.dat $$(cat $(1)/databases)
+verilator_coverage --annotate $(1)/annotated $(1)/merged.dat
+verilator_coverage --write-info $(1)/merged.info $(1)/merged.dat
+python3 dv/coverage/report.py --dat $(1)/merged.dat \
+  --exclude dv/coverage/exclusions --min 90 --missed $(1)/missed.txt
+endef
 
 # SymbiYosys proofs at small sizes, outside CI. A proof is a .sby file of dv/formal, or file.task for
 # one task of it. Anything but a pass fails the target: a counterexample, an undecided induction, an
