@@ -155,7 +155,7 @@ define coverage_of
 @rm -rf $(1)/results $(1)/merged.* $(1)/unit/*/coverage*.dat
 @+$(MAKE) --no-print-directory BUILD=$(1) COVERAGE=1 $(2) test || true
 @for result in $(1)/results/*.*.pass $(1)/results/*.*.fail; do \
-  run=$$(basename $${result%.*}); \
+  [ -e "$$result" ] || continue; run=$$(basename $${result%.*}); \
   [ -e $(1)/unit/$${run%.*}/coverage$${run##*.}.dat ] || echo "no database: $$run"; done
 @ls $(1)/unit/*/coverage*.dat > $(1)/databases
 @echo "$$(wc -l < $(1)/databases) coverage databases"

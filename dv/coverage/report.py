@@ -169,10 +169,18 @@ def main():
     if whole[1] == 0 or whole[3] == 0:
         print("coverage: no RTL points found")
         return 1
+    low = [
+        unit
+        for unit, row in sorted(totals.items())
+        if percent(row[0], row[1]) < args.min or percent(row[2], row[3]) < args.min
+    ]
+    if low:
+        print(f"coverage: below {args.min:g} % of lines or branches in {' '.join(low)}")
+        return 1
     if line_percent < args.min or branch_percent < args.min:
         print(f"coverage: below {args.min:g} % of lines or branches")
         return 1
-    print(f"coverage: at least {args.min:g} % of lines and branches")
+    print(f"coverage: at least {args.min:g} % of lines and branches in every unit")
     return 0
 
 

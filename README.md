@@ -48,6 +48,7 @@ The checks run in CI by `.ci/run`, which installs what it needs and then calls:
 
 ```
 make -k -j$(nproc) JOBS=$(nproc) lint elab test
+make coverage-ci JOBS=$(nproc)
 make mutants JOBS=$(nproc)
 make formal JOBS=$(nproc)
 ```
@@ -61,6 +62,7 @@ make formal JOBS=$(nproc)
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at small sizes; an undecided or timed-out proof fails |
 | `make coverage` | line and branch coverage of the RTL over every unit and top-level run, per unit against 90 %, exclusions with reasons in `dv/coverage/exclusions` (outside CI, about two hours on eight cores) |
+| `make coverage-ci` | the same check over every unit run and the top-level runs, less those of `COVERAGE_CI_SKIP` in the Makefile, which take a minute or more, and the known failures |
 | `make long` | the whole top-level runs of `dv/top/runs_long`, which CI runs scaled (outside CI) |
 | `make targets` | the full-size target runs of `dv/top/runs_targets` (outside CI) |
 | `make model` | the Murphi models of the context protocol (outside CI) |
@@ -104,24 +106,26 @@ otherwise.
 | Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
-| Unit and top-level test runs | all pass | 296 passed, 7 failed: 7 of the 78 top-level runs fail and are listed below, every other run passes | `make test` |
+| Unit and top-level test runs | all pass | 298 passed, 5 failed: 5 of the 78 top-level runs fail and are listed below, every other run passes; each testbench run on its own, and runs 57, 58 and 72 with their scaled arguments run apart | `make unit` |
 | Deliberate test bugs | every row killed or waived | 37 rows: 35 killed, 2 waived | `make mutants` |
 | Murphi message model and cycle model of the context protocol | no error, each within five minutes | cycle model (two-stage releaser, drain answer, cut to five descriptors) no error in 89 s; message model (unchanged) no error in 451 s on two threads run alone, past its limit, so `make model` failed; both run on the context manager's branch | `make model` |
-| Formal proofs at small sizes (table below) | every proof passes | 7 of 7 (the packet-store check bounded at 8 cycles), 72 s for the longest proof with three jobs; the request-queue proof of mly_ftab, added since, passes on its own | `make formal` |
+| Formal proofs at small sizes (table below) | every proof passes | 8 of 8 (the packet-store check bounded at 8 cycles), 81 s with two jobs | `make formal` |
+| Line and branch coverage of the RTL in CI, every unit run and 67 of the 78 top-level runs | 90 % in every unit | 99.6 % of lines (6,772 of 6,797) and 98.7 % of branches (2,168 of 2,196), every unit at 94.4 % or more (mly_host's branches are the lowest); 33 minutes with two jobs beside other work | `make coverage-ci` |
 | Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources before this landing's merge (see known issues); 139 minutes with three jobs | `make coverage` |
 
 ### Formal proofs
 
-Each property is also written as concurrent SVA in the unit and runs in its Verilator testbench.
+Each property except those of mly_ftab_inq is also written as concurrent SVA in the unit and runs in
+its Verilator testbench. The times are of one `make formal` with two jobs.
 
 | property | unit | engine | depth | time |
 |---|---|---|---|---|
-| No block leaked or handed out twice, free and held blocks add up to 16, a block available whenever one is free (16 blocks, 16-entry cache) | mly_sbuf_pool | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 133 s |
-| The count checked by the last quota stage equals its counter's grants less its frees, and no grant passes `QUOTA_PREFIX` or a flow at `QUOTA_FLOW` (full size, hash replaced by a free value) | mly_sbuf_quota | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 16 s |
-| An allocation takes a free cell, a free walk returns an allocated cell, free and allocated cells add up to 512 per bank (full size) | mly_pstore | abc bmc3 | 8 cycles from reset | 258 s |
-| A followed entry leaves in order with its data, count and ready follow pushes and pops (depths 2 and 5) | mly_fifo | abc pdr | unbounded | 2 s, 22 s |
-| The same, and the head is never empty two cycles running while entries are held (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 10 s, 20 s |
-| An operation leaves a two-place queue of the flow table in order with its request and with its count of older operations of the other channel, less one for each that got its entry and never below zero. Its bucket shows in the place it holds, and place flags and ready follow pushes and pops | mly_ftab_inq | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 18 s |
+| No block leaked or handed out twice, free and held blocks add up to 16, a block available whenever one is free (16 blocks, 16-entry cache) | mly_sbuf_pool | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 42 s |
+| The count checked by the last quota stage equals its counter's grants less its frees, and no grant passes `QUOTA_PREFIX` or a flow at `QUOTA_FLOW` (full size, hash replaced by a free value) | mly_sbuf_quota | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 6 s |
+| An allocation takes a free cell, a free walk returns an allocated cell, free and allocated cells add up to 512 per bank (full size) | mly_pstore | abc bmc3 | 8 cycles from reset | 75 s |
+| A followed entry leaves in order with its data, count and ready follow pushes and pops (depths 2 and 5) | mly_fifo | abc pdr | unbounded | 1 s, 5 s |
+| The same, and the head is never empty two cycles running while entries are held (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 3 s, 4 s |
+| An operation leaves a two-place queue of the flow table in order with its request and with its count of older operations of the other channel, less one for each that got its entry and never below zero. Its bucket shows in the place it holds, and place flags and ready follow pushes and pops | mly_ftab_inq | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 11 s |
 
 ### Synthesis
 
@@ -338,6 +342,9 @@ a reading of the code, with its reason.
   the output offsets yet.
 - **Coverage.** `make coverage` ran on the sources before this landing's merge of the context
   manager, flow table, reassembly and engine changes, so its figures are not of this landing's RTL.
+  `make coverage-ci` ran on this landing's sources. It leaves out six long top-level runs and the
+  known failures, which write no database anyway, and every unit still reaches 90 % without them.
+  The check now fails when any unit is below 90 %, where before only the total was checked.
   Verilator counts only procedural code and conditional operators as line and branch points, so
   continuous assigns are not measured, and runs that stop on `$fatal` or a time-out (the known
   failures, and `syn_flood` in that run) write no database.
@@ -346,9 +353,19 @@ a reading of the code, with its reason.
   transfer. `overlap_attack` lets the block drop conflict events, which are checked against
   `CNT_EVT_DROP`.
 - **CI time.** `.ci/run` runs lint, elab and test as one make with one pool of job slots, then
-  `make mutants` and `make formal`, builds each testbench with `JOBS` compile jobs and uses ccache
-  when installed. A full `.ci/run` on this landing's sources, in a fresh clone with an empty HOME,
-  took 36 minutes on this 8-core machine: about 30 minutes for lint, elab and test (296 passed,
-  7 failed, the 7 known failures), whose tail is the 17-minute `syn_flood` run with drawn delays,
-  about 5 minutes for `make mutants` (37 rows: 35 killed, 2 waived) and under 2 minutes for
-  `make formal` (7 of 7). This is over the ten-minute aim, and a 2-core machine takes longer.
+  `make coverage-ci`, `make mutants` and `make formal`. Each testbench is built with `JOBS` compile
+  jobs and ccache when installed, but CI starts with an empty cache. Every build and run prints its
+  time. The runs of `SLOW_RUNS` in the Makefile start as soon as the top-level testbench is built,
+  so that none of them is left running alone at the end. The figures below were taken on this
+  8-core machine with two jobs while other builds kept its load between 10 and 30, so they are CPU
+  time where the simulator printed it and wall time otherwise. A cold build of the top-level
+  testbench took 7 minutes of CPU (430 s with two jobs), its coverage build 822 s, and no unit
+  testbench took more than about 2 minutes to build. The longest run is now the scaled `syn_flood`
+  run with drawn delays (`top.72`), 257 s of CPU against 595 s whole, followed by `syn_flood`
+  (`top.39`, 154 s). The scaled `target1` runs take 30 s of CPU each, where the whole ones took
+  about 800 s of wall time. The runs of `make test` add up to about 37 CPU-minutes (27 of them at
+  the top level), about 19 less than before. `make coverage-ci` took 48 CPU-minutes (33 minutes
+  with two jobs) and `make formal` 81 s with two jobs. The full `.ci/run` was not timed after these
+  changes. It took 36 minutes before them. Adding up the CPU time above, with about 5 minutes for
+  `make mutants` on eight cores, we expect about 20 minutes on eight cores, still over the
+  ten-minute aim, and about 80 minutes on two, inside their 120-minute limit; neither was measured.
