@@ -136,8 +136,8 @@ model:
 # Line and branch coverage of the RTL, per unit against 90 %. The runs are built apart, and their
 # databases are merged by verilator_coverage. A run that stops on an assertion or its time limit
 # writes no database, and is named. make coverage takes every unit and top-level run and is outside
-# CI. make coverage-ci leaves out the top-level runs of COVERAGE_CI_SKIP, which take minutes, and the
-# known failures, which stop before they write a database.
+# CI. make coverage-ci leaves out the top-level runs of COVERAGE_CI_SKIP, which take a minute or more,
+# and the known failures, which stop before they write a database.
 COV_DIR = $(BUILD)/coverage
 COV_CI_DIR = $(BUILD)/coverage-ci
 COVERAGE_CI_SKIP := 39 57 58 59 72 77
@@ -166,9 +166,9 @@ python3 dv/coverage/report.py --dat $(1)/merged.dat \
   --exclude dv/coverage/exclusions --min 90 --missed $(1)/missed.txt
 endef
 
-# SymbiYosys proofs at small sizes, outside CI. A proof is a .sby file of dv/formal, or file.task for
-# one task of it. Anything but a pass fails the target: a counterexample, an undecided induction, an
-# error or the time limit.
+# SymbiYosys proofs at small sizes. A proof is a .sby file of dv/formal, or file.task for one task
+# of it. Anything but a pass fails the target: a counterexample, an undecided induction, an error
+# or the time limit.
 PROOFS := sbuf_pool sbuf_quota pstore ftab_inq fifo.flops_d2 fifo.flops_d5 fifo.ram_d4 fifo.ram_d5
 PROOF_TIMEOUT := 480
 formal:
