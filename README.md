@@ -96,6 +96,7 @@ otherwise.
 | Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 200 cycles | `make unit U=top` (`+test=latency`) |
 | Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 1,999 of 2,000; the miss is connection 1868 (172.16.7.76:38628 to 198.51.100.1:80), of which no byte of either side is delivered, and the run's records agree with the reference model, which loses it too | `make unit U=top` (`+test=syn_flood`) |
 | Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000, input never held off | `make long` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
+| Target 3 with drawn delays, scaled to 200 connections | 99 % delivered byte-exact | 200 of 200, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200`) |
 | Input hold-off during target 3 | at most 16 beats | 0 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
 | Target 4, scaled: 300 attacker directions, each holding a hole at its quota of 40 blocks (checked through `FREE_BLOCKS`), 40 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.666 beats per cycle | `make unit U=top` (`+test=target4`) |
 | Target 4 as stated (20,000 attacker flows) | 99 % of legitimate flows byte-exact | not run in this landing | `make targets` |
@@ -359,13 +360,15 @@ a reading of the code, with its reason.
   so that none of them is left running alone at the end. The figures below were taken on this
   8-core machine with two jobs while other builds kept its load between 10 and 30, so they are CPU
   time where the simulator printed it and wall time otherwise. A cold build of the top-level
-  testbench took 7 minutes of CPU (430 s with two jobs), its coverage build 822 s, and no unit
-  testbench took more than about 2 minutes to build. The longest run is now the scaled `syn_flood`
+  testbench took 7.6 CPU-minutes (430 s with two jobs), its coverage build 822 s, and no unit
+  testbench took more than about 2 minutes to build (163 s for the coverage build of mly_ftab). The longest run is now the scaled `syn_flood`
   run with drawn delays (`top.72`), 257 s of CPU against 595 s whole, followed by `syn_flood`
-  (`top.39`, 154 s). The scaled `target1` runs take 30 s of CPU each, where the whole ones took
-  about 800 s of wall time. The runs of `make test` add up to about 37 CPU-minutes (27 of them at
-  the top level), about 19 less than before. `make coverage-ci` took 48 CPU-minutes (33 minutes
-  with two jobs) and `make formal` 81 s with two jobs. The full `.ci/run` was not timed after these
-  changes. It took 36 minutes before them. Adding up the CPU time above, with about 5 minutes for
-  `make mutants` on eight cores, we expect about 20 minutes on eight cores, still over the
-  ten-minute aim, and about 80 minutes on two, inside their 120-minute limit; neither was measured.
+  (`top.39`, 121 s to 154 s). The scaled `target1` runs take 30 s of CPU each, where the whole ones
+  took about 800 s of wall time. The runs of `make test` add up to about 37 CPU-minutes (27 of them
+  at the top level), about 19 less than before. `make coverage-ci` took 48 CPU-minutes (33 minutes
+  with two jobs) and `make formal` 81 s with two jobs. Built at -O2 instead of -O1, the top-level
+  testbench took 10.5 CPU-minutes to build cold and ran `throughput` in 25.7 s instead of 30.9 s
+  and `syn_flood` in 126 s instead of 121 s, so -O1 stays. The full `.ci/run` was not timed after
+  these changes. It took 36 minutes before them. Adding up the CPU time above, with about 5 minutes
+  for `make mutants` on eight cores, we expect about 20 minutes on eight cores, still over the
+  ten-minute aim, and about 80 minutes on two, inside their 120-minute limit. Neither was measured.
