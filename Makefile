@@ -89,7 +89,7 @@ build-%: FORCE
 	@+start=$$(date +%s); { $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) -Mdir $(BUILD)/unit/$* -f $(call tb_dir,$*)/files.f \
 	  $$(sed 's|\.\./\.\./\.\./|$(CURDIR)/|g; s|-CFLAGS -O[0-3sg]\b||g' $(call tb_dir,$*)/args 2>/dev/null) \
 	  $(call tb_dir,$*)/tb_$*.sv --top-module tb_$* -o sim && \
-	  $(call compile,$*); } > $(BUILD)/unit/$*/build.log 2>&1 && \
+	  { $(call compile,$*); }; } > $(BUILD)/unit/$*/build.log 2>&1 && \
 	  echo "built $* in $$(( $$(date +%s) - start )) s" || \
 	  { tail -30 $(BUILD)/unit/$*/build.log; echo "$*: build failed" | tee $(BUILD)/results/$*.fail; }
 
