@@ -110,23 +110,24 @@ otherwise.
 | Unit and top-level test runs | all pass | 298 passed, 5 failed: 5 of the 78 top-level runs fail and are listed below, every other run passes; each testbench run on its own, and runs 57, 58 and 72 with their scaled arguments run apart | `make unit` |
 | Deliberate test bugs | every row killed or waived | 37 rows: 35 killed, 2 waived | `make mutants` |
 | Murphi message model and cycle model of the context protocol | no error, each within five minutes | cycle model (two-stage releaser, drain answer, cut to five descriptors) no error in 89 s; message model (unchanged) no error in 451 s on two threads run alone, past its limit, so `make model` failed; both run on the context manager's branch | `make model` |
-| Formal proofs at small sizes (table below) | every proof passes | 8 of 8 (the packet-store check bounded at 8 cycles), 81 s with two jobs | `make formal` |
+| Formal proofs at small sizes (table below) | every proof passes | 9 of 9 (the packet-store check bounded at 8 cycles), 54 s with two jobs | `make formal` |
 | Line and branch coverage of the RTL in CI, every unit run and 67 of the 78 top-level runs | 90 % in every unit | 99.6 % of lines (6,772 of 6,797) and 98.7 % of branches (2,168 of 2,196), every unit at 94.4 % or more (mly_host's branches are the lowest); 33 minutes with two jobs beside other work | `make coverage-ci` |
 | Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources before this landing's merge (see known issues); 139 minutes with three jobs | `make coverage` |
 
 ### Formal proofs
 
-Each property except those of mly_ftab_inq is also written as concurrent SVA in the unit and runs in
+Each property except those of mly_ftab_inq and mly_ctxm_cells is also written as concurrent SVA in the unit and runs in
 its Verilator testbench. The times are of one `make formal` with two jobs.
 
 | property | unit | engine | depth | time |
 |---|---|---|---|---|
-| No block leaked or handed out twice, free and held blocks add up to 16, a block available whenever one is free (16 blocks, 16-entry cache) | mly_sbuf_pool | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 42 s |
-| The count checked by the last quota stage equals its counter's grants less its frees, and no grant passes `QUOTA_PREFIX` or a flow at `QUOTA_FLOW` (full size, hash replaced by a free value) | mly_sbuf_quota | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 6 s |
-| An allocation takes a free cell, a free walk returns an allocated cell, free and allocated cells add up to 512 per bank (full size) | mly_pstore | abc bmc3 | 8 cycles from reset | 75 s |
-| A followed entry leaves in order with its data, count and ready follow pushes and pops (depths 2 and 5) | mly_fifo | abc pdr | unbounded | 1 s, 5 s |
-| The same, and the head is never empty two cycles running while entries are held (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 3 s, 4 s |
-| An operation leaves a two-place queue of the flow table in order with its request and with its count of older operations of the other channel, less one for each that got its entry and never below zero. Its bucket shows in the place it holds, and place flags and ready follow pushes and pops | mly_ftab_inq | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 11 s |
+| No block leaked or handed out twice, free and held blocks add up to 16, a block available whenever one is free (16 blocks, 16-entry cache) | mly_sbuf_pool | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 25 s |
+| The count checked by the last quota stage equals its counter's grants less its frees, and no grant passes `QUOTA_PREFIX` or a flow at `QUOTA_FLOW` (full size, hash replaced by a free value) | mly_sbuf_quota | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 3 s |
+| An allocation takes a free cell, a free walk returns an allocated cell, free and allocated cells add up to 512 per bank (full size) | mly_pstore | abc bmc3 | 8 cycles from reset | 50 s |
+| A followed entry leaves in order with its data, count and ready follow pushes and pops (depths 2 and 5) | mly_fifo | abc pdr | unbounded | 0 s, 4 s |
+| The same, and the head is never empty two cycles running while entries are held (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 1 s, 3 s |
+| An operation leaves a two-place queue of the flow table in order with its request and with its count of older operations of the other channel, less one for each that got its entry and never below zero. Its bucket shows in the place it holds, and place flags and ready follow pushes and pops | mly_ftab_inq | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 8 s |
+| An allocation takes a free cell of an engine with the most free cells, and free and allocated cells add up to every cell, assuming that no two cells come back in one cycle (four engines of two cells; four cells per engine passed once in 291 s with `cells4`) | mly_ctxm_cells | abc pdr | unbounded | 2 s |
 
 ### Synthesis
 
@@ -339,8 +340,11 @@ a reading of the code, with its reason.
   that frees find their counter above zero, and trusts `held` per flow from mly_reasm. The FIFO
   checks in simulation follow one entry at a time. Of mly_ftab only the request queue is proved, and
   its properties are not written as concurrent SVA in the unit, so they run in simulation only
-  through the flow-table testbench's bucket-order checks. No proof covers mly_ctxm, mly_reasm or
-  the output offsets yet.
+  through the flow-table testbench's bucket-order checks. Of mly_ctxm only the engine-cell lists
+  are proved. mly_ctxm_cells drops the second of two cells freed in one cycle, and the proof
+  assumes that this never happens, which was not checked in mly_ctxm. Its own assertions cover
+  double allocation and double frees in simulation. The choice of the least loaded engine and the
+  count of free cells are checked by the proof alone. No proof covers mly_reasm or the output offsets yet.
 - **Coverage.** `make coverage` ran on the sources before this landing's merge of the context
   manager, flow table, reassembly and engine changes, so its figures are not of this landing's RTL.
   `make coverage-ci` ran on this landing's sources. It leaves out six long top-level runs and the
@@ -366,7 +370,7 @@ a reading of the code, with its reason.
   (`top.39`, 121 s to 154 s). The scaled `target1` runs take 30 s of CPU each, where the whole ones
   took about 800 s of wall time. The runs of `make test` add up to about 37 CPU-minutes (27 of them
   at the top level), about 19 less than before. `make coverage-ci` took 48 CPU-minutes (33 minutes
-  with two jobs) and `make formal` 81 s with two jobs. Built at -O2 instead of -O1, the top-level
+  with two jobs) and `make formal` 54 s with two jobs. Built at -O2 instead of -O1, the top-level
   testbench took 10.5 CPU-minutes to build cold and ran `throughput` in 25.7 s instead of 30.9 s
   and `syn_flood` in 126 s instead of 121 s, so -O1 stays. The full `.ci/run` was not timed after
   these changes. It took 36 minutes before them. Adding up the CPU time above, with about 5 minutes
