@@ -116,8 +116,8 @@ otherwise.
 
 ### Formal proofs
 
-Each property except those of mly_ftab_inq and mly_ctxm_cells is also written as concurrent SVA in the unit and runs in
-its Verilator testbench. The times are of one `make formal` with two jobs.
+Each property except those of mly_ftab_inq and mly_ctxm_cells is also written as concurrent SVA in
+the unit and runs in its Verilator testbench. The times are of one `make formal` with two jobs.
 
 | property | unit | engine | depth | time |
 |---|---|---|---|---|
@@ -228,13 +228,14 @@ a reading of the code, with its reason.
 - **Target 1 not met.** The rate is met in the scaled runs: mly_ftab takes a request and a
   write-back in one cycle with 256 tracking entries each, mly_ctxm's releaser takes a job per cycle
   and mly_reasm answers drains of empty slots at one per cycle, and both `target1` runs of
-  `make long` accept 0.8266 of the offered 0.8267 frames per cycle with the input never held off.
-  Both still fail on their records (13 errors without the walk, 40 with it): after a full-bucket
+  `make long` accept 0.8266 of the offered 0.8267 frames per cycle with the input never held off. Both
+  still fail on their records (13 errors without the walk, 40 with it): after a full-bucket
   replacement the block ends another flow than the one the reference model picks (`END_REPLACED`
   events and the records of the flows behind them); not traced. Their scaled copies in `make test`
-  (`top.57`, `top.58`, 4,096 flows) pass, so CI does not see this fault and only `make long` does. Target 1's 2 % displaced segments are not in these runs, and
-  displaced segments at line rate are slowed by the out-of-order path (`top.29`). The full-size run
-  (`make targets`) was not run in this landing.
+  (`top.57`, `top.58`, 4,096 flows) pass, so CI does not see this fault and only `make long` does.
+  Target 1's 2 % displaced segments are not in these runs, and displaced segments at line rate are
+  slowed by the out-of-order path (`top.29`). The full-size run (`make targets`) was not run in this
+  landing.
 - **Flow table.** Per-entry fields read by index (operation, tag, ways, links, masks, bad bits) are
   still flip-flop arrays, now for 512 entries; only the write state sits in a RAM, so mly_ftab's
   synthesis is not expected to finish (it was not run). A parked request holds a tracking entry, so
@@ -335,16 +336,17 @@ a reading of the code, with its reason.
   computed a stage early, and names run `actions`. Rows M001 and M008 are waived in
   `dv/mutants/waivers.tsv` as equivalent, argued from the code and not proved with eqy.
 - **Formal proofs.** At sixteen blocks the pool never spills to or refills from its stack, so those
-  paths are checked only in simulation. The packet-store check is bounded at 8 cycles, so link chains
-  are not proved beyond one recycle. The quota proof replaces the keyed hash by a free value, assumes
-  that frees find their counter above zero, and trusts `held` per flow from mly_reasm. The FIFO
-  checks in simulation follow one entry at a time. Of mly_ftab only the request queue is proved, and
-  its properties are not written as concurrent SVA in the unit, so they run in simulation only
-  through the flow-table testbench's bucket-order checks. Of mly_ctxm only the engine-cell lists
-  are proved. mly_ctxm_cells drops the second of two cells freed in one cycle, and the proof
-  assumes that this never happens, which was not checked in mly_ctxm. Its own assertions cover
-  double allocation and double frees in simulation. The choice of the least loaded engine and the
-  count of free cells are checked by the proof alone. No proof covers mly_reasm or the output offsets yet.
+  paths are checked only in simulation. The packet-store check is bounded at 8 cycles, so link
+  chains are not proved beyond one recycle. The quota proof replaces the keyed hash by a free value,
+  assumes that frees find their counter above zero, and trusts `held` per flow from mly_reasm. The
+  FIFO checks in simulation follow one entry at a time. Of mly_ftab only the request queue is
+  proved, and its properties are not written as concurrent SVA in the unit, so they run in
+  simulation only through the flow-table testbench's bucket-order checks. Of mly_ctxm only the
+  engine-cell lists are proved. mly_ctxm_cells drops the second of two cells freed in one cycle, and
+  the proof assumes that this never happens, which was not checked in mly_ctxm. Its own assertions
+  cover double allocation and double frees in simulation. The choice of the least loaded engine and
+  the count of free cells are checked by the proof alone. No proof covers mly_reasm or the output
+  offsets yet.
 - **Coverage.** `make coverage` ran on the sources before this landing's merge of the context
   manager, flow table, reassembly and engine changes, so its figures are not of this landing's RTL.
   `make coverage-ci` ran on this landing's sources. It leaves out six long top-level runs and the
@@ -358,21 +360,22 @@ a reading of the code, with its reason.
   transfer. `overlap_attack` lets the block drop conflict events, which are checked against
   `CNT_EVT_DROP`.
 - **CI time.** `.ci/run` runs lint, elab and test as one make with one pool of job slots, then
-  `make coverage-ci`, `make mutants` and `make formal`. Each testbench is built with `JOBS` compile
-  jobs and ccache when installed, but CI starts with an empty cache. Every build and run prints its
-  time. The runs of `SLOW_RUNS` in the Makefile start as soon as the top-level testbench is built,
-  so that none of them is left running alone at the end. The figures below were taken on this
-  8-core machine with two jobs while other builds kept its load between 10 and 30, so they are CPU
-  time where the simulator printed it and wall time otherwise. A cold build of the top-level
-  testbench took 7.6 CPU-minutes (430 s with two jobs), its coverage build 822 s, and no unit
-  testbench took more than about 2 minutes to build (163 s for the coverage build of mly_ftab). The longest run is now the scaled `syn_flood`
-  run with drawn delays (`top.72`), 257 s of CPU against 595 s whole, followed by `syn_flood`
-  (`top.39`, 121 s to 154 s). The scaled `target1` runs take 30 s of CPU each, where the whole ones
-  took about 800 s of wall time. The runs of `make test` add up to about 37 CPU-minutes (27 of them
-  at the top level), about 19 less than before. `make coverage-ci` took 48 CPU-minutes (33 minutes
-  with two jobs) and `make formal` 54 s with two jobs. Built at -O2 instead of -O1, the top-level
-  testbench took 10.5 CPU-minutes to build cold and ran `throughput` in 25.7 s instead of 30.9 s
-  and `syn_flood` in 126 s instead of 121 s, so -O1 stays. The full `.ci/run` was not timed after
-  these changes. It took 36 minutes before them. Adding up the CPU time above, with about 5 minutes
-  for `make mutants` on eight cores, we expect about 20 minutes on eight cores, still over the
-  ten-minute aim, and about 80 minutes on two, inside their 120-minute limit. Neither was measured.
+  `make coverage-ci`, `make mutants` and `make formal`. Each testbench is built with `JOBS` compile jobs
+  and ccache when installed, but CI starts with an empty cache. Every build and run prints its time.
+  The runs of `SLOW_RUNS` in the Makefile start as soon as the top-level testbench is built, so that
+  none of them is left running alone at the end. The figures below were taken on this 8-core machine
+  with two jobs while other builds kept its load between 10 and 30, so they are CPU time where the
+  simulator printed it and wall time otherwise. A cold build of the top-level testbench took 7.6
+  CPU-minutes (430 s with two jobs), its coverage build 822 s, and no unit testbench took more than
+  about 2 minutes to build (163 s for the coverage build of mly_ftab). The longest run is now the
+  scaled `syn_flood` run with drawn delays (`top.72`), 257 s of CPU against 595 s whole, followed by
+  `syn_flood` (`top.39`, 121 s to 154 s). The scaled `target1` runs take 30 s of CPU each, where the
+  whole ones took about 800 s of wall time. The runs of `make test` add up to about 37 CPU-minutes
+  (27 of them at the top level), about 19 less than before. `make coverage-ci` took 48 CPU-minutes
+  (33 minutes with two jobs) and `make formal` 54 s with two jobs. Built at -O2 instead of -O1, the
+  top-level testbench took 10.5 CPU-minutes to build cold and ran `throughput` in 25.7 s instead of
+  30.9 s and `syn_flood` in 126 s instead of 121 s, so -O1 stays. The full `.ci/run` was not timed
+  after these changes. It took 36 minutes before them. Adding up the CPU time above, with about 5
+  minutes for `make mutants` on eight cores, we expect about 20 minutes on eight cores, still over
+  the ten-minute aim, and about 80 minutes on two, inside their 120-minute limit. Neither was
+  measured.
