@@ -127,7 +127,7 @@ the unit and runs in its Verilator testbench. The times are of one `make formal`
 | A followed entry leaves in order with its data, count and ready follow pushes and pops (depths 2 and 5) | mly_fifo | abc pdr | unbounded | 0 s, 4 s |
 | The same, and the head is never empty two cycles running while entries are held (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 1 s, 3 s |
 | An operation leaves a two-place queue of the flow table in order with its request and with its count of older operations of the other channel, less one for each that got its entry and never below zero. Its bucket shows in the place it holds, and place flags and ready follow pushes and pops | mly_ftab_inq | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 8 s |
-| An allocation takes a free cell of an engine with the most free cells, and free and allocated cells add up to every cell, assuming that no two cells come back in one cycle (four engines of two cells; four cells per engine passed once in 291 s with `cells4`) | mly_ctxm_cells | abc pdr | unbounded | 2 s |
+| An allocation takes a free cell of an engine with the most free cells, and free and allocated cells add up to every cell, assuming that no two cells come back in one cycle (four engines of two cells; four cells per engine, task `cells4`, passed in 335 s outside `PROOFS`) | mly_ctxm_cells | abc pdr | unbounded | 2 s |
 
 ### Synthesis
 
