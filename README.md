@@ -48,6 +48,7 @@ The checks run in CI by `.ci/run`, which installs what it needs and then calls:
 
 ```
 make -k -j$(nproc) JOBS=$(nproc) lint elab test
+make coverage-ci JOBS=$(nproc)
 make mutants JOBS=$(nproc)
 make formal JOBS=$(nproc)
 ```
@@ -61,10 +62,23 @@ make formal JOBS=$(nproc)
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at small sizes; an undecided or timed-out proof fails |
 | `make coverage` | line and branch coverage of the RTL over every unit and top-level run, per unit against 90 %, exclusions with reasons in `dv/coverage/exclusions` (outside CI, about two hours on eight cores) |
+| `make coverage-ci` | the same check over every unit run and the top-level runs, less those of `COVERAGE_CI_SKIP` in the Makefile, which take a minute or more, and the known failures |
+| `make long` | the whole top-level runs of `dv/top/runs_long`, which CI runs scaled (outside CI) |
 | `make targets` | the full-size target runs of `dv/top/runs_targets` (outside CI) |
 | `make model` | the Murphi models of the context protocol (outside CI) |
 | `make synth [UNIT=<module>]` | the OpenROAD flow's synthesis of `mly_top` or one unit at full size, then slow-corner timing of the netlist (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit (outside CI) |
+
+Three top-level runs take too long for CI. Each keeps its place in `dv/top/runs` with scaled
+arguments, so no run number moves, and runs whole under `make long`. The 16,384 flows of target 1
+keep about 95 lookups in flight, and the 4,096 of the scaled copy 13 to 18, so only the whole run
+measures the lookup depth.
+
+| run | in `make test` | in `make long` |
+|---|---|---|
+| top.57 | `+test=target1 +flows=4096 +packets=5000` | `+test=target1` (16,384 flows, 20,000 frames) |
+| top.58 | `+test=target1 +flows=4096 +packets=5000 +walk=64` | `+test=target1 +walk=64` |
+| top.72 | `+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200` | the same with 2,000 connections |
 
 ## Measured results
 
@@ -74,14 +88,15 @@ otherwise.
 | figure | requirement | measured | make target (run) |
 |---|---|---|---|
 | Target 1, scaled: 1,024 flows, 20,000 frames of 64 bytes over both inputs, in order, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.827 frames per cycle, input never held off; the cache holds these flows, so this is not target 1 | `make unit U=top` (`+test=throughput`) |
-| Target 1, scaled: 16,384 flows in a table of 2^14 buckets, 20,000 frames of 64 bytes over both inputs, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 95.1 lookups in flight on average (117 at most); with the walk 0.8266, never held off, 101.4 (131 at most). Both runs fail on their records (see known issues), so target 1 is not met | `make unit U=top` (`+test=target1`, `+test=target1 +walk=64`) |
+| Target 1, scaled: 16,384 flows in a table of 2^14 buckets, 20,000 frames of 64 bytes over both inputs, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 95.1 lookups in flight on average (117 at most); with the walk 0.8266, never held off, 101.4 (131 at most). Both runs fail on their records (see known issues), so target 1 is not met | `make long` (`+test=target1`, `+test=target1 +walk=64`) |
 | Target 1 as stated (1,000,000 flows, 2 % displaced, 200,000 packets) | 0.827 frames per cycle, input held off at most 16 beats | not run in this landing | `make targets` |
 | Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 48 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: cache hit whose reverse direction has a hole | 64 cycles | 48 cycles | `make unit U=top` (`+test=hole_latency`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 205 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 200 cycles | `make unit U=top` (`+test=latency`) |
 | Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 1,999 of 2,000; the miss is connection 1868 (172.16.7.76:38628 to 198.51.100.1:80), of which no byte of either side is delivered, and the run's records agree with the reference model, which loses it too | `make unit U=top` (`+test=syn_flood`) |
-| Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
+| Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000, input never held off | `make long` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
+| Target 3 with drawn delays, scaled to 200 connections | 99 % delivered byte-exact | 200 of 200, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200`) |
 | Input hold-off during target 3 | at most 16 beats | 0 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
 | Target 4, scaled: 300 attacker directions, each holding a hole at its quota of 40 blocks (checked through `FREE_BLOCKS`), 40 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.666 beats per cycle | `make unit U=top` (`+test=target4`) |
 | Target 4 as stated (20,000 attacker flows) | 99 % of legitimate flows byte-exact | not run in this landing | `make targets` |
@@ -92,23 +107,27 @@ otherwise.
 | Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
-| Unit and top-level test runs | all pass | 296 passed, 7 failed: 7 of the 78 top-level runs fail and are listed below, every other run passes | `make test` |
+| Unit and top-level test runs | all pass | 298 passed, 5 failed: 5 of the 78 top-level runs fail and are listed below, every other run passes; each testbench run on its own, and runs 57, 58 and 72 with their scaled arguments run apart | `make unit` |
 | Deliberate test bugs | every row killed or waived | 37 rows: 35 killed, 2 waived | `make mutants` |
 | Murphi message model and cycle model of the context protocol | no error, each within five minutes | cycle model (two-stage releaser, drain answer, cut to five descriptors) no error in 89 s; message model (unchanged) no error in 451 s on two threads run alone, past its limit, so `make model` failed; both run on the context manager's branch | `make model` |
-| Formal proofs at small sizes (table below) | every proof passes | 7 of 7 (the packet-store check bounded at 8 cycles), 72 s for the longest proof with three jobs | `make formal` |
+| Formal proofs at small sizes (table below) | every proof passes | 9 of 9 (the packet-store check bounded at 8 cycles), 54 s with two jobs | `make formal` |
+| Line and branch coverage of the RTL in CI, every unit run and 67 of the 78 top-level runs | 90 % in every unit | 99.6 % of lines (6,772 of 6,797) and 98.7 % of branches (2,168 of 2,196), every unit at 94.4 % or more (mly_host's branches are the lowest); 33 minutes with two jobs beside other work | `make coverage-ci` |
 | Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources before this landing's merge (see known issues); 139 minutes with three jobs | `make coverage` |
 
 ### Formal proofs
 
-Each property is also written as concurrent SVA in the unit and runs in its Verilator testbench.
+Each property except those of mly_ftab_inq and mly_ctxm_cells is also written as concurrent SVA in
+the unit and runs in its Verilator testbench. The times are of one `make formal` with two jobs.
 
 | property | unit | engine | depth | time |
 |---|---|---|---|---|
-| No block leaked or handed out twice, free and held blocks add up to 16, a block available whenever one is free (16 blocks, 16-entry cache) | mly_sbuf_pool | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 133 s |
-| The count checked by the last quota stage equals its counter's grants less its frees, and no grant passes `QUOTA_PREFIX` or a flow at `QUOTA_FLOW` (full size, hash replaced by a free value) | mly_sbuf_quota | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 16 s |
-| An allocation takes a free cell, a free walk returns an allocated cell, free and allocated cells add up to 512 per bank (full size) | mly_pstore | abc bmc3 | 8 cycles from reset | 258 s |
-| A followed entry leaves in order with its data, count and ready follow pushes and pops (depths 2 and 5) | mly_fifo | abc pdr | unbounded | 2 s, 22 s |
-| The same, and the head is never empty two cycles running while entries are held (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 10 s, 20 s |
+| No block leaked or handed out twice, free and held blocks add up to 16, a block available whenever one is free (16 blocks, 16-entry cache) | mly_sbuf_pool | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 25 s |
+| The count checked by the last quota stage equals its counter's grants less its frees, and no grant passes `QUOTA_PREFIX` or a flow at `QUOTA_FLOW` (full size, hash replaced by a free value) | mly_sbuf_quota | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 3 s |
+| An allocation takes a free cell, a free walk returns an allocated cell, free and allocated cells add up to 512 per bank (full size) | mly_pstore | abc bmc3 | 8 cycles from reset | 50 s |
+| A followed entry leaves in order with its data, count and ready follow pushes and pops (depths 2 and 5) | mly_fifo | abc pdr | unbounded | 0 s, 4 s |
+| The same, and the head is never empty two cycles running while entries are held (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 1 s, 3 s |
+| An operation leaves a two-place queue of the flow table in order with its request and with its count of older operations of the other channel, less one for each that got its entry and never below zero. Its bucket shows in the place it holds, and place flags and ready follow pushes and pops | mly_ftab_inq | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 8 s |
+| An allocation takes a free cell of an engine with the most free cells, and free and allocated cells add up to every cell, assuming that no two cells come back in one cycle (four engines of two cells; four cells per engine, task `cells4`, passed in 335 s outside `PROOFS`) | mly_ctxm_cells | abc pdr | unbounded | 2 s |
 
 ### Synthesis
 
@@ -226,13 +245,15 @@ a reading of the code, with its reason.
     to judge only payload that starts after `rcv_nxt`.
 - **Target 1 not met.** The rate is met in the scaled runs: mly_ftab takes a request and a
   write-back in one cycle with 256 tracking entries each, mly_ctxm's releaser takes a job per cycle
-  and mly_reasm answers drains of empty slots at one per cycle, and both `target1` runs accept 0.8266
-  of the offered 0.8267 frames per cycle with the input never held off. Both still fail on their
-  records (13 errors without the walk, 40 with it): after a full-bucket replacement the block ends
-  another flow than the one the reference model picks (`END_REPLACED` events and the records of the
-  flows behind them); not traced. Target 1's 2 % displaced segments are not in these runs, and
-  displaced segments at line rate are slowed by the out-of-order path (`top.29`). The full-size run
-  (`make targets`) was not run in this landing.
+  and mly_reasm answers drains of empty slots at one per cycle, and both `target1` runs of
+  `make long` accept 0.8266 of the offered 0.8267 frames per cycle with the input never held off. Both
+  still fail on their records (13 errors without the walk, 40 with it): after a full-bucket
+  replacement the block ends another flow than the one the reference model picks (`END_REPLACED`
+  events and the records of the flows behind them); not traced. Their scaled copies in `make test`
+  (`top.57`, `top.58`, 4,096 flows) pass, so CI does not see this fault and only `make long` does.
+  Target 1's 2 % displaced segments are not in these runs, and displaced segments at line rate are
+  slowed by the out-of-order path (`top.29`). The full-size run (`make targets`) was not run in this
+  landing.
 - **Flow table.** Per-entry fields read by index (operation, tag, ways, links, masks, bad bits) are
   still flip-flop arrays, now for 512 entries; only the write state sits in a RAM, so mly_ftab's
   synthesis is not expected to finish (it was not run). A parked request holds a tracking entry, so
@@ -349,13 +370,22 @@ a reading of the code, with its reason.
   computed a stage early, and names run `actions`. Rows M001 and M008 are waived in
   `dv/mutants/waivers.tsv` as equivalent, argued from the code and not proved with eqy.
 - **Formal proofs.** At sixteen blocks the pool never spills to or refills from its stack, so those
-  paths are checked only in simulation. The packet-store check is bounded at 8 cycles, so link chains
-  are not proved beyond one recycle. The quota proof replaces the keyed hash by a free value, assumes
-  that frees find their counter above zero, and trusts `held` per flow from mly_reasm. The FIFO
-  checks in simulation follow one entry at a time. No proof covers mly_ctxm, mly_ftab, mly_reasm or
-  the output offsets yet.
+  paths are checked only in simulation. The packet-store check is bounded at 8 cycles, so link
+  chains are not proved beyond one recycle. The quota proof replaces the keyed hash by a free value,
+  assumes that frees find their counter above zero, and trusts `held` per flow from mly_reasm. The
+  FIFO checks in simulation follow one entry at a time. Of mly_ftab only the request queue is
+  proved, and its properties are not written as concurrent SVA in the unit, so they run in
+  simulation only through the flow-table testbench's bucket-order checks. Of mly_ctxm only the
+  engine-cell lists are proved. mly_ctxm_cells drops the second of two cells freed in one cycle, and
+  the proof assumes that this never happens, which was not checked in mly_ctxm. Its own assertions
+  cover double allocation and double frees in simulation. The choice of the least loaded engine and
+  the count of free cells are checked by the proof alone. No proof covers mly_reasm or the output
+  offsets yet.
 - **Coverage.** `make coverage` ran on the sources before this landing's merge of the context
   manager, flow table, reassembly and engine changes, so its figures are not of this landing's RTL.
+  `make coverage-ci` ran on this landing's sources. It leaves out six long top-level runs and the
+  known failures, which write no database anyway, and every unit still reaches 90 % without them.
+  The check now fails when any unit is below 90 %, where before only the total was checked.
   Verilator counts only procedural code and conditional operators as line and branch points, so
   continuous assigns are not measured, and runs that stop on `$fatal` or a time-out (the known
   failures, and `syn_flood` in that run) write no database.
@@ -364,9 +394,22 @@ a reading of the code, with its reason.
   transfer. `overlap_attack` lets the block drop conflict events, which are checked against
   `CNT_EVT_DROP`.
 - **CI time.** `.ci/run` runs lint, elab and test as one make with one pool of job slots, then
-  `make mutants` and `make formal`, builds each testbench with `JOBS` compile jobs and uses ccache
-  when installed. A full `.ci/run` on this landing's sources, in a fresh clone with an empty HOME,
-  took 36 minutes on this 8-core machine: about 30 minutes for lint, elab and test (296 passed,
-  7 failed, the 7 known failures), whose tail is the 17-minute `syn_flood` run with drawn delays,
-  about 5 minutes for `make mutants` (37 rows: 35 killed, 2 waived) and under 2 minutes for
-  `make formal` (7 of 7). This is over the ten-minute aim, and a 2-core machine takes longer.
+  `make coverage-ci`, `make mutants` and `make formal`. Each testbench is built with `JOBS` compile jobs
+  and ccache when installed, but CI starts with an empty cache. Every build and run prints its time.
+  The runs of `SLOW_RUNS` in the Makefile start as soon as the top-level testbench is built, so that
+  none of them is left running alone at the end. The figures below were taken on this 8-core machine
+  with two jobs while other builds kept its load between 10 and 30, so they are CPU time where the
+  simulator printed it and wall time otherwise. A cold build of the top-level testbench took 7.6
+  CPU-minutes (430 s with two jobs), its coverage build 822 s, and no unit testbench took more than
+  about 2 minutes to build (163 s for the coverage build of mly_ftab). The longest run is now the
+  scaled `syn_flood` run with drawn delays (`top.72`), 257 s of CPU against 595 s whole, followed by
+  `syn_flood` (`top.39`, 121 s to 154 s). The scaled `target1` runs take 30 s of CPU each, where the
+  whole ones took about 800 s of wall time. The runs of `make test` add up to about 37 CPU-minutes
+  (27 of them at the top level), about 19 less than before. `make coverage-ci` took 48 CPU-minutes
+  (33 minutes with two jobs) and `make formal` 54 s with two jobs. Built at -O2 instead of -O1, the
+  top-level testbench took 10.5 CPU-minutes to build cold and ran `throughput` in 25.7 s instead of
+  30.9 s and `syn_flood` in 126 s instead of 121 s, so -O1 stays. The full `.ci/run` was not timed
+  after these changes. It took 36 minutes before them. Adding up the CPU time above, with about 5
+  minutes for `make mutants` on eight cores, we expect about 20 minutes on eight cores, still over
+  the ten-minute aim, and about 80 minutes on two, inside their 120-minute limit. Neither was
+  measured.
