@@ -60,8 +60,12 @@ that flow find it.
 The first complete run had host commands as a third kind of input and every flow on the
 out-of-order path. It ended without an error after 13,270,355 states and 453 s, past the five-minute
 limit. We took out host commands (9,021,411 states, 315 s), then limited the out-of-order path to A
-(7,747,775 states, 346 s on a loaded machine), then age commands to A and B, which gives the run in
-the results below. None of these runs found an error.
+(7,747,775 states, 346 s on a loaded machine), then age commands to A and B (5,181,657 states). None
+of these runs found an error. That run still took 451 s on two threads, so we made the in-flight
+entries (each with its own engine) and the places of the table's answers scalarsets. Any two entries,
+and any two answers, are interchangeable in the model, so rumur keeps one state for each ordering of
+them. It is the same model with the same rules and invariants, and the run in the results below
+explores 2,748,589 states.
 
 Left out: host commands other than age (they take the same path as packets), SYN and SYN-ACK
 (they never reach mly_ctxm), reassembly records in segment memory, the flow generation count, errors
@@ -95,9 +99,9 @@ errors, replacement, and the key confirm of a signature match (flows have distin
 Results
 -------
 
-The figures below are from ``make model`` on the build machine (rumur 2025.02.02, gcc -O2 -mcx16,
-eight threads). The cycle model's row is from its run with five descriptors, the two-stage releaser
-and the drain answer, on a machine shared with other builds.
+The figures below are from ``make model`` (rumur 2025.02.02, gcc -O2 -mcx16, eight threads) on a
+build machine that was shared with other builds and ran at a load of about 20, so the times are
+upper bounds.
 
 .. list-table::
    :header-rows: 1
@@ -108,14 +112,14 @@ and the drain answer, on a machine shared with other builds.
      - time
      - result
    * - mly_ctx_msg
-     - 5,181,657
-     - 14,997,046
-     - 50 s
+     - 2,748,589
+     - 7,655,500
+     - 198 s
      - no error
    * - mly_ctx_pipe
      - 459,487
      - 2,219,824
-     - 89 s
+     - 122 s
      - no error
 
 Counterexamples

@@ -4,8 +4,7 @@ const
   NF: 3;          -- flows A and B start in the bucket, C is new
   WAYS: 2;        -- one bucket, shared by all flows
   LINES: 1;       -- one cache set of one line, shared by all flows
-  NENG: 2;
-  NENT: 2;        -- in-flight entries, one cell per engine
+  NENT: 2;        -- in-flight entries, one engine of one cell each
   NSLOT: 2;       -- transaction-memory slots
   NWB: 1;         -- write buffer entries
   MAXOPS: 4;      -- input descriptors over the whole run
@@ -18,13 +17,15 @@ const
 type
   flow_t: 0..NF-1;
   way_t: 0..WAYS-1;
-  eng_t: 0..NENG-1;
-  ent_t: 0..NENT-1;
+  -- Entries are interchangeable, so rumur checks one ordering of them
+  ent_t: scalarset(NENT);
   line_t: 0..LINES-1;
   wb_t: 0..NWB-1;
   seq_t: 0..MAXOPS;
   qi_t: 0..QD-1;
   qn_t: 0..QD;
+  -- Answers are taken in any order, so their places are interchangeable too
+  rsi_t: scalarset(QD);
   pn_t: 0..NSLOT;
 
   -- seq 0 marks internal commands, which carry no arrival number
@@ -130,12 +131,12 @@ var
 
   fq: array [qi_t] of freq_t;
   fqn: qn_t;
-  rs: array [qi_t] of resp_t;
+  rs: array [rsi_t] of resp_t;
 
-  eq: array [eng_t] of equeue_t;
-  rq: array [eng_t] of equeue_t;
-  ret: array [eng_t] of equeue_t;
-  rt: array [eng_t] of rtqueue_t;
+  eq: array [ent_t] of equeue_t;
+  rq: array [ent_t] of equeue_t;
+  ret: array [ent_t] of equeue_t;
+  rt: array [ent_t] of rtqueue_t;
 
   hostq: 0..MARK;
   rest: boolean;
@@ -146,11 +147,6 @@ var
   x_rt: ent_t;
 
 -- helpers
-
-function eng_of(x: ent_t): eng_t;
-begin
-  return x;
-end;
 
 function onchip(f: flow_t): 0..NENT+LINES+NWB;
 var c: 0..NENT+LINES+NWB;
@@ -174,24 +170,9 @@ begin
   return c;
 end;
 
-function entry_of(f: flow_t): 0..NENT;
+function has_entry(f: flow_t): boolean;
 begin
-  for x: ent_t do
-    if ent[x].st != FREE & ent[x].flow = f then
-      return x;
-    end;
-  end;
-  return NENT;
-end;
-
-function free_entry(): 0..NENT;
-begin
-  for x: ent_t do
-    if ent[x].st = FREE then
-      return x;
-    end;
-  end;
-  return NENT;
+  return exists x: ent_t do ent[x].st != FREE & ent[x].flow = f end;
 end;
 
 function slot_free(): boolean;
@@ -219,7 +200,7 @@ begin
       return false;
     end;
   end;
-  for i: qi_t do
+  for i: rsi_t do
     if rs[i].valid then
       return false;
     end;
@@ -229,7 +210,7 @@ begin
       return false;
     end;
   end;
-  for e: eng_t do
+  for e: ent_t do
     if eq[e].n != 0 | rq[e].n != 0 | ret[e].n != 0 | rt[e].n != 0 then
       return false;
     end;
@@ -245,33 +226,64 @@ begin
   end;
 end;
 
-procedure ftab_push(op: fop_t; f: flow_t; x: ent_t; w: wb_t; r: rec_t);
+-- A read names its entry and a write-back its buffer entry. Other fields stay undefined.
+procedure ftab_push(op: fop_t; f: flow_t; r: rec_t);
 begin
   assert fqn < QD "table queue overflow";
   undefine fq[fqn];
   fq[fqn].op := op;
   fq[fqn].flow := f;
-  fq[fqn].ent := x;
-  fq[fqn].wb := w;
   fq[fqn].rec := r;
   fqn := fqn + 1;
 end;
 
-procedure resp_push(op: rop_t; x: ent_t; w: wb_t; r: rec_t);
-var placed: boolean;
+procedure ftab_push_read(op: fop_t; f: flow_t; x: ent_t; r: rec_t);
 begin
-  placed := false;
-  for i: qi_t do
-    if !placed & !rs[i].valid then
+  ftab_push(op, f, r);
+  fq[fqn - 1].ent := x;
+end;
+
+procedure ftab_push_write(f: flow_t; w: wb_t; r: rec_t);
+begin
+  ftab_push(WR, f, r);
+  fq[fqn - 1].wb := w;
+end;
+
+procedure resp_push(op: rop_t; r: rec_t);
+begin
+  assert exists i: rsi_t do !rs[i].valid end "response overflow";
+  for i: rsi_t do
+    if !rs[i].valid then
+      undefine rs[i];
       rs[i].valid := true;
       rs[i].op := op;
-      rs[i].ent := x;
-      rs[i].wb := w;
       rs[i].rec := r;
-      placed := true;
+      return;
     end;
   end;
-  assert placed "response overflow";
+end;
+
+-- The answer to a read names its entry, the answer to a write-back its buffer entry
+procedure resp_push_read(op: rop_t; x: ent_t; r: rec_t);
+begin
+  for i: rsi_t do
+    if !rs[i].valid then
+      resp_push(op, r);
+      rs[i].ent := x;
+      return;
+    end;
+  end;
+end;
+
+procedure resp_push_write(op: rop_t; w: wb_t; r: rec_t);
+begin
+  for i: rsi_t do
+    if !rs[i].valid then
+      resp_push(op, r);
+      rs[i].wb := w;
+      return;
+    end;
+  end;
 end;
 
 procedure eq_push(var q: equeue_t; x: ent_t; d: desc_t; hb: boolean);
@@ -294,7 +306,7 @@ begin
   undefine q.q[q.n];
 end;
 
-procedure rt_push(e: eng_t; x: ent_t);
+procedure rt_push(e: ent_t; x: ent_t);
 begin
   assert rt[e].n < QD "retire queue overflow";
   rt[e].q[rt[e].n] := x;
@@ -319,7 +331,7 @@ procedure dispatch(x: ent_t; d: desc_t);
 begin
   assert ent[x].st = LIVE "dispatch to a context that is not live";
   ent[x].ref := ent[x].ref + 1;
-  eq_push(eq[eng_of(x)], x, d, false);
+  eq_push(eq[x], x, d, false);
 end;
 
 procedure release_parked(x: ent_t);
@@ -387,53 +399,60 @@ end;
 
 function room(x: ent_t; k: pn_t): boolean;
 begin
-  return eq[eng_of(x)].n + k <= QD;
+  return eq[x].n + k <= QD;
 end;
 
 function can_lookup(d: desc_t): boolean;
-var x: 0..NENT;
 begin
-  x := entry_of(d.flow);
-  if x != NENT then
-    if ent[x].st = LIVE then
-      return room(x, 1);
+  if has_entry(d.flow) then
+    for x: ent_t do
+      if ent[x].st = LIVE & ent[x].flow = d.flow then
+        return room(x, 1);
+      end;
     end;
     return slot_free();
   end;
-  if free_entry() = NENT then
+  if !(exists x: ent_t do ent[x].st = FREE end) then
     return false;
   end;
+  -- A free entry's engine queue is empty, so any free entry has room
   if onchip(d.flow) != 0 then
-    return room(free_entry(), 1);
+    return exists x: ent_t do ent[x].st = FREE & room(x, 1) end;
   end;
   return slot_free() & fqn < QD;
 end;
 
 procedure lookup(d: desc_t);
-var x: 0..NENT;
+var found: boolean;
 begin
-  x := entry_of(d.flow);
-  if x != NENT then
-    if ent[x].st = LIVE then
-      dispatch(x, d);
-    else
-      park(x, d);
-    end;
-  else
-    x := free_entry();
-    ent[x].flow := d.flow;
-    ent[x].np := 0;
-    if onchip(d.flow) != 0 then
-      take_onchip(x, d.flow);
-      dispatch(x, d);
-    else
-      ent[x].st := LOADING;
-      ent[x].ref := 0;
-      park(x, d);
-      if d.kind = PKT then
-        ftab_push(RDI, d.flow, x, 0, ent[x].cell.rec);
+  found := false;
+  for x: ent_t do
+    if !found & ent[x].st != FREE & ent[x].flow = d.flow then
+      found := true;
+      if ent[x].st = LIVE then
+        dispatch(x, d);
       else
-        ftab_push(RD, d.flow, x, 0, ent[x].cell.rec);
+        park(x, d);
+      end;
+    end;
+  end;
+  for x: ent_t do
+    if !found & ent[x].st = FREE then
+      found := true;
+      ent[x].flow := d.flow;
+      ent[x].np := 0;
+      if onchip(d.flow) != 0 then
+        take_onchip(x, d.flow);
+        dispatch(x, d);
+      else
+        ent[x].st := LOADING;
+        ent[x].ref := 0;
+        park(x, d);
+        if d.kind = PKT then
+          ftab_push_read(RDI, d.flow, x, ent[x].cell.rec);
+        else
+          ftab_push_read(RD, d.flow, x, ent[x].cell.rec);
+        end;
       end;
     end;
   end;
@@ -495,10 +514,10 @@ begin
       end_flow(x, d.seq);
     end;
   end;
-  rt_push(eng_of(x), x);
+  rt_push(x, x);
 end;
 
-function in_reasm(e: eng_t; x: ent_t): boolean;
+function in_reasm(e: ent_t; x: ent_t): boolean;
 begin
   for i: qi_t do
     if i < rq[e].n & rq[e].q[i].ent = x then
@@ -508,7 +527,7 @@ begin
   return false;
 end;
 
-function later_return(e: eng_t; x: ent_t): boolean;
+function later_return(e: ent_t; x: ent_t): boolean;
 begin
   for i: qi_t do
     if i > 0 & i < ret[e].n & ret[e].q[i].ent = x then
@@ -522,7 +541,7 @@ function queued(x: ent_t): 0..QD*4;
 var c: 0..QD*4;
 begin
   c := 0;
-  for e: eng_t do
+  for e: ent_t do
     for i: qi_t do
       if i < eq[e].n & eq[e].q[i].ent = x then c := c + 1; end;
       if i < rq[e].n & rq[e].q[i].ent = x then c := c + 1; end;
@@ -609,7 +628,7 @@ end;
 
 ruleset f: flow_t do
   rule "age walk retries an ending flow"
-    !inq_valid & alive[f] & entry_of(f) = NENT & ending_mark(f) & retries < MAXRETRY
+    !inq_valid & alive[f] & !has_entry(f) & ending_mark(f) & retries < MAXRETRY
   ==>
     retries := retries + 1;
     inq.kind := AGE;
@@ -645,14 +664,14 @@ ruleset err: boolean do
             if table[w].valid & wayflow[w] = r.flow then
               assert !table[w].bad "read of a bad location";
               if err then
-                resp_push(RERR, r.ent, 0, table[w].rec);
+                resp_push_read(RERR, r.ent, table[w].rec);
               else
-                resp_push(HIT, r.ent, 0, table[w].rec);
+                resp_push_read(HIT, r.ent, table[w].rec);
               end;
             end;
           end;
         elsif r.op = RD then
-          resp_push(ABSENT, r.ent, 0, ent[r.ent].cell.rec);
+          resp_push_read(ABSENT, r.ent, ent[r.ent].cell.rec);
         elsif exists w: way_t do !table[w].valid & !table[w].bad end then
           for w: way_t do
             if !table[w].valid & !table[w].bad & !alive[r.flow] then
@@ -666,9 +685,9 @@ ruleset err: boolean do
               latest[r.flow] := 0;
             end;
           end;
-          resp_push(INSERTED, r.ent, 0, ent[r.ent].cell.rec);
+          resp_push_read(INSERTED, r.ent, ent[r.ent].cell.rec);
         else
-          resp_push(FULL, r.ent, 0, ent[r.ent].cell.rec);
+          resp_push_read(FULL, r.ent, ent[r.ent].cell.rec);
         end;
       case WR:
         assert exists w: way_t do table[w].valid & wayflow[w] = r.flow end "write-back to no location";
@@ -684,9 +703,9 @@ ruleset err: boolean do
           end;
         end;
         if err then
-          resp_push(WERR, 0, r.wb, r.rec);
+          resp_push_write(WERR, r.wb, r.rec);
         else
-          resp_push(WOK, 0, r.wb, r.rec);
+          resp_push_write(WOK, r.wb, r.rec);
         end;
       case DELW:
         for w: way_t do
@@ -715,10 +734,10 @@ ruleset err: boolean do
           end;
         end;
         if alive[r.flow] then
-          resp_push(INSERTED, r.ent, 0, ent[r.ent].cell.rec);
+          resp_push_read(INSERTED, r.ent, ent[r.ent].cell.rec);
         else
           -- the victim left the table meanwhile
-          resp_push(FULL, r.ent, 0, ent[r.ent].cell.rec);
+          resp_push_read(FULL, r.ent, ent[r.ent].cell.rec);
         end;
       end;
     end;
@@ -735,10 +754,10 @@ end;
 function victim_ok(w: way_t): boolean;
 begin
   return table[w].valid & !table[w].bad & !table[w].rec.ending
-    & onchip(wayflow[w]) = 0 & entry_of(wayflow[w]) = NENT;
+    & onchip(wayflow[w]) = 0 & !has_entry(wayflow[w]);
 end;
 
-ruleset i: qi_t do
+ruleset i: rsi_t do
   rule "response"
     rs[i].valid
       & (rs[i].op = FULL | rs[i].op = WERR -> fqn < QD)
@@ -765,7 +784,7 @@ ruleset i: qi_t do
         if exists w: way_t do victim_ok(w) end then
           for w: way_t do
             if victim_ok(w) & !(exists v: way_t do v < w & victim_ok(v) end) then
-              ftab_push(REP, ent[r.ent].flow, r.ent, 0, ent[r.ent].cell.rec);
+              ftab_push_read(REP, ent[r.ent].flow, r.ent, ent[r.ent].cell.rec);
               fq[fqn - 1].victim := wayflow[w];
             end;
           end;
@@ -780,9 +799,9 @@ ruleset i: qi_t do
       case WERR:
         if !wbuf[r.wb].taken then
           -- the flow ends from the copy still held, untracked, and its way is freed
-          assert entry_of(wbuf[r.wb].rec.flow) = NENT "write error on a flow with an entry";
+          assert !has_entry(wbuf[r.wb].rec.flow) "write error on a flow with an entry";
           alive[wbuf[r.wb].rec.flow] := false;
-          ftab_push(DELW, wbuf[r.wb].rec.flow, 0, 0, wbuf[r.wb].rec);
+          ftab_push(DELW, wbuf[r.wb].rec.flow, wbuf[r.wb].rec);
         end;
         undefine wbuf[r.wb];
         wbuf[r.wb].valid := false;
@@ -794,7 +813,7 @@ ruleset i: qi_t do
 end;
 
 -- engine input, either finished in order or sent to the out-of-order path
-ruleset e: eng_t; to_reasm: boolean do
+ruleset e: ent_t; to_reasm: boolean do
   rule "engine"
     eq[e].n > 0 & rq[e].n < QD
       & (to_reasm -> (eq[e].q[0].d.kind = PKT & eq[e].q[0].d.flow = OOO_FLOW
@@ -862,10 +881,10 @@ ruleset x: ent_t do
     ent[x].st = DRAINING & can_drain(x) & room(x, ent[x].np)
   ==>
     if ent[x].cell.ended then
-      ftab_push(DELW, ent[x].flow, x, 0, ent[x].cell.rec);
+      ftab_push(DELW, ent[x].flow, ent[x].cell.rec);
       if ent[x].np > 0 then
         ent[x].st := LOADING;
-        ftab_push(RDI, ent[x].flow, x, 0, ent[x].cell.rec);
+        ftab_push_read(RDI, ent[x].flow, x, ent[x].cell.rec);
       end;
     else
       if line[0].valid then
@@ -875,7 +894,7 @@ ruleset x: ent_t do
               wbuf[w].valid := true;
               wbuf[w].taken := false;
               wbuf[w].rec := line[0].rec;
-              ftab_push(WR, line[0].rec.flow, x, w, line[0].rec);
+              ftab_push_write(line[0].rec.flow, w, line[0].rec);
               undefine line[0];
               line[0].valid := false;
             end;
@@ -956,14 +975,14 @@ begin
   undefine fq;
   fqn := 0;
   undefine rs;
-  for i: qi_t do
+  for i: rsi_t do
     rs[i].valid := false;
   end;
   undefine eq;
   undefine rq;
   undefine ret;
   undefine rt;
-  for e: eng_t do
+  for e: ent_t do
     eq[e].n := 0;
     rq[e].n := 0;
     ret[e].n := 0;
