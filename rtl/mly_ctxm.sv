@@ -135,7 +135,6 @@ module mly_ctxm
   logic [2:0] busy_valid;
   logic [2:0][SET_W-1:0] busy_set;
   logic [IDX_W-1:0] decide_idx;
-  logic [IDX_W-1:0] full_idx;
   sig_t alloc_sig;
   bucket_t alloc_bucket;
   logic [WAY_W-1:0] alloc_home;
@@ -164,8 +163,6 @@ module mly_ctxm
   logic [CNT_W-1:0] ift_rel_count;
   logic [SLOT_W-1:0] ift_park_tail;
   logic [CNT_W-1:0] ift_park_count;
-  logic [WAY_W-1:0] ift_home;
-  logic [WAY_W-1:0] full_home;
 
   logic alloc_valid;
   logic [IDX_W-1:0] alloc_idx;
@@ -212,11 +209,7 @@ module mly_ctxm
       .i_alloc_bucket   (alloc_bucket),
       .i_alloc_live     (alloc_live),
       .i_alloc_way      (alloc_way),
-      .i_alloc_home     (alloc_home),
       .i_drn_rd_idx     (d1_idx),
-      .o_drn_home       (ift_home),
-      .i_full_idx       (full_idx),
-      .o_full_home      (full_home),
       .o_drn_count      (d1_count),
       .i_join_valid     (join_valid),
       .i_join_idx       (join_idx),
@@ -338,8 +331,6 @@ module mly_ctxm
       .o_busy_set    (busy_set),
       .o_decide_idx  (decide_idx),
       .i_ift_state   (ift_rd_state),
-      .o_full_idx    (full_idx),
-      .i_full_home   (full_home),
       .i_hold_valid  (hold_valid),
       .i_hold_rec    (hold_rec),
       .i_hold_id     (hold_id),
@@ -604,9 +595,11 @@ module mly_ctxm
       .i_rel_we     (rel_loc_we),
       .i_rel_idx    (IFT_W'(rel_loc_idx)),
       .i_rel_loc    (rel_loc),
+      .i_home_we    (alloc_valid),
+      .i_home_idx   (IFT_W'(alloc_idx)),
+      .i_home       (alloc_home),
       .o_idx        (d1_idx_w),
       .i_count      (d1_count),
-      .i_home       (ift_home),
       .i_busy_valid (busy_valid),
       .i_busy_set   (busy_set),
       .i_fill_block (fill_set_full && (take_valid || hold_next)),
@@ -649,7 +642,7 @@ module mly_ctxm
   always_comb begin
     alloc_dup = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
-      if ((u_ift.state_r[i] != IFT_FREE) && (u_lk.u_key.mem[i] == u_lk.p2_q.desc.key)) begin
+      if ((u_ift.state_r[i] != IFT_FREE) && (u_lk.u_key.mem[i][KEY_W-1:0] == u_lk.p2_q.desc.key)) begin
         alloc_dup = 1'b1;
       end
     end

@@ -41,10 +41,14 @@ module mly_ctxm_drain
     input logic     [IFT_W-1:0] i_rel_idx,
     input flow_id_t             i_rel_loc,
 
+    // Home way of every new entry
+    input logic             i_home_we,
+    input logic [IFT_W-1:0] i_home_idx,
+    input logic [WAY_W-1:0] i_home,
+
     // Entry state
     output logic [IFT_W-1:0] o_idx,
     input  logic [CNT_W-1:0] i_count,
-    input  logic [WAY_W-1:0] i_home,
 
     // Lookups in stages 0 to 2, and cycles where the cache cannot take a fill
     input logic [2:0]            i_busy_valid,
@@ -149,6 +153,21 @@ module mly_ctxm_drain
       .o_rdata(loc)
   );
 
+  logic [WAY_W-1:0] home;
+
+  mly_ram_1r1w #(
+      .WIDTH(WAY_W),
+      .DEPTH(ENTRIES)
+  ) u_home (
+      .i_clk  (i_clk),
+      .i_we   (i_home_we),
+      .i_waddr(IDX_W'(i_home_idx)),
+      .i_wdata(i_home),
+      .i_re   (d0_take),
+      .i_raddr(IDX_W'(head.idx)),
+      .o_rdata(home)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       d1_r   <= 1'b0;
@@ -199,7 +218,7 @@ module mly_ctxm_drain
   assign o_idx = d1_q.idx;
   assign o_fill_set = SET_W'(loc.bucket);
   assign o_fill_loc.flow_id = loc;
-  assign o_fill_loc.home_way = i_home;
+  assign o_fill_loc.home_way = home;
   assign o_fill_rec = d1_rec.rec;
   assign o_hold_adm = (wait_r == 2'(HOLD_LIMIT));
 
@@ -218,7 +237,7 @@ module mly_ctxm_drain
     o_fq_req.tag = TM_W'(d1_q.idx);
     o_fq_req.bucket = loc.bucket;
     o_fq_req.way = loc.way;
-    o_fq_req.home_way = i_home;
+    o_fq_req.home_way = home;
     o_fq_req.key = d1_rec.rec.body.key;
     o_fq_req.op = step_r ? FOP_LOOKUP : FOP_DELETE;
     o_job_push = 1'b0;

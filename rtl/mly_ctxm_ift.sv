@@ -40,16 +40,10 @@ module mly_ctxm_ift
     input bucket_t             i_alloc_bucket,
     input logic                i_alloc_live,
     input logic    [WAY_W-1:0] i_alloc_way,
-    input logic    [WAY_W-1:0] i_alloc_home,
 
     // Drain read
     input  logic [IDX_W-1:0] i_drn_rd_idx,
-    output logic [WAY_W-1:0] o_drn_home,
     output logic [CNT_W-1:0] o_drn_count,
-
-    // Home way of the entry whose insert found its bucket full
-    input  logic [IDX_W-1:0] i_full_idx,
-    output logic [WAY_W-1:0] o_full_home,
 
     // Join a live context
     input logic             i_join_valid,
@@ -98,7 +92,6 @@ module mly_ctxm_ift
   bucket_t    [ENTRIES-1:0]                 bucket_r;
   logic       [ENTRIES-1:0][     WAY_W-1:0] way_r;
   logic       [ENTRIES-1:0]                 loc_r;
-  logic       [ENTRIES-1:0][     WAY_W-1:0] home_r;
 
   // Search
   always_ff @(posedge i_clk) begin
@@ -129,9 +122,7 @@ module mly_ctxm_ift
   assign o_rd_state = state_r[i_rd_idx];
   assign o_rel_head = head_r[i_rel_idx];
   assign o_rel_count = count_r[i_rel_idx];
-  assign o_drn_home = home_r[i_drn_rd_idx];
   assign o_drn_count = count_r[i_drn_rd_idx];
-  assign o_full_home = home_r[i_full_idx];
 
   assign o_ret_last = i_ret_valid && (ref_r[i_ret_idx] == REF_W'(1))
       && !(i_join_valid && (i_join_idx == i_ret_idx))
@@ -178,7 +169,6 @@ module mly_ctxm_ift
           sig_lo_r[i] <= i_alloc_sig.lo;
           bucket_r[i] <= i_alloc_bucket;
           way_r[i] <= i_alloc_way;
-          home_r[i] <= i_alloc_home;
           loc_r[i] <= i_alloc_live;
           state_next = i_alloc_live ? IFT_LIVE : IFT_LOADING;
           ref_next   = i_alloc_live ? REF_W'(1) : '0;

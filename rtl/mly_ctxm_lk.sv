@@ -65,8 +65,6 @@ module mly_ctxm_lk
     // Entry and records read in stage 2
     output logic       [IDX_W-1:0] o_decide_idx,
     input  ift_state_e             i_ift_state,
-    output logic       [IDX_W-1:0] o_full_idx,
-    input  logic       [WAY_W-1:0] i_full_home,
     input  logic                   i_hold_valid,
     input  flow_rec_t              i_hold_rec,
     input  flow_id_t               i_hold_id,
@@ -238,23 +236,24 @@ module mly_ctxm_lk
       .i_free_b_idx (i_free_b_idx)
   );
 
-  // Keys of the entries
+  // Keys and home ways of the entries
   flow_key_t key_rd;
+  logic [WAY_W-1:0] home_rd;
   logic [IDX_W-1:0] p1_key_addr;
   logic [IDX_W-1:0] p1_match_idx;
   logic p1_match;
 
   mly_ram_1r1w #(
-      .WIDTH(KEY_W),
+      .WIDTH(WAY_W + KEY_W),
       .DEPTH(ENTRIES)
   ) u_key (
       .i_clk  (i_clk),
       .i_we   (o_alloc_valid),
       .i_waddr(o_alloc_idx),
-      .i_wdata(p2_q.desc.key),
+      .i_wdata({o_alloc_home, p2_q.desc.key}),
       .i_re   (p1_r),
       .i_raddr(p1_key_addr),
-      .o_rdata(key_rd)
+      .o_rdata({home_rd, key_rd})
   );
 
   // Admission
@@ -500,7 +499,7 @@ module mly_ctxm_lk
       .i_hold_bucket(i_hold_id.bucket),
       .i_hold_way(i_hold_id.way),
       .i_entry_key(key_rd),
-      .i_entry_home(i_full_home),
+      .i_entry_home(home_rd),
       .i_werr_rec(i_werr_rec),
       .i_alloc(d_alloc),
       .i_alloc_live(o_alloc_live),
@@ -590,7 +589,6 @@ module mly_ctxm_lk
   assign o_p1_key = p1_q.desc.key;
   assign o_busy_valid = {o_adm_valid, p1_r, p2_r};
   assign o_busy_set = {adm.set, p1_q.set, p2_q.set};
-  assign o_full_idx = p2_q.tag;
   assign o_take_set = p2_q.set;
   assign o_hold_take = d_alloc && !cache_hit && hold_hit;
   assign o_alloc_sig = signature(p2_q.desc.h1[31:16], p2_q.desc.h2[31:16]);
