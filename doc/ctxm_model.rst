@@ -321,8 +321,9 @@ Replacement and errors
    as usual. The engine never waits on the output queue. The age walk retries the end, and a marked
    flow is never replaced.
 6. The victim of a full bucket is ended from the record that ``FOP_REPLACE`` returns, dispatched as
-   an untracked ``CMD_VICTIM``. It takes no in-flight entry and no slot. A flow ended after a write
-   error (rule 9) leaves the same way as ``CMD_WERR_END``.
+   ``CMD_VICTIM`` into the cell of the entry that replaced it, which holds a reference for it. It
+   takes no entry and no slot of its own. A flow ended after a write error (rule 9) leaves as an
+   untracked ``CMD_WERR_END``.
 7. The replacement is decided when the full-bucket answer is admitted to the lookup stages. A lookup
    of the victim that reaches mly_ftab after the replace misses and starts a new flow.
 8. A way is not replaced while its flow is live, loading, cached or in the hold register. Loading
@@ -355,8 +356,8 @@ Lookup stages
     is walked by the same job. A park onto an entry that only R1 holds (it went live when R0 read
     its last descriptor) sets the entry back to releasing and gets a job of its own, which walks
     the list as joins, and later descriptors park behind it. Only a walk of the entry's own list
-    holds back joins. A victim job names no entry, because its index is only the tag of the answer
-    that started it.
+    holds back joins. A victim job walks no list. Its index is the tag of the answer that started
+    it, the replacing entry, which is still loading and takes no joins.
 13. An entry drains only when its reference count is zero and its parked list is empty. A live
     entry never has a parked list (rule 12), and only a live entry drains.
 14. A drain writes the cache, deletes the record or reloads it only when no lookup of the same cache

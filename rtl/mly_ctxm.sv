@@ -170,6 +170,8 @@ module mly_ctxm
   logic [WAY_W-1:0] alloc_way;
   logic join_valid;
   logic [IDX_W-1:0] join_idx;
+  logic victim_ref;
+  logic [IDX_W-1:0] victim_idx;
   logic park_valid;
   logic [IDX_W-1:0] park_idx;
   logic [SLOT_W-1:0] park_slot;
@@ -213,6 +215,8 @@ module mly_ctxm
       .o_drn_count      (d1_count),
       .i_join_valid     (join_valid),
       .i_join_idx       (join_idx),
+      .i_victim_valid   (victim_ref),
+      .i_victim_idx     (victim_idx),
       .i_park_valid     (park_valid),
       .i_park_idx       (park_idx),
       .i_park_slot      (park_slot),
@@ -518,6 +522,8 @@ module mly_ctxm
       .i_cell_ok       (rel_cell_ok),
       .o_parked_drop   (parked_drop),
       .o_insert_fail   (insert_fail),
+      .o_victim_ref    (victim_ref),
+      .o_victim_idx    (victim_idx),
       .o_job_active    (rel_active),
       .o_r1_active     (rel_r1_active),
       .o_r1_idx        (rel_r1_idx)

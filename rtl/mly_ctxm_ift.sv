@@ -49,6 +49,10 @@ module mly_ctxm_ift
     input logic             i_join_valid,
     input logic [IDX_W-1:0] i_join_idx,
 
+    // Victim ended in the cell of a loading entry
+    input logic             i_victim_valid,
+    input logic [IDX_W-1:0] i_victim_idx,
+
     // Park behind the entry
     input  logic              i_park_valid,
     input  logic [ IDX_W-1:0] i_park_idx,
@@ -127,6 +131,7 @@ module mly_ctxm_ift
   assign o_ret_last = i_ret_valid && (ref_r[i_ret_idx] == REF_W'(1))
       && !(i_join_valid && (i_join_idx == i_ret_idx))
       && !(i_rel_valid && i_rel_tracked && (i_rel_idx == i_ret_idx))
+      && !(i_victim_valid && (i_victim_idx == i_ret_idx))
       && (state_r[i_ret_idx] == IFT_LIVE);
 
   // Per-entry update
@@ -142,6 +147,7 @@ module mly_ctxm_ift
       for (int i = 0; i < ENTRIES; i++) begin
         logic alloc;
         logic join_live;
+        logic victim;
         logic park;
         logic fill;
         logic leave;
@@ -153,6 +159,7 @@ module mly_ctxm_ift
 
         alloc = i_alloc_valid && (32'(i_alloc_idx) == i);
         join_live = i_join_valid && (32'(i_join_idx) == i);
+        victim = i_victim_valid && (32'(i_victim_idx) == i);
         park = i_park_valid && (32'(i_park_idx) == i);
         fill = i_fill_valid && (32'(i_fill_idx) == i);
         leave = i_rel_valid && (32'(i_rel_idx) == i);
@@ -160,7 +167,8 @@ module mly_ctxm_ift
         drain = i_drn_valid && (32'(i_drn_idx) == i);
 
         state_next = state_r[i];
-        ref_next = ref_r[i] + REF_W'(join_live) + REF_W'(leave && i_rel_tracked) - REF_W'(retire);
+        ref_next = ref_r[i] + REF_W'(join_live) + REF_W'(leave && i_rel_tracked) + REF_W'(victim)
+            - REF_W'(retire);
         count_next = count_r[i] + CNT_W'(park) - CNT_W'(leave);
 
         // Allocation
@@ -273,6 +281,9 @@ module mly_ctxm_ift
   a_join_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_join_valid |-> state_r[i_join_idx] == IFT_LIVE);
+  a_victim_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_victim_valid |-> state_r[i_victim_idx] == IFT_LOADING);
   a_fill_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill_valid |-> state_r[i_fill_idx] == IFT_LOADING);

@@ -68,6 +68,10 @@ module mly_ctxm_rel
     output logic o_parked_drop,
     output logic o_insert_fail,
 
+    // Reference of a victim ended in its replacer's cell
+    output logic             o_victim_ref,
+    output logic [IDX_W-1:0] o_victim_idx,
+
     // Entries being walked: R0's job, and R1's tracked descriptor
     output logic             o_job_active,
     output logic             o_r1_active,
@@ -104,6 +108,7 @@ module mly_ctxm_rel
   logic empty_job;
   logic job_done;
   logic victim_issue;
+  logic r1_in_cell;
   logic r1_load;
   kdesc_t victim_desc;
 
@@ -128,6 +133,7 @@ module mly_ctxm_rel
   // Every job is made for a non-empty list, so this only guards against a lost job
   assign empty_job = job_r && !victim && (i_ift_count == '0) && !i_park_same;
   assign victim_issue = job_r && victim && (!r1_r || r1_done);
+  assign r1_in_cell = r1_victim_r && (r1_mode_r == REL_VICTIM);
   assign job_done = last_issue || victim_issue || empty_job;
   assign r1_load = can_issue || victim_issue;
 
@@ -145,6 +151,12 @@ module mly_ctxm_rel
   assign o_job_active = job_r && !victim;
   assign o_r1_active = r1_r && !r1_victim_r && is_tracked(r1_mode_r);
   assign o_r1_idx = r1_idx_r;
+
+  // A replaced flow ends in the cell of the entry that replaced it, ahead of that entry's own
+  // descriptors. The cell and its mly_reasm slot are idle while the entry loads, and the reference
+  // keeps the entry from draining before the victim's reassembly state is ended.
+  assign o_victim_ref = victim_issue && (mode_r == REL_VICTIM);
+  assign o_victim_idx = idx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -212,12 +224,13 @@ module mly_ctxm_rel
       REL_RECORD: o_disp.load = r1_first_r ? LOAD_RECORD : LOAD_JOIN;
       REL_NEW: o_disp.load = r1_first_r ? LOAD_NEW : LOAD_JOIN;
       REL_JOIN: o_disp.load = LOAD_JOIN;
+      REL_VICTIM: o_disp.load = LOAD_RECORD;
       default: o_disp.load = LOAD_UNTRACKED;
     endcase
   end
 
   assign o_disp_valid = r1_r && !r1_free && (!r1_cell_r || i_cell_ok);
-  assign o_disp_engine = r1_victim_r ? r1_engine_r : r1_idx_r[IDX_W-1:CELL_W];
+  assign o_disp_engine = (r1_victim_r && !r1_in_cell) ? r1_engine_r : r1_idx_r[IDX_W-1:CELL_W];
   assign o_free_valid = r1_free && (!r1_cell_r || i_cell_ok);
   assign o_free = i_tm_desc.pkt.store_cell;
   assign o_cell_valid = r1_done && r1_cell_r;

@@ -227,6 +227,8 @@ module tb_ctxm
   bit ended_place[flow_id_t];
   bit delete_failed[flow_id_t];
   int unsigned del_errs = 0;
+  int unsigned hits_served = 0;
+  int unsigned rd_errs_drawn = 0;
   int unsigned ins_errs = 0;
   int unsigned replace_errs = 0;
   int unsigned seen_clock = 0;
@@ -279,7 +281,13 @@ module tb_ctxm
       FOP_LOOKUP, FOP_LOOKUP_INSERT: begin
         w = find_way(b, q.key);
         if (w >= 0) begin
-          r.status = ($urandom_range(0, 99) < rd_err_pct) ? FST_RD_ERR : FST_HIT;
+          // An error run that drew no read error in its first 40 hits gets one, so that every
+          // seed reaches the dropped-descriptor path
+          r.status = (($urandom_range(0, 99) < rd_err_pct) ||
+                      (rd_err_pct != 0 && rd_errs_drawn == 0 && hits_served == 40)) ? FST_RD_ERR :
+              FST_HIT;
+          hits_served++;
+          if (r.status == FST_RD_ERR) rd_errs_drawn++;
           r.way = way_t'(w);
           r.rec = table_ways[b][w].rec;
           table_ways[b][w].seen = seen_clock++;
@@ -525,10 +533,13 @@ module tb_ctxm
     flow_rec_t rec;
     int refs;
     bit ended;
+    // Replaced flows ending in the cell of the entry that replaced them
+    int victim_refs;
   } cell_t;
 
   cell_t cells[NUM_ENGINES][CELLS];
   retire_t ret_q[NUM_ENGINES][$];
+  bit ret_victim[NUM_ENGINES][$];
   longint unsigned ret_due[NUM_ENGINES][$];
 
   bit trace;
@@ -589,18 +600,32 @@ module tb_ctxm
     r.free_frame = (d.desc.kind != KIND_CMD);
     r.store_cell = d.desc.pkt.store_cell;
     f = flow_of(d.desc.key);
+    if (d.desc.kind == KIND_CMD && d.desc.cmd.op == CMD_VICTIM) begin
+      victims++;
+      if (d.load != LOAD_RECORD) fail($sformatf("victim flow %0d dispatched untracked", f));
+      if (f >= 0 && live_engine[f] >= 0) fail($sformatf("victim flow %0d is live", f));
+      if (f >= 0 && d.rec.body.dirs[0].pkts != last_applied[f])
+        fail($sformatf("victim flow %0d ended from a stale record", f));
+      foreach (failed_writes[i]) begin
+        if (failed_writes[i].rec == d.rec)
+          fail($sformatf("flow %0d ended after a write error as a replacement victim", f));
+      end
+      if (cells[e][c].valid && cells[e][c].refs != 0)
+        fail($sformatf("victim flow %0d ended in busy cell %0d of engine %0d", f, c, e));
+      if (drain_out[e*CELLS+c])
+        fail($sformatf("engine %0d cell %0d used before its drain was answered", e, c));
+      cells[e][c].victim_refs++;
+      r.rec = d.rec;
+      r.rec.body.valid = 1'b0;
+      r.end_flow = 1'b1;
+      r.free_frame = 1'b0;
+      ret_q[e].push_back(r);
+      ret_victim[e].push_back(1'b1);
+      ret_due[e].push_back(cycle + $urandom_range(1, 12));
+      return;
+    end
     if (d.load == LOAD_UNTRACKED) begin
       r.untracked = 1'b1;
-      if (d.desc.kind == KIND_CMD && d.desc.cmd.op == CMD_VICTIM) begin
-        victims++;
-        if (f >= 0 && live_engine[f] >= 0) fail($sformatf("victim flow %0d is live", f));
-        if (f >= 0 && d.rec.body.dirs[0].pkts != last_applied[f])
-          fail($sformatf("victim flow %0d ended from a stale record", f));
-        foreach (failed_writes[i]) begin
-          if (failed_writes[i].rec == d.rec)
-            fail($sformatf("flow %0d ended after a write error as a replacement victim", f));
-        end
-      end
       if (d.desc.kind == KIND_CMD && d.desc.cmd.op == CMD_WERR_END) werr_end(f, d);
     end else begin
       if (f < 0) fail("dispatch of an unknown key");
@@ -685,6 +710,7 @@ module tb_ctxm
       r.end_flow = cells[e][c].ended;
     end
     ret_q[e].push_back(r);
+    ret_victim[e].push_back(1'b0);
     ret_due[e].push_back(cycle + $urandom_range(1, 12));
   endtask
 
@@ -694,7 +720,9 @@ module tb_ctxm
       if (rst_n && disp_valid[e] && disp_ready[e]) engine_apply(e, disp[e]);
       if (rst_n && ret_valid[e] && ret_ready[e]) begin
         retire_t r;
+        bit victim_ret;
         r = ret_q[e].pop_front();
+        victim_ret = ret_victim[e].pop_front();
         void'(ret_due[e].pop_front());
         if (trace)
           $display(
@@ -705,7 +733,9 @@ module tb_ctxm
               r.untracked,
               r.end_flow
           );
-        if (!r.untracked) begin
+        if (victim_ret) begin
+          cells[e][int'(r.ecell)].victim_refs--;
+        end else if (!r.untracked) begin
           int c;
           c = int'(r.ecell);
           // The cell keeps its record, because a join may still be on its way to it
@@ -1056,6 +1086,7 @@ module tb_ctxm
       end
       // Engines that stall hold the releaser's dispatch stage, so packets park behind the
       // descriptor it holds after its walk has ended
+      // The window lasts a cycle or two, so the run is long enough to reach it on any seed
       "rel_orphan": begin
         num_flows = 32;
         sweep     = 1'b1;
@@ -1063,6 +1094,7 @@ module tb_ctxm
         stall_pct = 50;
         cmd_pct   = 0;
         ftab_lat  = 2;
+        if (!$value$plusargs("count=%d", count)) count = 20000;
       end
       // Drain answers a long time late, some with the reassembly record lost
       "drain_late": begin
