@@ -114,12 +114,12 @@ upper bounds.
    * - mly_ctx_msg
      - 2,748,589
      - 7,655,500
-     - 198 s
+     - 166 s
      - no error
    * - mly_ctx_pipe
      - 459,487
      - 2,219,824
-     - 122 s
+     - 130 s
      - no error
 
 Counterexamples
