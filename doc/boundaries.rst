@@ -157,7 +157,8 @@ except while its retire queue is full. ``ecell`` is the engine cell of the flow'
 ``flow_id`` is the record location and generation. It is valid with ``LOAD_RECORD``, ``LOAD_NEW``,
 ``CMD_VICTIM`` and ``CMD_WERR_END``, and a join names only its cell, whose place the engine keeps
 from the load. Commands arrive the same way with ``desc.kind = KIND_CMD``. ``CMD_VICTIM`` carries the victim record in ``rec`` with
-``LOAD_RECORD``, and ``ecell`` is the cell of the entry whose insert replaced it. That entry is still
+``LOAD_RECORD``, ``cmd.ts`` is the time of the descriptor that replaced it, and ``ecell`` is the
+cell of the entry whose insert replaced it. That entry is still
 loading, so its cell and its mly_reasm slot are idle, and its own descriptors follow with
 ``LOAD_NEW`` in the same engine queue, as the two flows of a port reuse do. The engine emits the
 victim's flow-end event (``END_REPLACED``), sends ``ROP_END`` for the cell when the record has

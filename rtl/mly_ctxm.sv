@@ -352,6 +352,7 @@ module mly_ctxm
       .i_park_tail   (ift_park_tail),
       .o_park_slot   (park_slot),
       .i_rel_valid   (rel_valid),
+      .i_rel_peek    (victim_ref),
       .i_rel_slot    (ift_rel_head),
       .o_rel_next    (tm_next),
       .o_rel_desc    (tm_rel_desc),

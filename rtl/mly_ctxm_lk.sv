@@ -86,6 +86,7 @@ module mly_ctxm_lk
     input  logic   [SLOT_W-1:0] i_park_tail,
     output logic   [SLOT_W-1:0] o_park_slot,
     input  logic                i_rel_valid,
+    input  logic                i_rel_peek,
     input  logic   [SLOT_W-1:0] i_rel_slot,
     output logic   [SLOT_W-1:0] o_rel_next,
     output kdesc_t              o_rel_desc,
@@ -215,6 +216,7 @@ module mly_ctxm_lk
       .i_link_tail (i_park_tail),
       .o_park_slot (o_park_slot),
       .i_rel_valid (i_rel_valid),
+      .i_peek      (i_rel_peek),
       .i_rel_slot  (i_rel_slot),
       .o_rel_next  (o_rel_next),
       .o_rel_desc  (o_rel_desc)

@@ -202,12 +202,16 @@ module mly_ctxm_rel
     end
   end
 
-  // Victim command
+  // Victim command. A replaced flow ends at the time of the descriptor that replaced it, which
+  // heads the entry's list and was read when the job was taken.
   always_comb begin
     victim_desc = '0;
     victim_desc.kind = KIND_CMD;
     victim_desc.cmd.op = (r1_mode_r == REL_WERR_END) ? CMD_WERR_END : CMD_VICTIM;
     victim_desc.cmd.src = CSRC_CTXM;
+    if (r1_in_cell) begin
+      victim_desc.cmd.ts = (i_tm_desc.kind == KIND_CMD) ? i_tm_desc.cmd.ts : i_tm_desc.pkt.ts;
+    end
     victim_desc.cmd.key = r1_rec_r.body.key;
     victim_desc.key = r1_rec_r.body.key;
     victim_desc.no_lookup = 1'b1;

@@ -19,8 +19,10 @@ module mly_ctxm_tm
     input  logic   [SLOT_W-1:0] i_link_tail,
     output logic   [SLOT_W-1:0] o_park_slot,
 
-    // Release a slot: next pointer now, descriptor in the next cycle
+    // Release a slot: next pointer now, descriptor in the next cycle. A peek reads the descriptor
+    // and keeps the slot.
     input  logic                i_rel_valid,
+    input  logic                i_peek,
     input  logic   [SLOT_W-1:0] i_rel_slot,
     output logic   [SLOT_W-1:0] o_rel_next,
     output kdesc_t              o_rel_desc
@@ -92,7 +94,7 @@ module mly_ctxm_tm
       .i_we   (i_park_valid),
       .i_waddr(free_head),
       .i_wdata(i_park_desc),
-      .i_re   (i_rel_valid),
+      .i_re   (i_rel_valid || i_peek),
       .i_raddr(i_rel_slot),
       .o_rdata(rd_data)
   );
@@ -106,6 +108,8 @@ module mly_ctxm_tm
     i_park_valid |-> free_valid && !init_busy_r);
   a_free_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_valid |-> free_ready);
+  a_peek_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_peek && i_rel_valid));
   a_no_release_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> !i_rel_valid);
 
