@@ -156,16 +156,20 @@ except while its retire queue is full. ``ecell`` is the engine cell of the flow'
 
 ``flow_id`` is the record location and generation. It is valid with ``LOAD_RECORD``, ``LOAD_NEW``,
 ``CMD_VICTIM`` and ``CMD_WERR_END``, and a join names only its cell, whose place the engine keeps
-from the load. Commands arrive the same way with ``desc.kind = KIND_CMD``. ``CMD_VICTIM`` carries the victim record in ``rec`` with
-``LOAD_RECORD``, ``cmd.ts`` is the time of the descriptor that replaced it, and ``ecell`` is the
-cell of the entry whose insert replaced it. That entry is still
-loading, so its cell and its mly_reasm slot are idle, and its own descriptors follow with
-``LOAD_NEW`` in the same engine queue, as the two flows of a port reuse do. The engine emits the
+from the load. Commands arrive the same way with ``desc.kind = KIND_CMD``.
+
+``CMD_VICTIM`` carries the victim record in ``rec`` with ``LOAD_RECORD``, and ``cmd.ts`` is the time
+of the descriptor that replaced it. ``ecell`` is the cell of the entry whose insert replaced it. That
+entry is still loading, so its cell and its mly_reasm slot are idle, and its own descriptors follow
+with ``LOAD_NEW`` in the same engine queue, as the two flows of a port reuse do. The engine emits the
 victim's flow-end event (``END_REPLACED``), sends ``ROP_END`` for the cell when the record has
 reassembly state, and retires the command like any tracked descriptor, so the entry does not drain
 before the victim's buffered data has been ended.
-``CMD_WERR_END`` does the same for a flow whose write-back failed while no in-flight entry, cache line or the hold register held a
-record of its place, with reason ``END_WRITE_ERR`` and the record the failed write carried.
+
+``CMD_WERR_END`` ends a flow whose write-back failed while no in-flight entry, cache line or the hold
+register held a record of its place. It goes to the least loaded engine with ``LOAD_UNTRACKED`` and
+the record the failed write carried, and the engine emits the flow-end event (``END_WRITE_ERR``) and
+retires it with ``end_flow``.
 
 Frees of packet-store frames
 ----------------------------
