@@ -135,7 +135,6 @@ module mly_ctxm
   logic [2:0] busy_valid;
   logic [2:0][SET_W-1:0] busy_set;
   logic [IDX_W-1:0] decide_idx;
-  logic [IDX_W-1:0] full_idx;
   sig_t alloc_sig;
   bucket_t alloc_bucket;
   logic [WAY_W-1:0] alloc_home;
@@ -164,8 +163,6 @@ module mly_ctxm
   logic [CNT_W-1:0] ift_rel_count;
   logic [SLOT_W-1:0] ift_park_tail;
   logic [CNT_W-1:0] ift_park_count;
-  logic [WAY_W-1:0] ift_home;
-  logic [WAY_W-1:0] full_home;
 
   logic alloc_valid;
   logic [IDX_W-1:0] alloc_idx;
@@ -173,6 +170,8 @@ module mly_ctxm
   logic [WAY_W-1:0] alloc_way;
   logic join_valid;
   logic [IDX_W-1:0] join_idx;
+  logic victim_ref;
+  logic [IDX_W-1:0] victim_idx;
   logic park_valid;
   logic [IDX_W-1:0] park_idx;
   logic [SLOT_W-1:0] park_slot;
@@ -212,14 +211,12 @@ module mly_ctxm
       .i_alloc_bucket   (alloc_bucket),
       .i_alloc_live     (alloc_live),
       .i_alloc_way      (alloc_way),
-      .i_alloc_home     (alloc_home),
       .i_drn_rd_idx     (d1_idx),
-      .o_drn_home       (ift_home),
-      .i_full_idx       (full_idx),
-      .o_full_home      (full_home),
       .o_drn_count      (d1_count),
       .i_join_valid     (join_valid),
       .i_join_idx       (join_idx),
+      .i_victim_valid   (victim_ref),
+      .i_victim_idx     (victim_idx),
       .i_park_valid     (park_valid),
       .i_park_idx       (park_idx),
       .i_park_slot      (park_slot),
@@ -338,8 +335,6 @@ module mly_ctxm
       .o_busy_set    (busy_set),
       .o_decide_idx  (decide_idx),
       .i_ift_state   (ift_rd_state),
-      .o_full_idx    (full_idx),
-      .i_full_home   (full_home),
       .i_hold_valid  (hold_valid),
       .i_hold_rec    (hold_rec),
       .i_hold_id     (hold_id),
@@ -357,6 +352,7 @@ module mly_ctxm
       .i_park_tail   (ift_park_tail),
       .o_park_slot   (park_slot),
       .i_rel_valid   (rel_valid),
+      .i_rel_peek    (victim_ref),
       .i_rel_slot    (ift_rel_head),
       .o_rel_next    (tm_next),
       .o_rel_desc    (tm_rel_desc),
@@ -527,6 +523,8 @@ module mly_ctxm
       .i_cell_ok       (rel_cell_ok),
       .o_parked_drop   (parked_drop),
       .o_insert_fail   (insert_fail),
+      .o_victim_ref    (victim_ref),
+      .o_victim_idx    (victim_idx),
       .o_job_active    (rel_active),
       .o_r1_active     (rel_r1_active),
       .o_r1_idx        (rel_r1_idx)
@@ -604,9 +602,11 @@ module mly_ctxm
       .i_rel_we     (rel_loc_we),
       .i_rel_idx    (IFT_W'(rel_loc_idx)),
       .i_rel_loc    (rel_loc),
+      .i_home_we    (alloc_valid),
+      .i_home_idx   (IFT_W'(alloc_idx)),
+      .i_home       (alloc_home),
       .o_idx        (d1_idx_w),
       .i_count      (d1_count),
-      .i_home       (ift_home),
       .i_busy_valid (busy_valid),
       .i_busy_set   (busy_set),
       .i_fill_block (fill_set_full && (take_valid || hold_next)),
@@ -649,7 +649,7 @@ module mly_ctxm
   always_comb begin
     alloc_dup = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
-      if ((u_ift.state_r[i] != IFT_FREE) && (u_lk.u_key.mem[i] == u_lk.p2_q.desc.key)) begin
+      if ((u_ift.state_r[i] != IFT_FREE) && (u_lk.u_key.mem[i][KEY_W-1:0] == u_lk.p2_q.desc.key)) begin
         alloc_dup = 1'b1;
       end
     end

@@ -40,20 +40,18 @@ module mly_ctxm_ift
     input bucket_t             i_alloc_bucket,
     input logic                i_alloc_live,
     input logic    [WAY_W-1:0] i_alloc_way,
-    input logic    [WAY_W-1:0] i_alloc_home,
 
     // Drain read
     input  logic [IDX_W-1:0] i_drn_rd_idx,
-    output logic [WAY_W-1:0] o_drn_home,
     output logic [CNT_W-1:0] o_drn_count,
-
-    // Home way of the entry whose insert found its bucket full
-    input  logic [IDX_W-1:0] i_full_idx,
-    output logic [WAY_W-1:0] o_full_home,
 
     // Join a live context
     input logic             i_join_valid,
     input logic [IDX_W-1:0] i_join_idx,
+
+    // Victim ended in the cell of a loading entry
+    input logic             i_victim_valid,
+    input logic [IDX_W-1:0] i_victim_idx,
 
     // Park behind the entry
     input  logic              i_park_valid,
@@ -98,7 +96,6 @@ module mly_ctxm_ift
   bucket_t    [ENTRIES-1:0]                 bucket_r;
   logic       [ENTRIES-1:0][     WAY_W-1:0] way_r;
   logic       [ENTRIES-1:0]                 loc_r;
-  logic       [ENTRIES-1:0][     WAY_W-1:0] home_r;
 
   // Search
   always_ff @(posedge i_clk) begin
@@ -129,13 +126,12 @@ module mly_ctxm_ift
   assign o_rd_state = state_r[i_rd_idx];
   assign o_rel_head = head_r[i_rel_idx];
   assign o_rel_count = count_r[i_rel_idx];
-  assign o_drn_home = home_r[i_drn_rd_idx];
   assign o_drn_count = count_r[i_drn_rd_idx];
-  assign o_full_home = home_r[i_full_idx];
 
   assign o_ret_last = i_ret_valid && (ref_r[i_ret_idx] == REF_W'(1))
       && !(i_join_valid && (i_join_idx == i_ret_idx))
       && !(i_rel_valid && i_rel_tracked && (i_rel_idx == i_ret_idx))
+      && !(i_victim_valid && (i_victim_idx == i_ret_idx))
       && (state_r[i_ret_idx] == IFT_LIVE);
 
   // Per-entry update
@@ -151,6 +147,7 @@ module mly_ctxm_ift
       for (int i = 0; i < ENTRIES; i++) begin
         logic alloc;
         logic join_live;
+        logic victim;
         logic park;
         logic fill;
         logic leave;
@@ -162,6 +159,7 @@ module mly_ctxm_ift
 
         alloc = i_alloc_valid && (32'(i_alloc_idx) == i);
         join_live = i_join_valid && (32'(i_join_idx) == i);
+        victim = i_victim_valid && (32'(i_victim_idx) == i);
         park = i_park_valid && (32'(i_park_idx) == i);
         fill = i_fill_valid && (32'(i_fill_idx) == i);
         leave = i_rel_valid && (32'(i_rel_idx) == i);
@@ -169,7 +167,8 @@ module mly_ctxm_ift
         drain = i_drn_valid && (32'(i_drn_idx) == i);
 
         state_next = state_r[i];
-        ref_next = ref_r[i] + REF_W'(join_live) + REF_W'(leave && i_rel_tracked) - REF_W'(retire);
+        ref_next = ref_r[i] + REF_W'(join_live) + REF_W'(leave && i_rel_tracked) + REF_W'(victim)
+            - REF_W'(retire);
         count_next = count_r[i] + CNT_W'(park) - CNT_W'(leave);
 
         // Allocation
@@ -178,7 +177,6 @@ module mly_ctxm_ift
           sig_lo_r[i] <= i_alloc_sig.lo;
           bucket_r[i] <= i_alloc_bucket;
           way_r[i] <= i_alloc_way;
-          home_r[i] <= i_alloc_home;
           loc_r[i] <= i_alloc_live;
           state_next = i_alloc_live ? IFT_LIVE : IFT_LOADING;
           ref_next   = i_alloc_live ? REF_W'(1) : '0;
@@ -283,6 +281,9 @@ module mly_ctxm_ift
   a_join_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_join_valid |-> state_r[i_join_idx] == IFT_LIVE);
+  a_victim_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_victim_valid |-> state_r[i_victim_idx] == IFT_LOADING);
   a_fill_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill_valid |-> state_r[i_fill_idx] == IFT_LOADING);
