@@ -26,6 +26,8 @@ rtl/mly_parse.sv
 rtl/mly_tcpt_core.sv
 rtl/mly_tcpt_ctl.sv
 rtl/mly_tcpt.sv
+rtl/mly_ftab_rf.sv
+rtl/mly_ftab_desc.sv
 rtl/mly_ftab_bad.sv
 rtl/mly_ftab_hint.sv
 rtl/mly_ftab_rd.sv

@@ -68,30 +68,22 @@ module mly_ftab
 
   // Tracking entries
   logic [FT_ENTRIES-1:0] busy_r;
-  logic [FT_ENTRIES-1:0] init_r;
   logic [FT_ENTRIES-1:0] wr_class_r;
   logic [FT_ENTRIES-1:0] wb_wait_r;
   logic [FT_ENTRIES-1:0] dep_valid_r;
   logic [FT_ENTRIES-1:0] park_r;
   logic [FT_ENTRIES-1:0] next_valid_r;
+  logic [FT_ENTRIES-1:0] next_wb_r;
   logic [FT_ENTRIES-1:0] hit_r;
   logic [FT_ENTRIES-1:0] rd_err_r;
   logic [FT_ENTRIES-1:0] wr_err_r;
   logic [FT_ENTRIES-1:0][1:0] err_port_r;
   logic [FT_ENTRIES-1:0] wphase_r;
-  ftab_op_e [FT_ENTRIES-1:0] op_r;
-  logic [FT_ENTRIES-1:0][TM_W-1:0] tag_r;
+  logic [FT_ENTRIES-1:0] round2_r;
+  logic [FT_ENTRIES-1:0] place_bad_r;
   bucket_t [FT_ENTRIES-1:0] bucket_r;
-  way_t [FT_ENTRIES-1:0] home_r;
-  way_t [FT_ENTRIES-1:0] way_r;
-  ft_idx_t [FT_ENTRIES-1:0] dep_idx_r;
-  ft_idx_t [FT_ENTRIES-1:0] next_idx_r;
-  logic [FT_ENTRIES-1:0][TAB_WAYS-1:0] rd_mask_r;
-  logic [FT_ENTRIES-1:0][TAB_WAYS-1:0] bad_r;
   logic [1:0][FT_ENTRIES-1:0] rd_pend_r;
   logic [1:0][FT_ENTRIES-1:0] wr_pend_r;
-  logic [1:0][FT_ENTRIES-1:0] rd_pair_r;
-  logic [1:0][FT_ENTRIES-1:0] rd_sel_r;
 
   // Request lane
   bucket_t bucket_mask;
@@ -126,6 +118,19 @@ module mly_ftab
   bucket_t [1:0] wb_place_bucket;
   logic wb_left;
   logic [TAB_WAYS-1:0] i1_bad;
+  logic i2_defer;
+  ft_idx_t i2_attach;
+  logic i2_place_bad;
+  logic desc_we;
+  table_idx_t desc_idx;
+  ft_desc_t desc;
+  logic bad_we;
+  table_idx_t bad_idx;
+  logic [TAB_WAYS-1:0] bad_wdata;
+  logic mask_we;
+  logic dep_we;
+  ft_dep_t i2_dep;
+  ft_idx_t done_key_idx;
 
   // Completion outputs
   logic done_rsp_valid;
@@ -139,9 +144,11 @@ module mly_ftab
   hint_upd_t done_hint;
   logic done_bad_valid;
   logic done_bad_set;
-  ft_idx_t done_bad_idx;
   bucket_t done_bad_bucket;
   logic [TAB_WAYS-1:0] done_bad_ways;
+  logic done_bad_dep;
+  table_idx_t done_bad_dep_idx;
+  logic [TAB_WAYS-1:0] done_bad_dep_old;
   logic bad_overflow;
   logic done_merr_valid;
   flow_id_t done_merr_flow;
@@ -149,16 +156,15 @@ module mly_ftab
   logic done_merr_write;
   logic done_free;
   ft_idx_t done_free_idx;
+  logic done_free_init;
   logic done_rd_set;
   ft_idx_t done_rd_idx;
   logic [1:0] done_rd_pend;
-  logic [1:0] done_rd_pair;
-  logic [1:0] done_rd_sel;
-  logic [TAB_WAYS-1:0] done_rd_mask;
+  logic done_rd_round2;
   logic done_wr_set;
   ft_idx_t done_wr_idx;
   logic [1:0] done_wr_pend;
-  way_t done_wr_way;
+  logic done_wr_place_bad;
   logic done_cnt_insert;
   logic done_cnt_rd_err;
   logic done_cnt_wr_err;
@@ -172,7 +178,8 @@ module mly_ftab
   // A write-back's op and key are not kept
   ftab_req_t wb_alloc_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [TAB_WAYS-1:0] wb_alloc_bad;
+  ft_desc_t wb_alloc_desc;
+  logic wb_alloc_place_bad;
   bucket_t wb_bad_query;
   logic [TAB_WAYS-1:0] wb_bad_ways;
   logic [1:0] wb_job_valid;
@@ -219,6 +226,7 @@ module mly_ftab
   logic [EV_SRC-1:0] ev_valid;
   ft_idx_t [EV_SRC-1:0] ev_head;
   logic [EV_SRC-1:0] ev_grant;
+  logic start_place_bad;
   logic [$clog2(EV_SRC)-1:0] ev_sel;
   logic ev_any;
   logic ev_take;
@@ -258,26 +266,23 @@ module mly_ftab
       .i_wr_class(wr_class_r),
       .i_wb_wait(wb_wait_r),
       .i_park(park_r),
-      .i_init(init_r),
-      .i_op(op_r),
-      .i_tag(tag_r),
-      .i_home(home_r),
-      .i_way(way_r),
-      .i_next_idx(next_idx_r),
+      .i_next_wb(next_wb_r),
       .i_freeing(freeing),
       .i_wb_alloc(wb_alloc),
       .i_wb_alloc_idx(wb_alloc_idx),
-      .i_wb_alloc_bucket(wb_alloc_req.bucket),
+      .i_wb_alloc_desc(wb_alloc_desc),
       .i_wb_alloc_park(wb_alloc_park),
       .i_wb_alloc_tail(wb_alloc_tail),
       .i_done_free(done_free),
       .i_done_free_idx(done_free_idx),
       .i_done_free_wb(done_free_wb),
+      .i_done_free_init(done_free_init),
       .i_wb_free(wb_free),
       .i_wb_free_idx(wb_free_idx),
       .i_done_hint_valid(done_hint_valid),
       .i_done_hint(done_hint),
       .i_i1_bad(i1_bad),
+      .i_bad_dep(done_bad_dep),
       .i_ar_fifo_ready(ar_fifo_ready),
       .i_done_ar_valid(done_ar_valid),
       .i_job_ready(job_ready),
@@ -310,9 +315,34 @@ module mly_ftab
       .o_i2_key_we(i2_key_we),
       .o_i2_mask(i2_mask),
       .o_i2_start(i2_start),
+      .o_i2_defer(i2_defer),
+      .o_i2_attach(i2_attach),
+      .o_i2_place_bad(i2_place_bad),
+      .o_i2_dep(i2_dep),
       .o_hint_upd_ready(hint_upd_ready),
-      .o_i2_key(i2_key)
+      .o_i2_key(i2_key),
+      .o_desc_we(desc_we),
+      .o_desc_idx(desc_idx),
+      .o_desc(desc)
   );
+
+  // Entry register file writes. The bad bits of a request entry are written in I1, which waits
+  // while the completion updates those of a lookup that waited on a write-back.
+  assign bad_we  = done_bad_dep || (i1_go && !i1_idx[TABLE_IDX_W]);
+  assign bad_idx = done_bad_dep ? done_bad_dep_idx : i1_idx[TABLE_IDX_W-1:0];
+
+  always_comb begin
+    bad_wdata = i1_bad;
+    if (done_bad_dep) begin
+      for (int w = 0; w < TAB_WAYS; w++) begin
+        bad_wdata[w] = (bad_overflow || done_bad_ways[w]) ? done_bad_set : done_bad_dep_old[w];
+      end
+    end
+  end
+
+  assign mask_we = i2_fire && !i2_idx_r[TABLE_IDX_W];
+  assign dep_we = i2_fire && i2_defer;
+  assign done_key_idx = i2_defer ? i2_attach : i2_idx_r;
 
   // Entries freed in this cycle by either completion
   assign done_free_wb = done_free && done_free_idx[TABLE_IDX_W];
@@ -397,16 +427,16 @@ module mly_ftab
         .i_r_valid   (i_r_valid[q]),
         .o_r_ready   (o_r_ready[q]),
         .i_r         (i_r[q]),
-        .i_op        (op_r),
-        .i_init      (init_r),
-        .i_tag       (tag_r),
-        .i_bucket    (bucket_r),
-        .i_way       (way_r),
-        .i_rd_pair   (rd_pair_r[q]),
-        .i_rd_sel    (rd_sel_r[q]),
-        .i_bad       (bad_r),
+        .i_ar_we     (ar_push[q]),
+        .i_ar        (ar_push_data[q]),
+        .i_desc_we   (desc_we),
+        .i_desc_idx  (desc_idx),
+        .i_desc      (desc),
+        .i_bad_we    (bad_we),
+        .i_bad_idx   (bad_idx),
+        .i_bad       (bad_wdata),
         .i_key_we    (i2_fire && i2_key_we),
-        .i_key_idx   (i2_idx_r),
+        .i_key_idx   (i2_idx_r[TABLE_IDX_W-1:0]),
         .i_key       (i2_key),
         .o_rsp_valid (rd_rsp_valid[q]),
         .i_rsp_ready (rd_rsp_grant[q]),
@@ -463,18 +493,19 @@ module mly_ftab
     );
   end
 
+  // Woken write-backs bring the bad bit of their place, read in I1
   mly_fifo_ram #(
-      .WIDTH(FT_IDX_W),
+      .WIDTH(FT_IDX_W + 1),
       .DEPTH(FT_ENTRIES)
   ) u_start (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(ev_push[4]),
       .o_ready(ev_ready[4]),
-      .i_data (ev_push_idx[4]),
+      .i_data ({i2_place_bad, ev_push_idx[4]}),
       .o_valid(ev_valid[4]),
       .i_ready(ev_take && ev_grant[4]),
-      .o_data (ev_head[4]),
+      .o_data ({start_place_bad, ev_head[4]}),
       .o_count()
   );
 
@@ -507,73 +538,82 @@ module mly_ftab
   );
 
   mly_ftab_done u_done (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_ev_valid  (ev_any),
-      .o_ev_ready  (ev_take),
-      .i_ev_idx    (ev_head[ev_sel]),
-      .i_op        (op_r),
-      .i_init      (init_r),
-      .i_tag       (tag_r),
-      .i_bucket    (bucket_r),
-      .i_home      (home_r),
-      .i_way       (way_r),
-      .i_hit       (hit_r),
-      .i_rd_err    (rd_err_r),
-      .i_wr_err    (wr_err_r),
-      .i_err_port  (err_port_r),
-      .i_wphase    (wphase_r),
-      .i_rd_mask   (rd_mask_r),
-      .i_dep_valid (dep_valid_r),
-      .i_dep_idx   (dep_idx_r),
-      .i_bad       (bad_r),
-      .i_sum_we    (rd_fire),
-      .i_sum_idx   (rd_idx),
-      .i_sum_half  (rd_sum_half),
-      .i_sum       (rd_sum),
-      .i_key_we    (i2_fire && i2_key_we),
-      .i_key_idx   (i2_idx_r),
-      .i_key       (i2_key),
-      .i_wdata_we  (wb_alloc),
-      .i_wdata_idx (wb_alloc_idx),
-      .i_wdata     (wb_alloc_req.rec),
-      .o_rsp_valid (done_rsp_valid),
-      .i_rsp_grant (done_grant),
-      .o_rsp       (done_rsp),
-      .o_ar_valid  (done_ar_valid),
-      .i_ar_ready  (ar_fifo_ready),
-      .o_ar        (done_ar),
-      .o_job_valid (done_job_valid),
-      .o_job_port  (done_job_port),
-      .i_job_ready (job_ready),
-      .o_job       (done_job),
-      .o_hint_valid(done_hint_valid),
-      .i_hint_ready(hint_upd_ready),
-      .o_hint      (done_hint),
-      .o_bad_valid (done_bad_valid),
-      .o_bad_set   (done_bad_set),
-      .o_bad_idx   (done_bad_idx),
-      .o_bad_bucket(done_bad_bucket),
-      .o_bad_ways  (done_bad_ways),
-      .o_merr_valid(done_merr_valid),
-      .o_merr_flow (done_merr_flow),
-      .o_merr_port (done_merr_port),
-      .o_merr_write(done_merr_write),
-      .o_free      (done_free),
-      .o_free_idx  (done_free_idx),
-      .o_rd_set    (done_rd_set),
-      .o_rd_idx    (done_rd_idx),
-      .o_rd_pend   (done_rd_pend),
-      .o_rd_pair   (done_rd_pair),
-      .o_rd_sel    (done_rd_sel),
-      .o_rd_mask   (done_rd_mask),
-      .o_wr_set    (done_wr_set),
-      .o_wr_idx    (done_wr_idx),
-      .o_wr_pend   (done_wr_pend),
-      .o_wr_way    (done_wr_way),
-      .o_cnt_insert(done_cnt_insert),
-      .o_cnt_rd_err(done_cnt_rd_err),
-      .o_cnt_wr_err(done_cnt_wr_err)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ev_valid    (ev_any),
+      .o_ev_ready    (ev_take),
+      .i_ev_idx      (ev_head[ev_sel]),
+      .i_ev_place_bad(ev_grant[4] && start_place_bad),
+      .i_hit         (hit_r),
+      .i_rd_err      (rd_err_r),
+      .i_wr_err      (wr_err_r),
+      .i_err_port    (err_port_r),
+      .i_wphase      (wphase_r),
+      .i_round2      (round2_r),
+      .i_dep_valid   (dep_valid_r),
+      .i_req_desc_we (desc_we),
+      .i_req_desc_idx(desc_idx),
+      .i_req_desc    (desc),
+      .i_wb_desc_we  (wb_alloc),
+      .i_wb_desc_idx (wb_alloc_idx[TABLE_IDX_W-1:0]),
+      .i_wb_desc     (wb_alloc_desc),
+      .i_bad_we      (bad_we),
+      .i_bad_idx     (bad_idx),
+      .i_bad         (bad_wdata),
+      .i_mask_we     (mask_we),
+      .i_mask_idx    (i2_idx_r[TABLE_IDX_W-1:0]),
+      .i_mask        (i2_mask),
+      .i_dep_we      (dep_we),
+      .i_dep_idx     (i2_attach[TABLE_IDX_W-1:0]),
+      .i_dep         (i2_dep),
+      .i_sum_we      (rd_fire),
+      .i_sum_idx     (rd_idx),
+      .i_sum_half    (rd_sum_half),
+      .i_sum         (rd_sum),
+      .i_key_we      (i2_fire && i2_key_we),
+      .i_key_idx     (done_key_idx),
+      .i_key         (i2_key),
+      .i_wdata_we    (wb_alloc),
+      .i_wdata_idx   (wb_alloc_idx),
+      .i_wdata       (wb_alloc_req.rec),
+      .o_rsp_valid   (done_rsp_valid),
+      .i_rsp_grant   (done_grant),
+      .o_rsp         (done_rsp),
+      .o_ar_valid    (done_ar_valid),
+      .i_ar_ready    (ar_fifo_ready),
+      .o_ar          (done_ar),
+      .o_job_valid   (done_job_valid),
+      .o_job_port    (done_job_port),
+      .i_job_ready   (job_ready),
+      .o_job         (done_job),
+      .o_hint_valid  (done_hint_valid),
+      .i_hint_ready  (hint_upd_ready),
+      .o_hint        (done_hint),
+      .o_bad_valid   (done_bad_valid),
+      .o_bad_set     (done_bad_set),
+      .o_bad_bucket  (done_bad_bucket),
+      .o_bad_ways    (done_bad_ways),
+      .o_bad_dep     (done_bad_dep),
+      .o_bad_dep_idx (done_bad_dep_idx),
+      .o_bad_dep_old (done_bad_dep_old),
+      .o_merr_valid  (done_merr_valid),
+      .o_merr_flow   (done_merr_flow),
+      .o_merr_port   (done_merr_port),
+      .o_merr_write  (done_merr_write),
+      .o_free        (done_free),
+      .o_free_idx    (done_free_idx),
+      .o_free_init   (done_free_init),
+      .o_rd_set      (done_rd_set),
+      .o_rd_idx      (done_rd_idx),
+      .o_rd_pend     (done_rd_pend),
+      .o_rd_round2   (done_rd_round2),
+      .o_wr_set      (done_wr_set),
+      .o_wr_idx      (done_wr_idx),
+      .o_wr_pend     (done_wr_pend),
+      .o_wr_place_bad(done_wr_place_bad),
+      .o_cnt_insert  (done_cnt_insert),
+      .o_cnt_rd_err  (done_cnt_rd_err),
+      .o_cnt_wr_err  (done_cnt_wr_err)
   );
 
   // Write-back lane
@@ -590,10 +630,8 @@ module mly_ftab
       .i_dep_valid       (dep_valid_r),
       .i_next_valid      (next_valid_r),
       .i_freeing         (freeing),
-      .i_tag             (tag_r),
-      .i_way             (way_r),
       .i_wr_err          (wr_err_r),
-      .i_bad             (bad_r),
+      .i_place_bad       (place_bad_r),
       .i_req_alloc       (i1_go && i1_alloc),
       .i_req_alloc_idx   (alloc_idx),
       .i_req_alloc_bucket(i1_op_r.req.bucket),
@@ -609,7 +647,8 @@ module mly_ftab
       .o_alloc_park      (wb_alloc_park),
       .o_alloc_tail      (wb_alloc_tail),
       .o_alloc_req       (wb_alloc_req),
-      .o_alloc_bad       (wb_alloc_bad),
+      .o_alloc_desc      (wb_alloc_desc),
+      .o_alloc_place_bad (wb_alloc_place_bad),
       .o_bad_query       (wb_bad_query),
       .i_bad_query       (wb_bad_ways),
       .o_job_valid       (wb_job_valid),
@@ -708,18 +747,16 @@ module mly_ftab
       .i_i1_resume_r(i1_resume_r),
       .i_i1_idx_r(i1_idx_r),
       .i_i1_idx(i1_idx),
-      .i_i1_bad(i1_bad),
       .i_i2_fire(i2_fire),
       .i_i2_idx_r(i2_idx_r),
       .i_i2_ar_need(i2_ar_need),
       .i_i2_job_need(i2_job_need),
-      .i_i2_mask(i2_mask),
       .i_wb_alloc(wb_alloc),
       .i_wb_alloc_idx(wb_alloc_idx),
       .i_wb_alloc_park(wb_alloc_park),
       .i_wb_alloc_tail(wb_alloc_tail),
-      .i_wb_alloc_req(wb_alloc_req),
-      .i_wb_alloc_bad(wb_alloc_bad),
+      .i_wb_alloc_bucket(wb_alloc_req.bucket),
+      .i_wb_alloc_place_bad(wb_alloc_place_bad),
       .i_wb_job_take(wb_job_take),
       .i_wb_job_id(wb_job_id),
       .i_wb_free(wb_free),
@@ -729,18 +766,11 @@ module mly_ftab
       .i_done_rd_set(done_rd_set),
       .i_done_rd_idx(done_rd_idx),
       .i_done_rd_pend(done_rd_pend),
-      .i_done_rd_pair(done_rd_pair),
-      .i_done_rd_sel(done_rd_sel),
-      .i_done_rd_mask(done_rd_mask),
+      .i_done_rd_round2(done_rd_round2),
       .i_done_wr_set(done_wr_set),
       .i_done_wr_idx(done_wr_idx),
       .i_done_wr_pend(done_wr_pend),
-      .i_done_wr_way(done_wr_way),
-      .i_done_bad_valid(done_bad_valid),
-      .i_done_bad_idx(done_bad_idx),
-      .i_done_bad_set(done_bad_set),
-      .i_done_bad_ways(done_bad_ways),
-      .i_bad_overflow(bad_overflow),
+      .i_done_wr_place_bad(done_wr_place_bad),
       .i_rd_last(rd_last),
       .i_rd_idx(rd_idx),
       .i_rd_hit(rd_hit),
@@ -748,30 +778,22 @@ module mly_ftab
       .i_b_take(b_take),
       .i_b(i_b),
       .o_busy(busy_r),
-      .o_init(init_r),
       .o_wr_class(wr_class_r),
       .o_wb_wait(wb_wait_r),
       .o_dep_valid(dep_valid_r),
       .o_park(park_r),
       .o_next_valid(next_valid_r),
+      .o_next_wb(next_wb_r),
       .o_hit(hit_r),
       .o_rd_err(rd_err_r),
       .o_wr_err(wr_err_r),
       .o_err_port(err_port_r),
       .o_wphase(wphase_r),
-      .o_op(op_r),
-      .o_tag(tag_r),
+      .o_round2(round2_r),
+      .o_place_bad(place_bad_r),
       .o_bucket(bucket_r),
-      .o_home(home_r),
-      .o_way(way_r),
-      .o_dep_idx(dep_idx_r),
-      .o_next_idx(next_idx_r),
-      .o_rd_mask(rd_mask_r),
-      .o_bad(bad_r),
       .o_rd_pend(rd_pend_r),
-      .o_wr_pend(wr_pend_r),
-      .o_rd_pair(rd_pair_r),
-      .o_rd_sel(rd_sel_r)
+      .o_wr_pend(wr_pend_r)
   );
 
   // Memory-error events; a full queue drops them with a count, so completion never waits
@@ -833,7 +855,7 @@ module mly_ftab
     end else begin
       outstanding_r <= outstanding_r + OUTSTANDING_W'(i_req_valid && o_req_ready) +
           OUTSTANDING_W'(i_wb_valid && o_wb_ready) -
-          OUTSTANDING_W'(done_free && !init_r[done_free_idx]) - OUTSTANDING_W'(wb_free);
+          OUTSTANDING_W'(done_free && !done_free_init) - OUTSTANDING_W'(wb_free);
     end
   end
 
@@ -853,7 +875,7 @@ module mly_ftab
     outstanding_r <= OUTSTANDING_W'(FT_ENTRIES + 8));
   a_retire_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_free && !init_r[done_free_idx] |-> outstanding_r != '0);
+    done_free && !done_free_init |-> outstanding_r != '0);
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) other_writers == '0);
   a_release_busy :

@@ -5,80 +5,92 @@ module mly_ftab_done
   import mly_pkg::*;
   import mly_ftab_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
     // Entries whose current phase finished
-    input  logic                                     i_ev_valid,
-    output logic                                     o_ev_ready,
-    input  ft_idx_t                                  i_ev_idx,
+    input  logic                             i_ev_valid,
+    output logic                             o_ev_ready,
+    input  ft_idx_t                          i_ev_idx,
+    input  logic                             i_ev_place_bad,
     // Tracking entries
-    input  ftab_op_e  [FT_ENTRIES-1:0]               i_op,
-    input  logic      [FT_ENTRIES-1:0]               i_init,
-    input  logic      [FT_ENTRIES-1:0][    TM_W-1:0] i_tag,
-    input  bucket_t   [FT_ENTRIES-1:0]               i_bucket,
-    input  way_t      [FT_ENTRIES-1:0]               i_home,
-    input  way_t      [FT_ENTRIES-1:0]               i_way,
-    input  logic      [FT_ENTRIES-1:0]               i_hit,
-    input  logic      [FT_ENTRIES-1:0]               i_rd_err,
-    input  logic      [FT_ENTRIES-1:0]               i_wr_err,
-    input  logic      [FT_ENTRIES-1:0][         1:0] i_err_port,
-    input  logic      [FT_ENTRIES-1:0]               i_wphase,
-    input  logic      [FT_ENTRIES-1:0][TAB_WAYS-1:0] i_rd_mask,
-    input  logic      [FT_ENTRIES-1:0]               i_dep_valid,
-    input  ft_idx_t   [FT_ENTRIES-1:0]               i_dep_idx,
-    input  logic      [FT_ENTRIES-1:0][TAB_WAYS-1:0] i_bad,
+    input  logic       [FT_ENTRIES-1:0]      i_hit,
+    input  logic       [FT_ENTRIES-1:0]      i_rd_err,
+    input  logic       [FT_ENTRIES-1:0]      i_wr_err,
+    input  logic       [FT_ENTRIES-1:0][1:0] i_err_port,
+    input  logic       [FT_ENTRIES-1:0]      i_wphase,
+    input  logic       [FT_ENTRIES-1:0]      i_round2,
+    input  logic       [FT_ENTRIES-1:0]      i_dep_valid,
+    // Entry register file writes: descriptors, bad bits and read masks of request entries, and
+    // the lookup that waits on a write-back
+    input  logic                             i_req_desc_we,
+    input  table_idx_t                       i_req_desc_idx,
+    input  ft_desc_t                         i_req_desc,
+    input  logic                             i_wb_desc_we,
+    input  table_idx_t                       i_wb_desc_idx,
+    input  ft_desc_t                         i_wb_desc,
+    input  logic                             i_bad_we,
+    input  table_idx_t                       i_bad_idx,
+    input  logic       [  TAB_WAYS-1:0]      i_bad,
+    input  logic                             i_mask_we,
+    input  table_idx_t                       i_mask_idx,
+    input  logic       [  TAB_WAYS-1:0]      i_mask,
+    input  logic                             i_dep_we,
+    input  table_idx_t                       i_dep_idx,
+    input  ft_dep_t                          i_dep,
     // Way summaries from the read ports
-    input  logic      [           1:0]               i_sum_we,
-    input  ft_idx_t   [           1:0]               i_sum_idx,
-    input  logic      [           1:0]               i_sum_half,
-    input  way_sum_t  [           1:0]               i_sum,
+    input  logic       [           1:0]      i_sum_we,
+    input  ft_idx_t    [           1:0]      i_sum_idx,
+    input  logic       [           1:0]      i_sum_half,
+    input  way_sum_t   [           1:0]      i_sum,
     // Keys and write data of new entries
-    input  logic                                     i_key_we,
-    input  ft_idx_t                                  i_key_idx,
-    input  flow_key_t                                i_key,
-    input  logic                                     i_wdata_we,
-    input  ft_idx_t                                  i_wdata_idx,
-    input  flow_rec_t                                i_wdata,
+    input  logic                             i_key_we,
+    input  ft_idx_t                          i_key_idx,
+    input  flow_key_t                        i_key,
+    input  logic                             i_wdata_we,
+    input  ft_idx_t                          i_wdata_idx,
+    input  flow_rec_t                        i_wdata,
     // Actions
-    output logic                                     o_rsp_valid,
-    input  logic                                     i_rsp_grant,
-    output ftab_rsp_t                                o_rsp,
-    output logic      [           1:0]               o_ar_valid,
-    input  logic      [           1:0]               i_ar_ready,
-    output axi_a_t    [           1:0]               o_ar,
-    output logic                                     o_job_valid,
-    output logic                                     o_job_port,
-    input  logic      [           1:0]               i_job_ready,
-    output wr_job_t                                  o_job,
-    output logic                                     o_hint_valid,
-    input  logic                                     i_hint_ready,
-    output hint_upd_t                                o_hint,
-    output logic                                     o_bad_valid,
-    output logic                                     o_bad_set,
-    output ft_idx_t                                  o_bad_idx,
-    output bucket_t                                  o_bad_bucket,
-    output logic      [  TAB_WAYS-1:0]               o_bad_ways,
+    output logic                             o_rsp_valid,
+    input  logic                             i_rsp_grant,
+    output ftab_rsp_t                        o_rsp,
+    output logic       [           1:0]      o_ar_valid,
+    input  logic       [           1:0]      i_ar_ready,
+    output axi_a_t     [           1:0]      o_ar,
+    output logic                             o_job_valid,
+    output logic                             o_job_port,
+    input  logic       [           1:0]      i_job_ready,
+    output wr_job_t                          o_job,
+    output logic                             o_hint_valid,
+    input  logic                             i_hint_ready,
+    output hint_upd_t                        o_hint,
+    output logic                             o_bad_valid,
+    output logic                             o_bad_set,
+    output bucket_t                          o_bad_bucket,
+    output logic       [  TAB_WAYS-1:0]      o_bad_ways,
+    // Bad bits of a lookup that waited on the finished write-back, before the update
+    output logic                             o_bad_dep,
+    output table_idx_t                       o_bad_dep_idx,
+    output logic       [  TAB_WAYS-1:0]      o_bad_dep_old,
     // Memory error of the finished phase, valid when it fires
-    output logic                                     o_merr_valid,
-    output flow_id_t                                 o_merr_flow,
-    output logic      [           1:0]               o_merr_port,
-    output logic                                     o_merr_write,
+    output logic                             o_merr_valid,
+    output flow_id_t                         o_merr_flow,
+    output logic       [           1:0]      o_merr_port,
+    output logic                             o_merr_write,
     // Entry updates, valid in the cycle the action fires
-    output logic                                     o_free,
-    output ft_idx_t                                  o_free_idx,
-    output logic                                     o_rd_set,
-    output ft_idx_t                                  o_rd_idx,
-    output logic      [           1:0]               o_rd_pend,
-    output logic      [           1:0]               o_rd_pair,
-    output logic      [           1:0]               o_rd_sel,
-    output logic      [  TAB_WAYS-1:0]               o_rd_mask,
-    output logic                                     o_wr_set,
-    output ft_idx_t                                  o_wr_idx,
-    output logic      [           1:0]               o_wr_pend,
-    output way_t                                     o_wr_way,
-    output logic                                     o_cnt_insert,
-    output logic                                     o_cnt_rd_err,
-    output logic                                     o_cnt_wr_err
+    output logic                             o_free,
+    output ft_idx_t                          o_free_idx,
+    output logic                             o_free_init,
+    output logic                             o_rd_set,
+    output ft_idx_t                          o_rd_idx,
+    output logic       [           1:0]      o_rd_pend,
+    output logic                             o_rd_round2,
+    output logic                             o_wr_set,
+    output ft_idx_t                          o_wr_idx,
+    output logic       [           1:0]      o_wr_pend,
+    output logic                             o_wr_place_bad,
+    output logic                             o_cnt_insert,
+    output logic                             o_cnt_rd_err,
+    output logic                             o_cnt_wr_err
 );
 
   typedef struct packed {
@@ -95,20 +107,23 @@ module mly_ftab_done
     logic bad_en;
     logic bad_set;
     logic [TAB_WAYS-1:0] bad_ways;
+    logic bad_dep_en;
+    table_idx_t dep_idx;
+    logic [TAB_WAYS-1:0] dep_bad;
     logic merr_en;
     flow_id_t merr_flow;
     logic [1:0] merr_port;
     logic merr_write;
     logic free_en;
+    logic free_init;
     logic rd_set;
     ft_idx_t rd_idx;
     logic [1:0] rd_pend;
-    logic [1:0] rd_pair;
-    logic [1:0] rd_sel;
-    logic [TAB_WAYS-1:0] rd_mask;
+    logic rd_round2;
     logic wr_set;
     logic [1:0] wr_pend;
     way_t wr_way;
+    logic wr_place_bad;
     logic [GEN_W-1:0] wr_gen;
     logic wr_disp;
     logic [1:0] wr_hint_mask;
@@ -124,6 +139,8 @@ module mly_ftab_done
   // Stage registers
   logic c1_valid_r;
   ft_idx_t c1_idx_r;
+  ft_idx_t c1_idx_next;
+  logic c1_place_bad_r;
   logic c2_valid_r;
   logic c2_second_r;
   act_t act_r;
@@ -141,9 +158,9 @@ module mly_ftab_done
   ft_idx_t key_raddr;
 
   // Stage 0, table reads
+  // The key of a lookup that waits on a write-back is stored under the write-back's entry
   assign o_ev_ready = !c1_valid_r || c1_move;
-  assign key_raddr = (i_op[i_ev_idx] == FOP_WRITE && !i_init[i_ev_idx] && i_dep_valid[i_ev_idx]) ?
-      i_dep_idx[i_ev_idx] : i_ev_idx;
+  assign key_raddr  = i_ev_idx;
 
   for (genvar w = 0; w < TAB_WAYS; w++) begin : g_sum
     mly_ram_1r1w #(
@@ -176,6 +193,7 @@ module mly_ftab_done
   // Generation, displaced bit and hint update of the record write, kept from the cycle the
   // write is sent until its response comes back
   typedef struct packed {
+    way_t way;
     logic [GEN_W-1:0] gen;
     logic disp;
     logic [1:0] hint_mask;
@@ -188,11 +206,13 @@ module mly_ftab_done
       .WIDTH($bits(wr_state_t)),
       .DEPTH(FT_ENTRIES)
   ) u_wr_state (
-      .i_clk  (i_clk),
-      .i_we   (o_wr_set),
+      .i_clk(i_clk),
+      .i_we(o_wr_set),
       .i_waddr(act_r.idx),
-      .i_wdata({act_r.wr_gen, act_r.wr_disp, act_r.wr_hint_mask, act_r.wr_hint_value}),
-      .i_re   (i_ev_valid && o_ev_ready),
+      .i_wdata({
+        act_r.wr_way, act_r.wr_gen, act_r.wr_disp, act_r.wr_hint_mask, act_r.wr_hint_value
+      }),
+      .i_re(i_ev_valid && o_ev_ready),
       .i_raddr(i_ev_idx),
       .o_rdata(wr_state)
   );
@@ -218,18 +238,72 @@ module mly_ftab_done
     end
   end
 
+  assign c1_idx_next = (i_ev_valid && o_ev_ready) ? i_ev_idx : c1_idx_r;
+
   always_ff @(posedge i_clk) begin
+    c1_idx_r <= c1_idx_next;
     if (i_ev_valid && o_ev_ready) begin
-      c1_idx_r <= i_ev_idx;
+      c1_place_bad_r <= i_ev_place_bad;
     end
   end
+
+  // Entry fields, read for the entry that stage 1 holds in the next cycle
+  ft_desc_t c1_desc;
+  logic [TAB_WAYS-1:0] c1_bad;
+  logic [TAB_WAYS-1:0] c1_mask;
+  ft_dep_t c1_dep;
+
+  mly_ftab_desc u_desc (
+      .i_clk     (i_clk),
+      .i_req_we  (i_req_desc_we),
+      .i_req_idx (i_req_desc_idx),
+      .i_req_desc(i_req_desc),
+      .i_wb_we   (i_wb_desc_we),
+      .i_wb_idx  (i_wb_desc_idx),
+      .i_wb_desc (i_wb_desc),
+      .i_raddr   (c1_idx_next),
+      .o_desc    (c1_desc)
+  );
+
+  mly_ftab_rf #(
+      .WIDTH(TAB_WAYS),
+      .DEPTH(TABLE_ENTRIES)
+  ) u_bad (
+      .i_clk  (i_clk),
+      .i_we   (i_bad_we),
+      .i_waddr(i_bad_idx),
+      .i_wdata(i_bad),
+      .i_raddr(c1_idx_next[TABLE_IDX_W-1:0]),
+      .o_rdata(c1_bad)
+  );
+
+  mly_ftab_rf #(
+      .WIDTH(TAB_WAYS),
+      .DEPTH(TABLE_ENTRIES)
+  ) u_mask (
+      .i_clk  (i_clk),
+      .i_we   (i_mask_we),
+      .i_waddr(i_mask_idx),
+      .i_wdata(i_mask),
+      .i_raddr(c1_idx_next[TABLE_IDX_W-1:0]),
+      .o_rdata(c1_mask)
+  );
+
+  mly_ftab_rf #(
+      .WIDTH($bits(ft_dep_t)),
+      .DEPTH(TABLE_ENTRIES)
+  ) u_dep (
+      .i_clk  (i_clk),
+      .i_we   (i_dep_we),
+      .i_waddr(i_dep_idx),
+      .i_wdata(i_dep),
+      .i_raddr(c1_idx_next[TABLE_IDX_W-1:0]),
+      .o_rdata(c1_dep)
+  );
 
   // Replacement order: free ways, closed flows, then oldest last_seen, then lowest way
   logic [TAB_WAYS-1:0][TAB_WAYS-1:0] precedes;
   logic [TAB_WAYS-1:0][WAY_W-1:0] victim_order;
-  logic [TAB_WAYS-1:0] c1_bad;
-
-  assign c1_bad = i_bad[c1_idx_r];
 
   // A flow that is ending waits in the table for its last gap and is never replaced
   logic [TAB_WAYS-1:0] ending;
@@ -282,8 +356,6 @@ module mly_ftab_done
       pair = ways[2*q+:2];
       a.ar_en[q] = (pair != 2'b00);
       a.rd_pend[q] = (pair != 2'b00);
-      a.rd_pair[q] = (pair == 2'b11);
-      a.rd_sel[q] = (pair == 2'b10);
       a.ar[q] = read_cmd(id, bucket, pair);
     end
     return a;
@@ -326,13 +398,14 @@ module mly_ftab_done
     ft_idx_t dep;
 
     idx = c1_idx_r;
-    op = i_op[idx];
-    bucket = i_bucket[idx];
-    home = i_home[idx];
-    way = i_way[idx];
+    op = c1_desc.op;
+    bucket = c1_desc.bucket;
+    home = c1_desc.home;
+    // Only an insert chooses its way, so its write keeps it in the write state
+    way = (i_wphase[idx] && !c1_desc.init && op == FOP_LOOKUP_INSERT) ? wr_state.way : c1_desc.way;
     partner = way ^ WAY_W'(1);
-    mask = i_rd_mask[idx];
-    dep = i_dep_idx[idx];
+    mask = i_round2[idx] ? '1 : c1_mask;
+    dep = {1'b0, c1_dep.idx};
     bad = c1_bad;
     // A bad way reads as empty but is never free
     for (int w = 0; w < TAB_WAYS; w++) begin
@@ -346,7 +419,7 @@ module mly_ftab_done
     act = '0;
     act.idx = idx;
     act.rsp.op = op;
-    act.rsp.tag = i_tag[idx];
+    act.rsp.tag = c1_desc.tag;
     act.rsp.bucket = bucket;
     act.cnt_rd_err = i_rd_err[idx] && !i_wphase[idx];
     act.cnt_wr_err = i_wr_err[idx] && i_wphase[idx];
@@ -358,7 +431,9 @@ module mly_ftab_done
     act.merr_port = i_err_port[idx][0] ? 2'd0 : 2'd1;
     act.merr_write = i_wphase[idx];
 
-    if (i_init[idx]) begin
+    act.free_init = c1_desc.init;
+
+    if (c1_desc.init) begin
       // Empty bucket written, or left to be read whole with the ways of a failed port marked bad
       act.hint_en = 1'b1;
       act.hint.bucket = bucket;
@@ -412,22 +487,25 @@ module mly_ftab_done
         act.hint.value = wr_state.hint_value;
       end
 
-      // A lookup parked behind this write is answered from the write data or sent to memory
+      // A lookup parked behind this write is answered from the write data or sent to memory, and
+      // the write's outcome goes into its bad bits
       if (op == FOP_WRITE && i_dep_valid[idx]) begin
+        act.bad_dep_en = act.bad_en;
+        act.dep_idx = c1_dep.idx;
+        act.dep_bad = c1_dep.bad;
         if (!i_wr_err[idx] && wdata_rdata.body.valid && wdata_rdata.body.key == key_rdata) begin
           act.second_en = 1'b1;
           act.second_idx = dep;
           act.second_rsp.status = FST_HIT;
-          act.second_rsp.op = i_op[dep];
-          act.second_rsp.tag = i_tag[dep];
+          act.second_rsp.op = FOP_LOOKUP;
+          act.second_rsp.tag = c1_dep.tag;
           act.second_rsp.bucket = bucket;
           act.second_rsp.way = way;
           act.second_rsp.rec = wdata_rdata;
         end else begin
           act.rd_set = 1'b1;
           act.rd_idx = dep;
-          act = plan_reads(act, dep, bucket, i_rd_mask[dep]);
-          act.rd_mask = i_rd_mask[dep];
+          act = plan_reads(act, dep, bucket, c1_dep.mask);
         end
       end
     end else begin
@@ -494,7 +572,7 @@ module mly_ftab_done
               act.rd_set = 1'b1;
               act.rd_idx = idx;
               act = plan_reads(act, idx, bucket, ~mask);
-              act.rd_mask = '1;
+              act.rd_round2 = 1'b1;
             end else begin
               act.free_en = 1'b1;
               act.rsp_en = 1'b1;
@@ -571,7 +649,8 @@ module mly_ftab_done
         FOP_WRITE: begin
           // A write that waited for its bucket, sent with the data it brought
           act = write_record(act, idx, bucket, way, wdata_rdata);
-          act.job.strb[1] = bad[way] ? '1 : ~(KEEP_W'(1) << TOP_BEAT_BYTE);
+          act.job.strb[1] = c1_place_bad_r ? '1 : ~(KEEP_W'(1) << TOP_BEAT_BYTE);
+          act.wr_place_bad = c1_place_bad_r;
         end
 
         default: begin
@@ -628,9 +707,11 @@ module mly_ftab_done
   assign o_hint = act_r.hint;
   assign o_bad_valid = fire && !c2_second_r && act_r.bad_en;
   assign o_bad_set = act_r.bad_set;
-  assign o_bad_idx = act_r.idx;
   assign o_bad_bucket = act_r.rsp.bucket;
   assign o_bad_ways = act_r.bad_ways;
+  assign o_bad_dep = fire && !c2_second_r && act_r.bad_dep_en;
+  assign o_bad_dep_idx = act_r.dep_idx;
+  assign o_bad_dep_old = act_r.dep_bad;
   assign o_merr_valid = fire && !c2_second_r && act_r.merr_en;
   assign o_merr_flow = act_r.merr_flow;
   assign o_merr_port = act_r.merr_port;
@@ -638,16 +719,15 @@ module mly_ftab_done
 
   assign o_free = fire && (c2_second_r || act_r.free_en);
   assign o_free_idx = c2_second_r ? act_r.second_idx : act_r.idx;
+  assign o_free_init = !c2_second_r && act_r.free_init;
   assign o_rd_set = fire && !c2_second_r && act_r.rd_set;
   assign o_rd_idx = act_r.rd_idx;
   assign o_rd_pend = act_r.rd_pend;
-  assign o_rd_pair = act_r.rd_pair;
-  assign o_rd_sel = act_r.rd_sel;
-  assign o_rd_mask = act_r.rd_mask;
+  assign o_rd_round2 = act_r.rd_round2;
   assign o_wr_set = fire && !c2_second_r && act_r.wr_set;
   assign o_wr_idx = act_r.idx;
   assign o_wr_pend = act_r.wr_pend;
-  assign o_wr_way = act_r.wr_way;
+  assign o_wr_place_bad = act_r.wr_place_bad;
   assign o_cnt_insert = fire && !c2_second_r && act_r.cnt_insert;
   assign o_cnt_rd_err = fire && !c2_second_r && act_r.cnt_rd_err;
   assign o_cnt_wr_err = fire && !c2_second_r && act_r.cnt_wr_err;

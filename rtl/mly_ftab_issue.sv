@@ -35,26 +35,23 @@ module mly_ftab_issue
     input logic [FT_ENTRIES-1:0] i_wr_class,
     input logic [FT_ENTRIES-1:0] i_wb_wait,
     input logic [FT_ENTRIES-1:0] i_park,
-    input logic [FT_ENTRIES-1:0] i_init,
-    input ftab_op_e [FT_ENTRIES-1:0] i_op,
-    input logic [FT_ENTRIES-1:0][TM_W-1:0] i_tag,
-    input way_t [FT_ENTRIES-1:0] i_home,
-    input way_t [FT_ENTRIES-1:0] i_way,
-    input ft_idx_t [FT_ENTRIES-1:0] i_next_idx,
+    input logic [FT_ENTRIES-1:0] i_next_wb,
     input logic [FT_ENTRIES-1:0] i_freeing,
     input logic i_wb_alloc,
     input ft_idx_t i_wb_alloc_idx,
-    input bucket_t i_wb_alloc_bucket,
+    input ft_desc_t i_wb_alloc_desc,
     input logic i_wb_alloc_park,
     input ft_idx_t i_wb_alloc_tail,
     input logic i_done_free,
     input ft_idx_t i_done_free_idx,
     input logic i_done_free_wb,
+    input logic i_done_free_init,
     input logic i_wb_free,
     input ft_idx_t i_wb_free_idx,
     input logic i_done_hint_valid,
     input hint_upd_t i_done_hint,
     input logic [TAB_WAYS-1:0] i_i1_bad,
+    input logic i_bad_dep,
     input logic [1:0] i_ar_fifo_ready,
     input logic [1:0] i_done_ar_valid,
     input logic [1:0] i_job_ready,
@@ -88,8 +85,16 @@ module mly_ftab_issue
     output logic o_i2_key_we,
     output logic [TAB_WAYS-1:0] o_i2_mask,
     output logic o_i2_start,
+    output logic o_i2_defer,
+    output ft_idx_t o_i2_attach,
+    output logic o_i2_place_bad,
+    output ft_dep_t o_i2_dep,
     output logic o_hint_upd_ready,
-    output flow_key_t o_i2_key
+    output flow_key_t o_i2_key,
+    // Descriptor of a new request entry
+    output logic o_desc_we,
+    output table_idx_t o_desc_idx,
+    output ft_desc_t o_desc
 );
 
   localparam int unsigned INIT_CNT_W = LOG2_MAX + 1;
@@ -213,6 +218,7 @@ module mly_ftab_issue
 
   // Stage I1, conflict decision and allocation
   logic i1_valid_r;
+  ft_op_t i1_new_r;
   logic [FT_ENTRIES-1:0] i1_match_r;
   logic [FT_ENTRIES-1:0] i1_freeing;
   logic [FT_ENTRIES-1:0] i1_live;
@@ -274,16 +280,11 @@ module mly_ftab_issue
     end
   end
 
+  // A woken entry brings only its index, and I1 reads its fields
   always_comb begin
     i0_op = '0;
     if (i0_resume) begin
       i0_valid = 1'b1;
-      i0_op.init = i_init[wake_head];
-      i0_op.req.op = i_op[wake_head];
-      i0_op.req.tag = i_tag[wake_head];
-      i0_op.req.bucket = i_bucket[wake_head];
-      i0_op.req.home_way = i_home[wake_head];
-      i0_op.req.way = i_way[wake_head];
     end else if (init_run_r) begin
       i0_valid = i0_new_ok;
       i0_op.init = 1'b1;
@@ -307,7 +308,7 @@ module mly_ftab_issue
     if (o_i1_go && o_i1_alloc && o_i1_op.req.bucket == i0_op.req.bucket) begin
       i0_match[o_alloc_idx] = 1'b1;
     end
-    if (i_wb_alloc && i_wb_alloc_bucket == i0_op.req.bucket) begin
+    if (i_wb_alloc && i_wb_alloc_desc.bucket == i0_op.req.bucket) begin
       i0_match[i_wb_alloc_idx] = 1'b1;
     end
   end
@@ -324,12 +325,32 @@ module mly_ftab_issue
 
   always_ff @(posedge i_clk) begin
     if (i1_load && i0_valid) begin
-      o_i1_op <= i0_op;
+      i1_new_r <= i0_op;
       i1_match_r <= i0_match;
       o_i1_resume <= i0_resume;
       o_i1_resume_idx <= wake_head;
     end
   end
+
+  // Fields of a woken entry
+  ft_idx_t  i1_resume_next;
+  ft_desc_t i1_desc;
+
+  assign i1_resume_next = (i1_load && i0_valid) ? wake_head : o_i1_resume_idx;
+
+  mly_ftab_desc u_i1_desc (
+      .i_clk     (i_clk),
+      .i_req_we  (o_desc_we),
+      .i_req_idx (o_desc_idx),
+      .i_req_desc(o_desc),
+      .i_wb_we   (i_wb_alloc),
+      .i_wb_idx  (i_wb_alloc_idx[TABLE_IDX_W-1:0]),
+      .i_wb_desc (i_wb_alloc_desc),
+      .i_raddr   (i1_resume_next),
+      .o_desc    (i1_desc)
+  );
+
+  assign o_i1_op = o_i1_resume ? op_of(i1_desc) : i1_new_r;
 
   // I1: a lookup may wait on one write in flight, and every other request on a busy bucket parks
   // behind the last entry of that bucket. A woken entry goes on with the entry it holds.
@@ -344,8 +365,9 @@ module mly_ftab_issue
   assign o_i1_alloc = !o_i1_resume;
   assign i1_hint = !o_i1_op.init &&
       (o_i1_op.req.op == FOP_LOOKUP || o_i1_op.req.op == FOP_LOOKUP_INSERT);
+  // The completion's update of a waiting lookup's bad bits takes the bad-bit write port
   assign o_i1_go = i1_valid_r && (o_i1_resume || free_avail) &&
-      (!i1_hint || o_i1_park || hint_rd_ready) && i2_load;
+      (!i1_hint || o_i1_park || hint_rd_ready) && i2_load && !i_bad_dep;
   assign o_i1_idx = o_i1_resume ? o_i1_resume_idx : o_alloc_idx;
 
   always_comb begin
@@ -367,7 +389,10 @@ module mly_ftab_issue
   assign o_i1_waiting = i1_valid_r && !o_i1_resume && !o_i1_op.init;
   assign o_req_left   = o_i1_waiting && o_i1_go;
   assign init_alloc   = o_i1_go && o_i1_alloc && o_i1_op.init;
-  assign init_retire  = i_done_free && i_init[i_done_free_idx];
+  assign init_retire  = i_done_free && i_done_free_init;
+  assign o_desc_we    = o_i1_go && o_i1_alloc;
+  assign o_desc_idx   = o_alloc_idx[TABLE_IDX_W-1:0];
+  assign o_desc       = desc_of(o_i1_op);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -422,6 +447,7 @@ module mly_ftab_issue
     if (o_i1_go) begin
       i2_op_r <= o_i1_op;
       o_i2_idx <= o_i1_idx;
+      o_i2_attach <= o_attach_idx;
       i2_defer_r <= o_i1_defer;
       i2_park_r <= o_i1_park;
       i2_resume_r <= o_i1_resume;
@@ -505,14 +531,61 @@ module mly_ftab_issue
     end
   end
 
-  // Parked entries whose predecessor has finished, one place per entry in each queue
+  // Parked entries whose predecessor has finished, one place per entry in each queue. The link is
+  // read in the cycle of the free, so the successor joins its queue one cycle later.
   logic [1:0] wake_push;
   ft_idx_t [1:0] wake_push_idx;
+  logic [1:0] wake_link_wb_r;
+  ft_idx_t [1:0] free_idx;
+  table_idx_t [1:0] link_req;
+  table_idx_t [1:0] link_wb;
 
-  assign wake_push[0] = i_done_free && i_next_valid[i_done_free_idx];
-  assign wake_push_idx[0] = i_next_idx[i_done_free_idx];
-  assign wake_push[1] = i_wb_free && i_next_valid[i_wb_free_idx];
-  assign wake_push_idx[1] = i_next_idx[i_wb_free_idx];
+  assign free_idx = {i_wb_free_idx, i_done_free_idx};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_push <= '0;
+    end else begin
+      wake_push <= {
+        i_wb_free && i_next_valid[i_wb_free_idx], i_done_free && i_next_valid[i_done_free_idx]
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 2; k++) begin
+      wake_link_wb_r[k] <= i_next_wb[free_idx[k]];
+    end
+  end
+
+  // Links written by each lane, read at each completion's free
+  for (genvar k = 0; k < 2; k++) begin : g_link
+    mly_ftab_rf #(
+        .WIDTH(TABLE_IDX_W),
+        .DEPTH(FT_ENTRIES)
+    ) u_link_req (
+        .i_clk  (i_clk),
+        .i_we   (o_i1_go && o_i1_park),
+        .i_waddr(o_tail_idx),
+        .i_wdata(o_alloc_idx[TABLE_IDX_W-1:0]),
+        .i_raddr(free_idx[k]),
+        .o_rdata(link_req[k])
+    );
+
+    mly_ftab_rf #(
+        .WIDTH(TABLE_IDX_W),
+        .DEPTH(FT_ENTRIES)
+    ) u_link_wb (
+        .i_clk  (i_clk),
+        .i_we   (i_wb_alloc && i_wb_alloc_park),
+        .i_waddr(i_wb_alloc_tail),
+        .i_wdata(i_wb_alloc_idx[TABLE_IDX_W-1:0]),
+        .i_raddr(free_idx[k]),
+        .o_rdata(link_wb[k])
+    );
+
+    assign wake_push_idx[k] = wake_link_wb_r[k] ? {1'b1, link_wb[k]} : {1'b0, link_req[k]};
+  end
 
   for (genvar k = 0; k < 2; k++) begin : g_wake
     mly_fifo_ram #(
@@ -544,7 +617,7 @@ module mly_ftab_issue
   a_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wb_alloc && i1_valid_r && !o_i1_resume && !o_i1_op.init |->
-      i_wb_alloc_bucket != o_i1_op.req.bucket);
+      i_wb_alloc_desc.bucket != o_i1_op.req.bucket);
   a_req_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_i1_go && o_i1_alloc |-> !o_alloc_idx[TABLE_IDX_W]);
@@ -572,8 +645,8 @@ module mly_ftab_issue
 
   always_comb begin
     parked = $countones(i_park);
-    waiting = $countones(i_next_valid) + 32'(wake_q_count[0]) + 32'(wake_q_count[1]) +
-        32'(i1_valid_r && o_i1_resume);
+    waiting = $countones(i_next_valid) + $countones(wake_push) + 32'(wake_q_count[0]) +
+        32'(wake_q_count[1]) + 32'(i1_valid_r && o_i1_resume);
     one_tail = $onehot(i1_tail);
   end
 
@@ -600,7 +673,7 @@ module mly_ftab_issue
     i1_valid_r && !o_i1_resume |-> free_avail);
   a_no_bucket_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i1_valid_r && !o_i1_go && i2_load |-> i1_hint && !o_i1_park && !hint_rd_ready);
+    i1_valid_r && !o_i1_go && i2_load |-> (i1_hint && !o_i1_park && !hint_rd_ready) || i_bad_dep);
 
   for (genvar q = 0; q < 2; q++) begin : g_sva
     a_one_ar_source :
@@ -611,5 +684,13 @@ module mly_ftab_issue
 `endif
 
   assign o_i2_key = i2_op_r.req.key;
+  assign o_i2_defer = i2_defer_r;
+  assign o_i2_place_bad = i2_bad_r[i2_op_r.req.way];
+  assign o_i2_dep = '{
+          idx: o_i2_idx[TABLE_IDX_W-1:0],
+          tag: i2_op_r.req.tag,
+          mask: o_i2_mask,
+          bad: i2_bad_r
+      };
 
 endmodule

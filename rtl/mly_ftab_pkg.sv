@@ -69,6 +69,47 @@ package mly_ftab_pkg;
     logic [1:0] value;
   } hint_upd_t;
 
+  // Entry fields that stay fixed from allocation to release, kept in register files by index
+  typedef struct packed {
+    logic init;
+    ftab_op_e op;
+    logic [TM_W-1:0] tag;
+    bucket_t bucket;
+    way_t home;
+    way_t way;
+  } ft_desc_t;
+
+  // A lookup that waits on a write-back, kept under the write-back's entry
+  typedef struct packed {
+    table_idx_t idx;
+    logic [TM_W-1:0] tag;
+    logic [TAB_WAYS-1:0] mask;
+    logic [TAB_WAYS-1:0] bad;
+  } ft_dep_t;
+
+  function automatic ft_desc_t desc_of(ft_op_t op);
+    ft_desc_t desc;
+    desc.init = op.init;
+    desc.op = op.req.op;
+    desc.tag = op.req.tag;
+    desc.bucket = op.req.bucket;
+    desc.home = op.req.home_way;
+    desc.way = op.req.way;
+    return desc;
+  endfunction
+
+  function automatic ft_op_t op_of(ft_desc_t desc);
+    ft_op_t op;
+    op = '0;
+    op.init = desc.init;
+    op.req.op = desc.op;
+    op.req.tag = desc.tag;
+    op.req.bucket = desc.bucket;
+    op.req.home_way = desc.home;
+    op.req.way = desc.way;
+    return op;
+  endfunction
+
   function automatic logic [AXI_ADDR_W-1:0] bucket_addr(bucket_t bucket);
     return AXI_ADDR_W'(bucket) << PAIR_SHIFT;
   endfunction

@@ -7,38 +7,38 @@ module mly_ftab_rd
 #(
     parameter logic PORT = 1'b0
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // AXI read data
-    input  logic                                     i_r_valid,
-    output logic                                     o_r_ready,
-    input  axi_r_t                                   i_r,
-    // Tracking entries
-    input  ftab_op_e  [FT_ENTRIES-1:0]               i_op,
-    input  logic      [FT_ENTRIES-1:0]               i_init,
-    input  logic      [FT_ENTRIES-1:0][    TM_W-1:0] i_tag,
-    input  bucket_t   [FT_ENTRIES-1:0]               i_bucket,
-    input  way_t      [FT_ENTRIES-1:0]               i_way,
-    input  logic      [FT_ENTRIES-1:0]               i_rd_pair,
-    input  logic      [FT_ENTRIES-1:0]               i_rd_sel,
-    input  logic      [FT_ENTRIES-1:0][TAB_WAYS-1:0] i_bad,
+    input  logic                      i_r_valid,
+    output logic                      o_r_ready,
+    input  axi_r_t                    i_r,
+    // Read commands queued for this port, and writes of the request descriptors and bad bits
+    input  logic                      i_ar_we,
+    input  axi_a_t                    i_ar,
+    input  logic                      i_desc_we,
+    input  table_idx_t                i_desc_idx,
+    input  ft_desc_t                  i_desc,
+    input  logic                      i_bad_we,
+    input  table_idx_t                i_bad_idx,
+    input  logic       [TAB_WAYS-1:0] i_bad,
     // Key store
-    input  logic                                     i_key_we,
-    input  ft_idx_t                                  i_key_idx,
-    input  flow_key_t                                i_key,
+    input  logic                      i_key_we,
+    input  table_idx_t                i_key_idx,
+    input  flow_key_t                 i_key,
     // Response
-    output logic                                     o_rsp_valid,
-    input  logic                                     i_rsp_ready,
-    output ftab_rsp_t                                o_rsp,
+    output logic                      o_rsp_valid,
+    input  logic                      i_rsp_ready,
+    output ftab_rsp_t                 o_rsp,
     // Entry updates, valid in the cycle the beat retires
-    output logic                                     o_fire,
-    output ft_idx_t                                  o_idx,
-    output logic                                     o_last,
-    input  logic                                     i_last_ready,
-    output logic                                     o_hit,
-    output logic                                     o_err,
-    output logic                                     o_sum_half,
-    output way_sum_t                                 o_sum
+    output logic                      o_fire,
+    output ft_idx_t                   o_idx,
+    output logic                      o_last,
+    input  logic                      i_last_ready,
+    output logic                      o_hit,
+    output logic                      o_err,
+    output logic                      o_sum_half,
+    output way_sum_t                  o_sum
 );
 
   typedef struct packed {
@@ -46,20 +46,20 @@ module mly_ftab_rd
     logic [DATA_W-1:0] data;
   } beat_t;
 
-  logic [FT_ENTRIES-1:0][1:0] beat_cnt_r;
+  // Only request entries read, and beat counts are cleared by reset
+  logic [TABLE_ENTRIES-1:0][1:0] beat_cnt_r;
 
   // Second-beat stage
   logic s_valid_r;
   ft_idx_t s_idx_r;
-  logic s_half_r;
+  logic s_pos_r;
   logic s_last_r;
   logic s_err_r;
   logic [DATA_W-1:0] s_data_r;
 
   logic accept;
-  ft_idx_t r_idx;
+  table_idx_t r_idx;
   logic [1:0] r_cnt;
-  logic r_half;
   logic r_second;
   logic r_last;
 
@@ -75,20 +75,21 @@ module mly_ftab_rd
   ftab_op_e s_op;
   logic need_rsp;
   logic s_fire;
+  logic s_half;
 
-  // Beat position inside the entry's read
-  assign r_idx = i_r.id;
+  // Beat position inside the entry's read. Which way a one-way read returns is known only in the
+  // second-beat stage, so beat 0 is parked by its position in the burst.
+  assign r_idx = i_r.id[TABLE_IDX_W-1:0];
   assign r_cnt = beat_cnt_r[r_idx];
-  assign r_half = i_rd_pair[r_idx] ? r_cnt[1] : i_rd_sel[r_idx];
   assign r_second = r_cnt[0];
-  assign r_last = i_rd_pair[r_idx] ? (r_cnt == 2'd3) : (r_cnt == 2'd1);
+  assign r_last = i_r.last;
 
   assign o_r_ready = i_rst_n && (!s_valid_r || s_fire);
   assign accept = i_r_valid && o_r_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int e = 0; e < FT_ENTRIES; e++) begin
+      for (int e = 0; e < TABLE_ENTRIES; e++) begin
         beat_cnt_r[e] <= '0;
       end
     end else if (accept) begin
@@ -102,20 +103,20 @@ module mly_ftab_rd
 
   mly_ram_1r1w #(
       .WIDTH($bits(beat_t)),
-      .DEPTH(2 * FT_ENTRIES)
+      .DEPTH(2 * TABLE_ENTRIES)
   ) u_first (
       .i_clk  (i_clk),
       .i_we   (accept && !r_second),
-      .i_waddr({r_idx, r_half}),
+      .i_waddr({r_idx, r_cnt[1]}),
       .i_wdata(first_wdata),
       .i_re   (accept && r_second),
-      .i_raddr({r_idx, r_half}),
+      .i_raddr({r_idx, r_cnt[1]}),
       .o_rdata(first_rdata)
   );
 
   mly_ram_1r1w #(
       .WIDTH(KEY_W),
-      .DEPTH(FT_ENTRIES)
+      .DEPTH(TABLE_ENTRIES)
   ) u_key (
       .i_clk  (i_clk),
       .i_we   (i_key_we),
@@ -134,10 +135,70 @@ module mly_ftab_rd
     end
   end
 
+  // Fields of the entry in the second-beat stage
+  ft_idx_t s_idx_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The home way is not needed on return
+  ft_desc_t s_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TAB_WAYS-1:0] s_bad;
+
+  assign s_idx_next = (accept && r_second) ? {1'b0, r_idx} : s_idx_r;
+
+  // Shape of the entry's read on this port, taken from its read command
+  typedef struct packed {
+    logic pair;
+    logic upper;
+  } shape_t;
+
+  shape_t ar_shape;
+  shape_t s_shape;
+
+  assign ar_shape.pair  = (i_ar.len == AXI_LEN_W'(3));
+  assign ar_shape.upper = i_ar.addr[WAY_SHIFT];
+
+  mly_ftab_rf #(
+      .WIDTH($bits(shape_t)),
+      .DEPTH(TABLE_ENTRIES)
+  ) u_shape (
+      .i_clk  (i_clk),
+      .i_we   (i_ar_we),
+      .i_waddr(i_ar.id[TABLE_IDX_W-1:0]),
+      .i_wdata(ar_shape),
+      .i_raddr(s_idx_next[TABLE_IDX_W-1:0]),
+      .o_rdata(s_shape)
+  );
+
+  mly_ftab_desc #(
+      .WB(1'b0)
+  ) u_desc (
+      .i_clk     (i_clk),
+      .i_req_we  (i_desc_we),
+      .i_req_idx (i_desc_idx),
+      .i_req_desc(i_desc),
+      .i_wb_we   (1'b0),
+      .i_wb_idx  ('0),
+      .i_wb_desc ('0),
+      .i_raddr   (s_idx_next),
+      .o_desc    (s_desc)
+  );
+
+  mly_ftab_rf #(
+      .WIDTH(TAB_WAYS),
+      .DEPTH(TABLE_ENTRIES)
+  ) u_bad (
+      .i_clk  (i_clk),
+      .i_we   (i_bad_we),
+      .i_waddr(i_bad_idx),
+      .i_wdata(i_bad),
+      .i_raddr(s_idx_next[TABLE_IDX_W-1:0]),
+      .o_rdata(s_bad)
+  );
+
   always_ff @(posedge i_clk) begin
     if (accept && r_second) begin
-      s_idx_r  <= r_idx;
-      s_half_r <= r_half;
+      s_idx_r  <= {1'b0, r_idx};
+      s_pos_r  <= r_cnt[1];
       s_last_r <= r_last;
       s_err_r  <= (i_r.resp != AXI_OKAY);
       s_data_r <= i_r.data;
@@ -147,21 +208,22 @@ module mly_ftab_rd
   // Compare
   assign rec = {s_data_r, first_rdata.data};
   assign way_ok = !s_err_r && !first_rdata.err;
-  assign s_way = {PORT, s_half_r};
-  assign s_op = i_op[s_idx_r];
+  assign s_half = s_shape.pair ? s_pos_r : s_shape.upper;
+  assign s_way = {PORT, s_half};
+  assign s_op = s_desc.op;
   // A way whose last write failed reads as empty
-  assign way_live = way_ok && rec.body.valid && !i_bad[s_idx_r][s_way];
+  assign way_live = way_ok && rec.body.valid && !s_bad[s_way];
   assign match = way_live && (rec.body.key == key_rdata);
 
   always_comb begin
     need_rsp = 1'b0;
     o_rsp = '0;
     o_rsp.op = s_op;
-    o_rsp.tag = i_tag[s_idx_r];
-    o_rsp.bucket = i_bucket[s_idx_r];
+    o_rsp.tag = s_desc.tag;
+    o_rsp.bucket = s_desc.bucket;
     o_rsp.way = s_way;
     o_rsp.rec = rec;
-    if (!i_init[s_idx_r]) begin
+    if (!s_desc.init) begin
       case (s_op)
         FOP_LOOKUP, FOP_LOOKUP_INSERT: begin
           need_rsp = match;
@@ -173,7 +235,7 @@ module mly_ftab_rd
         end
         FOP_REPLACE: begin
           // A free way has no victim, and a bad way is answered as a full bucket
-          need_rsp = way_live && (s_way == i_way[s_idx_r]);
+          need_rsp = way_live && (s_way == s_desc.way);
           o_rsp.status = FST_DONE;
         end
         default: begin
@@ -193,12 +255,18 @@ module mly_ftab_rd
   assign o_last = s_fire && s_last_r;
   assign o_hit = s_fire && match && (s_op == FOP_LOOKUP || s_op == FOP_LOOKUP_INSERT);
   assign o_err = s_fire && !way_ok;
-  assign o_sum_half = s_half_r;
+  assign o_sum_half = s_half;
   assign o_sum = summarize(rec, way_ok);
 
 `ifndef SYNTHESIS
+  a_r_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!accept || !i_r.id[TABLE_IDX_W]) && (!i_ar_we || !i_ar.id[TABLE_IDX_W]));
+  // The last flag must end the burst that the read command asked for
   a_r_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> (i_r.last == r_last));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!accept || r_second || !i_r.last) &&
+    (!s_valid_r || s_last_r == (!s_shape.pair || s_pos_r)));
   a_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rsp_valid && !i_rsp_ready |=> s_valid_r && $stable(

@@ -10,65 +10,64 @@ module mly_ftab_wb
   import mly_pkg::*;
   import mly_ftab_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  bucket_t                                  i_bucket_mask,
-    input  logic                                     i_init_busy,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  bucket_t                    i_bucket_mask,
+    input  logic                       i_init_busy,
     // Write-back channel
-    input  logic                                     i_wb_valid,
-    output logic                                     o_wb_ready,
-    input  ftab_req_t                                i_wb,
+    input  logic                       i_wb_valid,
+    output logic                       o_wb_ready,
+    input  ftab_req_t                  i_wb,
     // Tracking entries
-    input  logic      [FT_ENTRIES-1:0]               i_busy,
-    input  bucket_t   [FT_ENTRIES-1:0]               i_bucket,
-    input  logic      [FT_ENTRIES-1:0]               i_dep_valid,
-    input  logic      [FT_ENTRIES-1:0]               i_next_valid,
-    input  logic      [FT_ENTRIES-1:0]               i_freeing,
-    input  logic      [FT_ENTRIES-1:0][    TM_W-1:0] i_tag,
-    input  way_t      [FT_ENTRIES-1:0]               i_way,
-    input  logic      [FT_ENTRIES-1:0]               i_wr_err,
-    input  logic      [FT_ENTRIES-1:0][TAB_WAYS-1:0] i_bad,
+    input  logic      [FT_ENTRIES-1:0] i_busy,
+    input  bucket_t   [FT_ENTRIES-1:0] i_bucket,
+    input  logic      [FT_ENTRIES-1:0] i_dep_valid,
+    input  logic      [FT_ENTRIES-1:0] i_next_valid,
+    input  logic      [FT_ENTRIES-1:0] i_freeing,
+    input  logic      [FT_ENTRIES-1:0] i_wr_err,
+    input  logic      [FT_ENTRIES-1:0] i_place_bad,
     // The request lane: its allocation in this cycle, and the requests taken that wait for one
-    input  logic                                     i_req_alloc,
-    input  ft_idx_t                                  i_req_alloc_idx,
-    input  bucket_t                                  i_req_alloc_bucket,
-    input  older_t                                   i_older,
-    input  logic                                     i_req_left,
-    input  logic      [           2:0]               i_req_wait_valid,
-    input  bucket_t   [           2:0]               i_req_wait_bucket,
+    input  logic                       i_req_alloc,
+    input  ft_idx_t                    i_req_alloc_idx,
+    input  bucket_t                    i_req_alloc_bucket,
+    input  older_t                     i_older,
+    input  logic                       i_req_left,
+    input  logic      [           2:0] i_req_wait_valid,
+    input  bucket_t   [           2:0] i_req_wait_bucket,
     // Write-backs taken that wait for an entry, oldest first
-    output logic                                     o_left,
-    output logic      [           1:0]               o_place_valid,
-    output bucket_t   [           1:0]               o_place_bucket,
+    output logic                       o_left,
+    output logic      [           1:0] o_place_valid,
+    output bucket_t   [           1:0] o_place_bucket,
     // Allocation, every cycle W1 holds a write-back
-    output logic                                     o_alloc,
-    output ft_idx_t                                  o_alloc_idx,
-    output logic                                     o_alloc_park,
-    output ft_idx_t                                  o_alloc_tail,
-    output ftab_req_t                                o_alloc_req,
-    output logic      [  TAB_WAYS-1:0]               o_alloc_bad,
-    output bucket_t                                  o_bad_query,
-    input  logic      [  TAB_WAYS-1:0]               i_bad_query,
+    output logic                       o_alloc,
+    output ft_idx_t                    o_alloc_idx,
+    output logic                       o_alloc_park,
+    output ft_idx_t                    o_alloc_tail,
+    output ftab_req_t                  o_alloc_req,
+    output ft_desc_t                   o_alloc_desc,
+    output logic                       o_alloc_place_bad,
+    output bucket_t                    o_bad_query,
+    input  logic      [  TAB_WAYS-1:0] i_bad_query,
     // Record writes, per port
-    output logic      [           1:0]               o_job_valid,
-    input  logic      [           1:0]               i_job_ready,
-    output wr_job_t   [           1:0]               o_job,
+    output logic      [           1:0] o_job_valid,
+    input  logic      [           1:0] i_job_ready,
+    output wr_job_t   [           1:0] o_job,
     // Write responses of write-back entries
-    input  logic      [           1:0]               i_b_take,
-    input  ft_idx_t   [           1:0]               i_b_id,
-    output logic      [           1:0]               o_b_room,
+    input  logic      [           1:0] i_b_take,
+    input  ft_idx_t   [           1:0] i_b_id,
+    output logic      [           1:0] o_b_room,
     // Answers, and entries handed to the main completion
-    output logic                                     o_rsp_valid,
-    input  logic                                     i_rsp_ready,
-    output ftab_rsp_t                                o_rsp,
-    output logic                                     o_handoff_valid,
-    input  logic                                     i_handoff_ready,
-    output ft_idx_t                                  o_handoff_idx,
+    output logic                       o_rsp_valid,
+    input  logic                       i_rsp_ready,
+    output ftab_rsp_t                  o_rsp,
+    output logic                       o_handoff_valid,
+    input  logic                       i_handoff_ready,
+    output ft_idx_t                    o_handoff_idx,
     // Frees: the main completion's write-back frees come first
-    input  logic                                     i_main_free,
-    input  ft_idx_t                                  i_main_free_idx,
-    output logic                                     o_free,
-    output ft_idx_t                                  o_free_idx
+    input  logic                       i_main_free,
+    input  ft_idx_t                    i_main_free_idx,
+    output logic                       o_free,
+    output ft_idx_t                    o_free_idx
 );
 
   localparam int unsigned JOB_DEPTH = 4;
@@ -232,8 +231,17 @@ module mly_ftab_wb
   assign o_alloc_park = (w1_live != '0);
   assign o_alloc_tail = tail_idx;
   assign o_alloc_req = w1_req_r;
-  assign o_alloc_bad = i_bad_query;
+  assign o_alloc_place_bad = i_bad_query[w1_req_r.way];
   assign o_bad_query = w1_req_r.bucket;
+
+  always_comb begin
+    o_alloc_desc = '0;
+    o_alloc_desc.op = FOP_WRITE;
+    o_alloc_desc.tag = w1_req_r.tag;
+    o_alloc_desc.bucket = w1_req_r.bucket;
+    o_alloc_desc.home = w1_req_r.home_way;
+    o_alloc_desc.way = w1_req_r.way;
+  end
 
   // Record writes; the top byte is written only at a bad place, which may hold an older record
   for (genvar q = 0; q < 2; q++) begin : g_job
@@ -245,7 +253,7 @@ module mly_ftab_wb
       job.addr = bucket_addr(w1_req_r.bucket) | (AXI_ADDR_W'(w1_req_r.way[0]) << WAY_SHIFT);
       job.last_beat = 2'd1;
       job.strb[0] = '1;
-      job.strb[1] = i_bad_query[w1_req_r.way] ? '1 : ~(KEEP_W'(1) << TOP_BEAT_BYTE);
+      job.strb[1] = o_alloc_place_bad ? '1 : ~(KEEP_W'(1) << TOP_BEAT_BYTE);
       job.data = w1_req_r.rec;
     end
 
@@ -319,22 +327,42 @@ module mly_ftab_wb
     end
   end
 
+  ft_idx_t  f1_idx_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // An answer to a write-back needs only the tag and bucket
+  ft_desc_t f1_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign f1_idx_next = (f1_load && b_any) ? {1'b1, b_grant[1] ? b_head[1] : b_head[0]} : f1_idx_r;
+
   always_ff @(posedge i_clk) begin
-    if (f1_load && b_any) begin
-      f1_idx_r <= {1'b1, b_grant[1] ? b_head[1] : b_head[0]};
-    end
+    f1_idx_r <= f1_idx_next;
   end
 
-  assign f1_handoff = i_dep_valid[f1_idx_r] || i_wr_err[f1_idx_r] ||
-      i_bad[f1_idx_r][i_way[f1_idx_r]];
+  mly_ftab_desc #(
+      .REQ(1'b0)
+  ) u_desc (
+      .i_clk     (i_clk),
+      .i_req_we  (1'b0),
+      .i_req_idx ('0),
+      .i_req_desc('0),
+      .i_wb_we   (o_alloc),
+      .i_wb_idx  (o_alloc_idx[TABLE_IDX_W-1:0]),
+      .i_wb_desc (o_alloc_desc),
+      .i_raddr   (f1_idx_next),
+      .o_desc    (f1_desc)
+  );
+
+  // The place of a write-back is the bad one when its write was sent with the top byte
+  assign f1_handoff = i_dep_valid[f1_idx_r] || i_wr_err[f1_idx_r] || i_place_bad[f1_idx_r];
   assign f1_fire = f1_valid_r && (f1_handoff ? i_handoff_ready : (i_rsp_ready && !i_main_free));
 
   always_comb begin
     o_rsp = '0;
     o_rsp.status = FST_DONE;
     o_rsp.op = FOP_WRITE;
-    o_rsp.tag = i_tag[f1_idx_r];
-    o_rsp.bucket = i_bucket[f1_idx_r];
+    o_rsp.tag = f1_desc.tag;
+    o_rsp.bucket = f1_desc.bucket;
   end
 
   assign o_rsp_valid = f1_valid_r && !f1_handoff && !i_main_free;

@@ -4,6 +4,8 @@ rtl/mly_ram_sp.sv
 rtl/mly_fifo.sv
 rtl/mly_rr_arb.sv
 rtl/mly_ftab_pkg.sv
+rtl/mly_ftab_rf.sv
+rtl/mly_ftab_desc.sv
 rtl/mly_ftab_bad.sv
 rtl/mly_ftab_hint.sv
 rtl/mly_ftab_rd.sv
