@@ -188,8 +188,11 @@ write-back entries. A write-back never reads, so read IDs 256 to 511 are never u
 
 Requests enter a two-entry queue and then three issue stages. I0 takes a woken entry (see
 Ordering) ahead of a new request and compares the request's bucket with the bucket of all 512
-tracking entries in parallel, and with the entries that either lane takes in the same cycle. I1 decides whether the request goes to memory, waits on a write or
-parks, takes a free entry, starts the hint read and links the request to the entry it waits for.
+tracking entries in parallel, and with the entries that either lane takes in the same cycle. A
+woken entry brings only its number, and I1 reads its operation, tag, bucket and ways from its own
+copy of the descriptors (see Entry storage). I1 decides whether the request goes to memory, waits
+on a write or parks, takes a free entry, starts the hint read and links the request to the entry
+it waits for.
 I2 turns the hint bits into one read command per port (a single way of 2 beats or a pair of 4
 beats) or into write jobs, and writes the key into the key RAMs. A free entry
 comes from a counter after reset and then from a queue of released entries, one of each per
@@ -211,8 +214,11 @@ below. The main completion stage has priority on ``o_wb_rsp`` and on the free li
 entries, and the lane waits a cycle when both want them. At the target rate each completion sees
 about 0.83 entries per cycle.
 
-Each port has a read return path. Beat 0 of a way is parked in a RAM indexed by entry and way. On
-beat 1 the record is complete, its key is compared with the entry's key, and the way's summary
+Each port has a read return path. Beat 0 of a way is parked in a RAM indexed by entry and by its
+position in the burst (beat 0 or 2). On beat 1 the record is complete, the way it came from
+follows from the shape of the read command (a pair, or the lower or upper way alone), which was
+stored by entry when the command was queued, its key is compared with the entry's key, and the
+way's summary
 (valid, generation, state, ``last_seen``, displaced bit, read status) is written for the completion
 stage. A lookup hit, a valid way of a walk and the old record of a replace are answered from here
 at once. When the last beat of an entry's reads arrives on a port and the other port has nothing
@@ -231,7 +237,10 @@ completes per cycle.
      - kind
    * - tracking entries
      - 256 requests and 256 write-backs, one per AXI ID
-     - registers, the bucket field compared in parallel
+     - registers for the bucket, compared in parallel, and one-bit state (see Entry storage)
+   * - entry register files
+     - see Entry storage
+     - ``mly_ram_1r1w``
    * - key store
      - 3 copies of 256 keys (one per read port, one for completion)
      - ``mly_ram_1r1w``
@@ -255,13 +264,74 @@ completes per cycle.
      - ``mly_ram_sp``, 32-bit words
    * - bad-location table
      - 16 places (bucket and way)
-     - registers, compared in parallel, and 4 bits per tracking entry
+     - registers, compared in parallel
    * - two wake queues
      - 512 entry numbers each
      - ``mly_fifo_ram``
    * - woken writes, handed-over write-backs
      - 256 entry numbers each
      - ``mly_fifo_ram``
+
+Entry storage
+-------------
+
+The wide fields of an entry, which stages read by entry number, sit in 1R1W register files
+(``mly_ftab_rf`` over ``mly_ram_1r1w``). A reader gets its own copy of each file it needs, and all
+copies are written together. The read address is the entry number that the reading stage will
+hold in the next cycle, and a write to that entry in the same cycle is passed on with the read
+data. The stage therefore sees the same values as it would from registers indexed in its own
+cycle. The completions are the exception, since they learn which entry they free only in the cycle
+they free it. They read its link then, so the parked successor joins its wake queue one cycle
+later. A descriptor file is split into the request half and the write-back half, because the two
+lanes allocate in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - entries and width
+     - written by
+     - read by
+   * - descriptor (``init``, ``op``, ``tag``, ``bucket``, ``home_way``, ``way``)
+     - 256 + 256 x 38 bits
+     - I1 (request half), W1 (write-back half)
+     - I1 for woken entries, both read ports (request half), completion C1, write-back answer
+       (write-back half)
+   * - bad bits of the bucket's ways
+     - 256 x 4
+     - I1, or C2 for a lookup that waited on a write-back
+     - both read ports, C1
+   * - ways read so far
+     - 256 x 4
+     - I2
+     - C1
+   * - lookup waiting on the write-back (its entry, tag, ways to read and bad bits)
+     - 256 x 24, by write-back entry
+     - I2 of the waiting lookup
+     - C1
+   * - link to the next entry of the bucket
+     - 512 x 8, one file per lane that links
+     - I1 or W1 when a request parks
+     - both completions when they free an entry
+   * - read shape
+     - 256 x 2 per port
+     - the port's read command queue
+     - the port's second-beat stage
+
+The way that an insert chooses is kept with the rest of the write state, so the descriptor never
+changes after allocation. The key of a lookup that waits on a write-back is written under the
+write-back's entry in the completion's key store, where C0 reads it with the write data. A woken
+write-back carries the bad bit of its place through the completion queue, and every write-back
+entry keeps a one-bit flag saying that its write went to a bad place.
+
+Some state stays in registers, one or two bits per entry: busy, parked, the chain and wait flags,
+the commands in flight per port, the hit, error and phase flags that returns set, and the beat
+count of each read ID, which reset must clear. The bucket is kept in registers as well as in the
+descriptors, because I0, W0 and W1 compare it for every entry at once.
+
+Only one write reaches the bad-bit file per cycle. When C2 updates the bits of a lookup that
+waited on a write-back, I1 waits for that cycle. This happens once per write-back that a lookup
+waited on.
 
 Ordering
 --------
@@ -276,14 +346,16 @@ entries, the chain below keeps the order. For example, a write-back of bucket 7 
 its port's job queue is full, and a lookup of the same record is taken the next cycle. The lookup
 stays in I0 until the write-back has its entry, then attaches to it and is answered from the write
 data.
- A request that finds an operation on its
-bucket in flight still takes a tracking entry at once. It stores its key or write data, sends
-nothing, and parks behind the youngest entry of the bucket, so the entries of a bucket form a
-chain in arrival order and only the oldest one has memory traffic. When an entry is freed, the
-entry parked behind it goes to a wake queue, and from there through I1 and I2 again, ahead of new
-requests. There are two wake queues, one for each completion, because both can free an entry in
-the same cycle, and I0 takes their heads in turn. There it reads the hint bits and the bad places as the finished operation left them and
-sends its reads. A woken write-back is sent by the completion stage, which holds its write data.
+
+A request that finds an operation on its bucket in flight still takes a tracking entry at once.
+It stores its key or write data, sends nothing, and parks behind the youngest entry of the bucket,
+so the entries of a bucket form a chain in arrival order and only the oldest one has memory
+traffic. When an entry is freed, the entry parked behind it goes to a wake queue in the next
+cycle, and from there through I1 and I2 again, ahead of new requests. There are two wake queues,
+one for each completion, because both can free an entry in the same cycle, and I0 takes their
+heads in turn. The woken entry reads the hint bits and the bad places as the finished operation
+left them and sends its reads. A woken write-back is sent by the completion stage, which holds its
+write data.
 Requests of other buckets pass a parked request in I1, so a bucket whose operation waits for its
 answer to be taken never holds up the request queue.
 
@@ -659,20 +731,20 @@ the counters and the memory-error events, and a watchdog fails a run that makes 
 Assertions
 ----------
 
-Each module ends with concurrent assertions. The top level checks that an ID is never sent on a
-port while it is outstanding there, that every read beat and write response carries an outstanding
-ID, that no two writes to one bucket are in flight, that entries are taken only when free and
-freed only when busy, that responses retire only accepted requests, and that the address and
-response channels hold their payload while stalled. For parking they check that the parked
-entries equal the links from busy entries plus the wake queue plus a woken entry in I1, so none is
-lost, that a request links to exactly one youngest entry of its bucket, that a parked entry is
-never freed, that a new request in I1 always has a free entry, that I1 waits only for the hint
-port when I2 has room, and that the head of each wake queue leaves it within eight cycles in which
-I2 has room. For the two lanes they check that a write-back never takes its entry while an earlier
-request of its bucket waits in I1, that a link is never written twice, and that only one answer a
-cycle enters the write-back answer queue. The submodules check their own handshakes,
-the last-beat flag against the expected burst length, the hint array's port sharing, and that a
-place is held at most once in the bad-location table.
+Each module ends with concurrent assertions. The top level checks that an ID is never sent on a port
+while it is outstanding there, that every read beat and write response carries an outstanding ID,
+that no two writes to one bucket are in flight, that entries are taken only when free and freed only
+when busy, that responses retire only accepted requests, and that the address and response channels
+hold their payload while stalled. For parking they check that the parked entries equal the links
+from busy entries plus the wake queue plus the successors being read at a free and a woken entry in
+I1, so none is lost, that a request links to exactly one youngest entry of its bucket, that a parked
+entry is never freed, that a new request in I1 always has a free entry, that I1 waits only for the
+hint port or a bad-bit update when I2 has room, and that the head of each wake queue leaves it
+within eight cycles in which I2 has room. For the two lanes they check that a write-back never takes
+its entry while an earlier request of its bucket waits in I1, that a link is never written twice,
+and that only one answer a cycle enters the write-back answer queue. The submodules check their own
+handshakes, the last-beat flag against the expected burst length, that only request entries read,
+the hint array's port sharing, and that a place is held at most once in the bad-location table.
 
 Limitations
 -----------
