@@ -32,9 +32,12 @@ rtl/mly_ftab_bad.sv
 rtl/mly_ftab_hint.sv
 rtl/mly_ftab_rd.sv
 rtl/mly_ftab_wr.sv
+rtl/mly_ftab_victim.sv
+rtl/mly_ftab_ev.sv
 rtl/mly_ftab_done.sv
 rtl/mly_ftab_inq.sv
 rtl/mly_ftab_wb.sv
+rtl/mly_ftab_out.sv
 rtl/mly_ftab_entry.sv
 rtl/mly_ftab_issue.sv
 rtl/mly_ftab.sv

@@ -58,7 +58,6 @@ module mly_ftab
     output cnt_inc_t        o_cnt_inc
 );
 
-  localparam int unsigned EV_SRC = 6;
   localparam int unsigned OUTSTANDING_W = FT_IDX_W + 2;
 
   // The layout of the top record byte is what lets writes and deletes keep the displaced bit
@@ -220,28 +219,18 @@ module mly_ftab
   way_sum_t [1:0] rd_sum;
 
   // Completion events
-  logic [EV_SRC-1:0] ev_push;
-  ft_idx_t [EV_SRC-1:0] ev_push_idx;
-  logic [EV_SRC-1:0] ev_ready;
-  logic [EV_SRC-1:0] ev_valid;
-  ft_idx_t [EV_SRC-1:0] ev_head;
-  logic [EV_SRC-1:0] ev_grant;
-  logic start_place_bad;
-  logic [$clog2(EV_SRC)-1:0] ev_sel;
+  logic [1:0] ev_rd_ready;
+  logic [1:0] ev_b_ready;
+  logic ev_start_ready;
+  logic ev_handoff_ready;
+  ft_idx_t ev_idx;
+  logic ev_place_bad;
   logic ev_any;
   logic ev_take;
   logic [1:0] b_take;
 
   // Responses
-  logic [2:0] rsp_req;
-  logic [2:0] rsp_grant;
-  logic rsp_fifo_ready;
-  logic rsp_push;
-  ftab_rsp_t rsp_push_data;
-  logic done_to_wb;
   logic done_grant;
-  logic wb_fifo_ready;
-  logic wb_push;
 
   mly_ftab_issue #(
       .LOG2_MAX(LOG2_MAX)
@@ -288,7 +277,7 @@ module mly_ftab
       .i_job_ready(job_ready),
       .i_done_job_valid(done_job_valid),
       .i_done_job_port(done_job_port),
-      .i_start_ready(ev_ready[4]),
+      .i_start_ready(ev_start_ready),
       .o_bucket_mask(bucket_mask),
       .o_alloc_idx(alloc_idx),
       .o_attach_idx(attach_idx),
@@ -444,7 +433,7 @@ module mly_ftab
         .o_fire      (rd_fire[q]),
         .o_idx       (rd_idx[q]),
         .o_last      (rd_last[q]),
-        .i_last_ready(ev_ready[q]),
+        .i_last_ready(ev_rd_ready[q]),
         .o_hit       (rd_hit[q]),
         .o_err       (rd_err[q]),
         .o_sum_half  (rd_sum_half[q]),
@@ -452,89 +441,35 @@ module mly_ftab
     );
 
     // Write responses of write-back entries go to the write-back lane
-    assign o_b_ready[q] = i_rst_n && ev_ready[2+q] && wb_b_room[q];
+    assign o_b_ready[q] = i_rst_n && ev_b_ready[q] && wb_b_room[q];
     assign b_take[q] = i_b_valid[q] && o_b_ready[q];
     assign wb_b_take[q] = b_take[q] && i_b[q].id[TABLE_IDX_W];
   end
 
-  // Phase ends; when both ports finish one entry together, port 0 reports it
-  always_comb begin
-    ev_push[0] = rd_last[0] &&
-        !(rd_pend_r[1][rd_idx[0]] && !(rd_last[1] && rd_idx[1] == rd_idx[0]));
-    ev_push[1] = rd_last[1] && !rd_pend_r[0][rd_idx[1]];
-    ev_push[2] = b_take[0] && !wb_b_take[0] &&
-        !(wr_pend_r[1][i_b[0].id] && !(b_take[1] && i_b[1].id == i_b[0].id));
-    ev_push[3] = b_take[1] && !wb_b_take[1] && !wr_pend_r[0][i_b[1].id];
-    ev_push_idx[0] = rd_idx[0];
-    ev_push_idx[1] = rd_idx[1];
-    ev_push_idx[2] = i_b[0].id;
-    ev_push_idx[3] = i_b[1].id;
-    ev_push[4] = i2_fire && i2_start;
-    ev_push_idx[4] = i2_idx_r;
-    ev_push[5] = wb_handoff_valid;
-    ev_push_idx[5] = wb_handoff_idx;
-  end
-
-  // Woken writes wait in a queue of one place per entry, so I2 never waits on completion
-  for (genvar s = 0; s < EV_SRC - 2; s++) begin : g_ev
-    mly_fifo #(
-        .WIDTH(FT_IDX_W),
-        .DEPTH(4)
-    ) u_ev (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(ev_push[s]),
-        .o_ready(ev_ready[s]),
-        .i_data (ev_push_idx[s]),
-        .o_valid(ev_valid[s]),
-        .i_ready(ev_take && ev_grant[s]),
-        .o_data (ev_head[s]),
-        .o_count()
-    );
-  end
-
-  // Woken write-backs bring the bad bit of their place, read in I1
-  mly_fifo_ram #(
-      .WIDTH(FT_IDX_W + 1),
-      .DEPTH(FT_ENTRIES)
-  ) u_start (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ev_push[4]),
-      .o_ready(ev_ready[4]),
-      .i_data ({i2_place_bad, ev_push_idx[4]}),
-      .o_valid(ev_valid[4]),
-      .i_ready(ev_take && ev_grant[4]),
-      .o_data ({start_place_bad, ev_head[4]}),
-      .o_count()
-  );
-
-  // Write-backs handed over by the write-back lane, one place per write-back entry
-  mly_fifo_ram #(
-      .WIDTH(FT_IDX_W),
-      .DEPTH(TABLE_ENTRIES)
-  ) u_handoff (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ev_push[5]),
-      .o_ready(ev_ready[5]),
-      .i_data (ev_push_idx[5]),
-      .o_valid(ev_valid[5]),
-      .i_ready(ev_take && ev_grant[5]),
-      .o_data (ev_head[5]),
-      .o_count()
-  );
-
-  mly_rr_arb #(
-      .N(EV_SRC)
-  ) u_ev_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (ev_valid),
-      .i_advance(ev_take),
-      .o_grant  (ev_grant),
-      .o_index  (ev_sel),
-      .o_valid  (ev_any)
+  // Completion queue
+  mly_ftab_ev u_ev (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rd_last        (rd_last),
+      .i_rd_idx         (rd_idx),
+      .o_rd_ready       (ev_rd_ready),
+      .i_b_take         (b_take),
+      .i_b_wb           (wb_b_take),
+      .i_b_id           ({i_b[1].id, i_b[0].id}),
+      .o_b_ready        (ev_b_ready),
+      .i_rd_pend        (rd_pend_r),
+      .i_wr_pend        (wr_pend_r),
+      .i_start          (i2_fire && i2_start),
+      .i_start_idx      (i2_idx_r),
+      .i_start_place_bad(i2_place_bad),
+      .o_start_ready    (ev_start_ready),
+      .i_handoff        (wb_handoff_valid),
+      .i_handoff_idx    (wb_handoff_idx),
+      .o_handoff_ready  (ev_handoff_ready),
+      .o_valid          (ev_any),
+      .i_take           (ev_take),
+      .o_idx            (ev_idx),
+      .o_place_bad      (ev_place_bad)
   );
 
   mly_ftab_done u_done (
@@ -542,8 +477,8 @@ module mly_ftab
       .i_rst_n       (i_rst_n),
       .i_ev_valid    (ev_any),
       .o_ev_ready    (ev_take),
-      .i_ev_idx      (ev_head[ev_sel]),
-      .i_ev_place_bad(ev_grant[4] && start_place_bad),
+      .i_ev_idx      (ev_idx),
+      .i_ev_place_bad(ev_place_bad),
       .i_hit         (hit_r),
       .i_rd_err      (rd_err_r),
       .i_wr_err      (wr_err_r),
@@ -661,7 +596,7 @@ module mly_ftab
       .i_rsp_ready       (wb_rsp_ready),
       .o_rsp             (wb_rsp),
       .o_handoff_valid   (wb_handoff_valid),
-      .i_handoff_ready   (ev_ready[5]),
+      .i_handoff_ready   (ev_handoff_ready),
       .o_handoff_idx     (wb_handoff_idx),
       .i_main_free       (done_free_wb),
       .i_main_free_idx   (done_free_idx),
@@ -669,67 +604,37 @@ module mly_ftab
       .o_free_idx        (wb_free_idx)
   );
 
-  // Write-back answers: the completion stage first, then the write-back lane
-  assign done_to_wb = (done_rsp.op == FOP_WRITE);
-  assign done_grant = done_to_wb ? wb_fifo_ready : rsp_grant[0];
-  assign wb_rsp_ready = wb_fifo_ready && !(done_rsp_valid && done_to_wb);
-  assign wb_push = (done_rsp_valid && done_to_wb && wb_fifo_ready) ||
-      (wb_rsp_valid && wb_rsp_ready);
-
-  mly_fifo #(
-      .WIDTH($bits(ftab_rsp_t)),
-      .DEPTH(2)
-  ) u_wb_rsp (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(wb_push),
-      .o_ready(wb_fifo_ready),
-      .i_data ((done_rsp_valid && done_to_wb) ? done_rsp : wb_rsp),
-      .o_valid(o_wb_rsp_valid),
-      .i_ready(i_wb_rsp_ready),
-      .o_data (o_wb_rsp),
-      .o_count()
-  );
-
-  // Responses: completion and both read ports share one queue
-  assign rsp_req = {rd_rsp_valid, done_rsp_valid && !done_to_wb} & {3{rsp_fifo_ready}};
-  assign rd_rsp_grant = rsp_grant[2:1];
-  assign rsp_push = (rsp_req != '0);
-
-  always_comb begin
-    rsp_push_data = done_rsp;
-    if (rsp_grant[1]) begin
-      rsp_push_data = rd_rsp[0];
-    end else if (rsp_grant[2]) begin
-      rsp_push_data = rd_rsp[1];
-    end
-  end
-
-  mly_rr_arb #(
-      .N(3)
-  ) u_rsp_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rsp_req),
-      .i_advance(rsp_push),
-      .o_grant  (rsp_grant),
-      .o_index  (),
-      .o_valid  ()
-  );
-
-  mly_fifo #(
-      .WIDTH($bits(ftab_rsp_t)),
-      .DEPTH(2)
-  ) u_rsp (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(rsp_push),
-      .o_ready(rsp_fifo_ready),
-      .i_data (rsp_push_data),
-      .o_valid(o_rsp_valid),
-      .i_ready(i_rsp_ready),
-      .o_data (o_rsp),
-      .o_count()
+  // Answers, events and counters
+  mly_ftab_out u_out (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_done_valid  (done_rsp_valid),
+      .o_done_grant  (done_grant),
+      .i_done        (done_rsp),
+      .i_wb_valid    (wb_rsp_valid),
+      .o_wb_ready    (wb_rsp_ready),
+      .i_wb          (wb_rsp),
+      .i_rd_valid    (rd_rsp_valid),
+      .o_rd_grant    (rd_rsp_grant),
+      .i_rd          (rd_rsp),
+      .o_rsp_valid   (o_rsp_valid),
+      .i_rsp_ready   (i_rsp_ready),
+      .o_rsp         (o_rsp),
+      .o_wb_rsp_valid(o_wb_rsp_valid),
+      .i_wb_rsp_ready(i_wb_rsp_ready),
+      .o_wb_rsp      (o_wb_rsp),
+      .i_merr_valid  (done_merr_valid),
+      .i_merr_flow   (done_merr_flow),
+      .i_merr_port   (done_merr_port),
+      .i_merr_write  (done_merr_write),
+      .i_bad_overflow(bad_overflow),
+      .o_evt_valid   (o_evt_valid),
+      .i_evt_ready   (i_evt_ready),
+      .o_evt         (o_evt),
+      .i_cnt_insert  (done_cnt_insert),
+      .i_cnt_rd_err  (done_cnt_rd_err),
+      .i_cnt_wr_err  (done_cnt_wr_err),
+      .o_cnt_inc     (o_cnt_inc)
   );
 
   // Tracking entries
@@ -796,53 +701,6 @@ module mly_ftab
       .o_wr_pend(wr_pend_r)
   );
 
-  // Memory-error events; a full queue drops them with a count, so completion never waits
-  event_t merr_evt;
-  logic   evt_fifo_ready;
-  logic   evt_drop;
-
-  always_comb begin
-    merr_evt = '0;
-    merr_evt.body.etype = EVT_MEM_ERROR;
-    merr_evt.body.flow_id = done_merr_flow;
-    merr_evt.body.status[1:0] = done_merr_port;
-    merr_evt.body.status[MERR_WRITE] = done_merr_write;
-    merr_evt.body.status[MERR_FULL] = bad_overflow;
-  end
-
-  assign evt_drop = done_merr_valid && !evt_fifo_ready;
-
-  mly_fifo #(
-      .WIDTH($bits(event_t)),
-      .DEPTH(4)
-  ) u_evt (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(done_merr_valid && evt_fifo_ready),
-      .o_ready(evt_fifo_ready),
-      .i_data (merr_evt),
-      .o_valid(o_evt_valid),
-      .i_ready(i_evt_ready),
-      .o_data (o_evt),
-      .o_count()
-  );
-
-  // Counters
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_cnt_inc <= '0;
-    end else begin
-      o_cnt_inc <= '0;
-      o_cnt_inc[CNT_TAB_INSERT] <= done_cnt_insert;
-      o_cnt_inc[CNT_MEM_RD_ERR] <= done_cnt_rd_err;
-      o_cnt_inc[CNT_MEM_WR_ERR] <= done_cnt_wr_err;
-      o_cnt_inc[CNT_BAD_PLACE_FULL] <= bad_overflow;
-      o_cnt_inc[CNT_EVT_DROP] <= evt_drop;
-      o_cnt_inc[CNT_TAB_REPLACED] <= rsp_push && (rsp_push_data.op == FOP_REPLACE)
-          && (rsp_push_data.status == FST_DONE);
-    end
-  end
-
 `ifndef SYNTHESIS
   // Requests accepted and not yet retired
   logic [OUTSTANDING_W-1:0] outstanding_r;
@@ -885,9 +743,6 @@ module mly_ftab
     done_free && wb_free |-> done_free_idx != wb_free_idx);
   a_req_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> i_req.op != FOP_WRITE);
-  a_wb_rsp_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(done_rsp_valid && done_to_wb && done_grant && wb_rsp_valid && wb_rsp_ready));
 
   for (genvar q = 0; q < 2; q++) begin : g_sva
     a_ar_id_once :
@@ -908,13 +763,6 @@ module mly_ftab
     ));
   end
 
-  a_rsp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
-      o_rsp
-  ));
-  a_ev_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ev_push & ~ev_ready) == '0);
 `endif
 
 endmodule

@@ -93,49 +93,6 @@ module mly_ftab_done
     output logic                             o_cnt_wr_err
 );
 
-  typedef struct packed {
-    ft_idx_t idx;
-    logic rsp_en;
-    ftab_rsp_t rsp;
-    logic [1:0] ar_en;
-    axi_a_t [1:0] ar;
-    logic job_en;
-    logic job_port;
-    wr_job_t job;
-    logic hint_en;
-    hint_upd_t hint;
-    logic bad_en;
-    logic bad_set;
-    logic [TAB_WAYS-1:0] bad_ways;
-    logic bad_dep_en;
-    table_idx_t dep_idx;
-    logic [TAB_WAYS-1:0] dep_bad;
-    logic merr_en;
-    flow_id_t merr_flow;
-    logic [1:0] merr_port;
-    logic merr_write;
-    logic free_en;
-    logic free_init;
-    logic rd_set;
-    ft_idx_t rd_idx;
-    logic [1:0] rd_pend;
-    logic rd_round2;
-    logic wr_set;
-    logic [1:0] wr_pend;
-    way_t wr_way;
-    logic wr_place_bad;
-    logic [GEN_W-1:0] wr_gen;
-    logic wr_disp;
-    logic [1:0] wr_hint_mask;
-    logic [1:0] wr_hint_value;
-    logic cnt_insert;
-    logic cnt_rd_err;
-    logic cnt_wr_err;
-    logic second_en;
-    ft_idx_t second_idx;
-    ftab_rsp_t second_rsp;
-  } act_t;
-
   // Stage registers
   logic c1_valid_r;
   ft_idx_t c1_idx_r;
@@ -143,8 +100,8 @@ module mly_ftab_done
   logic c1_place_bad_r;
   logic c2_valid_r;
   logic c2_second_r;
-  act_t act_r;
-  act_t act;
+  ft_act_t act_r;
+  ft_act_t act;
 
   logic c1_move;
   logic c2_done;
@@ -301,84 +258,16 @@ module mly_ftab_done
       .o_rdata(c1_dep)
   );
 
-  // Replacement order: free ways, closed flows, then oldest last_seen, then lowest way
-  logic [TAB_WAYS-1:0][TAB_WAYS-1:0] precedes;
+  // Replacement order and ways that may not be replaced
   logic [TAB_WAYS-1:0][WAY_W-1:0] victim_order;
-
-  // A flow that is ending waits in the table for its last gap and is never replaced
   logic [TAB_WAYS-1:0] ending;
-  always_comb begin
-    for (int w = 0; w < TAB_WAYS; w++) begin
-      ending[w] = sum[w].valid && (sum[w].state == FST_ENDING);
-    end
-  end
 
-  always_comb begin
-    logic [TAB_WAYS-1:0] closed;
-    logic [TAB_WAYS-1:0] empty;
-    for (int w = 0; w < TAB_WAYS; w++) begin
-      closed[w] = (sum[w].state == FST_CLOSED) || (sum[w].state == FST_RESET);
-      empty[w]  = !sum[w].valid && !c1_bad[w];
-    end
-    for (int a = 0; a < TAB_WAYS; a++) begin
-      for (int b = 0; b < TAB_WAYS; b++) begin
-        if (a == b) begin
-          precedes[a][b] = 1'b0;
-        end else if (empty[a] != empty[b]) begin
-          precedes[a][b] = empty[a];
-        end else if (closed[a] != closed[b]) begin
-          precedes[a][b] = closed[a];
-        end else if (sum[a].last_seen != sum[b].last_seen) begin
-          precedes[a][b] = sum[a].last_seen < sum[b].last_seen;
-        end else begin
-          precedes[a][b] = (a < b);
-        end
-      end
-    end
-    victim_order = '0;
-    for (int a = 0; a < TAB_WAYS; a++) begin
-      logic [WAY_W-1:0] rank;
-      rank = '0;
-      for (int b = 0; b < TAB_WAYS; b++) begin
-        rank = rank + WAY_W'(precedes[b][a]);
-      end
-      victim_order[rank] = WAY_W'(a);
-    end
-  end
-
-  // Read commands for the ways in a mask
-  function automatic act_t plan_reads(act_t base, ft_idx_t id, bucket_t bucket,
-                                      logic [TAB_WAYS-1:0] ways);
-    act_t a;
-    a = base;
-    for (int q = 0; q < 2; q++) begin
-      logic [1:0] pair;
-      pair = ways[2*q+:2];
-      a.ar_en[q] = (pair != 2'b00);
-      a.rd_pend[q] = (pair != 2'b00);
-      a.ar[q] = read_cmd(id, bucket, pair);
-    end
-    return a;
-  endfunction
-
-  // Write of a whole record into one way
-  function automatic act_t write_record(act_t base, ft_idx_t id, bucket_t bucket, way_t way,
-                                        flow_rec_t rec);
-    act_t a;
-    a = base;
-    a.job_en = 1'b1;
-    a.job_port = way[1];
-    a.job.id = id;
-    a.job.addr = bucket_addr(bucket) | (AXI_ADDR_W'(way[0]) << WAY_SHIFT);
-    a.job.last_beat = 2'd1;
-    a.job.zero = 1'b0;
-    a.job.strb = '1;
-    a.job.data = rec;
-    a.wr_set = 1'b1;
-    a.wr_pend = way[1] ? 2'b10 : 2'b01;
-    a.wr_way = way;
-    return a;
-  endfunction
+  mly_ftab_victim u_victim (
+      .i_sum         (sum),
+      .i_bad         (c1_bad),
+      .o_victim_order(victim_order),
+      .o_ending      (ending)
+  );
 
   // Stage 1, decision
   always_comb begin

@@ -124,6 +124,84 @@ package mly_ftab_pkg;
   endfunction
 
 
+  // One completion decision: the answer, commands and entry updates it fires together
+  typedef struct packed {
+    ft_idx_t idx;
+    logic rsp_en;
+    ftab_rsp_t rsp;
+    logic [1:0] ar_en;
+    axi_a_t [1:0] ar;
+    logic job_en;
+    logic job_port;
+    wr_job_t job;
+    logic hint_en;
+    hint_upd_t hint;
+    logic bad_en;
+    logic bad_set;
+    logic [TAB_WAYS-1:0] bad_ways;
+    logic bad_dep_en;
+    table_idx_t dep_idx;
+    logic [TAB_WAYS-1:0] dep_bad;
+    logic merr_en;
+    flow_id_t merr_flow;
+    logic [1:0] merr_port;
+    logic merr_write;
+    logic free_en;
+    logic free_init;
+    logic rd_set;
+    ft_idx_t rd_idx;
+    logic [1:0] rd_pend;
+    logic rd_round2;
+    logic wr_set;
+    logic [1:0] wr_pend;
+    way_t wr_way;
+    logic wr_place_bad;
+    logic [GEN_W-1:0] wr_gen;
+    logic wr_disp;
+    logic [1:0] wr_hint_mask;
+    logic [1:0] wr_hint_value;
+    logic cnt_insert;
+    logic cnt_rd_err;
+    logic cnt_wr_err;
+    logic second_en;
+    ft_idx_t second_idx;
+    ftab_rsp_t second_rsp;
+  } ft_act_t;
+
+  // Read commands for the ways in a mask
+  function automatic ft_act_t plan_reads(ft_act_t base, ft_idx_t id, bucket_t bucket,
+                                         logic [TAB_WAYS-1:0] ways);
+    ft_act_t a;
+    a = base;
+    for (int q = 0; q < 2; q++) begin
+      logic [1:0] pair;
+      pair = ways[2*q+:2];
+      a.ar_en[q] = (pair != 2'b00);
+      a.rd_pend[q] = (pair != 2'b00);
+      a.ar[q] = read_cmd(id, bucket, pair);
+    end
+    return a;
+  endfunction
+
+  // Write of a whole record into one way
+  function automatic ft_act_t write_record(ft_act_t base, ft_idx_t id, bucket_t bucket, way_t way,
+                                           flow_rec_t rec);
+    ft_act_t a;
+    a = base;
+    a.job_en = 1'b1;
+    a.job_port = way[1];
+    a.job.id = id;
+    a.job.addr = bucket_addr(bucket) | (AXI_ADDR_W'(way[0]) << WAY_SHIFT);
+    a.job.last_beat = 2'd1;
+    a.job.zero = 1'b0;
+    a.job.strb = '1;
+    a.job.data = rec;
+    a.wr_set = 1'b1;
+    a.wr_pend = way[1] ? 2'b10 : 2'b01;
+    a.wr_way = way;
+    return a;
+  endfunction
+
   function automatic flow_rec_t new_record(flow_key_t key, logic [GEN_W-1:0] gen, logic disp);
     flow_rec_t rec;
     rec = '0;
