@@ -1,7 +1,8 @@
 // The flow table serves the context manager from the two table ports, with one tracking entry
-// per AXI ID so that up to 256 operations are in flight. Each request is checked against the
-// buckets in flight, reads the bucket's hint bits and sends only the reads it needs. Read data is
-// compared per way on return, and a completion pipeline answers or starts the next phase.
+// per AXI ID, so that 256 requests and 256 write-backs can be in flight. Each request is checked
+// against the buckets in flight, reads the bucket's hint bits and sends only the reads it needs.
+// Read data is compared per way on return, and a completion pipeline answers or starts the next
+// phase.
 /* verilator lint_off PINCONNECTEMPTY */
 // Unused FIFO counts and arbiter outputs are left open
 module mly_ftab

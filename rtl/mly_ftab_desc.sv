@@ -8,8 +8,7 @@ module mly_ftab_desc
 ) (
     input  logic       i_clk,
     /* verilator lint_off UNUSEDSIGNAL */
-    // A reader of one table leaves the other table's write and the table bit of the address open
-    // Writes at allocation, one per table
+    // A reader of one table leaves the other table's write open
     input  logic       i_req_we,
     input  table_idx_t i_req_idx,
     input  ft_desc_t   i_req_desc,

@@ -1,5 +1,5 @@
-// Flow table completion queue: entries whose phase has ended, from both ports' read returns and
-// write responses, woken write-backs and write-backs handed over by their lane, taken in turn
+// Flow table completion queue. Entries whose phase has ended (the read returns and write responses
+// of both ports, woken write-backs and write-backs handed over by their lane) are taken in turn.
 /* verilator lint_off PINCONNECTEMPTY */
 // Unused FIFO counts are left open
 module mly_ftab_ev

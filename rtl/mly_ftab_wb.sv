@@ -353,7 +353,7 @@ module mly_ftab_wb
       .o_desc    (f1_desc)
   );
 
-  // The place of a write-back is the bad one when its write was sent with the top byte
+  // A write sent to a bad place goes to the main completion, which clears the place
   assign f1_handoff = i_dep_valid[f1_idx_r] || i_wr_err[f1_idx_r] || i_place_bad[f1_idx_r];
   assign f1_fire = f1_valid_r && (f1_handoff ? i_handoff_ready : (i_rsp_ready && !i_main_free));
 
