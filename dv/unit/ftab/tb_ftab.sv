@@ -897,10 +897,10 @@ module tb_ftab;
       for (int e = 0; e < 2 ** AXI_ID_W; e++) begin
         if (u_dut.busy_r[e]) begin
           $display(
-              "entry %0d op %s init %0b bucket %0d wphase %0b dep %0b/%0d rdp %0b%0b wrp %0b%0b",
-              e, u_dut.op_r[e].name(), u_dut.init_r[e], u_dut.bucket_r[e], u_dut.wphase_r[e],
-              u_dut.dep_valid_r[e], u_dut.dep_idx_r[e], u_dut.rd_pend_r[1][e],
-              u_dut.rd_pend_r[0][e], u_dut.wr_pend_r[1][e], u_dut.wr_pend_r[0][e]);
+              "entry %0d bucket %0d park %0b next %0b wphase %0b dep %0b rdp %0b%0b wrp %0b%0b",
+              e, u_dut.bucket_r[e], u_dut.park_r[e], u_dut.next_valid_r[e], u_dut.wphase_r[e],
+              u_dut.dep_valid_r[e], u_dut.rd_pend_r[1][e], u_dut.rd_pend_r[0][e],
+              u_dut.wr_pend_r[1][e], u_dut.wr_pend_r[0][e]);
         end
       end
       $fatal(1, "watchdog: no response for 20000 cycles with %0d requests open", pend.size());
