@@ -596,21 +596,21 @@ cycles (400 ns) from the read address to the first data beat, we measured:
      - lookups in flight (mean, peak)
      - beats per lookup
    * - back to back, 2,000 flows in 64 Ki buckets
-     - 0.985
-     - 222.7, 256
-     - 2.013
+     - 0.984
+     - 220.5, 256
+     - 2.012
    * - 0.83 per cycle offered, 2,000 flows in 64 Ki buckets
      - 0.822
      - 127.4, 148
      - 2.014
    * - 0.83 per cycle offered, 2,000 flows in 8 Ki buckets
      - 0.823
-     - 130.0, 149
-     - 2.156
+     - 130.1, 149
+     - 2.157
    * - back to back, 2,000 flows in 2 Ki buckets
-     - 0.692
-     - 242.3, 256
-     - 2.854
+     - 0.697
+     - 243.1, 256
+     - 2.846
    * - 0.83 per cycle offered, 1 M flows in 4 Mi buckets
      - 0.829
      - 131.7, 161
