@@ -1,7 +1,8 @@
 // The flow table serves the context manager from the two table ports, with one tracking entry
-// per AXI ID so that up to 256 operations are in flight. Each request is checked against the
-// buckets in flight, reads the bucket's hint bits and sends only the reads it needs. Read data is
-// compared per way on return, and a completion pipeline answers or starts the next phase.
+// per AXI ID, so that 256 requests and 256 write-backs can be in flight. Each request is checked
+// against the buckets in flight, reads the bucket's hint bits and sends only the reads it needs.
+// Read data is compared per way on return, and a completion pipeline answers or starts the next
+// phase.
 /* verilator lint_off PINCONNECTEMPTY */
 // Unused FIFO counts and arbiter outputs are left open
 module mly_ftab
@@ -58,7 +59,6 @@ module mly_ftab
     output cnt_inc_t        o_cnt_inc
 );
 
-  localparam int unsigned EV_SRC = 6;
   localparam int unsigned OUTSTANDING_W = FT_IDX_W + 2;
 
   // The layout of the top record byte is what lets writes and deletes keep the displaced bit
@@ -68,30 +68,22 @@ module mly_ftab
 
   // Tracking entries
   logic [FT_ENTRIES-1:0] busy_r;
-  logic [FT_ENTRIES-1:0] init_r;
   logic [FT_ENTRIES-1:0] wr_class_r;
   logic [FT_ENTRIES-1:0] wb_wait_r;
   logic [FT_ENTRIES-1:0] dep_valid_r;
   logic [FT_ENTRIES-1:0] park_r;
   logic [FT_ENTRIES-1:0] next_valid_r;
+  logic [FT_ENTRIES-1:0] next_wb_r;
   logic [FT_ENTRIES-1:0] hit_r;
   logic [FT_ENTRIES-1:0] rd_err_r;
   logic [FT_ENTRIES-1:0] wr_err_r;
   logic [FT_ENTRIES-1:0][1:0] err_port_r;
   logic [FT_ENTRIES-1:0] wphase_r;
-  ftab_op_e [FT_ENTRIES-1:0] op_r;
-  logic [FT_ENTRIES-1:0][TM_W-1:0] tag_r;
+  logic [FT_ENTRIES-1:0] round2_r;
+  logic [FT_ENTRIES-1:0] place_bad_r;
   bucket_t [FT_ENTRIES-1:0] bucket_r;
-  way_t [FT_ENTRIES-1:0] home_r;
-  way_t [FT_ENTRIES-1:0] way_r;
-  ft_idx_t [FT_ENTRIES-1:0] dep_idx_r;
-  ft_idx_t [FT_ENTRIES-1:0] next_idx_r;
-  logic [FT_ENTRIES-1:0][TAB_WAYS-1:0] rd_mask_r;
-  logic [FT_ENTRIES-1:0][TAB_WAYS-1:0] bad_r;
   logic [1:0][FT_ENTRIES-1:0] rd_pend_r;
   logic [1:0][FT_ENTRIES-1:0] wr_pend_r;
-  logic [1:0][FT_ENTRIES-1:0] rd_pair_r;
-  logic [1:0][FT_ENTRIES-1:0] rd_sel_r;
 
   // Request lane
   bucket_t bucket_mask;
@@ -126,6 +118,19 @@ module mly_ftab
   bucket_t [1:0] wb_place_bucket;
   logic wb_left;
   logic [TAB_WAYS-1:0] i1_bad;
+  logic i2_defer;
+  ft_idx_t i2_attach;
+  logic i2_place_bad;
+  logic desc_we;
+  table_idx_t desc_idx;
+  ft_desc_t desc;
+  logic bad_we;
+  table_idx_t bad_idx;
+  logic [TAB_WAYS-1:0] bad_wdata;
+  logic mask_we;
+  logic dep_we;
+  ft_dep_t i2_dep;
+  ft_idx_t done_key_idx;
 
   // Completion outputs
   logic done_rsp_valid;
@@ -139,9 +144,11 @@ module mly_ftab
   hint_upd_t done_hint;
   logic done_bad_valid;
   logic done_bad_set;
-  ft_idx_t done_bad_idx;
   bucket_t done_bad_bucket;
   logic [TAB_WAYS-1:0] done_bad_ways;
+  logic done_bad_dep;
+  table_idx_t done_bad_dep_idx;
+  logic [TAB_WAYS-1:0] done_bad_dep_old;
   logic bad_overflow;
   logic done_merr_valid;
   flow_id_t done_merr_flow;
@@ -149,16 +156,15 @@ module mly_ftab
   logic done_merr_write;
   logic done_free;
   ft_idx_t done_free_idx;
+  logic done_free_init;
   logic done_rd_set;
   ft_idx_t done_rd_idx;
   logic [1:0] done_rd_pend;
-  logic [1:0] done_rd_pair;
-  logic [1:0] done_rd_sel;
-  logic [TAB_WAYS-1:0] done_rd_mask;
+  logic done_rd_round2;
   logic done_wr_set;
   ft_idx_t done_wr_idx;
   logic [1:0] done_wr_pend;
-  way_t done_wr_way;
+  logic done_wr_place_bad;
   logic done_cnt_insert;
   logic done_cnt_rd_err;
   logic done_cnt_wr_err;
@@ -172,7 +178,8 @@ module mly_ftab
   // A write-back's op and key are not kept
   ftab_req_t wb_alloc_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [TAB_WAYS-1:0] wb_alloc_bad;
+  ft_desc_t wb_alloc_desc;
+  logic wb_alloc_place_bad;
   bucket_t wb_bad_query;
   logic [TAB_WAYS-1:0] wb_bad_ways;
   logic [1:0] wb_job_valid;
@@ -213,27 +220,18 @@ module mly_ftab
   way_sum_t [1:0] rd_sum;
 
   // Completion events
-  logic [EV_SRC-1:0] ev_push;
-  ft_idx_t [EV_SRC-1:0] ev_push_idx;
-  logic [EV_SRC-1:0] ev_ready;
-  logic [EV_SRC-1:0] ev_valid;
-  ft_idx_t [EV_SRC-1:0] ev_head;
-  logic [EV_SRC-1:0] ev_grant;
-  logic [$clog2(EV_SRC)-1:0] ev_sel;
+  logic [1:0] ev_rd_ready;
+  logic [1:0] ev_b_ready;
+  logic ev_start_ready;
+  logic ev_handoff_ready;
+  ft_idx_t ev_idx;
+  logic ev_place_bad;
   logic ev_any;
   logic ev_take;
   logic [1:0] b_take;
 
   // Responses
-  logic [2:0] rsp_req;
-  logic [2:0] rsp_grant;
-  logic rsp_fifo_ready;
-  logic rsp_push;
-  ftab_rsp_t rsp_push_data;
-  logic done_to_wb;
   logic done_grant;
-  logic wb_fifo_ready;
-  logic wb_push;
 
   mly_ftab_issue #(
       .LOG2_MAX(LOG2_MAX)
@@ -258,32 +256,29 @@ module mly_ftab
       .i_wr_class(wr_class_r),
       .i_wb_wait(wb_wait_r),
       .i_park(park_r),
-      .i_init(init_r),
-      .i_op(op_r),
-      .i_tag(tag_r),
-      .i_home(home_r),
-      .i_way(way_r),
-      .i_next_idx(next_idx_r),
+      .i_next_wb(next_wb_r),
       .i_freeing(freeing),
       .i_wb_alloc(wb_alloc),
       .i_wb_alloc_idx(wb_alloc_idx),
-      .i_wb_alloc_bucket(wb_alloc_req.bucket),
+      .i_wb_alloc_desc(wb_alloc_desc),
       .i_wb_alloc_park(wb_alloc_park),
       .i_wb_alloc_tail(wb_alloc_tail),
       .i_done_free(done_free),
       .i_done_free_idx(done_free_idx),
       .i_done_free_wb(done_free_wb),
+      .i_done_free_init(done_free_init),
       .i_wb_free(wb_free),
       .i_wb_free_idx(wb_free_idx),
       .i_done_hint_valid(done_hint_valid),
       .i_done_hint(done_hint),
       .i_i1_bad(i1_bad),
+      .i_bad_dep(done_bad_dep),
       .i_ar_fifo_ready(ar_fifo_ready),
       .i_done_ar_valid(done_ar_valid),
       .i_job_ready(job_ready),
       .i_done_job_valid(done_job_valid),
       .i_done_job_port(done_job_port),
-      .i_start_ready(ev_ready[4]),
+      .i_start_ready(ev_start_ready),
       .o_bucket_mask(bucket_mask),
       .o_alloc_idx(alloc_idx),
       .o_attach_idx(attach_idx),
@@ -310,9 +305,34 @@ module mly_ftab
       .o_i2_key_we(i2_key_we),
       .o_i2_mask(i2_mask),
       .o_i2_start(i2_start),
+      .o_i2_defer(i2_defer),
+      .o_i2_attach(i2_attach),
+      .o_i2_place_bad(i2_place_bad),
+      .o_i2_dep(i2_dep),
       .o_hint_upd_ready(hint_upd_ready),
-      .o_i2_key(i2_key)
+      .o_i2_key(i2_key),
+      .o_desc_we(desc_we),
+      .o_desc_idx(desc_idx),
+      .o_desc(desc)
   );
+
+  // Entry register file writes. The bad bits of a request entry are written in I1, which waits
+  // while the completion updates those of a lookup that waited on a write-back.
+  assign bad_we  = done_bad_dep || (i1_go && !i1_idx[TABLE_IDX_W]);
+  assign bad_idx = done_bad_dep ? done_bad_dep_idx : i1_idx[TABLE_IDX_W-1:0];
+
+  always_comb begin
+    bad_wdata = i1_bad;
+    if (done_bad_dep) begin
+      for (int w = 0; w < TAB_WAYS; w++) begin
+        bad_wdata[w] = (bad_overflow || done_bad_ways[w]) ? done_bad_set : done_bad_dep_old[w];
+      end
+    end
+  end
+
+  assign mask_we = i2_fire && !i2_idx_r[TABLE_IDX_W];
+  assign dep_we = i2_fire && i2_defer;
+  assign done_key_idx = i2_defer ? i2_attach : i2_idx_r;
 
   // Entries freed in this cycle by either completion
   assign done_free_wb = done_free && done_free_idx[TABLE_IDX_W];
@@ -397,16 +417,16 @@ module mly_ftab
         .i_r_valid   (i_r_valid[q]),
         .o_r_ready   (o_r_ready[q]),
         .i_r         (i_r[q]),
-        .i_op        (op_r),
-        .i_init      (init_r),
-        .i_tag       (tag_r),
-        .i_bucket    (bucket_r),
-        .i_way       (way_r),
-        .i_rd_pair   (rd_pair_r[q]),
-        .i_rd_sel    (rd_sel_r[q]),
-        .i_bad       (bad_r),
+        .i_ar_we     (ar_push[q]),
+        .i_ar        (ar_push_data[q]),
+        .i_desc_we   (desc_we),
+        .i_desc_idx  (desc_idx),
+        .i_desc      (desc),
+        .i_bad_we    (bad_we),
+        .i_bad_idx   (bad_idx),
+        .i_bad       (bad_wdata),
         .i_key_we    (i2_fire && i2_key_we),
-        .i_key_idx   (i2_idx_r),
+        .i_key_idx   (i2_idx_r[TABLE_IDX_W-1:0]),
         .i_key       (i2_key),
         .o_rsp_valid (rd_rsp_valid[q]),
         .i_rsp_ready (rd_rsp_grant[q]),
@@ -414,7 +434,7 @@ module mly_ftab
         .o_fire      (rd_fire[q]),
         .o_idx       (rd_idx[q]),
         .o_last      (rd_last[q]),
-        .i_last_ready(ev_ready[q]),
+        .i_last_ready(ev_rd_ready[q]),
         .o_hit       (rd_hit[q]),
         .o_err       (rd_err[q]),
         .o_sum_half  (rd_sum_half[q]),
@@ -422,158 +442,114 @@ module mly_ftab
     );
 
     // Write responses of write-back entries go to the write-back lane
-    assign o_b_ready[q] = i_rst_n && ev_ready[2+q] && wb_b_room[q];
+    assign o_b_ready[q] = i_rst_n && ev_b_ready[q] && wb_b_room[q];
     assign b_take[q] = i_b_valid[q] && o_b_ready[q];
     assign wb_b_take[q] = b_take[q] && i_b[q].id[TABLE_IDX_W];
   end
 
-  // Phase ends; when both ports finish one entry together, port 0 reports it
-  always_comb begin
-    ev_push[0] = rd_last[0] &&
-        !(rd_pend_r[1][rd_idx[0]] && !(rd_last[1] && rd_idx[1] == rd_idx[0]));
-    ev_push[1] = rd_last[1] && !rd_pend_r[0][rd_idx[1]];
-    ev_push[2] = b_take[0] && !wb_b_take[0] &&
-        !(wr_pend_r[1][i_b[0].id] && !(b_take[1] && i_b[1].id == i_b[0].id));
-    ev_push[3] = b_take[1] && !wb_b_take[1] && !wr_pend_r[0][i_b[1].id];
-    ev_push_idx[0] = rd_idx[0];
-    ev_push_idx[1] = rd_idx[1];
-    ev_push_idx[2] = i_b[0].id;
-    ev_push_idx[3] = i_b[1].id;
-    ev_push[4] = i2_fire && i2_start;
-    ev_push_idx[4] = i2_idx_r;
-    ev_push[5] = wb_handoff_valid;
-    ev_push_idx[5] = wb_handoff_idx;
-  end
-
-  // Woken writes wait in a queue of one place per entry, so I2 never waits on completion
-  for (genvar s = 0; s < EV_SRC - 2; s++) begin : g_ev
-    mly_fifo #(
-        .WIDTH(FT_IDX_W),
-        .DEPTH(4)
-    ) u_ev (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(ev_push[s]),
-        .o_ready(ev_ready[s]),
-        .i_data (ev_push_idx[s]),
-        .o_valid(ev_valid[s]),
-        .i_ready(ev_take && ev_grant[s]),
-        .o_data (ev_head[s]),
-        .o_count()
-    );
-  end
-
-  mly_fifo_ram #(
-      .WIDTH(FT_IDX_W),
-      .DEPTH(FT_ENTRIES)
-  ) u_start (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ev_push[4]),
-      .o_ready(ev_ready[4]),
-      .i_data (ev_push_idx[4]),
-      .o_valid(ev_valid[4]),
-      .i_ready(ev_take && ev_grant[4]),
-      .o_data (ev_head[4]),
-      .o_count()
-  );
-
-  // Write-backs handed over by the write-back lane, one place per write-back entry
-  mly_fifo_ram #(
-      .WIDTH(FT_IDX_W),
-      .DEPTH(TABLE_ENTRIES)
-  ) u_handoff (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ev_push[5]),
-      .o_ready(ev_ready[5]),
-      .i_data (ev_push_idx[5]),
-      .o_valid(ev_valid[5]),
-      .i_ready(ev_take && ev_grant[5]),
-      .o_data (ev_head[5]),
-      .o_count()
-  );
-
-  mly_rr_arb #(
-      .N(EV_SRC)
-  ) u_ev_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (ev_valid),
-      .i_advance(ev_take),
-      .o_grant  (ev_grant),
-      .o_index  (ev_sel),
-      .o_valid  (ev_any)
+  // Completion queue
+  mly_ftab_ev u_ev (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rd_last        (rd_last),
+      .i_rd_idx         (rd_idx),
+      .o_rd_ready       (ev_rd_ready),
+      .i_b_take         (b_take),
+      .i_b_wb           (wb_b_take),
+      .i_b_id           ({i_b[1].id, i_b[0].id}),
+      .o_b_ready        (ev_b_ready),
+      .i_rd_pend        (rd_pend_r),
+      .i_wr_pend        (wr_pend_r),
+      .i_start          (i2_fire && i2_start),
+      .i_start_idx      (i2_idx_r),
+      .i_start_place_bad(i2_place_bad),
+      .o_start_ready    (ev_start_ready),
+      .i_handoff        (wb_handoff_valid),
+      .i_handoff_idx    (wb_handoff_idx),
+      .o_handoff_ready  (ev_handoff_ready),
+      .o_valid          (ev_any),
+      .i_take           (ev_take),
+      .o_idx            (ev_idx),
+      .o_place_bad      (ev_place_bad)
   );
 
   mly_ftab_done u_done (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_ev_valid  (ev_any),
-      .o_ev_ready  (ev_take),
-      .i_ev_idx    (ev_head[ev_sel]),
-      .i_op        (op_r),
-      .i_init      (init_r),
-      .i_tag       (tag_r),
-      .i_bucket    (bucket_r),
-      .i_home      (home_r),
-      .i_way       (way_r),
-      .i_hit       (hit_r),
-      .i_rd_err    (rd_err_r),
-      .i_wr_err    (wr_err_r),
-      .i_err_port  (err_port_r),
-      .i_wphase    (wphase_r),
-      .i_rd_mask   (rd_mask_r),
-      .i_dep_valid (dep_valid_r),
-      .i_dep_idx   (dep_idx_r),
-      .i_bad       (bad_r),
-      .i_sum_we    (rd_fire),
-      .i_sum_idx   (rd_idx),
-      .i_sum_half  (rd_sum_half),
-      .i_sum       (rd_sum),
-      .i_key_we    (i2_fire && i2_key_we),
-      .i_key_idx   (i2_idx_r),
-      .i_key       (i2_key),
-      .i_wdata_we  (wb_alloc),
-      .i_wdata_idx (wb_alloc_idx),
-      .i_wdata     (wb_alloc_req.rec),
-      .o_rsp_valid (done_rsp_valid),
-      .i_rsp_grant (done_grant),
-      .o_rsp       (done_rsp),
-      .o_ar_valid  (done_ar_valid),
-      .i_ar_ready  (ar_fifo_ready),
-      .o_ar        (done_ar),
-      .o_job_valid (done_job_valid),
-      .o_job_port  (done_job_port),
-      .i_job_ready (job_ready),
-      .o_job       (done_job),
-      .o_hint_valid(done_hint_valid),
-      .i_hint_ready(hint_upd_ready),
-      .o_hint      (done_hint),
-      .o_bad_valid (done_bad_valid),
-      .o_bad_set   (done_bad_set),
-      .o_bad_idx   (done_bad_idx),
-      .o_bad_bucket(done_bad_bucket),
-      .o_bad_ways  (done_bad_ways),
-      .o_merr_valid(done_merr_valid),
-      .o_merr_flow (done_merr_flow),
-      .o_merr_port (done_merr_port),
-      .o_merr_write(done_merr_write),
-      .o_free      (done_free),
-      .o_free_idx  (done_free_idx),
-      .o_rd_set    (done_rd_set),
-      .o_rd_idx    (done_rd_idx),
-      .o_rd_pend   (done_rd_pend),
-      .o_rd_pair   (done_rd_pair),
-      .o_rd_sel    (done_rd_sel),
-      .o_rd_mask   (done_rd_mask),
-      .o_wr_set    (done_wr_set),
-      .o_wr_idx    (done_wr_idx),
-      .o_wr_pend   (done_wr_pend),
-      .o_wr_way    (done_wr_way),
-      .o_cnt_insert(done_cnt_insert),
-      .o_cnt_rd_err(done_cnt_rd_err),
-      .o_cnt_wr_err(done_cnt_wr_err)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ev_valid    (ev_any),
+      .o_ev_ready    (ev_take),
+      .i_ev_idx      (ev_idx),
+      .i_ev_place_bad(ev_place_bad),
+      .i_hit         (hit_r),
+      .i_rd_err      (rd_err_r),
+      .i_wr_err      (wr_err_r),
+      .i_err_port    (err_port_r),
+      .i_wphase      (wphase_r),
+      .i_round2      (round2_r),
+      .i_dep_valid   (dep_valid_r),
+      .i_req_desc_we (desc_we),
+      .i_req_desc_idx(desc_idx),
+      .i_req_desc    (desc),
+      .i_wb_desc_we  (wb_alloc),
+      .i_wb_desc_idx (wb_alloc_idx[TABLE_IDX_W-1:0]),
+      .i_wb_desc     (wb_alloc_desc),
+      .i_bad_we      (bad_we),
+      .i_bad_idx     (bad_idx),
+      .i_bad         (bad_wdata),
+      .i_mask_we     (mask_we),
+      .i_mask_idx    (i2_idx_r[TABLE_IDX_W-1:0]),
+      .i_mask        (i2_mask),
+      .i_dep_we      (dep_we),
+      .i_dep_idx     (i2_attach[TABLE_IDX_W-1:0]),
+      .i_dep         (i2_dep),
+      .i_sum_we      (rd_fire),
+      .i_sum_idx     (rd_idx),
+      .i_sum_half    (rd_sum_half),
+      .i_sum         (rd_sum),
+      .i_key_we      (i2_fire && i2_key_we),
+      .i_key_idx     (done_key_idx),
+      .i_key         (i2_key),
+      .i_wdata_we    (wb_alloc),
+      .i_wdata_idx   (wb_alloc_idx),
+      .i_wdata       (wb_alloc_req.rec),
+      .o_rsp_valid   (done_rsp_valid),
+      .i_rsp_grant   (done_grant),
+      .o_rsp         (done_rsp),
+      .o_ar_valid    (done_ar_valid),
+      .i_ar_ready    (ar_fifo_ready),
+      .o_ar          (done_ar),
+      .o_job_valid   (done_job_valid),
+      .o_job_port    (done_job_port),
+      .i_job_ready   (job_ready),
+      .o_job         (done_job),
+      .o_hint_valid  (done_hint_valid),
+      .i_hint_ready  (hint_upd_ready),
+      .o_hint        (done_hint),
+      .o_bad_valid   (done_bad_valid),
+      .o_bad_set     (done_bad_set),
+      .o_bad_bucket  (done_bad_bucket),
+      .o_bad_ways    (done_bad_ways),
+      .o_bad_dep     (done_bad_dep),
+      .o_bad_dep_idx (done_bad_dep_idx),
+      .o_bad_dep_old (done_bad_dep_old),
+      .o_merr_valid  (done_merr_valid),
+      .o_merr_flow   (done_merr_flow),
+      .o_merr_port   (done_merr_port),
+      .o_merr_write  (done_merr_write),
+      .o_free        (done_free),
+      .o_free_idx    (done_free_idx),
+      .o_free_init   (done_free_init),
+      .o_rd_set      (done_rd_set),
+      .o_rd_idx      (done_rd_idx),
+      .o_rd_pend     (done_rd_pend),
+      .o_rd_round2   (done_rd_round2),
+      .o_wr_set      (done_wr_set),
+      .o_wr_idx      (done_wr_idx),
+      .o_wr_pend     (done_wr_pend),
+      .o_wr_place_bad(done_wr_place_bad),
+      .o_cnt_insert  (done_cnt_insert),
+      .o_cnt_rd_err  (done_cnt_rd_err),
+      .o_cnt_wr_err  (done_cnt_wr_err)
   );
 
   // Write-back lane
@@ -590,10 +566,8 @@ module mly_ftab
       .i_dep_valid       (dep_valid_r),
       .i_next_valid      (next_valid_r),
       .i_freeing         (freeing),
-      .i_tag             (tag_r),
-      .i_way             (way_r),
       .i_wr_err          (wr_err_r),
-      .i_bad             (bad_r),
+      .i_place_bad       (place_bad_r),
       .i_req_alloc       (i1_go && i1_alloc),
       .i_req_alloc_idx   (alloc_idx),
       .i_req_alloc_bucket(i1_op_r.req.bucket),
@@ -609,7 +583,8 @@ module mly_ftab
       .o_alloc_park      (wb_alloc_park),
       .o_alloc_tail      (wb_alloc_tail),
       .o_alloc_req       (wb_alloc_req),
-      .o_alloc_bad       (wb_alloc_bad),
+      .o_alloc_desc      (wb_alloc_desc),
+      .o_alloc_place_bad (wb_alloc_place_bad),
       .o_bad_query       (wb_bad_query),
       .i_bad_query       (wb_bad_ways),
       .o_job_valid       (wb_job_valid),
@@ -622,7 +597,7 @@ module mly_ftab
       .i_rsp_ready       (wb_rsp_ready),
       .o_rsp             (wb_rsp),
       .o_handoff_valid   (wb_handoff_valid),
-      .i_handoff_ready   (ev_ready[5]),
+      .i_handoff_ready   (ev_handoff_ready),
       .o_handoff_idx     (wb_handoff_idx),
       .i_main_free       (done_free_wb),
       .i_main_free_idx   (done_free_idx),
@@ -630,67 +605,37 @@ module mly_ftab
       .o_free_idx        (wb_free_idx)
   );
 
-  // Write-back answers: the completion stage first, then the write-back lane
-  assign done_to_wb = (done_rsp.op == FOP_WRITE);
-  assign done_grant = done_to_wb ? wb_fifo_ready : rsp_grant[0];
-  assign wb_rsp_ready = wb_fifo_ready && !(done_rsp_valid && done_to_wb);
-  assign wb_push = (done_rsp_valid && done_to_wb && wb_fifo_ready) ||
-      (wb_rsp_valid && wb_rsp_ready);
-
-  mly_fifo #(
-      .WIDTH($bits(ftab_rsp_t)),
-      .DEPTH(2)
-  ) u_wb_rsp (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(wb_push),
-      .o_ready(wb_fifo_ready),
-      .i_data ((done_rsp_valid && done_to_wb) ? done_rsp : wb_rsp),
-      .o_valid(o_wb_rsp_valid),
-      .i_ready(i_wb_rsp_ready),
-      .o_data (o_wb_rsp),
-      .o_count()
-  );
-
-  // Responses: completion and both read ports share one queue
-  assign rsp_req = {rd_rsp_valid, done_rsp_valid && !done_to_wb} & {3{rsp_fifo_ready}};
-  assign rd_rsp_grant = rsp_grant[2:1];
-  assign rsp_push = (rsp_req != '0);
-
-  always_comb begin
-    rsp_push_data = done_rsp;
-    if (rsp_grant[1]) begin
-      rsp_push_data = rd_rsp[0];
-    end else if (rsp_grant[2]) begin
-      rsp_push_data = rd_rsp[1];
-    end
-  end
-
-  mly_rr_arb #(
-      .N(3)
-  ) u_rsp_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rsp_req),
-      .i_advance(rsp_push),
-      .o_grant  (rsp_grant),
-      .o_index  (),
-      .o_valid  ()
-  );
-
-  mly_fifo #(
-      .WIDTH($bits(ftab_rsp_t)),
-      .DEPTH(2)
-  ) u_rsp (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(rsp_push),
-      .o_ready(rsp_fifo_ready),
-      .i_data (rsp_push_data),
-      .o_valid(o_rsp_valid),
-      .i_ready(i_rsp_ready),
-      .o_data (o_rsp),
-      .o_count()
+  // Answers, events and counters
+  mly_ftab_out u_out (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_done_valid  (done_rsp_valid),
+      .o_done_grant  (done_grant),
+      .i_done        (done_rsp),
+      .i_wb_valid    (wb_rsp_valid),
+      .o_wb_ready    (wb_rsp_ready),
+      .i_wb          (wb_rsp),
+      .i_rd_valid    (rd_rsp_valid),
+      .o_rd_grant    (rd_rsp_grant),
+      .i_rd          (rd_rsp),
+      .o_rsp_valid   (o_rsp_valid),
+      .i_rsp_ready   (i_rsp_ready),
+      .o_rsp         (o_rsp),
+      .o_wb_rsp_valid(o_wb_rsp_valid),
+      .i_wb_rsp_ready(i_wb_rsp_ready),
+      .o_wb_rsp      (o_wb_rsp),
+      .i_merr_valid  (done_merr_valid),
+      .i_merr_flow   (done_merr_flow),
+      .i_merr_port   (done_merr_port),
+      .i_merr_write  (done_merr_write),
+      .i_bad_overflow(bad_overflow),
+      .o_evt_valid   (o_evt_valid),
+      .i_evt_ready   (i_evt_ready),
+      .o_evt         (o_evt),
+      .i_cnt_insert  (done_cnt_insert),
+      .i_cnt_rd_err  (done_cnt_rd_err),
+      .i_cnt_wr_err  (done_cnt_wr_err),
+      .o_cnt_inc     (o_cnt_inc)
   );
 
   // Tracking entries
@@ -708,18 +653,16 @@ module mly_ftab
       .i_i1_resume_r(i1_resume_r),
       .i_i1_idx_r(i1_idx_r),
       .i_i1_idx(i1_idx),
-      .i_i1_bad(i1_bad),
       .i_i2_fire(i2_fire),
       .i_i2_idx_r(i2_idx_r),
       .i_i2_ar_need(i2_ar_need),
       .i_i2_job_need(i2_job_need),
-      .i_i2_mask(i2_mask),
       .i_wb_alloc(wb_alloc),
       .i_wb_alloc_idx(wb_alloc_idx),
       .i_wb_alloc_park(wb_alloc_park),
       .i_wb_alloc_tail(wb_alloc_tail),
-      .i_wb_alloc_req(wb_alloc_req),
-      .i_wb_alloc_bad(wb_alloc_bad),
+      .i_wb_alloc_bucket(wb_alloc_req.bucket),
+      .i_wb_alloc_place_bad(wb_alloc_place_bad),
       .i_wb_job_take(wb_job_take),
       .i_wb_job_id(wb_job_id),
       .i_wb_free(wb_free),
@@ -729,18 +672,11 @@ module mly_ftab
       .i_done_rd_set(done_rd_set),
       .i_done_rd_idx(done_rd_idx),
       .i_done_rd_pend(done_rd_pend),
-      .i_done_rd_pair(done_rd_pair),
-      .i_done_rd_sel(done_rd_sel),
-      .i_done_rd_mask(done_rd_mask),
+      .i_done_rd_round2(done_rd_round2),
       .i_done_wr_set(done_wr_set),
       .i_done_wr_idx(done_wr_idx),
       .i_done_wr_pend(done_wr_pend),
-      .i_done_wr_way(done_wr_way),
-      .i_done_bad_valid(done_bad_valid),
-      .i_done_bad_idx(done_bad_idx),
-      .i_done_bad_set(done_bad_set),
-      .i_done_bad_ways(done_bad_ways),
-      .i_bad_overflow(bad_overflow),
+      .i_done_wr_place_bad(done_wr_place_bad),
       .i_rd_last(rd_last),
       .i_rd_idx(rd_idx),
       .i_rd_hit(rd_hit),
@@ -748,78 +684,23 @@ module mly_ftab
       .i_b_take(b_take),
       .i_b(i_b),
       .o_busy(busy_r),
-      .o_init(init_r),
       .o_wr_class(wr_class_r),
       .o_wb_wait(wb_wait_r),
       .o_dep_valid(dep_valid_r),
       .o_park(park_r),
       .o_next_valid(next_valid_r),
+      .o_next_wb(next_wb_r),
       .o_hit(hit_r),
       .o_rd_err(rd_err_r),
       .o_wr_err(wr_err_r),
       .o_err_port(err_port_r),
       .o_wphase(wphase_r),
-      .o_op(op_r),
-      .o_tag(tag_r),
+      .o_round2(round2_r),
+      .o_place_bad(place_bad_r),
       .o_bucket(bucket_r),
-      .o_home(home_r),
-      .o_way(way_r),
-      .o_dep_idx(dep_idx_r),
-      .o_next_idx(next_idx_r),
-      .o_rd_mask(rd_mask_r),
-      .o_bad(bad_r),
       .o_rd_pend(rd_pend_r),
-      .o_wr_pend(wr_pend_r),
-      .o_rd_pair(rd_pair_r),
-      .o_rd_sel(rd_sel_r)
+      .o_wr_pend(wr_pend_r)
   );
-
-  // Memory-error events; a full queue drops them with a count, so completion never waits
-  event_t merr_evt;
-  logic   evt_fifo_ready;
-  logic   evt_drop;
-
-  always_comb begin
-    merr_evt = '0;
-    merr_evt.body.etype = EVT_MEM_ERROR;
-    merr_evt.body.flow_id = done_merr_flow;
-    merr_evt.body.status[1:0] = done_merr_port;
-    merr_evt.body.status[MERR_WRITE] = done_merr_write;
-    merr_evt.body.status[MERR_FULL] = bad_overflow;
-  end
-
-  assign evt_drop = done_merr_valid && !evt_fifo_ready;
-
-  mly_fifo #(
-      .WIDTH($bits(event_t)),
-      .DEPTH(4)
-  ) u_evt (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(done_merr_valid && evt_fifo_ready),
-      .o_ready(evt_fifo_ready),
-      .i_data (merr_evt),
-      .o_valid(o_evt_valid),
-      .i_ready(i_evt_ready),
-      .o_data (o_evt),
-      .o_count()
-  );
-
-  // Counters
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_cnt_inc <= '0;
-    end else begin
-      o_cnt_inc <= '0;
-      o_cnt_inc[CNT_TAB_INSERT] <= done_cnt_insert;
-      o_cnt_inc[CNT_MEM_RD_ERR] <= done_cnt_rd_err;
-      o_cnt_inc[CNT_MEM_WR_ERR] <= done_cnt_wr_err;
-      o_cnt_inc[CNT_BAD_PLACE_FULL] <= bad_overflow;
-      o_cnt_inc[CNT_EVT_DROP] <= evt_drop;
-      o_cnt_inc[CNT_TAB_REPLACED] <= rsp_push && (rsp_push_data.op == FOP_REPLACE)
-          && (rsp_push_data.status == FST_DONE);
-    end
-  end
 
 `ifndef SYNTHESIS
   // Requests accepted and not yet retired
@@ -833,7 +714,7 @@ module mly_ftab
     end else begin
       outstanding_r <= outstanding_r + OUTSTANDING_W'(i_req_valid && o_req_ready) +
           OUTSTANDING_W'(i_wb_valid && o_wb_ready) -
-          OUTSTANDING_W'(done_free && !init_r[done_free_idx]) - OUTSTANDING_W'(wb_free);
+          OUTSTANDING_W'(done_free && !done_free_init) - OUTSTANDING_W'(wb_free);
     end
   end
 
@@ -853,7 +734,7 @@ module mly_ftab
     outstanding_r <= OUTSTANDING_W'(FT_ENTRIES + 8));
   a_retire_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_free && !init_r[done_free_idx] |-> outstanding_r != '0);
+    done_free && !done_free_init |-> outstanding_r != '0);
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) other_writers == '0);
   a_release_busy :
@@ -863,9 +744,6 @@ module mly_ftab
     done_free && wb_free |-> done_free_idx != wb_free_idx);
   a_req_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> i_req.op != FOP_WRITE);
-  a_wb_rsp_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(done_rsp_valid && done_to_wb && done_grant && wb_rsp_valid && wb_rsp_ready));
 
   for (genvar q = 0; q < 2; q++) begin : g_sva
     a_ar_id_once :
@@ -886,13 +764,6 @@ module mly_ftab
     ));
   end
 
-  a_rsp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
-      o_rsp
-  ));
-  a_ev_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ev_push & ~ev_ready) == '0);
 `endif
 
 endmodule

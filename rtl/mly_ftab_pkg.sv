@@ -69,6 +69,47 @@ package mly_ftab_pkg;
     logic [1:0] value;
   } hint_upd_t;
 
+  // Entry fields that stay fixed from allocation to release, kept in register files by index
+  typedef struct packed {
+    logic init;
+    ftab_op_e op;
+    logic [TM_W-1:0] tag;
+    bucket_t bucket;
+    way_t home;
+    way_t way;
+  } ft_desc_t;
+
+  // A lookup that waits on a write-back, kept under the write-back's entry
+  typedef struct packed {
+    table_idx_t idx;
+    logic [TM_W-1:0] tag;
+    logic [TAB_WAYS-1:0] mask;
+    logic [TAB_WAYS-1:0] bad;
+  } ft_dep_t;
+
+  function automatic ft_desc_t desc_of(ft_op_t op);
+    ft_desc_t desc;
+    desc.init = op.init;
+    desc.op = op.req.op;
+    desc.tag = op.req.tag;
+    desc.bucket = op.req.bucket;
+    desc.home = op.req.home_way;
+    desc.way = op.req.way;
+    return desc;
+  endfunction
+
+  function automatic ft_op_t op_of(ft_desc_t desc);
+    ft_op_t op;
+    op = '0;
+    op.init = desc.init;
+    op.req.op = desc.op;
+    op.req.tag = desc.tag;
+    op.req.bucket = desc.bucket;
+    op.req.home_way = desc.home;
+    op.req.way = desc.way;
+    return op;
+  endfunction
+
   function automatic logic [AXI_ADDR_W-1:0] bucket_addr(bucket_t bucket);
     return AXI_ADDR_W'(bucket) << PAIR_SHIFT;
   endfunction
@@ -82,6 +123,84 @@ package mly_ftab_pkg;
     return ar;
   endfunction
 
+
+  // One completion decision: the answer, commands and entry updates it fires together
+  typedef struct packed {
+    ft_idx_t idx;
+    logic rsp_en;
+    ftab_rsp_t rsp;
+    logic [1:0] ar_en;
+    axi_a_t [1:0] ar;
+    logic job_en;
+    logic job_port;
+    wr_job_t job;
+    logic hint_en;
+    hint_upd_t hint;
+    logic bad_en;
+    logic bad_set;
+    logic [TAB_WAYS-1:0] bad_ways;
+    logic bad_dep_en;
+    table_idx_t dep_idx;
+    logic [TAB_WAYS-1:0] dep_bad;
+    logic merr_en;
+    flow_id_t merr_flow;
+    logic [1:0] merr_port;
+    logic merr_write;
+    logic free_en;
+    logic free_init;
+    logic rd_set;
+    ft_idx_t rd_idx;
+    logic [1:0] rd_pend;
+    logic rd_round2;
+    logic wr_set;
+    logic [1:0] wr_pend;
+    way_t wr_way;
+    logic wr_place_bad;
+    logic [GEN_W-1:0] wr_gen;
+    logic wr_disp;
+    logic [1:0] wr_hint_mask;
+    logic [1:0] wr_hint_value;
+    logic cnt_insert;
+    logic cnt_rd_err;
+    logic cnt_wr_err;
+    logic second_en;
+    ft_idx_t second_idx;
+    ftab_rsp_t second_rsp;
+  } ft_act_t;
+
+  // Read commands for the ways in a mask
+  function automatic ft_act_t plan_reads(ft_act_t base, ft_idx_t id, bucket_t bucket,
+                                         logic [TAB_WAYS-1:0] ways);
+    ft_act_t a;
+    a = base;
+    for (int q = 0; q < 2; q++) begin
+      logic [1:0] pair;
+      pair = ways[2*q+:2];
+      a.ar_en[q] = (pair != 2'b00);
+      a.rd_pend[q] = (pair != 2'b00);
+      a.ar[q] = read_cmd(id, bucket, pair);
+    end
+    return a;
+  endfunction
+
+  // Write of a whole record into one way
+  function automatic ft_act_t write_record(ft_act_t base, ft_idx_t id, bucket_t bucket, way_t way,
+                                           flow_rec_t rec);
+    ft_act_t a;
+    a = base;
+    a.job_en = 1'b1;
+    a.job_port = way[1];
+    a.job.id = id;
+    a.job.addr = bucket_addr(bucket) | (AXI_ADDR_W'(way[0]) << WAY_SHIFT);
+    a.job.last_beat = 2'd1;
+    a.job.zero = 1'b0;
+    a.job.strb = '1;
+    a.job.data = rec;
+    a.wr_set = 1'b1;
+    a.wr_pend = way[1] ? 2'b10 : 2'b01;
+    a.wr_way = way;
+    return a;
+  endfunction
 
   function automatic flow_rec_t new_record(flow_key_t key, logic [GEN_W-1:0] gen, logic disp);
     flow_rec_t rec;
