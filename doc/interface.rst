@@ -244,7 +244,9 @@ held in the context cache are skipped. A flow is held in the cache from the end 
 until a fill of its cache set evicts it. The set is the bucket index modulo 1,024 and holds four
 flows, and a fill takes a free line or the set's next line in round-robin order, so in a table of at most 1,024 buckets a bucket's flows stay cached and a full bucket refuses
 new flows. The first remaining way's flow is ended (flow-end event,
-reason ``END_REPLACED``, ``CNT_TAB_REPLACED``) and the new flow takes its place. When every way is
+reason ``END_REPLACED``, ``CNT_TAB_REPLACED``) and the new flow takes its place. The record that an insert
+writes has ``first_seen`` and ``last_seen`` set to the time of the inserting packet, so a flow
+whose table copy is still its insert record ranks by the time it started. When every way is
 live or cached, the insert fails (``CNT_TAB_INSERT_FAIL``) and the packet is untracked.
 
 Ending a flow

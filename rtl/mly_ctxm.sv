@@ -306,6 +306,7 @@ module mly_ctxm
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_table_log2  (i_cfg.table_log2),
+      .i_time_shift  (i_cfg.time_shift),
       .o_init_done   (init_done),
       .i_hold_adm    (hold_adm),
       .i_desc_valid  (i_desc_valid),

@@ -11,6 +11,8 @@ module mly_ctxm_full
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic [5:0] i_time_shift,
+    input logic [63:0] i_ts,
 
     // Stage 2 item
     input logic                                i_p2_valid,
@@ -128,8 +130,9 @@ module mly_ctxm_full
     o_fq_req.home_way = i_home_way;
     o_fq_req.key = i_key;
     if (i_alloc && !i_alloc_live) begin
-      o_fq_push   = 1'b1;
+      o_fq_push = 1'b1;
       o_fq_req.op = i_insert ? FOP_LOOKUP_INSERT : FOP_LOOKUP;
+      o_fq_req.rec.body.last_seen = RTIME_W'(i_ts >> i_time_shift);
     end else if (i_p2_valid && (i_lop == LOP_FULL) && !full_fail) begin
       o_fq_push = 1'b1;
       o_fq_req.op = FOP_REPLACE;

@@ -26,6 +26,7 @@ module mly_ctxm_lk
     input  logic       i_clk,
     input  logic       i_rst_n,
     input  logic [4:0] i_table_log2,
+    input  logic [5:0] i_time_shift,
     output logic       o_init_done,
     input  logic       i_hold_adm,
 
@@ -482,6 +483,8 @@ module mly_ctxm_lk
   ) u_full (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_time_shift(i_time_shift),
+      .i_ts((p2_q.desc.kind == KIND_CMD) ? 64'(p2_q.desc.cmd.ts) : 64'(p2_q.desc.pkt.ts)),
       .i_p2_valid(p2_r),
       .i_lop(p2_q.lop),
       .i_key(p2_q.desc.key),

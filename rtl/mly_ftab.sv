@@ -114,6 +114,7 @@ module mly_ftab
   logic i2_start;
   logic hint_upd_ready;
   flow_key_t i2_key;
+  logic [RTIME_W-1:0] i2_seen;
   logic [1:0] wb_place_valid;
   bucket_t [1:0] wb_place_bucket;
   logic wb_left;
@@ -311,6 +312,7 @@ module mly_ftab
       .o_i2_dep(i2_dep),
       .o_hint_upd_ready(hint_upd_ready),
       .o_i2_key(i2_key),
+      .o_i2_seen(i2_seen),
       .o_desc_we(desc_we),
       .o_desc_idx(desc_idx),
       .o_desc(desc)
@@ -509,6 +511,7 @@ module mly_ftab
       .i_key_we      (i2_fire && i2_key_we),
       .i_key_idx     (done_key_idx),
       .i_key         (i2_key),
+      .i_seen        (i2_seen),
       .i_wdata_we    (wb_alloc),
       .i_wdata_idx   (wb_alloc_idx),
       .i_wdata       (wb_alloc_req.rec),

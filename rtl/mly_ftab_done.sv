@@ -46,6 +46,7 @@ module mly_ftab_done
     input  logic                             i_key_we,
     input  ft_idx_t                          i_key_idx,
     input  flow_key_t                        i_key,
+    input  logic       [   RTIME_W-1:0]      i_seen,
     input  logic                             i_wdata_we,
     input  ft_idx_t                          i_wdata_idx,
     input  flow_rec_t                        i_wdata,
@@ -111,6 +112,7 @@ module mly_ftab_done
 
   way_sum_t [TAB_WAYS-1:0] sum;
   flow_key_t key_rdata;
+  logic [RTIME_W-1:0] seen_rdata;
   flow_rec_t wdata_rdata;
   ft_idx_t key_raddr;
 
@@ -134,17 +136,19 @@ module mly_ftab_done
     );
   end
 
+  // The inserting packet's time goes with the key, so that an insert record never ranks as the
+  // oldest flow of its bucket while its engine's copy is still in the cache
   mly_ram_1r1w #(
-      .WIDTH(KEY_W),
+      .WIDTH(RTIME_W + KEY_W),
       .DEPTH(FT_ENTRIES)
   ) u_key (
       .i_clk  (i_clk),
       .i_we   (i_key_we),
       .i_waddr(i_key_idx),
-      .i_wdata(i_key),
+      .i_wdata({i_seen, i_key}),
       .i_re   (i_ev_valid && o_ev_ready),
       .i_raddr(key_raddr),
-      .o_rdata(key_rdata)
+      .o_rdata({seen_rdata, key_rdata})
   );
 
   // Generation, displaced bit and hint update of the record write, kept from the cycle the
@@ -447,7 +451,8 @@ module mly_ftab_done
               // The insert is answered now and its write completes behind it, holding the bucket
               disp = (pick != home);
               gen = sum[pick].gen + 1'b1;
-              act = write_record(act, idx, bucket, pick, new_record(key_rdata, gen, disp));
+              act = write_record(act, idx, bucket, pick,
+                                 seen_record(new_record(key_rdata, gen, disp), seen_rdata));
               act.rsp_en = 1'b1;
               act.rsp.status = FST_INSERTED;
               act.rsp.way = pick;

@@ -91,6 +91,7 @@ module mly_ftab_issue
     output ft_dep_t o_i2_dep,
     output logic o_hint_upd_ready,
     output flow_key_t o_i2_key,
+    output logic [RTIME_W-1:0] o_i2_seen,
     // Descriptor of a new request entry
     output logic o_desc_we,
     output table_idx_t o_desc_idx,
@@ -684,6 +685,7 @@ module mly_ftab_issue
 `endif
 
   assign o_i2_key = i2_op_r.req.key;
+  assign o_i2_seen = i2_op_r.req.rec.body.last_seen;
   assign o_i2_defer = i2_defer_r;
   assign o_i2_place_bad = i2_bad_r[i2_op_r.req.way];
   assign o_i2_dep = '{

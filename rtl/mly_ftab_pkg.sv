@@ -213,6 +213,14 @@ package mly_ftab_pkg;
     return rec;
   endfunction
 
+  function automatic flow_rec_t seen_record(flow_rec_t rec, logic [RTIME_W-1:0] seen);
+    flow_rec_t stamped;
+    stamped = rec;
+    stamped.body.first_seen = seen;
+    stamped.body.last_seen = seen;
+    return stamped;
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
   // Upper beat of a record with valid cleared, used by delete under a one-byte strobe
   function automatic logic [DATA_W-1:0] cleared_beat(logic [GEN_W-1:0] gen, logic disp);
