@@ -103,6 +103,18 @@ ninth range (``CNT_RANGE_DROP``) when it touches none of eight ranges. A segment
 ``rcv_nxt`` needs no block and is never dropped. Its bytes end up inside a gap unless the peer sends
 them again.
 
+While the flow holds ``QUOTA_FLOW`` blocks or more, a data segment that starts at or after the
+lowest range of its direction (a serial compare of sequence numbers) is dropped before anything
+else is done with it. It counts in ``CNT_QUOTA_DROP`` and raises ``ANOM_QUOTA`` in its summary, but
+it is not compared, asks for no block, does not count in ``CNT_OOO_DROP`` and does not count as an
+out-of-order segment for its bytes. Its acknowledgment still counts, and it retires at once with
+its frame freed. The engine drops these segments itself once it has the summary that reports
+``at_quota``, and we apply the same rule here because that summary reaches the engine only after
+the return latency. For example, with ``QUOTA_FLOW = 3`` and positions as stream offsets,
+``rcv_nxt`` at 100 and the range ``[300, 400)`` buffered, the flow holds its record, the index block
+and one data block. A segment ``[450, 500)`` is then dropped even though its slice already has a
+block, while the filler ``[100, 300)`` is delivered together with the range.
+
 A new buffer is taken by the first segment of a direction that has to be kept, and at most
 ``LIMIT`` buffers (28 in mly_top) are in use. The four spare buffers let a freed buffer send its
 last records and finish its copies before it is taken again, so the limit does not depend on their
@@ -121,7 +133,8 @@ opened the buffer, or of the last age check that abandoned a hole in it (``CNT_H
 A FIN is kept with the range that ends at it and counts as one stream offset when it is released.
 A FIN without payload above ``rcv_nxt`` is kept the same way when a range ends at its sequence
 number, and is dropped otherwise. Bytes that arrive at or beyond the sequence number of a buffered
-FIN win over the FIN.
+FIN win over the FIN. A data segment that is merged with a FIN clears the FIN of every other range,
+because the record keeps one FIN per direction for the write-back.
 
 Segment memory
 --------------
@@ -301,8 +314,8 @@ Counters
    * - ``CNT_RANGE_DROP``
      - a segment that found eight ranges and touched none
    * - ``CNT_QUOTA_DROP``
-     - a segment beyond the window, one that found no buffer or cells, or one whose allocations
-       failed
+     - a segment beyond the window, one that found no buffer or cells, one whose allocations
+       failed, or one at or after the lowest range while the flow was at its quota
    * - ``CNT_HOLE_EXPIRED``
      - an age check that abandoned a hole
    * - ``CNT_SEG_EVICT``

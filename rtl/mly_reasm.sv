@@ -107,6 +107,7 @@ module mly_reasm
   logic [FLEN_W-1:0] s3_piece_skip_r;
   logic [REL_W-1:0] s3_ack_rel_r;
   logic s3_window_drop_r;
+  logic s3_quota_settle_r;
   logic [SLICES-1:0] s3_index_r;
   logic [COUNT_W-1:0] s3_own_blocks_r;
   logic [COUNT_W-1:0] s3_other_blocks_r;
@@ -150,6 +151,7 @@ module mly_reasm
   logic s4_job_index_r;
   logic s4_range_drop_r;
   logic s4_quota_drop_r;
+  logic s4_quota_settle_r;
   logic [MAX_RANGES-1:0] s4_released_r;
   logic s4_in_path_r;
   logic s4_trimmed_r;
@@ -211,6 +213,7 @@ module mly_reasm
   logic [BUFFERS-1:0] buf_locked;
 
   // Stage 3 decision
+  item_kind_e range_kind;
   rout_t [OUTS-1:0] range_outs;
   rout_t [OUTS-1:0] outs_marked;
   hrange_t [MAX_RANGES-1:0] range_new;
@@ -669,6 +672,8 @@ module mly_reasm
     logic [31:0] stop_rel;
     logic [31:0] limit;
     logic negative;
+    logic [31:0] hole_rel;
+    logic [HELD_BLOCKS_W-1:0] held;
     s3_known_r <= s2_known_r;
     s3_load_r <= s2_load_r;
     s3_time_r <= item_time;
@@ -713,6 +718,18 @@ module mly_reasm
     s3_piece_skip_r  <= negative ? FLEN_W'(32'd0 - s2_rel_r) : '0;
     s3_window_drop_r <= item_r[2].kind == KIND_DATA && !negative && s2_rel_r != '0 &&
         !seg_end[31] && seg_end > limit;
+
+    // Drop data from the lowest range on while the flow is at its quota, ahead of any compare or
+    // allocation, as the engine does once it has the summary. That summary lags this state by the
+    // return latency, so we settle here the segments the engine sent on meanwhile.
+    hole_rel = item_r[2].seq - buf_ranges_r[s2_buf_r][0].start;
+    held = HELD_BLOCKS_W'(s2_buffered_r ? buf_blocks_r[s2_buf_r] : '0) +
+        HELD_BLOCKS_W'(s2_other_r ? buf_blocks_r[s2_other_buf_r] : '0) +
+        HELD_BLOCKS_W'(s2_buffered_r) + HELD_BLOCKS_W'(s2_other_r) +
+        HELD_BLOCKS_W'(s2_buffered_r || s2_other_r);
+    s3_quota_settle_r <= item_r[2].kind == KIND_DATA && item_r[2].len != '0 &&
+        !item_r[2].pass2 && s2_buffered_r && buf_count_r[s2_buf_r] != '0 && !hole_rel[31] &&
+        i_cfg.quota_flow != '0 && held >= i_cfg.quota_flow;
     // An age check past the hole timeout abandons the lowest hole, as an acknowledgment of its first
     // byte would
     if (item_r[2].kind == KIND_AGE) begin
@@ -778,8 +795,11 @@ module mly_reasm
     gap_through = !s3_buffered_r && !can_insert;
   end
 
+  assign range_kind = s3_known_r && !s3_compare && !s3_quota_settle_r ? item_r[3].kind :
+      KIND_RETIRE_ONLY;
+
   mly_reasm_range u_range (
-      .i_kind       (s3_known_r && !s3_compare ? item_r[3].kind : KIND_RETIRE_ONLY),
+      .i_kind       (range_kind),
       .i_ranges     (s3_ranges_r),
       .i_count      (s3_count_r),
       .i_start_rel  (s3_start_rel_r),
@@ -899,7 +919,9 @@ module mly_reasm
     s4_other_used_r <= s3_other_used_r;
     s4_other_buf_r <= s3_other_buf_r;
     s4_range_drop_r <= range_drop;
-    s4_quota_drop_r <= quota_drop || (range_insert && item_r[3].pass2 && !item_r[3].granted);
+    s4_quota_drop_r <= quota_drop || (range_insert && item_r[3].pass2 && !item_r[3].granted) ||
+        (s3_known_r && s3_quota_settle_r);
+    s4_quota_settle_r <= s3_known_r && s3_quota_settle_r;
     s4_released_r <= range_released;
     s4_in_path_r <= range_in_path;
     s4_trimmed_r <= range_trimmed;
@@ -1178,7 +1200,8 @@ module mly_reasm
 
   // Overlap compare of segments that reach buffered bytes, parked between their first pass and the
   // pass that comes back with the outcome. Write answers are told apart by tag.
-  assign s3_data = valid_r[3] && s3_known_r && item_r[3].kind == KIND_DATA && !s3_window_drop_r;
+  assign s3_data = valid_r[3] && s3_known_r && item_r[3].kind == KIND_DATA && !s3_window_drop_r &&
+      !s3_quota_settle_r;
   assign copy_rs_valid = i_rs_valid && i_rs.op == SB_WRITE_PS &&
       i_rs.tag[SB_TAG_W-1-:2] == TAG_COPY;
   assign cmp_wr_rs_valid = i_rs_valid && i_rs.op == SB_WRITE_PS &&
@@ -1756,7 +1779,8 @@ module mly_reasm
     cnt_nxt = '0;
     cnt_nxt[CNT_RANGE_DROP] = valid_r[4] && s4_range_drop_r;
     cnt_nxt[CNT_QUOTA_DROP] = valid_r[4] && s4_quota_drop_r;
-    cnt_nxt[CNT_OOO_DROP] = valid_r[4] && (s4_range_drop_r || s4_quota_drop_r);
+    cnt_nxt[CNT_OOO_DROP] = valid_r[4] && (s4_range_drop_r || s4_quota_drop_r) &&
+        !s4_quota_settle_r;
     cnt_nxt[CNT_HOLE_EXPIRED] = valid_r[4] && item_r[4].kind == KIND_AGE && s4_released_r != '0;
     cnt_nxt[CNT_SEG_EVICT] = evict_count;
     cnt_nxt[CNT_CONFLICT] = cmp_conflict;

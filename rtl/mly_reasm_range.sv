@@ -300,6 +300,10 @@ module mly_reasm_range
             end
           end
         end
+        // A direction keeps one FIN, the last one sent, because its record holds only one
+        if (RANGE_W'(i) != below_count && i_piece_fin) begin
+          o_ranges[i].fin = 1'b0;
+        end
       end
     end else if (released_count != '0) begin
       o_count = i_count - released_count;

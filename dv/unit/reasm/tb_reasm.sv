@@ -201,6 +201,8 @@ module tb_reasm;
   int unsigned releases = 0;
   int unsigned range_drops = 0;
   int unsigned quota_drops = 0;
+  int unsigned quota_settles = 0;
+  int unsigned ooo_drop_counts = 0;
   int unsigned range_counts = 0;
   int unsigned quota_counts = 0;
   bit flushing = 0;
@@ -481,6 +483,7 @@ module tb_reasm;
     bit new_bytes;
     bit range_drop;
     bit quota_drop;
+    bit quota_settle;
     bit refused;
     bit any_gap;
     bit frame_used;
@@ -539,6 +542,7 @@ module tb_reasm;
     new_bytes = 1'b0;
     range_drop = 1'b0;
     quota_drop = 1'b0;
+    quota_settle = 1'b0;
     refused = 1'b0;
     window_drop = 1'b0;
     merged_fin = 1'b0;
@@ -591,6 +595,15 @@ module tb_reasm;
       end
       merged_fin = (fin_ok && b == hi) || (tc != 0 && last_fin && last_stop == hi);
       new_bytes = above && !covering;
+      // At its quota a flow drops data from its lowest hole on, before any other decision
+      quota_settle = len != 0 && n != 0 && quota_flow != 0 && flow_blocks(flow) >= quota_flow &&
+          rel32(seq, mod_ranges[flow][cdir][0].start) >= 0;
+      if (quota_settle) begin
+        lead = 1'b0;
+        above = 1'b0;
+        new_bytes = 1'b0;
+        quota_drop = 1'b1;
+      end
       // A FIN alone above rcv_nxt stays with the range that ends at it
       if (fin_ok && !piece && a > 0) begin
         for (int i = 0; i < n; i++) begin
@@ -634,7 +647,7 @@ module tb_reasm;
       for (int i = 0; i < n; i++) begin
         compared = compared || (st[i] < b && sp[i] > a);
       end
-      compared = compared && !window_drop;
+      compared = compared && !window_drop && !quota_settle;
       if (compared) begin
         compares++;
         for (int x = a; x < b; x++) begin
@@ -789,6 +802,12 @@ module tb_reasm;
       for (int i = 0; i < int'(tc); i++) begin
         mod_ranges[flow][cdir].delete(at);
       end
+      // A kept FIN replaces the one buffered before
+      for (int i = 0; i < mod_ranges[flow][cdir].size(); i++) begin
+        if (fin_ok) begin
+          mod_ranges[flow][cdir][i].fin = 1'b0;
+        end
+      end
       mod_ranges[flow][cdir].insert(at, merged);
       inserts++;
       if (n == 0) begin
@@ -810,6 +829,7 @@ module tb_reasm;
     end
     range_drops += range_drop;
     quota_drops += quota_drop;
+    quota_settles += quota_settle;
     if (bufs_used > peak_buffered) begin
       peak_buffered = bufs_used;
     end
@@ -1789,6 +1809,7 @@ module tb_reasm;
       gap_counts += cnt_inc[CNT_GAP_RECORDS];
       range_counts += cnt_inc[CNT_RANGE_DROP];
       quota_counts += cnt_inc[CNT_QUOTA_DROP];
+      ooo_drop_counts += cnt_inc[CNT_OOO_DROP];
       expired_counts += cnt_inc[CNT_HOLE_EXPIRED];
       evict_counts += cnt_inc[CNT_SEG_EVICT];
     end
@@ -2278,13 +2299,20 @@ module tb_reasm;
              sb_record_allocs);
       errors++;
     end
+    // A segment dropped at the quota before any decision is not an out-of-order drop
+    if (test != "reset" && ooo_drop_counts != range_drops + quota_drops - quota_settles) begin
+      $error("tb_reasm: %0d out-of-order drops counted, %0d expected", ooo_drop_counts,
+             range_drops + quota_drops - quota_settles);
+      errors++;
+    end
     if (test != "reset" && expired_counts != expired) begin
       $error("tb_reasm: %0d holes expired, %0d counted", expired, expired_counts);
       errors++;
     end
     $display("tb_reasm: %s items %0d retired %0d gaps %0d inserts %0d releases %0d drops %0d %0d",
              test, sent_items, returned, gaps_seen, inserts, releases, range_drops, quota_drops);
-    $display("tb_reasm: holes expired %0d", expired);
+    $display("tb_reasm: holes expired %0d, %0d segments dropped at the quota from the lowest range",
+             expired, quota_settles);
     $display("tb_reasm: %0d drains of buffered flows, %0d write-backs lost, %0d loads lost, %0d record reads, at most %0d directions buffered",
              drains_buffered, drains_lost, loads_lost, sb_reads, peak_buffered);
     $display("tb_reasm: blocks %0d allocated %0d refused, %0d copies %0d failed, %0d block records %0d gaps",
