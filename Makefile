@@ -118,8 +118,9 @@ run-%: build-$$(basename $$*) FORCE
 FORCE:
 
 # Targets 1 and 4 at full size on the top-level testbench, outside CI
+# A whole run takes an hour or more, far past the time limit of a CI run
 targets:
-	@$(MAKE) --no-print-directory unit U=top RUNS=dv/top/runs_targets
+	@$(MAKE) --no-print-directory unit U=top RUNS=dv/top/runs_targets RUN_TIMEOUT=28800
 
 # Top-level runs too long for CI, outside CI. dv/top/runs holds a scaled copy of each.
 long:

@@ -132,7 +132,10 @@ Insert placement
 An insert puts the flow in its home way if that way is free (``valid`` clear and not bad), then in
 the other way of the home pair, then in the lower free way of the other pair. When a needed way was
 not read by the lookup, the insert reads all ways it has not read yet in one second round trip
-before it decides. The beat counts are:
+before it decides. The record it writes carries the time that mly_ctxm puts in ``last_seen`` of
+the request as both ``first_seen`` and ``last_seen``. That time is kept with the entry's key, so a
+bucket that fills later ranks the new flow by when it started and not as the oldest flow, even
+while the engine's newer copy is still in the context cache. The beat counts are:
 
 .. list-table::
    :header-rows: 1

@@ -32,11 +32,11 @@ the registers through `include/mly_regs.h`.
 | Canonical flow key, two keyed hashes, merge of both directions and commands (mly_key) | built, unit tested |
 | 65,536-entry half-open table with SYN-flood eviction rules and shrinking timeout, its RAM fed through registered copies of its inputs (mly_embr) | built, unit tested |
 | Packet store of 1,024 linked 64-byte cells with two readers (mly_pstore) | built, unit tested |
-| Flow table with hint array, four ways on two ports, serialized buckets (a request for a busy bucket parks behind it without holding others), bad places per bucket with a full-table filter, and two lanes that take a request and a write-back in the same cycle with 256 tracking entries each (mly_ftab) | built, unit tested |
-| Context manager with in-flight table, transaction memory, context cache, retry of signature collisions, write-backs on their own channel with 192 credits, a two-stage releaser at one job per cycle, the drain handshake with mly_reasm and the `IFT_USED` count (mly_ctxm) | built, unit tested |
+| Flow table with hint array, four ways on two ports, serialized buckets (a request for a busy bucket parks behind it without holding others), bad places per bucket with a full-table filter, two lanes that take a request and a write-back in the same cycle with 256 tracking entries each, the entries' wide fields in register files, and insert records stamped with the inserting packet's time (mly_ftab) | built, unit tested, at the top level |
+| Context manager with in-flight table, transaction memory, context cache, retry of signature collisions, write-backs on their own channel with 192 credits, a two-stage releaser at one job per cycle, the drain handshake with mly_reasm, table victims ended in the replacing entry's cell and the `IFT_USED` count (mly_ctxm) | built, unit tested, at the top level |
 | Four TCP/UDP engines in four pipeline stages, with in-order path, window checks, actions, commands, eviction items, anomaly events, queue-overflow reports, free-only descriptors for skipped segment records, released records paced by their queue and the out-of-order count taken from mly_reasm's summaries (mly_tcpt) | built, unit tested |
-| Out-of-order reassembly (mly_reasm) | built in part: buffered bytes in segment-memory data blocks through mly_sbuf; the ranges and index of a flow are loaded from its reassembly record and index blocks on the first item of a live period and written back when the flow drains, so no flow stays live because of its holes; up to eight ranges per direction; both overlap policies with a byte compare, conflict events and flags; eviction. The working buffers of live flows are flip-flops and compares and loads still hold their engine's channel (see known issues); unit tested, at the top level |
-| Segment buffer with write ordering, free-block stack, quotas, eviction commands and failed-write marks (mly_sbuf) | built, unit tested, at the top level (data, record and index blocks of mly_reasm, block return by mly_out, eviction) |
+| Out-of-order reassembly (mly_reasm) | built in part: buffered bytes in segment-memory data blocks through mly_sbuf; the ranges and index of a flow are loaded from its reassembly record and index blocks on the first item of a live period and written back when the flow drains, so no flow stays live because of its holes; up to eight ranges per direction; both overlap policies with a byte compare, conflict events and flags; the at-quota drop of data from the lowest range on; eviction. The working buffers of live flows are flip-flops and compares and loads still hold their engine's channel (see known issues); unit tested, at the top level |
+| Segment buffer with write ordering, free-block stack, quotas, eviction commands, failed-write marks and memory-error events of the segment port (mly_sbuf) | built, unit tested, at the top level (data, record and index blocks of mly_reasm, block return by mly_out, eviction) |
 | Age walk of the flow table and the context cache, idle and closed timeouts, hole-timeout commands, flush paced under traffic with its completion after its flow ends (mly_age) | built, unit tested, at the top level |
 | Output with 16 queues, credits, fill marks, cell limits, queue-overflow events, segment-block records with block return, free-only descriptors, read errors sent as gaps, pacing flags for released records and the configuration through a register (mly_out) | built, unit tested |
 | Registers with atomic 64-bit counters (mly_csr) | built, unit tested |
@@ -69,15 +69,11 @@ make formal JOBS=$(nproc)
 | `make synth [UNIT=<module>]` | the OpenROAD flow's synthesis of `mly_top` or one unit at full size, then slow-corner timing of the netlist (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit (outside CI) |
 
-Three top-level runs take too long for CI. Each keeps its place in `dv/top/runs` with scaled
-arguments, so no run number moves, and runs whole under `make long`. The 16,384 flows of target 1
-keep about 95 lookups in flight, and the 4,096 of the scaled copy 13 to 18, so only the whole run
-measures the lookup depth.
+One top-level run takes too long for CI. It keeps its place in `dv/top/runs` with scaled
+arguments, so no run number moves, and runs whole under `make long`.
 
 | run | in `make test` | in `make long` |
 |---|---|---|
-| top.57 | `+test=target1 +flows=4096 +packets=5000` | `+test=target1` (16,384 flows, 20,000 frames) |
-| top.58 | `+test=target1 +flows=4096 +packets=5000 +walk=64` | `+test=target1 +walk=64` |
 | top.72 | `+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200` | the same with 2,000 connections |
 
 ## Measured results
@@ -88,8 +84,8 @@ otherwise.
 | figure | requirement | measured | make target (run) |
 |---|---|---|---|
 | Target 1, scaled: 1,024 flows, 20,000 frames of 64 bytes over both inputs, in order, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.827 frames per cycle, input never held off; the cache holds these flows, so this is not target 1 | `make unit U=top` (`+test=throughput`) |
-| Target 1, scaled: 16,384 flows in a table of 2^14 buckets, 20,000 frames of 64 bytes over both inputs, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 95.1 lookups in flight on average (117 at most); with the walk 0.8266, never held off, 101.4 (131 at most). Both runs fail on their records (see known issues), so target 1 is not met | `make long` (`+test=target1`, `+test=target1 +walk=64`) |
-| Target 1 as stated (1,000,000 flows, 2 % displaced, 200,000 packets) | 0.827 frames per cycle, input held off at most 16 beats | not run in this landing | `make targets` |
+| Target 1, scaled: 16,384 flows in a table of 2^14 buckets, 20,000 frames of 64 bytes over both inputs, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 95.1 lookups in flight on average (117 at most); with the walk 0.8266, never held off, 101.2 (133 at most). Every record and event agrees with the reference model in both runs | `make unit U=top` (`+test=target1`, `+test=target1 +walk=64`) |
+| Target 1 as stated: 1,000,000 flows in 4 Mi buckets, both inputs at 64-byte frames, 2 % of segments displaced by up to four positions, 400 ns memory, 200,000 packets | 0.827 frames per cycle, input held off at most 16 beats | met: 0.8267 frames per cycle of 0.8267 offered, input never held off, 122.4 lookups in flight on average (141 at most), all 381,346 records agree with the reference model; with the walk at 64 cycles 0.8267, never held off, 130.9 (161 at most), all records agree. Each run took 16 minutes (10 CPU-minutes) beside other work | `make targets` (runs 1 and 2) |
 | Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 48 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: cache hit whose reverse direction has a hole | 64 cycles | 48 cycles | `make unit U=top` (`+test=hole_latency`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 205 cycles | `make unit U=top` (`+test=latency`) |
@@ -99,20 +95,20 @@ otherwise.
 | Target 3 with drawn delays, scaled to 200 connections | 99 % delivered byte-exact | 200 of 200, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200`) |
 | Input hold-off during target 3 | at most 16 beats | 0 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
 | Target 4, scaled: 300 attacker directions, each holding a hole at its quota of 40 blocks (checked through `FREE_BLOCKS`), 40 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.666 beats per cycle | `make unit U=top` (`+test=target4`) |
-| Target 4 as stated (20,000 attacker flows) | 99 % of legitimate flows byte-exact | not run in this landing | `make targets` |
+| Target 4 as stated (20,000 attacker flows) | 99 % of legitimate flows byte-exact | not measured: the run was started on the previous landing's RTL and stopped after 64 CPU-minutes, still setting up the attackers (see known issues) | `make targets` (run 3) |
 | 1,000 flows each holding a hole, in bursts of 100 with 10 new flows each | in-flight entries back to the live level between bursts, every new flow delivered | `IFT_USED` back to 0 between bursts (45 at most during them), every stream byte-exact | `make unit U=top` (`+test=hole_hold`) |
 | 200 attackers sending overlapping retransmissions at line rate beside 40 legitimate flows reordered eight deep | every legitimate flow byte-exact, input held off at most 16 beats | every stream byte-exact; not met: input held off 3,858 beats (see known issues) | `make unit U=top` (`+test=overlap_attack`) |
 | Flow-table lookups at full size: 1,000,000 flows in 4 Mi buckets, 0.83 offered per cycle, 144-cycle memory | 0.827 per cycle, 119 in flight | 0.829 per cycle, 131.7 in flight on average (161 at most), 2.151 beats per lookup | `make unit U=ftab` (`+test=full_size`) |
-| The same with one write-back per lookup (1.64 table requests per cycle) | 0.827 lookups per cycle | 0.818 lookups per cycle, 130.0 lookups (161 at most) and 126.2 write-backs (142 at most) in flight, measured on the flow table's branch | `make unit U=ftab` (`+test=full_size +wb`) |
+| The same with one write-back per lookup (1.64 table requests per cycle) | 0.827 lookups per cycle | 0.818 lookups per cycle, 130.0 lookups (161 at most) and 126.2 write-backs (142 at most) in flight | `make unit U=ftab` (`+test=full_size +wb`) |
 | Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
-| Unit and top-level test runs | all pass | 298 passed, 5 failed: 5 of the 78 top-level runs fail and are listed below, every other run passes; each testbench run on its own, and runs 57, 58 and 72 with their scaled arguments run apart | `make unit` |
+| Unit and top-level test runs | all pass | 312 passed, 6 failed: the 6 known failures listed below (5 of the 86 top-level runs and the unit run `reasm.37`), every other run passes | `make test` |
 | Deliberate test bugs | every row killed or waived | 37 rows: 35 killed, 2 waived | `make mutants` |
-| Murphi message model and cycle model of the context protocol | no error, each within five minutes | cycle model (two-stage releaser, drain answer, cut to five descriptors) no error in 89 s; message model (unchanged) no error in 451 s on two threads run alone, past its limit, so `make model` failed; both run on the context manager's branch | `make model` |
-| Formal proofs at small sizes (table below) | every proof passes | 9 of 9 (the packet-store check bounded at 8 cycles), 54 s with two jobs | `make formal` |
-| Line and branch coverage of the RTL in CI, every unit run and 67 of the 78 top-level runs | 90 % in every unit | 99.6 % of lines (6,772 of 6,797) and 98.7 % of branches (2,168 of 2,196), every unit at 94.4 % or more (mly_host's branches are the lowest); 33 minutes with two jobs beside other work | `make coverage-ci` |
-| Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources before this landing's merge (see known issues); 139 minutes with three jobs | `make coverage` |
+| Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (in-flight entries and table answers as scalarsets, 2,748,589 states) no error in 166 s, cycle model no error in 130 s, at a machine load of about 25; run on the context manager's branch, whose protocol is the landed one | `make model` |
+| Formal proofs at small sizes (table below) | every proof passes | 9 of 9 (the packet-store check bounded at 8 cycles), 49 s for the longest proof | `make formal` |
+| Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (306 databases) | 90 % in every unit | 99.7 % of lines (6,806 of 6,826) and 98.7 % of branches (2,200 of 2,228), every unit at 94.4 % or more (mly_host's branches are the lowest) | `make coverage-ci` |
+| Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources of the landing before the previous one (see known issues); 139 minutes with three jobs | `make coverage` |
 
 ### Formal proofs
 
@@ -131,7 +127,7 @@ the unit and runs in its Verilator testbench. The times are of one `make formal`
 
 ### Synthesis
 
-A synthesis of the whole block (`make synth`) was not run in this landing, because the last one, two
+A synthesis of the whole block (`make synth`) was not run in this landing, because the last one, three
 landings ago, was stopped after 56 minutes at 11.6 GB of memory, still in Yosys's check after
 flattening. Units are synthesized one at a time at full size with `syn/config.mk` and
 `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate maximum and minimum delays of
@@ -141,24 +137,32 @@ holds inside the block. The landing column names the landing whose RTL was synth
 
 | unit | cells | area (um2) | worst slack (ps) | register to register (ps) | landing | make target |
 |---|---|---|---|---|---|---|
-| mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | two before | `make synth UNIT=mly_parse` |
-| mly_key | 58,312 | 10,173 | +107 | +1,470 | previous | `make synth UNIT=mly_key` |
-| mly_out | 159,905 | 35,355 | +50 | +130 | this | `make synth UNIT=mly_out` |
-| mly_tcpt (one engine, before the pacing of released records) | 172,380 | 34,379 | +92 | +441 | previous | `make synth UNIT=mly_tcpt` |
-| mly_age | 18,490 | 3,929 | +830 | +1,838 | this | `make synth UNIT=mly_age` |
-| mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | two before | `make synth UNIT=mly_sbuf` |
-| mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | three before | `make synth UNIT=mly_ctxm_ift` |
-| mly_csr | 41,473 | 5,719 | +344 | +1,998 | two before | `make synth UNIT=mly_csr` |
-| mly_pstore | 11,073 | 28,233 | +953 | +1,744 | previous | `make synth UNIT=mly_pstore` |
-| mly_embr | 137,522 | 450,560 | +492 | +1,058 | previous | `make synth UNIT=mly_embr` |
-| mly_host | 14,400 | 3,240 | +113 | +1,667 | two before | `make synth UNIT=mly_host` |
+| mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | three before | `make synth UNIT=mly_parse` |
+| mly_key | 58,312 | 10,173 | +107 | +1,470 | two before | `make synth UNIT=mly_key` |
+| mly_out | 159,905 | 35,355 | +50 | +130 | previous | `make synth UNIT=mly_out` |
+| mly_tcpt (one engine, before the pacing of released records) | 172,380 | 34,379 | +92 | +441 | two before | `make synth UNIT=mly_tcpt` |
+| mly_age | 18,490 | 3,929 | +830 | +1,838 | previous | `make synth UNIT=mly_age` |
+| mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | three before | `make synth UNIT=mly_sbuf` |
+| mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | four before | `make synth UNIT=mly_ctxm_ift` |
+| mly_csr | 41,473 | 5,719 | +344 | +1,998 | three before | `make synth UNIT=mly_csr` |
+| mly_pstore | 11,073 | 28,233 | +953 | +1,744 | two before | `make synth UNIT=mly_pstore` |
+| mly_embr | 137,522 | 450,560 | +492 | +1,058 | two before | `make synth UNIT=mly_embr` |
+| mly_host | 14,400 | 3,240 | +113 | +1,667 | three before | `make synth UNIT=mly_host` |
 
-In this landing mly_age and mly_tcpt were synthesized on the sources of the previous landing (mly_age
-has not changed since, and the engine has since gained the pacing of released records and the
-out-of-order count), and mly_out on its final RTL, where the registered configuration took the port
-path from -11 ps to +50 ps. mly_ctxm's synthesis, on an intermediate version of this landing's context
-manager, was stopped after 2 hours 20 minutes, 2 hours 14 minutes of them in ABC. mly_ftab was not
-synthesized, because its per-entry fields are still flip-flop arrays, and mly_reasm has no figure.
+No unit was synthesized to the end in this landing, so every row is of an earlier landing's RTL, as
+its landing column says. mly_tcpt's row predates the pacing of released records, the out-of-order
+count, the engine's queue stage and the tracked victim. mly_host's row was synthesized with four
+event sources, and `syn/config.mk` now gives it the eight that mly_top gives it.
+
+Three unit syntheses were still in ABC's technology mapping when this landing was made, and have
+no figure: mly_ftab on this landing's flow table before the insert time was added (ABC for 2 h 25 min
+on 290,060 logic nodes), mly_ctxm on an intermediate version of this landing's context manager
+(ABC for 2 h), and mly_reasm on the previous landing's RTL, which differs from this one only by the
+at-quota drop and the FIN rule (ABC for 1 h). A run of mly_ctxm on the previous landing's RTL was
+stopped after 65 minutes in ABC to free its core. In a coarse Yosys pass the in-flight table of
+mly_ctxm is 33,842 cells, against under 1,200 for each other module of the context manager, so its
+fields that are still flip-flops read by index are where the time goes.
+
 The half-open table's RAM and the packet store's data RAM take address, data and enables from
 registered copies that drive at most 16 tiles each (`READ_LATENCY` 3 of the RAM wrapper). mly_key's
 worst path is `i_cmd_valid` to `o_cmd_ready` (port to port).
@@ -187,7 +191,17 @@ a reading of the code, with its reason.
   waiting for a buffer holds its engine's channel, and if every channel were held by loads whose
   buffers belong to flows stuck behind them nothing would move; no run has shown it. Only four
   write-backs wait at once, and later drains queue behind one that waits. Both directions of a flow
-  are taken at least five cycles apart.
+  are taken at least five cycles apart. The unit run `reasm.37` (`overtake`) shows the fault for a
+  compare: a flow whose compare answers 400 cycles late holds up another flow of the same engine, and
+  it is listed in `dv/known_failures`. A wait queue per flow for compares was built and passed
+  `reasm.37` and top runs 1 to 10, 26, 28, 46, 50 to 52, 63, 73, 76 and 77, but it broke the unit run
+  `reasm.32` (a buffered FIN lost after a drain and reload, not traced), so it was not kept. With it,
+  `top.29` still held the input off 1,141 beats and `top.78` 2,312 beats, and in `top.78` more live
+  flows ran out of the 28 working buffers, so finding the bound takes the 256 RAM slots first. In
+  `top.29` 2,359 records are skipped at a full queue and released records wait for queue pacing,
+  which is the likely bound there; not traced. mly_reasm's request multiplexer to mly_sbuf holds one
+  source until mly_sbuf takes it, so a write that mly_sbuf cannot take holds up the allocations
+  behind it.
 - **Long releases.** A released record waits while its queue is near its fill mark and the host
   returns credits (`o_queue_pace` of mly_out), so a long release is no longer skipped, but it holds
   up every later return item of its engine for as long as the stream takes. `top.49`
@@ -217,7 +231,11 @@ a reading of the code, with its reason.
 - **Lone FIN above `rcv_nxt`.** A FIN without payload above `rcv_nxt` is kept only when a buffered
   range ends at its sequence number, because a FIN needs a range to stay with. Otherwise it is
   dropped without a count, also when the direction buffers nothing (`fin_edges`), so a peer whose
-  FIN overtakes its last data segment must send the FIN again.
+  FIN overtakes its last data segment must send the FIN again. A data segment with a FIN that merges
+  into a range clears the FIN of every other range, but a FIN without payload kept with a range does
+  not, so a direction can still hold two FINs that way, and only the higher one survives a drain.
+- **Closed window.** Payload at `rcv_nxt` while the window is 0 is out of the window
+  (`zero_window`), so a one-byte zero-window probe counts in `CNT_OOW_DATA` and raises anomaly bit 2.
 - **Skipped segment records.** An engine returns the block of a segment record it skips for a full
   queue with a free-only descriptor, at most two per queue while the queue stays full, because more
   would not fit the room mly_out keeps above the fill mark. Blocks of further skipped records stay
@@ -229,44 +247,46 @@ a reading of the code, with its reason.
     frames take 66,049 cycles against 24,194 at line rate and the input is held off 1,407 beats
     (out-of-order throughput, above).
   - `top.49` (`long_release`): input held off 1,130 beats, above.
-  - `top.53` (`full_bucket_tcp`): the replaced flow holds buffered data, but mly_ctxm sends its
-    end untracked, so its holes are not abandoned (one gap and three records never come), its
-    flow-end event lacks the gap-sent bit and its reassembly record is never freed (Engines, below).
-  - `top.57`, `top.58` (`target1`, with and without the walk): see Target 1 below.
-  - `top.74` (`quota_drop +quota=3`): two segments that start beyond the lowest hole reach
-    mly_reasm before the summary that marks the flow at its quota is back in the engine. mly_reasm
-    buffers the one that needs no new block, although the specification drops every such segment
-    at quota. The 300 bytes at offset 400 then arrive as a 50-byte gap and 50 bytes of data, the
-    other 200 never come, and an anomaly event the model does not expect is sent. mly_reasm must
-    apply the rule itself.
+  - `top.53` (`full_bucket_tcp`): the replaced flow holds buffered data. It is now ended in the cell
+    of the entry that replaces it, so its gap and buffered bytes are delivered and its blocks freed,
+    and every counter agrees with the model, but three errors remain: the last data record lacks the
+    `flow_end` flag, and the flow-end event and an anomaly event lack the gap-sent bit, because an end
+    that goes through mly_reasm queues its flow-end event before mly_reasm's gaps (Engines, below).
+  - `top.74` (`quota_drop +quota=3`): mly_reasm now drops data from the lowest range on while the
+    flow is at its quota, and the out-of-order counters agree with the model, but the engine's own
+    quota drop judges on a summary that is out of date while the hole filler is still inside
+    mly_reasm, so it drops the segment at offset 400 that the filler made in order
+    (`CNT_QUOTA_DROP` 3 instead of 2, and the 300 bytes at 400 never come).
   - `top.78` (`overlap_attack`): input hold-off, above.
-  - `top.81` (`zero_window`): payload at `rcv_nxt` into a closed window is delivered, where the
-    specification takes it as outside the window (`CNT_OOW_DATA`, anomaly bit 2); the engine seems
-    to judge only payload that starts after `rcv_nxt`.
-- **Target 1 not met.** The rate is met in the scaled runs: mly_ftab takes a request and a
-  write-back in one cycle with 256 tracking entries each, mly_ctxm's releaser takes a job per cycle
-  and mly_reasm answers drains of empty slots at one per cycle, and both `target1` runs of
-  `make long` accept 0.8266 of the offered 0.8267 frames per cycle with the input never held off. Both
-  still fail on their records (13 errors without the walk, 40 with it): after a full-bucket
-  replacement the block ends another flow than the one the reference model picks (`END_REPLACED`
-  events and the records of the flows behind them); not traced. Their scaled copies in `make test`
-  (`top.57`, `top.58`, 4,096 flows) pass, so CI does not see this fault and only `make long` does.
-  Target 1's 2 % displaced segments are not in these runs, and displaced segments at line rate are
-  slowed by the out-of-order path (`top.29`). The full-size run (`make targets`) was not run in this
-  landing.
-- **Flow table.** Per-entry fields read by index (operation, tag, ways, links, masks, bad bits) are
-  still flip-flop arrays, now for 512 entries; only the write state sits in a RAM, so mly_ftab's
-  synthesis is not expected to finish (it was not run). A parked request holds a tracking entry, so
-  with all 256 request entries in use every new request waits in front of the issue stage. A
-  write-back waits behind an earlier request of its bucket that waits for a request entry, so while
-  the request table is full the write-back channel can depend on the request channel for that one
-  bucket; no deadlock was found. A lookup of a bucket with a write-back of another way in flight waits
-  for that write and takes two round trips (about 3 lookups in 100,000 at 1,000,000 flows), above
-  target 2's miss bound. If write-back answers were not taken at once, a port's write-response queue
-  would hold those of request entries too; mly_ctxm always takes them. With one write-back per
-  lookup the full-size rate drops from 0.829 to 0.818 lookups per cycle, not traced. A failed place
-  that finds the bad-place table full takes its bucket and every bucket equal to it modulo 1,024 out
-  of use until table initialization.
+  - `reasm.37` (`overtake`): a flow waiting for its compare holds up another flow of its engine,
+    above.
+- **Target 1.** Target 1 as stated is met in both full-size runs of `make targets`. The scaled `target1` runs (16,384 flows) pass, after the record that an
+  insert writes was given the inserting packet's time. Before that, a full bucket ranked a flow whose
+  table copy was still its insert record as the oldest (last seen at 0) while its engine's copy was in
+  the cache, and if that line left the cache before the decision, the block ended that flow instead of
+  the oldest one. A flow whose table copy is older than a cached copy that was evicted between the
+  table read and the decision is still ranked by the older time; no run has shown it. A replace
+  writes its new record without the packet's time.
+- **Target 4 as stated.** The full-size run (20,000 attacker flows, run 3 of `make targets`) was
+  started on the previous landing's RTL and stopped after 64 CPU-minutes, still setting up the
+  attackers, so target 4 as stated is not measured. The scaled run (300 attacker directions) takes
+  about 7 minutes, and the setup grows with the number of attackers, so the whole run is expected to
+  take many hours.
+- **Flow table.** The wide per-entry fields (the descriptor, bad bits, ways read, the lookup waiting
+  on a write-back, bucket links and the read shape of each port) are in register files, one copy per
+  reader. The bucket of each of the 512 entries stays in flip-flops, because three stages compare it
+  for every entry at once, and so do the one- and two-bit state of each entry and the beat count per
+  read ID and port. mly_ftab.sv has 643 lines of logic, above the 600 aimed at. A parked request
+  holds a tracking entry, so with all 256 request entries in use every new request waits in front of
+  the issue stage. A write-back waits behind an earlier request of its bucket that waits for a
+  request entry, so while the request table is full the write-back channel can depend on the request
+  channel for that one bucket; no deadlock was found. A lookup of a bucket with a write-back of
+  another way in flight waits for that write and takes two round trips (about 3 lookups in 100,000 at
+  1,000,000 flows), above target 2's miss bound. If write-back answers were not taken at once, a
+  port's write-response queue would hold those of request entries too; mly_ctxm always takes them.
+  With one write-back per lookup the full-size rate drops from 0.829 to 0.818 lookups per cycle, not
+  traced. A failed place that finds the bad-place table full takes its bucket and every bucket equal
+  to it modulo 1,024 out of use until table initialization.
 - **Context manager.** The full-bucket answer is decided two table reads after the packet, and a
   loading entry of the same bucket still refuses an insert, because its way is not known yet. The
   request head waits for any queued write-back of its bucket, not only one of its own record. No test
@@ -275,30 +295,41 @@ a reading of the code, with its reason.
   about twice. In-flight entries are not measured with drains that wait for reassembly-record writes
   under target 4 at line rate. The drain adds a 256 x 1,025-bit record RAM and two 256-place queues.
   The signature-collision retry is covered by the `ctxm_sig` unit build, not by the Murphi models.
-- **Murphi models.** The cycle model now runs five descriptors instead of six to stay within five
-  minutes (89 s). The message model, unchanged, took 451 s on two threads run alone and passed its
-  five-minute limit under load, so `make model` failed in this landing; it was last within the limit
-  (162 s) in the previous landing.
+  The in-flight table's reference counts, parked-list heads, tails and counts, the transaction
+  memory's links and the cache's valid and victim bits are still flip-flops read by index, because
+  each is written by two or more ports in a cycle; only the home ways moved to the entry key RAM and
+  a drain register file. Which flows count as cached at a full-bucket decision depends on timing
+  that the specification does not fix. No unit run checks a victim's timestamp.
+- **Murphi models.** The cycle model runs five descriptors. It leaves out the releaser's three
+  round-robin job queues, the first stage's wait for the location write port and victim jobs. The
+  message model takes the in-flight entries and the places of the table's answers as scalarsets,
+  which halves its states without changing its rules, sizes or invariants.
 - **Timing.** See the synthesis table. The half-open table's RAM and the packet store's data RAM take
   their inputs from registered copies of at most 16 tiles each; those copies still drive up to about
-  128 flip-flop inputs, and synthesis keeps them apart only through a keep attribute. mly_ftab and
-  mly_reasm have no synthesis figure, mly_ctxm's did not finish, and mly_tcpt's figure predates the
-  pacing of released records. mly_out applies a new queue count one cycle late, which is safe only
+  128 flip-flop inputs, and synthesis keeps them apart only through a keep attribute. mly_ftab,
+  mly_ctxm and mly_reasm have no synthesis figure (their runs did not finish), and mly_tcpt's figure
+  predates this landing's engine. mly_out applies a new queue count one cycle late, which is safe only
   because the configuration changes while the unit is idle.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
   bytes per queue, not one by one, because the block decides when to send them. The walk's
   memory-error events are not modelled, because no run injects errors where the walk reads.
-  `long_release` with `+overflow_events` fails like `top.49`. The specification names the `seg` port
-  in the status of a memory-error event but says nothing of when one is sent. The model sends none,
-  and `seg_errors` discards the events it gets without comparing them.
+  `long_release` with `+overflow_events` fails like `top.49`. Segment-port memory-error events
+  (status 0x2 for a read, 0x6 for a write) are not in the reference model, because which bursts fail
+  depends on timing it does not see. `seg_errors` and `seg_event_drop` count them against the bursts
+  the memory model failed, leaving out reads of lines whose last write failed, and check that every
+  other field is zero. In `seg_event_drop` the host holds the event stream while 416 segment writes
+  fail, so 392 events are dropped, and the events received plus `CNT_EVT_DROP` must make up the
+  failed bursts. That run treats every drop as a memory-error event, so nothing else may send an
+  event during the hold. No top-level run drops read events (the sbuf unit run 6 does), and the
+  limit of 15 waiting events per kind is checked only in the sbuf unit testbench.
 - **Engines.** A victim or write-error end whose queue is full sends its final gaps in the room
   mly_out keeps above the mark, at most two records per engine and queue while the queue stays full,
   and loses the rest, because its record is not kept. Such an end with a final gap waits 12 cycles
   in the engine while its H2 is computed from the key. A victim that holds reassembly state ends its
-  holes and buffered bytes through mly_reasm only when mly_ctxm sends it on a tracked load
-  (`LOAD_RECORD`). Sent untracked, its holes are never abandoned and its reassembly record and
-  blocks are never freed (`top.53`). An end that goes through mly_reasm (RST, command or such a
+  holes and buffered bytes through mly_reasm, because mly_ctxm sends it on a tracked load
+  (`LOAD_RECORD`) in the cell of the entry that replaces it. mly_reasm sets no `flow_end` flag on the
+  last record of a flow ended through it (`top.53`). An end that goes through mly_reasm (RST, command or such a
   victim) queues its flow-end event before the gaps that mly_reasm returns, so the event lacks the
   gap-sent bit that the specification's order would give it. The first segment of a reused port is
   dropped (`CNT_OOO_DROP`) when it would go to mly_reasm beside the old flow's end item and the
@@ -341,7 +372,8 @@ a reading of the code, with its reason.
   counts in `CNT_OOO_DROP` as well as `CNT_RANGE_DROP`, an acknowledgment
   abandons only the holes open when it arrives, and a flow started by a reused handshake sends an
   anomaly event for bit 7.
-- **Parser and key.** Home Address options are not read. `o_cmd_ready` of mly_key follows
+- **Parser and key.** Home Address options are not read. The two IPv6 routing traces have no
+  tshark check. `o_cmd_ready` of mly_key follows
   `i_kdesc_ready` in the same cycle. The key testbench reads an internal signal (the input-queue pop)
   to check merge order and command fairness.
 - **Merge order.** The merge orders the two inputs by 16-bit cycle stamps, which is exact only while
@@ -381,9 +413,8 @@ a reading of the code, with its reason.
   cover double allocation and double frees in simulation. The choice of the least loaded engine and
   the count of free cells are checked by the proof alone. No proof covers mly_reasm or the output
   offsets yet.
-- **Coverage.** `make coverage` ran on the sources before this landing's merge of the context
-  manager, flow table, reassembly and engine changes, so its figures are not of this landing's RTL.
-  `make coverage-ci` ran on this landing's sources. It leaves out six long top-level runs and the
+- **Coverage.** `make coverage` was last run on the sources of the landing before the previous one,
+  so its figures are not of this RTL. `make coverage-ci` ran on this landing's sources. It leaves out six long top-level runs and the
   known failures, which write no database anyway, and every unit still reaches 90 % without them.
   The check now fails when any unit is below 90 %, where before only the total was checked.
   Verilator counts only procedural code and conditional operators as line and branch points, so
@@ -394,22 +425,14 @@ a reading of the code, with its reason.
   transfer. `overlap_attack` lets the block drop conflict events, which are checked against
   `CNT_EVT_DROP`.
 - **CI time.** `.ci/run` runs lint, elab and test as one make with one pool of job slots, then
-  `make coverage-ci`, `make mutants` and `make formal`. Each testbench is built with `JOBS` compile jobs
-  and ccache when installed, but CI starts with an empty cache. Every build and run prints its time.
-  The runs of `SLOW_RUNS` in the Makefile start as soon as the top-level testbench is built, so that
-  none of them is left running alone at the end. The figures below were taken on this 8-core machine
-  with two jobs while other builds kept its load between 10 and 30, so they are CPU time where the
-  simulator printed it and wall time otherwise. A cold build of the top-level testbench took 7.6
-  CPU-minutes (430 s with two jobs), its coverage build 822 s, and no unit testbench took more than
-  about 2 minutes to build (163 s for the coverage build of mly_ftab). The longest run is now the
-  scaled `syn_flood` run with drawn delays (`top.72`), 257 s of CPU against 595 s whole, followed by
-  `syn_flood` (`top.39`, 121 s to 154 s). The scaled `target1` runs take 30 s of CPU each, where the
-  whole ones took about 800 s of wall time. The runs of `make test` add up to about 37 CPU-minutes
-  (27 of them at the top level), about 19 less than before. `make coverage-ci` took 48 CPU-minutes
-  (33 minutes with two jobs) and `make formal` 54 s with two jobs. Built at -O2 instead of -O1, the
-  top-level testbench took 10.5 CPU-minutes to build cold and ran `throughput` in 25.7 s instead of
-  30.9 s and `syn_flood` in 126 s instead of 121 s, so -O1 stays. The full `.ci/run` was not timed
-  after these changes. It took 36 minutes before them. Adding up the CPU time above, with about 5
-  minutes for `make mutants` on eight cores, we expect about 20 minutes on eight cores, still over
-  the ten-minute aim, and about 80 minutes on two, inside their 120-minute limit. Neither was
-  measured.
+  `make coverage-ci`, `make mutants` and `make formal`. Each testbench is built with `JOBS` compile
+  jobs and ccache when installed, but CI starts with an empty cache. Every build and run prints its
+  time, and the runs of `SLOW_RUNS` in the Makefile start as soon as the top-level testbench is built.
+  A full `.ci/run` on this landing's sources, in a fresh clone with an empty HOME, took 27 minutes on
+  this 8-core machine while three syntheses and, for part of the time, two simulations ran beside
+  it: 12 minutes for lint, elab and test (312 passed, 6 failed, the 6 known failures), then
+  `make coverage-ci`, `make mutants` (37 rows: 35 killed, 2 waived) and `make formal` (9 of 9). This
+  is over the ten-minute aim. A 2-core machine was not measured. From the CPU time of the steps
+  (about 37 CPU-minutes of test runs, 48 of coverage, the builds and the mutant runs) we expect about
+  80 minutes there, inside the 120-minute limit. The top-level testbench is built at -O1, which gave
+  the shortest build plus run; -O2 took 10.5 CPU-minutes to build cold against 7.6.
