@@ -103,7 +103,7 @@ module mly_ctxm
   logic [SET_W-1:0] d1_set;
   loc_t d1_loc;
   flow_rec_t d1_rec;
-  logic [CNT_W-1:0] d1_count;
+  logic d1_parked;
 
   // Stage 3, dispatch of a stage 2 decision
   logic p3_r;
@@ -158,7 +158,12 @@ module mly_ctxm
   logic [TAB_WAYS-1:0] ift_bucket_way_live;
   logic [ENTRIES-1:0] ift_bucket_loading;
   ift_state_e ift_rd_state;
+  logic rel_load;
+  logic rel_load_valid;
+  logic [IDX_W-1:0] rel_load_idx;
   logic [IDX_W-1:0] rel_idx;
+  logic p1_valid;
+  logic [IDX_W-1:0] p1_idx;
   logic [SLOT_W-1:0] ift_rel_head;
   logic [CNT_W-1:0] ift_rel_count;
   logic [SLOT_W-1:0] ift_park_tail;
@@ -202,6 +207,9 @@ module mly_ctxm
       .o_bucket_loading (ift_bucket_loading),
       .i_rd_idx         (decide_idx),
       .o_rd_state       (ift_rd_state),
+      .i_rel_load       (rel_load),
+      .i_rel_load_valid (rel_load_valid),
+      .i_rel_load_idx   (rel_load_idx),
       .i_rel_idx        (rel_idx),
       .o_rel_head       (ift_rel_head),
       .o_rel_count      (ift_rel_count),
@@ -212,11 +220,13 @@ module mly_ctxm
       .i_alloc_live     (alloc_live),
       .i_alloc_way      (alloc_way),
       .i_drn_rd_idx     (d1_idx),
-      .o_drn_count      (d1_count),
+      .o_drn_parked     (d1_parked),
       .i_join_valid     (join_valid),
       .i_join_idx       (join_idx),
       .i_victim_valid   (victim_ref),
       .i_victim_idx     (victim_idx),
+      .i_p1_valid       (p1_valid),
+      .i_p1_idx         (p1_idx),
       .i_park_valid     (park_valid),
       .i_park_idx       (park_idx),
       .i_park_slot      (park_slot),
@@ -329,6 +339,8 @@ module mly_ctxm
       .i_ift_way_live(ift_bucket_way_live),
       .i_ift_loading (ift_bucket_loading),
       .o_p1_key      (p1_key),
+      .o_p1_valid    (p1_valid),
+      .o_p1_idx      (p1_idx),
       .i_cache_hit   (c_p1_hit),
       .i_cache_valid (c_p1_valid),
       .i_cache_loc   (c_p1_loc),
@@ -498,6 +510,9 @@ module mly_ctxm
       .i_job_flow_id   (job_head.flow_id),
       .i_job_engine    (best_engine),
       .i_park_same     (park_valid && (park_idx == rel_idx)),
+      .o_ift_load      (rel_load),
+      .o_ift_load_valid(rel_load_valid),
+      .o_ift_load_idx  (rel_load_idx),
       .o_ift_idx       (rel_idx),
       .i_ift_count     (ift_rel_count),
       .i_ift_head      (ift_rel_head),
@@ -607,7 +622,7 @@ module mly_ctxm
       .i_home_idx   (IFT_W'(alloc_idx)),
       .i_home       (alloc_home),
       .o_idx        (d1_idx_w),
-      .i_count      (d1_count),
+      .i_parked     (d1_parked),
       .i_busy_valid (busy_valid),
       .i_busy_set   (busy_set),
       .i_fill_block (fill_set_full && (take_valid || hold_next)),

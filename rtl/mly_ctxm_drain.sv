@@ -11,8 +11,6 @@ module mly_ctxm_drain
     parameter  int unsigned SET_W      = CACHE_SET_W,
     parameter  int unsigned ENTRIES    = IFT_ENTRIES,
     parameter  int unsigned HOLD_LIMIT = 2,
-    parameter  int unsigned SLOTS      = TM_SLOTS,
-    localparam int unsigned CNT_W      = $clog2(SLOTS + 1),
     localparam int unsigned IDX_W      = $clog2(ENTRIES)
 ) (
     input logic i_clk,
@@ -48,7 +46,7 @@ module mly_ctxm_drain
 
     // Entry state
     output logic [IFT_W-1:0] o_idx,
-    input  logic [CNT_W-1:0] i_count,
+    input  logic             i_parked,
 
     // Lookups in stages 0 to 2, and cycles where the cache cannot take a fill
     input logic [2:0]            i_busy_valid,
@@ -254,12 +252,12 @@ module mly_ctxm_drain
       if (d1_rec.end_flow) begin
         // Delete, then look the flow up again for descriptors that parked meanwhile
         o_fq_push = 1'b1;
-        if (i_fq_acc && (step_r || i_count == '0)) begin
+        if (i_fq_acc && (step_r || !i_parked)) begin
           d1_done = 1'b1;
           o_free = !step_r;
           o_drn_state = step_r ? IFT_LOADING : IFT_FREE;
         end
-      end else if (i_count != '0) begin
+      end else if (i_parked) begin
         o_job_push = i_job_ready;
         d1_done = i_job_ready;
         o_drn_state = IFT_RELEASING;

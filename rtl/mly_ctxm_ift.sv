@@ -1,7 +1,7 @@
 // In-flight table of the context manager. One entry per flow that is loading, live or draining, at
-// index (engine, cell). The signature CAM and every per-entry field are flops, so a lookup reads the
-// current state in the cycle it decides. Each command names one entry, and commands on the same entry
-// in one cycle are merged (a join and a retire cancel, a park during the last leave keeps the list).
+// index (engine, cell). The state, signatures and buckets that every lookup compares are flops. The
+// parked lists (count, head, tail) are in register files written only by parks, and the releaser's
+// entry is tracked in registers, because only the releaser takes descriptors off a list.
 module mly_ctxm_ift
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
@@ -28,7 +28,10 @@ module mly_ctxm_ift
     input  logic       [IDX_W-1:0] i_rd_idx,
     output ift_state_e             o_rd_state,
 
-    // Releaser read
+    // Releaser read, loaded when the releaser takes a job
+    input  logic              i_rel_load,
+    input  logic              i_rel_load_valid,
+    input  logic [ IDX_W-1:0] i_rel_load_idx,
     input  logic [ IDX_W-1:0] i_rel_idx,
     output logic [SLOT_W-1:0] o_rel_head,
     output logic [ CNT_W-1:0] o_rel_count,
@@ -43,7 +46,7 @@ module mly_ctxm_ift
 
     // Drain read
     input  logic [IDX_W-1:0] i_drn_rd_idx,
-    output logic [CNT_W-1:0] o_drn_count,
+    output logic             o_drn_parked,
 
     // Join a live context
     input logic             i_join_valid,
@@ -53,7 +56,9 @@ module mly_ctxm_ift
     input logic             i_victim_valid,
     input logic [IDX_W-1:0] i_victim_idx,
 
-    // Park behind the entry
+    // Park behind the entry; stage 1 names the matched entry one cycle ahead
+    input  logic              i_p1_valid,
+    input  logic [ IDX_W-1:0] i_p1_idx,
     input  logic              i_park_valid,
     input  logic [ IDX_W-1:0] i_park_idx,
     input  logic [SLOT_W-1:0] i_park_slot,
@@ -66,7 +71,7 @@ module mly_ctxm_ift
     input logic             i_fill_loc_valid,
     input logic [WAY_W-1:0] i_fill_way,
 
-    // One parked descriptor leaves
+    // One parked descriptor leaves; its next pointer comes in the following cycle
     input logic              i_rel_valid,
     input logic [SLOT_W-1:0] i_rel_next,
     input logic              i_rel_tracked,
@@ -90,12 +95,22 @@ module mly_ctxm_ift
   logic       [ENTRIES-1:0][SIG_HALF_W-1:0] sig_hi_r;
   logic       [ENTRIES-1:0][SIG_HALF_W-1:0] sig_lo_r;
   logic       [ENTRIES-1:0][     REF_W-1:0] ref_r;
-  logic       [ENTRIES-1:0][     CNT_W-1:0] count_r;
-  logic       [ENTRIES-1:0][    SLOT_W-1:0] head_r;
-  logic       [ENTRIES-1:0][    SLOT_W-1:0] tail_r;
   bucket_t    [ENTRIES-1:0]                 bucket_r;
   logic       [ENTRIES-1:0][     WAY_W-1:0] way_r;
   logic       [ENTRIES-1:0]                 loc_r;
+
+  // An entry's stored count is current only in the states that can hold parked descriptors. A
+  // free, live or draining entry has none, whatever its stored count says.
+  logic       [ENTRIES-1:0]                 counted;
+  logic       [ENTRIES-1:0]                 drain_parked;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      counted[i] = (state_r[i] == IFT_LOADING) || (state_r[i] == IFT_RELEASING)
+          || (state_r[i] == IFT_DRAIN_PARKED);
+      drain_parked[i] = (state_r[i] == IFT_DRAIN_PARKED);
+    end
+  end
 
   // Search
   always_ff @(posedge i_clk) begin
@@ -123,10 +138,170 @@ module mly_ctxm_ift
   end
 
   // Reads
-  assign o_rd_state = state_r[i_rd_idx];
-  assign o_rel_head = head_r[i_rel_idx];
-  assign o_rel_count = count_r[i_rel_idx];
-  assign o_drn_count = count_r[i_drn_rd_idx];
+  assign o_rd_state   = state_r[i_rd_idx];
+  assign o_drn_parked = drain_parked[i_drn_rd_idx];
+
+  // Parked lists
+  logic park_walked;
+  logic park_alloc;
+  logic [CNT_W-1:0] park_count;
+  logic [SLOT_W-1:0] park_tail;
+  logic [CNT_W-1:0] park_count_next;
+  logic park_head;
+  logic [CNT_W-1:0] lk_count_rd;
+  logic [SLOT_W-1:0] lk_tail_rd;
+  logic [1:0] write_valid_r;
+  logic [1:0][IDX_W-1:0] write_idx_r;
+  logic [1:0][CNT_W-1:0] write_count_r;
+  logic [1:0][SLOT_W-1:0] write_slot_r;
+
+  logic walk_valid_r;
+  logic walk_count_ram_r;
+  logic walk_head_ram_r;
+  logic walk_counted_r;
+  logic [CNT_W-1:0] walk_count_r;
+  logic [CNT_W-1:0] walk_count;
+  logic [CNT_W-1:0] walk_count_rd;
+  logic [SLOT_W-1:0] walk_head_r;
+  logic [SLOT_W-1:0] walk_head;
+  logic [SLOT_W-1:0] walk_head_rd;
+  logic walk_head_next_r;
+  logic walk_new;
+  logic walk_park;
+  logic [CNT_W-1:0] walk_count_next;
+  logic load_park;
+
+  // The count and tail of a park come from the park one or two cycles back when it named the same
+  // entry, else from the read that stage 1 made for its matched entry. Any other entry reached
+  // through the stage 2 forwarding was joined, not parked, so it has no list.
+  assign park_walked = walk_valid_r && (i_park_idx == i_rel_idx);
+  assign park_alloc  = i_alloc_valid && (i_alloc_idx == i_park_idx);
+
+  always_comb begin
+    if (write_valid_r[0] && (write_idx_r[0] == i_park_idx)) begin
+      park_count = write_count_r[0];
+      park_tail  = write_slot_r[0];
+    end else if (write_valid_r[1] && (write_idx_r[1] == i_park_idx)) begin
+      park_count = write_count_r[1];
+      park_tail  = write_slot_r[1];
+    end else begin
+      park_count = lk_count_rd;
+      park_tail  = lk_tail_rd;
+    end
+    if (park_walked) begin
+      park_count = walk_count;
+    end else if (park_alloc || !counted[i_park_idx]) begin
+      park_count = '0;
+    end
+  end
+
+  assign park_count_next = park_count + CNT_W'(1) - CNT_W'(park_walked && i_rel_valid);
+  assign park_head = (park_count == '0) || (park_walked && i_rel_valid && (park_count == CNT_W'(1)));
+  assign o_park_tail = park_tail;
+  assign o_park_count = park_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= '0;
+    end else begin
+      write_valid_r <= {write_valid_r[0], i_park_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_idx_r   <= {write_idx_r[0], i_park_idx};
+    write_count_r <= {write_count_r[0], park_count_next};
+    write_slot_r  <= {write_slot_r[0], i_park_slot};
+  end
+
+  // Count and tail for stage 2, count and head for the releaser
+  mly_ram_1r1w #(
+      .WIDTH(CNT_W + SLOT_W),
+      .DEPTH(ENTRIES)
+  ) u_lk_list (
+      .i_clk  (i_clk),
+      .i_we   (i_park_valid),
+      .i_waddr(i_park_idx),
+      .i_wdata({park_count_next, i_park_slot}),
+      .i_re   (i_p1_valid),
+      .i_raddr(i_p1_idx),
+      .o_rdata({lk_count_rd, lk_tail_rd})
+  );
+
+  mly_ram_1r1w #(
+      .WIDTH(CNT_W),
+      .DEPTH(ENTRIES)
+  ) u_rel_count (
+      .i_clk  (i_clk),
+      .i_we   (i_park_valid),
+      .i_waddr(i_park_idx),
+      .i_wdata(park_count_next),
+      .i_re   (i_rel_load_valid),
+      .i_raddr(i_rel_load_idx),
+      .o_rdata(walk_count_rd)
+  );
+
+  mly_ram_1r1w #(
+      .WIDTH(SLOT_W),
+      .DEPTH(ENTRIES)
+  ) u_rel_head (
+      .i_clk  (i_clk),
+      .i_we   (i_park_valid && park_head),
+      .i_waddr(i_park_idx),
+      .i_wdata(i_park_slot),
+      .i_re   (i_rel_load_valid),
+      .i_raddr(i_rel_load_idx),
+      .o_rdata(walk_head_rd)
+  );
+
+  // Releaser's entry. Its count and head are read from the register files in the cycle after a
+  // new job is taken, and kept here from then on, so the lists in the register files fall behind
+  // only for this entry.
+  assign walk_new  = i_rel_load && !(walk_valid_r && (i_rel_load_idx == i_rel_idx));
+  assign load_park = i_park_valid && (i_park_idx == i_rel_load_idx);
+  assign walk_park = i_park_valid && (i_park_idx == i_rel_idx);
+
+  always_comb begin
+    walk_count = walk_count_r;
+    walk_head  = walk_head_r;
+    if (walk_count_ram_r) begin
+      walk_count = walk_counted_r ? walk_count_rd : '0;
+    end
+    if (walk_head_ram_r) begin
+      walk_head = walk_head_rd;
+    end else if (walk_head_next_r) begin
+      walk_head = i_rel_next;
+    end
+  end
+
+  assign walk_count_next = walk_count + CNT_W'(walk_park) - CNT_W'(i_rel_valid);
+  assign o_rel_count = walk_count;
+  assign o_rel_head = walk_head;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_valid_r <= 1'b0;
+      walk_count_ram_r <= 1'b0;
+      walk_head_ram_r <= 1'b0;
+      walk_head_next_r <= 1'b0;
+    end else begin
+      walk_valid_r <= walk_valid_r || i_rel_load;
+      walk_count_ram_r <= walk_new && !load_park;
+      walk_head_ram_r <= walk_new && !(load_park && park_head);
+      walk_head_next_r <= !walk_new && i_rel_valid && !(walk_park && park_head);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (walk_new) begin
+      walk_counted_r <= counted[i_rel_load_idx];
+      walk_count_r   <= park_count_next;
+      walk_head_r    <= i_park_slot;
+    end else begin
+      walk_count_r <= walk_count_next;
+      walk_head_r  <= (walk_park && park_head) ? i_park_slot : walk_head;
+    end
+  end
 
   assign o_ret_last = i_ret_valid && (ref_r[i_ret_idx] == REF_W'(1))
       && !(i_join_valid && (i_join_idx == i_ret_idx))
@@ -140,7 +315,6 @@ module mly_ctxm_ift
       for (int i = 0; i < ENTRIES; i++) begin
         state_r[i] <= IFT_FREE;
         ref_r[i]   <= '0;
-        count_r[i] <= '0;
         loc_r[i]   <= 1'b0;
       end
     end else begin
@@ -154,7 +328,6 @@ module mly_ctxm_ift
         logic retire;
         logic drain;
         logic [REF_W-1:0] ref_next;
-        logic [CNT_W-1:0] count_next;
         ift_state_e state_next;
 
         alloc = i_alloc_valid && (32'(i_alloc_idx) == i);
@@ -169,7 +342,6 @@ module mly_ctxm_ift
         state_next = state_r[i];
         ref_next = ref_r[i] + REF_W'(join_live) + REF_W'(leave && i_rel_tracked) + REF_W'(victim)
             - REF_W'(retire);
-        count_next = count_r[i] + CNT_W'(park) - CNT_W'(leave);
 
         // Allocation
         if (alloc) begin
@@ -180,7 +352,6 @@ module mly_ctxm_ift
           loc_r[i] <= i_alloc_live;
           state_next = i_alloc_live ? IFT_LIVE : IFT_LOADING;
           ref_next   = i_alloc_live ? REF_W'(1) : '0;
-          count_next = CNT_W'(park);
         end
 
         // Outcome of the table
@@ -193,7 +364,7 @@ module mly_ctxm_ift
         end
 
         // Last parked descriptor gone
-        if (leave && (count_next == '0)) begin
+        if (leave && (walk_count_next == '0)) begin
           state_next = i_rel_tracked ? IFT_LIVE : IFT_FREE;
         end
 
@@ -201,6 +372,9 @@ module mly_ctxm_ift
         // a walk of its own, and so do the descriptors behind it
         if (park && (state_r[i] == IFT_LIVE)) begin
           state_next = IFT_RELEASING;
+        end
+        if (park && (state_r[i] == IFT_DRAINING)) begin
+          state_next = IFT_DRAIN_PARKED;
         end
 
         // Last reference gone
@@ -215,24 +389,11 @@ module mly_ctxm_ift
           end
         end
 
-        // Parked list
-        if (park) begin
-          if (count_r[i] == '0 || (leave && count_r[i] == CNT_W'(1))) begin
-            head_r[i] <= i_park_slot;
-          end else if (leave) begin
-            head_r[i] <= i_rel_next;
-          end
-          tail_r[i] <= i_park_slot;
-        end else if (leave) begin
-          head_r[i] <= i_rel_next;
-        end
-
         if (state_next == IFT_FREE) begin
           loc_r[i] <= 1'b0;
         end
         state_r[i] <= state_next;
         ref_r[i]   <= ref_next;
-        count_r[i] <= count_next;
       end
     end
   end
@@ -242,8 +403,7 @@ module mly_ctxm_ift
   logic rel_free;
   logic drn_free;
 
-  assign rel_free = i_rel_valid && !i_rel_tracked && (count_r[i_rel_idx] == CNT_W'(1))
-      && !(i_park_valid && (i_park_idx == i_rel_idx));
+  assign rel_free = i_rel_valid && !i_rel_tracked && (walk_count == CNT_W'(1)) && !walk_park;
   assign drn_free = i_drn_valid && (i_drn_state == IFT_FREE);
 
   always_ff @(posedge i_clk) begin
@@ -257,10 +417,75 @@ module mly_ctxm_ift
 
   assign o_used = used_r;
 
-  assign o_park_tail = tail_r[i_park_idx];
-  assign o_park_count = count_r[i_park_idx];
-
 `ifndef SYNTHESIS
+  // Parked lists kept whole in flops, to check what the register files and the releaser's copy
+  // give out
+  logic [ENTRIES-1:0][CNT_W-1:0] count_ref_r;
+  logic [ENTRIES-1:0][SLOT_W-1:0] head_ref_r;
+  logic [ENTRIES-1:0][SLOT_W-1:0] tail_ref_r;
+  logic [SLOT_W-1:0] next_ref_r[SLOTS];
+  logic uncounted_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_ref_r <= '0;
+    end else begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        logic park;
+        logic leave;
+        park  = i_park_valid && (32'(i_park_idx) == i);
+        leave = i_rel_valid && (32'(i_rel_idx) == i);
+        count_ref_r[i] <= count_ref_r[i] + CNT_W'(park) - CNT_W'(leave);
+        if (i_alloc_valid && (32'(i_alloc_idx) == i)) begin
+          count_ref_r[i] <= CNT_W'(park);
+        end
+        if (park) begin
+          if (count_ref_r[i] == '0 || (leave && count_ref_r[i] == CNT_W'(1))) begin
+            head_ref_r[i] <= i_park_slot;
+          end else if (leave) begin
+            head_ref_r[i] <= next_ref_r[head_ref_r[i]];
+          end
+          tail_ref_r[i] <= i_park_slot;
+        end else if (leave) begin
+          head_ref_r[i] <= next_ref_r[head_ref_r[i]];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_park_valid && (count_ref_r[i_park_idx] != '0) && !park_alloc) begin
+      next_ref_r[tail_ref_r[i_park_idx]] <= i_park_slot;
+    end
+  end
+
+  always_comb begin
+    uncounted_empty = 1'b1;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (!counted[i] && (count_ref_r[i] != '0)) begin
+        uncounted_empty = 1'b0;
+      end
+    end
+  end
+
+  a_rel_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_valid_r |-> o_rel_count == count_ref_r[i_rel_idx]);
+  a_rel_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_valid_r && (count_ref_r[i_rel_idx] != '0) |-> o_rel_head == head_ref_r[i_rel_idx]);
+  a_park_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_park_valid |-> o_park_count == count_ref_r[i_park_idx]);
+  a_park_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_park_valid && (count_ref_r[i_park_idx] != '0) |-> o_park_tail == tail_ref_r[i_park_idx]);
+  a_drain_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_drn_valid |-> o_drn_parked == (count_ref_r[i_drn_rd_idx] != '0));
+  a_uncounted_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) uncounted_empty);
+
   logic [ENTRIES-1:0] used_shadow;
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -277,7 +502,7 @@ module mly_ctxm_ift
   else $error("retire of entry %0d with no reference", i_ret_idx);
   a_release_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rel_valid |-> count_r[i_rel_idx] != '0);
+    i_rel_valid |-> count_ref_r[i_rel_idx] != '0);
   a_join_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_join_valid |-> state_r[i_join_idx] == IFT_LIVE);
@@ -289,7 +514,7 @@ module mly_ctxm_ift
     i_fill_valid |-> state_r[i_fill_idx] == IFT_LOADING);
   a_drain_draining :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_drn_valid |-> state_r[i_drn_idx] == IFT_DRAINING);
+    i_drn_valid |-> state_r[i_drn_idx] == IFT_DRAINING || state_r[i_drn_idx] == IFT_DRAIN_PARKED);
   a_used_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_r) == ENTRIES - 32'($countones(
       used_shadow

@@ -57,6 +57,8 @@ module mly_ctxm_lk
     input  logic      [  TAB_WAYS-1:0]            i_ift_way_live,
     input  logic      [   ENTRIES-1:0]            i_ift_loading,
     output flow_key_t                             o_p1_key,
+    output logic                                  o_p1_valid,
+    output logic      [     IDX_W-1:0]            o_p1_idx,
     input  logic      [CACHE_WAYS-1:0]            i_cache_hit,
     input  logic      [CACHE_WAYS-1:0]            i_cache_valid,
     input  loc_t      [CACHE_WAYS-1:0]            i_cache_loc,
@@ -352,6 +354,8 @@ module mly_ctxm_lk
       && (retry_cmp_hit || (retry_push && (p2_q.desc.key == p1_q.desc.key)));
 
   assign p1_key_addr = (p1_q.lop == LOP_DESC) ? p1_match_idx : p1_q.tag;
+  assign o_p1_valid = p1_r;
+  assign o_p1_idx = p1_match_idx;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -8,7 +8,8 @@ package mly_ctxm_pkg;
     IFT_LOADING = 3'd1,
     IFT_RELEASING = 3'd2,
     IFT_LIVE = 3'd3,
-    IFT_DRAINING = 3'd4
+    IFT_DRAINING = 3'd4,
+    IFT_DRAIN_PARKED = 3'd5
   } ift_state_e;
 
   // Signature halves, the top halves of H1 and H2; each half is its own CAM array

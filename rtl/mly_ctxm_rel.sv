@@ -30,6 +30,9 @@ module mly_ctxm_rel
 
     // In-flight table; a park onto the walked entry keeps the walk going
     input  logic              i_park_same,
+    output logic              o_ift_load,
+    output logic              o_ift_load_valid,
+    output logic [ IDX_W-1:0] o_ift_load_idx,
     output logic [ IDX_W-1:0] o_ift_idx,
     input  logic [ CNT_W-1:0] i_ift_count,
     input  logic [SLOT_W-1:0] i_ift_head,
@@ -146,6 +149,9 @@ module mly_ctxm_rel
   assign o_loc_idx = idx_r;
   assign o_loc = flow_id_r;
   assign o_job_ready = !job_r || job_done;
+  assign o_ift_load = i_job_valid && o_job_ready;
+  assign o_ift_load_valid = i_job_valid;
+  assign o_ift_load_idx = i_job_idx;
   // A victim job names no entry of its own (its index is the answering request's tag), so only a
   // walk holds back the joins of its entry
   assign o_job_active = job_r && !victim;

@@ -19,7 +19,7 @@ module mly_ctxm_tm
     input  logic   [SLOT_W-1:0] i_link_tail,
     output logic   [SLOT_W-1:0] o_park_slot,
 
-    // Release a slot: next pointer now, descriptor in the next cycle. A peek reads the descriptor
+    // Release a slot: next pointer and descriptor in the next cycle. A peek reads the descriptor
     // and keeps the slot.
     input  logic                i_rel_valid,
     input  logic                i_peek,
@@ -30,7 +30,6 @@ module mly_ctxm_tm
 
   localparam int unsigned DESC_W = $bits(kdesc_t);
 
-  logic [SLOT_W-1:0] next_r[SLOTS];
   logic [SLOT_W-1:0] init_slot_r;
   logic init_busy_r;
   logic free_push;
@@ -77,13 +76,18 @@ module mly_ctxm_tm
   assign o_free_count = CNT_W'(free_count);
 
   // Links
-  always_ff @(posedge i_clk) begin
-    if (i_park_valid && i_link_valid) begin
-      next_r[i_link_tail] <= free_head;
-    end
-  end
-
-  assign o_rel_next = next_r[i_rel_slot];
+  mly_ram_1r1w #(
+      .WIDTH(SLOT_W),
+      .DEPTH(SLOTS)
+  ) u_next (
+      .i_clk  (i_clk),
+      .i_we   (i_park_valid && i_link_valid),
+      .i_waddr(i_link_tail),
+      .i_wdata(free_head),
+      .i_re   (i_rel_valid),
+      .i_raddr(i_rel_slot),
+      .o_rdata(o_rel_next)
+  );
 
   // Descriptors
   mly_ram_1r1w #(
