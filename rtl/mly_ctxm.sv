@@ -189,6 +189,8 @@ module mly_ctxm
   logic ret_valid;
   logic [IDX_W-1:0] ret_idx;
   logic ret_last;
+  logic [IDX_W-1:0] ret_last_idx;
+  logic ift_init_done;
   logic drn_valid;
   logic [IDX_W-1:0] drn_idx;
   ift_state_e drn_state;
@@ -242,9 +244,11 @@ module mly_ctxm
       .i_ret_valid      (ret_valid),
       .i_ret_idx        (ret_idx),
       .o_ret_last       (ret_last),
+      .o_ret_last_idx   (ret_last_idx),
       .i_drn_valid      (drn_valid),
       .i_drn_idx        (drn_idx),
       .i_drn_state      (drn_state),
+      .o_init_done      (ift_init_done),
       .o_used           (o_ift_used)
   );
 
@@ -317,6 +321,7 @@ module mly_ctxm
       .i_rst_n       (i_rst_n),
       .i_table_log2  (i_cfg.table_log2),
       .i_time_shift  (i_cfg.time_shift),
+      .i_ift_ready   (ift_init_done),
       .o_init_done   (init_done),
       .i_hold_adm    (hold_adm),
       .i_desc_valid  (i_desc_valid),
@@ -601,9 +606,11 @@ module mly_ctxm
   ) u_drain (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_rec_valid  (ret_valid),
+      .i_rec_idx    (IFT_W'(ret_idx)),
       .i_valid      (ret_last),
       .o_ready      (drain_ready),
-      .i_idx        (IFT_W'(ret_idx)),
+      .i_idx        (IFT_W'(ret_last_idx)),
       .i_rec        (drain_rec),
       .o_reasm_valid(o_drain_valid),
       .i_reasm_ready(i_drain_ready),
@@ -676,7 +683,7 @@ module mly_ctxm
   // A descriptor in the releaser's dispatch stage holds a reference, so its entry cannot drain
   a_no_drain_under_r1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ret_last |-> !(rel_r1_active && (rel_r1_idx == ret_idx)));
+    ret_last |-> !(rel_r1_active && (rel_r1_idx == ret_last_idx)));
   // Every failed write-back still holds its credit, so the queue of failures never overflows
   a_werr_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(werr_count) <= 32'(wr_out));

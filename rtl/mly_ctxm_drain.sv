@@ -17,6 +17,8 @@ module mly_ctxm_drain
     input logic i_rst_n,
 
     // Last retire of an entry
+    input  logic                   i_rec_valid,
+    input  logic       [IFT_W-1:0] i_rec_idx,
     input  logic                   i_valid,
     output logic                   o_ready,
     input  logic       [IFT_W-1:0] i_idx,
@@ -93,8 +95,8 @@ module mly_ctxm_drain
       .DEPTH(ENTRIES)
   ) u_rec (
       .i_clk  (i_clk),
-      .i_we   (i_valid && o_ready),
-      .i_waddr(IDX_W'(i_idx)),
+      .i_we   (i_rec_valid),
+      .i_waddr(IDX_W'(i_rec_idx)),
       .i_wdata(i_rec),
       .i_re   (d0_take),
       .i_raddr(IDX_W'(head.idx)),

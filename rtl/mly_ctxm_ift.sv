@@ -1,7 +1,8 @@
 // In-flight table of the context manager. One entry per flow that is loading, live or draining, at
 // index (engine, cell). The state, signatures and buckets that every lookup compares are flops. The
-// parked lists (count, head, tail) are in register files written only by parks, and the releaser's
-// entry is tracked in registers, because only the releaser takes descriptors off a list.
+// parked lists (count, head, tail) are register files written only by parks, and the releaser's entry
+// is followed in registers, because only the releaser takes descriptors off a list. Reference counts
+// are kept by mly_ctxm_refs, so a retire takes effect one cycle after it arrives.
 module mly_ctxm_ift
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
@@ -76,16 +77,18 @@ module mly_ctxm_ift
     input logic [SLOT_W-1:0] i_rel_next,
     input logic              i_rel_tracked,
 
-    // Retire of a tracked descriptor
+    // Retire of a tracked descriptor, taking effect in the next cycle
     input  logic             i_ret_valid,
     input  logic [IDX_W-1:0] i_ret_idx,
     output logic             o_ret_last,
+    output logic [IDX_W-1:0] o_ret_last_idx,
 
     // Drain outcome
     input logic                   i_drn_valid,
     input logic       [IDX_W-1:0] i_drn_idx,
     input ift_state_e             i_drn_state,
 
+    output logic           o_init_done,
     // Entries in use
     output logic [IDX_W:0] o_used
 );
@@ -94,7 +97,6 @@ module mly_ctxm_ift
   ift_state_e [ENTRIES-1:0]                 state_r;
   logic       [ENTRIES-1:0][SIG_HALF_W-1:0] sig_hi_r;
   logic       [ENTRIES-1:0][SIG_HALF_W-1:0] sig_lo_r;
-  logic       [ENTRIES-1:0][     REF_W-1:0] ref_r;
   bucket_t    [ENTRIES-1:0]                 bucket_r;
   logic       [ENTRIES-1:0][     WAY_W-1:0] way_r;
   logic       [ENTRIES-1:0]                 loc_r;
@@ -303,45 +305,59 @@ module mly_ctxm_ift
     end
   end
 
-  assign o_ret_last = i_ret_valid && (ref_r[i_ret_idx] == REF_W'(1))
-      && !(i_join_valid && (i_join_idx == i_ret_idx))
-      && !(i_rel_valid && i_rel_tracked && (i_rel_idx == i_ret_idx))
-      && !(i_victim_valid && (i_victim_idx == i_ret_idx))
-      && (state_r[i_ret_idx] == IFT_LIVE);
+  // Reference counts
+  logic ret_valid;
+  logic [IDX_W-1:0] ret_idx;
+  logic [REF_W-1:0] ret_count;
+
+  mly_ctxm_refs #(
+      .ENTRIES(ENTRIES),
+      .REF_W  (REF_W)
+  ) u_refs (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_init_done(o_init_done),
+      .i_lk_valid (i_join_valid || (i_alloc_valid && i_alloc_live)),
+      .i_lk_idx   (i_join_valid ? i_join_idx : i_alloc_idx),
+      .i_rel_valid((i_rel_valid && i_rel_tracked) || i_victim_valid),
+      .i_rel_idx  (i_victim_valid ? i_victim_idx : i_rel_idx),
+      .i_ret_valid(i_ret_valid),
+      .i_ret_idx  (i_ret_idx),
+      .o_ret_valid(ret_valid),
+      .o_ret_idx  (ret_idx),
+      .o_ret_count(ret_count)
+  );
+
+  assign o_ret_last = ret_valid && (ret_count == REF_W'(1))
+      && !(i_join_valid && (i_join_idx == ret_idx))
+      && !(i_rel_valid && i_rel_tracked && (i_rel_idx == ret_idx))
+      && !(i_victim_valid && (i_victim_idx == ret_idx))
+      && (state_r[ret_idx] == IFT_LIVE);
+  assign o_ret_last_idx = ret_idx;
 
   // Per-entry update
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < ENTRIES; i++) begin
         state_r[i] <= IFT_FREE;
-        ref_r[i]   <= '0;
         loc_r[i]   <= 1'b0;
       end
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
         logic alloc;
-        logic join_live;
-        logic victim;
         logic park;
         logic fill;
         logic leave;
-        logic retire;
         logic drain;
-        logic [REF_W-1:0] ref_next;
         ift_state_e state_next;
 
         alloc = i_alloc_valid && (32'(i_alloc_idx) == i);
-        join_live = i_join_valid && (32'(i_join_idx) == i);
-        victim = i_victim_valid && (32'(i_victim_idx) == i);
         park = i_park_valid && (32'(i_park_idx) == i);
         fill = i_fill_valid && (32'(i_fill_idx) == i);
         leave = i_rel_valid && (32'(i_rel_idx) == i);
-        retire = i_ret_valid && (32'(i_ret_idx) == i);
         drain = i_drn_valid && (32'(i_drn_idx) == i);
 
         state_next = state_r[i];
-        ref_next = ref_r[i] + REF_W'(join_live) + REF_W'(leave && i_rel_tracked) + REF_W'(victim)
-            - REF_W'(retire);
 
         // Allocation
         if (alloc) begin
@@ -351,7 +367,6 @@ module mly_ctxm_ift
           way_r[i] <= i_alloc_way;
           loc_r[i] <= i_alloc_live;
           state_next = i_alloc_live ? IFT_LIVE : IFT_LOADING;
-          ref_next   = i_alloc_live ? REF_W'(1) : '0;
         end
 
         // Outcome of the table
@@ -378,7 +393,7 @@ module mly_ctxm_ift
         end
 
         // Last reference gone
-        if (retire && (ref_next == '0) && (state_r[i] == IFT_LIVE)) begin
+        if (o_ret_last && (32'(ret_idx) == i)) begin
           state_next = IFT_DRAINING;
         end
 
@@ -393,7 +408,6 @@ module mly_ctxm_ift
           loc_r[i] <= 1'b0;
         end
         state_r[i] <= state_next;
-        ref_r[i]   <= ref_next;
       end
     end
   end
@@ -424,7 +438,24 @@ module mly_ctxm_ift
   logic [ENTRIES-1:0][SLOT_W-1:0] head_ref_r;
   logic [ENTRIES-1:0][SLOT_W-1:0] tail_ref_r;
   logic [SLOT_W-1:0] next_ref_r[SLOTS];
+  logic [ENTRIES-1:0][REF_W-1:0] ref_ref_r;
   logic uncounted_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_ref_r <= '0;
+    end else begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        ref_ref_r[i] <= ref_ref_r[i] + REF_W'(i_join_valid && (32'(i_join_idx) == i))
+            + REF_W'(i_rel_valid && i_rel_tracked && (32'(i_rel_idx) == i))
+            + REF_W'(i_victim_valid && (32'(i_victim_idx) == i))
+            - REF_W'(ret_valid && (32'(ret_idx) == i));
+        if (i_alloc_valid && (32'(i_alloc_idx) == i)) begin
+          ref_ref_r[i] <= i_alloc_live ? REF_W'(1) : '0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -498,8 +529,14 @@ module mly_ctxm_ift
     i_alloc_valid |-> state_r[i_alloc_idx] == IFT_FREE);
   a_ref_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ret_valid |-> ref_r[i_ret_idx] != '0 || (i_join_valid && i_join_idx == i_ret_idx))
-  else $error("retire of entry %0d with no reference", i_ret_idx);
+    ret_valid |-> ref_ref_r[ret_idx] != '0 || (i_join_valid && i_join_idx == ret_idx))
+  else $error("retire of entry %0d with no reference", ret_idx);
+  a_ret_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ret_valid |-> ret_count == ref_ref_r[ret_idx]);
+  a_alloc_unreferenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> ref_ref_r[i_alloc_idx] == '0);
   a_release_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rel_valid |-> count_ref_r[i_rel_idx] != '0);

@@ -27,6 +27,7 @@ module mly_ctxm_lk
     input  logic       i_rst_n,
     input  logic [4:0] i_table_log2,
     input  logic [5:0] i_time_shift,
+    input  logic       i_ift_ready,
     output logic       o_init_done,
     input  logic       i_hold_adm,
 
@@ -203,7 +204,7 @@ module mly_ctxm_lk
   logic [CELL_W+2:0] total_free;
   logic [IDX_W-1:0] cell_idx;
 
-  assign init_done   = tm_init_done && cells_init_done;
+  assign init_done   = tm_init_done && cells_init_done && i_ift_ready;
   assign o_init_done = init_done;
 
   mly_ctxm_tm #(
