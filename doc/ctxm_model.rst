@@ -421,3 +421,7 @@ Table channels and drains
     Drains and their answers each wait in a queue with one place per entry, so a retire never waits
     for mly_reasm and every answer is taken when offered. A drain that waits for its answer does not
     stop admission.
+24. A retire takes effect one cycle after it arrives, because the reference counts are read from
+    register files. Every tracked retire writes its record into the drain RAM as it arrives, and
+    the last one before the drain is the one read. The cycle model has no such register, which is
+    the same as an engine that finishes each descriptor one cycle later.

@@ -58,6 +58,7 @@ rtl/mly_ctxm_drain.sv
 rtl/mly_ctxm_rsp.sv
 rtl/mly_ctxm_cells.sv
 rtl/mly_ctxm_treq.sv
+rtl/mly_ctxm_tab.sv
 rtl/mly_ctxm_retry.sv
 rtl/mly_ctxm_full.sv
 rtl/mly_ctxm_ret.sv

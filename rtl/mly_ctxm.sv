@@ -400,53 +400,10 @@ module mly_ctxm
       .o_p3_disp     (p3_disp)
   );
 
-  // Requests to the flow table
-
+  // Flow-table channels and release jobs
   logic d1_fq_push;
   logic d1_fq_acc;
   ftab_req_t d1_fq_req;
-
-  // A write frees its credit when answered, or when its failure leaves the lookup stages
-  logic wr_done;
-  logic wb_done;
-  logic [$clog2(WB_CREDITS+1)-1:0] wr_out;
-  assign wr_done = werr_pop || wb_done;
-
-
-  mly_ctxm_treq #(
-      .DEPTH     (FQ_DEPTH),
-      .WB_DEPTH  (WB_DEPTH),
-      .WR_CREDITS(WB_CREDITS)
-  ) u_treq (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_p2_push    (p2_fq_push),
-      .i_p2_req     (p2_fq_req),
-      .i_evict_valid(evict_valid),
-      .i_evict_rec  (evict_rec),
-      .i_evict_loc  (evict_loc),
-      .i_hold_take  (hold_take),
-      .o_hold_next  (hold_next),
-      .o_hold_valid (hold_valid),
-      .o_hold_rec   (hold_rec),
-      .o_hold_id    (hold_id),
-      .i_wr_done    (wr_done),
-      .o_wr_out     (wr_out),
-      .i_drain_push (d1_fq_push),
-      .i_drain_req  (d1_fq_req),
-      .o_drain_acc  (d1_fq_acc),
-      .o_req_valid  (o_ftab_req_valid),
-      .i_req_ready  (i_ftab_req_ready),
-      .o_req        (o_ftab_req),
-      .o_count      (fq_count),
-      .o_wb_valid   (o_ftab_wb_valid),
-      .i_wb_ready   (i_ftab_wb_ready),
-      .o_wb         (o_ftab_wb)
-  );
-
-  // Responses of the flow table and release jobs
-
-  logic [$clog2(WB_CREDITS+1)-1:0] werr_count;
   logic job_any;
   job_t job_head;
   logic rel_job_ready;
@@ -454,39 +411,57 @@ module mly_ctxm
   job_t d1_job;
   logic d1_job_ready;
 
-  mly_ctxm_rsp #(
-      .DEPTH   (JOB_DEPTH),
-      .OP_DEPTH(WB_CREDITS),
-      .ENTRIES (ENTRIES)
-  ) u_rsp (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_rsp_valid   (i_ftab_rsp_valid),
-      .o_rsp_ready   (o_ftab_rsp_ready),
-      .i_rsp         (i_ftab_rsp),
-      .i_wb_rsp_valid(i_ftab_wb_rsp_valid),
-      .o_wb_rsp_ready(o_ftab_wb_rsp_ready),
-      .i_wb_rsp      (i_ftab_wb_rsp),
-      .o_wb_done     (wb_done),
-      .o_op_valid    (op_valid),
-      .o_op_werr     (op_werr),
-      .o_full_op     (full_head),
-      .o_werr_op     (werr_op_head),
-      .i_op_pop      (op_pop),
-      .i_werr_pop    (werr_pop),
-      .o_werr_rec    (werr_rec),
-      .o_werr_count  (werr_count),
-      .i_p2_push     (p2_job_push),
-      .i_p2_job      (p2_job),
-      .o_p2_count    (p2_job_count),
-      .i_drain_push  (d1_job_push),
-      .i_drain_job   (d1_job),
-      .o_drain_ready (d1_job_ready),
-      .o_job_valid   (job_any),
-      .i_job_ready   (rel_job_ready),
-      .o_job         (job_head),
-      .o_rd_err      (),
-      .o_wr_err      ()
+  mly_ctxm_tab #(
+      .ENTRIES   (ENTRIES),
+      .FQ_DEPTH  (FQ_DEPTH),
+      .WB_DEPTH  (WB_DEPTH),
+      .JOB_DEPTH (JOB_DEPTH),
+      .WB_CREDITS(WB_CREDITS)
+  ) u_tab (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_p2_req_push    (p2_fq_push),
+      .i_p2_req         (p2_fq_req),
+      .o_req_count      (fq_count),
+      .i_p2_job_push    (p2_job_push),
+      .i_p2_job         (p2_job),
+      .o_p2_job_count   (p2_job_count),
+      .o_op_valid       (op_valid),
+      .o_op_werr        (op_werr),
+      .o_full_op        (full_head),
+      .o_werr_op        (werr_op_head),
+      .i_op_pop         (op_pop),
+      .i_werr_pop       (werr_pop),
+      .o_werr_rec       (werr_rec),
+      .i_evict_valid    (evict_valid),
+      .i_evict_rec      (evict_rec),
+      .i_evict_loc      (evict_loc),
+      .i_hold_take      (hold_take),
+      .o_hold_next      (hold_next),
+      .o_hold_valid     (hold_valid),
+      .o_hold_rec       (hold_rec),
+      .o_hold_id        (hold_id),
+      .i_drain_req_push (d1_fq_push),
+      .i_drain_req      (d1_fq_req),
+      .o_drain_req_acc  (d1_fq_acc),
+      .i_drain_job_push (d1_job_push),
+      .i_drain_job      (d1_job),
+      .o_drain_job_ready(d1_job_ready),
+      .o_job_valid      (job_any),
+      .i_job_ready      (rel_job_ready),
+      .o_job            (job_head),
+      .o_req_valid      (o_ftab_req_valid),
+      .i_req_ready      (i_ftab_req_ready),
+      .o_req            (o_ftab_req),
+      .i_rsp_valid      (i_ftab_rsp_valid),
+      .o_rsp_ready      (o_ftab_rsp_ready),
+      .i_rsp            (i_ftab_rsp),
+      .o_wb_valid       (o_ftab_wb_valid),
+      .i_wb_ready       (i_ftab_wb_ready),
+      .o_wb             (o_ftab_wb),
+      .i_wb_rsp_valid   (i_ftab_wb_rsp_valid),
+      .o_wb_rsp_ready   (o_ftab_wb_rsp_ready),
+      .i_wb_rsp         (i_ftab_wb_rsp)
   );
 
   logic rel_disp_valid;
@@ -684,9 +659,6 @@ module mly_ctxm
   a_no_drain_under_r1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ret_last |-> !(rel_r1_active && (rel_r1_idx == ret_last_idx)));
-  // Every failed write-back still holds its credit, so the queue of failures never overflows
-  a_werr_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(werr_count) <= 32'(wr_out));
 `endif
 
 endmodule

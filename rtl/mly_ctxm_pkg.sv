@@ -2,7 +2,7 @@
 package mly_ctxm_pkg;
   import mly_pkg::*;
 
-  // In-flight entry states
+  // In-flight entry states. A draining entry that a descriptor parks on is DRAIN_PARKED.
   typedef enum logic [2:0] {
     IFT_FREE = 3'd0,
     IFT_LOADING = 3'd1,

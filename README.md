@@ -159,9 +159,12 @@ no figure: mly_ftab on this landing's flow table before the insert time was adde
 on 290,060 logic nodes), mly_ctxm on an intermediate version of this landing's context manager
 (ABC for 2 h), and mly_reasm on the previous landing's RTL, which differs from this one only by the
 at-quota drop and the FIN rule (ABC for 1 h). A run of mly_ctxm on the previous landing's RTL was
-stopped after 65 minutes in ABC to free its core. In a coarse Yosys pass the in-flight table of
-mly_ctxm is 33,842 cells, against under 1,200 for each other module of the context manager, so its
-fields that are still flip-flops read by index are where the time goes.
+stopped after 65 minutes in ABC to free its core. The in-flight table of mly_ctxm, whose fields
+read by index were flip-flops, is where the time went. A coarse Yosys pass of the module alone
+(`synth -run :fine`, then `stat`) gives it 22,829 cells before its parked lists and reference counts
+moved to register files and 18,131 after, or 162,116 and 74,620 single-bit cells after `techmap`
+(no ABC). An earlier figure of 33,842 cells was not reproduced with this pass. No synthesis of
+mly_ctxm with the register files has been run.
 
 The half-open table's RAM and the packet store's data RAM take address, data and enables from
 registered copies that drive at most 16 tiles each (`READ_LATENCY` 3 of the RAM wrapper). mly_key's
@@ -295,11 +298,15 @@ a reading of the code, with its reason.
   about twice. In-flight entries are not measured with drains that wait for reassembly-record writes
   under target 4 at line rate. The drain adds a 256 x 1,025-bit record RAM and two 256-place queues.
   The signature-collision retry is covered by the `ctxm_sig` unit build, not by the Murphi models.
-  The in-flight table's reference counts, parked-list heads, tails and counts, the transaction
-  memory's links and the cache's valid and victim bits are still flip-flops read by index, because
-  each is written by two or more ports in a cycle; only the home ways moved to the entry key RAM and
-  a drain register file. Which flows count as cached at a full-bucket decision depends on timing
-  that the specification does not fix. No unit run checks a victim's timestamp.
+  The in-flight table keeps its parked lists and reference counts in register files, with one writer
+  for each, and the transaction memory's links are a register file too. The cache's valid bits and
+  victim pointers (6,144 flip-flops) are still read by index, because a fill reads them in the cycle
+  it decides and its set comes from the location RAM only in that cycle. Moving them needs a drain
+  stage ahead of D1, and with register files of at most 128 words the copies that their three
+  readers need would take more area than the flip-flops. A retire takes effect one cycle after it
+  arrives (rule 24 of "Context manager models"), which the cycle model does not have. Which flows
+  count as cached at a full-bucket decision depends on timing that the specification does not fix.
+  No unit run checks a victim's timestamp.
 - **Murphi models.** The cycle model runs five descriptors. It leaves out the releaser's three
   round-robin job queues, the first stage's wait for the location write port and victim jobs. The
   message model takes the in-flight entries and the places of the table's answers as scalarsets,
