@@ -246,9 +246,12 @@ a reading of the code, with its reason.
   cycles for credit, at a cell limit, or when several engines release into one queue at once. No
   top-level run reaches the free-only path or the two-item port reuse; unit runs do.
 - **Known failing top-level runs** (listed in `dv/known_failures`, so they do not fail `make test`):
-  - `top.29` (throughput with displaced segments): the records agree with the model, but the offered
-    frames take 66,049 cycles against 24,194 at line rate and the input is held off 1,407 beats
-    (out-of-order throughput, above).
+  - `top.29` (throughput with displaced segments): the offered frames take 65,221 cycles against
+    24,194 at line rate and the input is held off 1,040 beats (out-of-order throughput, above). Since
+    a retire takes effect one cycle later, one gap record also comes one packet late: the
+    acknowledgment that passes a hole of flow `00311701` leaves the hole in place, and the next one
+    sends the gap (timestamp 156,888 against 154,478). Not traced. It looks like the engine judging
+    on an out-of-date summary while a buffered segment is still inside mly_reasm, as in `top.74`.
   - `top.49` (`long_release`): input held off 1,130 beats, above.
   - `top.53` (`full_bucket_tcp`): the replaced flow holds buffered data. It is now ended in the cell
     of the entry that replaces it, so its gap and buffered bytes are delivered and its blocks freed,
