@@ -57,7 +57,7 @@ module mly_ctxm_ift
     input logic             i_victim_valid,
     input logic [IDX_W-1:0] i_victim_idx,
 
-    // Park behind the entry; stage 1 names the matched entry one cycle ahead
+    // Park behind the entry, with stage 1's matched entry named one cycle ahead
     input  logic              i_p1_valid,
     input  logic [ IDX_W-1:0] i_p1_idx,
     input  logic              i_park_valid,
@@ -72,7 +72,7 @@ module mly_ctxm_ift
     input logic             i_fill_loc_valid,
     input logic [WAY_W-1:0] i_fill_way,
 
-    // One parked descriptor leaves; its next pointer comes in the following cycle
+    // One parked descriptor leaves, and its next pointer follows a cycle later
     input logic              i_rel_valid,
     input logic [SLOT_W-1:0] i_rel_next,
     input logic              i_rel_tracked,
