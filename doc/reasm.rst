@@ -60,7 +60,10 @@ direction. The part that carries the retire always goes last.
    * - module
      - job
    * - ``mly_reasm``
-     - arbitration, slot state, buffers and index, pipeline, requests to mly_sbuf, counters
+     - arbitration, slot state, pipeline, requests to mly_sbuf, counters
+   * - ``mly_reasm_slots``
+     - working buffers: ranges, index and record fields of each buffering direction, found by
+       owner compare, with the fill at a record load and the read and unbind at a write-back
    * - ``mly_reasm_load``
      - record loads: reads of the record and the index blocks, and the fill of the buffers
    * - ``mly_reasm_wb``
@@ -468,4 +471,6 @@ Limitations
   queue. A flow with steady reordering therefore runs slower than one segment per cycle.
 * A direction whose record was lost stays on this path until a fresh segment, because its count no
   longer matches the engine's.
-* ``mly_reasm.sv`` holds about 1,600 lines and is not split yet.
+* ``mly_reasm.sv`` still holds about 1,600 lines, about 1,450 of them logic. So far only the
+  working buffers have been split off into ``mly_reasm_slots``, and the acceptance side and the
+  four pipeline stages are still in ``mly_reasm.sv``.

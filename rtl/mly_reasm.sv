@@ -55,8 +55,6 @@ module mly_reasm
   localparam int unsigned COPY_DEPTH = 8;
   localparam int unsigned META_DEPTH = 4;
   localparam int unsigned COPY_WRITES = 16;
-  localparam int unsigned WCNT_BITS = $clog2(COPY_WRITES + 1);
-  localparam int unsigned EMIT_W = 4;
   localparam int unsigned COUNT_W = $clog2(SLICES + 1);
   localparam int unsigned CMP_DEPTH = 8;
   localparam int unsigned LOAD_DEPTH = 4;
@@ -162,33 +160,41 @@ module mly_reasm
   rstate_t state_rdata;
   logic state_we;
   rstate_t state_wdata;
-  logic [BUFFERS-1:0] buf_used_r;
-  logic [BUFFERS-1:0][STATE_ADDR_W-1:0] buf_owner_r;
-  logic [BUFFERS-1:0][RANGE_W-1:0] buf_count_r;
-  hrange_t [BUFFERS-1:0][MAX_RANGES-1:0] buf_ranges_r;
-  logic [BUFFERS-1:0][RTIME_W-1:0] buf_hole_since_r;
-  logic [BUFFERS-1:0] buf_src_ipv6_r;
-  logic [BUFFERS-1:0][127:0] buf_src_addr_r;
-  logic [BUFFERS-1:0] buf_src_hi_r;
-  logic [BUFFERS-1:0][5:0] buf_processed_r;
-  logic [BUFFERS-1:0] buf_loaded_r;
-  logic [BUFFERS-1:0] buf_untracked_r;
-  logic [BUFFERS-1:0][31:0] buf_base_r;
-  logic [BUFFERS-1:0][EMIT_W-1:0] buf_emit_r;
-  logic [BUFFERS-1:0][COUNT_W-1:0] buf_blocks_r;
-  logic [BUFFERS-1:0][WCNT_BITS-1:0] buf_copies_r;
-  logic [BUFFERS-1:0][BLOCK_W-1:0] buf_index_block_r;
-  logic [BUFFERS-1:0] buf_record_r;
-  logic [BUFFERS-1:0][BLOCK_W-1:0] buf_record_block_r;
-  logic [BUFFERS-1:0] buf_record_ipv6_r;
-  logic [BUFFERS-1:0][127:0] buf_record_addr_r;
-  logic [BUFFERS-1:0] buf_record_src_hi_r;
+  logic [BUFFERS-1:0] buf_used;
+  logic [BUFFERS-1:0][STATE_ADDR_W-1:0] buf_owner;
+  logic [BUFFERS-1:0] buf_busy;
   logic [IFT_ENTRIES-1:0] slot_loaded_r;
-
-  // Index: the data block of each slice of a buffered direction
-  logic [BUFFERS-1:0][SLICES-1:0] index_valid_r;
-  logic [BUFFERS-1:0][SLICES-1:0] index_bad_r;
-  logic [BUFFERS-1:0][SLICES-1:0][BLOCK_W-1:0] index_block_r;
+  logic find_hit;
+  logic [BUF_W-1:0] find_buf;
+  logic find_other_hit;
+  logic [BUF_W-1:0] find_other_buf;
+  logic find_loaded;
+  logic [5:0] find_processed;
+  logic find_untracked;
+  hrange_t [MAX_RANGES-1:0] s2_ranges;
+  logic [RANGE_W-1:0] s2_count;
+  logic [SLICES-1:0] s2_index_valid;
+  logic [COUNT_W-1:0] s2_blocks;
+  logic [COUNT_W-1:0] s2_other_blocks;
+  logic [RTIME_W-1:0] s2_hole_since;
+  logic [SLICES-1:0] s4_index_valid;
+  logic [COUNT_W-1:0] s4_blocks;
+  logic s4_src_ipv6;
+  logic [127:0] s4_src_addr;
+  logic s4_record;
+  logic [BLOCK_W-1:0] s4_record_block;
+  logic [BLOCK_W-1:0] s4_index_block;
+  logic [BLOCK_W-1:0] s4_other_record_block;
+  hrange_t [MAX_RANGES-1:0] meta_ranges;
+  logic [RANGE_W-1:0] meta_count;
+  logic [RTIME_W-1:0] meta_hole_since;
+  logic [SLICES-1:0][BLOCK_W-1:0] meta_index;
+  logic meta_src_ipv6;
+  logic [127:0] meta_src_addr;
+  logic meta_record_ipv6;
+  logic [127:0] meta_record_addr;
+  logic [BLOCK_W-1:0] copy_lookup_block;
+  logic [BLOCK_W-1:0] cmp_lookup_block;
 
   // Input side
   ritem_t [REQUESTERS-1:0] cand;
@@ -210,7 +216,6 @@ module mly_reasm
   logic [NUM_ENGINES-1:0][FLIGHT_W-1:0] in_flight_r;
   logic [FLIGHT_W-1:0] in_flight_all;
   logic [NUM_ENGINES-1:0][RES_CNT_W-1:0] res_count;
-  logic [BUFFERS-1:0] buf_locked;
 
   // Stage 3 decision
   item_kind_e range_kind;
@@ -232,8 +237,6 @@ module mly_reasm
   logic gap_through;
   logic [BUF_W-1:0] free_buf;
   logic free_buf_valid;
-  logic [BUFFERS-1:0] free_base;
-  logic [BUF_W:0] used_count;
   logic [1:0] load_room;
   logic [SLICES-1:0] piece_slots;
   logic [SLICES-1:0] need;
@@ -277,14 +280,16 @@ module mly_reasm
   logic wb_head_bound;
   logic [SLOT_ADDR_W-1:0] wb_slot;
   logic [1:0] wb_bound;
-  logic [1:0][BUF_W-1:0] wb_buffer;
+  logic wb_busy;
   logic wb_idle;
   rrec_t wb_record;
   logic [1:0][LINES_PER_BLOCK*DATA_W-1:0] wb_index;
   logic [1:0] wb_src_ipv6;
   logic [1:0][127:0] wb_src_addr;
   logic wb_record_held;
-  logic [BUF_W-1:0] wb_record_buffer;
+  logic [BLOCK_W-1:0] wb_record_block;
+  logic wb_record_ipv6;
+  logic [127:0] wb_record_addr;
   logic [WB_WAITS:0] wb_lock_valid;
   logic [WB_WAITS:0][SLOT_ADDR_W-1:0] wb_lock_slot;
   logic wb_unbind;
@@ -292,15 +297,6 @@ module mly_reasm
   logic wb_rq_valid;
   logic wb_rq_ready;
   sb_req_t wb_rq;
-  // Only the addresses and family of the key are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  flow_key_t load_item_key;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [BLOCK_W-1:0] load_item_block;
-  logic [1:0][SLICES-1:0] load_valid;
-  logic [1:0][SLICES-1:0] load_bad;
-  logic [1:0][SLICES-1:0][BLOCK_W-1:0] load_blocks;
-  hrange_t [1:0][MAX_RANGES-1:0] load_ranges;
 
   // Return channels
   logic [NUM_ENGINES-1:0][BUF_IDX_W-1:0] lookup_buffer;
@@ -408,7 +404,7 @@ module mly_reasm
           (valid_r[3] && addr_r[3] == other_addr[engine]) ||
           (valid_r[4] && addr_r[4] == other_addr[engine]);
       for (int b = 0; b < BUFFERS; b++) begin
-        other_busy[engine] = other_busy[engine] || (buf_used_r[b] && buf_owner_r[b] == other_addr[engine]);
+        other_busy[engine] = other_busy[engine] || (buf_used[b] && buf_owner[b] == other_addr[engine]);
       end
       // Ranges of a record not loaded yet may be waiting in segment memory
       other_busy[engine] = other_busy[engine] ||
@@ -435,7 +431,7 @@ module mly_reasm
       cmp_may[engine] = 1'b0;
       for (int b = 0; b < BUFFERS; b++) begin
         cmp_may[engine] = cmp_may[engine] ||
-            (buf_used_r[b] && buf_owner_r[b] == cand_addr[engine]);
+            (buf_used[b] && buf_owner[b] == cand_addr[engine]);
       end
       cmp_may[engine] = cmp_may[engine] && cand[engine].kind == KIND_DATA;
     end
@@ -483,11 +479,6 @@ module mly_reasm
   // be issued, while records of its blocks wait in a return queue and while its record or index
   // writes wait. The passes that come back from those units are exempt, because they are what the
   // flow waits for.
-  for (genvar b = 0; b < BUFFERS; b++) begin : g_buf_lock
-    assign buf_locked[b] = buf_used_r[b] &&
-        (buf_emit_r[b] != '0 || copy_issuing[b] || meta_pending[b]);
-  end
-
   always_comb begin
     for (int source = 0; source < REQUESTERS; source++) begin
       locked[source] = 1'b0;
@@ -510,7 +501,7 @@ module mly_reasm
         end
         for (int b = 0; b < BUFFERS; b++) begin
           locked[source] = locked[source] ||
-              (buf_locked[b] && buf_owner_r[b] == cand_addr[source]);
+              (buf_used[b] && buf_busy[b] && buf_owner[b] == cand_addr[source]);
         end
       end
     end
@@ -595,10 +586,6 @@ module mly_reasm
     logic [31:0] rcv;
     logic [OFFSET_W-1:0] off;
     logic known;
-    logic [BUF_W-1:0] index;
-    logic hit;
-    logic [BUF_W-1:0] other_index;
-    logic other_hit;
     own = state_valid_r[addr_r[1]] &&
         (state_rdata.flow_id == item_r[1].flow_id || item_r[1].internal);
     rcv = item_r[1].pos.rcv_nxt;
@@ -616,22 +603,8 @@ module mly_reasm
         off = state_rdata.offset;
       end
     end
-    index = '0;
-    hit = 1'b0;
-    other_index = '0;
-    other_hit = 1'b0;
-    for (int b = 0; b < BUFFERS; b++) begin
-      if (buf_used_r[b] && buf_owner_r[b] == addr_r[1]) begin
-        index = BUF_W'(b);
-        hit   = 1'b1;
-      end
-      if (buf_used_r[b] && buf_owner_r[b] == {addr_r[1][STATE_ADDR_W-1:1], !addr_r[1][0]}) begin
-        other_index = BUF_W'(b);
-        other_hit   = 1'b1;
-      end
-    end
     // A direction loaded in this live period has no state of its own until its first item
-    if (!own && hit && buf_loaded_r[index] && !item_r[1].fresh) begin
+    if (!own && find_hit && find_loaded && !item_r[1].fresh) begin
       known = 1'b1;
     end
     s2_known_r <= known && !load && item_r[1].kind != KIND_RETIRE_ONLY &&
@@ -644,9 +617,9 @@ module mly_reasm
     if (own && !item_r[1].fresh) begin
       s2_processed_r <= state_rdata.processed + 6'(item_r[1].counted);
       s2_untracked_r <= state_rdata.untracked;
-    end else if (hit && buf_loaded_r[index] && !item_r[1].fresh) begin
-      s2_processed_r <= buf_processed_r[index] + 6'(item_r[1].counted);
-      s2_untracked_r <= buf_untracked_r[index];
+    end else if (find_hit && find_loaded && !item_r[1].fresh) begin
+      s2_processed_r <= find_processed + 6'(item_r[1].counted);
+      s2_untracked_r <= find_untracked;
     end else begin
       s2_processed_r <= 6'd1;
       s2_untracked_r <= !item_r[1].fresh;
@@ -654,14 +627,14 @@ module mly_reasm
     s2_rel_r <= item_r[1].seq - rcv;
     s2_ack_rel_r <= item_r[1].ack - rcv;
     // The second pass of a fresh segment finds the buffer its first pass took
-    s2_buffered_r <= hit && (item_r[1].pass2 || !item_r[1].fresh);
-    s2_buf_r <= index;
-    s2_other_r <= other_hit;
-    s2_other_buf_r <= other_index;
+    s2_buffered_r <= find_hit && (item_r[1].pass2 || !item_r[1].fresh);
+    s2_buf_r <= find_buf;
+    s2_other_r <= find_other_hit;
+    s2_other_buf_r <= find_other_buf;
   end
 
   assign item_time = RTIME_W'(item_r[2].ts >> i_cfg.time_shift);
-  assign age_wait  = item_time - buf_hole_since_r[s2_buf_r];
+  assign age_wait  = item_time - s2_hole_since;
 
   // Stage 2: the buffered ranges and the segment, rebased to rcv_nxt. Positions are clamped to the
   // window, so only their low bits are kept.
@@ -683,16 +656,16 @@ module mly_reasm
     s3_untracked_r <= s2_untracked_r;
     s3_buffered_r <= s2_buffered_r;
     s3_buf_r <= s2_buf_r;
-    s3_ranges_r <= buf_ranges_r[s2_buf_r];
-    s3_count_r <= s2_buffered_r ? buf_count_r[s2_buf_r] : '0;
-    s3_index_r <= s2_buffered_r ? index_valid_r[s2_buf_r] : '0;
-    s3_own_blocks_r <= s2_buffered_r ? buf_blocks_r[s2_buf_r] : '0;
-    s3_other_blocks_r <= s2_other_r ? buf_blocks_r[s2_other_buf_r] : '0;
+    s3_ranges_r <= s2_ranges;
+    s3_count_r <= s2_buffered_r ? s2_count : '0;
+    s3_index_r <= s2_buffered_r ? s2_index_valid : '0;
+    s3_own_blocks_r <= s2_buffered_r ? s2_blocks : '0;
+    s3_other_blocks_r <= s2_other_r ? s2_other_blocks : '0;
     s3_other_used_r <= s2_other_r;
     s3_other_buf_r <= s2_other_buf_r;
     for (int i = 0; i < MAX_RANGES; i++) begin
-      s3_start_rel_r[i] <= REL_W'(buf_ranges_r[s2_buf_r][i].start - s2_rcv_r);
-      s3_stop_rel_r[i]  <= REL_W'(buf_ranges_r[s2_buf_r][i].stop - s2_rcv_r);
+      s3_start_rel_r[i] <= REL_W'(s2_ranges[i].start - s2_rcv_r);
+      s3_stop_rel_r[i]  <= REL_W'(s2_ranges[i].stop - s2_rcv_r);
     end
     seg_end  = s2_rel_r + 32'(item_r[2].len);
     negative = s2_rel_r[31];
@@ -722,13 +695,13 @@ module mly_reasm
     // Drop data from the lowest range on while the flow is at its quota, ahead of any compare or
     // allocation, as the engine does once it has the summary. That summary lags this state by the
     // return latency, so we settle here the segments the engine sent on meanwhile.
-    hole_rel = item_r[2].seq - buf_ranges_r[s2_buf_r][0].start;
-    held = HELD_BLOCKS_W'(s2_buffered_r ? buf_blocks_r[s2_buf_r] : '0) +
-        HELD_BLOCKS_W'(s2_other_r ? buf_blocks_r[s2_other_buf_r] : '0) +
+    hole_rel = item_r[2].seq - s2_ranges[0].start;
+    held = HELD_BLOCKS_W'(s2_buffered_r ? s2_blocks : '0) +
+        HELD_BLOCKS_W'(s2_other_r ? s2_other_blocks : '0) +
         HELD_BLOCKS_W'(s2_buffered_r) + HELD_BLOCKS_W'(s2_other_r) +
         HELD_BLOCKS_W'(s2_buffered_r || s2_other_r);
     s3_quota_settle_r <= item_r[2].kind == KIND_DATA && item_r[2].len != '0 &&
-        !item_r[2].pass2 && s2_buffered_r && buf_count_r[s2_buf_r] != '0 && !hole_rel[31] &&
+        !item_r[2].pass2 && s2_buffered_r && s2_count != '0 && !hole_rel[31] &&
         i_cfg.quota_flow != '0 && held >= i_cfg.quota_flow;
     // An age check past the hole timeout abandons the lowest hole, as an acknowledgment of its first
     // byte would
@@ -744,53 +717,8 @@ module mly_reasm
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Free buffers. A freed buffer is taken again only once its records and copies are done, and the
-  // one that the last stage takes or frees is not free yet. At most LIMIT are in use, and the
-  // spares let a freed buffer finish its records and copies before it is taken again, so the
-  // limit does not depend on their timing. A record load picks first.
-  always_comb begin
-    used_count = '0;
-    for (int b = 0; b < BUFFERS; b++) begin
-      used_count = used_count + (BUF_W + 1)'(buf_used_r[b]);
-    end
-    if (valid_r[4] && s4_allocate_r) begin
-      used_count = used_count + 1'b1;
-    end
-    if (valid_r[4] && buffer_freed) begin
-      used_count = used_count - 1'b1;
-    end
-    load_room = (32'(used_count) < LIMIT) ? 2'(LIMIT - 32'(used_count) > 1 ? 2 : 1) : '0;
-    free_base = ~buf_used_r;
-    for (int b = 0; b < BUFFERS; b++) begin
-      if (buf_emit_r[b] != '0 || copy_issuing[b] || buf_copies_r[b] != '0 || meta_pending[b]) begin
-        free_base[b] = 1'b0;
-      end
-    end
-    if (valid_r[4] && (s4_allocate_r || buffer_freed)) begin
-      free_base[s4_buf_r] = 1'b0;
-    end
-  end
-
-  assign load_free = free_base;
-
   // Stage 3: the range decision, with room for a new buffer
   always_comb begin
-    logic [BUFFERS-1:0] free_mask;
-    free_mask = free_base;
-    for (int d = 0; d < 2; d++) begin
-      if (load_fill && load_fill_used[d]) begin
-        free_mask[load_fill_buffer[d]] = 1'b0;
-      end
-    end
-    free_buf = '0;
-    free_buf_valid = 1'b0;
-    for (int b = BUFFERS - 1; b >= 0; b--) begin
-      if (free_mask[b]) begin
-        free_buf = BUF_W'(b);
-        free_buf_valid = 32'(used_count) + 32'(load_fill_used[0] && load_fill) +
-            32'(load_fill_used[1] && load_fill) < LIMIT;
-      end
-    end
     can_insert = s3_buffered_r || free_buf_valid;
     gap_through = !s3_buffered_r && !can_insert;
   end
@@ -947,7 +875,7 @@ module mly_reasm
         );
       end
     end
-    done_slots = released_slots & ~kept_slots & index_valid_r[s4_buf_r];
+    done_slots = released_slots & ~kept_slots & s4_index_valid;
     done_count = '0;
     for (int s = 0; s < SLICES; s++) begin
       done_count = done_count + COUNT_W'(done_slots[s]);
@@ -966,7 +894,7 @@ module mly_reasm
     for (int k = 0; k < OUTS; k++) begin
       uses_blocks = uses_blocks || (s4_outs_r[k].valid && s4_outs_r[k].segment);
     end
-    own_blocks_next = (s4_buffered_r ? buf_blocks_r[s4_buf_r] : '0) +
+    own_blocks_next = (s4_buffered_r ? s4_blocks : '0) +
         (s4_commit_r ? s4_need_count_r : '0) - done_count;
     flow_blocks = HELD_BLOCKS_W'(own_blocks_next) + HELD_BLOCKS_W'(s4_other_blocks_r) +
         HELD_BLOCKS_W'(s4_count_r != '0) + HELD_BLOCKS_W'(s4_other_used_r);
@@ -1002,18 +930,18 @@ module mly_reasm
     result.anomalies[ANOM_CONFLICT] = cmp_conflict;
     result.buffer = BUF_IDX_W'(s4_buf_r);
     result.uses_blocks = uses_blocks;
-    result.src_ipv6 = buf_src_ipv6_r[s4_buf_r];
-    result.src_addr = buf_src_addr_r[s4_buf_r];
+    result.src_ipv6 = s4_src_ipv6;
+    result.src_addr = s4_src_addr;
     result.blocks = 12'(flow_blocks);
     result.at_quota = i_cfg.quota_flow != '0 && flow_blocks >= i_cfg.quota_flow;
     // One buffer of the flow holds its record, and a record that moves keeps its block
     result.rrec_valid = (s4_buffered_r && !buffer_freed) || s4_other_used_r;
     if (item_r[4].pass2 && s4_commit_r && alloc_record_got) begin
       result.rrec_block = alloc_record_block;
-    end else if (buf_record_r[s4_buf_r] && s4_buffered_r) begin
-      result.rrec_block = buf_record_block_r[s4_buf_r];
+    end else if (s4_record && s4_buffered_r) begin
+      result.rrec_block = s4_record_block;
     end else begin
-      result.rrec_block = buf_record_block_r[s4_other_buf_r];
+      result.rrec_block = s4_other_record_block;
     end
     if (!result.rrec_valid) begin
       result.rrec_block = '0;
@@ -1069,9 +997,6 @@ module mly_reasm
         .o_free         (ret_free[engine])
     );
 
-    assign lookup_block[engine] = index_block_r[BUF_W'(lookup_buffer[engine])][lookup_slot[engine]];
-    assign lookup_bad[engine] = index_bad_r[BUF_W'(lookup_buffer[engine])][lookup_slot[engine]];
-    assign lookup_busy[engine] = buf_copies_r[BUF_W'(lookup_buffer[engine])] != '0;
   end
 
   // Pipeline advance, never stalled because every item has room in its result queue
@@ -1180,7 +1105,7 @@ module mly_reasm
       .o_issuing      (copy_issuing),
       .o_lookup_buffer(copy_lookup_buffer),
       .o_lookup_slot  (copy_lookup_slot),
-      .i_lookup_block (index_block_r[BUF_W'(copy_lookup_buffer)][copy_lookup_slot]),
+      .i_lookup_block (copy_lookup_block),
       .o_rq_valid     (copy_rq_valid),
       .i_rq_ready     (copy_rq_ready),
       .o_rq           (copy_rq),
@@ -1235,7 +1160,7 @@ module mly_reasm
       .o_lock_addr     (cmp_lock_addr),
       .o_lookup_buffer (cmp_lookup_buffer),
       .o_lookup_slot   (cmp_lookup_slot),
-      .i_lookup_block  (index_block_r[BUF_W'(cmp_lookup_buffer)][cmp_lookup_slot]),
+      .i_lookup_block(cmp_lookup_block),
       .o_rq_valid      (cmp_rq_valid),
       .i_rq_ready      (cmp_rq_ready),
       .o_rq            (cmp_rq),
@@ -1318,21 +1243,12 @@ module mly_reasm
     end
   end
 
-  // Buffers: taken and freed by the last stage, filled by a record load, given back at a write-back
+  // Slot and buffer state, read and written by the last stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      buf_used_r <= '0;
-      buf_blocks_r <= '0;
-      index_valid_r <= '0;
-      index_bad_r <= '0;
       evict_found_r <= '0;
-      buf_record_r <= '0;
-      buf_loaded_r <= '0;
       slot_loaded_r <= '0;
     end else begin
-      if (state_we && (s4_allocate_r || s4_buffered_r)) begin
-        buf_loaded_r[s4_buf_r] <= 1'b0;
-      end
       // A slot is on chip once an item passed the last stage without going to the load
       if (valid_r[4] && !item_r[4].internal && !s4_load_r) begin
         slot_loaded_r[addr_r[4][STATE_ADDR_W-1:1]] <= 1'b1;
@@ -1343,136 +1259,143 @@ module mly_reasm
       if (drain_take) begin
         slot_loaded_r[i_drain_slot] <= 1'b0;
       end
-      for (int d = 0; d < 2; d++) begin
-        if (load_fill && load_fill_used[d]) begin
-          buf_used_r[load_fill_buffer[d]] <= 1'b1;
-          buf_blocks_r[load_fill_buffer[d]] <= COUNT_W'($countones(load_valid[d]));
-          index_valid_r[load_fill_buffer[d]] <= load_valid[d];
-          index_bad_r[load_fill_buffer[d]] <= load_bad[d];
-          buf_record_r[load_fill_buffer[d]] <= d == 0 || !load_fill_used[0];
-          buf_loaded_r[load_fill_buffer[d]] <= 1'b1;
-        end
-      end
-      if (wb_unbind) begin
-        for (int b = 0; b < BUFFERS; b++) begin
-          if (buf_owner_r[b][STATE_ADDR_W-1:1] == wb_unbind_slot) begin
-            buf_used_r[b] <= 1'b0;
-            buf_record_r[b] <= 1'b0;
-          end
-        end
-      end
-      if (valid_r[4]) begin
-        if (s4_allocate_r) begin
-          buf_used_r[s4_buf_r] <= 1'b1;
-          buf_loaded_r[s4_buf_r] <= 1'b0;
-          buf_blocks_r[s4_buf_r] <= '0;
-          index_valid_r[s4_buf_r] <= '0;
-          buf_record_r[s4_buf_r] <= 1'b0;
-        end else if (buffer_freed) begin
-          buf_used_r[s4_buf_r] <= 1'b0;
-          buf_record_r[s4_buf_r] <= 1'b0;
-        end
-        if (item_r[4].pass2 && s4_commit_r && alloc_record_got) begin
-          buf_record_r[s4_buf_r] <= 1'b1;
-        end
-        if (record_move) begin
-          buf_record_r[s4_other_buf_r] <= 1'b1;
-        end
-        if (s4_buffered_r && (s4_commit_r || done_slots != '0)) begin
-          buf_blocks_r[s4_buf_r] <= own_blocks_next;
-          index_valid_r[s4_buf_r] <= (index_valid_r[s4_buf_r] & ~done_slots) |
-              (s4_commit_r && item_r[4].pass2 ? alloc_granted : '0);
-          if (s4_commit_r && item_r[4].pass2) begin
-            index_bad_r[s4_buf_r] <= index_bad_r[s4_buf_r] & ~alloc_granted;
-          end
-        end
-        if (item_r[4].evict && !s4_load_r) begin
-          evict_found_r[item_r[4].engine] <= !item_r[4].retire &&
-              s4_buffered_r && s4_old_count_r != '0;
-        end
-      end
-      if (copy_answer && copy_answer_err) begin
-        index_bad_r[BUF_W'(copy_answer_buffer)][copy_answer_slot] <= 1'b1;
-      end
-      if (cmp_wr_err) begin
-        index_bad_r[BUF_W'(cmp_wr_err_buffer)][cmp_wr_err_slot] <= 1'b1;
+      if (valid_r[4] && item_r[4].evict && !s4_load_r) begin
+        evict_found_r[item_r[4].engine] <= !item_r[4].retire &&
+            s4_buffered_r && s4_old_count_r != '0;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (valid_r[4] && (s4_allocate_r || s4_buffered_r)) begin
-      buf_ranges_r[s4_buf_r] <= s4_ranges_r;
-      buf_count_r[s4_buf_r]  <= s4_count_r;
-      if (s4_allocate_r) begin
-        buf_owner_r[s4_buf_r] <= addr_r[4];
-        buf_src_ipv6_r[s4_buf_r] <= item_r[4].src_ipv6;
-        buf_src_addr_r[s4_buf_r] <= item_r[4].src_addr;
-        buf_src_hi_r[s4_buf_r] <= item_r[4].src_hi;
-      end
-      if ((s4_commit_r && s4_old_count_r == '0) ||
-          (item_r[4].kind == KIND_AGE && s4_released_r != '0)) begin
-        buf_hole_since_r[s4_buf_r] <= s4_time_r;
-      end
-      // What the record needs of the slot state at a write-back
-      if (state_we) begin
-        buf_processed_r[s4_buf_r] <= s4_processed_r;
-        buf_untracked_r[s4_buf_r] <= s4_untracked_r;
-        buf_base_r[s4_buf_r] <= meta_job.window_base;
-      end
-    end
+  // A record that moves to the other direction when its own empties
+  assign record_move = valid_r[4] && emptied && s4_record && s4_other_used_r;
 
-    // A record load fills the buffers of the directions that buffer
-    for (int d = 0; d < 2; d++) begin
-      if (load_fill && load_fill_used[d]) begin
-        buf_ranges_r[load_fill_buffer[d]] <= load_ranges[d];
-        buf_count_r[load_fill_buffer[d]] <= RANGE_W'(load_fill_record.body.dirs[d].range_count);
-        buf_owner_r[load_fill_buffer[d]] <= {load_fill_slot, 1'(d)};
-        buf_src_ipv6_r[load_fill_buffer[d]] <= load_item_key.ipv6;
-        buf_src_hi_r[load_fill_buffer[d]] <= load_fill_record[REC_SRC_BIT+1+d];
-        buf_src_addr_r[load_fill_buffer[d]] <= load_fill_record[REC_SRC_BIT+1+d] ?
-            load_item_key.addr_hi : load_item_key.addr_lo;
-        buf_hole_since_r[load_fill_buffer[d]] <= load_fill_record.body.dirs[d].hole_since;
-        buf_processed_r[load_fill_buffer[d]] <= load_fill_record.body.dirs[d].processed;
-        buf_untracked_r[load_fill_buffer[d]] <= load_fill_record[REC_UNTRACKED_BIT+d];
-        buf_base_r[load_fill_buffer[d]] <= load_fill_record.body.dirs[d].window_base;
-      end
-    end
-  end
-
-  // Record and index blocks of a committed second pass, and a record that moves to the other
-  // direction when its own empties
-  assign record_move = valid_r[4] && emptied && buf_record_r[s4_buf_r] && s4_other_used_r;
-
-  always_ff @(posedge i_clk) begin
-    if (valid_r[4] && item_r[4].pass2 && s4_commit_r) begin
-      if (alloc_index_got) begin
-        buf_index_block_r[s4_buf_r] <= alloc_index_block;
-      end
-      if (alloc_record_got) begin
-        buf_record_block_r[s4_buf_r] <= alloc_record_block;
-        buf_record_ipv6_r[s4_buf_r] <= item_r[4].src_ipv6;
-        buf_record_addr_r[s4_buf_r] <= item_r[4].src_addr;
-        buf_record_src_hi_r[s4_buf_r] <= item_r[4].src_hi;
-      end
-    end
-    if (record_move) begin
-      buf_record_block_r[s4_other_buf_r] <= buf_record_block_r[s4_buf_r];
-      buf_record_ipv6_r[s4_other_buf_r] <= buf_record_ipv6_r[s4_buf_r];
-      buf_record_addr_r[s4_other_buf_r] <= buf_record_addr_r[s4_buf_r];
-      buf_record_src_hi_r[s4_other_buf_r] <= buf_record_src_hi_r[s4_buf_r];
-    end
-    for (int d = 0; d < 2; d++) begin
-      if (load_fill && load_fill_used[d]) begin
-        buf_index_block_r[load_fill_buffer[d]] <= load_fill_record.body.dirs[d].index_block;
-        buf_record_block_r[load_fill_buffer[d]] <= load_item_block;
-        buf_record_ipv6_r[load_fill_buffer[d]] <= load_item_key.ipv6;
-        buf_record_src_hi_r[load_fill_buffer[d]] <= load_fill_record[REC_SRC_BIT];
-        buf_record_addr_r[load_fill_buffer[d]] <= load_fill_record[REC_SRC_BIT] ?
-            load_item_key.addr_hi : load_item_key.addr_lo;
-      end
-    end
-  end
+  mly_reasm_slots #(
+      .LIMIT      (LIMIT),
+      .BUFFERS    (BUFFERS),
+      .COPY_WRITES(COPY_WRITES)
+  ) u_slots (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_s4_valid             (valid_r[4]),
+      .i_s4_item              (item_r[4]),
+      .i_s4_addr              (addr_r[4]),
+      .i_s4_buf               (s4_buf_r),
+      .i_s4_other_buf         (s4_other_buf_r),
+      .i_s4_buffered          (s4_buffered_r),
+      .i_s4_allocate          (s4_allocate_r),
+      .i_s4_freed             (buffer_freed),
+      .i_s4_commit            (s4_commit_r),
+      .i_s4_old_count         (s4_old_count_r),
+      .i_s4_ranges            (s4_ranges_r),
+      .i_s4_count             (s4_count_r),
+      .i_s4_released          (s4_released_r),
+      .i_s4_time              (s4_time_r),
+      .i_state_we             (state_we),
+      .i_s4_processed         (s4_processed_r),
+      .i_s4_untracked         (s4_untracked_r),
+      .i_window_base          (meta_job.window_base),
+      .i_done_slots           (done_slots),
+      .i_own_blocks_next      (own_blocks_next),
+      .i_record_move          (record_move),
+      .i_emit_add             (valid_r[4] && res_push[item_r[4].engine] && uses_blocks),
+      .o_s4_index_valid       (s4_index_valid),
+      .o_s4_blocks            (s4_blocks),
+      .o_s4_src_ipv6          (s4_src_ipv6),
+      .o_s4_src_addr          (s4_src_addr),
+      .o_s4_record            (s4_record),
+      .o_s4_record_block      (s4_record_block),
+      .o_s4_index_block       (s4_index_block),
+      .o_s4_other_record_block(s4_other_record_block),
+      .i_alloc_record_got     (alloc_record_got),
+      .i_alloc_record_block   (alloc_record_block),
+      .i_alloc_index_got      (alloc_index_got),
+      .i_alloc_index_block    (alloc_index_block),
+      .i_alloc_granted        (alloc_granted),
+      .i_alloc_idx_we         (alloc_idx_we),
+      .i_alloc_idx_buffer     (alloc_idx_buffer),
+      .i_alloc_idx_slot       (alloc_idx_slot),
+      .i_alloc_idx_block      (alloc_idx_block),
+      .i_find_addr            (addr_r[1]),
+      .o_find_hit             (find_hit),
+      .o_find_buf             (find_buf),
+      .o_find_other_hit       (find_other_hit),
+      .o_find_other_buf       (find_other_buf),
+      .o_find_loaded          (find_loaded),
+      .o_find_processed       (find_processed),
+      .o_find_untracked       (find_untracked),
+      .i_s2_buf               (s2_buf_r),
+      .i_s2_other_buf         (s2_other_buf_r),
+      .o_s2_ranges            (s2_ranges),
+      .o_s2_count             (s2_count),
+      .o_s2_index_valid       (s2_index_valid),
+      .o_s2_blocks            (s2_blocks),
+      .o_s2_other_blocks      (s2_other_blocks),
+      .o_s2_hole_since        (s2_hole_since),
+      .o_free_buf             (free_buf),
+      .o_free_buf_valid       (free_buf_valid),
+      .o_load_free            (load_free),
+      .o_load_room            (load_room),
+      .o_used                 (buf_used),
+      .o_owner                (buf_owner),
+      .o_busy                 (buf_busy),
+      .i_fill                 (load_fill),
+      .i_fill_slot            (load_fill_slot),
+      .i_fill_used            (load_fill_used),
+      .i_fill_buffer          (load_fill_buffer),
+      .i_fill_record          (load_fill_record),
+      .i_fill_index           (load_fill_index),
+      .i_fill_key             (cand[REQ_LOAD].key),
+      .i_fill_block           (cand[REQ_LOAD].rrec_block),
+      .i_wb_head_slot         (wb_head_slot),
+      .o_wb_head_bound        (wb_head_bound),
+      .i_wb_slot              (wb_slot),
+      .o_wb_bound             (wb_bound),
+      .o_wb_busy              (wb_busy),
+      .o_wb_record            (wb_record),
+      .o_wb_index             (wb_index),
+      .o_wb_src_ipv6          (wb_src_ipv6),
+      .o_wb_src_addr          (wb_src_addr),
+      .o_wb_record_held       (wb_record_held),
+      .o_wb_record_block      (wb_record_block),
+      .o_wb_record_ipv6       (wb_record_ipv6),
+      .o_wb_record_addr       (wb_record_addr),
+      .i_unbind               (wb_unbind),
+      .i_unbind_slot          (wb_unbind_slot),
+      .i_copy_issuing         (copy_issuing),
+      .i_copy_issue           (copy_issue),
+      .i_copy_issue_buffer    (copy_issue_buffer),
+      .i_copy_answer          (copy_answer),
+      .i_copy_answer_err      (copy_answer_err),
+      .i_copy_answer_buffer   (copy_answer_buffer),
+      .i_copy_answer_slot     (copy_answer_slot),
+      .i_copy_lookup_buffer   (copy_lookup_buffer),
+      .i_copy_lookup_slot     (copy_lookup_slot),
+      .o_copy_lookup_block    (copy_lookup_block),
+      .i_cmp_wr_err           (cmp_wr_err),
+      .i_cmp_wr_err_buffer    (cmp_wr_err_buffer),
+      .i_cmp_wr_err_slot      (cmp_wr_err_slot),
+      .i_cmp_lookup_buffer    (cmp_lookup_buffer),
+      .i_cmp_lookup_slot      (cmp_lookup_slot),
+      .o_cmp_lookup_block     (cmp_lookup_block),
+      .i_meta_pending         (meta_pending),
+      .i_meta_lookup_buffer   (meta_lookup_buffer),
+      .o_meta_ranges          (meta_ranges),
+      .o_meta_count           (meta_count),
+      .o_meta_hole_since      (meta_hole_since),
+      .o_meta_index           (meta_index),
+      .o_meta_src_ipv6        (meta_src_ipv6),
+      .o_meta_src_addr        (meta_src_addr),
+      .o_meta_record_ipv6     (meta_record_ipv6),
+      .o_meta_record_addr     (meta_record_addr),
+      .i_ret_done             (ret_done),
+      .i_ret_done_blocks      (ret_done_blocks),
+      .i_ret_done_buffer      (ret_done_buffer),
+      .i_ret_lookup_buffer    (lookup_buffer),
+      .i_ret_lookup_slot      (lookup_slot),
+      .o_ret_lookup_block     (lookup_block),
+      .o_ret_lookup_bad       (lookup_bad),
+      .o_ret_lookup_busy      (lookup_busy)
+  );
 
   // Segment-memory upkeep: a new record is written whole, a direction that starts or stops
   // buffering beside an existing record writes its fields, granted data blocks enter the index
@@ -1489,21 +1412,18 @@ module mly_reasm
     meta_job.flow_id = result.flow_id;
     meta_job.processed = s4_processed_r;
     meta_job.window_base = result.rcv_nxt - 32'(slice_pos);
-    meta_job.index_block = committed && alloc_index_got ? alloc_index_block :
-        buf_index_block_r[s4_buf_r];
+    meta_job.index_block = committed && alloc_index_got ? alloc_index_block : s4_index_block;
     if (committed) begin
       meta_job.write_record = alloc_record_got;
       meta_job.write_dir = alloc_index_got && !alloc_record_got;
       meta_job.entries = alloc_granted;
-      meta_job.record_block = alloc_record_got ? alloc_record_block :
-          buf_record_block_r[s4_other_buf_r];
+      meta_job.record_block = alloc_record_got ? alloc_record_block : s4_other_record_block;
     end else if (emptied) begin
       meta_job.free_index = 1'b1;
-      meta_job.free_record = buf_record_r[s4_buf_r] && !s4_other_used_r;
+      meta_job.free_record = s4_record && !s4_other_used_r;
       meta_job.write_dir = s4_other_used_r;
       meta_job.dir_clear = 1'b1;
-      meta_job.record_block = buf_record_r[s4_buf_r] ? buf_record_block_r[s4_buf_r] :
-          buf_record_block_r[s4_other_buf_r];
+      meta_job.record_block = s4_record ? s4_record_block : s4_other_record_block;
     end
     meta_push = valid_r[4] && (committed || emptied);
   end
@@ -1518,53 +1438,18 @@ module mly_reasm
       .o_jobs           (meta_jobs),
       .o_pending        (meta_pending),
       .o_lookup_buffer  (meta_lookup_buffer),
-      .i_ranges         (buf_ranges_r[BUF_W'(meta_lookup_buffer)]),
-      .i_count          (buf_count_r[BUF_W'(meta_lookup_buffer)]),
-      .i_hole_since     (buf_hole_since_r[BUF_W'(meta_lookup_buffer)]),
-      .i_index          (index_block_r[BUF_W'(meta_lookup_buffer)]),
-      .i_src_ipv6       (buf_src_ipv6_r[BUF_W'(meta_lookup_buffer)]),
-      .i_src_addr       (buf_src_addr_r[BUF_W'(meta_lookup_buffer)]),
-      .i_record_src_ipv6(buf_record_ipv6_r[BUF_W'(meta_lookup_buffer)]),
-      .i_record_src_addr(buf_record_addr_r[BUF_W'(meta_lookup_buffer)]),
+      .i_ranges         (meta_ranges),
+      .i_count          (meta_count),
+      .i_hole_since     (meta_hole_since),
+      .i_index          (meta_index),
+      .i_src_ipv6       (meta_src_ipv6),
+      .i_src_addr       (meta_src_addr),
+      .i_record_src_ipv6(meta_record_ipv6),
+      .i_record_src_addr(meta_record_addr),
       .o_rq_valid       (meta_rq_valid),
       .i_rq_ready       (meta_rq_ready),
       .o_rq             (meta_rq)
   );
-
-  // Granted blocks go into the index as they are answered
-  always_ff @(posedge i_clk) begin
-    if (alloc_idx_we) begin
-      index_block_r[BUF_W'(alloc_idx_buffer)][alloc_idx_slot] <= alloc_idx_block;
-    end
-    for (int d = 0; d < 2; d++) begin
-      if (load_fill && load_fill_used[d]) begin
-        index_block_r[load_fill_buffer[d]] <= load_blocks[d];
-      end
-    end
-  end
-
-  // Results that read blocks, and copies not answered yet, per buffer
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      buf_emit_r   <= '0;
-      buf_copies_r <= '0;
-    end else begin
-      for (int b = 0; b < BUFFERS; b++) begin
-        logic add;
-        logic [2:0] sub;
-        add = valid_r[4] && res_push[item_r[4].engine] && uses_blocks && s4_buf_r == BUF_W'(b);
-        sub = '0;
-        for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-          sub = sub + 3'(ret_done[engine] && ret_done_blocks[engine] &&
-                         ret_done_buffer[engine] == BUF_IDX_W'(b));
-        end
-        buf_emit_r[b] <= buf_emit_r[b] + EMIT_W'(add) - EMIT_W'(sub);
-        buf_copies_r[b] <= buf_copies_r[b] +
-            WCNT_BITS'(copy_issue && copy_issue_buffer == BUF_IDX_W'(b)) -
-            WCNT_BITS'(copy_answer && copy_answer_buffer == BUF_IDX_W'(b));
-      end
-    end
-  end
 
   // Record loads
   mly_reasm_load #(
@@ -1597,56 +1482,9 @@ module mly_reasm
       .i_cand_take  (take && grant[REQ_LOAD])
   );
 
-  // The loaded record and index blocks as the buffers keep them
-  assign load_item_key = cand[REQ_LOAD].key;
-  assign load_item_block = cand[REQ_LOAD].rrec_block;
-
+  // A slot is idle for its write-back once no item, job or lock of it is left
   always_comb begin
-    logic [ATTR_W-1:0] attr;
-    for (int d = 0; d < 2; d++) begin
-      for (int e = 0; e < SLICES; e++) begin
-        load_valid[d][e] = load_fill_index[d][32*e+IDX_VALID_BIT];
-        load_bad[d][e] = load_fill_index[d][32*e+IDX_BAD_BIT];
-        load_blocks[d][e] = load_fill_index[d][32*e+:BLOCK_W];
-        attr[IDX_ATTR_W*e+:IDX_ATTR_W] = load_fill_index[d][32*e+IDX_ATTR_LSB+:IDX_ATTR_W];
-      end
-      for (int i = 0; i < MAX_RANGES; i++) begin
-        load_ranges[d][i].start = load_fill_record.body.dirs[d].ranges[i].start;
-        load_ranges[d][i].stop = load_fill_record.body.dirs[d].ranges[i].stop;
-        load_ranges[d][i].fin = load_fill_record.body.dirs[d].fin_valid &&
-            RANGE_W'(i) < RANGE_W'(load_fill_record.body.dirs[d].range_count) &&
-            load_fill_record.body.dirs[d].fin_seq == load_fill_record.body.dirs[d].ranges[i].stop;
-        load_ranges[d][i].conflict = attr[ATTR_CONFLICT+i];
-        load_ranges[d][i].ts = attr[TS_W*i+:TS_W];
-      end
-    end
-  end
-
-  // The slot that the write-back looks at: its buffers, whether anything of it is still in
-  // flight, and its record and index blocks as they are written
-  always_comb begin
-    wb_head_bound = 1'b0;
-    for (int b = 0; b < BUFFERS; b++) begin
-      wb_head_bound = wb_head_bound ||
-          (buf_used_r[b] && buf_owner_r[b][STATE_ADDR_W-1:1] == wb_head_slot);
-    end
-  end
-
-  always_comb begin
-    wb_bound = '0;
-    wb_buffer = '0;
-    wb_idle = 1'b1;
-    for (int b = 0; b < BUFFERS; b++) begin
-      if (buf_owner_r[b][STATE_ADDR_W-1:1] == wb_slot) begin
-        if (buf_used_r[b]) begin
-          wb_bound[buf_owner_r[b][0]] = 1'b1;
-          wb_buffer[buf_owner_r[b][0]] = BUF_W'(b);
-        end
-        if (buf_emit_r[b] != '0 || copy_issuing[b] || buf_copies_r[b] != '0 || meta_pending[b]) begin
-          wb_idle = 1'b0;
-        end
-      end
-    end
+    wb_idle = !wb_busy;
     for (int stage = 1; stage <= STAGES; stage++) begin
       if (valid_r[stage] && addr_r[stage][STATE_ADDR_W-1:1] == wb_slot) begin
         wb_idle = 1'b0;
@@ -1667,54 +1505,6 @@ module mly_reasm
         wb_idle = 1'b0;
       end
     end
-  end
-
-  always_comb begin
-    logic [BUF_W-1:0] b;
-    logic [ATTR_W-1:0] attr;
-    wb_record = '0;
-    wb_index = '0;
-    wb_record_held = 1'b0;
-    wb_record_buffer = '0;
-    for (int d = 0; d < 2; d++) begin
-      b = wb_buffer[d];
-      wb_src_ipv6[d] = buf_src_ipv6_r[b];
-      wb_src_addr[d] = buf_src_addr_r[b];
-      if (wb_bound[d] && buf_record_r[b]) begin
-        wb_record_held = 1'b1;
-        wb_record_buffer = b;
-      end
-      attr = '0;
-      if (wb_bound[d]) begin
-        for (int i = 0; i < MAX_RANGES; i++) begin
-          if (RANGE_W'(i) < buf_count_r[b]) begin
-            wb_record.body.dirs[d].ranges[i].start = buf_ranges_r[b][i].start;
-            wb_record.body.dirs[d].ranges[i].stop = buf_ranges_r[b][i].stop;
-            attr[TS_W*i+:TS_W] = buf_ranges_r[b][i].ts;
-            attr[ATTR_CONFLICT+i] = buf_ranges_r[b][i].conflict;
-            if (buf_ranges_r[b][i].fin) begin
-              wb_record.body.dirs[d].fin_valid = 1'b1;
-              wb_record.body.dirs[d].fin_seq = buf_ranges_r[b][i].stop;
-            end
-          end
-        end
-        wb_record.body.dirs[d].range_count = 4'(buf_count_r[b]);
-        wb_record.body.dirs[d].processed = buf_processed_r[b];
-        wb_record.body.dirs[d].window_base = buf_base_r[b];
-        wb_record.body.dirs[d].index_valid = 1'b1;
-        wb_record.body.dirs[d].index_block = buf_index_block_r[b];
-        wb_record.body.dirs[d].hole_since = buf_hole_since_r[b];
-        wb_record[REC_SRC_BIT+1+d] = buf_src_hi_r[b];
-        wb_record[REC_UNTRACKED_BIT+d] = buf_untracked_r[b];
-        for (int e = 0; e < SLICES; e++) begin
-          wb_index[d][32*e+IDX_VALID_BIT] = index_valid_r[b][e];
-          wb_index[d][32*e+IDX_BAD_BIT] = index_valid_r[b][e] && index_bad_r[b][e];
-          wb_index[d][32*e+IDX_ATTR_LSB+:IDX_ATTR_W] = attr[IDX_ATTR_W*e+:IDX_ATTR_W];
-          wb_index[d][32*e+:BLOCK_W] = index_valid_r[b][e] ? index_block_r[b][e] : '0;
-        end
-      end
-    end
-    wb_record[REC_SRC_BIT] = buf_record_src_hi_r[wb_record_buffer];
   end
 
   // Write-backs at drains
@@ -1740,9 +1530,9 @@ module mly_reasm
       .i_src_ipv6        (wb_src_ipv6),
       .i_src_addr        (wb_src_addr),
       .i_record_held     (wb_record_held),
-      .i_record_block    (buf_record_block_r[wb_record_buffer]),
-      .i_record_src_ipv6 (buf_record_ipv6_r[wb_record_buffer]),
-      .i_record_src_addr (buf_record_addr_r[wb_record_buffer]),
+      .i_record_block    (wb_record_block),
+      .i_record_src_ipv6 (wb_record_ipv6),
+      .i_record_src_addr (wb_record_addr),
       .o_lock_valid      (wb_lock_valid),
       .o_lock_slot       (wb_lock_slot),
       .o_unbind          (wb_unbind),
@@ -1813,15 +1603,6 @@ module mly_reasm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[4] |-> s4_count_r <= RANGE_W'(MAX_RANGES))
   else $error("mly_reasm: more than eight ranges");
-  a_buffer_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[4] && s4_allocate_r |-> !buf_used_r[s4_buf_r])
-  else $error("mly_reasm: buffer taken twice");
-  a_fill_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load_fill |-> (!load_fill_used[0] || !buf_used_r[load_fill_buffer[0]]) &&
-        (!load_fill_used[1] || !buf_used_r[load_fill_buffer[1]]))
-  else $error("mly_reasm: record loaded into a buffer in use");
   a_fill_unbound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_fill |-> !slot_loaded_r[load_fill_slot])
@@ -1836,9 +1617,6 @@ module mly_reasm
       o_rq
   ))
   else $error("mly_reasm: segment-buffer request changed while waiting");
-  a_buffers_fit :
-  assert property (@(posedge i_clk) 32'(BUFFERS) <= 2 ** BUF_IDX_W)
-  else $error("mly_reasm: more buffers than a result can name");
 `endif
 
 endmodule

@@ -11,4 +11,5 @@ rtl/mly_reasm_ret.sv
 rtl/mly_reasm_meta.sv
 rtl/mly_reasm_load.sv
 rtl/mly_reasm_wb.sv
+rtl/mly_reasm_slots.sv
 rtl/mly_reasm.sv

@@ -1822,8 +1822,8 @@ module tb_reasm;
                u_dut.load_fill_used, u_dut.load_fill_buffer[0], u_dut.load_fill_buffer[1]);
       for (int d = 0; d < 2; d++) begin
         for (int e = 0; e < 64; e++) begin
-          if (u_dut.load_valid[d][e]) begin
-            $display("    dir %0d slice %0d block %0d", d, e, u_dut.load_blocks[d][e]);
+          if (u_dut.u_slots.load_valid[d][e]) begin
+            $display("    dir %0d slice %0d block %0d", d, e, u_dut.u_slots.load_blocks[d][e]);
           end
         end
       end
