@@ -60,7 +60,10 @@ direction. The part that carries the retire always goes last.
    * - module
      - job
    * - ``mly_reasm``
-     - arbitration, slot state, pipeline, requests to mly_sbuf, counters
+     - arbitration, slot state, stages 1 and 4, requests to mly_sbuf, counters
+   * - ``mly_reasm_decide``
+     - stages 2 and 3: rebasing, window and quota settling, the range decision and the blocks a
+       segment still needs
    * - ``mly_reasm_slots``
      - working buffers: ranges, index and record fields of each buffering direction, found by
        owner compare, with the fill at a record load and the read and unbind at a write-back
@@ -471,6 +474,7 @@ Limitations
   queue. A flow with steady reordering therefore runs slower than one segment per cycle.
 * A direction whose record was lost stays on this path until a fresh segment, because its count no
   longer matches the engine's.
-* ``mly_reasm.sv`` still holds about 1,600 lines, about 1,450 of them logic. So far only the
-  working buffers have been split off into ``mly_reasm_slots``, and the acceptance side and the
-  four pipeline stages are still in ``mly_reasm.sv``.
+* ``mly_reasm.sv`` still holds about 1,400 lines, about 1,300 of them logic, above the house limit
+  of about 600. The working buffers (``mly_reasm_slots``) and stages 2 and 3
+  (``mly_reasm_decide``) have been split off, while the acceptance side, stages 1 and 4 and the
+  wiring of the units are still in it.

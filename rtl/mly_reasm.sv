@@ -76,8 +76,6 @@ module mly_reasm
   logic [OFFSET_W-1:0] s2_off_r;
   logic [5:0] s2_processed_r;
   logic s2_untracked_r;
-  logic s3_untracked_r;
-  logic s4_untracked_r;
   logic [31:0] s2_rel_r;
   logic [31:0] s2_ack_rel_r;
   logic s2_buffered_r;
@@ -85,38 +83,11 @@ module mly_reasm
   logic s2_other_r;
   logic [BUF_W-1:0] s2_other_buf_r;
   logic s2_load_r;
-  logic s3_load_r;
+
+  // Stage 3 and 4 inputs, registered in mly_reasm_decide
+  logic s4_untracked_r;
   logic s4_load_r;
-
-  // Stage 3 inputs
-  logic s3_known_r;
-  logic [31:0] s3_rcv_r;
-  logic [OFFSET_W-1:0] s3_off_r;
-  logic [5:0] s3_processed_r;
-  logic s3_buffered_r;
-  logic [BUF_W-1:0] s3_buf_r;
-  hrange_t [MAX_RANGES-1:0] s3_ranges_r;
-  logic [RANGE_W-1:0] s3_count_r;
-  logic [MAX_RANGES-1:0][REL_W-1:0] s3_start_rel_r;
-  logic [MAX_RANGES-1:0][REL_W-1:0] s3_stop_rel_r;
-  logic [REL_W-1:0] s3_piece_start_r;
-  logic [REL_W-1:0] s3_piece_stop_r;
-  logic s3_piece_fin_r;
-  logic [FLEN_W-1:0] s3_piece_skip_r;
-  logic [REL_W-1:0] s3_ack_rel_r;
-  logic s3_window_drop_r;
-  logic s3_quota_settle_r;
-  logic [SLICES-1:0] s3_index_r;
-  logic [COUNT_W-1:0] s3_own_blocks_r;
-  logic [COUNT_W-1:0] s3_other_blocks_r;
-  logic s3_other_used_r;
-  logic [BUF_W-1:0] s3_other_buf_r;
-  logic [RTIME_W-1:0] item_time;
-  logic [RTIME_W-1:0] age_wait;
-  logic [RTIME_W-1:0] s3_time_r;
   logic [RTIME_W-1:0] s4_time_r;
-
-  // Stage 4 inputs
   logic s4_known_r;
   logic [31:0] s4_rcv_r;
   logic [OFFSET_W-1:0] s4_off_r;
@@ -154,6 +125,12 @@ module mly_reasm
   logic s4_in_path_r;
   logic s4_trimmed_r;
   logic s4_allocate_r;
+  logic s4_cmp_r;
+  logic [RANGE_W-1:0] s3_count_r;
+  logic [MAX_RANGES-1:0][REL_W-1:0] s3_start_rel_r;
+  logic [MAX_RANGES-1:0][REL_W-1:0] s3_stop_rel_r;
+  logic [REL_W-1:0] s3_piece_start_r;
+  logic [REL_W-1:0] s3_piece_stop_r;
 
   // Slot state and buffers
   logic [STATES-1:0] state_valid_r;
@@ -217,32 +194,10 @@ module mly_reasm
   logic [FLIGHT_W-1:0] in_flight_all;
   logic [NUM_ENGINES-1:0][RES_CNT_W-1:0] res_count;
 
-  // Stage 3 decision
-  item_kind_e range_kind;
-  rout_t [OUTS-1:0] range_outs;
-  rout_t [OUTS-1:0] outs_marked;
-  hrange_t [MAX_RANGES-1:0] range_new;
-  hrange_t [MAX_RANGES-1:0] ranges_fin;
-  logic [RANGE_W-1:0] range_count;
-  logic [REL_W-1:0] range_advance;
-  logic range_fin;
-  logic range_insert;
-  logic range_new_bytes;
-  logic range_drop;
-  logic quota_drop;
-  logic [MAX_RANGES-1:0] range_released;
-  logic range_in_path;
-  logic range_trimmed;
-  logic can_insert;
-  logic gap_through;
+  // Free buffers
   logic [BUF_W-1:0] free_buf;
   logic free_buf_valid;
   logic [1:0] load_room;
-  logic [SLICES-1:0] piece_slots;
-  logic [SLICES-1:0] need;
-  logic [COUNT_W-1:0] need_count;
-  logic commit;
-  logic frame_used;
 
   // Stage 4 and the output side
   logic [SLICES-1:0] done_slots;
@@ -369,7 +324,6 @@ module mly_reasm
   logic s3_data;
   logic s3_compare;
   logic s3_differ;
-  logic s4_cmp_r;
   logic cmp_conflict;
   logic cmp_rq_valid;
   logic cmp_rq_ready;
@@ -633,229 +587,85 @@ module mly_reasm
     s2_other_buf_r <= find_other_buf;
   end
 
-  assign item_time = RTIME_W'(item_r[2].ts >> i_cfg.time_shift);
-  assign age_wait  = item_time - s2_hole_since;
-
-  // Stage 2: the buffered ranges and the segment, rebased to rcv_nxt. Positions are clamped to the
-  // window, so only their low bits are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_ff @(posedge i_clk) begin
-    logic [31:0] seg_end;
-    logic [31:0] start_rel;
-    logic [31:0] stop_rel;
-    logic [31:0] limit;
-    logic negative;
-    logic [31:0] hole_rel;
-    logic [HELD_BLOCKS_W-1:0] held;
-    s3_known_r <= s2_known_r;
-    s3_load_r <= s2_load_r;
-    s3_time_r <= item_time;
-    s3_rcv_r <= s2_rcv_r;
-    s3_off_r <= s2_off_r;
-    s3_processed_r <= s2_processed_r;
-    s3_untracked_r <= s2_untracked_r;
-    s3_buffered_r <= s2_buffered_r;
-    s3_buf_r <= s2_buf_r;
-    s3_ranges_r <= s2_ranges;
-    s3_count_r <= s2_buffered_r ? s2_count : '0;
-    s3_index_r <= s2_buffered_r ? s2_index_valid : '0;
-    s3_own_blocks_r <= s2_buffered_r ? s2_blocks : '0;
-    s3_other_blocks_r <= s2_other_r ? s2_other_blocks : '0;
-    s3_other_used_r <= s2_other_r;
-    s3_other_buf_r <= s2_other_buf_r;
-    for (int i = 0; i < MAX_RANGES; i++) begin
-      s3_start_rel_r[i] <= REL_W'(s2_ranges[i].start - s2_rcv_r);
-      s3_stop_rel_r[i]  <= REL_W'(s2_ranges[i].stop - s2_rcv_r);
-    end
-    seg_end  = s2_rel_r + 32'(item_r[2].len);
-    negative = s2_rel_r[31];
-    // Slices are aligned on stream offsets, so the window ends 64 slices above the slice of rcv_nxt
-    limit = WINDOW - 32'(s2_off_r[7:0]);
-    if (negative) begin
-      start_rel = '0;
-    end else if (s2_rel_r > WINDOW) begin
-      start_rel = WINDOW;
-    end else begin
-      start_rel = s2_rel_r;
-    end
-    if (seg_end[31]) begin
-      stop_rel = '0;
-    end else if (seg_end > WINDOW) begin
-      stop_rel = WINDOW;
-    end else begin
-      stop_rel = seg_end;
-    end
-    s3_piece_start_r <= REL_W'(start_rel);
-    s3_piece_stop_r  <= REL_W'(stop_rel);
-    s3_piece_fin_r   <= item_r[2].fin && !seg_end[31] && seg_end <= WINDOW;
-    s3_piece_skip_r  <= negative ? FLEN_W'(32'd0 - s2_rel_r) : '0;
-    s3_window_drop_r <= item_r[2].kind == KIND_DATA && !negative && s2_rel_r != '0 &&
-        !seg_end[31] && seg_end > limit;
-
-    // Drop data from the lowest range on while the flow is at its quota, ahead of any compare or
-    // allocation, as the engine does once it has the summary. That summary lags this state by the
-    // return latency, so we settle here the segments the engine sent on meanwhile.
-    hole_rel = item_r[2].seq - s2_ranges[0].start;
-    held = HELD_BLOCKS_W'(s2_buffered_r ? s2_blocks : '0) +
-        HELD_BLOCKS_W'(s2_other_r ? s2_other_blocks : '0) +
-        HELD_BLOCKS_W'(s2_buffered_r) + HELD_BLOCKS_W'(s2_other_r) +
-        HELD_BLOCKS_W'(s2_buffered_r || s2_other_r);
-    s3_quota_settle_r <= item_r[2].kind == KIND_DATA && item_r[2].len != '0 &&
-        !item_r[2].pass2 && s2_buffered_r && s2_count != '0 && !hole_rel[31] &&
-        i_cfg.quota_flow != '0 && held >= i_cfg.quota_flow;
-    // An age check past the hole timeout abandons the lowest hole, as an acknowledgment of its first
-    // byte would
-    if (item_r[2].kind == KIND_AGE) begin
-      s3_ack_rel_r <= REL_W'(s2_buffered_r && !age_wait[31] && age_wait > i_cfg.hole_timeout);
-    end else if (s2_ack_rel_r[31]) begin
-      s3_ack_rel_r <= '0;
-    end else if (s2_ack_rel_r > WINDOW) begin
-      s3_ack_rel_r <= REL_W'(WINDOW + 1);
-    end else begin
-      s3_ack_rel_r <= REL_W'(s2_ack_rel_r);
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Stage 3: the range decision, with room for a new buffer
-  always_comb begin
-    can_insert = s3_buffered_r || free_buf_valid;
-    gap_through = !s3_buffered_r && !can_insert;
-  end
-
-  assign range_kind = s3_known_r && !s3_compare && !s3_quota_settle_r ? item_r[3].kind :
-      KIND_RETIRE_ONLY;
-
-  mly_reasm_range u_range (
-      .i_kind       (range_kind),
-      .i_ranges     (s3_ranges_r),
-      .i_count      (s3_count_r),
-      .i_start_rel  (s3_start_rel_r),
-      .i_stop_rel   (s3_stop_rel_r),
-      .i_piece_start(s3_piece_start_r),
-      .i_piece_stop (s3_piece_stop_r),
-      .i_piece_fin  (s3_piece_fin_r),
-      .i_payload    (item_r[3].len != '0),
-      .i_differ     (s3_differ),
-      .i_piece_skip (s3_piece_skip_r),
-      .i_ack_rel    (s3_ack_rel_r),
-      .i_can_insert (can_insert),
-      .i_gap_through(gap_through),
-      .i_window_drop(s3_window_drop_r),
-      .i_rcv_nxt    (s3_rcv_r),
-      .i_rcv_offset (s3_off_r),
-      .i_store_cell (item_r[3].store_cell),
-      .i_byte_offset(item_r[3].pl_offset),
-      .i_ts         (item_r[3].ts),
-      .o_outs       (range_outs),
-      .o_ranges     (range_new),
-      .o_count      (range_count),
-      .o_advance    (range_advance),
-      .o_fin        (range_fin),
-      .o_insert     (range_insert),
-      .o_new_bytes  (range_new_bytes),
-      .o_range_drop (range_drop),
-      .o_quota_drop (quota_drop),
-      .o_released   (range_released),
-      .o_in_path    (range_in_path),
-      .o_trimmed    (range_trimmed)
+  // Stages 2 and 3
+  mly_reasm_decide #(
+      .BUF_W(BUF_W)
+  ) u_decide (
+      .i_clk            (i_clk),
+      .i_cfg            (i_cfg),
+      .i_s3_valid       (valid_r[3]),
+      .i_s2_item        (item_r[2]),
+      .i_s3_item        (item_r[3]),
+      .i_s2_known       (s2_known_r),
+      .i_s2_rcv         (s2_rcv_r),
+      .i_s2_off         (s2_off_r),
+      .i_s2_processed   (s2_processed_r),
+      .i_s2_untracked   (s2_untracked_r),
+      .i_s2_rel         (s2_rel_r),
+      .i_s2_ack_rel     (s2_ack_rel_r),
+      .i_s2_buffered    (s2_buffered_r),
+      .i_s2_buf         (s2_buf_r),
+      .i_s2_other       (s2_other_r),
+      .i_s2_other_buf   (s2_other_buf_r),
+      .i_s2_load        (s2_load_r),
+      .i_s2_ranges      (s2_ranges),
+      .i_s2_count       (s2_count),
+      .i_s2_index_valid (s2_index_valid),
+      .i_s2_blocks      (s2_blocks),
+      .i_s2_other_blocks(s2_other_blocks),
+      .i_s2_hole_since  (s2_hole_since),
+      .i_free_buf       (free_buf),
+      .i_free_buf_valid (free_buf_valid),
+      .i_s3_compare     (s3_compare),
+      .i_s3_differ      (s3_differ),
+      .o_s3_data        (s3_data),
+      .o_s3_count       (s3_count_r),
+      .o_s3_start_rel   (s3_start_rel_r),
+      .o_s3_stop_rel    (s3_stop_rel_r),
+      .o_s3_piece_start (s3_piece_start_r),
+      .o_s3_piece_stop  (s3_piece_stop_r),
+      .o_s4_untracked   (s4_untracked_r),
+      .o_s4_load        (s4_load_r),
+      .o_s4_time        (s4_time_r),
+      .o_s4_known       (s4_known_r),
+      .o_s4_rcv         (s4_rcv_r),
+      .o_s4_off         (s4_off_r),
+      .o_s4_processed   (s4_processed_r),
+      .o_s4_buffered    (s4_buffered_r),
+      .o_s4_buf         (s4_buf_r),
+      .o_s4_old_count   (s4_old_count_r),
+      .o_s4_start_rel   (s4_start_rel_r),
+      .o_s4_stop_rel    (s4_stop_rel_r),
+      .o_s4_piece_start (s4_piece_start_r),
+      .o_s4_piece_stop  (s4_piece_stop_r),
+      .o_s4_piece_skip  (s4_piece_skip_r),
+      .o_s4_outs        (s4_outs_r),
+      .o_s4_ranges      (s4_ranges_r),
+      .o_s4_count       (s4_count_r),
+      .o_s4_advance     (s4_advance_r),
+      .o_s4_fin         (s4_fin_r),
+      .o_s4_commit      (s4_commit_r),
+      .o_s4_job         (s4_job_r),
+      .o_s4_refused     (s4_refused_r),
+      .o_s4_new_bytes   (s4_new_bytes_r),
+      .o_s4_frame_used  (s4_frame_used_r),
+      .o_s4_need        (s4_need_r),
+      .o_s4_need_count  (s4_need_count_r),
+      .o_s4_held_base   (s4_held_base_r),
+      .o_s4_other_blocks(s4_other_blocks_r),
+      .o_s4_other_used  (s4_other_used_r),
+      .o_s4_other_buf   (s4_other_buf_r),
+      .o_s4_job_record  (s4_job_record_r),
+      .o_s4_job_index   (s4_job_index_r),
+      .o_s4_range_drop  (s4_range_drop_r),
+      .o_s4_quota_drop  (s4_quota_drop_r),
+      .o_s4_quota_settle(s4_quota_settle_r),
+      .o_s4_released    (s4_released_r),
+      .o_s4_in_path     (s4_in_path_r),
+      .o_s4_trimmed     (s4_trimmed_r),
+      .o_s4_allocate    (s4_allocate_r),
+      .o_s4_cmp         (s4_cmp_r)
   );
-
-  // Blocks the segment still needs, and whether it can be merged now
-  always_comb begin
-    piece_slots = slot_mask(
-        s3_off_r[15:0] + 16'(s3_piece_start_r), 16'(s3_piece_stop_r - s3_piece_start_r)
-    );
-    need = (range_insert && range_new_bytes) ? (piece_slots & ~s3_index_r) : '0;
-    need_count = '0;
-    for (int s = 0; s < SLICES; s++) begin
-      need_count = need_count + COUNT_W'(need[s]);
-    end
-    commit = range_insert && (item_r[3].pass2 ? item_r[3].granted : need == '0);
-  end
-
-  // A FIN alone above rcv_nxt stays with the range that ends at it
-  always_comb begin
-    logic lone_fin;
-    lone_fin = s3_known_r && item_r[3].kind == KIND_DATA && s3_piece_fin_r &&
-        s3_piece_start_r == s3_piece_stop_r && s3_piece_start_r != '0;
-    ranges_fin = range_new;
-    for (int i = 0; i < MAX_RANGES; i++) begin
-      if (lone_fin && RANGE_W'(i) < s3_count_r && s3_stop_rel_r[i] == s3_piece_start_r) begin
-        ranges_fin[i].fin = 1'b1;
-      end
-    end
-  end
-
-  // Only the last frame record of a segment frees its frame
-  always_comb begin
-    logic found;
-    outs_marked = range_outs;
-    found = 1'b0;
-    frame_used = 1'b0;
-    for (int k = OUTS - 1; k >= 0; k--) begin
-      if (range_outs[k].valid && !range_outs[k].segment && range_outs[k].len != '0) begin
-        frame_used = 1'b1;
-        if (!found) begin
-          outs_marked[k].free_last = 1'b1;
-          found = 1'b1;
-        end
-      end
-    end
-    // A FIN alone at rcv_nxt delivers no byte, so it makes no record
-    if (range_outs[OUTS-1].len == '0 && range_outs[OUTS-1].gap == '0) begin
-      outs_marked[OUTS-1].valid = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s4_known_r <= s3_known_r && !s3_compare;
-    s4_load_r <= s3_load_r;
-    s4_cmp_r <= s3_compare;
-    s4_time_r <= s3_time_r;
-    s4_rcv_r <= s3_rcv_r;
-    s4_off_r <= s3_off_r;
-    s4_processed_r <= s3_processed_r;
-    s4_untracked_r <= s3_untracked_r;
-    s4_buffered_r <= s3_buffered_r;
-    s4_buf_r <= s3_buffered_r ? s3_buf_r : free_buf;
-    s4_old_count_r <= s3_count_r;
-    s4_start_rel_r <= s3_start_rel_r;
-    s4_stop_rel_r <= s3_stop_rel_r;
-    s4_piece_start_r <= s3_piece_start_r;
-    s4_piece_stop_r <= s3_piece_stop_r;
-    s4_piece_skip_r <= s3_piece_skip_r;
-    s4_outs_r <= outs_marked;
-    s4_frame_used_r <= frame_used;
-    s4_ranges_r <= (range_insert && !commit) ? s3_ranges_r : ranges_fin;
-    s4_count_r <= (range_insert && !commit) ? s3_count_r : range_count;
-    s4_advance_r <= range_advance;
-    s4_fin_r <= range_fin;
-    s4_commit_r <= commit;
-    s4_job_r <= range_insert && !item_r[3].pass2 && need != '0;
-    s4_refused_r <= range_insert && item_r[3].pass2 && !item_r[3].granted;
-    s4_new_bytes_r <= range_new_bytes;
-    s4_need_r <= need;
-    s4_need_count_r <= need_count;
-    // Blocks the flow holds. A flow that buffers in either direction holds its record there.
-    s4_held_base_r <= HELD_BLOCKS_W'(s3_own_blocks_r) + HELD_BLOCKS_W'(s3_other_blocks_r) +
-        HELD_BLOCKS_W'(s3_buffered_r) + HELD_BLOCKS_W'(s3_other_used_r) +
-        HELD_BLOCKS_W'(s3_buffered_r || s3_other_used_r);
-    s4_job_record_r <= !s3_buffered_r && !s3_other_used_r;
-    s4_job_index_r <= !s3_buffered_r;
-    s4_other_blocks_r <= s3_other_blocks_r;
-    s4_other_used_r <= s3_other_used_r;
-    s4_other_buf_r <= s3_other_buf_r;
-    s4_range_drop_r <= range_drop;
-    s4_quota_drop_r <= quota_drop || (range_insert && item_r[3].pass2 && !item_r[3].granted) ||
-        (s3_known_r && s3_quota_settle_r);
-    s4_quota_settle_r <= s3_known_r && s3_quota_settle_r;
-    s4_released_r <= range_released;
-    s4_in_path_r <= range_in_path;
-    s4_trimmed_r <= range_trimmed;
-    s4_allocate_r <= range_insert && !item_r[3].pass2 && need != '0 && !s3_buffered_r;
-  end
-
   // Stage 4: slices whose last buffered byte leaves, and the result for the engine
   always_comb begin
     logic [SLICES-1:0] released_slots;
@@ -1125,8 +935,6 @@ module mly_reasm
 
   // Overlap compare of segments that reach buffered bytes, parked between their first pass and the
   // pass that comes back with the outcome. Write answers are told apart by tag.
-  assign s3_data = valid_r[3] && s3_known_r && item_r[3].kind == KIND_DATA && !s3_window_drop_r &&
-      !s3_quota_settle_r;
   assign copy_rs_valid = i_rs_valid && i_rs.op == SB_WRITE_PS &&
       i_rs.tag[SB_TAG_W-1-:2] == TAG_COPY;
   assign cmp_wr_rs_valid = i_rs_valid && i_rs.op == SB_WRITE_PS &&

@@ -12,4 +12,5 @@ rtl/mly_reasm_meta.sv
 rtl/mly_reasm_load.sv
 rtl/mly_reasm_wb.sv
 rtl/mly_reasm_slots.sv
+rtl/mly_reasm_decide.sv
 rtl/mly_reasm.sv
