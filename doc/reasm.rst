@@ -60,7 +60,10 @@ direction. The part that carries the retire always goes last.
    * - module
      - job
    * - ``mly_reasm``
-     - arbitration, slot state, stages 1 and 4, requests to mly_sbuf, counters
+     - slot state, stages 1 and 4, requests to mly_sbuf, counters
+   * - ``mly_reasm_accept``
+     - arbitration over the engines and the passes of the units, two-part items, flow locks and
+       the room in each unit
    * - ``mly_reasm_decide``
      - stages 2 and 3: rebasing, window and quota settling, the range decision and the blocks a
        segment still needs
@@ -474,7 +477,7 @@ Limitations
   queue. A flow with steady reordering therefore runs slower than one segment per cycle.
 * A direction whose record was lost stays on this path until a fresh segment, because its count no
   longer matches the engine's.
-* ``mly_reasm.sv`` still holds about 1,400 lines, about 1,300 of them logic, above the house limit
-  of about 600. The working buffers (``mly_reasm_slots``) and stages 2 and 3
-  (``mly_reasm_decide``) have been split off, while the acceptance side, stages 1 and 4 and the
-  wiring of the units are still in it.
+* ``mly_reasm.sv`` still holds about 1,300 lines, about 1,200 of them logic, above the house limit
+  of about 600. The acceptance side (``mly_reasm_accept``), the working buffers
+  (``mly_reasm_slots``) and stages 2 and 3 (``mly_reasm_decide``) have been split off, while
+  stages 1 and 4, the request multiplexer and the wiring of the units are still in it.

@@ -43,14 +43,7 @@ module mly_reasm
 );
 
   localparam int unsigned STAGES = 4;
-  localparam int unsigned REQ_LOAD = NUM_ENGINES;
-  localparam int unsigned REQ_AGAIN = NUM_ENGINES + 1;
-  localparam int unsigned REQ_COPIED = NUM_ENGINES + 2;
-  localparam int unsigned REQ_CMP = NUM_ENGINES + 3;
-  localparam int unsigned REQUESTERS = NUM_ENGINES + 4;
-  localparam int unsigned REQ_W = $clog2(REQUESTERS);
   localparam int unsigned RES_CNT_W = $clog2(RES_DEPTH + 1);
-  localparam int unsigned FLIGHT_W = $clog2(STAGES + 1);
   localparam int unsigned ALLOC_DEPTH = 4;
   localparam int unsigned COPY_DEPTH = 8;
   localparam int unsigned META_DEPTH = 4;
@@ -174,24 +167,24 @@ module mly_reasm
   logic [BLOCK_W-1:0] cmp_lookup_block;
 
   // Input side
-  ritem_t [REQUESTERS-1:0] cand;
-  logic [REQUESTERS-1:0][STATE_ADDR_W-1:0] cand_addr;
-  logic [REQUESTERS-1:0] cand_valid;
-  logic [REQUESTERS-1:0] hazard;
-  logic [REQUESTERS-1:0] locked;
-  logic [REQUESTERS-1:0] credit_ok;
-  logic [REQUESTERS-1:0] request;
-  logic [REQUESTERS-1:0] grant;
-  logic [REQ_W-1:0] grant_index;
-  logic grant_valid;
   logic take;
-  logic [NUM_ENGINES-1:0] first_part;
-  logic [NUM_ENGINES-1:0] other_busy;
-  logic [NUM_ENGINES-1:0][STATE_ADDR_W-1:0] other_addr;
-  logic [NUM_ENGINES-1:0] part_done_r;
-  logic [NUM_ENGINES-1:0] ack_path_r;
-  logic [NUM_ENGINES-1:0][FLIGHT_W-1:0] in_flight_r;
-  logic [FLIGHT_W-1:0] in_flight_all;
+  ritem_t accept_item;
+  logic [STATE_ADDR_W-1:0] accept_addr;
+  logic load_cand_valid;
+  ritem_t load_cand;
+  logic load_take;
+  logic again_cand_valid;
+  ritem_t again_cand;
+  logic [STATE_ADDR_W-1:0] again_cand_addr;
+  logic again_take;
+  logic copied_cand_valid;
+  ritem_t copied_cand;
+  logic [STATE_ADDR_W-1:0] copied_cand_addr;
+  logic copied_take;
+  logic cmp_cand_valid;
+  ritem_t cmp_cand;
+  logic [STATE_ADDR_W-1:0] cmp_cand_addr;
+  logic cmp_take;
   logic [NUM_ENGINES-1:0][RES_CNT_W-1:0] res_count;
 
   // Free buffers
@@ -317,8 +310,6 @@ module mly_reasm
 
   // Overlap compare
   logic [$clog2(2*CMP_DEPTH+1)-1:0] cmp_jobs;
-  logic cmp_room;
-  logic [NUM_ENGINES-1:0] cmp_may;
   logic [CMP_DEPTH-1:0] cmp_lock_valid;
   logic [CMP_DEPTH-1:0][STATE_ADDR_W-1:0] cmp_lock_addr;
   logic s3_data;
@@ -346,175 +337,64 @@ module mly_reasm
   logic rq_hold_r;
   logic [SRC_W-1:0] rq_hold_src_r;
 
-  // Candidates: the four engines, the pass of an item after its record load, the second pass of a
-  // segment after its allocations, the retire of a copied segment and the pass after a compare
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_cand
-    // The first part of a two-part item goes before the part that carries the retire, which may
-    // be the flow's last reference
-    assign other_addr[engine] = {ENGINE_W'(engine), i_rseg[engine].ecell, !i_rseg[engine].rdir};
-    always_comb begin
-      other_busy[engine] = (valid_r[1] && addr_r[1] == other_addr[engine]) ||
-          (valid_r[2] && addr_r[2] == other_addr[engine]) ||
-          (valid_r[3] && addr_r[3] == other_addr[engine]) ||
-          (valid_r[4] && addr_r[4] == other_addr[engine]);
-      for (int b = 0; b < BUFFERS; b++) begin
-        other_busy[engine] = other_busy[engine] || (buf_used[b] && buf_owner[b] == other_addr[engine]);
-      end
-      // Ranges of a record not loaded yet may be waiting in segment memory
-      other_busy[engine] = other_busy[engine] ||
-          (i_rseg[engine].rrec_valid && !slot_loaded_r[other_addr[engine][STATE_ADDR_W-1:1]]);
-    end
-    assign first_part[engine] = !part_done_r[engine] && two_parts(
-        i_rseg[engine], other_busy[engine]
-    );
-    // The part that carries the retire learns whether the acknowledgment part counted
-    always_comb begin
-      cand[engine] = take_item(i_rseg[engine], ENGINE_W'(engine), first_part[engine]);
-      cand[engine].ack_path = part_done_r[engine] && ack_path_r[engine];
-    end
-    assign cand_valid[engine] = i_rseg_valid[engine];
-    // Room for a job in each unit behind the pipeline, and in the engine's result queue
-    assign credit_ok[engine] = 32'(res_count[engine]) + 32'(in_flight_r[engine]) < RES_DEPTH &&
-        32'(alloc_jobs) + 32'(in_flight_all) < ALLOC_DEPTH &&
-        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH &&
-        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH &&
-        32'(load_jobs) + 32'(in_flight_all) < LOAD_DEPTH && (!cmp_may[engine] || cmp_room);
-    // Only a data segment of a direction that already buffers can overlap buffered bytes, so only
-    // those wait for room in the compare
-    always_comb begin
-      cmp_may[engine] = 1'b0;
-      for (int b = 0; b < BUFFERS; b++) begin
-        cmp_may[engine] = cmp_may[engine] ||
-            (buf_used[b] && buf_owner[b] == cand_addr[engine]);
-      end
-      cmp_may[engine] = cmp_may[engine] && cand[engine].kind == KIND_DATA;
-    end
-  end
-
-  assign cmp_room = 32'(cmp_jobs) + 32'(in_flight_all) < CMP_DEPTH;
-
-  always_comb begin
-    credit_ok[REQ_LOAD] = 32'(res_count[cand[REQ_LOAD].engine]) +
-        32'(in_flight_r[cand[REQ_LOAD].engine]) < RES_DEPTH &&
-        32'(alloc_jobs) + 32'(in_flight_all) < ALLOC_DEPTH &&
-        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH &&
-        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH && cmp_room;
-    credit_ok[REQ_AGAIN] = 32'(res_count[cand[REQ_AGAIN].engine]) +
-        32'(in_flight_r[cand[REQ_AGAIN].engine]) < RES_DEPTH &&
-        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH &&
-        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH;
-    credit_ok[REQ_COPIED] = 32'(res_count[cand[REQ_COPIED].engine]) +
-        32'(in_flight_r[cand[REQ_COPIED].engine]) < RES_DEPTH;
-    credit_ok[REQ_CMP] = 32'(res_count[cand[REQ_CMP].engine]) +
-        32'(in_flight_r[cand[REQ_CMP].engine]) < RES_DEPTH &&
-        32'(alloc_jobs) + 32'(in_flight_all) < ALLOC_DEPTH &&
-        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH;
-  end
-
-  for (genvar source = 0; source < REQUESTERS; source++) begin : g_request
-    if (source < REQ_AGAIN) begin : g_addr
-      assign cand_addr[source] = {cand[source].engine, cand[source].ecell, cand[source].cdir};
-    end
-    // Both directions of a flow wait for each other: an item reads the other direction's block
-    // count, and a data segment may still leave for the allocations, which lock the whole flow
-    always_comb begin
-      hazard[source] = 1'b0;
-      for (int stage = 1; stage <= STAGES; stage++) begin
-        hazard[source] = hazard[source] || (valid_r[stage] &&
-            addr_r[stage][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
-      end
-    end
-    assign request[source] = cand_valid[source] && !hazard[source] && !locked[source] &&
-        credit_ok[source];
-  end
-
-  // A flow waits while allocations, a compare or a record load of one of its directions are out or
-  // its write-back is on its way, and a direction waits while copies into its blocks are still to
-  // be issued, while records of its blocks wait in a return queue and while its record or index
-  // writes wait. The passes that come back from those units are exempt, because they are what the
-  // flow waits for.
-  always_comb begin
-    for (int source = 0; source < REQUESTERS; source++) begin
-      locked[source] = 1'b0;
-      if (source < NUM_ENGINES) begin
-        for (int j = 0; j <= ALLOC_DEPTH; j++) begin
-          locked[source] = locked[source] || (alloc_lock_valid[j] &&
-              alloc_lock_addr[j][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
-        end
-        for (int j = 0; j < CMP_DEPTH; j++) begin
-          locked[source] = locked[source] || (cmp_lock_valid[j] &&
-              cmp_lock_addr[j][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
-        end
-        for (int j = 0; j < LOAD_DEPTH; j++) begin
-          locked[source] = locked[source] || (load_lock_valid[j] &&
-              load_lock_addr[j][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
-        end
-        for (int j = 0; j <= WB_WAITS; j++) begin
-          locked[source] = locked[source] ||
-              (wb_lock_valid[j] && wb_lock_slot[j] == cand_addr[source][STATE_ADDR_W-1:1]);
-        end
-        for (int b = 0; b < BUFFERS; b++) begin
-          locked[source] = locked[source] ||
-              (buf_used[b] && buf_busy[b] && buf_owner[b] == cand_addr[source]);
-        end
-      end
-    end
-  end
-
-  mly_rr_arb #(
-      .N(REQUESTERS)
-  ) u_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (request),
-      .i_advance(take),
-      .o_grant  (grant),
-      .o_index  (grant_index),
-      .o_valid  (grant_valid)
+  mly_reasm_accept #(
+      .BUFFERS    (BUFFERS),
+      .STAGES     (STAGES),
+      .ALLOC_DEPTH(ALLOC_DEPTH),
+      .COPY_DEPTH (COPY_DEPTH),
+      .META_DEPTH (META_DEPTH),
+      .CMP_DEPTH  (CMP_DEPTH),
+      .LOAD_DEPTH (LOAD_DEPTH),
+      .WB_WAITS   (WB_WAITS)
+  ) u_accept (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rseg_valid      (i_rseg_valid),
+      .o_rseg_ready      (o_rseg_ready),
+      .i_rseg            (i_rseg),
+      .i_load_valid      (load_cand_valid),
+      .i_load_item       (load_cand),
+      .o_load_take       (load_take),
+      .i_again_valid     (again_cand_valid),
+      .i_again_item      (again_cand),
+      .i_again_addr      (again_cand_addr),
+      .o_again_take      (again_take),
+      .i_copied_valid    (copied_cand_valid),
+      .i_copied_item     (copied_cand),
+      .i_copied_addr     (copied_cand_addr),
+      .o_copied_take     (copied_take),
+      .i_cmp_valid       (cmp_cand_valid),
+      .i_cmp_item        (cmp_cand),
+      .i_cmp_addr        (cmp_cand_addr),
+      .o_cmp_take        (cmp_take),
+      .i_stage_valid     (valid_r),
+      .i_stage_addr      (addr_r),
+      .i_s4_item         (item_r[4]),
+      .i_s4_load         (s4_load_r),
+      .i_s4_in_path      (s4_in_path_r),
+      .i_buf_used        (buf_used),
+      .i_buf_owner       (buf_owner),
+      .i_buf_busy        (buf_busy),
+      .i_slot_loaded     (slot_loaded_r),
+      .i_alloc_lock_valid(alloc_lock_valid),
+      .i_alloc_lock_addr (alloc_lock_addr),
+      .i_cmp_lock_valid  (cmp_lock_valid),
+      .i_cmp_lock_addr   (cmp_lock_addr),
+      .i_load_lock_valid (load_lock_valid),
+      .i_load_lock_addr  (load_lock_addr),
+      .i_wb_lock_valid   (wb_lock_valid),
+      .i_wb_lock_slot    (wb_lock_slot),
+      .i_alloc_jobs      (32'(alloc_jobs)),
+      .i_copy_jobs       (32'(copy_jobs)),
+      .i_meta_jobs       (32'(meta_jobs)),
+      .i_load_jobs       (32'(load_jobs)),
+      .i_cmp_jobs        (32'(cmp_jobs)),
+      .i_res_count       (res_count),
+      .i_res_done        (res_done),
+      .o_take            (take),
+      .o_item            (accept_item),
+      .o_addr            (accept_addr)
   );
-
-  assign take = i_rst_n && grant_valid;
-
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_ready
-    assign o_rseg_ready[engine] = i_rst_n && grant[engine] && !first_part[engine];
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        part_done_r[engine] <= 1'b0;
-      end else if (take && grant[engine]) begin
-        part_done_r[engine] <= first_part[engine];
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        ack_path_r[engine] <= 1'b0;
-      end else if (valid_r[4] && !item_r[4].internal && item_r[4].engine == ENGINE_W'(engine) &&
-                   item_r[4].kind == KIND_ACK && !item_r[4].counted && !s4_load_r) begin
-        ack_path_r[engine] <= s4_in_path_r;
-      end
-    end
-  end
-
-  // Items of each engine between acceptance and the last stage
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_flight_r <= '0;
-    end else begin
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        in_flight_r[engine] <= in_flight_r[engine] +
-            FLIGHT_W'(take && cand[grant_index].engine == ENGINE_W'(engine)) -
-            FLIGHT_W'(res_done[engine]);
-      end
-    end
-  end
-
-  always_comb begin
-    in_flight_all = '0;
-    for (int stage = 1; stage <= STAGES; stage++) begin
-      in_flight_all = in_flight_all + FLIGHT_W'(valid_r[stage]);
-    end
-  end
 
   // State of every slot direction, read at acceptance and written in the last stage
   mly_ram_1r1w #(
@@ -526,7 +406,7 @@ module mly_reasm
       .i_waddr(addr_r[4]),
       .i_wdata(state_wdata),
       .i_re   (take),
-      .i_raddr(cand_addr[grant_index]),
+      .i_raddr(accept_addr),
       .o_rdata(state_rdata)
   );
 
@@ -819,8 +699,8 @@ module mly_reasm
   end
 
   always_ff @(posedge i_clk) begin
-    item_r[1] <= cand[grant_index];
-    addr_r[1] <= cand_addr[grant_index];
+    item_r[1] <= accept_item;
+    addr_r[1] <= accept_addr;
     for (int stage = 2; stage <= STAGES; stage++) begin
       item_r[stage] <= item_r[stage-1];
       addr_r[stage] <= addr_r[stage-1];
@@ -867,10 +747,10 @@ module mly_reasm
       .o_idx_buffer(alloc_idx_buffer),
       .o_idx_slot  (alloc_idx_slot),
       .o_idx_block (alloc_idx_block),
-      .o_cand_valid(cand_valid[REQ_AGAIN]),
-      .o_cand      (cand[REQ_AGAIN]),
-      .o_cand_addr (cand_addr[REQ_AGAIN]),
-      .i_cand_take (take && grant[REQ_AGAIN]),
+      .o_cand_valid(again_cand_valid),
+      .o_cand      (again_cand),
+      .o_cand_addr (again_cand_addr),
+      .i_cand_take (again_take),
       .o_granted   (alloc_granted),
       .o_record_got(alloc_record_got),
       .o_record_block(alloc_record_block),
@@ -927,10 +807,10 @@ module mly_reasm
       .o_answer_buffer(copy_answer_buffer),
       .o_answer_slot  (copy_answer_slot),
       .o_answer_err   (copy_answer_err),
-      .o_cand_valid   (cand_valid[REQ_COPIED]),
-      .o_cand         (cand[REQ_COPIED]),
-      .o_cand_addr    (cand_addr[REQ_COPIED]),
-      .i_cand_take    (take && grant[REQ_COPIED])
+      .o_cand_valid   (copied_cand_valid),
+      .o_cand         (copied_cand),
+      .o_cand_addr    (copied_cand_addr),
+      .i_cand_take    (copied_take)
   );
 
   // Overlap compare of segments that reach buffered bytes, parked between their first pass and the
@@ -978,10 +858,10 @@ module mly_reasm
       .o_wr_err        (cmp_wr_err),
       .o_wr_err_buffer (cmp_wr_err_buffer),
       .o_wr_err_slot   (cmp_wr_err_slot),
-      .o_cand_valid    (cand_valid[REQ_CMP]),
-      .o_cand          (cand[REQ_CMP]),
-      .o_cand_addr     (cand_addr[REQ_CMP]),
-      .i_cand_take     (take && grant[REQ_CMP]),
+      .o_cand_valid    (cmp_cand_valid),
+      .o_cand          (cmp_cand),
+      .o_cand_addr     (cmp_cand_addr),
+      .i_cand_take     (cmp_take),
       .o_evt_valid     (o_evt_valid),
       .i_evt_ready     (i_evt_ready),
       .o_evt           (o_evt)
@@ -1152,8 +1032,8 @@ module mly_reasm
       .i_fill_buffer          (load_fill_buffer),
       .i_fill_record          (load_fill_record),
       .i_fill_index           (load_fill_index),
-      .i_fill_key             (cand[REQ_LOAD].key),
-      .i_fill_block           (cand[REQ_LOAD].rrec_block),
+      .i_fill_key             (load_cand.key),
+      .i_fill_block           (load_cand.rrec_block),
       .i_wb_head_slot         (wb_head_slot),
       .o_wb_head_bound        (wb_head_bound),
       .i_wb_slot              (wb_slot),
@@ -1285,9 +1165,9 @@ module mly_reasm
       .o_fill_buffer(load_fill_buffer),
       .o_fill_record(load_fill_record),
       .o_fill_index (load_fill_index),
-      .o_cand_valid (cand_valid[REQ_LOAD]),
-      .o_cand       (cand[REQ_LOAD]),
-      .i_cand_take  (take && grant[REQ_LOAD])
+      .o_cand_valid (load_cand_valid),
+      .o_cand       (load_cand),
+      .i_cand_take  (load_take)
   );
 
   // A slot is idle for its write-back once no item, job or lock of it is left
@@ -1395,18 +1275,6 @@ module mly_reasm
 
 `ifndef SYNTHESIS
   // Assertions
-  a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rseg_ready))
-  else $error("mly_reasm: more than one engine taken in a cycle");
-  a_no_hazard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !hazard[grant_index])
-  else $error("mly_reasm: item taken while its direction is in the pipeline");
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_flight_check
-    a_flight_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      res_done[engine] |-> in_flight_r[engine] != '0)
-    else $error("mly_reasm: result of engine %0d without an item in flight", engine);
-  end
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[4] |-> s4_count_r <= RANGE_W'(MAX_RANGES))
