@@ -43,20 +43,11 @@ module mly_reasm
 );
 
   localparam int unsigned STAGES = 4;
-  localparam int unsigned REQ_LOAD = NUM_ENGINES;
-  localparam int unsigned REQ_AGAIN = NUM_ENGINES + 1;
-  localparam int unsigned REQ_COPIED = NUM_ENGINES + 2;
-  localparam int unsigned REQ_CMP = NUM_ENGINES + 3;
-  localparam int unsigned REQUESTERS = NUM_ENGINES + 4;
-  localparam int unsigned REQ_W = $clog2(REQUESTERS);
   localparam int unsigned RES_CNT_W = $clog2(RES_DEPTH + 1);
-  localparam int unsigned FLIGHT_W = $clog2(STAGES + 1);
   localparam int unsigned ALLOC_DEPTH = 4;
   localparam int unsigned COPY_DEPTH = 8;
   localparam int unsigned META_DEPTH = 4;
   localparam int unsigned COPY_WRITES = 16;
-  localparam int unsigned WCNT_BITS = $clog2(COPY_WRITES + 1);
-  localparam int unsigned EMIT_W = 4;
   localparam int unsigned COUNT_W = $clog2(SLICES + 1);
   localparam int unsigned CMP_DEPTH = 8;
   localparam int unsigned LOAD_DEPTH = 4;
@@ -78,8 +69,6 @@ module mly_reasm
   logic [OFFSET_W-1:0] s2_off_r;
   logic [5:0] s2_processed_r;
   logic s2_untracked_r;
-  logic s3_untracked_r;
-  logic s4_untracked_r;
   logic [31:0] s2_rel_r;
   logic [31:0] s2_ack_rel_r;
   logic s2_buffered_r;
@@ -87,38 +76,11 @@ module mly_reasm
   logic s2_other_r;
   logic [BUF_W-1:0] s2_other_buf_r;
   logic s2_load_r;
-  logic s3_load_r;
+
+  // Stage 3 and 4 inputs, registered in mly_reasm_decide
+  logic s4_untracked_r;
   logic s4_load_r;
-
-  // Stage 3 inputs
-  logic s3_known_r;
-  logic [31:0] s3_rcv_r;
-  logic [OFFSET_W-1:0] s3_off_r;
-  logic [5:0] s3_processed_r;
-  logic s3_buffered_r;
-  logic [BUF_W-1:0] s3_buf_r;
-  hrange_t [MAX_RANGES-1:0] s3_ranges_r;
-  logic [RANGE_W-1:0] s3_count_r;
-  logic [MAX_RANGES-1:0][REL_W-1:0] s3_start_rel_r;
-  logic [MAX_RANGES-1:0][REL_W-1:0] s3_stop_rel_r;
-  logic [REL_W-1:0] s3_piece_start_r;
-  logic [REL_W-1:0] s3_piece_stop_r;
-  logic s3_piece_fin_r;
-  logic [FLEN_W-1:0] s3_piece_skip_r;
-  logic [REL_W-1:0] s3_ack_rel_r;
-  logic s3_window_drop_r;
-  logic s3_quota_settle_r;
-  logic [SLICES-1:0] s3_index_r;
-  logic [COUNT_W-1:0] s3_own_blocks_r;
-  logic [COUNT_W-1:0] s3_other_blocks_r;
-  logic s3_other_used_r;
-  logic [BUF_W-1:0] s3_other_buf_r;
-  logic [RTIME_W-1:0] item_time;
-  logic [RTIME_W-1:0] age_wait;
-  logic [RTIME_W-1:0] s3_time_r;
   logic [RTIME_W-1:0] s4_time_r;
-
-  // Stage 4 inputs
   logic s4_known_r;
   logic [31:0] s4_rcv_r;
   logic [OFFSET_W-1:0] s4_off_r;
@@ -156,90 +118,79 @@ module mly_reasm
   logic s4_in_path_r;
   logic s4_trimmed_r;
   logic s4_allocate_r;
+  logic s4_cmp_r;
+  logic [RANGE_W-1:0] s3_count_r;
+  logic [MAX_RANGES-1:0][REL_W-1:0] s3_start_rel_r;
+  logic [MAX_RANGES-1:0][REL_W-1:0] s3_stop_rel_r;
+  logic [REL_W-1:0] s3_piece_start_r;
+  logic [REL_W-1:0] s3_piece_stop_r;
 
   // Slot state and buffers
   logic [STATES-1:0] state_valid_r;
   rstate_t state_rdata;
   logic state_we;
   rstate_t state_wdata;
-  logic [BUFFERS-1:0] buf_used_r;
-  logic [BUFFERS-1:0][STATE_ADDR_W-1:0] buf_owner_r;
-  logic [BUFFERS-1:0][RANGE_W-1:0] buf_count_r;
-  hrange_t [BUFFERS-1:0][MAX_RANGES-1:0] buf_ranges_r;
-  logic [BUFFERS-1:0][RTIME_W-1:0] buf_hole_since_r;
-  logic [BUFFERS-1:0] buf_src_ipv6_r;
-  logic [BUFFERS-1:0][127:0] buf_src_addr_r;
-  logic [BUFFERS-1:0] buf_src_hi_r;
-  logic [BUFFERS-1:0][5:0] buf_processed_r;
-  logic [BUFFERS-1:0] buf_loaded_r;
-  logic [BUFFERS-1:0] buf_untracked_r;
-  logic [BUFFERS-1:0][31:0] buf_base_r;
-  logic [BUFFERS-1:0][EMIT_W-1:0] buf_emit_r;
-  logic [BUFFERS-1:0][COUNT_W-1:0] buf_blocks_r;
-  logic [BUFFERS-1:0][WCNT_BITS-1:0] buf_copies_r;
-  logic [BUFFERS-1:0][BLOCK_W-1:0] buf_index_block_r;
-  logic [BUFFERS-1:0] buf_record_r;
-  logic [BUFFERS-1:0][BLOCK_W-1:0] buf_record_block_r;
-  logic [BUFFERS-1:0] buf_record_ipv6_r;
-  logic [BUFFERS-1:0][127:0] buf_record_addr_r;
-  logic [BUFFERS-1:0] buf_record_src_hi_r;
+  logic [BUFFERS-1:0] buf_used;
+  logic [BUFFERS-1:0][STATE_ADDR_W-1:0] buf_owner;
+  logic [BUFFERS-1:0] buf_busy;
   logic [IFT_ENTRIES-1:0] slot_loaded_r;
-
-  // Index: the data block of each slice of a buffered direction
-  logic [BUFFERS-1:0][SLICES-1:0] index_valid_r;
-  logic [BUFFERS-1:0][SLICES-1:0] index_bad_r;
-  logic [BUFFERS-1:0][SLICES-1:0][BLOCK_W-1:0] index_block_r;
+  logic find_hit;
+  logic [BUF_W-1:0] find_buf;
+  logic find_other_hit;
+  logic [BUF_W-1:0] find_other_buf;
+  logic find_loaded;
+  logic [5:0] find_processed;
+  logic find_untracked;
+  hrange_t [MAX_RANGES-1:0] s2_ranges;
+  logic [RANGE_W-1:0] s2_count;
+  logic [SLICES-1:0] s2_index_valid;
+  logic [COUNT_W-1:0] s2_blocks;
+  logic [COUNT_W-1:0] s2_other_blocks;
+  logic [RTIME_W-1:0] s2_hole_since;
+  logic [SLICES-1:0] s4_index_valid;
+  logic [COUNT_W-1:0] s4_blocks;
+  logic s4_src_ipv6;
+  logic [127:0] s4_src_addr;
+  logic s4_record;
+  logic [BLOCK_W-1:0] s4_record_block;
+  logic [BLOCK_W-1:0] s4_index_block;
+  logic [BLOCK_W-1:0] s4_other_record_block;
+  hrange_t [MAX_RANGES-1:0] meta_ranges;
+  logic [RANGE_W-1:0] meta_count;
+  logic [RTIME_W-1:0] meta_hole_since;
+  logic [SLICES-1:0][BLOCK_W-1:0] meta_index;
+  logic meta_src_ipv6;
+  logic [127:0] meta_src_addr;
+  logic meta_record_ipv6;
+  logic [127:0] meta_record_addr;
+  logic [BLOCK_W-1:0] copy_lookup_block;
+  logic [BLOCK_W-1:0] cmp_lookup_block;
 
   // Input side
-  ritem_t [REQUESTERS-1:0] cand;
-  logic [REQUESTERS-1:0][STATE_ADDR_W-1:0] cand_addr;
-  logic [REQUESTERS-1:0] cand_valid;
-  logic [REQUESTERS-1:0] hazard;
-  logic [REQUESTERS-1:0] locked;
-  logic [REQUESTERS-1:0] credit_ok;
-  logic [REQUESTERS-1:0] request;
-  logic [REQUESTERS-1:0] grant;
-  logic [REQ_W-1:0] grant_index;
-  logic grant_valid;
   logic take;
-  logic [NUM_ENGINES-1:0] first_part;
-  logic [NUM_ENGINES-1:0] other_busy;
-  logic [NUM_ENGINES-1:0][STATE_ADDR_W-1:0] other_addr;
-  logic [NUM_ENGINES-1:0] part_done_r;
-  logic [NUM_ENGINES-1:0] ack_path_r;
-  logic [NUM_ENGINES-1:0][FLIGHT_W-1:0] in_flight_r;
-  logic [FLIGHT_W-1:0] in_flight_all;
+  ritem_t accept_item;
+  logic [STATE_ADDR_W-1:0] accept_addr;
+  logic load_cand_valid;
+  ritem_t load_cand;
+  logic load_take;
+  logic again_cand_valid;
+  ritem_t again_cand;
+  logic [STATE_ADDR_W-1:0] again_cand_addr;
+  logic again_take;
+  logic copied_cand_valid;
+  ritem_t copied_cand;
+  logic [STATE_ADDR_W-1:0] copied_cand_addr;
+  logic copied_take;
+  logic cmp_cand_valid;
+  ritem_t cmp_cand;
+  logic [STATE_ADDR_W-1:0] cmp_cand_addr;
+  logic cmp_take;
   logic [NUM_ENGINES-1:0][RES_CNT_W-1:0] res_count;
-  logic [BUFFERS-1:0] buf_locked;
 
-  // Stage 3 decision
-  item_kind_e range_kind;
-  rout_t [OUTS-1:0] range_outs;
-  rout_t [OUTS-1:0] outs_marked;
-  hrange_t [MAX_RANGES-1:0] range_new;
-  hrange_t [MAX_RANGES-1:0] ranges_fin;
-  logic [RANGE_W-1:0] range_count;
-  logic [REL_W-1:0] range_advance;
-  logic range_fin;
-  logic range_insert;
-  logic range_new_bytes;
-  logic range_drop;
-  logic quota_drop;
-  logic [MAX_RANGES-1:0] range_released;
-  logic range_in_path;
-  logic range_trimmed;
-  logic can_insert;
-  logic gap_through;
+  // Free buffers
   logic [BUF_W-1:0] free_buf;
   logic free_buf_valid;
-  logic [BUFFERS-1:0] free_base;
-  logic [BUF_W:0] used_count;
   logic [1:0] load_room;
-  logic [SLICES-1:0] piece_slots;
-  logic [SLICES-1:0] need;
-  logic [COUNT_W-1:0] need_count;
-  logic commit;
-  logic frame_used;
 
   // Stage 4 and the output side
   logic [SLICES-1:0] done_slots;
@@ -277,14 +228,16 @@ module mly_reasm
   logic wb_head_bound;
   logic [SLOT_ADDR_W-1:0] wb_slot;
   logic [1:0] wb_bound;
-  logic [1:0][BUF_W-1:0] wb_buffer;
+  logic wb_busy;
   logic wb_idle;
   rrec_t wb_record;
   logic [1:0][LINES_PER_BLOCK*DATA_W-1:0] wb_index;
   logic [1:0] wb_src_ipv6;
   logic [1:0][127:0] wb_src_addr;
   logic wb_record_held;
-  logic [BUF_W-1:0] wb_record_buffer;
+  logic [BLOCK_W-1:0] wb_record_block;
+  logic wb_record_ipv6;
+  logic [127:0] wb_record_addr;
   logic [WB_WAITS:0] wb_lock_valid;
   logic [WB_WAITS:0][SLOT_ADDR_W-1:0] wb_lock_slot;
   logic wb_unbind;
@@ -292,15 +245,6 @@ module mly_reasm
   logic wb_rq_valid;
   logic wb_rq_ready;
   sb_req_t wb_rq;
-  // Only the addresses and family of the key are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  flow_key_t load_item_key;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [BLOCK_W-1:0] load_item_block;
-  logic [1:0][SLICES-1:0] load_valid;
-  logic [1:0][SLICES-1:0] load_bad;
-  logic [1:0][SLICES-1:0][BLOCK_W-1:0] load_blocks;
-  hrange_t [1:0][MAX_RANGES-1:0] load_ranges;
 
   // Return channels
   logic [NUM_ENGINES-1:0][BUF_IDX_W-1:0] lookup_buffer;
@@ -366,14 +310,11 @@ module mly_reasm
 
   // Overlap compare
   logic [$clog2(2*CMP_DEPTH+1)-1:0] cmp_jobs;
-  logic cmp_room;
-  logic [NUM_ENGINES-1:0] cmp_may;
   logic [CMP_DEPTH-1:0] cmp_lock_valid;
   logic [CMP_DEPTH-1:0][STATE_ADDR_W-1:0] cmp_lock_addr;
   logic s3_data;
   logic s3_compare;
   logic s3_differ;
-  logic s4_cmp_r;
   logic cmp_conflict;
   logic cmp_rq_valid;
   logic cmp_rq_ready;
@@ -396,180 +337,64 @@ module mly_reasm
   logic rq_hold_r;
   logic [SRC_W-1:0] rq_hold_src_r;
 
-  // Candidates: the four engines, the pass of an item after its record load, the second pass of a
-  // segment after its allocations, the retire of a copied segment and the pass after a compare
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_cand
-    // The first part of a two-part item goes before the part that carries the retire, which may
-    // be the flow's last reference
-    assign other_addr[engine] = {ENGINE_W'(engine), i_rseg[engine].ecell, !i_rseg[engine].rdir};
-    always_comb begin
-      other_busy[engine] = (valid_r[1] && addr_r[1] == other_addr[engine]) ||
-          (valid_r[2] && addr_r[2] == other_addr[engine]) ||
-          (valid_r[3] && addr_r[3] == other_addr[engine]) ||
-          (valid_r[4] && addr_r[4] == other_addr[engine]);
-      for (int b = 0; b < BUFFERS; b++) begin
-        other_busy[engine] = other_busy[engine] || (buf_used_r[b] && buf_owner_r[b] == other_addr[engine]);
-      end
-      // Ranges of a record not loaded yet may be waiting in segment memory
-      other_busy[engine] = other_busy[engine] ||
-          (i_rseg[engine].rrec_valid && !slot_loaded_r[other_addr[engine][STATE_ADDR_W-1:1]]);
-    end
-    assign first_part[engine] = !part_done_r[engine] && two_parts(
-        i_rseg[engine], other_busy[engine]
-    );
-    // The part that carries the retire learns whether the acknowledgment part counted
-    always_comb begin
-      cand[engine] = take_item(i_rseg[engine], ENGINE_W'(engine), first_part[engine]);
-      cand[engine].ack_path = part_done_r[engine] && ack_path_r[engine];
-    end
-    assign cand_valid[engine] = i_rseg_valid[engine];
-    // Room for a job in each unit behind the pipeline, and in the engine's result queue
-    assign credit_ok[engine] = 32'(res_count[engine]) + 32'(in_flight_r[engine]) < RES_DEPTH &&
-        32'(alloc_jobs) + 32'(in_flight_all) < ALLOC_DEPTH &&
-        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH &&
-        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH &&
-        32'(load_jobs) + 32'(in_flight_all) < LOAD_DEPTH && (!cmp_may[engine] || cmp_room);
-    // Only a data segment of a direction that already buffers can overlap buffered bytes, so only
-    // those wait for room in the compare
-    always_comb begin
-      cmp_may[engine] = 1'b0;
-      for (int b = 0; b < BUFFERS; b++) begin
-        cmp_may[engine] = cmp_may[engine] ||
-            (buf_used_r[b] && buf_owner_r[b] == cand_addr[engine]);
-      end
-      cmp_may[engine] = cmp_may[engine] && cand[engine].kind == KIND_DATA;
-    end
-  end
-
-  assign cmp_room = 32'(cmp_jobs) + 32'(in_flight_all) < CMP_DEPTH;
-
-  always_comb begin
-    credit_ok[REQ_LOAD] = 32'(res_count[cand[REQ_LOAD].engine]) +
-        32'(in_flight_r[cand[REQ_LOAD].engine]) < RES_DEPTH &&
-        32'(alloc_jobs) + 32'(in_flight_all) < ALLOC_DEPTH &&
-        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH &&
-        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH && cmp_room;
-    credit_ok[REQ_AGAIN] = 32'(res_count[cand[REQ_AGAIN].engine]) +
-        32'(in_flight_r[cand[REQ_AGAIN].engine]) < RES_DEPTH &&
-        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH &&
-        32'(meta_jobs) + 32'(in_flight_all) < META_DEPTH;
-    credit_ok[REQ_COPIED] = 32'(res_count[cand[REQ_COPIED].engine]) +
-        32'(in_flight_r[cand[REQ_COPIED].engine]) < RES_DEPTH;
-    credit_ok[REQ_CMP] = 32'(res_count[cand[REQ_CMP].engine]) +
-        32'(in_flight_r[cand[REQ_CMP].engine]) < RES_DEPTH &&
-        32'(alloc_jobs) + 32'(in_flight_all) < ALLOC_DEPTH &&
-        32'(copy_jobs) + 32'(in_flight_all) < COPY_DEPTH;
-  end
-
-  for (genvar source = 0; source < REQUESTERS; source++) begin : g_request
-    if (source < REQ_AGAIN) begin : g_addr
-      assign cand_addr[source] = {cand[source].engine, cand[source].ecell, cand[source].cdir};
-    end
-    // Both directions of a flow wait for each other: an item reads the other direction's block
-    // count, and a data segment may still leave for the allocations, which lock the whole flow
-    always_comb begin
-      hazard[source] = 1'b0;
-      for (int stage = 1; stage <= STAGES; stage++) begin
-        hazard[source] = hazard[source] || (valid_r[stage] &&
-            addr_r[stage][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
-      end
-    end
-    assign request[source] = cand_valid[source] && !hazard[source] && !locked[source] &&
-        credit_ok[source];
-  end
-
-  // A flow waits while allocations, a compare or a record load of one of its directions are out or
-  // its write-back is on its way, and a direction waits while copies into its blocks are still to
-  // be issued, while records of its blocks wait in a return queue and while its record or index
-  // writes wait. The passes that come back from those units are exempt, because they are what the
-  // flow waits for.
-  for (genvar b = 0; b < BUFFERS; b++) begin : g_buf_lock
-    assign buf_locked[b] = buf_used_r[b] &&
-        (buf_emit_r[b] != '0 || copy_issuing[b] || meta_pending[b]);
-  end
-
-  always_comb begin
-    for (int source = 0; source < REQUESTERS; source++) begin
-      locked[source] = 1'b0;
-      if (source < NUM_ENGINES) begin
-        for (int j = 0; j <= ALLOC_DEPTH; j++) begin
-          locked[source] = locked[source] || (alloc_lock_valid[j] &&
-              alloc_lock_addr[j][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
-        end
-        for (int j = 0; j < CMP_DEPTH; j++) begin
-          locked[source] = locked[source] || (cmp_lock_valid[j] &&
-              cmp_lock_addr[j][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
-        end
-        for (int j = 0; j < LOAD_DEPTH; j++) begin
-          locked[source] = locked[source] || (load_lock_valid[j] &&
-              load_lock_addr[j][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
-        end
-        for (int j = 0; j <= WB_WAITS; j++) begin
-          locked[source] = locked[source] ||
-              (wb_lock_valid[j] && wb_lock_slot[j] == cand_addr[source][STATE_ADDR_W-1:1]);
-        end
-        for (int b = 0; b < BUFFERS; b++) begin
-          locked[source] = locked[source] ||
-              (buf_locked[b] && buf_owner_r[b] == cand_addr[source]);
-        end
-      end
-    end
-  end
-
-  mly_rr_arb #(
-      .N(REQUESTERS)
-  ) u_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (request),
-      .i_advance(take),
-      .o_grant  (grant),
-      .o_index  (grant_index),
-      .o_valid  (grant_valid)
+  mly_reasm_accept #(
+      .BUFFERS    (BUFFERS),
+      .STAGES     (STAGES),
+      .ALLOC_DEPTH(ALLOC_DEPTH),
+      .COPY_DEPTH (COPY_DEPTH),
+      .META_DEPTH (META_DEPTH),
+      .CMP_DEPTH  (CMP_DEPTH),
+      .LOAD_DEPTH (LOAD_DEPTH),
+      .WB_WAITS   (WB_WAITS)
+  ) u_accept (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rseg_valid      (i_rseg_valid),
+      .o_rseg_ready      (o_rseg_ready),
+      .i_rseg            (i_rseg),
+      .i_load_valid      (load_cand_valid),
+      .i_load_item       (load_cand),
+      .o_load_take       (load_take),
+      .i_again_valid     (again_cand_valid),
+      .i_again_item      (again_cand),
+      .i_again_addr      (again_cand_addr),
+      .o_again_take      (again_take),
+      .i_copied_valid    (copied_cand_valid),
+      .i_copied_item     (copied_cand),
+      .i_copied_addr     (copied_cand_addr),
+      .o_copied_take     (copied_take),
+      .i_cmp_valid       (cmp_cand_valid),
+      .i_cmp_item        (cmp_cand),
+      .i_cmp_addr        (cmp_cand_addr),
+      .o_cmp_take        (cmp_take),
+      .i_stage_valid     (valid_r),
+      .i_stage_addr      (addr_r),
+      .i_s4_item         (item_r[4]),
+      .i_s4_load         (s4_load_r),
+      .i_s4_in_path      (s4_in_path_r),
+      .i_buf_used        (buf_used),
+      .i_buf_owner       (buf_owner),
+      .i_buf_busy        (buf_busy),
+      .i_slot_loaded     (slot_loaded_r),
+      .i_alloc_lock_valid(alloc_lock_valid),
+      .i_alloc_lock_addr (alloc_lock_addr),
+      .i_cmp_lock_valid  (cmp_lock_valid),
+      .i_cmp_lock_addr   (cmp_lock_addr),
+      .i_load_lock_valid (load_lock_valid),
+      .i_load_lock_addr  (load_lock_addr),
+      .i_wb_lock_valid   (wb_lock_valid),
+      .i_wb_lock_slot    (wb_lock_slot),
+      .i_alloc_jobs      (32'(alloc_jobs)),
+      .i_copy_jobs       (32'(copy_jobs)),
+      .i_meta_jobs       (32'(meta_jobs)),
+      .i_load_jobs       (32'(load_jobs)),
+      .i_cmp_jobs        (32'(cmp_jobs)),
+      .i_res_count       (res_count),
+      .i_res_done        (res_done),
+      .o_take            (take),
+      .o_item            (accept_item),
+      .o_addr            (accept_addr)
   );
-
-  assign take = i_rst_n && grant_valid;
-
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_ready
-    assign o_rseg_ready[engine] = i_rst_n && grant[engine] && !first_part[engine];
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        part_done_r[engine] <= 1'b0;
-      end else if (take && grant[engine]) begin
-        part_done_r[engine] <= first_part[engine];
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        ack_path_r[engine] <= 1'b0;
-      end else if (valid_r[4] && !item_r[4].internal && item_r[4].engine == ENGINE_W'(engine) &&
-                   item_r[4].kind == KIND_ACK && !item_r[4].counted && !s4_load_r) begin
-        ack_path_r[engine] <= s4_in_path_r;
-      end
-    end
-  end
-
-  // Items of each engine between acceptance and the last stage
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_flight_r <= '0;
-    end else begin
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        in_flight_r[engine] <= in_flight_r[engine] +
-            FLIGHT_W'(take && cand[grant_index].engine == ENGINE_W'(engine)) -
-            FLIGHT_W'(res_done[engine]);
-      end
-    end
-  end
-
-  always_comb begin
-    in_flight_all = '0;
-    for (int stage = 1; stage <= STAGES; stage++) begin
-      in_flight_all = in_flight_all + FLIGHT_W'(valid_r[stage]);
-    end
-  end
 
   // State of every slot direction, read at acceptance and written in the last stage
   mly_ram_1r1w #(
@@ -581,7 +406,7 @@ module mly_reasm
       .i_waddr(addr_r[4]),
       .i_wdata(state_wdata),
       .i_re   (take),
-      .i_raddr(cand_addr[grant_index]),
+      .i_raddr(accept_addr),
       .o_rdata(state_rdata)
   );
 
@@ -595,10 +420,6 @@ module mly_reasm
     logic [31:0] rcv;
     logic [OFFSET_W-1:0] off;
     logic known;
-    logic [BUF_W-1:0] index;
-    logic hit;
-    logic [BUF_W-1:0] other_index;
-    logic other_hit;
     own = state_valid_r[addr_r[1]] &&
         (state_rdata.flow_id == item_r[1].flow_id || item_r[1].internal);
     rcv = item_r[1].pos.rcv_nxt;
@@ -616,22 +437,8 @@ module mly_reasm
         off = state_rdata.offset;
       end
     end
-    index = '0;
-    hit = 1'b0;
-    other_index = '0;
-    other_hit = 1'b0;
-    for (int b = 0; b < BUFFERS; b++) begin
-      if (buf_used_r[b] && buf_owner_r[b] == addr_r[1]) begin
-        index = BUF_W'(b);
-        hit   = 1'b1;
-      end
-      if (buf_used_r[b] && buf_owner_r[b] == {addr_r[1][STATE_ADDR_W-1:1], !addr_r[1][0]}) begin
-        other_index = BUF_W'(b);
-        other_hit   = 1'b1;
-      end
-    end
     // A direction loaded in this live period has no state of its own until its first item
-    if (!own && hit && buf_loaded_r[index] && !item_r[1].fresh) begin
+    if (!own && find_hit && find_loaded && !item_r[1].fresh) begin
       known = 1'b1;
     end
     s2_known_r <= known && !load && item_r[1].kind != KIND_RETIRE_ONLY &&
@@ -644,9 +451,9 @@ module mly_reasm
     if (own && !item_r[1].fresh) begin
       s2_processed_r <= state_rdata.processed + 6'(item_r[1].counted);
       s2_untracked_r <= state_rdata.untracked;
-    end else if (hit && buf_loaded_r[index] && !item_r[1].fresh) begin
-      s2_processed_r <= buf_processed_r[index] + 6'(item_r[1].counted);
-      s2_untracked_r <= buf_untracked_r[index];
+    end else if (find_hit && find_loaded && !item_r[1].fresh) begin
+      s2_processed_r <= find_processed + 6'(item_r[1].counted);
+      s2_untracked_r <= find_untracked;
     end else begin
       s2_processed_r <= 6'd1;
       s2_untracked_r <= !item_r[1].fresh;
@@ -654,280 +461,91 @@ module mly_reasm
     s2_rel_r <= item_r[1].seq - rcv;
     s2_ack_rel_r <= item_r[1].ack - rcv;
     // The second pass of a fresh segment finds the buffer its first pass took
-    s2_buffered_r <= hit && (item_r[1].pass2 || !item_r[1].fresh);
-    s2_buf_r <= index;
-    s2_other_r <= other_hit;
-    s2_other_buf_r <= other_index;
+    s2_buffered_r <= find_hit && (item_r[1].pass2 || !item_r[1].fresh);
+    s2_buf_r <= find_buf;
+    s2_other_r <= find_other_hit;
+    s2_other_buf_r <= find_other_buf;
   end
 
-  assign item_time = RTIME_W'(item_r[2].ts >> i_cfg.time_shift);
-  assign age_wait  = item_time - buf_hole_since_r[s2_buf_r];
-
-  // Stage 2: the buffered ranges and the segment, rebased to rcv_nxt. Positions are clamped to the
-  // window, so only their low bits are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_ff @(posedge i_clk) begin
-    logic [31:0] seg_end;
-    logic [31:0] start_rel;
-    logic [31:0] stop_rel;
-    logic [31:0] limit;
-    logic negative;
-    logic [31:0] hole_rel;
-    logic [HELD_BLOCKS_W-1:0] held;
-    s3_known_r <= s2_known_r;
-    s3_load_r <= s2_load_r;
-    s3_time_r <= item_time;
-    s3_rcv_r <= s2_rcv_r;
-    s3_off_r <= s2_off_r;
-    s3_processed_r <= s2_processed_r;
-    s3_untracked_r <= s2_untracked_r;
-    s3_buffered_r <= s2_buffered_r;
-    s3_buf_r <= s2_buf_r;
-    s3_ranges_r <= buf_ranges_r[s2_buf_r];
-    s3_count_r <= s2_buffered_r ? buf_count_r[s2_buf_r] : '0;
-    s3_index_r <= s2_buffered_r ? index_valid_r[s2_buf_r] : '0;
-    s3_own_blocks_r <= s2_buffered_r ? buf_blocks_r[s2_buf_r] : '0;
-    s3_other_blocks_r <= s2_other_r ? buf_blocks_r[s2_other_buf_r] : '0;
-    s3_other_used_r <= s2_other_r;
-    s3_other_buf_r <= s2_other_buf_r;
-    for (int i = 0; i < MAX_RANGES; i++) begin
-      s3_start_rel_r[i] <= REL_W'(buf_ranges_r[s2_buf_r][i].start - s2_rcv_r);
-      s3_stop_rel_r[i]  <= REL_W'(buf_ranges_r[s2_buf_r][i].stop - s2_rcv_r);
-    end
-    seg_end  = s2_rel_r + 32'(item_r[2].len);
-    negative = s2_rel_r[31];
-    // Slices are aligned on stream offsets, so the window ends 64 slices above the slice of rcv_nxt
-    limit = WINDOW - 32'(s2_off_r[7:0]);
-    if (negative) begin
-      start_rel = '0;
-    end else if (s2_rel_r > WINDOW) begin
-      start_rel = WINDOW;
-    end else begin
-      start_rel = s2_rel_r;
-    end
-    if (seg_end[31]) begin
-      stop_rel = '0;
-    end else if (seg_end > WINDOW) begin
-      stop_rel = WINDOW;
-    end else begin
-      stop_rel = seg_end;
-    end
-    s3_piece_start_r <= REL_W'(start_rel);
-    s3_piece_stop_r  <= REL_W'(stop_rel);
-    s3_piece_fin_r   <= item_r[2].fin && !seg_end[31] && seg_end <= WINDOW;
-    s3_piece_skip_r  <= negative ? FLEN_W'(32'd0 - s2_rel_r) : '0;
-    s3_window_drop_r <= item_r[2].kind == KIND_DATA && !negative && s2_rel_r != '0 &&
-        !seg_end[31] && seg_end > limit;
-
-    // Drop data from the lowest range on while the flow is at its quota, ahead of any compare or
-    // allocation, as the engine does once it has the summary. That summary lags this state by the
-    // return latency, so we settle here the segments the engine sent on meanwhile.
-    hole_rel = item_r[2].seq - buf_ranges_r[s2_buf_r][0].start;
-    held = HELD_BLOCKS_W'(s2_buffered_r ? buf_blocks_r[s2_buf_r] : '0) +
-        HELD_BLOCKS_W'(s2_other_r ? buf_blocks_r[s2_other_buf_r] : '0) +
-        HELD_BLOCKS_W'(s2_buffered_r) + HELD_BLOCKS_W'(s2_other_r) +
-        HELD_BLOCKS_W'(s2_buffered_r || s2_other_r);
-    s3_quota_settle_r <= item_r[2].kind == KIND_DATA && item_r[2].len != '0 &&
-        !item_r[2].pass2 && s2_buffered_r && buf_count_r[s2_buf_r] != '0 && !hole_rel[31] &&
-        i_cfg.quota_flow != '0 && held >= i_cfg.quota_flow;
-    // An age check past the hole timeout abandons the lowest hole, as an acknowledgment of its first
-    // byte would
-    if (item_r[2].kind == KIND_AGE) begin
-      s3_ack_rel_r <= REL_W'(s2_buffered_r && !age_wait[31] && age_wait > i_cfg.hole_timeout);
-    end else if (s2_ack_rel_r[31]) begin
-      s3_ack_rel_r <= '0;
-    end else if (s2_ack_rel_r > WINDOW) begin
-      s3_ack_rel_r <= REL_W'(WINDOW + 1);
-    end else begin
-      s3_ack_rel_r <= REL_W'(s2_ack_rel_r);
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Free buffers. A freed buffer is taken again only once its records and copies are done, and the
-  // one that the last stage takes or frees is not free yet. At most LIMIT are in use, and the
-  // spares let a freed buffer finish its records and copies before it is taken again, so the
-  // limit does not depend on their timing. A record load picks first.
-  always_comb begin
-    used_count = '0;
-    for (int b = 0; b < BUFFERS; b++) begin
-      used_count = used_count + (BUF_W + 1)'(buf_used_r[b]);
-    end
-    if (valid_r[4] && s4_allocate_r) begin
-      used_count = used_count + 1'b1;
-    end
-    if (valid_r[4] && buffer_freed) begin
-      used_count = used_count - 1'b1;
-    end
-    load_room = (32'(used_count) < LIMIT) ? 2'(LIMIT - 32'(used_count) > 1 ? 2 : 1) : '0;
-    free_base = ~buf_used_r;
-    for (int b = 0; b < BUFFERS; b++) begin
-      if (buf_emit_r[b] != '0 || copy_issuing[b] || buf_copies_r[b] != '0 || meta_pending[b]) begin
-        free_base[b] = 1'b0;
-      end
-    end
-    if (valid_r[4] && (s4_allocate_r || buffer_freed)) begin
-      free_base[s4_buf_r] = 1'b0;
-    end
-  end
-
-  assign load_free = free_base;
-
-  // Stage 3: the range decision, with room for a new buffer
-  always_comb begin
-    logic [BUFFERS-1:0] free_mask;
-    free_mask = free_base;
-    for (int d = 0; d < 2; d++) begin
-      if (load_fill && load_fill_used[d]) begin
-        free_mask[load_fill_buffer[d]] = 1'b0;
-      end
-    end
-    free_buf = '0;
-    free_buf_valid = 1'b0;
-    for (int b = BUFFERS - 1; b >= 0; b--) begin
-      if (free_mask[b]) begin
-        free_buf = BUF_W'(b);
-        free_buf_valid = 32'(used_count) + 32'(load_fill_used[0] && load_fill) +
-            32'(load_fill_used[1] && load_fill) < LIMIT;
-      end
-    end
-    can_insert = s3_buffered_r || free_buf_valid;
-    gap_through = !s3_buffered_r && !can_insert;
-  end
-
-  assign range_kind = s3_known_r && !s3_compare && !s3_quota_settle_r ? item_r[3].kind :
-      KIND_RETIRE_ONLY;
-
-  mly_reasm_range u_range (
-      .i_kind       (range_kind),
-      .i_ranges     (s3_ranges_r),
-      .i_count      (s3_count_r),
-      .i_start_rel  (s3_start_rel_r),
-      .i_stop_rel   (s3_stop_rel_r),
-      .i_piece_start(s3_piece_start_r),
-      .i_piece_stop (s3_piece_stop_r),
-      .i_piece_fin  (s3_piece_fin_r),
-      .i_payload    (item_r[3].len != '0),
-      .i_differ     (s3_differ),
-      .i_piece_skip (s3_piece_skip_r),
-      .i_ack_rel    (s3_ack_rel_r),
-      .i_can_insert (can_insert),
-      .i_gap_through(gap_through),
-      .i_window_drop(s3_window_drop_r),
-      .i_rcv_nxt    (s3_rcv_r),
-      .i_rcv_offset (s3_off_r),
-      .i_store_cell (item_r[3].store_cell),
-      .i_byte_offset(item_r[3].pl_offset),
-      .i_ts         (item_r[3].ts),
-      .o_outs       (range_outs),
-      .o_ranges     (range_new),
-      .o_count      (range_count),
-      .o_advance    (range_advance),
-      .o_fin        (range_fin),
-      .o_insert     (range_insert),
-      .o_new_bytes  (range_new_bytes),
-      .o_range_drop (range_drop),
-      .o_quota_drop (quota_drop),
-      .o_released   (range_released),
-      .o_in_path    (range_in_path),
-      .o_trimmed    (range_trimmed)
+  // Stages 2 and 3
+  mly_reasm_decide #(
+      .BUF_W(BUF_W)
+  ) u_decide (
+      .i_clk            (i_clk),
+      .i_cfg            (i_cfg),
+      .i_s3_valid       (valid_r[3]),
+      .i_s2_item        (item_r[2]),
+      .i_s3_item        (item_r[3]),
+      .i_s2_known       (s2_known_r),
+      .i_s2_rcv         (s2_rcv_r),
+      .i_s2_off         (s2_off_r),
+      .i_s2_processed   (s2_processed_r),
+      .i_s2_untracked   (s2_untracked_r),
+      .i_s2_rel         (s2_rel_r),
+      .i_s2_ack_rel     (s2_ack_rel_r),
+      .i_s2_buffered    (s2_buffered_r),
+      .i_s2_buf         (s2_buf_r),
+      .i_s2_other       (s2_other_r),
+      .i_s2_other_buf   (s2_other_buf_r),
+      .i_s2_load        (s2_load_r),
+      .i_s2_ranges      (s2_ranges),
+      .i_s2_count       (s2_count),
+      .i_s2_index_valid (s2_index_valid),
+      .i_s2_blocks      (s2_blocks),
+      .i_s2_other_blocks(s2_other_blocks),
+      .i_s2_hole_since  (s2_hole_since),
+      .i_free_buf       (free_buf),
+      .i_free_buf_valid (free_buf_valid),
+      .i_s3_compare     (s3_compare),
+      .i_s3_differ      (s3_differ),
+      .o_s3_data        (s3_data),
+      .o_s3_count       (s3_count_r),
+      .o_s3_start_rel   (s3_start_rel_r),
+      .o_s3_stop_rel    (s3_stop_rel_r),
+      .o_s3_piece_start (s3_piece_start_r),
+      .o_s3_piece_stop  (s3_piece_stop_r),
+      .o_s4_untracked   (s4_untracked_r),
+      .o_s4_load        (s4_load_r),
+      .o_s4_time        (s4_time_r),
+      .o_s4_known       (s4_known_r),
+      .o_s4_rcv         (s4_rcv_r),
+      .o_s4_off         (s4_off_r),
+      .o_s4_processed   (s4_processed_r),
+      .o_s4_buffered    (s4_buffered_r),
+      .o_s4_buf         (s4_buf_r),
+      .o_s4_old_count   (s4_old_count_r),
+      .o_s4_start_rel   (s4_start_rel_r),
+      .o_s4_stop_rel    (s4_stop_rel_r),
+      .o_s4_piece_start (s4_piece_start_r),
+      .o_s4_piece_stop  (s4_piece_stop_r),
+      .o_s4_piece_skip  (s4_piece_skip_r),
+      .o_s4_outs        (s4_outs_r),
+      .o_s4_ranges      (s4_ranges_r),
+      .o_s4_count       (s4_count_r),
+      .o_s4_advance     (s4_advance_r),
+      .o_s4_fin         (s4_fin_r),
+      .o_s4_commit      (s4_commit_r),
+      .o_s4_job         (s4_job_r),
+      .o_s4_refused     (s4_refused_r),
+      .o_s4_new_bytes   (s4_new_bytes_r),
+      .o_s4_frame_used  (s4_frame_used_r),
+      .o_s4_need        (s4_need_r),
+      .o_s4_need_count  (s4_need_count_r),
+      .o_s4_held_base   (s4_held_base_r),
+      .o_s4_other_blocks(s4_other_blocks_r),
+      .o_s4_other_used  (s4_other_used_r),
+      .o_s4_other_buf   (s4_other_buf_r),
+      .o_s4_job_record  (s4_job_record_r),
+      .o_s4_job_index   (s4_job_index_r),
+      .o_s4_range_drop  (s4_range_drop_r),
+      .o_s4_quota_drop  (s4_quota_drop_r),
+      .o_s4_quota_settle(s4_quota_settle_r),
+      .o_s4_released    (s4_released_r),
+      .o_s4_in_path     (s4_in_path_r),
+      .o_s4_trimmed     (s4_trimmed_r),
+      .o_s4_allocate    (s4_allocate_r),
+      .o_s4_cmp         (s4_cmp_r)
   );
-
-  // Blocks the segment still needs, and whether it can be merged now
-  always_comb begin
-    piece_slots = slot_mask(
-        s3_off_r[15:0] + 16'(s3_piece_start_r), 16'(s3_piece_stop_r - s3_piece_start_r)
-    );
-    need = (range_insert && range_new_bytes) ? (piece_slots & ~s3_index_r) : '0;
-    need_count = '0;
-    for (int s = 0; s < SLICES; s++) begin
-      need_count = need_count + COUNT_W'(need[s]);
-    end
-    commit = range_insert && (item_r[3].pass2 ? item_r[3].granted : need == '0);
-  end
-
-  // A FIN alone above rcv_nxt stays with the range that ends at it
-  always_comb begin
-    logic lone_fin;
-    lone_fin = s3_known_r && item_r[3].kind == KIND_DATA && s3_piece_fin_r &&
-        s3_piece_start_r == s3_piece_stop_r && s3_piece_start_r != '0;
-    ranges_fin = range_new;
-    for (int i = 0; i < MAX_RANGES; i++) begin
-      if (lone_fin && RANGE_W'(i) < s3_count_r && s3_stop_rel_r[i] == s3_piece_start_r) begin
-        ranges_fin[i].fin = 1'b1;
-      end
-    end
-  end
-
-  // Only the last frame record of a segment frees its frame
-  always_comb begin
-    logic found;
-    outs_marked = range_outs;
-    found = 1'b0;
-    frame_used = 1'b0;
-    for (int k = OUTS - 1; k >= 0; k--) begin
-      if (range_outs[k].valid && !range_outs[k].segment && range_outs[k].len != '0) begin
-        frame_used = 1'b1;
-        if (!found) begin
-          outs_marked[k].free_last = 1'b1;
-          found = 1'b1;
-        end
-      end
-    end
-    // A FIN alone at rcv_nxt delivers no byte, so it makes no record
-    if (range_outs[OUTS-1].len == '0 && range_outs[OUTS-1].gap == '0) begin
-      outs_marked[OUTS-1].valid = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s4_known_r <= s3_known_r && !s3_compare;
-    s4_load_r <= s3_load_r;
-    s4_cmp_r <= s3_compare;
-    s4_time_r <= s3_time_r;
-    s4_rcv_r <= s3_rcv_r;
-    s4_off_r <= s3_off_r;
-    s4_processed_r <= s3_processed_r;
-    s4_untracked_r <= s3_untracked_r;
-    s4_buffered_r <= s3_buffered_r;
-    s4_buf_r <= s3_buffered_r ? s3_buf_r : free_buf;
-    s4_old_count_r <= s3_count_r;
-    s4_start_rel_r <= s3_start_rel_r;
-    s4_stop_rel_r <= s3_stop_rel_r;
-    s4_piece_start_r <= s3_piece_start_r;
-    s4_piece_stop_r <= s3_piece_stop_r;
-    s4_piece_skip_r <= s3_piece_skip_r;
-    s4_outs_r <= outs_marked;
-    s4_frame_used_r <= frame_used;
-    s4_ranges_r <= (range_insert && !commit) ? s3_ranges_r : ranges_fin;
-    s4_count_r <= (range_insert && !commit) ? s3_count_r : range_count;
-    s4_advance_r <= range_advance;
-    s4_fin_r <= range_fin;
-    s4_commit_r <= commit;
-    s4_job_r <= range_insert && !item_r[3].pass2 && need != '0;
-    s4_refused_r <= range_insert && item_r[3].pass2 && !item_r[3].granted;
-    s4_new_bytes_r <= range_new_bytes;
-    s4_need_r <= need;
-    s4_need_count_r <= need_count;
-    // Blocks the flow holds. A flow that buffers in either direction holds its record there.
-    s4_held_base_r <= HELD_BLOCKS_W'(s3_own_blocks_r) + HELD_BLOCKS_W'(s3_other_blocks_r) +
-        HELD_BLOCKS_W'(s3_buffered_r) + HELD_BLOCKS_W'(s3_other_used_r) +
-        HELD_BLOCKS_W'(s3_buffered_r || s3_other_used_r);
-    s4_job_record_r <= !s3_buffered_r && !s3_other_used_r;
-    s4_job_index_r <= !s3_buffered_r;
-    s4_other_blocks_r <= s3_other_blocks_r;
-    s4_other_used_r <= s3_other_used_r;
-    s4_other_buf_r <= s3_other_buf_r;
-    s4_range_drop_r <= range_drop;
-    s4_quota_drop_r <= quota_drop || (range_insert && item_r[3].pass2 && !item_r[3].granted) ||
-        (s3_known_r && s3_quota_settle_r);
-    s4_quota_settle_r <= s3_known_r && s3_quota_settle_r;
-    s4_released_r <= range_released;
-    s4_in_path_r <= range_in_path;
-    s4_trimmed_r <= range_trimmed;
-    s4_allocate_r <= range_insert && !item_r[3].pass2 && need != '0 && !s3_buffered_r;
-  end
-
   // Stage 4: slices whose last buffered byte leaves, and the result for the engine
   always_comb begin
     logic [SLICES-1:0] released_slots;
@@ -947,7 +565,7 @@ module mly_reasm
         );
       end
     end
-    done_slots = released_slots & ~kept_slots & index_valid_r[s4_buf_r];
+    done_slots = released_slots & ~kept_slots & s4_index_valid;
     done_count = '0;
     for (int s = 0; s < SLICES; s++) begin
       done_count = done_count + COUNT_W'(done_slots[s]);
@@ -966,7 +584,7 @@ module mly_reasm
     for (int k = 0; k < OUTS; k++) begin
       uses_blocks = uses_blocks || (s4_outs_r[k].valid && s4_outs_r[k].segment);
     end
-    own_blocks_next = (s4_buffered_r ? buf_blocks_r[s4_buf_r] : '0) +
+    own_blocks_next = (s4_buffered_r ? s4_blocks : '0) +
         (s4_commit_r ? s4_need_count_r : '0) - done_count;
     flow_blocks = HELD_BLOCKS_W'(own_blocks_next) + HELD_BLOCKS_W'(s4_other_blocks_r) +
         HELD_BLOCKS_W'(s4_count_r != '0) + HELD_BLOCKS_W'(s4_other_used_r);
@@ -1002,18 +620,18 @@ module mly_reasm
     result.anomalies[ANOM_CONFLICT] = cmp_conflict;
     result.buffer = BUF_IDX_W'(s4_buf_r);
     result.uses_blocks = uses_blocks;
-    result.src_ipv6 = buf_src_ipv6_r[s4_buf_r];
-    result.src_addr = buf_src_addr_r[s4_buf_r];
+    result.src_ipv6 = s4_src_ipv6;
+    result.src_addr = s4_src_addr;
     result.blocks = 12'(flow_blocks);
     result.at_quota = i_cfg.quota_flow != '0 && flow_blocks >= i_cfg.quota_flow;
     // One buffer of the flow holds its record, and a record that moves keeps its block
     result.rrec_valid = (s4_buffered_r && !buffer_freed) || s4_other_used_r;
     if (item_r[4].pass2 && s4_commit_r && alloc_record_got) begin
       result.rrec_block = alloc_record_block;
-    end else if (buf_record_r[s4_buf_r] && s4_buffered_r) begin
-      result.rrec_block = buf_record_block_r[s4_buf_r];
+    end else if (s4_record && s4_buffered_r) begin
+      result.rrec_block = s4_record_block;
     end else begin
-      result.rrec_block = buf_record_block_r[s4_other_buf_r];
+      result.rrec_block = s4_other_record_block;
     end
     if (!result.rrec_valid) begin
       result.rrec_block = '0;
@@ -1069,9 +687,6 @@ module mly_reasm
         .o_free         (ret_free[engine])
     );
 
-    assign lookup_block[engine] = index_block_r[BUF_W'(lookup_buffer[engine])][lookup_slot[engine]];
-    assign lookup_bad[engine] = index_bad_r[BUF_W'(lookup_buffer[engine])][lookup_slot[engine]];
-    assign lookup_busy[engine] = buf_copies_r[BUF_W'(lookup_buffer[engine])] != '0;
   end
 
   // Pipeline advance, never stalled because every item has room in its result queue
@@ -1084,8 +699,8 @@ module mly_reasm
   end
 
   always_ff @(posedge i_clk) begin
-    item_r[1] <= cand[grant_index];
-    addr_r[1] <= cand_addr[grant_index];
+    item_r[1] <= accept_item;
+    addr_r[1] <= accept_addr;
     for (int stage = 2; stage <= STAGES; stage++) begin
       item_r[stage] <= item_r[stage-1];
       addr_r[stage] <= addr_r[stage-1];
@@ -1132,10 +747,10 @@ module mly_reasm
       .o_idx_buffer(alloc_idx_buffer),
       .o_idx_slot  (alloc_idx_slot),
       .o_idx_block (alloc_idx_block),
-      .o_cand_valid(cand_valid[REQ_AGAIN]),
-      .o_cand      (cand[REQ_AGAIN]),
-      .o_cand_addr (cand_addr[REQ_AGAIN]),
-      .i_cand_take (take && grant[REQ_AGAIN]),
+      .o_cand_valid(again_cand_valid),
+      .o_cand      (again_cand),
+      .o_cand_addr (again_cand_addr),
+      .i_cand_take (again_take),
       .o_granted   (alloc_granted),
       .o_record_got(alloc_record_got),
       .o_record_block(alloc_record_block),
@@ -1180,7 +795,7 @@ module mly_reasm
       .o_issuing      (copy_issuing),
       .o_lookup_buffer(copy_lookup_buffer),
       .o_lookup_slot  (copy_lookup_slot),
-      .i_lookup_block (index_block_r[BUF_W'(copy_lookup_buffer)][copy_lookup_slot]),
+      .i_lookup_block (copy_lookup_block),
       .o_rq_valid     (copy_rq_valid),
       .i_rq_ready     (copy_rq_ready),
       .o_rq           (copy_rq),
@@ -1192,16 +807,14 @@ module mly_reasm
       .o_answer_buffer(copy_answer_buffer),
       .o_answer_slot  (copy_answer_slot),
       .o_answer_err   (copy_answer_err),
-      .o_cand_valid   (cand_valid[REQ_COPIED]),
-      .o_cand         (cand[REQ_COPIED]),
-      .o_cand_addr    (cand_addr[REQ_COPIED]),
-      .i_cand_take    (take && grant[REQ_COPIED])
+      .o_cand_valid   (copied_cand_valid),
+      .o_cand         (copied_cand),
+      .o_cand_addr    (copied_cand_addr),
+      .i_cand_take    (copied_take)
   );
 
   // Overlap compare of segments that reach buffered bytes, parked between their first pass and the
   // pass that comes back with the outcome. Write answers are told apart by tag.
-  assign s3_data = valid_r[3] && s3_known_r && item_r[3].kind == KIND_DATA && !s3_window_drop_r &&
-      !s3_quota_settle_r;
   assign copy_rs_valid = i_rs_valid && i_rs.op == SB_WRITE_PS &&
       i_rs.tag[SB_TAG_W-1-:2] == TAG_COPY;
   assign cmp_wr_rs_valid = i_rs_valid && i_rs.op == SB_WRITE_PS &&
@@ -1235,7 +848,7 @@ module mly_reasm
       .o_lock_addr     (cmp_lock_addr),
       .o_lookup_buffer (cmp_lookup_buffer),
       .o_lookup_slot   (cmp_lookup_slot),
-      .i_lookup_block  (index_block_r[BUF_W'(cmp_lookup_buffer)][cmp_lookup_slot]),
+      .i_lookup_block(cmp_lookup_block),
       .o_rq_valid      (cmp_rq_valid),
       .i_rq_ready      (cmp_rq_ready),
       .o_rq            (cmp_rq),
@@ -1245,10 +858,10 @@ module mly_reasm
       .o_wr_err        (cmp_wr_err),
       .o_wr_err_buffer (cmp_wr_err_buffer),
       .o_wr_err_slot   (cmp_wr_err_slot),
-      .o_cand_valid    (cand_valid[REQ_CMP]),
-      .o_cand          (cand[REQ_CMP]),
-      .o_cand_addr     (cand_addr[REQ_CMP]),
-      .i_cand_take     (take && grant[REQ_CMP]),
+      .o_cand_valid    (cmp_cand_valid),
+      .o_cand          (cmp_cand),
+      .o_cand_addr     (cmp_cand_addr),
+      .i_cand_take     (cmp_take),
       .o_evt_valid     (o_evt_valid),
       .i_evt_ready     (i_evt_ready),
       .o_evt           (o_evt)
@@ -1318,21 +931,12 @@ module mly_reasm
     end
   end
 
-  // Buffers: taken and freed by the last stage, filled by a record load, given back at a write-back
+  // Slot and buffer state, read and written by the last stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      buf_used_r <= '0;
-      buf_blocks_r <= '0;
-      index_valid_r <= '0;
-      index_bad_r <= '0;
       evict_found_r <= '0;
-      buf_record_r <= '0;
-      buf_loaded_r <= '0;
       slot_loaded_r <= '0;
     end else begin
-      if (state_we && (s4_allocate_r || s4_buffered_r)) begin
-        buf_loaded_r[s4_buf_r] <= 1'b0;
-      end
       // A slot is on chip once an item passed the last stage without going to the load
       if (valid_r[4] && !item_r[4].internal && !s4_load_r) begin
         slot_loaded_r[addr_r[4][STATE_ADDR_W-1:1]] <= 1'b1;
@@ -1343,136 +947,143 @@ module mly_reasm
       if (drain_take) begin
         slot_loaded_r[i_drain_slot] <= 1'b0;
       end
-      for (int d = 0; d < 2; d++) begin
-        if (load_fill && load_fill_used[d]) begin
-          buf_used_r[load_fill_buffer[d]] <= 1'b1;
-          buf_blocks_r[load_fill_buffer[d]] <= COUNT_W'($countones(load_valid[d]));
-          index_valid_r[load_fill_buffer[d]] <= load_valid[d];
-          index_bad_r[load_fill_buffer[d]] <= load_bad[d];
-          buf_record_r[load_fill_buffer[d]] <= d == 0 || !load_fill_used[0];
-          buf_loaded_r[load_fill_buffer[d]] <= 1'b1;
-        end
-      end
-      if (wb_unbind) begin
-        for (int b = 0; b < BUFFERS; b++) begin
-          if (buf_owner_r[b][STATE_ADDR_W-1:1] == wb_unbind_slot) begin
-            buf_used_r[b] <= 1'b0;
-            buf_record_r[b] <= 1'b0;
-          end
-        end
-      end
-      if (valid_r[4]) begin
-        if (s4_allocate_r) begin
-          buf_used_r[s4_buf_r] <= 1'b1;
-          buf_loaded_r[s4_buf_r] <= 1'b0;
-          buf_blocks_r[s4_buf_r] <= '0;
-          index_valid_r[s4_buf_r] <= '0;
-          buf_record_r[s4_buf_r] <= 1'b0;
-        end else if (buffer_freed) begin
-          buf_used_r[s4_buf_r] <= 1'b0;
-          buf_record_r[s4_buf_r] <= 1'b0;
-        end
-        if (item_r[4].pass2 && s4_commit_r && alloc_record_got) begin
-          buf_record_r[s4_buf_r] <= 1'b1;
-        end
-        if (record_move) begin
-          buf_record_r[s4_other_buf_r] <= 1'b1;
-        end
-        if (s4_buffered_r && (s4_commit_r || done_slots != '0)) begin
-          buf_blocks_r[s4_buf_r] <= own_blocks_next;
-          index_valid_r[s4_buf_r] <= (index_valid_r[s4_buf_r] & ~done_slots) |
-              (s4_commit_r && item_r[4].pass2 ? alloc_granted : '0);
-          if (s4_commit_r && item_r[4].pass2) begin
-            index_bad_r[s4_buf_r] <= index_bad_r[s4_buf_r] & ~alloc_granted;
-          end
-        end
-        if (item_r[4].evict && !s4_load_r) begin
-          evict_found_r[item_r[4].engine] <= !item_r[4].retire &&
-              s4_buffered_r && s4_old_count_r != '0;
-        end
-      end
-      if (copy_answer && copy_answer_err) begin
-        index_bad_r[BUF_W'(copy_answer_buffer)][copy_answer_slot] <= 1'b1;
-      end
-      if (cmp_wr_err) begin
-        index_bad_r[BUF_W'(cmp_wr_err_buffer)][cmp_wr_err_slot] <= 1'b1;
+      if (valid_r[4] && item_r[4].evict && !s4_load_r) begin
+        evict_found_r[item_r[4].engine] <= !item_r[4].retire &&
+            s4_buffered_r && s4_old_count_r != '0;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (valid_r[4] && (s4_allocate_r || s4_buffered_r)) begin
-      buf_ranges_r[s4_buf_r] <= s4_ranges_r;
-      buf_count_r[s4_buf_r]  <= s4_count_r;
-      if (s4_allocate_r) begin
-        buf_owner_r[s4_buf_r] <= addr_r[4];
-        buf_src_ipv6_r[s4_buf_r] <= item_r[4].src_ipv6;
-        buf_src_addr_r[s4_buf_r] <= item_r[4].src_addr;
-        buf_src_hi_r[s4_buf_r] <= item_r[4].src_hi;
-      end
-      if ((s4_commit_r && s4_old_count_r == '0) ||
-          (item_r[4].kind == KIND_AGE && s4_released_r != '0)) begin
-        buf_hole_since_r[s4_buf_r] <= s4_time_r;
-      end
-      // What the record needs of the slot state at a write-back
-      if (state_we) begin
-        buf_processed_r[s4_buf_r] <= s4_processed_r;
-        buf_untracked_r[s4_buf_r] <= s4_untracked_r;
-        buf_base_r[s4_buf_r] <= meta_job.window_base;
-      end
-    end
+  // A record that moves to the other direction when its own empties
+  assign record_move = valid_r[4] && emptied && s4_record && s4_other_used_r;
 
-    // A record load fills the buffers of the directions that buffer
-    for (int d = 0; d < 2; d++) begin
-      if (load_fill && load_fill_used[d]) begin
-        buf_ranges_r[load_fill_buffer[d]] <= load_ranges[d];
-        buf_count_r[load_fill_buffer[d]] <= RANGE_W'(load_fill_record.body.dirs[d].range_count);
-        buf_owner_r[load_fill_buffer[d]] <= {load_fill_slot, 1'(d)};
-        buf_src_ipv6_r[load_fill_buffer[d]] <= load_item_key.ipv6;
-        buf_src_hi_r[load_fill_buffer[d]] <= load_fill_record[REC_SRC_BIT+1+d];
-        buf_src_addr_r[load_fill_buffer[d]] <= load_fill_record[REC_SRC_BIT+1+d] ?
-            load_item_key.addr_hi : load_item_key.addr_lo;
-        buf_hole_since_r[load_fill_buffer[d]] <= load_fill_record.body.dirs[d].hole_since;
-        buf_processed_r[load_fill_buffer[d]] <= load_fill_record.body.dirs[d].processed;
-        buf_untracked_r[load_fill_buffer[d]] <= load_fill_record[REC_UNTRACKED_BIT+d];
-        buf_base_r[load_fill_buffer[d]] <= load_fill_record.body.dirs[d].window_base;
-      end
-    end
-  end
-
-  // Record and index blocks of a committed second pass, and a record that moves to the other
-  // direction when its own empties
-  assign record_move = valid_r[4] && emptied && buf_record_r[s4_buf_r] && s4_other_used_r;
-
-  always_ff @(posedge i_clk) begin
-    if (valid_r[4] && item_r[4].pass2 && s4_commit_r) begin
-      if (alloc_index_got) begin
-        buf_index_block_r[s4_buf_r] <= alloc_index_block;
-      end
-      if (alloc_record_got) begin
-        buf_record_block_r[s4_buf_r] <= alloc_record_block;
-        buf_record_ipv6_r[s4_buf_r] <= item_r[4].src_ipv6;
-        buf_record_addr_r[s4_buf_r] <= item_r[4].src_addr;
-        buf_record_src_hi_r[s4_buf_r] <= item_r[4].src_hi;
-      end
-    end
-    if (record_move) begin
-      buf_record_block_r[s4_other_buf_r] <= buf_record_block_r[s4_buf_r];
-      buf_record_ipv6_r[s4_other_buf_r] <= buf_record_ipv6_r[s4_buf_r];
-      buf_record_addr_r[s4_other_buf_r] <= buf_record_addr_r[s4_buf_r];
-      buf_record_src_hi_r[s4_other_buf_r] <= buf_record_src_hi_r[s4_buf_r];
-    end
-    for (int d = 0; d < 2; d++) begin
-      if (load_fill && load_fill_used[d]) begin
-        buf_index_block_r[load_fill_buffer[d]] <= load_fill_record.body.dirs[d].index_block;
-        buf_record_block_r[load_fill_buffer[d]] <= load_item_block;
-        buf_record_ipv6_r[load_fill_buffer[d]] <= load_item_key.ipv6;
-        buf_record_src_hi_r[load_fill_buffer[d]] <= load_fill_record[REC_SRC_BIT];
-        buf_record_addr_r[load_fill_buffer[d]] <= load_fill_record[REC_SRC_BIT] ?
-            load_item_key.addr_hi : load_item_key.addr_lo;
-      end
-    end
-  end
+  mly_reasm_slots #(
+      .LIMIT      (LIMIT),
+      .BUFFERS    (BUFFERS),
+      .COPY_WRITES(COPY_WRITES)
+  ) u_slots (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_s4_valid             (valid_r[4]),
+      .i_s4_item              (item_r[4]),
+      .i_s4_addr              (addr_r[4]),
+      .i_s4_buf               (s4_buf_r),
+      .i_s4_other_buf         (s4_other_buf_r),
+      .i_s4_buffered          (s4_buffered_r),
+      .i_s4_allocate          (s4_allocate_r),
+      .i_s4_freed             (buffer_freed),
+      .i_s4_commit            (s4_commit_r),
+      .i_s4_old_count         (s4_old_count_r),
+      .i_s4_ranges            (s4_ranges_r),
+      .i_s4_count             (s4_count_r),
+      .i_s4_released          (s4_released_r),
+      .i_s4_time              (s4_time_r),
+      .i_state_we             (state_we),
+      .i_s4_processed         (s4_processed_r),
+      .i_s4_untracked         (s4_untracked_r),
+      .i_window_base          (meta_job.window_base),
+      .i_done_slots           (done_slots),
+      .i_own_blocks_next      (own_blocks_next),
+      .i_record_move          (record_move),
+      .i_emit_add             (valid_r[4] && res_push[item_r[4].engine] && uses_blocks),
+      .o_s4_index_valid       (s4_index_valid),
+      .o_s4_blocks            (s4_blocks),
+      .o_s4_src_ipv6          (s4_src_ipv6),
+      .o_s4_src_addr          (s4_src_addr),
+      .o_s4_record            (s4_record),
+      .o_s4_record_block      (s4_record_block),
+      .o_s4_index_block       (s4_index_block),
+      .o_s4_other_record_block(s4_other_record_block),
+      .i_alloc_record_got     (alloc_record_got),
+      .i_alloc_record_block   (alloc_record_block),
+      .i_alloc_index_got      (alloc_index_got),
+      .i_alloc_index_block    (alloc_index_block),
+      .i_alloc_granted        (alloc_granted),
+      .i_alloc_idx_we         (alloc_idx_we),
+      .i_alloc_idx_buffer     (alloc_idx_buffer),
+      .i_alloc_idx_slot       (alloc_idx_slot),
+      .i_alloc_idx_block      (alloc_idx_block),
+      .i_find_addr            (addr_r[1]),
+      .o_find_hit             (find_hit),
+      .o_find_buf             (find_buf),
+      .o_find_other_hit       (find_other_hit),
+      .o_find_other_buf       (find_other_buf),
+      .o_find_loaded          (find_loaded),
+      .o_find_processed       (find_processed),
+      .o_find_untracked       (find_untracked),
+      .i_s2_buf               (s2_buf_r),
+      .i_s2_other_buf         (s2_other_buf_r),
+      .o_s2_ranges            (s2_ranges),
+      .o_s2_count             (s2_count),
+      .o_s2_index_valid       (s2_index_valid),
+      .o_s2_blocks            (s2_blocks),
+      .o_s2_other_blocks      (s2_other_blocks),
+      .o_s2_hole_since        (s2_hole_since),
+      .o_free_buf             (free_buf),
+      .o_free_buf_valid       (free_buf_valid),
+      .o_load_free            (load_free),
+      .o_load_room            (load_room),
+      .o_used                 (buf_used),
+      .o_owner                (buf_owner),
+      .o_busy                 (buf_busy),
+      .i_fill                 (load_fill),
+      .i_fill_slot            (load_fill_slot),
+      .i_fill_used            (load_fill_used),
+      .i_fill_buffer          (load_fill_buffer),
+      .i_fill_record          (load_fill_record),
+      .i_fill_index           (load_fill_index),
+      .i_fill_key             (load_cand.key),
+      .i_fill_block           (load_cand.rrec_block),
+      .i_wb_head_slot         (wb_head_slot),
+      .o_wb_head_bound        (wb_head_bound),
+      .i_wb_slot              (wb_slot),
+      .o_wb_bound             (wb_bound),
+      .o_wb_busy              (wb_busy),
+      .o_wb_record            (wb_record),
+      .o_wb_index             (wb_index),
+      .o_wb_src_ipv6          (wb_src_ipv6),
+      .o_wb_src_addr          (wb_src_addr),
+      .o_wb_record_held       (wb_record_held),
+      .o_wb_record_block      (wb_record_block),
+      .o_wb_record_ipv6       (wb_record_ipv6),
+      .o_wb_record_addr       (wb_record_addr),
+      .i_unbind               (wb_unbind),
+      .i_unbind_slot          (wb_unbind_slot),
+      .i_copy_issuing         (copy_issuing),
+      .i_copy_issue           (copy_issue),
+      .i_copy_issue_buffer    (copy_issue_buffer),
+      .i_copy_answer          (copy_answer),
+      .i_copy_answer_err      (copy_answer_err),
+      .i_copy_answer_buffer   (copy_answer_buffer),
+      .i_copy_answer_slot     (copy_answer_slot),
+      .i_copy_lookup_buffer   (copy_lookup_buffer),
+      .i_copy_lookup_slot     (copy_lookup_slot),
+      .o_copy_lookup_block    (copy_lookup_block),
+      .i_cmp_wr_err           (cmp_wr_err),
+      .i_cmp_wr_err_buffer    (cmp_wr_err_buffer),
+      .i_cmp_wr_err_slot      (cmp_wr_err_slot),
+      .i_cmp_lookup_buffer    (cmp_lookup_buffer),
+      .i_cmp_lookup_slot      (cmp_lookup_slot),
+      .o_cmp_lookup_block     (cmp_lookup_block),
+      .i_meta_pending         (meta_pending),
+      .i_meta_lookup_buffer   (meta_lookup_buffer),
+      .o_meta_ranges          (meta_ranges),
+      .o_meta_count           (meta_count),
+      .o_meta_hole_since      (meta_hole_since),
+      .o_meta_index           (meta_index),
+      .o_meta_src_ipv6        (meta_src_ipv6),
+      .o_meta_src_addr        (meta_src_addr),
+      .o_meta_record_ipv6     (meta_record_ipv6),
+      .o_meta_record_addr     (meta_record_addr),
+      .i_ret_done             (ret_done),
+      .i_ret_done_blocks      (ret_done_blocks),
+      .i_ret_done_buffer      (ret_done_buffer),
+      .i_ret_lookup_buffer    (lookup_buffer),
+      .i_ret_lookup_slot      (lookup_slot),
+      .o_ret_lookup_block     (lookup_block),
+      .o_ret_lookup_bad       (lookup_bad),
+      .o_ret_lookup_busy      (lookup_busy)
+  );
 
   // Segment-memory upkeep: a new record is written whole, a direction that starts or stops
   // buffering beside an existing record writes its fields, granted data blocks enter the index
@@ -1489,21 +1100,18 @@ module mly_reasm
     meta_job.flow_id = result.flow_id;
     meta_job.processed = s4_processed_r;
     meta_job.window_base = result.rcv_nxt - 32'(slice_pos);
-    meta_job.index_block = committed && alloc_index_got ? alloc_index_block :
-        buf_index_block_r[s4_buf_r];
+    meta_job.index_block = committed && alloc_index_got ? alloc_index_block : s4_index_block;
     if (committed) begin
       meta_job.write_record = alloc_record_got;
       meta_job.write_dir = alloc_index_got && !alloc_record_got;
       meta_job.entries = alloc_granted;
-      meta_job.record_block = alloc_record_got ? alloc_record_block :
-          buf_record_block_r[s4_other_buf_r];
+      meta_job.record_block = alloc_record_got ? alloc_record_block : s4_other_record_block;
     end else if (emptied) begin
       meta_job.free_index = 1'b1;
-      meta_job.free_record = buf_record_r[s4_buf_r] && !s4_other_used_r;
+      meta_job.free_record = s4_record && !s4_other_used_r;
       meta_job.write_dir = s4_other_used_r;
       meta_job.dir_clear = 1'b1;
-      meta_job.record_block = buf_record_r[s4_buf_r] ? buf_record_block_r[s4_buf_r] :
-          buf_record_block_r[s4_other_buf_r];
+      meta_job.record_block = s4_record ? s4_record_block : s4_other_record_block;
     end
     meta_push = valid_r[4] && (committed || emptied);
   end
@@ -1518,53 +1126,18 @@ module mly_reasm
       .o_jobs           (meta_jobs),
       .o_pending        (meta_pending),
       .o_lookup_buffer  (meta_lookup_buffer),
-      .i_ranges         (buf_ranges_r[BUF_W'(meta_lookup_buffer)]),
-      .i_count          (buf_count_r[BUF_W'(meta_lookup_buffer)]),
-      .i_hole_since     (buf_hole_since_r[BUF_W'(meta_lookup_buffer)]),
-      .i_index          (index_block_r[BUF_W'(meta_lookup_buffer)]),
-      .i_src_ipv6       (buf_src_ipv6_r[BUF_W'(meta_lookup_buffer)]),
-      .i_src_addr       (buf_src_addr_r[BUF_W'(meta_lookup_buffer)]),
-      .i_record_src_ipv6(buf_record_ipv6_r[BUF_W'(meta_lookup_buffer)]),
-      .i_record_src_addr(buf_record_addr_r[BUF_W'(meta_lookup_buffer)]),
+      .i_ranges         (meta_ranges),
+      .i_count          (meta_count),
+      .i_hole_since     (meta_hole_since),
+      .i_index          (meta_index),
+      .i_src_ipv6       (meta_src_ipv6),
+      .i_src_addr       (meta_src_addr),
+      .i_record_src_ipv6(meta_record_ipv6),
+      .i_record_src_addr(meta_record_addr),
       .o_rq_valid       (meta_rq_valid),
       .i_rq_ready       (meta_rq_ready),
       .o_rq             (meta_rq)
   );
-
-  // Granted blocks go into the index as they are answered
-  always_ff @(posedge i_clk) begin
-    if (alloc_idx_we) begin
-      index_block_r[BUF_W'(alloc_idx_buffer)][alloc_idx_slot] <= alloc_idx_block;
-    end
-    for (int d = 0; d < 2; d++) begin
-      if (load_fill && load_fill_used[d]) begin
-        index_block_r[load_fill_buffer[d]] <= load_blocks[d];
-      end
-    end
-  end
-
-  // Results that read blocks, and copies not answered yet, per buffer
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      buf_emit_r   <= '0;
-      buf_copies_r <= '0;
-    end else begin
-      for (int b = 0; b < BUFFERS; b++) begin
-        logic add;
-        logic [2:0] sub;
-        add = valid_r[4] && res_push[item_r[4].engine] && uses_blocks && s4_buf_r == BUF_W'(b);
-        sub = '0;
-        for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-          sub = sub + 3'(ret_done[engine] && ret_done_blocks[engine] &&
-                         ret_done_buffer[engine] == BUF_IDX_W'(b));
-        end
-        buf_emit_r[b] <= buf_emit_r[b] + EMIT_W'(add) - EMIT_W'(sub);
-        buf_copies_r[b] <= buf_copies_r[b] +
-            WCNT_BITS'(copy_issue && copy_issue_buffer == BUF_IDX_W'(b)) -
-            WCNT_BITS'(copy_answer && copy_answer_buffer == BUF_IDX_W'(b));
-      end
-    end
-  end
 
   // Record loads
   mly_reasm_load #(
@@ -1592,61 +1165,14 @@ module mly_reasm
       .o_fill_buffer(load_fill_buffer),
       .o_fill_record(load_fill_record),
       .o_fill_index (load_fill_index),
-      .o_cand_valid (cand_valid[REQ_LOAD]),
-      .o_cand       (cand[REQ_LOAD]),
-      .i_cand_take  (take && grant[REQ_LOAD])
+      .o_cand_valid (load_cand_valid),
+      .o_cand       (load_cand),
+      .i_cand_take  (load_take)
   );
 
-  // The loaded record and index blocks as the buffers keep them
-  assign load_item_key = cand[REQ_LOAD].key;
-  assign load_item_block = cand[REQ_LOAD].rrec_block;
-
+  // A slot is idle for its write-back once no item, job or lock of it is left
   always_comb begin
-    logic [ATTR_W-1:0] attr;
-    for (int d = 0; d < 2; d++) begin
-      for (int e = 0; e < SLICES; e++) begin
-        load_valid[d][e] = load_fill_index[d][32*e+IDX_VALID_BIT];
-        load_bad[d][e] = load_fill_index[d][32*e+IDX_BAD_BIT];
-        load_blocks[d][e] = load_fill_index[d][32*e+:BLOCK_W];
-        attr[IDX_ATTR_W*e+:IDX_ATTR_W] = load_fill_index[d][32*e+IDX_ATTR_LSB+:IDX_ATTR_W];
-      end
-      for (int i = 0; i < MAX_RANGES; i++) begin
-        load_ranges[d][i].start = load_fill_record.body.dirs[d].ranges[i].start;
-        load_ranges[d][i].stop = load_fill_record.body.dirs[d].ranges[i].stop;
-        load_ranges[d][i].fin = load_fill_record.body.dirs[d].fin_valid &&
-            RANGE_W'(i) < RANGE_W'(load_fill_record.body.dirs[d].range_count) &&
-            load_fill_record.body.dirs[d].fin_seq == load_fill_record.body.dirs[d].ranges[i].stop;
-        load_ranges[d][i].conflict = attr[ATTR_CONFLICT+i];
-        load_ranges[d][i].ts = attr[TS_W*i+:TS_W];
-      end
-    end
-  end
-
-  // The slot that the write-back looks at: its buffers, whether anything of it is still in
-  // flight, and its record and index blocks as they are written
-  always_comb begin
-    wb_head_bound = 1'b0;
-    for (int b = 0; b < BUFFERS; b++) begin
-      wb_head_bound = wb_head_bound ||
-          (buf_used_r[b] && buf_owner_r[b][STATE_ADDR_W-1:1] == wb_head_slot);
-    end
-  end
-
-  always_comb begin
-    wb_bound = '0;
-    wb_buffer = '0;
-    wb_idle = 1'b1;
-    for (int b = 0; b < BUFFERS; b++) begin
-      if (buf_owner_r[b][STATE_ADDR_W-1:1] == wb_slot) begin
-        if (buf_used_r[b]) begin
-          wb_bound[buf_owner_r[b][0]] = 1'b1;
-          wb_buffer[buf_owner_r[b][0]] = BUF_W'(b);
-        end
-        if (buf_emit_r[b] != '0 || copy_issuing[b] || buf_copies_r[b] != '0 || meta_pending[b]) begin
-          wb_idle = 1'b0;
-        end
-      end
-    end
+    wb_idle = !wb_busy;
     for (int stage = 1; stage <= STAGES; stage++) begin
       if (valid_r[stage] && addr_r[stage][STATE_ADDR_W-1:1] == wb_slot) begin
         wb_idle = 1'b0;
@@ -1667,54 +1193,6 @@ module mly_reasm
         wb_idle = 1'b0;
       end
     end
-  end
-
-  always_comb begin
-    logic [BUF_W-1:0] b;
-    logic [ATTR_W-1:0] attr;
-    wb_record = '0;
-    wb_index = '0;
-    wb_record_held = 1'b0;
-    wb_record_buffer = '0;
-    for (int d = 0; d < 2; d++) begin
-      b = wb_buffer[d];
-      wb_src_ipv6[d] = buf_src_ipv6_r[b];
-      wb_src_addr[d] = buf_src_addr_r[b];
-      if (wb_bound[d] && buf_record_r[b]) begin
-        wb_record_held = 1'b1;
-        wb_record_buffer = b;
-      end
-      attr = '0;
-      if (wb_bound[d]) begin
-        for (int i = 0; i < MAX_RANGES; i++) begin
-          if (RANGE_W'(i) < buf_count_r[b]) begin
-            wb_record.body.dirs[d].ranges[i].start = buf_ranges_r[b][i].start;
-            wb_record.body.dirs[d].ranges[i].stop = buf_ranges_r[b][i].stop;
-            attr[TS_W*i+:TS_W] = buf_ranges_r[b][i].ts;
-            attr[ATTR_CONFLICT+i] = buf_ranges_r[b][i].conflict;
-            if (buf_ranges_r[b][i].fin) begin
-              wb_record.body.dirs[d].fin_valid = 1'b1;
-              wb_record.body.dirs[d].fin_seq = buf_ranges_r[b][i].stop;
-            end
-          end
-        end
-        wb_record.body.dirs[d].range_count = 4'(buf_count_r[b]);
-        wb_record.body.dirs[d].processed = buf_processed_r[b];
-        wb_record.body.dirs[d].window_base = buf_base_r[b];
-        wb_record.body.dirs[d].index_valid = 1'b1;
-        wb_record.body.dirs[d].index_block = buf_index_block_r[b];
-        wb_record.body.dirs[d].hole_since = buf_hole_since_r[b];
-        wb_record[REC_SRC_BIT+1+d] = buf_src_hi_r[b];
-        wb_record[REC_UNTRACKED_BIT+d] = buf_untracked_r[b];
-        for (int e = 0; e < SLICES; e++) begin
-          wb_index[d][32*e+IDX_VALID_BIT] = index_valid_r[b][e];
-          wb_index[d][32*e+IDX_BAD_BIT] = index_valid_r[b][e] && index_bad_r[b][e];
-          wb_index[d][32*e+IDX_ATTR_LSB+:IDX_ATTR_W] = attr[IDX_ATTR_W*e+:IDX_ATTR_W];
-          wb_index[d][32*e+:BLOCK_W] = index_valid_r[b][e] ? index_block_r[b][e] : '0;
-        end
-      end
-    end
-    wb_record[REC_SRC_BIT] = buf_record_src_hi_r[wb_record_buffer];
   end
 
   // Write-backs at drains
@@ -1740,9 +1218,9 @@ module mly_reasm
       .i_src_ipv6        (wb_src_ipv6),
       .i_src_addr        (wb_src_addr),
       .i_record_held     (wb_record_held),
-      .i_record_block    (buf_record_block_r[wb_record_buffer]),
-      .i_record_src_ipv6 (buf_record_ipv6_r[wb_record_buffer]),
-      .i_record_src_addr (buf_record_addr_r[wb_record_buffer]),
+      .i_record_block    (wb_record_block),
+      .i_record_src_ipv6 (wb_record_ipv6),
+      .i_record_src_addr (wb_record_addr),
       .o_lock_valid      (wb_lock_valid),
       .o_lock_slot       (wb_lock_slot),
       .o_unbind          (wb_unbind),
@@ -1797,31 +1275,10 @@ module mly_reasm
 
 `ifndef SYNTHESIS
   // Assertions
-  a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rseg_ready))
-  else $error("mly_reasm: more than one engine taken in a cycle");
-  a_no_hazard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !hazard[grant_index])
-  else $error("mly_reasm: item taken while its direction is in the pipeline");
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_flight_check
-    a_flight_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      res_done[engine] |-> in_flight_r[engine] != '0)
-    else $error("mly_reasm: result of engine %0d without an item in flight", engine);
-  end
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[4] |-> s4_count_r <= RANGE_W'(MAX_RANGES))
   else $error("mly_reasm: more than eight ranges");
-  a_buffer_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[4] && s4_allocate_r |-> !buf_used_r[s4_buf_r])
-  else $error("mly_reasm: buffer taken twice");
-  a_fill_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load_fill |-> (!load_fill_used[0] || !buf_used_r[load_fill_buffer[0]]) &&
-        (!load_fill_used[1] || !buf_used_r[load_fill_buffer[1]]))
-  else $error("mly_reasm: record loaded into a buffer in use");
   a_fill_unbound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_fill |-> !slot_loaded_r[load_fill_slot])
@@ -1836,9 +1293,6 @@ module mly_reasm
       o_rq
   ))
   else $error("mly_reasm: segment-buffer request changed while waiting");
-  a_buffers_fit :
-  assert property (@(posedge i_clk) 32'(BUFFERS) <= 2 ** BUF_IDX_W)
-  else $error("mly_reasm: more buffers than a result can name");
 `endif
 
 endmodule
