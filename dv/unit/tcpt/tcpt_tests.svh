@@ -2154,46 +2154,46 @@ endtask
 
 task automatic run_test(string name);
   case (name)
-    "inorder": test_inorder();
-    "b2b": test_b2b();
-    "wrap": test_wrap();
-    "rst": test_rst();
-    "fin": test_fin();
-    "pickup": test_pickup();
-    "reuse": test_reuse();
-    "qfull": test_qfull();
-    "actions": test_actions();
-    "commands": test_commands();
-    "exc": test_exc();
-    "reasm": test_reasm();
-    "random": test_random(3000);
-    "finwin": test_finwin();
-    "werr": test_werr();
-    "acknotice": test_acknotice();
-    "ooocount": test_ooocount();
-    "pace": test_pace();
-    "b2b_kinds": test_b2b_kinds();
-    "endgaps": test_endgaps();
-    "reusefull": test_reusefull();
-    "excqueue": test_excqueue();
-    "anomaly": test_anomaly();
-    "endreason": test_endreason();
-    "skipfree": test_skipfree();
-    "reasmops": test_reasmops();
-    "rsegfull": test_rsegfull();
-    "skipmany": test_skipmany();
-    "skipreport": test_skipreport();
-    "reuseend": test_reuseend();
-    "segfree": test_segfree();
-    "victimqueue": test_victimqueue();
-    "victimfull": test_victimfull();
-    "reuseooofull": test_reuseooofull();
-    "victimooo": test_victimooo();
-    "zerowin": test_zerowin();
-    "reusetwo": test_reusetwo();
-    "evictitem": test_evictitem();
-    "reset": test_reset();
-    "latency": test_latency();
+    "inorder": fork test_inorder(); join
+    "b2b": fork test_b2b(); join
+    "wrap": fork test_wrap(); join
+    "rst": fork test_rst(); join
+    "fin": fork test_fin(); join
+    "pickup": fork test_pickup(); join
+    "reuse": fork test_reuse(); join
+    "qfull": fork test_qfull(); join
+    "actions": fork test_actions(); join
+    "commands": fork test_commands(); join
+    "exc": fork test_exc(); join
+    "reasm": fork test_reasm(); join
+    "random": fork test_random(3000); join
+    "finwin": fork test_finwin(); join
+    "werr": fork test_werr(); join
+    "acknotice": fork test_acknotice(); join
+    "ooocount": fork test_ooocount(); join
+    "pace": fork test_pace(); join
+    "b2b_kinds": fork test_b2b_kinds(); join
+    "endgaps": fork test_endgaps(); join
+    "reusefull": fork test_reusefull(); join
+    "excqueue": fork test_excqueue(); join
+    "anomaly": fork test_anomaly(); join
+    "endreason": fork test_endreason(); join
+    "skipfree": fork test_skipfree(); join
+    "reasmops": fork test_reasmops(); join
+    "rsegfull": fork test_rsegfull(); join
+    "skipmany": fork test_skipmany(); join
+    "skipreport": fork test_skipreport(); join
+    "reuseend": fork test_reuseend(); join
+    "segfree": fork test_segfree(); join
+    "victimqueue": fork test_victimqueue(); join
+    "victimfull": fork test_victimfull(); join
+    "reuseooofull": fork test_reuseooofull(); join
+    "victimooo": fork test_victimooo(); join
+    "zerowin": fork test_zerowin(); join
+    "reusetwo": fork test_reusetwo(); join
+    "evictitem": fork test_evictitem(); join
+    "reset": fork test_reset(); join
+    "latency": fork test_latency(); join
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
