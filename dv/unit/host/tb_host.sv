@@ -79,6 +79,8 @@ module tb_host;
   int unsigned seed = 1;
   bit slow_host = 0;
   bit reset_mid = 0;
+  bit long_commands = 0;
+  int unsigned long_sent = 0;
   bit cmd_good = 0;
 
   // Command beats queued by the driver, and the commands expected at the datapath or rejected
@@ -156,9 +158,18 @@ module tb_host;
     key_bits = 384'(key) | ({$urandom, $urandom} << 320);
     beats = (kind == 2) ? 2 : 4;
     if (kind == 0) beats = 1;
+    // Commands of five to sixteen beats are rejected like short ones
+    if (kind == 2 && long_commands) begin
+      beats = 5 + $urandom % 12;
+      long_sent++;
+    end
     cmd_beats.push_back('{header, beats == 1, beats == 1 && kind > 3});
-    for (int i = 1; i < beats; i++)
-      cmd_beats.push_back('{key_bits[128*(i-1)+:128], i == beats - 1, i == beats - 1 && kind > 3});
+    for (int i = 1; i < beats; i++) begin
+      logic [HOST_W-1:0] data;
+      if (i < 4) data = key_bits[128*(i-1)+:128];
+      else data = {$urandom, $urandom, $urandom, $urandom};
+      cmd_beats.push_back('{data, i == beats - 1, i == beats - 1 && kind > 3});
+    end
     if (kind == 0) begin
       expect_flush.push_back(tag);
     end else if (kind <= 3) begin
@@ -221,6 +232,7 @@ module tb_host;
     void'($value$plusargs("seed=%d", seed));
     slow_host = $test$plusargs("slow_host");
     reset_mid = $test$plusargs("reset_mid");
+    long_commands = $test$plusargs("long_commands");
     void'($urandom(seed));
     cmd_tvalid = 0;
     cmd_tdata = '0;
@@ -440,6 +452,7 @@ module tb_host;
     $display("rejects left %0d, icmds left %0d", expect_reject.size(), expect_icmd.size());
     $display("commands %0d, events delivered %0d, dropped %0d, rejections %0d", commands_sent,
              delivered_other, dropped, delivered_resp);
+    if (long_commands) $display("long commands %0d", long_sent);
     $display("flushes completed %0d, internal commands %0d, flow ends by reason %p",
              flush_done_seen, int_sent, ends_expected);
     // Everything offered was delivered or counted as dropped
@@ -485,6 +498,10 @@ module tb_host;
     end
     if (delivered_other == 0 || delivered_resp == 0) begin
       $error("nothing delivered: %0d events, %0d responses", delivered_other, delivered_resp);
+      errors++;
+    end
+    if (long_commands && long_sent == 0) begin
+      $error("no long command sent");
       errors++;
     end
     if (slow_host && dropped == 0) begin
