@@ -68,17 +68,25 @@ unit:
 	@mkdir -p $(BUILD)/results
 	@rm -f $(BUILD)/results/$(U).fail $(BUILD)/results/$(U).*.pass $(BUILD)/results/$(U).*.fail
 	@$(SUBMAKE) $(call run_names,$(U))
-	@! ls $(BUILD)/results/$(U).fail $(BUILD)/results/$(U).*.fail > /dev/null 2>&1
+	@failed=$$(ls $(BUILD)/results/$(U).fail $(BUILD)/results/$(U).*.fail 2> /dev/null | wc -l); \
+	  [ $$failed -eq 0 ] || { echo "$(U): $$failed failed"; exit 1; }
 
 # Every unit and top-level testbench; known failures are reported but do not fail the target.
-# The top level goes first because its build is the longest, and the runs of SLOW_RUNS start ahead
-# of the rest, so that none of them is left running alone at the end.
+# Each testbench gets a make of its own, which builds it and then starts its runs. One make over
+# every run would start all the builds first, because make starts the prerequisites of every goal
+# before it comes back to the first goal, and the long top-level runs would then start last. The
+# makes share the job slots of JOBS. Testbenches go longest first by CPU time, and within one the
+# runs of SLOW_RUNS go first.
 SLOW_RUNS := top.72 top.39 top.77 top.78 top.59 top.29 top.45 top.75 top.23
-all_runs = $(foreach u,$(UNITS),$(call run_names,$(u)))
+UNIT_ORDER := top reasm ftab out tcpt ctxm sbuf embr parse ctxm_sig age
+test_order = $(filter $(UNITS),$(UNIT_ORDER)) $(filter-out $(UNIT_ORDER),$(UNITS))
 test:
 	@rm -rf $(BUILD)/results; mkdir -p $(BUILD)/results
-	@$(SUBMAKE) -k $(filter $(all_runs),$(addprefix run-,$(SLOW_RUNS))) $(all_runs) || true
+	@$(SUBMAKE) -k $(addprefix test-,$(test_order)) || true
 	@dv/summary.sh $(BUILD)/results dv/known_failures
+
+test-%: FORCE
+	@$(SUBMAKE) -k $(filter $(call run_names,$*),$(addprefix run-,$(SLOW_RUNS))) $(call run_names,$*)
 
 # A testbench that does not build leaves no sim, so each of its runs fails. The optimization level
 # is set here per file, so a level given in a testbench's args is dropped.
@@ -86,19 +94,26 @@ test:
 build-%: FORCE
 	@mkdir -p $(BUILD)/unit/$* $(BUILD)/results
 	@rm -f $(BUILD)/unit/$*/sim $(BUILD)/results/$*.fail
-	@+start=$$(date +%s); { $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) -Mdir $(BUILD)/unit/$* -f $(call tb_dir,$*)/files.f \
+	@+start=$$(date +%s); TIMEFORMAT='%U %S'; \
+	if usage=$$( { time { $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) -Mdir $(BUILD)/unit/$* -f $(call tb_dir,$*)/files.f \
 	  $$(sed 's|\.\./\.\./\.\./|$(CURDIR)/|g; s|-CFLAGS -O[0-3sg]\b||g' $(call tb_dir,$*)/args 2>/dev/null) \
 	  $(call tb_dir,$*)/tb_$*.sv --top-module tb_$* -o sim && \
-	  { $(call compile,$*); }; } > $(BUILD)/unit/$*/build.log 2>&1 && \
-	  echo "built $* in $$(( $$(date +%s) - start )) s" || \
-	  { tail -30 $(BUILD)/unit/$*/build.log; echo "$*: build failed" | tee $(BUILD)/results/$*.fail; }
+	  { $(call compile,$*); }; } > $(BUILD)/unit/$*/build.log 2>&1; } 2>&1 ); then \
+	  echo "built $* in $$(( $$(date +%s) - start )) s, $(call cpu_seconds) s CPU"; \
+	else tail -30 $(BUILD)/unit/$*/build.log; echo "$*: build failed" | tee $(BUILD)/results/$*.fail; fi
+
+# CPU seconds, user and system, of the children timed last, for planning the CI time on other machines
+cpu_seconds = $$(echo $$usage | awk '{printf "%.1f", $$1 + $$2}')
 
 # Verilator cannot split a coroutine, and a testbench's initial block with all its tasks inlined is
 # one. gcc takes a quarter of an hour to optimize such a file, so every generated file far above the
-# split size is compiled at the slow-path level, with the slow-path header. So are the files that
-# hold nothing but testbench processes, which a testbench can split into one coroutine per test
-# with fork ... join, because their code runs rarely next to the design's.
-compile = big=$$(cd $(BUILD)/unit/$(1) && { find . -maxdepth 1 -name '*.cpp' -size +4M -printf '%f\n'; \
+# split size that holds an initial process is compiled at the slow-path level, with the slow-path
+# header. So are the files that hold nothing but testbench processes, which a testbench can split
+# into one coroutine per test with fork ... join, because their code runs rarely next to the
+# design's. A large file of design code alone is optimized, because gcc takes well under a minute
+# for it and the runs of its testbench depend on it.
+compile = big=$$(cd $(BUILD)/unit/$(1) && { find . -maxdepth 1 -name '*.cpp' -size +4M -printf '%f\n' | \
+  xargs -r grep -l '^VlCoroutine .*___eval_initial.*) {$$'; \
   grep -l '^VlCoroutine .*___eval_initial' *.cpp | xargs -r grep -L '^void .*) {$$'; } | \
   sed 's/^\.\///; s/\.cpp$$/.o/' | sort -u | tr '\n' ' '); \
   slow=(); [ -z "$$big" ] || slow=(--eval="$$big: override OPT_FAST = \$$(OPT_SLOW)" \
@@ -107,12 +122,13 @@ compile = big=$$(cd $(BUILD)/unit/$(1) && { find . -maxdepth 1 -name '*.cpp' -si
 
 run-%: build-$$(basename $$*) FORCE
 	@unit=$(basename $*); number=$(subst .,,$(suffix $*)); dir=$(BUILD)/unit/$$unit; start=$$(date +%s); \
-	args=$$(grep -v '^#' $(call runs_file,$(basename $*)) 2>/dev/null | sed -n "$${number}p"); \
+	args=$$(grep -v '^#' $(call runs_file,$(basename $*)) 2>/dev/null | sed -n "$${number}p"); TIMEFORMAT='%U %S'; \
 	if [ ! -x $$dir/sim ]; then echo "FAIL $* (not built)" | tee $(BUILD)/results/$*.fail; \
-	elif (cd $$dir && timeout $(RUN_TIMEOUT) ./sim $$args +cases=$(CURDIR)/dv/tests/cases \
-	    $(if $(COVERAGE),+verilator+coverage+file+coverage$$number.dat) > run$$number.log 2>&1) && grep -q "TEST PASSED" $$dir/run$$number.log; then \
-	  echo "PASS $* ($$(( $$(date +%s) - start )) s) $$args" | tee $(BUILD)/results/$*.pass; \
-	else echo "FAIL $* ($$(( $$(date +%s) - start )) s) $$args" | tee $(BUILD)/results/$*.fail; \
+	elif usage=$$( { time (cd $$dir && timeout $(RUN_TIMEOUT) ./sim $$args +cases=$(CURDIR)/dv/tests/cases \
+	    $(if $(COVERAGE),+verilator+coverage+file+coverage$$number.dat) > run$$number.log 2>&1); } 2>&1 ) && \
+	    grep -q "TEST PASSED" $$dir/run$$number.log; then \
+	  echo "PASS $* ($$(( $$(date +%s) - start )) s, $(call cpu_seconds) s CPU) $$args" | tee $(BUILD)/results/$*.pass; \
+	else echo "FAIL $* ($$(( $$(date +%s) - start )) s, $(call cpu_seconds) s CPU) $$args" | tee $(BUILD)/results/$*.fail; \
 	  tail -15 $$dir/run$$number.log; fi
 
 FORCE:
