@@ -86,7 +86,7 @@ test:
 	@dv/summary.sh $(BUILD)/results dv/known_failures
 
 test-%: FORCE
-	@$(SUBMAKE) -k $(filter $(call run_names,$*),$(addprefix run-,$(SLOW_RUNS))) $(call run_names,$*)
+	@+$(SUBMAKE) -k $(filter $(call run_names,$*),$(addprefix run-,$(SLOW_RUNS))) $(call run_names,$*)
 
 # A testbench that does not build leaves no sim, so each of its runs fails. The optimization level
 # is set here per file, so a level given in a testbench's args is dropped.
