@@ -58,7 +58,7 @@ make formal JOBS=$(nproc)
 | `make lint` | Verilator `-Wall` and slang on the shipped build; waivers with reasons in `rtl/mly.vlt` |
 | `make elab` | Yosys reads the design and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make test` | every unit testbench in `dv/unit/` and the top-level testbench in `dv/top/`, on fixed seeds, built and run in parallel within `JOBS` |
-| `make unit U=<unit>` | one testbench (`RUNS=<file>` takes another list of runs) |
+| `make unit U=<unit>` | one testbench (`RUNS=<file>` takes another list of runs), failing when any of its runs fails, known failures included |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at small sizes; an undecided or timed-out proof fails |
 | `make coverage` | line and branch coverage of the RTL over every unit and top-level run, per unit against 90 %, exclusions with reasons in `dv/coverage/exclusions` (outside CI, about two hours on eight cores) |
@@ -75,6 +75,35 @@ arguments, so no run number moves, and runs whole under `make long`.
 | run | in `make test` | in `make long` |
 |---|---|---|
 | top.72 | `+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200` | the same with 2,000 connections |
+
+### CI time
+
+`make test` gives every testbench a make of its own, which builds the testbench and then starts its
+runs, and all of these makes share the `JOBS` job slots. The long top-level runs (`SLOW_RUNS` in the
+Makefile) therefore start as soon as the top-level testbench is built. With one make over every
+run, as before, make started all 18 builds before the first run, so the longest runs started last.
+Every build and run prints its wall time and its CPU time, so the CI time of another machine can be
+worked out from one log.
+
+The table gives the CPU time of each step of one `make -k -j4 JOBS=4 lint elab test` in a clean
+build folder with an empty ccache. The 8-core machine was shared with three syntheses and other
+simulations at the time (load 15 to 30, our jobs at nice 10), so the wall time of that run, 57
+minutes, says little about CI.
+
+| step | CPU minutes | longest job, CPU minutes |
+|---|---|---|
+| lint (Verilator and slang) | 0.4 | |
+| elab | 17.3 | `check` of the flattened design, 6.9, which starts after the rest of the design (6.3) and the engine (4.2) are checked |
+| 18 testbench builds | 22.1 | the top level, 9.1, of which 0.9 in Verilator |
+| 319 runs | 37.3 | `top.72`, 4.4 |
+
+The run total counts the reasm runs built with the design file at -O1 (223 CPU seconds, measured
+apart, against 354 at -O0 in the table's run). A list schedule of these jobs on eight idle cores
+gives about 13 minutes for lint, elab and test, and this is set by elab alone: its two parts run
+side by side and the check across modules runs after them, a chain of 13 minutes on one core.
+Without elab the test step would take about 8 minutes. On two cores we expect about 39 minutes for
+lint, elab and test. `make coverage-ci`, `make mutants` and `make formal` were not run in this
+measurement.
 
 ## Measured results
 
@@ -103,7 +132,7 @@ otherwise.
 | Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
-| Unit and top-level test runs | all pass | 312 passed, 6 failed: the 6 known failures listed below (5 of the 86 top-level runs and the unit run `reasm.37`), every other run passes | `make test` |
+| Unit and top-level test runs | all pass | 313 passed, 6 failed: the 6 known failures listed below (5 of the 86 top-level runs and the unit run `reasm.37`), every other run passes | `make test` |
 | Deliberate test bugs | every row killed or waived | 37 rows: 35 killed, 2 waived | `make mutants` |
 | Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (in-flight entries and table answers as scalarsets, 2,748,589 states) no error in 166 s, cycle model no error in 130 s, at a machine load of about 25; run on the context manager's branch, whose protocol is the landed one | `make model` |
 | Formal proofs at small sizes (table below) | every proof passes | 9 of 9 (the packet-store check bounded at 8 cycles), 49 s for the longest proof | `make formal` |
@@ -389,10 +418,13 @@ a reading of the code, with its reason.
   variable that is never assigned is read as its constant initial value and is not reported as
   undriven. Yosys's `check` is slow on the wide multiplexers of the engine (about 4 minutes for one
   module).
-- **Top-level testbench build.** Each test of the top-level testbench runs in its own process, so
-  gcc compiles the tests as separate functions (the largest generated file is 3.9 MB, it was 33 MB);
-  files that hold only testbench processes are compiled at -O0. The tcpt unit testbench still builds
-  as one 18.8 MB coroutine.
+- **Testbench builds.** Each test of the top-level and tcpt testbenches runs in its own process, so
+  gcc compiles the tests as separate functions (the largest generated file of the top level is
+  3.9 MB, it was 33 MB, and of tcpt 2.9 MB, it was 21 MB with the engine's code inside and was
+  compiled at -O0). Files that hold only testbench processes are compiled at -O0. The flow-table
+  testbench still has an 8.4 MB file of its initial processes, compiled at -O0. A large file of
+  design code alone (8.1 MB of mly_reasm) is compiled at -O1, which cut the CPU time of the reasm
+  runs by 40 %.
 - **Mutant table.** Rows were drawn by unit as each unit's tests first passed, each draw rounding its
   control share up. Rows M013, M030 and M032 left the table because their lines are gone (the flow
   table's and context manager's issue stages were rebuilt, and the hold limit of mly_reasm was
@@ -419,20 +451,20 @@ a reading of the code, with its reason.
   The check now fails when any unit is below 90 %, where before only the total was checked.
   Verilator counts only procedural code and conditional operators as line and branch points, so
   continuous assigns are not measured, and runs that stop on `$fatal` or a time-out (the known
-  failures, and `syn_flood` in that run) write no database.
+  failures, and `syn_flood` in that run) write no database. The coverage figures above predate the
+  unit run `host.4`, which sends commands of five to sixteen beats. With it the host unit runs alone
+  reach every line and branch of mly_host (78 and 18), where before one branch was never taken.
 - **Testbench.** A top-level run stops after 200 errors (`+max_errors=N`). The credit returned in the
   first cycle after reset is checked only as offered, and no top-level run resets during an APB
   transfer. `overlap_attack` lets the block drop conflict events, which are checked against
   `CNT_EVT_DROP`.
-- **CI time.** `.ci/run` runs lint, elab and test as one make with one pool of job slots, then
-  `make coverage-ci`, `make mutants` and `make formal`. Each testbench is built with `JOBS` compile
-  jobs and ccache when installed, but CI starts with an empty cache. Every build and run prints its
-  time, and the runs of `SLOW_RUNS` in the Makefile start as soon as the top-level testbench is built.
-  A full `.ci/run` on this landing's sources, in a fresh clone with an empty HOME, took 27 minutes on
-  this 8-core machine while three syntheses and, for part of the time, two simulations ran beside
-  it: 12 minutes for lint, elab and test (312 passed, 6 failed, the 6 known failures), then
-  `make coverage-ci`, `make mutants` (37 rows: 35 killed, 2 waived) and `make formal` (9 of 9). This
-  is over the ten-minute aim. A 2-core machine was not measured. From the CPU time of the steps
-  (about 37 CPU-minutes of test runs, 48 of coverage, the builds and the mutant runs) we expect about
-  80 minutes there, inside the 120-minute limit. The top-level testbench is built at -O1, which gave
-  the shortest build plus run; -O2 took 10.5 CPU-minutes to build cold against 7.6.
+- **CI time.** Lint, elab and test are expected to take about 13 minutes on eight idle cores (see
+  CI time), over the ten-minute aim, because elab is a chain of 13 minutes on one core and about
+  80 % of it is Yosys's `check`. The check across modules also peaks at 7.1 GB of memory, and on the shared
+  machine one such run was stopped by the kernel for lack of memory. A full `.ci/run` of the
+  previous landing took 27 minutes on the shared 8-core machine (12 for lint, elab and test). A
+  2-core machine was not measured. From the CPU times we expect about 39 minutes there for lint,
+  elab and test and, from the 48 CPU-minutes of coverage runs measured before, about 35 for
+  `make coverage-ci`. That leaves about 45 minutes of the 120-minute limit for the mutant rows and
+  the proofs, and the mutant rows were not timed. The top-level testbench is built at -O1, which
+  gave the shortest build plus run. -O2 took 10.5 CPU-minutes to build cold against 7.6.
