@@ -457,7 +457,10 @@ a reading of the code, with its reason.
 - **Testbench.** A top-level run stops after 200 errors (`+max_errors=N`). The credit returned in the
   first cycle after reset is checked only as offered, and no top-level run resets during an APB
   transfer. `overlap_attack` lets the block drop conflict events, which are checked against
-  `CNT_EVT_DROP`.
+  `CNT_EVT_DROP`. The host unit testbench reads the block's own drop decision (`drop` inside
+  mly_host) to choose which events it expects, and compares the drops with the counter pulses of the
+  same block, so in that testbench the rule for dropping events at a full queue is not checked
+  against a model.
 - **CI time.** Lint, elab and test are expected to take about 13 minutes on eight idle cores (see
   CI time), over the ten-minute aim, because elab is a chain of 13 minutes on one core and about
   80 % of it is Yosys's `check`. The check across modules also peaks at 7.1 GB of memory, and on the shared
