@@ -99,7 +99,7 @@ minutes, says little about CI.
 
 The run total counts the reasm runs built with the design file at -O1 (223 CPU seconds, measured
 apart, against 354 at -O0 in the table's run). A list schedule of these jobs on eight idle cores
-gives about 13 minutes for lint, elab and test, and this is set by elab alone: its two parts run
+gives about 13 minutes for lint, elab and test, and elab alone sets this figure. Its two parts run
 side by side and the check across modules runs after them, a chain of 13 minutes on one core.
 Without elab the test step would take about 8 minutes. On two cores we expect about 39 minutes for
 lint, elab and test. `make coverage-ci`, `make mutants` and `make formal` were not run in this
