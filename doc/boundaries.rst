@@ -164,7 +164,9 @@ entry is still loading, so its cell and its mly_reasm slot are idle, and its own
 with ``LOAD_NEW`` in the same engine queue, as the two flows of a port reuse do. The engine emits the
 victim's flow-end event (``END_REPLACED``), sends ``ROP_END`` for the cell when the record has
 reassembly state, and retires the command like any tracked descriptor, so the entry does not drain
-before the victim's buffered data has been ended.
+before the victim's buffered data has been ended. With ``ROP_END`` the flow-end event waits in the
+engine for the end item's ``RRET_RETIRE``, so it follows the gaps that mly_reasm returns for it, as
+for every end through mly_reasm.
 
 ``CMD_WERR_END`` ends a flow whose write-back failed while no in-flight entry, cache line or the hold
 register held a record of its place. It goes to the least loaded engine with ``LOAD_UNTRACKED`` and

@@ -256,7 +256,8 @@ scaled window). The segment is *behind* when ``rel`` is negative, *ahead* when i
      - ``CNT_OOW_FIN``
    * - payload, ends at or before ``rcv_nxt``, no FIN in window
      - ``CNT_RETRANS_TRIM``, frame freed
-   * - payload or FIN, direction ``ooo_active``, at quota, ``seq`` at or after ``hole_end``
+   * - payload, direction ``ooo_active`` with ``at_quota`` and a range, ``seq`` at or after
+       ``hole_end``, no item of the cell out at mly_reasm (see Items out at mly_reasm)
      - ``CNT_QUOTA_DROP``, frame freed
    * - payload or FIN, direction ``ooo_active`` or ahead
      - to mly_reasm, ``ooo_active`` set, ``sent_count + 1``
@@ -460,6 +461,45 @@ has been low for a cycle the next one returns its block again (run ``segfree``).
 Return items pass the same decide stage as dispatches, in arrival order, so a hand-back is applied
 before the retire that follows it.
 
+Items out at mly_reasm
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each cell keeps a count of the items of its flow that are out at mly_reasm, in 8 bits beside the
+cell record in the same RAM, so it is read and forwarded with the record. Every item sent counts
+one (a port reuse that sends two counts its second item for the new flow), and every
+``RRET_RETIRE`` of the flow takes one off. A loaded or new record starts at zero, because mly_ctxm
+hands out a cell only after every retire of the entry that held it. A retire that finds the count
+at zero leaves it there.
+
+The summary in the record is exact only while the count is zero, because mly_reasm may still be
+working on an item of the flow, of either direction, or on an age or eviction item. For example, a
+filler that closes the hole may still be inside mly_reasm when the next segment arrives, while the
+record still holds ``at_quota`` from the summary of the range above the hole. The engine therefore
+drops a segment for quota only while the count is zero. Otherwise the segment goes to mly_reasm,
+which applies the same rule to its own state.
+
+Flow ends through mly_reasm
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flow that ends with ``ROP_END`` (an RST, a command, a port reuse or a victim with reassembly
+state) still holds ranges that mly_reasm turns into gaps and records, and those come first. Its
+flow-end event is therefore held in one of two end slots of the engine, with the cell, the flow ID
+and the count of the flow's items, the end item included. The count moves from the cell to the
+slot, so the cell starts again at zero (or at one for the new flow's segment of a port reuse).
+
+Return items whose cell and ``odesc.hdr.flow_id`` match a slot update that slot instead of the
+cell count. The anomaly flags of their summaries and hand-backs, and ``ANOM_GAP`` for every gap
+record queued, are collected in the slot. The retire that brings the slot's count to zero sends an
+``EVT_ANOMALY`` with the collected flags that the held event lacks, if there are any, then the held
+``EVT_FLOW_END`` with those flags added, and frees the slot. For an RST end of a flow whose hole at
+offset 200 mly_reasm abandons, the order is: the data records up to the RST, the end item, the gap
+record from mly_reasm, its other records, then ``EVT_ANOMALY`` with bit 5 and ``EVT_FLOW_END`` with
+bit 5 set.
+
+Only a command, an RST or a packet with a completed handshake can end a flow this way. Such a
+dispatch is taken only while a slot is free for it and for one in the decide stage, and the return
+channel goes on meanwhile, so the slots always drain.
+
 mly_ctxm keeps no H2 for a victim or a write-error end, and sends ``desc.h2`` as zero. When the
 ended record has a pending gap, the item waits in the decide stage while the engine computes H2
 from ``rec.key`` and ``cfg.h2_key`` with its own copy of the key unit's hash. The result takes 11
@@ -613,7 +653,8 @@ The engine has 137,642 cells (29,466 um2). Over every path, ports included, the 
 each period outside the block. These figures were taken before the end item of a port reuse, the
 frames owed to end items and the generation compare of return items were added, and before the
 in-order record state stopped waiting for the bypass cut, and before the hash of ended flows and
-the free-only descriptors went in. The engine has not been synthesized again since.
+the free-only descriptors went in, and before the item counts and end slots. The engine has not
+been synthesized again since.
 
 Known limitations
 -----------------
@@ -626,10 +667,11 @@ Known limitations
 * A victim end and a write-error end on ``LOAD_UNTRACKED`` do not send ``ROP_END``, because such
   a flow holds no slot of mly_reasm. A reassembly record named by the ended record is neither read
   nor freed. mly_ctxm must send a victim that holds reassembly state on ``LOAD_RECORD``.
-* An end that sends ``ROP_END`` (an RST, a command or a victim with reassembly state) queues its
-  flow-end event at once, ahead of the gaps and records that mly_reasm then returns. Those gaps
-  raise no anomaly event and the flow-end event lacks ``ANOM_GAP``, while the specification puts
-  the abandoned holes first.
+* The last record that mly_reasm returns for an end item does not carry ``flags.flow_end`` (nor
+  ``flags.rst`` for an RST end), which the reference model sets, because the engine cannot tell
+  which record is the last before the end item's retire.
+* With both end slots taken, commands, RSTs and packets with a completed handshake wait at the
+  input until an end through mly_reasm has finished.
 * The first segment of a reused port is dropped when it would go to mly_reasm beside the old
   flow's end item and the segment queue has no room for the second item, or the cell still owes a
   retire from an earlier reuse.
@@ -775,3 +817,10 @@ hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 c
    * - ``pace``
      - a summary passes a paced queue, a returned record waits 200 cycles while its queue is
        paced and goes once only other queues are
+   * - ``quotastale``
+     - an at-quota summary that comes back while a hole filler is still out at mly_reasm: the data
+       behind the filler goes to mly_reasm, and once everything has retired the engine drops such
+       data itself
+   * - ``endheld``
+     - an RST ends a flow with a hole: no flow-end event until the end item retires, then an
+       anomaly event with the gap bit and the flow-end event with it

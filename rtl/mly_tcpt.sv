@@ -130,6 +130,10 @@ module mly_tcpt
   logic s2_notice_keep_r;
   tpre_t build_segment_pre;
   tpre_t build_control_pre;
+  logic build_segment_defer;
+  event_t build_segment_event;
+  logic build_control_defer;
+  event_t build_control_event;
   /* verilator lint_on UNUSEDSIGNAL */
   tpre_t segment_pre;
   tpre_t control_pre;
@@ -159,6 +163,40 @@ module mly_tcpt
   logic two_room;
   logic extra_hit;
   logic [CELLS_PER_ENGINE-1:0] extra_retire_r;
+  logic [ITEMS_W-1:0] ram_items;
+  logic [ITEMS_W-1:0] wr_items_r;
+  logic [ITEMS_W-1:0] s1_items;
+  logic [ITEMS_W-1:0] items_new;
+  logic [1:0] items_sent;
+  logic own_retire;
+  logic quiet;
+  logic s2_quiet_r;
+  logic s0_may_end;
+  logic s1_may_end_r;
+  logic slot_room;
+  logic end_defer;
+  event_t end_event;
+  logic segment_end_defer;
+  event_t segment_end_event;
+  logic control_end_defer;
+  event_t control_end_event;
+  logic [END_SLOTS-1:0] slot_valid_r;
+  logic [ECELL_W-1:0] slot_cell_r[END_SLOTS];
+  flow_id_t slot_id_r[END_SLOTS];
+  logic [ITEMS_W-1:0] slot_left_r[END_SLOTS];
+  event_t slot_event_r[END_SLOTS];
+  logic [7:0] slot_anom_r[END_SLOTS];
+  logic [END_SLOTS-1:0] slot_hit;
+  logic [END_SLOTS-1:0] slot_take;
+  logic [7:0] slot_raise;
+  logic slot_any;
+  logic slot_done;
+  logic [$clog2(END_SLOTS+1)-1:0] slot_free_count;
+  event_t done_event;
+  logic [7:0] done_raised;
+  logic s2_end_done_r;
+  event_t s2_end_event_r;
+  logic [7:0] s2_end_raised_r;
 
 
   // A dispatch is taken only while the segment queue has room for every segment that the items
@@ -203,8 +241,9 @@ module mly_tcpt
   assign rret_go = i_rret.kind != RRET_OUTPUT || rret_clear_r;
 
   // Input arbitration: the return channel wins every other contended cycle
-  assign rret_grant = i_rret_valid && rret_go && (!i_disp_valid || rret_prio_r || !rseg_room);
-  assign o_disp_ready = i_rst_n && s1_free && !rret_grant && rseg_room;
+  assign rret_grant = i_rret_valid && rret_go &&
+      (!i_disp_valid || rret_prio_r || !rseg_room || !slot_room);
+  assign o_disp_ready = i_rst_n && s1_free && !rret_grant && rseg_room && slot_room;
   assign o_rret_ready = i_rst_n && s1_free && rret_grant;
   assign s0_take = (i_disp_valid && o_disp_ready) || (i_rret_valid && o_rret_ready);
 
@@ -278,6 +317,31 @@ module mly_tcpt
     end
   end
 
+  // Held flow ends. A dispatch that could end a flow through mly_reasm (a command, an RST or a
+  // completed handshake) takes an end slot in the decide stage, so dispatches wait while the
+  // slots left would not cover it and the one ahead of it. We count every such dispatch rather
+  // than decode the item, to keep the decision off the ready path.
+  assign s0_may_end = i_disp.load != LOAD_UNTRACKED && i_disp.desc.kind != KIND_EXC &&
+      (i_disp.desc.kind == KIND_CMD || i_disp.desc.pkt.flags.rst ||
+       i_disp.desc.ho.state == HO_DONE);
+
+  always_comb begin
+    slot_free_count = '0;
+    for (int k = 0; k < END_SLOTS; k++) begin
+      slot_free_count = slot_free_count + $bits(slot_free_count)'(!slot_valid_r[k]);
+    end
+  end
+
+  assign slot_room = 32'(slot_free_count) > 32'(s1_valid_r && s1_may_end_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_may_end_r <= 1'b0;
+    end else if (s1_free) begin
+      s1_may_end_r <= s0_take && !rret_grant && s0_may_end;
+    end
+  end
+
   // Queue of an ended flow without H2. mly_ctxm keeps no H2 for a victim or a write-error end, so
   // such an item with a final gap or reassembly state waits in the decide stage while H2 is
   // computed from its key, and its gaps and end item carry the flow's own H2. It is rare, so we
@@ -335,16 +399,16 @@ module mly_tcpt
 
   // Cell records
   mly_ram_1r1w #(
-      .WIDTH($bits(flow_rec_t)),
+      .WIDTH(ITEMS_W + $bits(flow_rec_t)),
       .DEPTH(CELLS_PER_ENGINE)
   ) u_cells (
       .i_clk  (i_clk),
       .i_we   (cell_we),
       .i_waddr(s1_cell),
-      .i_wdata(core_rec),
+      .i_wdata({items_new, core_rec}),
       .i_re   (s0_take),
       .i_raddr(s0_cell),
-      .o_rdata(ram_rdata)
+      .o_rdata({ram_items, ram_rdata})
   );
 
   // The queue flag is read in the decide stage, so that at most the records of the two later
@@ -379,6 +443,109 @@ module mly_tcpt
     end
   end
 
+  // Items of the cell's flow inside mly_reasm. A loaded or new record starts a flow with none,
+  // because mly_ctxm hands out a cell only after every retire of its last entry, and a flow that
+  // ends through mly_reasm hands its items to an end slot.
+  always_comb begin
+    if (!s1_from_cell) begin
+      s1_items = '0;
+    end else if (s1_forward) begin
+      s1_items = wr_items_r;
+    end else begin
+      s1_items = ram_items;
+    end
+  end
+
+  assign quiet = s1_items == '0;
+  assign items_sent = s1_is_segment ?
+      2'(decide_segment_res.rseg_valid) + 2'(decide_segment_res.rseg_two) :
+      2'(decide_control_res.rseg_valid);
+  // A retire of an item sent before the cell's record was loaded finds no count to take, so the
+  // count stops at zero
+  assign own_retire = s1_item_r.is_rret && s1_item_r.rret.kind == RRET_RETIRE && !slot_any &&
+      s1_items != '0;
+  assign end_defer = s1_is_segment ? segment_end_defer : control_end_defer;
+  assign end_event = s1_is_segment ? segment_end_event : control_end_event;
+  // A port reuse keeps only the new flow's segment
+  assign items_new = end_defer ? ITEMS_W'(decide_segment_res.rseg_two && s1_is_segment) :
+      s1_items + ITEMS_W'(items_sent) - ITEMS_W'(own_retire);
+
+  // End slots: a held flow end waits for the retires of its items, the end item's last
+  always_comb begin
+    slot_hit = '0;
+    for (int k = 0; k < END_SLOTS; k++) begin
+      slot_hit[k] = slot_valid_r[k] && s1_item_r.is_rret &&
+          slot_cell_r[k] == s1_item_r.rret.ecell &&
+          slot_id_r[k] == s1_item_r.rret.odesc.hdr.flow_id;
+    end
+  end
+
+  assign slot_any  = slot_hit != '0;
+  assign slot_take = end_defer ? (~slot_valid_r & (slot_valid_r + 1'b1)) : '0;
+
+  // Flags the flow raised since its end was held: summaries, and gaps that were queued
+  always_comb begin
+    slot_raise = '0;
+    if (s1_item_r.rret.kind == RRET_SUMMARY || s1_item_r.rret.kind == RRET_HANDBACK) begin
+      slot_raise = s1_item_r.rret.anomalies;
+    end
+    for (int i = 0; i < MAX_OD; i++) begin
+      if (i < 32'(decide_control_res.od_count) &&
+          decide_control_res.od[i].hdr.rtype == REC_GAP) begin
+        slot_raise[ANOM_GAP] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    slot_done   = 1'b0;
+    done_event  = '0;
+    done_raised = '0;
+    for (int k = 0; k < END_SLOTS; k++) begin
+      if (slot_hit[k] && s1_item_r.rret.kind == RRET_RETIRE && slot_left_r[k] == ITEMS_W'(1)) begin
+        slot_done = 1'b1;
+        done_event = slot_event_r[k];
+        done_event.body.anomalies = slot_event_r[k].body.anomalies | slot_anom_r[k];
+        done_raised = slot_anom_r[k] & ~slot_event_r[k].body.anomalies;
+        done_raised[ANOM_WRITE_ERR] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+    end else if (s1_adv) begin
+      for (int k = 0; k < END_SLOTS; k++) begin
+        if (slot_take[k]) begin
+          slot_valid_r[k] <= 1'b1;
+        end else if (slot_hit[k] && s1_item_r.rret.kind == RRET_RETIRE &&
+                     slot_left_r[k] == ITEMS_W'(1)) begin
+          slot_valid_r[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_adv) begin
+      for (int k = 0; k < END_SLOTS; k++) begin
+        if (slot_take[k]) begin
+          slot_cell_r[k] <= s1_cell;
+          slot_id_r[k] <= end_event.body.flow_id;
+          slot_left_r[k] <= s1_items + 1'b1;
+          slot_event_r[k] <= end_event;
+          slot_anom_r[k] <= '0;
+        end else if (slot_hit[k]) begin
+          slot_anom_r[k] <= slot_anom_r[k] | slot_raise;
+          if (s1_item_r.rret.kind == RRET_RETIRE) begin
+            slot_left_r[k] <= slot_left_r[k] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Decide stage: the new record, and the compares and sums that the build stage needs
   mly_tcpt_core #(
       .BUILD(1'b0)
@@ -392,11 +559,14 @@ module mly_tcpt
       .i_rec_new    ('0),
       .i_notice_room(notice_room),
       .i_two_room   (two_room),
+      .i_quiet      (quiet),
       .i_pre        ('0),
       .o_rec        (segment_rec),
       .o_res        (decide_segment_res),
       .o_notice_keep(segment_notice),
       .o_free_owed  (segment_owed),
+      .o_end_defer  (segment_end_defer),
+      .o_end_event  (segment_end_event),
       .o_pre        (segment_pre)
   );
 
@@ -415,10 +585,15 @@ module mly_tcpt
       .i_free_room (free_room),
       .i_end_room  (end_room),
       .i_extra_hit (extra_hit),
+      .i_end_done  (slot_done),
+      .i_end_event (done_event),
+      .i_end_raised(done_raised),
       .i_pre       ('0),
       .o_rec       (control_rec),
       .o_rec_we    (control_we),
       .o_res       (decide_control_res),
+      .o_end_defer (control_end_defer),
+      .o_end_event (control_end_event),
       .o_pre       (control_pre)
   );
 
@@ -539,8 +714,9 @@ module mly_tcpt
 
   always_ff @(posedge i_clk) begin
     if (cell_we) begin
-      wr_cell_r <= s1_cell;
-      wr_rec_r  <= core_rec;
+      wr_cell_r  <= s1_cell;
+      wr_rec_r   <= core_rec;
+      wr_items_r <= items_new;
     end
   end
 
@@ -566,6 +742,10 @@ module mly_tcpt
       s2_end_room_r <= end_room;
       s2_two_room_r <= two_room;
       s2_extra_hit_r <= extra_hit;
+      s2_quiet_r <= quiet;
+      s2_end_done_r <= slot_done;
+      s2_end_event_r <= done_event;
+      s2_end_raised_r <= done_raised;
       s2_two_r <= s1_is_segment && decide_segment_res.rseg_two;
       s2_notice_keep_r <= s1_is_segment && segment_notice;
       s2_pre_r <= s1_is_segment ? segment_pre : control_pre;
@@ -585,11 +765,14 @@ module mly_tcpt
       .i_rec_new    (s2_rec_new_r),
       .i_notice_room(s2_notice_room_r),
       .i_two_room   (s2_two_room_r),
+      .i_quiet      (s2_quiet_r),
       .i_pre        (s2_pre_r),
       .o_rec        (build_segment_rec),
       .o_res        (segment_res),
       .o_notice_keep(build_notice),
       .o_free_owed  (build_owed),
+      .o_end_defer  (build_segment_defer),
+      .o_end_event  (build_segment_event),
       .o_pre        (build_segment_pre)
   );
 
@@ -608,10 +791,15 @@ module mly_tcpt
       .i_free_room (s2_free_room_r),
       .i_end_room  (s2_end_room_r),
       .i_extra_hit (s2_extra_hit_r),
+      .i_end_done  (s2_end_done_r),
+      .i_end_event (s2_end_event_r),
+      .i_end_raised(s2_end_raised_r),
       .i_pre       (s2_pre_r),
       .o_rec       (build_control_rec),
       .o_rec_we    (build_control_we),
       .o_res       (control_res),
+      .o_end_defer (build_control_defer),
+      .o_end_event (build_control_event),
       .o_pre       (build_control_pre)
   );
 
@@ -719,6 +907,15 @@ module mly_tcpt
   a_forced_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_adv && s1_item.queue_full |-> 32'(forced_r[s1_item_r.out_queue]) <= FORCED_LIMIT);
+  a_end_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r && end_defer |-> s1_may_end_r && slot_take != '0)
+  else $error("mly_tcpt %0d: flow end held without a free slot", ENGINE);
+  a_end_slot_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_hit));
+  a_items_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_adv && !end_defer |-> 32'(s1_items) + 32'(items_sent) < 2 ** ITEMS_W);
   a_core_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> 32'(core_res.od_count) <= MAX_OD);

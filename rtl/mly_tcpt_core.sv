@@ -22,11 +22,14 @@ module mly_tcpt_core
     input  flow_rec_t i_rec_new,
     input  logic      i_notice_room,
     input  logic      i_two_room,
+    input  logic      i_quiet,
     input  tpre_t     i_pre,
     output flow_rec_t o_rec,
     output tres_t     o_res,
     output logic      o_notice_keep,
     output logic      o_free_owed,
+    output logic      o_end_defer,
+    output event_t    o_end_event,
     output tpre_t     o_pre
 );
 
@@ -212,15 +215,13 @@ module mly_tcpt_core
         end
       end
       st = tell_anomalies(st, id);
-      st.res.ev[st.res.ev_count] =
-          make_event(EVT_FLOW_END, 8'd0, STATUS_OK, END_REUSED, id, st.rec);
-      st.res.ev_count = st.res.ev_count + 1'b1;
+      st = post_end(st, make_event(EVT_FLOW_END, 8'd0, STATUS_OK, END_REUSED, id, st.rec),
+                    has_reasm(st.rec));
       st.res.cnt[CNT_REUSED_PORTS] = 1'b1;
 
       // The old flow's reassembly state ends with it, and the retire of that item stands for the
       // packet's own
-      if (st.rec.body.rrec_valid || st.rec.body.dirs[0].rsum.ooo_active ||
-          st.rec.body.dirs[1].rsum.ooo_active) begin
+      if (has_reasm(st.rec)) begin
         st.res.rseg_valid = 1'b1;
         st.res.rseg = make_rseg(ROP_END, st.rec, item, id, 1'b0, cfg);
         st.res.ret_valid = 1'b0;
@@ -319,7 +320,9 @@ module mly_tcpt_core
       if (payload && check.entirely_before && !check.fin_ok) begin
         disp = DISP_TRIM;
       end else if (prior.rsum.ooo_active || check.ahead) begin
-        if (prior.rsum.ooo_active && prior.rsum.at_quota && payload && check.hole_pass) begin
+        // The summary is exact only while nothing of the flow is left inside mly_reasm
+        if (prior.rsum.ooo_active && prior.rsum.at_quota && prior.rsum.range_count != '0 &&
+            payload && check.hole_pass && i_quiet) begin
           disp = DISP_QUOTA;
         end else begin
           disp = DISP_OOO;
@@ -572,6 +575,8 @@ module mly_tcpt_core
     o_rec = st.rec;
     o_res = st.res;
     o_notice_keep = st.notice_keep;
+    o_end_defer = st.end_defer;
+    o_end_event = st.end_event;
     o_pre = st.pre;
   end
 

@@ -8,25 +8,31 @@ module mly_tcpt_ctl
     parameter bit BUILD = 1'b0
 ) (
     // Clock, reset and valid serve the assertions only
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_valid,
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_valid,
     // Whole records and descriptors go in, and each step reads a few fields of them
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t      i_cfg,
-    input  titem_t    i_item,
-    input  flow_rec_t i_rec,
-    input  flow_rec_t i_rec_new,
-    input  logic      i_notice_hit,
-    input  logic      i_owed_hit,
-    input  logic      i_free_room,
-    input  logic      i_end_room,
-    input  logic      i_extra_hit,
-    input  tpre_t     i_pre,
-    output flow_rec_t o_rec,
-    output logic      o_rec_we,
-    output tres_t     o_res,
-    output tpre_t     o_pre
+    input  cfg_t            i_cfg,
+    input  titem_t          i_item,
+    input  flow_rec_t       i_rec,
+    input  flow_rec_t       i_rec_new,
+    input  logic            i_notice_hit,
+    input  logic            i_owed_hit,
+    input  logic            i_free_room,
+    input  logic            i_end_room,
+    input  logic            i_extra_hit,
+    // Retire that finishes a held flow end, with the event and the flags raised since it was held
+    input  logic            i_end_done,
+    input  event_t          i_end_event,
+    input  logic      [7:0] i_end_raised,
+    input  tpre_t           i_pre,
+    output flow_rec_t       o_rec,
+    output logic            o_rec_we,
+    output tres_t           o_res,
+    output logic            o_end_defer,
+    output event_t          o_end_event,
+    output tpre_t           o_pre
 );
 
   // Command on a tracked flow
@@ -144,6 +150,7 @@ module mly_tcpt_ctl
     kdesc_t desc;
     flow_id_t id;
     rec_flags_t flags;
+    event_t ev;
     desc = item.disp.desc;
     st.rec = item.disp.rec;
     st.anom_told = item.disp.rec.body.anomalies;
@@ -161,7 +168,7 @@ module mly_tcpt_ctl
     end
     st = tell_anomalies(st, id);
 
-    st.res.ev[st.res.ev_count] = make_event(
+    ev = make_event(
         EVT_FLOW_END,
         desc.cmd.tag,
         STATUS_OK,
@@ -169,8 +176,8 @@ module mly_tcpt_ctl
         id,
         st.rec
     );
-    st.res.ev[st.res.ev_count].body.anomalies[ANOM_WRITE_ERR] = (desc.cmd.op == CMD_WERR_END);
-    st.res.ev_count = st.res.ev_count + 1'b1;
+    ev.body.anomalies[ANOM_WRITE_ERR] = (desc.cmd.op == CMD_WERR_END);
+    st = post_end(st, ev, item.disp.load == LOAD_RECORD && st.rec.body.valid && has_reasm(st.rec));
     st.res.ret.end_flow = 1'b1;
     return st;
   endfunction
@@ -287,6 +294,20 @@ module mly_tcpt_ctl
         st.res.ret.store_cell = rret.odesc.store_cell;
         // One retire of the cell stands for no dispatch, because a port reuse sent two items
         st.res.ret.untracked = extra_hit;
+
+        // Held flow end
+        if (i_end_done && i_end_raised != '0) begin
+          st.res.ev[st.res.ev_count] = i_end_event;
+          st.res.ev[st.res.ev_count].body.etype = EVT_ANOMALY;
+          st.res.ev[st.res.ev_count].body.tag = 8'd0;
+          st.res.ev[st.res.ev_count].body.reason = END_NONE;
+          st.res.ev[st.res.ev_count].body.anomalies = i_end_raised;
+          st.res.ev_count = st.res.ev_count + 1'b1;
+        end
+        if (i_end_done) begin
+          st.res.ev[st.res.ev_count] = i_end_event;
+          st.res.ev_count = st.res.ev_count + 1'b1;
+        end
       end
     endcase
 
@@ -333,6 +354,8 @@ module mly_tcpt_ctl
     st.res.ret.rec = st.rec;
     o_rec = st.rec;
     o_res = st.res;
+    o_end_defer = st.end_defer;
+    o_end_event = st.end_event;
     o_pre = st.pre;
   end
 
@@ -344,7 +367,7 @@ module mly_tcpt_ctl
     i_valid |-> 32'(o_res.od_count) <= MAX_OD);
   a_return_no_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && i_item.is_rret |-> !o_res.rseg_valid && o_res.ev_count <= 1);
+    i_valid && i_item.is_rret |-> !o_res.rseg_valid);
   a_return_retire_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && i_item.is_rret |-> o_res.ret_valid == (i_item.rret.kind == RRET_RETIRE));

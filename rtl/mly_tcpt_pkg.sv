@@ -13,6 +13,9 @@ package mly_tcpt_pkg;
   localparam int unsigned EV_IDX_W = $clog2(MAX_EV);
   localparam int unsigned MARK_W = 8;
   localparam int unsigned NOTICE_SLOTS = 4;
+  localparam int unsigned END_SLOTS = 2;
+  // Items of a cell's flow inside mly_reasm, kept beside the cell record
+  localparam int unsigned ITEMS_W = 8;
 
   localparam logic [SKIP_BYTES_W-1:0] SKIP_BYTES_MAX = '1;
 
@@ -113,6 +116,9 @@ package mly_tcpt_pkg;
     tpre_t pre;
     logic notice_keep;
     logic [7:0] anom_told;
+    // Flow-end event held back until mly_reasm has finished the flow's end item
+    logic end_defer;
+    event_t end_event;
   } tstate_t;
 
   // Retire queue entry with the output counts it waits for
@@ -318,6 +324,8 @@ package mly_tcpt_pkg;
     st.pre = '0;
     st.notice_keep = 1'b0;
     st.anom_told = rec.body.anomalies;
+    st.end_defer = 1'b0;
+    st.end_event = '0;
     st.res.ret_valid = 1'b1;
     st.res.ret.ecell = item.is_rret ? item.rret.ecell : item.disp.ecell;
     st.res.ret.free_frame = 1'b1;
@@ -363,13 +371,31 @@ package mly_tcpt_pkg;
     return seg;
   endfunction
 
+  function automatic logic has_reasm(flow_rec_t rec);
+    return rec.body.rrec_valid || rec.body.dirs[0].rsum.ooo_active ||
+        rec.body.dirs[1].rsum.ooo_active;
+  endfunction
+
+  // A flow-end event is queued at once, or held when mly_reasm still has to end the flow. A held
+  // event goes out with the retire of the end item, behind the gaps and records mly_reasm returns.
+  function automatic tstate_t post_end(input tstate_t st, input event_t ev, input logic defer);
+    if (defer) begin
+      st.end_defer = 1'b1;
+      st.end_event = ev;
+    end else begin
+      st.res.ev[st.res.ev_count] = ev;
+      st.res.ev_count = st.res.ev_count + 1'b1;
+    end
+    return st;
+  endfunction
+
   // A flow that ends with reassembly state tells mly_reasm, whose retire then stands for the item's
   function automatic tstate_t end_reassembly(input tstate_t st, input flow_rec_t start_rec,
                                              input titem_t item, input flow_id_t id,
                                              input cfg_t cfg);
-    if (st.res.ret.end_flow && start_rec.body.valid && !st.res.rseg_valid &&
-        (start_rec.body.rrec_valid || start_rec.body.dirs[0].rsum.ooo_active ||
-         start_rec.body.dirs[1].rsum.ooo_active)) begin
+    if (st.res.ret.end_flow && start_rec.body.valid && !st.res.rseg_valid && has_reasm(
+            start_rec
+        )) begin
       st.res.rseg_valid = 1'b1;
       st.res.rseg = make_rseg(ROP_END, st.rec, item, id, 1'b0, cfg);
       st.res.ret_valid = 1'b0;
@@ -425,8 +451,8 @@ package mly_tcpt_pkg;
         end
       end
       st = tell_anomalies(st, id);
-      st.res.ev[st.res.ev_count] = make_event(EVT_FLOW_END, tag, STATUS_OK, reason, id, st.rec);
-      st.res.ev_count = st.res.ev_count + 1'b1;
+      st = post_end(st, make_event(EVT_FLOW_END, tag, STATUS_OK, reason, id, st.rec),
+                    has_reasm(st.rec));
       st.rec.body.valid = 1'b0;
       st.res.ret.end_flow = 1'b1;
     end

@@ -608,6 +608,22 @@ module tb_tcpt;
     rret_q.push_back(r);
   endtask
 
+  // Retires of every item seen on the segment port so far, as mly_reasm would send them
+  task automatic retire_sent();
+    rret_t r;
+    foreach (got_rseg[i]) begin
+      r = '0;
+      r.kind = RRET_RETIRE;
+      r.ecell = got_rseg[i].ecell;
+      r.odesc.hdr.flow_id = got_rseg[i].flow_id;
+      r.odesc.store_cell = got_rseg[i].desc.pkt.store_cell;
+      r.odesc.free_frame = (got_rseg[i].op == ROP_SEGMENT);
+      give(r);
+    end
+    got_rseg.delete();
+    drain();
+  endtask
+
   // Hand-counted counter value at this point of a test
   function automatic void expect_now(cnt_e c, longint n);
     if (seen_cnt[c] != n)

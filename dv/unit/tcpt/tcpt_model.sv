@@ -48,6 +48,17 @@ package tcpt_model_pkg;
     // the queue flags, and the cells that owe a retire standing for no dispatch
     bit two_room;
     bit extra_retire[CELLS_PER_ENGINE];
+    // Items of each cell's flow out at mly_reasm, and flow ends held until mly_reasm has retired
+    // the end item and every item of the flow ahead of it
+    typedef struct {
+      int ecell;
+      flow_id_t id;
+      int left;
+      event_t ev;
+      logic [7:0] anom;
+    } held_end_t;
+    int items[CELLS_PER_ENGINE];
+    held_end_t held[$];
 
     function new();
       reset();
@@ -70,6 +81,39 @@ package tcpt_model_pkg;
       exp_skip_bytes.delete();
       foreach (free_used[q]) free_used[q] = 0;
       foreach (extra_retire[c]) extra_retire[c] = 0;
+      foreach (items[c]) items[c] = 0;
+      held.delete();
+    endfunction
+
+    function void send(rseg_t s);
+      exp_rseg.push_back(s);
+      items[s.ecell]++;
+    endfunction
+
+    // An end item takes the flow's items along, and the flow-end event just predicted waits for it
+    function void send_end(rseg_t s);
+      held_end_t h;
+      int i;
+      exp_rseg.push_back(s);
+      h.ecell = s.ecell;
+      h.id = s.flow_id;
+      h.left = items[s.ecell] + 1;
+      h.anom = 0;
+      items[s.ecell] = 0;
+      for (i = exp_ev.size() - 1; i >= 0; i--)
+        if (exp_ev[i].body.etype == EVT_FLOW_END && exp_ev[i].body.flow_id == s.flow_id) break;
+      if (i < 0) $fatal(1, "model: end item without a flow-end event");
+      h.ev = exp_ev[i];
+      exp_ev.delete(i);
+      n_ev--;
+      cnt[CNT_FLOW_END]--;
+      held.push_back(h);
+    endfunction
+
+    function int held_of(rret_t rr);
+      foreach (held[i])
+        if (held[i].ecell == int'(rr.ecell) && held[i].id == rr.odesc.hdr.flow_id) return i;
+      return -1;
     endfunction
 
     // Flags of one cycle, taken after that cycle's decision
@@ -408,6 +452,7 @@ package tcpt_model_pkg;
         untracked(dp, full);
       end else begin
         if (dp.load != LOAD_JOIN) begin
+          items[dp.ecell] = 0;
           side_h2[dp.ecell] = dp.desc.h2[15:0];
           side_bucket[dp.ecell] = dp.flow_id.bucket;
           side_way[dp.ecell] = dp.flow_id.way;
@@ -592,14 +637,14 @@ package tcpt_model_pkg;
         endcase
         if (rt.end_flow && has_reasm(start)) begin
           cells[dp.ecell] = r;
-          exp_rseg.push_back(mk_rseg(ROP_END, r, dp, id, 0, ts));
+          send_end(mk_rseg(ROP_END, r, dp, id, 0, ts));
           return;
         end
         if (r.body.valid && ((c.op == CMD_AGE && (r.body.dirs[0].rsum.ooo_active ||
                                                   r.body.dirs[1].rsum.ooo_active)) ||
                              c.op == CMD_EVICT)) begin
           cells[dp.ecell] = r;
-          exp_rseg.push_back(mk_rseg((c.op == CMD_AGE) ? ROP_AGE : ROP_EVICT, r, dp, id, 0, ts));
+          send(mk_rseg((c.op == CMD_AGE) ? ROP_AGE : ROP_EVICT, r, dp, id, 0, ts));
           return;
         end
       end
@@ -700,7 +745,7 @@ package tcpt_model_pkg;
           // The old flow's reassembly state ends with it, through an end item whose retire
           // stands for this packet's
           if (has_reasm(r)) begin
-            exp_rseg.push_back(mk_rseg(ROP_END, r, dp, id, 0, p.ts));
+            send_end(mk_rseg(ROP_END, r, dp, id, 0, p.ts));
             old_end = 1;
           end
           r.body.gen++;
@@ -763,7 +808,9 @@ package tcpt_model_pkg;
         else if (data || fin) begin
           if (data && stale && !fin_in) what = "trim";
           else if (r.body.dirs[d].rsum.ooo_active || fwd) begin
+            // The engine trusts the summary only while nothing of the cell is out at mly_reasm
             if (r.body.dirs[d].rsum.ooo_active && r.body.dirs[d].rsum.at_quota && p.pl_len != 0 &&
+                r.body.dirs[d].rsum.range_count != 0 && items[dp.ecell] == 0 &&
                 !older(
                     seq, r.body.dirs[d].rsum.hole_end
                 ))
@@ -876,7 +923,7 @@ package tcpt_model_pkg;
               s = mk_rseg(ROP_SEGMENT, r, dp, id, d, p.ts);
               s.desc.pkt.flags.fin = fin;
               s.fresh = (what == "ooo") && !old.rsum.ooo_active;
-              exp_rseg.push_back(s);
+              send(s);
               tell(r, id);
               cells[dp.ecell] = r;
               return;
@@ -890,7 +937,7 @@ package tcpt_model_pkg;
               s = mk_rseg(ROP_SEGMENT, r, dp, id, d, p.ts);
               s.desc.pkt.pl_len = 0;
               s.desc.pkt.flags.fin = 0;
-              exp_rseg.push_back(s);
+              send(s);
               if (!rt.free_frame) begin
                 keep_cell.push_back(dp.ecell);
                 keep_frame.push_back(int'(p.store_cell));
@@ -906,7 +953,7 @@ package tcpt_model_pkg;
             finish_flow(r, rt, END_RST, 0, id, full, p.ts, k.h2[15:0]);
             // The end of a flow with reassembly state retires through mly_reasm
             if (rt.end_flow && held) begin
-              exp_rseg.push_back(mk_rseg(ROP_END, r, dp, id, 0, p.ts));
+              send_end(mk_rseg(ROP_END, r, dp, id, 0, p.ts));
               if (rt.free_frame) owe_frame(dp.ecell, int'(p.store_cell));
               cells[dp.ecell] = r;
               return;
@@ -927,6 +974,8 @@ package tcpt_model_pkg;
     // Items returned by the out-of-order path
     function void give_back(rret_t rr, logic [NUM_QUEUES-1:0] qfull);
       flow_rec_t r;
+      int hold;
+      int first_od;
       int d;
       int rq;
       bit full;
@@ -937,6 +986,8 @@ package tcpt_model_pkg;
       rq = (rr.kind == RRET_OUTPUT) ? queue_of(rr.odesc.h2_low) : queue_of(side_h2[rr.ecell]);
       full = qfull[rq];
       anom_told = r.body.anomalies;
+      hold = held_of(rr);
+      first_od = exp_od.size();
       case (rr.kind)
         RRET_OUTPUT: begin
           retire_t unused;
@@ -976,10 +1027,14 @@ package tcpt_model_pkg;
             put_od(f);
             free_used[rq]++;
           end
+          if (hold >= 0)
+            for (int i = first_od; i < exp_od.size(); i++)
+              if (exp_od[i].hdr.rtype == REC_GAP) held[hold].anom[ANOM_GAP] = 1;
         end
         RRET_SUMMARY, RRET_HANDBACK: begin
           // Segments count as out of order when mly_reasm says so, whatever the generation
           if (rr.kind == RRET_SUMMARY && rr.ooo_segment) item_cnt[CNT_OOO_SEGMENTS] = 1;
+          if (hold >= 0) held[hold].anom |= rr.anomalies;
           if (rr.odesc.hdr.flow_id.gen == r.body.gen) begin
             r.body.anomalies |= rr.anomalies;
             r.body.rrec_valid = rr.rrec_valid;
@@ -1027,6 +1082,31 @@ package tcpt_model_pkg;
               skip_frame.delete(i);
               break;
             end
+          end
+          if (hold < 0) begin
+            if (items[rr.ecell] > 0) items[rr.ecell]--;
+          end else if (--held[hold].left == 0) begin
+            // The held flow end goes out behind everything mly_reasm returned for the flow
+            event_t e;
+            logic [7:0] raised;
+            e = held[hold].ev;
+            raised = held[hold].anom & ~e.body.anomalies;
+            raised[ANOM_WRITE_ERR] = 0;
+            if (raised != 0) begin
+              event_t a;
+              a = e;
+              a.body.etype = EVT_ANOMALY;
+              a.body.tag = 0;
+              a.body.reason = END_NONE;
+              a.body.anomalies = raised;
+              exp_ev.push_back(a);
+              n_ev++;
+            end
+            e.body.anomalies |= held[hold].anom;
+            exp_ev.push_back(e);
+            n_ev++;
+            cnt[CNT_FLOW_END]++;
+            held.delete(hold);
           end
           rt.rec = r;
           put_ret(rt);

@@ -214,7 +214,8 @@ task automatic test_rst();
   send(mk_pkt(f[0], LOAD_JOIN, 1'b0, r0 + 999, 32'd7001, F_RST_ACK, 0, 16'd9000, ts));
   send(mk_pkt(f[0], LOAD_JOIN, 1'b0, r0 + 999, 32'd7001, F_PSH_ACK, 5, 16'd9000, ts));
   drain();
-  got_rseg.delete();
+  // The flow-end event of the RST waits for the retire of its end item
+  retire_sent();
   // At rcv_nxt, with a zero window
   open_flow(f[1], 32'd1000, 32'd7000, 1'b0, 4'd0, 16'd0, ts);
   send(mk_pkt(f[1], LOAD_JOIN, 1'b0, r0 + 1, 0, F_RST, 0, 16'd0, ts));
@@ -569,6 +570,8 @@ task automatic test_reasm();
   // Reverse direction data stays in order
   send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd3001, 32'd1101, F_PSH_ACK, 40, 16'd20000, ts));
   drain();
+  // The engine trusts a summary only once everything sent ahead of it has retired
+  retire_sent();
   // Summary: at quota, lowest hole ends at 1201
   r = '0;
   r.kind = RRET_SUMMARY;
@@ -587,6 +590,7 @@ task automatic test_reasm();
   send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1151, 32'd3041, F_PSH_ACK, 100, 16'd20000, ts));
   send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1001, 32'd3041, F_PSH_ACK, 50, 16'd20000, ts));
   drain();
+  retire_sent();
   // Released data, one record skipped for a full queue, then the gap ahead of the next
   r = '0;
   r.kind = RRET_OUTPUT;
@@ -1540,6 +1544,7 @@ task automatic test_reasmops();
     r = '0;
     r.kind = RRET_RETIRE;
     r.ecell = got_rseg[i].ecell;
+    r.odesc.hdr.flow_id = got_rseg[i].flow_id;
     r.odesc.store_cell = got_rseg[i].desc.pkt.store_cell;
     r.odesc.free_frame = (got_rseg[i].op == ROP_SEGMENT);
     give(r);
@@ -2152,6 +2157,103 @@ task automatic test_evictitem();
   want_end[END_HOST] = 1;
 endtask
 
+// An at-quota summary that comes back while a hole filler is still out at mly_reasm is out of
+// date, so the data behind the filler goes to mly_reasm. Once everything has retired the same
+// summary is exact and the engine drops such data itself.
+task automatic test_quotastale();
+  tflow_t a;
+  logic [63:0] ts;
+  rret_t r;
+  ts = 64'd230000;
+  a  = mk_flow(20, 0, 430);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  // A range at 1201 above the hole at 1001, its retire, then the filler
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  retire_sent();
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1001, 32'd3001, F_PSH_ACK, 200, 16'd20000, ts));
+  drain();
+  // Summary of the range while the filler is still out
+  r = '0;
+  r.kind = RRET_SUMMARY;
+  r.ecell = ECELL_W'(a.slot);
+  r.dir = 1'b0;
+  r.rcv_nxt = 32'd1001;
+  r.processed = 6'd1;
+  r.rsum.at_quota = 1'b1;
+  r.rsum.hole_end = 32'd1201;
+  r.rsum.range_count = 4'd1;
+  r.rsum.blocks = 12'd3;
+  give(r);
+  drain();
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1301, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  expect_now(CNT_QUOTA_DROP, 0);
+  if (got_rseg.size() != 2 || got_rseg[1].desc.pkt.seq != 32'd1301)
+    fail("data behind a filler still out at mly_reasm was not sent there");
+  // Everything retired, and a summary that says the flow is still at its quota
+  retire_sent();
+  r.processed = 6'd3;
+  give(r);
+  drain();
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1401, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  expect_now(CNT_QUOTA_DROP, 1);
+  if (got_rseg.size() != 0) fail("data at quota sent to mly_reasm with nothing out there");
+endtask
+
+// A flow that ends through mly_reasm sends its flow-end event with the retire of the end item,
+// behind the gap that mly_reasm returned, and the gap flag goes into that event and into an
+// anomaly event ahead of it
+task automatic test_endheld();
+  tflow_t a;
+  logic [63:0] ts;
+  rret_t r;
+  int found;
+  ts = 64'd240000;
+  a  = mk_flow(21, 0, 440);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1001, 32'd3001, F_RST, 0, 16'd0, ts));
+  drain();
+  if (seen_end[END_RST] != 0) fail("flow-end event sent ahead of the end item");
+  // mly_reasm abandons the hole and releases the range
+  r = '0;
+  r.kind = RRET_OUTPUT;
+  r.ecell = ECELL_W'(a.slot);
+  r.dir = 1'b0;
+  r.odesc.hdr.rtype = REC_GAP;
+  r.odesc.hdr.flow_id = {a.bucket, a.way, a.gen};
+  r.odesc.hdr.offset = 64'd0;
+  r.odesc.hdr.len = 32'd200;
+  r.odesc.h2_low = a.h2[15:0];
+  give(r);
+  r.odesc.hdr.rtype = REC_DATA;
+  r.odesc.hdr.offset = 64'd200;
+  r.odesc.hdr.len = 32'd100;
+  r.odesc.src = OSRC_SEGMENT;
+  r.odesc.block = 20'd91;
+  r.odesc.free_frame = 1'b1;
+  give(r);
+  drain();
+  if (seen_end[END_RST] != 0) fail("flow-end event sent before the end item retired");
+  retire_sent();
+  found = 0;
+  foreach (seen_evs[i]) begin
+    if (seen_evs[i].body.etype == EVT_FLOW_END && seen_evs[i].body.reason == END_RST) begin
+      found++;
+      if (!seen_evs[i].body.anomalies[ANOM_GAP]) fail("flow-end event without the gap flag");
+      if (i == 0 || seen_evs[i-1].body.etype != EVT_ANOMALY ||
+          seen_evs[i-1].body.anomalies != 8'(1 << ANOM_GAP))
+        fail("no anomaly event for the gap ahead of the flow-end event");
+    end
+  end
+  if (found != 1) fail($sformatf("%0d flow-end events of the reset flow, expected 1", found));
+  want_record(REC_GAP, 64'd0, 32'd200);
+  want_end[END_RST] = 1;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "inorder": test_inorder();
@@ -2190,6 +2292,8 @@ task automatic run_test(string name);
     "reuseooofull": test_reuseooofull();
     "victimooo": test_victimooo();
     "zerowin": test_zerowin();
+    "quotastale": test_quotastale();
+    "endheld": test_endheld();
     "reusetwo": test_reusetwo();
     "evictitem": test_evictitem();
     "reset": test_reset();
