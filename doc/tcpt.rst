@@ -478,27 +478,38 @@ record still holds ``at_quota`` from the summary of the range above the hole. Th
 drops a segment for quota only while the count is zero. Otherwise the segment goes to mly_reasm,
 which applies the same rule to its own state.
 
-Flow ends through mly_reasm
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+End slots
+~~~~~~~~~
 
-A flow that ends with ``ROP_END`` (an RST, a command, a port reuse or a victim with reassembly
-state) still holds ranges that mly_reasm turns into gaps and records, and those come first. Its
-flow-end event is therefore held in one of two end slots of the engine, with the cell, the flow ID
-and the count of the flow's items, the end item included. The count moves from the cell to the
-slot, so the cell starts again at zero (or at one for the new flow's segment of a port reuse).
+A flow can end before its stream is complete in two ways. A flow that ends with ``ROP_END`` (an
+RST, a command, a port reuse or a victim with reassembly state) still holds ranges that mly_reasm
+turns into gaps and records, and those come first. A victim or write-error end whose queue is full
+and whose forced room is used up cannot send its final gaps yet. In both cases the flow-end event is
+held in one of four end slots of the engine, with the cell, the flow ID, the flow's H2 and queue,
+the count of the flow's items (the end item included), and the kept final gaps of each direction as
+a range of stream offsets. The count moves from the cell to the slot, so the cell starts again at
+zero (or at one for the new flow's segment of a port reuse).
 
 Return items whose cell and ``odesc.hdr.flow_id`` match a slot update that slot instead of the
-cell count. The anomaly flags of their summaries and hand-backs, and ``ANOM_GAP`` for every gap
-record queued, are collected in the slot. The retire that brings the slot's count to zero sends an
-``EVT_ANOMALY`` with the collected flags that the held event lacks, if there are any, then the held
-``EVT_FLOW_END`` with those flags added, and frees the slot. For an RST end of a flow whose hole at
-offset 200 mly_reasm abandons, the order is: the data records up to the RST, the end item, the gap
-record from mly_reasm, its other records, then ``EVT_ANOMALY`` with bit 5 and ``EVT_FLOW_END`` with
-bit 5 set.
+cell. The anomaly flags of their summaries and hand-backs, and ``ANOM_GAP`` for every gap record
+queued, are collected in the slot. A returned record that finds its queue full is counted in
+``CNT_QUEUE_SKIP`` and joins the kept gap of its direction, and the next record of that direction
+that finds room is preceded by that gap, as for a live flow. The retire that brings the count to
+zero sends an ``EVT_ANOMALY`` with the collected flags that the held event lacks, if there are any,
+then the held ``EVT_FLOW_END`` with those flags added, and frees the slot. For an RST end of a flow
+whose hole at offset 200 mly_reasm abandons, the order is: the data records up to the RST, the end
+item, the gap record from mly_reasm, its other records, then ``EVT_ANOMALY`` with bit 5 and
+``EVT_FLOW_END`` with bit 5 set.
 
-Only a command, an RST or a packet with a completed handshake can end a flow this way. Such a
-dispatch is taken only while a slot is free for it and for one in the decide stage, and the return
-channel goes on meanwhile, so the slots always drain.
+A slot whose count is zero while it still keeps gaps waits for its queue. In a cycle where that
+queue's flag is low, it asks the input stage for a flush item, which goes ahead of both inputs. The
+flush item reads the flag again in the decide stage. If the queue has room, it sends the kept gaps
+(with ``flags.flow_end``, and ``flags.rst`` after an RST), the anomaly event and the flow-end event,
+and frees the slot. Otherwise it does nothing and the slot asks again later.
+
+Only a command, an RST or a packet with a completed handshake can take a slot. Such a dispatch is
+taken only while a slot is free for it and for one in the decide stage, and the return channel
+goes on meanwhile, so slots that wait for retires always drain.
 
 mly_ctxm keeps no H2 for a victim or a write-error end, and sends ``desc.h2`` as zero. When the
 ended record has a pending gap, the item waits in the decide stage while the engine computes H2
@@ -533,7 +544,8 @@ Commands and untracked descriptors
    * - ``CMD_VICTIM`` (``LOAD_UNTRACKED``)
      - the pending gaps of ``rec`` to the flow's own queue, then ``EVT_FLOW_END`` with
        ``END_REPLACED`` and the counters of ``rec``, ``end_flow``. A full queue takes the gaps
-       anyway while they fit in ``FORCED_LIMIT``, otherwise they are lost with ``CNT_QUEUE_SKIP``
+       anyway while they fit in ``FORCED_LIMIT``, otherwise they wait in an end slot with the
+       flow-end event until the queue has room
    * - ``CMD_WERR_END`` (``LOAD_UNTRACKED``)
      - as ``CMD_VICTIM`` with ``END_WRITE_ERR``, for a flow whose write-back failed while it was
        neither live nor cached
@@ -571,10 +583,10 @@ queue for both items and for a dispatch accepted in the same cycle (``RSEG_DEPTH
 in the queue and in the later stages), and a cell owes at most one such retire. Without that room
 the segment's bytes are dropped and counted in ``CNT_OOO_DROP``, and they later lie inside a gap.
 
-Return items of the old flow can reach the cell after the new flow has started. The engine tells
-them by ``odesc.hdr.flow_id.gen`` against the cell's generation. An ``RRET_OUTPUT`` of an older
-generation is queued unchanged, or dropped with ``CNT_QUEUE_SKIP`` when its queue is full, and an
-``RRET_SUMMARY`` or ``RRET_HANDBACK`` of an older generation is ignored. When the queue is full
+Return items of the old flow can reach the cell after the new flow has started. They match the
+old flow's end slot by their flow ID and go through it (see End slots), so a record that finds its
+queue full becomes part of a gap. An ``RRET_SUMMARY`` or ``RRET_HANDBACK`` of an older generation
+leaves the cell's record alone. When the queue is full
 and the old flow has a pending gap, a reassembly record or ``ooo_active`` in a direction, the reuse
 is not taken. The old flow is parked as ending with ``END_REUSED`` and the packet is handled as
 untracked, so the old stream keeps its final gap. The new connection is tracked again from a later packet, by pickup or a new handshake.
@@ -670,21 +682,14 @@ Known limitations
 * The last record that mly_reasm returns for an end item does not carry ``flags.flow_end`` (nor
   ``flags.rst`` for an RST end), which the reference model sets, because the engine cannot tell
   which record is the last before the end item's retire.
-* With both end slots taken, commands, RSTs and packets with a completed handshake wait at the
-  input until an end through mly_reasm has finished.
+* With every end slot taken, commands, RSTs and packets with a completed handshake wait at the
+  input. A slot that keeps gaps waits for its queue, so four ends whose queue the host has
+  stopped hold those dispatches of the engine until the host takes that queue again.
 * The first segment of a reused port is dropped when it would go to mly_reasm beside the old
   flow's end item and the segment queue has no room for the second item, or the cell still owes a
   retire from an earlier reuse.
-* A record of the old flow returned after a port reuse and skipped for a full queue is lost
-  without a gap record, because no record of that flow is kept. A reuse that finds the queue full
-  waits for the retry, so this needs a queue that fills while mly_reasm releases the old flow
-  and whose host then stops for 64 cycles, or a cell limit.
 * The hole timeout of ``ROP_AGE`` is checked by mly_reasm after the engine has taken its own
   idle and closed decision on the same command, not before.
-* A victim or write-error end whose queue is full loses its final gaps once the engine has sent
-  ``FORCED_LIMIT`` forced records to that queue while its flag stayed high, because the record is
-  not kept and its place in the table already belongs to another flow. A host that has stopped
-  taking a queue therefore gets the final gaps of only the first one or two such ends.
 * The decide stage makes the segment compares three times side by side, which costs area.
 * With four notices outstanding whose records hold their frames, the ACK of a further settled
   segment is not passed on.
@@ -801,7 +806,8 @@ hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 c
        queue full, against the reference hash
    * - ``victimfull``
      - three victim ends with two final gaps each at a full queue: the first sends them, the
-       second loses them, the third sends them after the flag was low for a cycle
+       second keeps them in an end slot until the flag is low, the third sends them after the
+       flag was low for a cycle
    * - ``reuseooofull``
      - port reuse of a flow with a hole while the queue is full: the old flow waits as ending,
        and its end item leaves with the age retry
@@ -824,3 +830,9 @@ hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 c
    * - ``endheld``
      - an RST ends a flow with a hole: no flow-end event until the end item retires, then an
        anomaly event with the gap bit and the flow-end event with it
+   * - ``victimkeep``
+     - three victim ends at a queue that stays full: two gaps in the forced room, four kept with
+       their flow-end events and sent once the queue has room, each event with the gap bit
+   * - ``reusekeep``
+     - after a port reuse, the old flow's gap finds its queue full, is kept and goes out ahead of
+       the old flow's next record, and the old flow's flow-end event waits for its end item

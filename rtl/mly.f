@@ -25,6 +25,7 @@ rtl/mly_parse_hdr.sv
 rtl/mly_parse.sv
 rtl/mly_tcpt_core.sv
 rtl/mly_tcpt_ctl.sv
+rtl/mly_tcpt_ends.sv
 rtl/mly_tcpt_queue.sv
 rtl/mly_tcpt.sv
 rtl/mly_ftab_rf.sv

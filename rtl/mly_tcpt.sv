@@ -131,9 +131,11 @@ module mly_tcpt
   tpre_t build_segment_pre;
   tpre_t build_control_pre;
   logic build_segment_defer;
-  event_t build_segment_event;
+  tslot_t build_segment_slot;
   logic build_control_defer;
-  event_t build_control_event;
+  tslot_t build_control_slot;
+  tslot_t build_slot_next;
+  logic build_slot_keep;
   /* verilator lint_on UNUSEDSIGNAL */
   tpre_t segment_pre;
   tpre_t control_pre;
@@ -175,28 +177,22 @@ module mly_tcpt
   logic s1_may_end_r;
   logic slot_room;
   logic end_defer;
-  event_t end_event;
+  logic end_sent;
+  tslot_t end_slot;
   logic segment_end_defer;
-  event_t segment_end_event;
+  tslot_t segment_end_slot;
   logic control_end_defer;
-  event_t control_end_event;
-  logic [END_SLOTS-1:0] slot_valid_r;
-  logic [ECELL_W-1:0] slot_cell_r[END_SLOTS];
-  flow_id_t slot_id_r[END_SLOTS];
-  logic [ITEMS_W-1:0] slot_left_r[END_SLOTS];
-  event_t slot_event_r[END_SLOTS];
-  logic [7:0] slot_anom_r[END_SLOTS];
-  logic [END_SLOTS-1:0] slot_hit;
-  logic [END_SLOTS-1:0] slot_take;
-  logic [7:0] slot_raise;
-  logic slot_any;
-  logic slot_done;
-  logic [$clog2(END_SLOTS+1)-1:0] slot_free_count;
-  event_t done_event;
-  logic [7:0] done_raised;
-  logic s2_end_done_r;
-  event_t s2_end_event_r;
-  logic [7:0] s2_end_raised_r;
+  tslot_t control_end_slot;
+  logic slot_hit;
+  tslot_t slot_now;
+  tslot_t slot_next;
+  logic slot_keep;
+  logic flush_valid;
+  logic flush_take;
+  logic [END_SLOT_W-1:0] flush_slot;
+  logic [15:0] flush_h2;
+  logic s2_slot_hit_r;
+  tslot_t s2_slot_r;
 
 
   // A dispatch is taken only while the segment queue has room for every segment that the items
@@ -240,12 +236,14 @@ module mly_tcpt
 
   assign rret_go = i_rret.kind != RRET_OUTPUT || rret_clear_r;
 
-  // Input arbitration: the return channel wins every other contended cycle
-  assign rret_grant = i_rret_valid && rret_go &&
+  // Input arbitration: the return channel wins every other contended cycle, and the rare flush of
+  // an end slot goes ahead of both
+  assign rret_grant = !flush_valid && i_rret_valid && rret_go &&
       (!i_disp_valid || rret_prio_r || !rseg_room || !slot_room);
-  assign o_disp_ready = i_rst_n && s1_free && !rret_grant && rseg_room && slot_room;
+  assign o_disp_ready = i_rst_n && s1_free && !flush_valid && !rret_grant && rseg_room && slot_room;
   assign o_rret_ready = i_rst_n && s1_free && rret_grant;
-  assign s0_take = (i_disp_valid && o_disp_ready) || (i_rret_valid && o_rret_ready);
+  assign flush_take = i_rst_n && s1_free && flush_valid;
+  assign s0_take = (i_disp_valid && o_disp_ready) || (i_rret_valid && o_rret_ready) || flush_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -274,7 +272,13 @@ module mly_tcpt
     s0_item.ack_prev = i_disp.desc.pkt.ack - 32'd1;
     s0_item.isn_init_next = i_disp.desc.ho.isn_init + 32'd1;
     s0_item.isn_resp_next = i_disp.desc.ho.isn_resp + 32'd1;
-    if (rret_grant) begin
+    if (flush_valid) begin
+      s0_item.is_slot = 1'b1;
+      s0_item.slot = flush_slot;
+      s0_item.disp = '0;
+      s0_item.rret = '0;
+      s0_item.h2_low = flush_h2;
+    end else if (rret_grant) begin
       // A returned record goes to the queue of its own H2. The cell's may already be that of the
       // flow that replaced a victim.
       s0_item.h2_low = (i_rret.kind == RRET_OUTPUT) ? i_rret.odesc.h2_low : side_h2_r[i_rret.ecell];
@@ -293,11 +297,11 @@ module mly_tcpt
   end
 
   // Records of malformed frames go to queue 0, so their flag is that of queue 0
-  assign s0_malformed = !rret_grant && i_disp.desc.kind == KIND_EXC &&
+  assign s0_malformed = !flush_valid && !rret_grant && i_disp.desc.kind == KIND_EXC &&
       i_disp.desc.pkt.err != PERR_NONE && i_disp.desc.pkt.err != PERR_PROTO;
   assign s0_queue = s0_malformed ? '0 :
       QUEUE_W'((21'(s0_item.h2_low) * 21'(i_cfg.queue_count)) >> 16);
-  assign s0_side_we = s0_take && !rret_grant && i_disp.desc.kind != KIND_EXC &&
+  assign s0_side_we = s0_take && !flush_valid && !rret_grant && i_disp.desc.kind != KIND_EXC &&
       (i_disp.load == LOAD_RECORD || i_disp.load == LOAD_NEW);
 
   always_ff @(posedge i_clk) begin
@@ -317,28 +321,19 @@ module mly_tcpt
     end
   end
 
-  // Held flow ends. A dispatch that could end a flow through mly_reasm (a command, an RST or a
-  // completed handshake) takes an end slot in the decide stage, so dispatches wait while the
-  // slots left would not cover it and the one ahead of it. We count every such dispatch rather
-  // than decode the item, to keep the decision off the ready path.
-  assign s0_may_end = i_disp.load != LOAD_UNTRACKED && i_disp.desc.kind != KIND_EXC &&
-      (i_disp.desc.kind == KIND_CMD || i_disp.desc.pkt.flags.rst ||
-       i_disp.desc.ho.state == HO_DONE);
-
-  always_comb begin
-    slot_free_count = '0;
-    for (int k = 0; k < END_SLOTS; k++) begin
-      slot_free_count = slot_free_count + $bits(slot_free_count)'(!slot_valid_r[k]);
-    end
-  end
-
-  assign slot_room = 32'(slot_free_count) > 32'(s1_valid_r && s1_may_end_r);
+  // A dispatch that could end a flow with its stream incomplete (a command, an RST or a completed
+  // handshake) takes an end slot in the decide stage, so dispatches wait while the slots left
+  // would not cover it and the one ahead of it. We count every such dispatch rather than decode
+  // the item, to keep the decision off the ready path.
+  assign s0_may_end = i_disp.desc.kind == KIND_CMD ||
+      (i_disp.load != LOAD_UNTRACKED && i_disp.desc.kind != KIND_EXC &&
+       (i_disp.desc.pkt.flags.rst || i_disp.desc.ho.state == HO_DONE));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_may_end_r <= 1'b0;
     end else if (s1_free) begin
-      s1_may_end_r <= s0_take && !rret_grant && s0_may_end;
+      s1_may_end_r <= s0_take && !flush_valid && !rret_grant && s0_may_end;
     end
   end
 
@@ -355,7 +350,7 @@ module mly_tcpt
   logic [HASH_WAIT_W-1:0] hash_wait_r;
   logic [31:0] ended_h2;
 
-  assign s0_needs_h2 = !rret_grant && i_disp.desc.kind == KIND_CMD &&
+  assign s0_needs_h2 = !flush_valid && !rret_grant && i_disp.desc.kind == KIND_CMD &&
       (i_disp.load == LOAD_UNTRACKED || i_disp.load == LOAD_RECORD) &&
       (i_disp.desc.cmd.op == CMD_VICTIM || i_disp.desc.cmd.op == CMD_WERR_END) &&
       (i_disp.rec.body.dirs[0].rsum.gap_pending || i_disp.rec.body.dirs[1].rsum.gap_pending ||
@@ -462,89 +457,42 @@ module mly_tcpt
       2'(decide_control_res.rseg_valid);
   // A retire of an item sent before the cell's record was loaded finds no count to take, so the
   // count stops at zero
-  assign own_retire = s1_item_r.is_rret && s1_item_r.rret.kind == RRET_RETIRE && !slot_any &&
+  assign own_retire = s1_item_r.is_rret && s1_item_r.rret.kind == RRET_RETIRE && !slot_hit &&
       s1_items != '0;
-  assign end_defer = s1_is_segment ? segment_end_defer : control_end_defer;
-  assign end_event = s1_is_segment ? segment_end_event : control_end_event;
-  // A port reuse keeps only the new flow's segment
-  assign items_new = end_defer ? ITEMS_W'(decide_segment_res.rseg_two && s1_is_segment) :
+  assign end_defer = s1_valid_r && (s1_is_segment ? segment_end_defer : control_end_defer);
+  assign end_slot = s1_is_segment ? segment_end_slot : control_end_slot;
+  // The end item takes the flow's items along to the slot, and a port reuse keeps only the new
+  // flow's segment in the cell
+  assign end_sent = s1_is_segment ?
+      (decide_segment_res.rseg_two ||
+       (decide_segment_res.rseg_valid && decide_segment_res.rseg.op == ROP_END)) :
+      (decide_control_res.rseg_valid && decide_control_res.rseg.op == ROP_END);
+  assign items_new = end_sent ? ITEMS_W'(decide_segment_res.rseg_two && s1_is_segment) :
       s1_items + ITEMS_W'(items_sent) - ITEMS_W'(own_retire);
 
-  // End slots: a held flow end waits for the retires of its items, the end item's last
-  always_comb begin
-    slot_hit = '0;
-    for (int k = 0; k < END_SLOTS; k++) begin
-      slot_hit[k] = slot_valid_r[k] && s1_item_r.is_rret &&
-          slot_cell_r[k] == s1_item_r.rret.ecell &&
-          slot_id_r[k] == s1_item_r.rret.odesc.hdr.flow_id;
-    end
-  end
-
-  assign slot_any  = slot_hit != '0;
-  assign slot_take = end_defer ? (~slot_valid_r & (slot_valid_r + 1'b1)) : '0;
-
-  // Flags the flow raised since its end was held: summaries, and gaps that were queued
-  always_comb begin
-    slot_raise = '0;
-    if (s1_item_r.rret.kind == RRET_SUMMARY || s1_item_r.rret.kind == RRET_HANDBACK) begin
-      slot_raise = s1_item_r.rret.anomalies;
-    end
-    for (int i = 0; i < MAX_OD; i++) begin
-      if (i < 32'(decide_control_res.od_count) &&
-          decide_control_res.od[i].hdr.rtype == REC_GAP) begin
-        slot_raise[ANOM_GAP] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    slot_done   = 1'b0;
-    done_event  = '0;
-    done_raised = '0;
-    for (int k = 0; k < END_SLOTS; k++) begin
-      if (slot_hit[k] && s1_item_r.rret.kind == RRET_RETIRE && slot_left_r[k] == ITEMS_W'(1)) begin
-        slot_done = 1'b1;
-        done_event = slot_event_r[k];
-        done_event.body.anomalies = slot_event_r[k].body.anomalies | slot_anom_r[k];
-        done_raised = slot_anom_r[k] & ~slot_event_r[k].body.anomalies;
-        done_raised[ANOM_WRITE_ERR] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_valid_r <= '0;
-    end else if (s1_adv) begin
-      for (int k = 0; k < END_SLOTS; k++) begin
-        if (slot_take[k]) begin
-          slot_valid_r[k] <= 1'b1;
-        end else if (slot_hit[k] && s1_item_r.rret.kind == RRET_RETIRE &&
-                     slot_left_r[k] == ITEMS_W'(1)) begin
-          slot_valid_r[k] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s1_adv) begin
-      for (int k = 0; k < END_SLOTS; k++) begin
-        if (slot_take[k]) begin
-          slot_cell_r[k] <= s1_cell;
-          slot_id_r[k] <= end_event.body.flow_id;
-          slot_left_r[k] <= s1_items + 1'b1;
-          slot_event_r[k] <= end_event;
-          slot_anom_r[k] <= '0;
-        end else if (slot_hit[k]) begin
-          slot_anom_r[k] <= slot_anom_r[k] | slot_raise;
-          if (s1_item_r.rret.kind == RRET_RETIRE) begin
-            slot_left_r[k] <= slot_left_r[k] - 1'b1;
-          end
-        end
-      end
-    end
-  end
+  mly_tcpt_ends #(
+      .ENGINE(ENGINE)
+  ) u_ends (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_may_end    (s1_valid_r && s1_may_end_r),
+      .o_room       (slot_room),
+      .i_queue_full (i_queue_full),
+      .o_flush_valid(flush_valid),
+      .o_flush_slot (flush_slot),
+      .o_flush_h2   (flush_h2),
+      .i_flush_take (flush_take),
+      .i_adv        (s1_adv),
+      .i_item       (s1_item_r),
+      .i_cell       (s1_cell),
+      .o_hit        (slot_hit),
+      .o_slot       (slot_now),
+      .i_new        (end_defer),
+      .i_new_slot   (end_slot),
+      .i_new_left   (end_sent ? s1_items + 1'b1 : '0),
+      .i_next       (slot_next),
+      .i_keep       (slot_keep)
+  );
 
   // Decide stage: the new record, and the compares and sums that the build stage needs
   mly_tcpt_core #(
@@ -566,7 +514,7 @@ module mly_tcpt
       .o_notice_keep(segment_notice),
       .o_free_owed  (segment_owed),
       .o_end_defer  (segment_end_defer),
-      .o_end_event  (segment_end_event),
+      .o_end_slot   (segment_end_slot),
       .o_pre        (segment_pre)
   );
 
@@ -585,19 +533,21 @@ module mly_tcpt
       .i_free_room (free_room),
       .i_end_room  (end_room),
       .i_extra_hit (extra_hit),
-      .i_end_done  (slot_done),
-      .i_end_event (done_event),
-      .i_end_raised(done_raised),
+      .i_slot_hit  (slot_hit),
+      .i_slot      (slot_now),
       .i_pre       ('0),
       .o_rec       (control_rec),
       .o_rec_we    (control_we),
       .o_res       (decide_control_res),
       .o_end_defer (control_end_defer),
-      .o_end_event (control_end_event),
+      .o_end_slot  (control_end_slot),
+      .o_slot      (slot_next),
+      .o_slot_keep (slot_keep),
       .o_pre       (control_pre)
   );
 
-  assign s1_is_segment = !s1_item_r.is_rret && s1_item_r.disp.desc.kind == KIND_PKT &&
+  assign s1_is_segment = !s1_item_r.is_slot && !s1_item_r.is_rret &&
+      s1_item_r.disp.desc.kind == KIND_PKT &&
       s1_item_r.disp.load != LOAD_UNTRACKED;
   assign core_rec = s1_is_segment ? segment_rec : control_rec;
   assign core_we = s1_is_segment || control_we;
@@ -743,9 +693,8 @@ module mly_tcpt
       s2_two_room_r <= two_room;
       s2_extra_hit_r <= extra_hit;
       s2_quiet_r <= quiet;
-      s2_end_done_r <= slot_done;
-      s2_end_event_r <= done_event;
-      s2_end_raised_r <= done_raised;
+      s2_slot_hit_r <= slot_hit;
+      s2_slot_r <= slot_now;
       s2_two_r <= s1_is_segment && decide_segment_res.rseg_two;
       s2_notice_keep_r <= s1_is_segment && segment_notice;
       s2_pre_r <= s1_is_segment ? segment_pre : control_pre;
@@ -772,7 +721,7 @@ module mly_tcpt
       .o_notice_keep(build_notice),
       .o_free_owed  (build_owed),
       .o_end_defer  (build_segment_defer),
-      .o_end_event  (build_segment_event),
+      .o_end_slot   (build_segment_slot),
       .o_pre        (build_segment_pre)
   );
 
@@ -791,15 +740,16 @@ module mly_tcpt
       .i_free_room (s2_free_room_r),
       .i_end_room  (s2_end_room_r),
       .i_extra_hit (s2_extra_hit_r),
-      .i_end_done  (s2_end_done_r),
-      .i_end_event (s2_end_event_r),
-      .i_end_raised(s2_end_raised_r),
+      .i_slot_hit  (s2_slot_hit_r),
+      .i_slot      (s2_slot_r),
       .i_pre       (s2_pre_r),
       .o_rec       (build_control_rec),
       .o_rec_we    (build_control_we),
       .o_res       (control_res),
       .o_end_defer (build_control_defer),
-      .o_end_event (build_control_event),
+      .o_end_slot  (build_control_slot),
+      .o_slot      (build_slot_next),
+      .o_slot_keep (build_slot_keep),
       .o_pre       (build_control_pre)
   );
 
@@ -870,7 +820,8 @@ module mly_tcpt
     !(i_disp_valid && o_disp_ready && i_rret_valid && o_rret_ready));
   a_one_retire_per_dispatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && !s2_item_r.is_rret |-> core_res.ret_valid != core_res.rseg_valid);
+    s2_valid_r && !s2_item_r.is_rret && !s2_item_r.is_slot |->
+      core_res.ret_valid != core_res.rseg_valid);
   a_build_same_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> (s2_is_segment_r ? build_segment_rec : build_control_rec) == s2_rec_new_r);
@@ -907,15 +858,11 @@ module mly_tcpt
   a_forced_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_adv && s1_item.queue_full |-> 32'(forced_r[s1_item_r.out_queue]) <= FORCED_LIMIT);
-  a_end_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_valid_r && end_defer |-> s1_may_end_r && slot_take != '0)
-  else $error("mly_tcpt %0d: flow end held without a free slot", ENGINE);
-  a_end_slot_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_hit));
+  a_end_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_defer |-> s1_may_end_r);
   a_items_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_adv && !end_defer |-> 32'(s1_items) + 32'(items_sent) < 2 ** ITEMS_W);
+    s1_adv && !end_sent |-> 32'(s1_items) + 32'(items_sent) < 2 ** ITEMS_W);
   a_core_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> 32'(core_res.od_count) <= MAX_OD);

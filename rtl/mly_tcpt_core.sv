@@ -29,7 +29,7 @@ module mly_tcpt_core
     output logic      o_notice_keep,
     output logic      o_free_owed,
     output logic      o_end_defer,
-    output event_t    o_end_event,
+    output tslot_t    o_end_slot,
     output tpre_t     o_pre
 );
 
@@ -215,8 +215,16 @@ module mly_tcpt_core
         end
       end
       st = tell_anomalies(st, id);
-      st = post_end(st, make_event(EVT_FLOW_END, 8'd0, STATUS_OK, END_REUSED, id, st.rec),
-                    has_reasm(st.rec));
+      st = post_end(
+          st,
+          make_event(
+              EVT_FLOW_END, 8'd0, STATUS_OK, END_REUSED, id, st.rec
+          ),
+          has_reasm(
+              st.rec
+          ),
+          item
+      );
       st.res.cnt[CNT_REUSED_PORTS] = 1'b1;
 
       // The old flow's reassembly state ends with it, and the retire of that item stands for the
@@ -534,7 +542,7 @@ module mly_tcpt_core
     endcase
 
     if (disp == DISP_RST) begin
-      st = end_flow(st, END_RST, 8'd0, id, queue_full, pkt.ts, item.h2_low);
+      st = end_flow(st, END_RST, 8'd0, id, queue_full, pkt.ts, item.h2_low, item);
       st = end_reassembly(st, prior_rec, item, id, cfg);
     end
     return st;
@@ -576,7 +584,7 @@ module mly_tcpt_core
     o_res = st.res;
     o_notice_keep = st.notice_keep;
     o_end_defer = st.end_defer;
-    o_end_event = st.end_event;
+    o_end_slot = st.end_slot;
     o_pre = st.pre;
   end
 

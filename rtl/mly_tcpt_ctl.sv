@@ -8,31 +8,32 @@ module mly_tcpt_ctl
     parameter bit BUILD = 1'b0
 ) (
     // Clock, reset and valid serve the assertions only
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  logic            i_valid,
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  logic      i_valid,
     // Whole records and descriptors go in, and each step reads a few fields of them
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t            i_cfg,
-    input  titem_t          i_item,
-    input  flow_rec_t       i_rec,
-    input  flow_rec_t       i_rec_new,
-    input  logic            i_notice_hit,
-    input  logic            i_owed_hit,
-    input  logic            i_free_room,
-    input  logic            i_end_room,
-    input  logic            i_extra_hit,
-    // Retire that finishes a held flow end, with the event and the flags raised since it was held
-    input  logic            i_end_done,
-    input  event_t          i_end_event,
-    input  logic      [7:0] i_end_raised,
-    input  tpre_t           i_pre,
-    output flow_rec_t       o_rec,
-    output logic            o_rec_we,
-    output tres_t           o_res,
-    output logic            o_end_defer,
-    output event_t          o_end_event,
-    output tpre_t           o_pre
+    input  cfg_t      i_cfg,
+    input  titem_t    i_item,
+    input  flow_rec_t i_rec,
+    input  flow_rec_t i_rec_new,
+    input  logic      i_notice_hit,
+    input  logic      i_owed_hit,
+    input  logic      i_free_room,
+    input  logic      i_end_room,
+    input  logic      i_extra_hit,
+    // End slot of the item: a return item of an ended flow, or the flush of the slot
+    input  logic      i_slot_hit,
+    input  tslot_t    i_slot,
+    input  tpre_t     i_pre,
+    output flow_rec_t o_rec,
+    output logic      o_rec_we,
+    output tres_t     o_res,
+    output logic      o_end_defer,
+    output tslot_t    o_end_slot,
+    output tslot_t    o_slot,
+    output logic      o_slot_keep,
+    output tpre_t     o_pre
 );
 
   // Command on a tracked flow
@@ -107,7 +108,8 @@ module mly_tcpt_ctl
             id,
             item.queue_full,
             item.ts,
-            item.h2_low
+            item.h2_low,
+            item
         );
         if (cmd.src == CSRC_HOST) begin
           st.res.ev[st.res.ev_count] =
@@ -124,13 +126,14 @@ module mly_tcpt_ctl
               id,
               item.queue_full,
               item.ts,
-              item.h2_low
+              item.h2_low,
+              item
           );
         end else if ((st.rec.body.state == FST_CLOSED || st.rec.body.state == FST_RESET) &&
                      st.pre.due_closed) begin
-          st = end_flow(st, END_FIN, cmd.tag, id, item.queue_full, item.ts, item.h2_low);
+          st = end_flow(st, END_FIN, cmd.tag, id, item.queue_full, item.ts, item.h2_low, item);
         end else if (st.pre.due_idle) begin
-          st = end_flow(st, END_IDLE, cmd.tag, id, item.queue_full, item.ts, item.h2_low);
+          st = end_flow(st, END_IDLE, cmd.tag, id, item.queue_full, item.ts, item.h2_low, item);
         end
       end
       CMD_VICTIM, CMD_WERR_END: begin
@@ -151,6 +154,7 @@ module mly_tcpt_ctl
     flow_id_t id;
     rec_flags_t flags;
     event_t ev;
+    logic keep;
     desc = item.disp.desc;
     st.rec = item.disp.rec;
     st.anom_told = item.disp.rec.body.anomalies;
@@ -158,10 +162,15 @@ module mly_tcpt_ctl
     flags = flow_flags(st.rec);
     flags.flow_end = 1'b1;
 
-    // The record is not kept, so a full queue takes the gaps in its forced room or loses them
+    // The record is not kept, so a full queue takes the gaps in its forced room, or they wait in
+    // an end slot with the flow-end event until the queue has room
+    keep = item.queue_full && !end_room;
     for (int d = 0; d < 2; d++) begin
-      if (st.rec.body.dirs[d].rsum.gap_pending && item.queue_full && !end_room) begin
-        st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
+      if (st.rec.body.dirs[d].rsum.gap_pending && keep) begin
+        st.end_slot.gap_valid[d] = 1'b1;
+        st.end_slot.gap_from[d] = offset_minus(st.pre.ends[d].upto, st.pre.ends[d].len);
+        st.end_slot.gap_upto[d] = st.pre.ends[d].upto;
+        st.rec.body.dirs[d].rsum.gap_pending = 1'b0;
       end else if (st.rec.body.dirs[d].rsum.gap_pending) begin
         st = final_gap(st, d, id, item.ts, flags, item.h2_low);
       end
@@ -177,7 +186,15 @@ module mly_tcpt_ctl
         st.rec
     );
     ev.body.anomalies[ANOM_WRITE_ERR] = (desc.cmd.op == CMD_WERR_END);
-    st = post_end(st, ev, item.disp.load == LOAD_RECORD && st.rec.body.valid && has_reasm(st.rec));
+    st = post_end(
+        st,
+        ev,
+        st.end_slot.gap_valid != '0 ||
+                  (item.disp.load == LOAD_RECORD && st.rec.body.valid && has_reasm(
+            st.rec
+        )),
+        item
+    );
     st.res.ret.end_flow = 1'b1;
     return st;
   endfunction
@@ -211,6 +228,81 @@ module mly_tcpt_ctl
     return st;
   endfunction
 
+  // Record returned for an ended flow. One that finds its queue full becomes part of a gap kept in
+  // the end slot, and that gap goes out ahead of the flow's next record or with its flow end.
+  function automatic tstate_t slot_output(input tstate_t st, input rret_t rret,
+                                          input logic queue_full);
+    logic dir;
+    odesc_t data;
+    rec_flags_t flags;
+    dir = rret.odesc.hdr.dir;
+    data = rret.odesc;
+    data.hdr.flags.pickup = i_slot.flags.pickup;
+    flags = i_slot.flags;
+    flags.flow_end = 1'b0;
+    flags.rst = 1'b0;
+    if (queue_full) begin
+      st.res.cnt[CNT_QUEUE_SKIP] = 1'b1;
+      if (data.hdr.rtype == REC_DATA) begin
+        st.res.skip_bytes = skip_size(data.hdr.len);
+      end
+      if (!i_slot.gap_valid[dir]) begin
+        st.slot.gap_from[dir] = data.hdr.offset;
+      end
+      st.slot.gap_valid[dir] = 1'b1;
+      st.slot.gap_upto[dir]  = data.hdr.offset + 64'(data.hdr.len);
+    end else begin
+      if (i_slot.gap_valid[dir]) begin
+        st.res.od[st.res.od_count] = make_gap(
+            data.hdr.flow_id,
+            dir,
+            data.hdr.offset[31:0] - i_slot.gap_from[dir][31:0],
+            data.hdr.offset,
+            data.hdr.ts,
+            flags,
+            data.h2_low
+        );
+        st.res.od_count = st.res.od_count + 1'b1;
+        st.slot.gap_valid[dir] = 1'b0;
+        st.slot.raised[ANOM_GAP] = 1'b1;
+      end
+      st.res.od[st.res.od_count] = data;
+      st.res.od_count = st.res.od_count + 1'b1;
+      if (data.hdr.rtype == REC_GAP) begin
+        st.slot.raised[ANOM_GAP] = 1'b1;
+      end
+    end
+    return st;
+  endfunction
+
+  // Flush of an end slot whose items have all retired: its kept gaps, then its held events
+  function automatic tstate_t do_slot(input tstate_t st, input titem_t item);
+    st.res.ret_valid = 1'b0;
+    st.slot = i_slot;
+    st.slot_keep = 1'b1;
+    if (!item.queue_full) begin
+      for (int d = 0; d < 2; d++) begin
+        if (i_slot.gap_valid[d]) begin
+          st.res.od[st.res.od_count] = make_gap(
+              i_slot.id,
+              d[0],
+              i_slot.gap_upto[d][31:0] - i_slot.gap_from[d][31:0],
+              i_slot.gap_upto[d],
+              i_slot.ts,
+              i_slot.flags,
+              i_slot.h2_low
+          );
+          st.res.od_count = st.res.od_count + 1'b1;
+          st.slot.raised[ANOM_GAP] = 1'b1;
+        end
+      end
+      st.slot.gap_valid = '0;
+      st = finish_slot(st, st.slot);
+      st.slot_keep = 1'b0;
+    end
+    return st;
+  endfunction
+
   // Item from the out-of-order path
   function automatic tstate_t do_return(input tstate_t st, input titem_t item,
                                         input logic notice_hit, input logic owed_hit,
@@ -226,9 +318,13 @@ module mly_tcpt_ctl
     prior = st.rec.body.dirs[dir];
     earlier = rret.odesc.hdr.flow_id.gen != st.rec.body.gen;
     st.res.ret_valid = 1'b0;
+    st.slot = i_slot;
+    st.slot_keep = i_slot_hit;
     case (rret.kind)
       RRET_OUTPUT: begin
-        if (earlier) begin
+        if (i_slot_hit) begin
+          st = slot_output(st, rret, item.queue_full);
+        end else if (earlier) begin
           // A record of the flow that a port reuse ended leaves as it is, or is lost when its queue
           // is full, because no record of that flow is kept
           if (item.queue_full) begin
@@ -262,6 +358,7 @@ module mly_tcpt_ctl
         // mly_reasm tells which segments it took out of order, because the direction may have
         // caught up before a segment sent here arrived
         st.res.cnt[CNT_OOO_SEGMENTS] = rret.kind == RRET_SUMMARY && rret.ooo_segment;
+        st.slot.raised = i_slot.raised | rret.anomalies;
         if (!earlier) begin
           // Flow-level fields apply even to a hand-back that is refused
           st.rec.body.anomalies  = st.rec.body.anomalies | rret.anomalies;
@@ -295,18 +392,13 @@ module mly_tcpt_ctl
         // One retire of the cell stands for no dispatch, because a port reuse sent two items
         st.res.ret.untracked = extra_hit;
 
-        // Held flow end
-        if (i_end_done && i_end_raised != '0) begin
-          st.res.ev[st.res.ev_count] = i_end_event;
-          st.res.ev[st.res.ev_count].body.etype = EVT_ANOMALY;
-          st.res.ev[st.res.ev_count].body.tag = 8'd0;
-          st.res.ev[st.res.ev_count].body.reason = END_NONE;
-          st.res.ev[st.res.ev_count].body.anomalies = i_end_raised;
-          st.res.ev_count = st.res.ev_count + 1'b1;
-        end
-        if (i_end_done) begin
-          st.res.ev[st.res.ev_count] = i_end_event;
-          st.res.ev_count = st.res.ev_count + 1'b1;
+        // The last retire of an ended flow sends its held events, unless gaps still wait for room
+        if (i_slot_hit) begin
+          st.slot.left = i_slot.left - 1'b1;
+          if (st.slot.left == '0 && i_slot.gap_valid == '0) begin
+            st = finish_slot(st, st.slot);
+            st.slot_keep = 1'b0;
+          end
         end
       end
     endcase
@@ -338,7 +430,10 @@ module mly_tcpt_ctl
       end
     end
 
-    if (i_item.is_rret) begin
+    if (i_item.is_slot) begin
+      o_rec_we = 1'b0;
+      st = do_slot(st, i_item);
+    end else if (i_item.is_rret) begin
       st = do_return(st, i_item, i_notice_hit, i_owed_hit, i_free_room, i_extra_hit);
     end else if (i_item.disp.desc.kind == KIND_EXC || i_item.disp.load == LOAD_UNTRACKED) begin
       o_rec_we = 1'b0;
@@ -355,7 +450,9 @@ module mly_tcpt_ctl
     o_rec = st.rec;
     o_res = st.res;
     o_end_defer = st.end_defer;
-    o_end_event = st.end_event;
+    o_end_slot = st.end_slot;
+    o_slot = st.slot;
+    o_slot_keep = st.slot_keep;
     o_pre = st.pre;
   end
 

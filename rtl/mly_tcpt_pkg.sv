@@ -13,7 +13,8 @@ package mly_tcpt_pkg;
   localparam int unsigned EV_IDX_W = $clog2(MAX_EV);
   localparam int unsigned MARK_W = 8;
   localparam int unsigned NOTICE_SLOTS = 4;
-  localparam int unsigned END_SLOTS = 2;
+  localparam int unsigned END_SLOTS = 4;
+  localparam int unsigned END_SLOT_W = $clog2(END_SLOTS);
   // Items of a cell's flow inside mly_reasm, kept beside the cell record
   localparam int unsigned ITEMS_W = 8;
 
@@ -71,8 +72,27 @@ package mly_tcpt_pkg;
     tgap_t [1:0] ends;
   } tpre_t;
 
-  // One pipeline item: a dispatch or a return from the out-of-order path
+  // A flow that has ended while its stream is not complete: the items it still has out at
+  // mly_reasm, the gaps it owes its queue and the flow-end event held for them
   typedef struct packed {
+    logic [ECELL_W-1:0] ecell;
+    flow_id_t id;
+    logic [ITEMS_W-1:0] left;
+    logic [15:0] h2_low;
+    logic [QUEUE_W-1:0] out_queue;
+    logic [TS_W-1:0] ts;
+    rec_flags_t flags;
+    logic [7:0] raised;
+    logic [1:0] gap_valid;
+    logic [1:0][63:0] gap_from;
+    logic [1:0][63:0] gap_upto;
+    event_body_t held;
+  } tslot_t;
+
+  // One pipeline item: a dispatch, a return from the out-of-order path, or the flush of an end slot
+  typedef struct packed {
+    logic is_slot;
+    logic [END_SLOT_W-1:0] slot;
     logic is_rret;
     dispatch_t disp;
     rret_t rret;
@@ -116,9 +136,11 @@ package mly_tcpt_pkg;
     tpre_t pre;
     logic notice_keep;
     logic [7:0] anom_told;
-    // Flow-end event held back until mly_reasm has finished the flow's end item
+    // A new end slot, and the next state of the slot that the item belongs to
     logic end_defer;
-    event_t end_event;
+    tslot_t end_slot;
+    tslot_t slot;
+    logic slot_keep;
   } tstate_t;
 
   // Retire queue entry with the output counts it waits for
@@ -325,7 +347,9 @@ package mly_tcpt_pkg;
     st.notice_keep = 1'b0;
     st.anom_told = rec.body.anomalies;
     st.end_defer = 1'b0;
-    st.end_event = '0;
+    st.end_slot = '0;
+    st.slot = '0;
+    st.slot_keep = 1'b0;
     st.res.ret_valid = 1'b1;
     st.res.ret.ecell = item.is_rret ? item.rret.ecell : item.disp.ecell;
     st.res.ret.free_frame = 1'b1;
@@ -376,12 +400,18 @@ package mly_tcpt_pkg;
         rec.body.dirs[1].rsum.ooo_active;
   endfunction
 
-  // A flow-end event is queued at once, or held when mly_reasm still has to end the flow. A held
-  // event goes out with the retire of the end item, behind the gaps and records mly_reasm returns.
-  function automatic tstate_t post_end(input tstate_t st, input event_t ev, input logic defer);
+  // A flow-end event is queued at once, or held in an end slot while mly_reasm still has to end
+  // the flow or its gaps wait for room. A held event goes out behind every gap and record of the
+  // flow.
+  function automatic tstate_t post_end(input tstate_t st, input event_t ev, input logic defer,
+                                       input titem_t item);
     if (defer) begin
       st.end_defer = 1'b1;
-      st.end_event = ev;
+      st.end_slot.held = ev.body;
+      st.end_slot.ts = item.ts;
+      st.end_slot.flags = flow_flags(st.rec);
+      st.end_slot.flags.flow_end = 1'b1;
+      st.end_slot.flags.rst = (ev.body.reason == END_RST);
     end else begin
       st.res.ev[st.res.ev_count] = ev;
       st.res.ev_count = st.res.ev_count + 1'b1;
@@ -418,6 +448,29 @@ package mly_tcpt_pkg;
     return st;
   endfunction
 
+  // The held events of an end slot: an anomaly event for the flags raised since the end, then the
+  // flow-end event with them
+  function automatic tstate_t finish_slot(input tstate_t st, input tslot_t slot);
+    logic [7:0] raised;
+    event_t ev;
+    raised = slot.raised & ~slot.held.anomalies;
+    raised[ANOM_WRITE_ERR] = 1'b0;
+    ev = '0;
+    ev.body = slot.held;
+    if (raised != '0) begin
+      st.res.ev[st.res.ev_count] = ev;
+      st.res.ev[st.res.ev_count].body.etype = EVT_ANOMALY;
+      st.res.ev[st.res.ev_count].body.tag = 8'd0;
+      st.res.ev[st.res.ev_count].body.reason = END_NONE;
+      st.res.ev[st.res.ev_count].body.anomalies = raised;
+      st.res.ev_count = st.res.ev_count + 1'b1;
+    end
+    ev.body.anomalies = slot.held.anomalies | slot.raised;
+    st.res.ev[st.res.ev_count] = ev;
+    st.res.ev_count = st.res.ev_count + 1'b1;
+    return st;
+  endfunction
+
   // Final gap of one direction, its sums taken from the decide stage
   function automatic tstate_t final_gap(input tstate_t st, input int d, input flow_id_t id,
                                         input logic [TS_W-1:0] ts, input rec_flags_t flags,
@@ -431,9 +484,10 @@ package mly_tcpt_pkg;
   endfunction
 
   // Flow-end with its final gaps, or a deferral while the queue is full
-  function automatic tstate_t end_flow(
-      input tstate_t st, input end_reason_e reason, input logic [7:0] tag, input flow_id_t id,
-      input logic queue_full, input logic [TS_W-1:0] ts, input logic [15:0] h2_low);
+  function automatic tstate_t end_flow(input tstate_t st, input end_reason_e reason,
+                                       input logic [7:0] tag, input flow_id_t id,
+                                       input logic queue_full, input logic [TS_W-1:0] ts,
+                                       input logic [15:0] h2_low, input titem_t item);
     rec_flags_t flags;
     flags = flow_flags(st.rec);
     flags.flow_end = 1'b1;
@@ -452,7 +506,7 @@ package mly_tcpt_pkg;
       end
       st = tell_anomalies(st, id);
       st = post_end(st, make_event(EVT_FLOW_END, tag, STATUS_OK, reason, id, st.rec),
-                    has_reasm(st.rec));
+                    has_reasm(st.rec), item);
       st.rec.body.valid = 1'b0;
       st.res.ret.end_flow = 1'b1;
     end

@@ -5,6 +5,7 @@ rtl/mly_key_hash.sv
 rtl/mly_tcpt_pkg.sv
 rtl/mly_tcpt_core.sv
 rtl/mly_tcpt_ctl.sv
+rtl/mly_tcpt_ends.sv
 rtl/mly_tcpt_queue.sv
 rtl/mly_tcpt.sv
 dv/unit/tcpt/tcpt_model.sv

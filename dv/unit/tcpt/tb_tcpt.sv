@@ -243,7 +243,11 @@ module tb_tcpt;
           b2b_kind[dut.s1_item_r.is_rret ? 2 : (dut.s1_item_r.disp.desc.kind == KIND_CMD ? 1 : 0)]++;
         last_decide_cycle = cycle;
         last_decide_cell = int'(dut.s1_cell);
-        if (decide_q.size() == 0) fail("decided an item that was never accepted");
+        if (dut.s1_item_r.is_slot) begin
+          // The flush of an end slot comes from inside the engine
+          model.flush_held(int'(dut.u_ends.slot_r[dut.s1_item_r.slot].ecell),
+                           dut.u_ends.slot_r[dut.s1_item_r.slot].id, queue_full);
+        end else if (decide_q.size() == 0) fail("decided an item that was never accepted");
         else begin
           pending_t p;
           p = decide_q.pop_front();
@@ -710,6 +714,7 @@ module tb_tcpt;
         fail($sformatf("counter %s: %0d, expected %0d", cnt_e'(i), seen_cnt[i], model.cnt[i]));
     end
     // Hand-counted outcomes of the directed tests
+    if (model.held.size() != 0) fail($sformatf("%0d flow ends still held at the end", model.held.size()));
     if (want_gaps >= 0 && seen_gaps != want_gaps)
       fail($sformatf("gap records offered: %0d, expected %0d", seen_gaps, want_gaps));
     foreach (want_cnt[c])

@@ -49,16 +49,27 @@ package tcpt_model_pkg;
     bit two_room;
     bit extra_retire[CELLS_PER_ENGINE];
     // Items of each cell's flow out at mly_reasm, and flow ends held until mly_reasm has retired
-    // the end item and every item of the flow ahead of it
+    // the end item and every item of the flow ahead of it, and until their kept gaps found room
     typedef struct {
       int ecell;
       flow_id_t id;
       int left;
       event_t ev;
       logic [7:0] anom;
+      int queue;
+      logic [15:0] h2;
+      logic [63:0] ts;
+      rec_flags_t flags;
+      bit gap_valid[2];
+      logic [63:0] gap_from[2];
+      logic [63:0] gap_upto[2];
     } held_end_t;
     int items[CELLS_PER_ENGINE];
     held_end_t held[$];
+    // Final gaps of the victim being decided that found no room
+    bit kept_valid[2];
+    logic [63:0] kept_from[2];
+    logic [63:0] kept_upto[2];
 
     function new();
       reset();
@@ -83,6 +94,8 @@ package tcpt_model_pkg;
       foreach (extra_retire[c]) extra_retire[c] = 0;
       foreach (items[c]) items[c] = 0;
       held.delete();
+      kept_valid[0] = 0;
+      kept_valid[1] = 0;
     endfunction
 
     function void send(rseg_t s);
@@ -90,24 +103,104 @@ package tcpt_model_pkg;
       items[s.ecell]++;
     endfunction
 
-    // An end item takes the flow's items along, and the flow-end event just predicted waits for it
-    function void send_end(rseg_t s);
+    // The flow-end event just predicted waits in an end slot, with the victim's kept gaps
+    function void hold_end(int ecell, flow_id_t id, int left, logic [15:0] h2, logic [63:0] ts,
+                           rec_flags_t flags);
       held_end_t h;
       int i;
-      exp_rseg.push_back(s);
-      h.ecell = s.ecell;
-      h.id = s.flow_id;
-      h.left = items[s.ecell] + 1;
-      h.anom = 0;
-      items[s.ecell] = 0;
       for (i = exp_ev.size() - 1; i >= 0; i--)
-        if (exp_ev[i].body.etype == EVT_FLOW_END && exp_ev[i].body.flow_id == s.flow_id) break;
-      if (i < 0) $fatal(1, "model: end item without a flow-end event");
+        if (exp_ev[i].body.etype == EVT_FLOW_END && exp_ev[i].body.flow_id == id) break;
+      if (i < 0) $fatal(1, "model: held end without a flow-end event");
+      h.ecell = ecell;
+      h.id = id;
+      h.left = left;
       h.ev = exp_ev[i];
+      h.anom = 0;
+      h.h2 = h2;
+      h.queue = queue_of(h2);
+      h.ts = ts;
+      h.flags = flags;
+      h.flags.flow_end = 1;
+      h.flags.rst = h.ev.body.reason == END_RST;
+      for (int d = 0; d < 2; d++) begin
+        h.gap_valid[d] = kept_valid[d];
+        h.gap_from[d] = kept_from[d];
+        h.gap_upto[d] = kept_upto[d];
+        kept_valid[d] = 0;
+      end
       exp_ev.delete(i);
       n_ev--;
       cnt[CNT_FLOW_END]--;
       held.push_back(h);
+    endfunction
+
+    // An end item takes the flow's items along
+    function void send_end(rseg_t s, flow_rec_t r);
+      exp_rseg.push_back(s);
+      hold_end(s.ecell, s.flow_id, items[s.ecell] + 1, s.desc.h2[15:0], s.desc.pkt.ts,
+               base_flags(r));
+      items[s.ecell] = 0;
+    endfunction
+
+    function void finish_held(int i);
+      event_t e;
+      logic [7:0] raised;
+      e = held[i].ev;
+      raised = held[i].anom & ~e.body.anomalies;
+      raised[ANOM_WRITE_ERR] = 0;
+      if (raised != 0) begin
+        event_t a;
+        a = e;
+        a.body.etype = EVT_ANOMALY;
+        a.body.tag = 0;
+        a.body.reason = END_NONE;
+        a.body.anomalies = raised;
+        exp_ev.push_back(a);
+        n_ev++;
+      end
+      e.body.anomalies |= held[i].anom;
+      exp_ev.push_back(e);
+      n_ev++;
+      cnt[CNT_FLOW_END]++;
+      held.delete(i);
+    endfunction
+
+    // The engine's flush of an end slot whose items have all retired, taken in its decide cycle
+    function void flush_held(int ecell, flow_id_t id, logic [NUM_QUEUES-1:0] qfull);
+      foreach (held[i]) begin
+        if (held[i].ecell == ecell && held[i].id == id) begin
+          if (qfull[held[i].queue]) return;
+          for (int d = 0; d < 2; d++) begin
+            if (held[i].gap_valid[d]) begin
+              odesc_t o;
+              o = '0;
+              o.hdr.rtype = REC_GAP;
+              o.hdr.flow_id = id;
+              o.hdr.dir = d[0];
+              o.hdr.len = 32'(held[i].gap_upto[d] - held[i].gap_from[d]);
+              o.hdr.offset = held[i].gap_upto[d] - 64'(o.hdr.len);
+              o.hdr.ts = held[i].ts;
+              o.hdr.flags = held[i].flags;
+              o.h2_low = held[i].h2;
+              put_od(o);
+              held[i].anom[ANOM_GAP] = 1;
+            end
+          end
+          finish_held(i);
+          return;
+        end
+      end
+      $fatal(1, "model: flush of an end slot it does not hold");
+    endfunction
+
+    // Final gaps of a victim whose queue is full and whose forced room is used up wait for room
+    function void keep_gaps(flow_rec_t r);
+      for (int d = 0; d < 2; d++) begin
+        kept_valid[d] = r.body.dirs[d].rsum.gap_pending;
+        kept_upto[d] = offset_of(r.body.dirs[d]) - 64'(r.body.dirs[d].fin);
+        kept_from[d] = kept_upto[d] -
+            64'(32'(r.body.dirs[d].rcv_nxt - 32'(r.body.dirs[d].fin) - r.body.dirs[d].rsum.gap_start));
+      end
     endfunction
 
     function int held_of(rret_t rr);
@@ -489,7 +582,7 @@ package tcpt_model_pkg;
           // kept above its mark while there is some, and are lost otherwise
           gaps = int'(ended.body.dirs[0].rsum.gap_pending) + int'(ended.body.dirs[1].rsum.gap_pending);
           if (full && gaps != 0 && free_used[queue_of(ended_h2(dp))] + gaps > FORCED_LIMIT) begin
-            item_cnt[CNT_QUEUE_SKIP] = 1;
+            keep_gaps(ended);
           end else begin
             if (full) free_used[queue_of(ended_h2(dp))] += gaps;
             end_gaps(ended, id, k.pkt.ts, ended_h2(dp), 0);
@@ -499,6 +592,8 @@ package tcpt_model_pkg;
           if (k.cmd.op == CMD_WERR_END) ended.body.anomalies[ANOM_WRITE_ERR] = 1'b1;
           put_ev(EVT_FLOW_END, k.cmd.tag, 0,
                  (k.cmd.op == CMD_WERR_END) ? END_WRITE_ERR : END_REPLACED, id, ended);
+          if (kept_valid[0] || kept_valid[1])
+            hold_end(dp.ecell, id, 0, ended_h2(dp), k.cmd.ts, base_flags(ended));
           rt.end_flow = 1;
         end else if (k.cmd.src == CSRC_HOST) begin
           put_ev((k.cmd.op == CMD_QUERY) ? EVT_QUERY : EVT_CMD_DONE, k.cmd.tag, 1, END_NONE, '0,
@@ -617,7 +712,7 @@ package tcpt_model_pkg;
             dp.desc.h2 = ended_h2_full(dp);
             gaps = int'(r.body.dirs[0].rsum.gap_pending) + int'(r.body.dirs[1].rsum.gap_pending);
             if (full && gaps != 0 && free_used[queue_of(h2)] + gaps > FORCED_LIMIT) begin
-              item_cnt[CNT_QUEUE_SKIP] = 1;
+              keep_gaps(r);
             end else begin
               if (full) free_used[queue_of(h2)] += gaps;
               end_gaps(r, id, ts, h2, 0);
@@ -635,9 +730,11 @@ package tcpt_model_pkg;
           end
           default:   ;
         endcase
+        if (rt.end_flow && (kept_valid[0] || kept_valid[1]) && !has_reasm(start))
+          hold_end(dp.ecell, id, 0, h2, ts, base_flags(start));
         if (rt.end_flow && has_reasm(start)) begin
           cells[dp.ecell] = r;
-          send_end(mk_rseg(ROP_END, r, dp, id, 0, ts));
+          send_end(mk_rseg(ROP_END, r, dp, id, 0, ts), start);
           return;
         end
         if (r.body.valid && ((c.op == CMD_AGE && (r.body.dirs[0].rsum.ooo_active ||
@@ -745,7 +842,7 @@ package tcpt_model_pkg;
           // The old flow's reassembly state ends with it, through an end item whose retire
           // stands for this packet's
           if (has_reasm(r)) begin
-            send_end(mk_rseg(ROP_END, r, dp, id, 0, p.ts));
+            send_end(mk_rseg(ROP_END, r, dp, id, 0, p.ts), r);
             old_end = 1;
           end
           r.body.gen++;
@@ -953,7 +1050,7 @@ package tcpt_model_pkg;
             finish_flow(r, rt, END_RST, 0, id, full, p.ts, k.h2[15:0]);
             // The end of a flow with reassembly state retires through mly_reasm
             if (rt.end_flow && held) begin
-              send_end(mk_rseg(ROP_END, r, dp, id, 0, p.ts));
+              send_end(mk_rseg(ROP_END, r, dp, id, 0, p.ts), r);
               if (rt.free_frame) owe_frame(dp.ecell, int'(p.store_cell));
               cells[dp.ecell] = r;
               return;
@@ -992,7 +1089,45 @@ package tcpt_model_pkg;
         RRET_OUTPUT: begin
           retire_t unused;
           unused = '0;
-          if (rr.odesc.hdr.flow_id.gen != r.body.gen) begin
+          if (hold >= 0) begin
+            // A record of an ended flow: a skipped one joins the slot's kept gap, which goes out
+            // ahead of the next record that finds room
+            int dd;
+            odesc_t o;
+            dd = rr.odesc.hdr.dir;
+            o = rr.odesc;
+            o.hdr.flags.pickup = held[hold].flags.pickup;
+            if (full) begin
+              item_cnt[CNT_QUEUE_SKIP] = 1;
+              if (o.hdr.rtype == REC_DATA && o.hdr.len != 0) begin
+                exp_skip_queue.push_back(rq);
+                exp_skip_bytes.push_back((o.hdr.len > 65535) ? 65535 : int'(o.hdr.len));
+              end
+              if (!held[hold].gap_valid[dd]) held[hold].gap_from[dd] = o.hdr.offset;
+              held[hold].gap_valid[dd] = 1;
+              held[hold].gap_upto[dd] = o.hdr.offset + 64'(o.hdr.len);
+            end else begin
+              if (held[hold].gap_valid[dd]) begin
+                odesc_t g;
+                g = '0;
+                g.hdr.rtype = REC_GAP;
+                g.hdr.flow_id = o.hdr.flow_id;
+                g.hdr.dir = dd[0];
+                g.hdr.len = 32'(o.hdr.offset - held[hold].gap_from[dd]);
+                g.hdr.offset = o.hdr.offset - 64'(g.hdr.len);
+                g.hdr.ts = o.hdr.ts;
+                g.hdr.flags = held[hold].flags;
+                g.hdr.flags.flow_end = 0;
+                g.hdr.flags.rst = 0;
+                g.h2_low = o.h2_low;
+                put_od(g);
+                held[hold].gap_valid[dd] = 0;
+                held[hold].anom[ANOM_GAP] = 1;
+              end
+              put_od(o);
+              if (o.hdr.rtype == REC_GAP) held[hold].anom[ANOM_GAP] = 1;
+            end
+          end else if (rr.odesc.hdr.flow_id.gen != r.body.gen) begin
             // A record of a flow that a port reuse ended goes out unchanged, or is lost
             if (full) begin
               item_cnt[CNT_QUEUE_SKIP] = 1;
@@ -1027,9 +1162,6 @@ package tcpt_model_pkg;
             put_od(f);
             free_used[rq]++;
           end
-          if (hold >= 0)
-            for (int i = first_od; i < exp_od.size(); i++)
-              if (exp_od[i].hdr.rtype == REC_GAP) held[hold].anom[ANOM_GAP] = 1;
         end
         RRET_SUMMARY, RRET_HANDBACK: begin
           // Segments count as out of order when mly_reasm says so, whatever the generation
@@ -1085,28 +1217,10 @@ package tcpt_model_pkg;
           end
           if (hold < 0) begin
             if (items[rr.ecell] > 0) items[rr.ecell]--;
-          end else if (--held[hold].left == 0) begin
+          end else if (--held[hold].left == 0 && !held[hold].gap_valid[0] &&
+                       !held[hold].gap_valid[1]) begin
             // The held flow end goes out behind everything mly_reasm returned for the flow
-            event_t e;
-            logic [7:0] raised;
-            e = held[hold].ev;
-            raised = held[hold].anom & ~e.body.anomalies;
-            raised[ANOM_WRITE_ERR] = 0;
-            if (raised != 0) begin
-              event_t a;
-              a = e;
-              a.body.etype = EVT_ANOMALY;
-              a.body.tag = 0;
-              a.body.reason = END_NONE;
-              a.body.anomalies = raised;
-              exp_ev.push_back(a);
-              n_ev++;
-            end
-            e.body.anomalies |= held[hold].anom;
-            exp_ev.push_back(e);
-            n_ev++;
-            cnt[CNT_FLOW_END]++;
-            held.delete(hold);
+            finish_held(hold);
           end
           rt.rec = r;
           put_ret(rt);

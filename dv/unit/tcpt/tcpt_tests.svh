@@ -1911,10 +1911,11 @@ task automatic test_victimfull();
     drain();
   end
   queue_full = '0;
+  drain();
+  // The second victim's gaps waited in an end slot and went out once the flag was low
   want_record(REC_GAP, 64'd300, 32'd200);
   want_record(REC_GAP, 64'd100, 32'd200);
-  want_gaps = 4;
-  want_cnt[CNT_QUEUE_SKIP] = 1;
+  want_gaps = 6;
   want_end[END_REPLACED] = 3;
 endtask
 
@@ -2254,6 +2255,112 @@ task automatic test_endheld();
   want_end[END_RST] = 1;
 endtask
 
+// Victim ends at a queue that stays full: past the forced room their final gaps wait in end slots
+// with the flow-end events, and go out exactly once when the queue has room again
+task automatic test_victimkeep();
+  tflow_t v[3];
+  logic [63:0] ts;
+  dispatch_t dp;
+  int h1;
+  int h2;
+  int queue;
+  int index;
+  int ends;
+  ts = 64'd250000;
+  index = 450;
+  for (int i = 0; i < 3; i++) begin
+    do begin
+      v[i] = mk_flow(22 + i, 0, index++);
+      tcpt_model_pkg::mly_hash(v[i].key, cfg.h1_key, cfg.h2_key, h1, h2);
+    end while (i > 0 && ((int'(h2[15:0]) * 16) >> 16) != queue);
+    queue = (int'(h2[15:0]) * 16) >> 16;
+  end
+  queue_full = '1;
+  for (int i = 0; i < 3; i++) begin
+    dp = mk_cmd(v[i], LOAD_UNTRACKED, CMD_VICTIM, 8'd0, ts);
+    dp.desc.cmd.src = CSRC_CTXM;
+    dp.rec = made_rec(v[i], 32'd1000, 32'd500, 16'd0, 32'd2000);
+    dp.rec.body.dirs[0].rsum.gap_pending = 1'b1;
+    dp.rec.body.dirs[0].rsum.gap_start = 32'd1301;
+    dp.rec.body.dirs[1].rcv_nxt = 32'd2301;
+    dp.rec.body.dirs[1].rsum.gap_pending = 1'b1;
+    dp.rec.body.dirs[1].rsum.gap_start = 32'd2101;
+    send(dp);
+    drain();
+  end
+  if (seen_gaps != 2) fail($sformatf("%0d gaps while the queue is full, expected 2", seen_gaps));
+  if (seen_end[END_REPLACED] != 1) fail("flow-end event of a victim ahead of its kept gaps");
+  repeat (200) @(posedge clk);
+  queue_full = '0;
+  drain();
+  ends = 0;
+  foreach (seen_evs[i]) begin
+    if (seen_evs[i].body.etype == EVT_FLOW_END) begin
+      ends++;
+      if (!seen_evs[i].body.anomalies[ANOM_GAP]) fail("flow-end event of a victim without the gap flag");
+    end
+  end
+  if (ends != 3) fail($sformatf("%0d flow-end events, expected 3", ends));
+  want_gaps = 6;
+  want_cnt[CNT_QUEUE_SKIP] = 0;
+  want_end[END_REPLACED] = 3;
+endtask
+
+// After a port reuse, a record of the old flow that finds its queue full becomes a gap kept with
+// the old flow's end, which goes out ahead of that flow's next record
+task automatic test_reusekeep();
+  tflow_t a;
+  logic [63:0] ts;
+  rret_t r;
+  rseg_t old_seg;
+  rseg_t end_seg;
+  int found;
+  ts = 64'd260000;
+  a = mk_flow(25, 0, 460);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  old_seg = got_rseg[$];
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd601, 32'd401, F_ACK, 0, 16'd20000, ts));
+  disp_q[$].desc.ho = done_note(1'b0, 32'd600, 32'd400, 1'b0, 4'd0, 4'd0);
+  drain();
+  end_seg = got_rseg[$];
+  if (end_seg.op != ROP_END) fail("no end item of the old flow after the reuse");
+  // mly_reasm's gap and records of the old flow: the gap meets a full queue
+  r = '0;
+  r.kind = RRET_OUTPUT;
+  r.ecell = ECELL_W'(a.slot);
+  r.odesc.hdr.rtype = REC_GAP;
+  r.odesc.hdr.flow_id = {a.bucket, a.way, a.gen};
+  r.odesc.hdr.offset = 64'd0;
+  r.odesc.hdr.len = 32'd200;
+  r.odesc.h2_low = a.h2[15:0];
+  queue_full = '1;
+  give(r);
+  drain();
+  queue_full = '0;
+  r.odesc.hdr.rtype = REC_DATA;
+  r.odesc.hdr.offset = 64'd200;
+  r.odesc.hdr.len = 32'd100;
+  r.odesc.src = OSRC_STORE;
+  r.odesc.store_cell = old_seg.desc.pkt.store_cell;
+  r.odesc.free_frame = 1'b1;
+  give(r);
+  drain();
+  want_record(REC_GAP, 64'd0, 32'd200);
+  want_record(REC_DATA, 64'd200, 32'd100);
+  if (seen_end[END_REUSED] != 0) fail("flow-end event of the old flow ahead of its end item");
+  retire_sent();
+  found = 0;
+  foreach (seen_evs[i])
+  if (seen_evs[i].body.etype == EVT_FLOW_END && seen_evs[i].body.reason == END_REUSED) begin
+    found++;
+    if (!seen_evs[i].body.anomalies[ANOM_GAP]) fail("flow-end event of the old flow without the gap flag");
+  end
+  if (found != 1) fail($sformatf("%0d flow-end events of the old flow, expected 1", found));
+  want_end[END_REUSED] = 1;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "inorder": test_inorder();
@@ -2294,6 +2401,8 @@ task automatic run_test(string name);
     "zerowin": test_zerowin();
     "quotastale": test_quotastale();
     "endheld": test_endheld();
+    "victimkeep": test_victimkeep();
+    "reusekeep": test_reusekeep();
     "reusetwo": test_reusetwo();
     "evictitem": test_evictitem();
     "reset": test_reset();
