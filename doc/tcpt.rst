@@ -20,16 +20,19 @@ mly_reasm, whose output comes back through the engine on one ordered channel.
    * - module
      - job
    * - ``mly_tcpt``
-     - input arbitration, cell RAM and side state, forwarding, notice slots, owed frames and forced
-       records
+     - input arbitration, cell RAM and side state, forwarding, counts of items out at mly_reasm,
+       notice slots, owed frames and forced records
+   * - ``mly_tcpt_ends``
+     - end slots of flows that ended with their stream incomplete, and their flush requests (see
+       End slots)
    * - ``mly_tcpt_queue``
      - queue stage: result queues, retire gate, counter increments and skip reports
    * - ``mly_tcpt_core``
      - decision for packets of tracked flows, one copy in the decide stage and one in the build
        stage (``BUILD``, see Pipeline)
    * - ``mly_tcpt_ctl``
-     - decision for commands, descriptors without a flow context and returned items, in the same
-       two copies
+     - decision for commands, descriptors without a flow context, returned items and slot
+       flushes, in the same two copies
    * - ``mly_tcpt_pkg``
      - internal types and the record builders shared by the two decision modules
 

@@ -247,16 +247,10 @@ a reading of the code, with its reason.
     frames take 66,049 cycles against 24,194 at line rate and the input is held off 1,407 beats
     (out-of-order throughput, above).
   - `top.49` (`long_release`): input held off 1,130 beats, above.
-  - `top.53` (`full_bucket_tcp`): the replaced flow holds buffered data. It is now ended in the cell
-    of the entry that replaces it, so its gap and buffered bytes are delivered and its blocks freed,
-    and every counter agrees with the model, but three errors remain: the last data record lacks the
-    `flow_end` flag, and the flow-end event and an anomaly event lack the gap-sent bit, because an end
-    that goes through mly_reasm queues its flow-end event before mly_reasm's gaps (Engines, below).
-  - `top.74` (`quota_drop +quota=3`): mly_reasm now drops data from the lowest range on while the
-    flow is at its quota, and the out-of-order counters agree with the model, but the engine's own
-    quota drop judges on a summary that is out of date while the hole filler is still inside
-    mly_reasm, so it drops the segment at offset 400 that the filler made in order
-    (`CNT_QUOTA_DROP` 3 instead of 2, and the 300 bytes at 400 never come).
+  - `top.53` (`full_bucket_tcp`): the replaced flow holds buffered data. Its gap and buffered bytes
+    are delivered, its blocks freed, its flow-end event and the anomaly event carry the gap-sent bit
+    and every counter agrees with the model, but the last data record (offset 512, 88 bytes) lacks
+    the `flow_end` flag, which only mly_reasm can set (Engines, below).
   - `top.78` (`overlap_attack`): input hold-off, above.
   - `reasm.37` (`overtake`): a flow waiting for its compare holds up another flow of its engine,
     above.
@@ -324,21 +318,25 @@ a reading of the code, with its reason.
   event during the hold. No top-level run drops read events (the sbuf unit run 6 does), and the
   limit of 15 waiting events per kind is checked only in the sbuf unit testbench.
 - **Engines.** A victim or write-error end whose queue is full sends its final gaps in the room
-  mly_out keeps above the mark, at most two records per engine and queue while the queue stays full,
-  and loses the rest, because its record is not kept. Such an end with a final gap waits 12 cycles
-  in the engine while its H2 is computed from the key. A victim that holds reassembly state ends its
-  holes and buffered bytes through mly_reasm, because mly_ctxm sends it on a tracked load
-  (`LOAD_RECORD`) in the cell of the entry that replaces it. mly_reasm sets no `flow_end` flag on the
-  last record of a flow ended through it (`top.53`). An end that goes through mly_reasm (RST, command or such a
-  victim) queues its flow-end event before the gaps that mly_reasm returns, so the event lacks the
-  gap-sent bit that the specification's order would give it. The first segment of a reused port is
-  dropped (`CNT_OOO_DROP`) when it would go to mly_reasm beside the old flow's end item and the
-  engine's segment queue has no room for both items. A record of the old flow returned after a port
-  reuse and skipped for a full queue is lost without a gap record. A reuse that finds the queue full
-  while the old flow has buffered data waits for the age retry, so this takes a queue that fills
-  during the old flow's release and a host that then stops for 64 cycles. The decide stage makes
-  every segment compare three times side by side, which costs area. Byte counters of the flow record
-  are 34 bits and wrap after 16 GiB per direction.
+  mly_out keeps above the mark, at most two records per engine and queue while the queue stays full.
+  The rest wait with the flow-end event in one of four end slots of the engine and go out once the
+  queue has room. A flow that ends through mly_reasm (RST, command, port reuse or a victim that
+  holds reassembly state) also holds its flow-end event in an end slot until its end item retires,
+  so the event follows mly_reasm's gaps and carries the gap-sent bit. The engine counts the items of
+  each cell out at mly_reasm to find that retire, and its own at-quota drop applies only while that
+  count is zero, because the summary it judges by is out of date while an item is still out. A
+  record of an ended flow that finds its queue full becomes part of a gap kept in its slot. While
+  every slot is taken, commands, RSTs and packets with a completed handshake wait at the engine's
+  input, so four ends whose queue the host has stopped hold those dispatches of the engine until the
+  host takes that queue again. Such an end with a final gap waits 12 cycles in the engine while its
+  H2 is computed from the key. mly_reasm sets no `flow_end` flag on the last record of a flow ended
+  through it (`top.53`). The first segment of a reused port is dropped (`CNT_OOO_DROP`) when it
+  would go to mly_reasm beside the old flow's end item and the engine's segment queue has no room
+  for both items. The decide stage makes every segment compare three times side by side, which
+  costs area. Byte counters of the flow record are 34 bits and wrap after 16 GiB per direction.
+  mly_tcpt.sv has about 870 lines, above the 600 aimed at, and the engine has not been synthesized
+  since the item counts and end slots went in, which add a compare of four flow IDs and 64-bit gap
+  sums to the decide stage of return items.
 - **Aging.** A flow live in an engine is judged on its older table copy, because engines are not
   walked, so it may get an age command every pass that does nothing. A flush completion can come
   before the flow-end event of a flow that an earlier packet or command left ending at a full queue.
