@@ -34,7 +34,10 @@ module mly_tcpt_ends
     input  logic                    i_keep
 );
 
-  tslot_t slot_r[END_SLOTS];
+  // A packed vector of slots, so that synthesis keeps them as flip-flops rather than as a memory
+  // with a write port per field
+  tslot_t [END_SLOTS-1:0] slot_r;
+  tslot_t fresh;
   logic [END_SLOTS-1:0] valid_r;
   logic [END_SLOTS-1:0] flushing_r;
   logic [END_SLOTS-1:0] match;
@@ -111,16 +114,20 @@ module mly_tcpt_ends
     end
   end
 
+  always_comb begin
+    fresh = i_new_slot;
+    fresh.ecell = i_cell;
+    fresh.id = i_new_slot.held.flow_id;
+    fresh.left = i_new_left;
+    fresh.h2_low = i_item.h2_low;
+    fresh.out_queue = i_item.out_queue;
+    fresh.raised = '0;
+  end
+
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < END_SLOTS; k++) begin
       if (i_adv && take[k]) begin
-        slot_r[k] <= i_new_slot;
-        slot_r[k].ecell <= i_cell;
-        slot_r[k].id <= i_new_slot.held.flow_id;
-        slot_r[k].left <= i_new_left;
-        slot_r[k].h2_low <= i_item.h2_low;
-        slot_r[k].out_queue <= i_item.out_queue;
-        slot_r[k].raised <= '0;
+        slot_r[k] <= fresh;
       end else if (i_adv && o_hit && !i_new && index == END_SLOT_W'(k)) begin
         slot_r[k] <= i_next;
       end
