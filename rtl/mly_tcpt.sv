@@ -130,6 +130,12 @@ module mly_tcpt
   logic s2_notice_keep_r;
   tpre_t build_segment_pre;
   tpre_t build_control_pre;
+  logic build_segment_defer;
+  tslot_t build_segment_slot;
+  logic build_control_defer;
+  tslot_t build_control_slot;
+  tslot_t build_slot_next;
+  logic build_slot_keep;
   /* verilator lint_on UNUSEDSIGNAL */
   tpre_t segment_pre;
   tpre_t control_pre;
@@ -159,6 +165,34 @@ module mly_tcpt
   logic two_room;
   logic extra_hit;
   logic [CELLS_PER_ENGINE-1:0] extra_retire_r;
+  logic [ITEMS_W-1:0] ram_items;
+  logic [ITEMS_W-1:0] wr_items_r;
+  logic [ITEMS_W-1:0] s1_items;
+  logic [ITEMS_W-1:0] items_new;
+  logic [1:0] items_sent;
+  logic own_retire;
+  logic quiet;
+  logic s2_quiet_r;
+  logic s0_may_end;
+  logic s1_may_end_r;
+  logic slot_room;
+  logic end_defer;
+  logic end_sent;
+  tslot_t end_slot;
+  logic segment_end_defer;
+  tslot_t segment_end_slot;
+  logic control_end_defer;
+  tslot_t control_end_slot;
+  logic slot_hit;
+  tslot_t slot_now;
+  tslot_t slot_next;
+  logic slot_keep;
+  logic flush_valid;
+  logic flush_take;
+  logic [END_SLOT_W-1:0] flush_slot;
+  logic [15:0] flush_h2;
+  logic s2_slot_hit_r;
+  tslot_t s2_slot_r;
 
 
   // A dispatch is taken only while the segment queue has room for every segment that the items
@@ -202,11 +236,14 @@ module mly_tcpt
 
   assign rret_go = i_rret.kind != RRET_OUTPUT || rret_clear_r;
 
-  // Input arbitration: the return channel wins every other contended cycle
-  assign rret_grant = i_rret_valid && rret_go && (!i_disp_valid || rret_prio_r || !rseg_room);
-  assign o_disp_ready = i_rst_n && s1_free && !rret_grant && rseg_room;
+  // Input arbitration: the return channel wins every other contended cycle, and the rare flush of
+  // an end slot goes ahead of both
+  assign rret_grant = !flush_valid && i_rret_valid && rret_go &&
+      (!i_disp_valid || rret_prio_r || !rseg_room || !slot_room);
+  assign o_disp_ready = i_rst_n && s1_free && !flush_valid && !rret_grant && rseg_room && slot_room;
   assign o_rret_ready = i_rst_n && s1_free && rret_grant;
-  assign s0_take = (i_disp_valid && o_disp_ready) || (i_rret_valid && o_rret_ready);
+  assign flush_take = i_rst_n && s1_free && flush_valid;
+  assign s0_take = (i_disp_valid && o_disp_ready) || (i_rret_valid && o_rret_ready) || flush_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,7 +272,13 @@ module mly_tcpt
     s0_item.ack_prev = i_disp.desc.pkt.ack - 32'd1;
     s0_item.isn_init_next = i_disp.desc.ho.isn_init + 32'd1;
     s0_item.isn_resp_next = i_disp.desc.ho.isn_resp + 32'd1;
-    if (rret_grant) begin
+    if (flush_valid) begin
+      s0_item.is_slot = 1'b1;
+      s0_item.slot = flush_slot;
+      s0_item.disp = '0;
+      s0_item.rret = '0;
+      s0_item.h2_low = flush_h2;
+    end else if (rret_grant) begin
       // A returned record goes to the queue of its own H2. The cell's may already be that of the
       // flow that replaced a victim.
       s0_item.h2_low = (i_rret.kind == RRET_OUTPUT) ? i_rret.odesc.h2_low : side_h2_r[i_rret.ecell];
@@ -254,11 +297,11 @@ module mly_tcpt
   end
 
   // Records of malformed frames go to queue 0, so their flag is that of queue 0
-  assign s0_malformed = !rret_grant && i_disp.desc.kind == KIND_EXC &&
+  assign s0_malformed = !flush_valid && !rret_grant && i_disp.desc.kind == KIND_EXC &&
       i_disp.desc.pkt.err != PERR_NONE && i_disp.desc.pkt.err != PERR_PROTO;
   assign s0_queue = s0_malformed ? '0 :
       QUEUE_W'((21'(s0_item.h2_low) * 21'(i_cfg.queue_count)) >> 16);
-  assign s0_side_we = s0_take && !rret_grant && i_disp.desc.kind != KIND_EXC &&
+  assign s0_side_we = s0_take && !flush_valid && !rret_grant && i_disp.desc.kind != KIND_EXC &&
       (i_disp.load == LOAD_RECORD || i_disp.load == LOAD_NEW);
 
   always_ff @(posedge i_clk) begin
@@ -278,6 +321,22 @@ module mly_tcpt
     end
   end
 
+  // A dispatch that could end a flow with its stream incomplete (a command, an RST or a completed
+  // handshake) takes an end slot in the decide stage, so dispatches wait while the slots left
+  // would not cover it and the one ahead of it. We count every such dispatch rather than decode
+  // the item, to keep the decision off the ready path.
+  assign s0_may_end = i_disp.desc.kind == KIND_CMD ||
+      (i_disp.load != LOAD_UNTRACKED && i_disp.desc.kind != KIND_EXC &&
+       (i_disp.desc.pkt.flags.rst || i_disp.desc.ho.state == HO_DONE));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_may_end_r <= 1'b0;
+    end else if (s1_free) begin
+      s1_may_end_r <= s0_take && !flush_valid && !rret_grant && s0_may_end;
+    end
+  end
+
   // Queue of an ended flow without H2. mly_ctxm keeps no H2 for a victim or a write-error end, so
   // such an item with a final gap or reassembly state waits in the decide stage while H2 is
   // computed from its key, and its gaps and end item carry the flow's own H2. It is rare, so we
@@ -291,7 +350,7 @@ module mly_tcpt
   logic [HASH_WAIT_W-1:0] hash_wait_r;
   logic [31:0] ended_h2;
 
-  assign s0_needs_h2 = !rret_grant && i_disp.desc.kind == KIND_CMD &&
+  assign s0_needs_h2 = !flush_valid && !rret_grant && i_disp.desc.kind == KIND_CMD &&
       (i_disp.load == LOAD_UNTRACKED || i_disp.load == LOAD_RECORD) &&
       (i_disp.desc.cmd.op == CMD_VICTIM || i_disp.desc.cmd.op == CMD_WERR_END) &&
       (i_disp.rec.body.dirs[0].rsum.gap_pending || i_disp.rec.body.dirs[1].rsum.gap_pending ||
@@ -335,16 +394,16 @@ module mly_tcpt
 
   // Cell records
   mly_ram_1r1w #(
-      .WIDTH($bits(flow_rec_t)),
+      .WIDTH(ITEMS_W + $bits(flow_rec_t)),
       .DEPTH(CELLS_PER_ENGINE)
   ) u_cells (
       .i_clk  (i_clk),
       .i_we   (cell_we),
       .i_waddr(s1_cell),
-      .i_wdata(core_rec),
+      .i_wdata({items_new, core_rec}),
       .i_re   (s0_take),
       .i_raddr(s0_cell),
-      .o_rdata(ram_rdata)
+      .o_rdata({ram_items, ram_rdata})
   );
 
   // The queue flag is read in the decide stage, so that at most the records of the two later
@@ -379,6 +438,62 @@ module mly_tcpt
     end
   end
 
+  // Items of the cell's flow inside mly_reasm. A loaded or new record starts a flow with none,
+  // because mly_ctxm hands out a cell only after every retire of its last entry, and a flow that
+  // ends through mly_reasm hands its items to an end slot.
+  always_comb begin
+    if (!s1_from_cell) begin
+      s1_items = '0;
+    end else if (s1_forward) begin
+      s1_items = wr_items_r;
+    end else begin
+      s1_items = ram_items;
+    end
+  end
+
+  assign quiet = s1_items == '0;
+  assign items_sent = s1_is_segment ?
+      2'(decide_segment_res.rseg_valid) + 2'(decide_segment_res.rseg_two) :
+      2'(decide_control_res.rseg_valid);
+  // A retire of an item sent before the cell's record was loaded finds no count to take, so the
+  // count stops at zero
+  assign own_retire = s1_item_r.is_rret && s1_item_r.rret.kind == RRET_RETIRE && !slot_hit &&
+      s1_items != '0;
+  assign end_defer = s1_valid_r && (s1_is_segment ? segment_end_defer : control_end_defer);
+  assign end_slot = s1_is_segment ? segment_end_slot : control_end_slot;
+  // The end item takes the flow's items along to the slot, and a port reuse keeps only the new
+  // flow's segment in the cell
+  assign end_sent = s1_is_segment ?
+      (decide_segment_res.rseg_two ||
+       (decide_segment_res.rseg_valid && decide_segment_res.rseg.op == ROP_END)) :
+      (decide_control_res.rseg_valid && decide_control_res.rseg.op == ROP_END);
+  assign items_new = end_sent ? ITEMS_W'(decide_segment_res.rseg_two && s1_is_segment) :
+      s1_items + ITEMS_W'(items_sent) - ITEMS_W'(own_retire);
+
+  mly_tcpt_ends #(
+      .ENGINE(ENGINE)
+  ) u_ends (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_may_end    (s1_valid_r && s1_may_end_r),
+      .o_room       (slot_room),
+      .i_queue_full (i_queue_full),
+      .o_flush_valid(flush_valid),
+      .o_flush_slot (flush_slot),
+      .o_flush_h2   (flush_h2),
+      .i_flush_take (flush_take),
+      .i_adv        (s1_adv),
+      .i_item       (s1_item_r),
+      .i_cell       (s1_cell),
+      .o_hit        (slot_hit),
+      .o_slot       (slot_now),
+      .i_new        (end_defer),
+      .i_new_slot   (end_slot),
+      .i_new_left   (end_sent ? s1_items + 1'b1 : '0),
+      .i_next       (slot_next),
+      .i_keep       (slot_keep)
+  );
+
   // Decide stage: the new record, and the compares and sums that the build stage needs
   mly_tcpt_core #(
       .BUILD(1'b0)
@@ -392,11 +507,14 @@ module mly_tcpt
       .i_rec_new    ('0),
       .i_notice_room(notice_room),
       .i_two_room   (two_room),
+      .i_quiet      (quiet),
       .i_pre        ('0),
       .o_rec        (segment_rec),
       .o_res        (decide_segment_res),
       .o_notice_keep(segment_notice),
       .o_free_owed  (segment_owed),
+      .o_end_defer  (segment_end_defer),
+      .o_end_slot   (segment_end_slot),
       .o_pre        (segment_pre)
   );
 
@@ -415,14 +533,21 @@ module mly_tcpt
       .i_free_room (free_room),
       .i_end_room  (end_room),
       .i_extra_hit (extra_hit),
+      .i_slot_hit  (slot_hit),
+      .i_slot      (slot_now),
       .i_pre       ('0),
       .o_rec       (control_rec),
       .o_rec_we    (control_we),
       .o_res       (decide_control_res),
+      .o_end_defer (control_end_defer),
+      .o_end_slot  (control_end_slot),
+      .o_slot      (slot_next),
+      .o_slot_keep (slot_keep),
       .o_pre       (control_pre)
   );
 
-  assign s1_is_segment = !s1_item_r.is_rret && s1_item_r.disp.desc.kind == KIND_PKT &&
+  assign s1_is_segment = !s1_item_r.is_slot && !s1_item_r.is_rret &&
+      s1_item_r.disp.desc.kind == KIND_PKT &&
       s1_item_r.disp.load != LOAD_UNTRACKED;
   assign core_rec = s1_is_segment ? segment_rec : control_rec;
   assign core_we = s1_is_segment || control_we;
@@ -539,8 +664,9 @@ module mly_tcpt
 
   always_ff @(posedge i_clk) begin
     if (cell_we) begin
-      wr_cell_r <= s1_cell;
-      wr_rec_r  <= core_rec;
+      wr_cell_r  <= s1_cell;
+      wr_rec_r   <= core_rec;
+      wr_items_r <= items_new;
     end
   end
 
@@ -566,6 +692,9 @@ module mly_tcpt
       s2_end_room_r <= end_room;
       s2_two_room_r <= two_room;
       s2_extra_hit_r <= extra_hit;
+      s2_quiet_r <= quiet;
+      s2_slot_hit_r <= slot_hit;
+      s2_slot_r <= slot_now;
       s2_two_r <= s1_is_segment && decide_segment_res.rseg_two;
       s2_notice_keep_r <= s1_is_segment && segment_notice;
       s2_pre_r <= s1_is_segment ? segment_pre : control_pre;
@@ -585,11 +714,14 @@ module mly_tcpt
       .i_rec_new    (s2_rec_new_r),
       .i_notice_room(s2_notice_room_r),
       .i_two_room   (s2_two_room_r),
+      .i_quiet      (s2_quiet_r),
       .i_pre        (s2_pre_r),
       .o_rec        (build_segment_rec),
       .o_res        (segment_res),
       .o_notice_keep(build_notice),
       .o_free_owed  (build_owed),
+      .o_end_defer  (build_segment_defer),
+      .o_end_slot   (build_segment_slot),
       .o_pre        (build_segment_pre)
   );
 
@@ -608,10 +740,16 @@ module mly_tcpt
       .i_free_room (s2_free_room_r),
       .i_end_room  (s2_end_room_r),
       .i_extra_hit (s2_extra_hit_r),
+      .i_slot_hit  (s2_slot_hit_r),
+      .i_slot      (s2_slot_r),
       .i_pre       (s2_pre_r),
       .o_rec       (build_control_rec),
       .o_rec_we    (build_control_we),
       .o_res       (control_res),
+      .o_end_defer (build_control_defer),
+      .o_end_slot  (build_control_slot),
+      .o_slot      (build_slot_next),
+      .o_slot_keep (build_slot_keep),
       .o_pre       (build_control_pre)
   );
 
@@ -682,7 +820,8 @@ module mly_tcpt
     !(i_disp_valid && o_disp_ready && i_rret_valid && o_rret_ready));
   a_one_retire_per_dispatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && !s2_item_r.is_rret |-> core_res.ret_valid != core_res.rseg_valid);
+    s2_valid_r && !s2_item_r.is_rret && !s2_item_r.is_slot |->
+      core_res.ret_valid != core_res.rseg_valid);
   a_build_same_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> (s2_is_segment_r ? build_segment_rec : build_control_rec) == s2_rec_new_r);
@@ -719,6 +858,11 @@ module mly_tcpt
   a_forced_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_adv && s1_item.queue_full |-> 32'(forced_r[s1_item_r.out_queue]) <= FORCED_LIMIT);
+  a_end_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_defer |-> s1_may_end_r);
+  a_items_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_adv && !end_sent |-> 32'(s1_items) + 32'(items_sent) < 2 ** ITEMS_W);
   a_core_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> 32'(core_res.od_count) <= MAX_OD);

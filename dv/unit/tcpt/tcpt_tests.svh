@@ -214,7 +214,8 @@ task automatic test_rst();
   send(mk_pkt(f[0], LOAD_JOIN, 1'b0, r0 + 999, 32'd7001, F_RST_ACK, 0, 16'd9000, ts));
   send(mk_pkt(f[0], LOAD_JOIN, 1'b0, r0 + 999, 32'd7001, F_PSH_ACK, 5, 16'd9000, ts));
   drain();
-  got_rseg.delete();
+  // The flow-end event of the RST waits for the retire of its end item
+  retire_sent();
   // At rcv_nxt, with a zero window
   open_flow(f[1], 32'd1000, 32'd7000, 1'b0, 4'd0, 16'd0, ts);
   send(mk_pkt(f[1], LOAD_JOIN, 1'b0, r0 + 1, 0, F_RST, 0, 16'd0, ts));
@@ -569,6 +570,8 @@ task automatic test_reasm();
   // Reverse direction data stays in order
   send(mk_pkt(a, LOAD_JOIN, 1'b1, 32'd3001, 32'd1101, F_PSH_ACK, 40, 16'd20000, ts));
   drain();
+  // The engine trusts a summary only once everything sent ahead of it has retired
+  retire_sent();
   // Summary: at quota, lowest hole ends at 1201
   r = '0;
   r.kind = RRET_SUMMARY;
@@ -587,6 +590,7 @@ task automatic test_reasm();
   send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1151, 32'd3041, F_PSH_ACK, 100, 16'd20000, ts));
   send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1001, 32'd3041, F_PSH_ACK, 50, 16'd20000, ts));
   drain();
+  retire_sent();
   // Released data, one record skipped for a full queue, then the gap ahead of the next
   r = '0;
   r.kind = RRET_OUTPUT;
@@ -1540,6 +1544,7 @@ task automatic test_reasmops();
     r = '0;
     r.kind = RRET_RETIRE;
     r.ecell = got_rseg[i].ecell;
+    r.odesc.hdr.flow_id = got_rseg[i].flow_id;
     r.odesc.store_cell = got_rseg[i].desc.pkt.store_cell;
     r.odesc.free_frame = (got_rseg[i].op == ROP_SEGMENT);
     give(r);
@@ -1906,10 +1911,11 @@ task automatic test_victimfull();
     drain();
   end
   queue_full = '0;
+  drain();
+  // The second victim's gaps waited in an end slot and went out once the flag was low
   want_record(REC_GAP, 64'd300, 32'd200);
   want_record(REC_GAP, 64'd100, 32'd200);
-  want_gaps = 4;
-  want_cnt[CNT_QUEUE_SKIP] = 1;
+  want_gaps = 6;
   want_end[END_REPLACED] = 3;
 endtask
 
@@ -2152,6 +2158,209 @@ task automatic test_evictitem();
   want_end[END_HOST] = 1;
 endtask
 
+// An at-quota summary that comes back while a hole filler is still out at mly_reasm is out of
+// date, so the data behind the filler goes to mly_reasm. Once everything has retired the same
+// summary is exact and the engine drops such data itself.
+task automatic test_quotastale();
+  tflow_t a;
+  logic [63:0] ts;
+  rret_t r;
+  ts = 64'd230000;
+  a  = mk_flow(20, 0, 430);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  // A range at 1201 above the hole at 1001, its retire, then the filler
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  retire_sent();
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1001, 32'd3001, F_PSH_ACK, 200, 16'd20000, ts));
+  drain();
+  // Summary of the range while the filler is still out
+  r = '0;
+  r.kind = RRET_SUMMARY;
+  r.ecell = ECELL_W'(a.slot);
+  r.dir = 1'b0;
+  r.rcv_nxt = 32'd1001;
+  r.processed = 6'd1;
+  r.rsum.at_quota = 1'b1;
+  r.rsum.hole_end = 32'd1201;
+  r.rsum.range_count = 4'd1;
+  r.rsum.blocks = 12'd3;
+  give(r);
+  drain();
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1301, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  expect_now(CNT_QUOTA_DROP, 0);
+  if (got_rseg.size() != 2 || got_rseg[1].desc.pkt.seq != 32'd1301)
+    fail("data behind a filler still out at mly_reasm was not sent there");
+  // Everything retired, and a summary that says the flow is still at its quota
+  retire_sent();
+  r.processed = 6'd3;
+  give(r);
+  drain();
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1401, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  expect_now(CNT_QUOTA_DROP, 1);
+  if (got_rseg.size() != 0) fail("data at quota sent to mly_reasm with nothing out there");
+endtask
+
+// A flow that ends through mly_reasm sends its flow-end event with the retire of the end item,
+// behind the gap that mly_reasm returned, and the gap flag goes into that event and into an
+// anomaly event ahead of it
+task automatic test_endheld();
+  tflow_t a;
+  logic [63:0] ts;
+  rret_t r;
+  int found;
+  ts = 64'd240000;
+  a  = mk_flow(21, 0, 440);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1001, 32'd3001, F_RST, 0, 16'd0, ts));
+  drain();
+  if (seen_end[END_RST] != 0) fail("flow-end event sent ahead of the end item");
+  // mly_reasm abandons the hole and releases the range
+  r = '0;
+  r.kind = RRET_OUTPUT;
+  r.ecell = ECELL_W'(a.slot);
+  r.dir = 1'b0;
+  r.odesc.hdr.rtype = REC_GAP;
+  r.odesc.hdr.flow_id = {a.bucket, a.way, a.gen};
+  r.odesc.hdr.offset = 64'd0;
+  r.odesc.hdr.len = 32'd200;
+  r.odesc.h2_low = a.h2[15:0];
+  give(r);
+  r.odesc.hdr.rtype = REC_DATA;
+  r.odesc.hdr.offset = 64'd200;
+  r.odesc.hdr.len = 32'd100;
+  r.odesc.src = OSRC_SEGMENT;
+  r.odesc.block = 20'd91;
+  r.odesc.free_frame = 1'b1;
+  give(r);
+  drain();
+  if (seen_end[END_RST] != 0) fail("flow-end event sent before the end item retired");
+  retire_sent();
+  found = 0;
+  foreach (seen_evs[i]) begin
+    if (seen_evs[i].body.etype == EVT_FLOW_END && seen_evs[i].body.reason == END_RST) begin
+      found++;
+      if (!seen_evs[i].body.anomalies[ANOM_GAP]) fail("flow-end event without the gap flag");
+      if (i == 0 || seen_evs[i-1].body.etype != EVT_ANOMALY ||
+          seen_evs[i-1].body.anomalies != 8'(1 << ANOM_GAP))
+        fail("no anomaly event for the gap ahead of the flow-end event");
+    end
+  end
+  if (found != 1) fail($sformatf("%0d flow-end events of the reset flow, expected 1", found));
+  want_record(REC_GAP, 64'd0, 32'd200);
+  want_end[END_RST] = 1;
+endtask
+
+// Victim ends at a queue that stays full: past the forced room their final gaps wait in end slots
+// with the flow-end events, and go out exactly once when the queue has room again
+task automatic test_victimkeep();
+  tflow_t v[3];
+  logic [63:0] ts;
+  dispatch_t dp;
+  int h1;
+  int h2;
+  int queue;
+  int index;
+  int ends;
+  ts = 64'd250000;
+  index = 450;
+  for (int i = 0; i < 3; i++) begin
+    do begin
+      v[i] = mk_flow(22 + i, 0, index++);
+      tcpt_model_pkg::mly_hash(v[i].key, cfg.h1_key, cfg.h2_key, h1, h2);
+    end while (i > 0 && ((int'(h2[15:0]) * 16) >> 16) != queue);
+    queue = (int'(h2[15:0]) * 16) >> 16;
+  end
+  queue_full = '1;
+  for (int i = 0; i < 3; i++) begin
+    dp = mk_cmd(v[i], LOAD_UNTRACKED, CMD_VICTIM, 8'd0, ts);
+    dp.desc.cmd.src = CSRC_CTXM;
+    dp.rec = made_rec(v[i], 32'd1000, 32'd500, 16'd0, 32'd2000);
+    dp.rec.body.dirs[0].rsum.gap_pending = 1'b1;
+    dp.rec.body.dirs[0].rsum.gap_start = 32'd1301;
+    dp.rec.body.dirs[1].rcv_nxt = 32'd2301;
+    dp.rec.body.dirs[1].rsum.gap_pending = 1'b1;
+    dp.rec.body.dirs[1].rsum.gap_start = 32'd2101;
+    send(dp);
+    drain();
+  end
+  if (seen_gaps != 2) fail($sformatf("%0d gaps while the queue is full, expected 2", seen_gaps));
+  if (seen_end[END_REPLACED] != 1) fail("flow-end event of a victim ahead of its kept gaps");
+  repeat (200) @(posedge clk);
+  queue_full = '0;
+  drain();
+  ends = 0;
+  foreach (seen_evs[i]) begin
+    if (seen_evs[i].body.etype == EVT_FLOW_END) begin
+      ends++;
+      if (!seen_evs[i].body.anomalies[ANOM_GAP]) fail("flow-end event of a victim without the gap flag");
+    end
+  end
+  if (ends != 3) fail($sformatf("%0d flow-end events, expected 3", ends));
+  want_gaps = 6;
+  want_cnt[CNT_QUEUE_SKIP] = 0;
+  want_end[END_REPLACED] = 3;
+endtask
+
+// After a port reuse, a record of the old flow that finds its queue full becomes a gap kept with
+// the old flow's end, which goes out ahead of that flow's next record
+task automatic test_reusekeep();
+  tflow_t a;
+  logic [63:0] ts;
+  rret_t r;
+  rseg_t old_seg;
+  rseg_t end_seg;
+  int found;
+  ts = 64'd260000;
+  a = mk_flow(25, 0, 460);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  old_seg = got_rseg[$];
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd601, 32'd401, F_ACK, 0, 16'd20000, ts));
+  disp_q[$].desc.ho = done_note(1'b0, 32'd600, 32'd400, 1'b0, 4'd0, 4'd0);
+  drain();
+  end_seg = got_rseg[$];
+  if (end_seg.op != ROP_END) fail("no end item of the old flow after the reuse");
+  // mly_reasm's gap and records of the old flow: the gap meets a full queue
+  r = '0;
+  r.kind = RRET_OUTPUT;
+  r.ecell = ECELL_W'(a.slot);
+  r.odesc.hdr.rtype = REC_GAP;
+  r.odesc.hdr.flow_id = {a.bucket, a.way, a.gen};
+  r.odesc.hdr.offset = 64'd0;
+  r.odesc.hdr.len = 32'd200;
+  r.odesc.h2_low = a.h2[15:0];
+  queue_full = '1;
+  give(r);
+  drain();
+  queue_full = '0;
+  r.odesc.hdr.rtype = REC_DATA;
+  r.odesc.hdr.offset = 64'd200;
+  r.odesc.hdr.len = 32'd100;
+  r.odesc.src = OSRC_STORE;
+  r.odesc.store_cell = old_seg.desc.pkt.store_cell;
+  r.odesc.free_frame = 1'b1;
+  give(r);
+  drain();
+  want_record(REC_GAP, 64'd0, 32'd200);
+  want_record(REC_DATA, 64'd200, 32'd100);
+  if (seen_end[END_REUSED] != 0) fail("flow-end event of the old flow ahead of its end item");
+  retire_sent();
+  found = 0;
+  foreach (seen_evs[i])
+  if (seen_evs[i].body.etype == EVT_FLOW_END && seen_evs[i].body.reason == END_REUSED) begin
+    found++;
+    if (!seen_evs[i].body.anomalies[ANOM_GAP]) fail("flow-end event of the old flow without the gap flag");
+  end
+  if (found != 1) fail($sformatf("%0d flow-end events of the old flow, expected 1", found));
+  want_end[END_REUSED] = 1;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "inorder": fork test_inorder(); join
@@ -2190,6 +2399,10 @@ task automatic run_test(string name);
     "reuseooofull": fork test_reuseooofull(); join
     "victimooo": fork test_victimooo(); join
     "zerowin": fork test_zerowin(); join
+    "quotastale": fork test_quotastale(); join
+    "endheld": fork test_endheld(); join
+    "victimkeep": fork test_victimkeep(); join
+    "reusekeep": fork test_reusekeep(); join
     "reusetwo": fork test_reusetwo(); join
     "evictitem": fork test_evictitem(); join
     "reset": fork test_reset(); join
