@@ -15,7 +15,7 @@ gcc -O2 -I"$root/dv/model" -I"$root/include" -I"$vltstd" -o "$build/model_selfte
 
 status=0
 checked=0
-for trace in tcp_inorder tcp_retrans tcp_v6_vlan tcp_reorder tcp_reorder_wrap pickup rst; do
+for trace in tcp_inorder tcp_retrans tcp_v6_vlan tcp_reorder tcp_reorder_wrap pickup rst tcp_overlap; do
   rm -f "$build/$trace".*.bin
   "$build/model_selftest" "$cases" "$trace" "$build" > "$build/$trace.log" || { echo "FAIL $trace: model self-test"; status=1; }
   for n in $(tshark -r "$cases/$trace.pcap" -T fields -e tcp.stream 2>/dev/null | sort -nu); do

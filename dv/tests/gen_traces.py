@@ -395,6 +395,56 @@ def routing_handshake_trace(rng):
     return trace
 
 
+def overlap_order(rng, pieces, length):
+    """Send order of one direction, as (start, stop) segments. After the first piece, every group of four
+    pieces arrives out of order with resends over the buffered bytes. Either the second and fourth come
+    first and one resend spans both and the hole between, or the group is shuffled and each piece may
+    be followed by a resend reaching from an earlier piece of the group past its own end. Every resend
+    carries the stream's own bytes, so no overlap conflicts."""
+    order = [pieces[0]]
+    for first in range(1, len(pieces), 4):
+        group = pieces[first:first + 4]
+        if len(group) == 4 and rng.random() < 0.5:
+            order += [group[1], group[3], (group[1][0], group[3][1]), group[2], group[0]]
+            continue
+        rng.shuffle(group)
+        sent = []
+        for piece in group:
+            order.append(piece)
+            sent.append(piece)
+            if rng.random() < 0.6:
+                start = rng.choice(sent)[0]
+                order.append((start, min(length, max(start + 1, piece[1] + rng.randint(-100, 300)))))
+    return order
+
+
+def overlap_trace(rng):
+    """Reordered streams with resends that overlap buffered ranges and the holes between them, all with
+    equal bytes, so that tshark's stream following can check the reassembled bytes."""
+    trace = Trace("tcp_overlap")
+    flows = [TcpFlow(rng, i, sizes=(rng.randint(3000, 6000), rng.randint(1000, 3000))) for i in range(3)]
+    for flow in flows:
+        flow.handshake(trace)
+    queues = []
+    for flow in flows:
+        for direction in (0, 1):
+            length = len(flow.data[direction])
+            queues.append([flow, direction, overlap_order(rng, cut(rng, length, 400), length)])
+            trace.expect(flow.index, direction, flow.data[direction])
+    # The first segment of each flow leaves in flow order, so flow ordinals match the trace order
+    for flow, direction, order in queues:
+        if direction == 0:
+            trace.add(flow.segment(0, *order.pop(0)))
+    while any(item[2] for item in queues):
+        flow, direction, order = rng.choice([q for q in queues if q[2]])
+        trace.add(flow.segment(direction, *order.pop(0)))
+    for flow in flows:
+        trace.add(flow.packet(0, flow.isn[0] + 1 + len(flow.data[0]), flow.isn[1] + 1 + len(flow.data[1]), "FA"))
+        trace.add(flow.packet(1, flow.isn[1] + 1 + len(flow.data[1]), flow.isn[0] + 2 + len(flow.data[0]), "FA"))
+    trace.lines += ["counter CONFLICT 0", "counter RANGE_DROP 0", "counter FLOW_END 0"]
+    return trace
+
+
 def main():
     os.makedirs(OUT, exist_ok=True)
     rng = random.Random(20261220)
@@ -411,6 +461,7 @@ def main():
         malformed_trace(),
         routing_trace(rng),
         routing_handshake_trace(rng),
+        overlap_trace(rng),
     ]
     for trace in traces:
         trace.write()
