@@ -108,6 +108,43 @@ task automatic test_target1(int seed);
   if (held > int'(HOLD_LIMIT)) fail($sformatf("input held off %0d beats", held));
 endtask
 
+function automatic bit [31:0] attacker_client(int a);
+  return 32'hac10_0000 + 32'(a) * 32'd257;
+endfunction
+
+function automatic bit [15:0] attacker_port(int a);
+  return 16'(1024 + a % 60000);
+endfunction
+
+// Flows of the most crowded table bucket, with the attackers as test_target4 makes them. A fifth
+// flow in a bucket ends the oldest of the others, which the run must not count against the block.
+function automatic int target4_crowding(int legit, int attackers);
+  int flows_in[longint unsigned];
+  int most = 0;
+  for (int n = 0; n < legit + attackers; n++) begin
+    int unsigned h1;
+    int unsigned h2;
+    longint unsigned bucket;
+    conn_t probe;
+    if (n < legit) probe = conns[n];
+    else begin
+      probe.udp = 1'b0;
+      probe.addr[0] = attacker_client(n - legit);
+      probe.addr[1] = OOO_SERVER;
+      probe.port[0] = attacker_port(n - legit);
+      probe.port[1] = 16'd80;
+      probe.isn[0] = 0;
+    end
+    conns[-1] = probe;
+    conn_hash(-1, h1, h2);
+    bucket = bucket_of(h1);
+    flows_in[bucket] = flows_in.exists(bucket) ? flows_in[bucket] + 1 : 1;
+    if (flows_in[bucket] > most) most = flows_in[bucket];
+  end
+  conns.delete(-1);
+  return most;
+endfunction
+
 // Target 4: attacker flows each hold a hole at their quota while legitimate flows, reordered up to
 // eight segments deep, must come out byte-exact. The streams are checked against the bytes sent.
 task automatic test_target4();
@@ -124,6 +161,9 @@ task automatic test_target4();
   longint unsigned start;
   longint unsigned quiet = 0;
   longint unsigned seg_beats;
+  longint unsigned setup_start;
+  longint unsigned setup_writes;
+  int crowding;
   void'($value$plusargs("attackers=%d", attackers));
   void'($value$plusargs("legit=%d", legit));
   void'($value$plusargs("quota=%d", quota));
@@ -131,6 +171,7 @@ task automatic test_target4();
   pace_limit = 0;
   table_log2 = 12;
   void'($value$plusargs("table_log2=%d", table_log2));
+  if ($value$plusargs("grow=%d", table_log2_run)) table_log2 = 4;
   u_tab0_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
   u_tab1_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
   u_seg_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
@@ -138,7 +179,8 @@ task automatic test_target4();
   config_write("QUOTA_FLOW", quota);
   grant_credits(65535);
   reg_read("FREE_BLOCKS", free_blocks);
-  $display("target4: %0d free segment blocks, quota %0d blocks per flow", free_blocks, quota);
+  $display("target4: %0d free segment blocks, quota %0d blocks per flow, table of %0d buckets",
+           free_blocks, quota, 1 << table_log2);
   scoreboard_on = 1'b0;
   seen_on = 1'b1;
 
@@ -148,17 +190,32 @@ task automatic test_target4();
     conn_open(c);
   end
 
+  crowding = target4_crowding(legit, attackers);
+  $display("target4: at most %0d flows share a bucket", crowding);
+  if (crowding > 4)
+    fail($sformatf("stimulus: a bucket gets %0d flows, so the block must end some", crowding));
+
+  setup_start = cycle;
+  setup_writes = u_seg_mem.wr_beats;
+  mac[0].clear_stats();
+  mac[1].clear_stats();
+
   // Attackers, picked up from their first segment, then a hole below slice 2 and whole slices from
   // there, so that each holds its record, its index block and quota - 2 data blocks
   for (int a = 0; a < attackers; a++) begin
     int c = 100000 + a;
-    conn_new(c, 1'b0, a % 2, 32'hac10_0000 + 32'(a) * 32'd257, 16'(1024 + a % 60000), OOO_SERVER,
-             16'd80);
+    conn_new(c, 1'b0, a % 2, attacker_client(a), attacker_port(a), OOO_SERVER, 16'd80);
     seg_burst(c, 0, 0, 100);
     for (int slice = 2; slice < quota; slice += 4)
       seg_burst(c, 0, 256 * slice, 256 * (slice + 4 <= quota ? 4 : quota - slice));
+    if ((a + 1) % 1000 == 0) $display("target4: [%0d] %0d attackers sent", cycle, a + 1);
   end
   wait_inputs_idle();
+  $display(
+      "target4: [%0d] attacker frames took %0d cycles, %0d input beats, input held off %0d beats at most, %0d segment-port write beats",
+      cycle, cycle - setup_start, mac[0].beats_sent + mac[1].beats_sent,
+      mac[0].longest_hold > mac[1].longest_hold ? mac[0].longest_hold : mac[1].longest_hold,
+      u_seg_mem.wr_beats - setup_writes);
 
   // Every attacker at its quota
   for (int waited = 0; waited < 50000; waited += 500) begin
@@ -166,8 +223,8 @@ task automatic test_target4();
     if (free_blocks - attacker_free >= attackers * quota) break;
     repeat (500) @(negedge clk);
   end
-  $display("target4: the attackers hold %0d blocks, %0d at quota", free_blocks - attacker_free,
-           attackers * quota);
+  $display("target4: [%0d] the attackers hold %0d blocks, %0d at quota", cycle,
+           free_blocks - attacker_free, attackers * quota);
   if (free_blocks - attacker_free != attackers * quota)
     fail($sformatf("the attackers hold %0d blocks, %0d attackers at a quota of %0d hold %0d",
                    free_blocks - attacker_free, attackers, quota, attackers * quota));
@@ -185,6 +242,7 @@ task automatic test_target4();
   // Legitimate segments in turn, each followed by an attacker segment just above its range, which
   // the attacker's quota drops
   start = cycle;
+  seg_beats = u_seg_mem.rd_beats + u_seg_mem.wr_beats;
   for (int step = 0; step < segments; step++) begin
     for (int c = 0; c < legit; c++) begin
       int a = $urandom_range(0, attackers - 1);
@@ -200,7 +258,8 @@ task automatic test_target4();
     quiet = host.records.size() == waiting ? quiet + 1 : 0;
     host.records.delete();
   end
-  seg_beats = u_seg_mem.rd_beats + u_seg_mem.wr_beats;
+  seg_beats = u_seg_mem.rd_beats + u_seg_mem.wr_beats - seg_beats;
+  $display("target4: [%0d] legitimate traffic started at cycle %0d is out", cycle, start);
 
   seen_index();
   for (int c = 0; c < legit; c++) begin
