@@ -89,8 +89,8 @@ run that covers it. A row whose test does not exist yet says so.
      - The flow record keeps a per-direction summary and the record is loaded only for segments that
        add, compare or release bytes.
      - the engine's summary rules are in ``make unit U=tcpt``; ``make unit U=top`` runs
-       ``hole_latency`` (48 cycles against 64) and ``target4`` (segment port 0.666 beats per cycle
-       in the scaled run)
+       ``hole_latency`` (48 cycles against 64) and ``target4`` (segment port 0.205 beats per cycle
+       over the legitimate traffic of the scaled run)
    * - 10
      - Releasing a long range walks a chain of blocks one round trip each, overrunning the packet
        store.
