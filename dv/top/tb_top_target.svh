@@ -270,6 +270,12 @@ task automatic test_target4();
   $display("TARGET4 delivered=%0d of %0d legitimate flows (%.1f %%) attackers=%0d quota=%0d segment_port_beats_per_cycle=%.3f",
            delivered, legit, 100.0 * real'(delivered) / real'(legit), attackers, quota,
            real'(seg_beats) / real'(cycle - start));
+  begin
+    string names[$] = '{"SEG_FLOW_QUOTA", "SEG_PREFIX_QUOTA", "SEG_ALLOC_FAIL", "SEG_EVICT",
+                        "QUOTA_DROP", "RANGE_DROP", "GAP_RECORDS", "TAB_REPLACED"};
+    longint unsigned value;
+    foreach (names[i]) seg_counter(names[i], value);
+  end
   if (delivered * 100 < legit * 99)
     fail($sformatf("%0d of %0d legitimate flows delivered byte-exact, target 99%%", delivered, legit));
   while (host.events.size() > 0) void'(host.events.pop_front());

@@ -95,7 +95,7 @@ otherwise.
 | Target 3 with drawn delays, scaled to 200 connections | 99 % delivered byte-exact | 200 of 200, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200`) |
 | Input hold-off during target 3 | at most 16 beats | 0 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
 | Target 4, scaled: 300 attacker directions, each holding a hole at its quota of 40 blocks (checked through `FREE_BLOCKS`), 40 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.205 beats per cycle over the legitimate traffic; the attackers reach their quota in 271,055 cycles, their 3,300 frames taken at 0.20 beats per cycle with the input held off up to 1,035 beats | `make unit U=top` (`+test=target4`) |
-| Target 4 as stated (20,000 attacker flows) | 99 % of legitimate flows byte-exact | not measured: the run was started on the previous landing's RTL and stopped after 64 CPU-minutes, still setting up the attackers (see known issues) | `make targets` (run 3) |
+| Target 4 as stated: 20,000 attacker flows at their quota of 40 blocks in a table of 2^20 buckets, 200 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | not met: 27 of 200 (13.5 %). Every attacker reached its quota (800,000 blocks held). Of the 173 misses, 154 streams carry one to four gap records and 19 end one to three 900-byte segments short with no gap. 16,538,292 cycles in 79 CPU-minutes, run by hand with the arguments of run 3 on a build without the bucket check, which was run on its own (at most three flows in a bucket) | `make targets` (run 3) |
 | 1,000 flows each holding a hole, in bursts of 100 with 10 new flows each | in-flight entries back to the live level between bursts, every new flow delivered | `IFT_USED` back to 0 between bursts (45 at most during them), every stream byte-exact | `make unit U=top` (`+test=hole_hold`) |
 | 200 attackers sending overlapping retransmissions at line rate beside 40 legitimate flows reordered eight deep | every legitimate flow byte-exact, input held off at most 16 beats | every stream byte-exact; not met: input held off 3,858 beats (see known issues) | `make unit U=top` (`+test=overlap_attack`) |
 | Flow-table lookups at full size: 1,000,000 flows in 4 Mi buckets, 0.83 offered per cycle, 144-cycle memory | 0.827 per cycle, 119 in flight | 0.829 per cycle, 131.7 in flight on average (161 at most), 2.151 beats per lookup | `make unit U=ftab` (`+test=full_size`) |
@@ -267,11 +267,19 @@ a reading of the code, with its reason.
   the oldest one. A flow whose table copy is older than a cached copy that was evicted between the
   table read and the decision is still ranked by the older time; no run has shown it. A replace
   writes its new record without the packet's time.
-- **Target 4 as stated.** The full-size run (20,000 attacker flows, run 3 of `make targets`) was
-  started on the previous landing's RTL and stopped after 64 CPU-minutes, still setting up the
-  attackers, so target 4 as stated is not measured. The scaled run (300 attacker directions) takes
-  about 7 minutes, and the setup grows with the number of attackers, so the whole run is expected to
-  take many hours.
+- **Target 4 as stated.** Missed: in the full-size run only 27 of the 200 legitimate flows come out
+  byte-exact, although every attacker holds its quota (see the results table). With 300 attackers the
+  same 200 legitimate flows all come out byte-exact, and so do the 40 of the scaled run, so the loss
+  grows with the number of attackers. Its cause is not traced. The 19 streams that end short with no
+  gap break the rule that the output offsets cover every stream exactly once, because the FIN of the
+  reverse direction acknowledges past their hole. The run takes 79 CPU-minutes, nearly all of it the
+  attackers' setup at about 800 cycles per attacker, because the block takes their buffered 1 KB
+  segments at about 0.2 input beats per cycle and holds the input off for up to 1,367 beats. The
+  testbench itself takes a few percent of the time. The table of 2^16 buckets that run 3 had before
+  puts six of its flows in one bucket, where the block must end one of them, so the run now grows the
+  table to 2^20 buckets and fails when a bucket would get more than four flows.
+- **Simulation speed.** About a quarter of the time of a top-level run goes into copying the sampled
+  value of `allocated`, the 1 Mi-entry array of mly_sbuf_pool that its assertions read, in every cycle.
 - **Flow table.** The wide per-entry fields (the descriptor, bad bits, ways read, the lookup waiting
   on a write-back, bucket links and the read shape of each port) are in register files, one copy per
   reader. The bucket of each of the 512 entries stays in flip-flops, because three stages compare it
