@@ -268,16 +268,18 @@ a reading of the code, with its reason.
   table read and the decision is still ranked by the older time; no run has shown it. A replace
   writes its new record without the packet's time.
 - **Target 4 as stated.** Missed: in the full-size run only 27 of the 200 legitimate flows come out
-  byte-exact, although every attacker holds its quota (see the results table). With 300 attackers the
-  same 200 legitimate flows all come out byte-exact, and so do the 40 of the scaled run, so the loss
-  grows with the number of attackers. Its cause is not traced. The 19 streams that end short with no
-  gap break the rule that the output offsets cover every stream exactly once, because the FIN of the
-  reverse direction acknowledges past their hole. The run takes 79 CPU-minutes, nearly all of it the
-  attackers' setup at about 800 cycles per attacker, because the block takes their buffered 1 KB
-  segments at about 0.2 input beats per cycle and holds the input off for up to 1,367 beats. The
-  testbench itself takes a few percent of the time. The table of 2^16 buckets that run 3 had before
-  puts six of its flows in one bucket, where the block must end one of them, so the run now grows the
-  table to 2^20 buckets and fails when a bucket would get more than four flows.
+  byte-exact, although every attacker holds its quota (see the results table). With 3,000 attackers,
+  fewer flows than the 4,096 lines of the context cache, the same 200 legitimate flows all come out
+  byte-exact, and so do the 40 of the scaled run. The loss therefore appears between 3,000 and
+  20,000 attackers, where the flows come to outnumber the cache. Its cause is not traced. The 19
+  streams that end short with no gap break the rule that the output offsets cover every stream
+  exactly once, because the FIN of the reverse direction acknowledges past their hole. The run takes
+  79 CPU-minutes, nearly all of it the attackers' setup at about 800 cycles per attacker, because
+  the block takes their buffered 1 KB segments at about 0.2 input beats per cycle and holds the
+  input off for up to 1,367 beats. The testbench itself takes a few percent of the time. The table
+  of 2^16 buckets that run 3 had before puts six of its flows in one bucket, where the block must
+  end one of them, so the run now grows the table to 2^20 buckets and fails when a bucket would get
+  more than four flows.
 - **Simulation speed.** About a quarter of the time of a top-level run goes into copying the sampled
   value of `allocated`, the 1 Mi-entry array of mly_sbuf_pool that its assertions read, in every cycle.
 - **Flow table.** The wide per-entry fields (the descriptor, bad bits, ways read, the lookup waiting
