@@ -554,14 +554,13 @@ module mly_reasm
     kept_slots = '0;
     for (int i = 0; i < MAX_RANGES; i++) begin
       if (s4_released_r[i]) begin
-        released_slots = released_slots | slot_mask(
-            s4_off_r[15:0] + 16'(s4_start_rel_r[i]), 16'(s4_stop_rel_r[i] - s4_start_rel_r[i])
-        );
+        released_slots = released_slots | slot_mask(s4_off_r[15:0] + 16'(s4_start_rel_r[i]),
+                                                    16'(s4_stop_rel_r[i] - s4_start_rel_r[i]));
       end
       if (RANGE_W'(i) < s4_count_r) begin
         kept_slots = kept_slots | slot_mask(
-            s4_off_r[15:0] + 16'(s4_ranges_r[i].start - s4_rcv_r),
-            16'(s4_ranges_r[i].stop - s4_ranges_r[i].start)
+          s4_off_r[15:0] + 16'(s4_ranges_r[i].start - s4_rcv_r),
+          16'(s4_ranges_r[i].stop - s4_ranges_r[i].start)
         );
       end
     end
@@ -601,6 +600,10 @@ module mly_reasm
     result.udp = item_r[4].udp;
     result.ts = item_r[4].ts;
     result.outs = s4_outs_r;
+    // An end item abandons direction 0 first, so its first part sends the flow's last record only
+    // when direction 1 holds nothing
+    result.end_last = item_r[4].end_item && (item_r[4].cdir || !s4_other_used_r);
+    result.end_rst = item_r[4].end_rst;
     result.status_valid = s4_known_r && !s4_job_r && (item_r[4].counted || changed);
     result.handback_valid = result.status_valid && s4_count_r == '0 && !s4_untracked_r &&
         (fresh_seen_r[item_r[4].engine] || item_r[4].fresh);
@@ -720,43 +723,43 @@ module mly_reasm
 
   // Allocations
   assign alloc_job_push = valid_r[4] && s4_job_r;
-  assign alloc_finish = valid_r[4] && item_r[4].pass2;
+  assign alloc_finish   = valid_r[4] && item_r[4].pass2;
 
   mly_reasm_alloc #(
       .DEPTH(ALLOC_DEPTH)
   ) u_alloc (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_job_valid (alloc_job_push),
-      .i_job_item  (item_r[4]),
-      .i_job_addr  (addr_r[4]),
-      .i_job_buffer(BUF_IDX_W'(s4_buf_r)),
-      .i_job_need  (s4_need_r),
-      .i_job_record(s4_job_record_r),
-      .i_job_index (s4_job_index_r),
-      .i_job_held  (s4_held_base_r),
-      .o_jobs      (alloc_jobs),
-      .o_lock_valid(alloc_lock_valid),
-      .o_lock_addr (alloc_lock_addr),
-      .o_rq_valid  (alloc_rq_valid),
-      .i_rq_ready  (alloc_rq_ready),
-      .o_rq        (alloc_rq),
-      .i_rs_valid  (i_rs_valid && i_rs.op == SB_ALLOC),
-      .i_rs        (i_rs),
-      .o_idx_we    (alloc_idx_we),
-      .o_idx_buffer(alloc_idx_buffer),
-      .o_idx_slot  (alloc_idx_slot),
-      .o_idx_block (alloc_idx_block),
-      .o_cand_valid(again_cand_valid),
-      .o_cand      (again_cand),
-      .o_cand_addr (again_cand_addr),
-      .i_cand_take (again_take),
-      .o_granted   (alloc_granted),
-      .o_record_got(alloc_record_got),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_job_valid   (alloc_job_push),
+      .i_job_item    (item_r[4]),
+      .i_job_addr    (addr_r[4]),
+      .i_job_buffer  (BUF_IDX_W'(s4_buf_r)),
+      .i_job_need    (s4_need_r),
+      .i_job_record  (s4_job_record_r),
+      .i_job_index   (s4_job_index_r),
+      .i_job_held    (s4_held_base_r),
+      .o_jobs        (alloc_jobs),
+      .o_lock_valid  (alloc_lock_valid),
+      .o_lock_addr   (alloc_lock_addr),
+      .o_rq_valid    (alloc_rq_valid),
+      .i_rq_ready    (alloc_rq_ready),
+      .o_rq          (alloc_rq),
+      .i_rs_valid    (i_rs_valid && i_rs.op == SB_ALLOC),
+      .i_rs          (i_rs),
+      .o_idx_we      (alloc_idx_we),
+      .o_idx_buffer  (alloc_idx_buffer),
+      .o_idx_slot    (alloc_idx_slot),
+      .o_idx_block   (alloc_idx_block),
+      .o_cand_valid  (again_cand_valid),
+      .o_cand        (again_cand),
+      .o_cand_addr   (again_cand_addr),
+      .i_cand_take   (again_take),
+      .o_granted     (alloc_granted),
+      .o_record_got  (alloc_record_got),
       .o_record_block(alloc_record_block),
-      .o_index_got (alloc_index_got),
-      .o_index_block(alloc_index_block),
-      .i_finish    (alloc_finish)
+      .o_index_got   (alloc_index_got),
+      .o_index_block (alloc_index_block),
+      .i_finish      (alloc_finish)
   );
 
   // Copies of the new bytes of every merged segment
@@ -823,48 +826,47 @@ module mly_reasm
   mly_reasm_cmp #(
       .DEPTH(CMP_DEPTH)
   ) u_cmp (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_s3_data       (s3_data),
-      .i_s3_addr       (addr_r[3]),
-      .i_s3_count      (s3_count_r),
-      .i_s3_start_rel  (s3_start_rel_r),
-      .i_s3_stop_rel   (s3_stop_rel_r),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_s3_data(s3_data),
+      .i_s3_addr(addr_r[3]),
+      .i_s3_count(s3_count_r),
+      .i_s3_start_rel(s3_start_rel_r),
+      .i_s3_stop_rel(s3_stop_rel_r),
       .i_s3_piece_start(s3_piece_start_r),
-      .i_s3_piece_stop (s3_piece_stop_r),
-      .o_s3_compare    (s3_compare),
-      .o_s3_differ     (s3_differ),
-      .i_push          (valid_r[4] && s4_cmp_r),
-      .i_push_item     (item_r[4]),
-      .i_push_addr     (addr_r[4]),
-      .i_push_job      (copy_job),
-      .i_push_offset   (s4_off_r),
-      .i_finish        (valid_r[4] && item_r[4].kind == KIND_DATA && !s4_job_r && !s4_cmp_r &&
-                        !s4_load_r),
-      .i_finish_kept   (!s4_quota_drop_r && !s4_range_drop_r),
-      .o_conflict      (cmp_conflict),
-      .o_jobs          (cmp_jobs),
-      .o_lock_valid    (cmp_lock_valid),
-      .o_lock_addr     (cmp_lock_addr),
-      .o_lookup_buffer (cmp_lookup_buffer),
-      .o_lookup_slot   (cmp_lookup_slot),
+      .i_s3_piece_stop(s3_piece_stop_r),
+      .o_s3_compare(s3_compare),
+      .o_s3_differ(s3_differ),
+      .i_push(valid_r[4] && s4_cmp_r),
+      .i_push_item(item_r[4]),
+      .i_push_addr(addr_r[4]),
+      .i_push_job(copy_job),
+      .i_push_offset(s4_off_r),
+      .i_finish(valid_r[4] && item_r[4].kind == KIND_DATA && !s4_job_r && !s4_cmp_r && !s4_load_r),
+      .i_finish_kept(!s4_quota_drop_r && !s4_range_drop_r),
+      .o_conflict(cmp_conflict),
+      .o_jobs(cmp_jobs),
+      .o_lock_valid(cmp_lock_valid),
+      .o_lock_addr(cmp_lock_addr),
+      .o_lookup_buffer(cmp_lookup_buffer),
+      .o_lookup_slot(cmp_lookup_slot),
       .i_lookup_block(cmp_lookup_block),
-      .o_rq_valid      (cmp_rq_valid),
-      .i_rq_ready      (cmp_rq_ready),
-      .o_rq            (cmp_rq),
-      .i_cmp_valid     (i_rs_valid && i_rs.op == SB_COMPARE),
-      .i_wr_valid      (cmp_wr_rs_valid),
-      .i_rs            (i_rs),
-      .o_wr_err        (cmp_wr_err),
-      .o_wr_err_buffer (cmp_wr_err_buffer),
-      .o_wr_err_slot   (cmp_wr_err_slot),
-      .o_cand_valid    (cmp_cand_valid),
-      .o_cand          (cmp_cand),
-      .o_cand_addr     (cmp_cand_addr),
-      .i_cand_take     (cmp_take),
-      .o_evt_valid     (o_evt_valid),
-      .i_evt_ready     (i_evt_ready),
-      .o_evt           (o_evt)
+      .o_rq_valid(cmp_rq_valid),
+      .i_rq_ready(cmp_rq_ready),
+      .o_rq(cmp_rq),
+      .i_cmp_valid(i_rs_valid && i_rs.op == SB_COMPARE),
+      .i_wr_valid(cmp_wr_rs_valid),
+      .i_rs(i_rs),
+      .o_wr_err(cmp_wr_err),
+      .o_wr_err_buffer(cmp_wr_err_buffer),
+      .o_wr_err_slot(cmp_wr_err_slot),
+      .o_cand_valid(cmp_cand_valid),
+      .o_cand(cmp_cand),
+      .o_cand_addr(cmp_cand_addr),
+      .i_cand_take(cmp_take),
+      .o_evt_valid(o_evt_valid),
+      .i_evt_ready(i_evt_ready),
+      .o_evt(o_evt)
   );
 
   // Requests to mly_sbuf: frees first, then write-backs, record and index upkeep, record loads,

@@ -58,6 +58,9 @@ package mly_reasm_pkg;
   typedef struct packed {
     item_kind_e kind;
     logic internal;
+    // Part of an engine's end item, and whether an RST ended the flow
+    logic end_item;
+    logic end_rst;
     logic [ENGINE_W-1:0] engine;
     logic [ECELL_W-1:0] ecell;
     flow_id_t flow_id;
@@ -180,6 +183,9 @@ package mly_reasm_pkg;
     logic udp;
     logic [TS_W-1:0] ts;
     rout_t [OUTS-1:0] outs;
+    // The last record of this result is the last of its flow
+    logic end_last;
+    logic end_rst;
     logic status_valid;
     logic handback_valid;
     logic [31:0] rcv_nxt;
@@ -218,11 +224,11 @@ package mly_reasm_pkg;
     logic [16:0] count;
     logic [2*SLICES-1:0] run;
     first = 17'(start) >> 8;
-    last  = (17'(start) + 17'(len) - 17'd1) >> 8;
+    last = (17'(start) + 17'(len) - 17'd1) >> 8;
     count = last - first + 17'd1;
     run   = (count >= 17'(SLICES)) ? (2 * SLICES)'({SLICES{1'b1}}) :
         ((2 * SLICES)'(1) << count) - (2 * SLICES)'(1);
-    run   = run << first[SLOT_BITS-1:0];
+    run = run << first[SLOT_BITS-1:0];
     return run[SLICES-1:0] | run[2*SLICES-1:SLICES];
   endfunction
 
@@ -241,6 +247,8 @@ package mly_reasm_pkg;
     logic   data;
     data = seg.desc.pkt.pl_len != '0 || seg.desc.pkt.flags.fin;
     item.internal = 1'b0;
+    item.end_item = seg.op == ROP_END;
+    item.end_rst = seg.op == ROP_END && seg.desc.kind == KIND_PKT && seg.desc.pkt.flags.rst;
     item.engine = engine;
     item.ecell = seg.ecell;
     item.flow_id = seg.flow_id;

@@ -7,28 +7,28 @@ module mly_reasm_ret
 #(
     localparam int unsigned CNT_W = $clog2(RES_DEPTH + 1)
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_push,
-    input  rres_t                        i_res,
-    output logic     [        CNT_W-1:0] o_count,
-    output logic                         o_rret_valid,
-    input  logic                         i_rret_ready,
-    output rret_t                        o_rret,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_push,
+    input  rres_t                   i_res,
+    output logic    [    CNT_W-1:0] o_count,
+    output logic                    o_rret_valid,
+    input  logic                    i_rret_ready,
+    output rret_t                   o_rret,
     // Index look-up for the slice being sent
-    output logic     [    BUF_IDX_W-1:0] o_lookup_buffer,
-    output logic     [    SLOT_BITS-1:0] o_lookup_slot,
-    input  logic     [      BLOCK_W-1:0] i_lookup_block,
-    input  logic                         i_lookup_bad,
-    input  logic                         i_lookup_busy,
+    output logic    [BUF_IDX_W-1:0] o_lookup_buffer,
+    output logic    [SLOT_BITS-1:0] o_lookup_slot,
+    input  logic    [  BLOCK_W-1:0] i_lookup_block,
+    input  logic                    i_lookup_bad,
+    input  logic                    i_lookup_busy,
     // Result taken off the queue, and whether it read blocks
-    output logic                         o_done,
-    output logic                         o_done_blocks,
-    output logic     [    BUF_IDX_W-1:0] o_done_buffer,
+    output logic                    o_done,
+    output logic                    o_done_blocks,
+    output logic    [BUF_IDX_W-1:0] o_done_buffer,
     // Block frees toward mly_sbuf
-    output logic                         o_free_valid,
-    input  logic                         i_free_ready,
-    output sb_req_t                      o_free
+    output logic                    o_free_valid,
+    input  logic                    i_free_ready,
+    output sb_req_t                 o_free
 );
 
   // Steps of a result: a gap and a run for each output, then the status items and the retire
@@ -93,8 +93,8 @@ module mly_reasm_ret
     todo[STEP_HANDBACK] = head.handback_valid;
     todo[STEP_HELD]     = head.held_retire;
     todo[STEP_RETIRE]   = head.retire;
-    left = todo & ~done_r;
-    step = '0;
+    left                = todo & ~done_r;
+    step                = '0;
     for (int s = STEPS - 1; s >= 0; s--) begin
       if (left[s]) begin
         step = STEP_W'(s);
@@ -187,6 +187,13 @@ module mly_reasm_ret
       o_rret.kind = RRET_RETIRE;
       o_rret.odesc.free_frame = head.free_frame;
       o_rret.odesc.store_cell = head.store_cell;
+    end
+
+    // Last record of an ended flow
+    if (32'(step) < STEP_SUMMARY && head.end_last && step_done &&
+        (left & ~step_mask & STEPS'((1 << STEP_SUMMARY) - 1)) == '0) begin
+      o_rret.odesc.hdr.flags.flow_end = 1'b1;
+      o_rret.odesc.hdr.flags.rst = head.end_rst;
     end
   end
 
