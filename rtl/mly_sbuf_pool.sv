@@ -271,36 +271,33 @@ module mly_sbuf_pool
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(free_count_r) == 32'(count_r) + 32'(buf_held) + 32'(mem_count_r) + 32'(fresh_count));
 
-  // Allocated blocks, for double allocation and double free
+  // Allocated blocks, for double allocation and double free. Checked by immediate assertions ahead
+  // of blocking writes, because Verilator would otherwise copy all million entries at every edge, for
+  // the sampled values of concurrent assertions and for nonblocking writes in a reset loop. Both read
+  // the values from before the edge.
   bit allocated[NUM_BLOCKS+1];
-  logic take_allocated;
-  logic free_allocated;
 
-  always_ff @(posedge i_clk) begin
+  /* verilator lint_off BLKSEQ */
+  always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int n = 0; n <= NUM_BLOCKS; n++) allocated[n] <= 1'b0;
+      for (int n = 0; n <= NUM_BLOCKS; n++) allocated[n] = 1'b0;
     end else begin
-      if (push_free) allocated[push_block] <= 1'b0;
-      if (i_take) allocated[o_block] <= 1'b1;
+      a_take_free_block :
+      assert (!i_take || (o_block != '0 && 32'(o_block) <= NUM_BLOCKS && !allocated[o_block]));
+      a_free_allocated :
+      assert (!push_free ||
+          (push_block != '0 && 32'(push_block) <= NUM_BLOCKS && allocated[push_block]));
+      a_drain_in_range :
+      assert (!push_drain ||
+          (push_block != '0 && 32'(push_block) <= NUM_BLOCKS && !allocated[push_block]));
+      if (push_free) allocated[push_block] = 1'b0;
+      if (i_take) allocated[o_block] = 1'b1;
     end
   end
-
-  // Indexed outside the assertions, because Verilator keeps a sampled copy of every array an
-  // assertion names and refreshes it at every evaluation, and this one holds a million entries
-  assign take_allocated = allocated[o_block];
-  assign free_allocated = allocated[push_block];
+  /* verilator lint_on BLKSEQ */
 
   a_take_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_avail);
-  a_take_free_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> o_block != '0 && 32'(o_block) <= NUM_BLOCKS && !take_allocated);
-  a_free_allocated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_free |-> push_block != '0 && 32'(push_block) <= NUM_BLOCKS && free_allocated);
-  a_drain_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_drain |-> push_block != '0 && 32'(push_block) <= NUM_BLOCKS && !free_allocated);
   a_cache_bounds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(count_r) + 32'(buf_room) <= CACHE_DEPTH);

@@ -156,7 +156,7 @@ the unit and runs in its Verilator testbench. The times are of one `make formal`
 
 ### Synthesis
 
-A synthesis of the whole block (`make synth`) was not run in this landing, because the last one, three
+A synthesis of the whole block (`make synth`) was not run in this landing, because the last one, four
 landings ago, was stopped after 56 minutes at 11.6 GB of memory, still in Yosys's check after
 flattening. Units are synthesized one at a time at full size with `syn/config.mk` and
 `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate maximum and minimum delays of
@@ -166,34 +166,52 @@ holds inside the block. The landing column names the landing whose RTL was synth
 
 | unit | cells | area (um2) | worst slack (ps) | register to register (ps) | landing | make target |
 |---|---|---|---|---|---|---|
-| mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | three before | `make synth UNIT=mly_parse` |
-| mly_key | 58,312 | 10,173 | +107 | +1,470 | two before | `make synth UNIT=mly_key` |
-| mly_out | 159,905 | 35,355 | +50 | +130 | previous | `make synth UNIT=mly_out` |
-| mly_tcpt (one engine, before the pacing of released records) | 172,380 | 34,379 | +92 | +441 | two before | `make synth UNIT=mly_tcpt` |
-| mly_age | 18,490 | 3,929 | +830 | +1,838 | previous | `make synth UNIT=mly_age` |
-| mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | three before | `make synth UNIT=mly_sbuf` |
-| mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | four before | `make synth UNIT=mly_ctxm_ift` |
-| mly_csr | 41,473 | 5,719 | +344 | +1,998 | three before | `make synth UNIT=mly_csr` |
-| mly_pstore | 11,073 | 28,233 | +953 | +1,744 | two before | `make synth UNIT=mly_pstore` |
-| mly_embr | 137,522 | 450,560 | +492 | +1,058 | two before | `make synth UNIT=mly_embr` |
-| mly_host | 14,400 | 3,240 | +113 | +1,667 | three before | `make synth UNIT=mly_host` |
+| mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | four before | `make synth UNIT=mly_parse` |
+| mly_key | 58,312 | 10,173 | +107 | +1,470 | three before | `make synth UNIT=mly_key` |
+| mly_out | 159,905 | 35,355 | +50 | +130 | two before | `make synth UNIT=mly_out` |
+| mly_tcpt (one engine, before the pacing of released records) | 172,380 | 34,379 | +92 | +441 | three before | `make synth UNIT=mly_tcpt` |
+| mly_age | 18,490 | 3,929 | +830 | +1,838 | two before | `make synth UNIT=mly_age` |
+| mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | four before | `make synth UNIT=mly_sbuf` |
+| mly_ftab | 359,923 | 555,258 | -3,396 | -3,396 | this (the flow table did not change since the previous landing) | `make synth UNIT=mly_ftab ABC_AREA=1` |
+| mly_ctxm (before its register files) | 716,486 | 410,302 | -53,409 | -53,409 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
+| mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | five before | `make synth UNIT=mly_ctxm_ift` |
+| mly_csr | 41,473 | 5,719 | +344 | +1,998 | four before | `make synth UNIT=mly_csr` |
+| mly_pstore | 11,073 | 28,233 | +953 | +1,744 | three before | `make synth UNIT=mly_pstore` |
+| mly_embr | 137,522 | 450,560 | +492 | +1,058 | three before | `make synth UNIT=mly_embr` |
+| mly_host | 14,400 | 3,240 | +113 | +1,667 | four before | `make synth UNIT=mly_host` |
 
-No unit was synthesized to the end in this landing, so every row is of an earlier landing's RTL, as
-its landing column says. mly_tcpt's row predates the pacing of released records, the out-of-order
-count, the engine's queue stage and the tracked victim. mly_host's row was synthesized with four
-event sources, and `syn/config.mk` now gives it the eight that mly_top gives it.
+mly_ftab and mly_ctxm were mapped with the flow's area script for ABC (`ABC_AREA=1`), because with
+the default speed script ABC had not finished after 2 h 25 min and 2 h in earlier runs. With the
+area script each synthesis took about 70 minutes. Every other row used the speed script.
+mly_tcpt's row predates the pacing of released records, the out-of-order count, the engine's queue
+stage, the tracked victim, the item counts and the end slots. mly_host's row was synthesized with
+four event sources, and `syn/config.mk` now gives it the eight that mly_top gives it.
 
-Three unit syntheses were still in ABC's technology mapping when this landing was made, and have
-no figure: mly_ftab on this landing's flow table before the insert time was added (ABC for 2 h 25 min
-on 290,060 logic nodes), mly_ctxm on an intermediate version of this landing's context manager
-(ABC for 2 h), and mly_reasm on the previous landing's RTL, which differs from this one only by the
-at-quota drop and the FIN rule (ABC for 1 h). A run of mly_ctxm on the previous landing's RTL was
-stopped after 65 minutes in ABC to free its core. The in-flight table of mly_ctxm, whose fields
-read by index were flip-flops, is where the time went. A coarse Yosys pass of the module alone
-(`synth -run :fine`, then `stat`) gives it 22,829 cells before its parked lists and reference counts
-moved to register files and 18,131 after, or 162,116 and 74,620 single-bit cells after `techmap`
-(no ABC). An earlier figure of 33,842 cells was not reproduced with this pass. No synthesis of
-mly_ctxm with the register files has been run.
+Neither mly_ftab nor mly_ctxm meets 360 MHz, and in both the worst paths are nets of very high
+fanout, not deep logic. In mly_ftab, 5,584 of the 16,819 failing endpoints are pins of the hint RAM
+(`u_issue.u_hint`), whose address, enable and write data go from one gate to all 128 of its
+2048 x 39 tiles (4.1 ns on that net alone). The next paths end at the tracking-entry state (-1,773
+ps, a net of 83 loads), the completion's register files (-1,510 ps, 108 loads from the count of the
+completion queue) and the tile address of a port's first-beat register file (-1,215 ps). Resizing
+the netlist with OpenROAD's `repair_design` at a fanout limit of 16 (no placement, so no buffers
+are added) only brings the worst path to -1,367 ps, still the hint RAM's address. The hint RAM
+needs registered copies of its inputs for each group of 16 tiles, as the half-open table's RAM has,
+which adds read latency in the issue stage, and this is not done. In mly_ctxm the worst path runs
+from the drain's location register file to the read address of the cache data RAM (544 tiles of
+128 x 64): six gates, but one NAND2 drives 807 loads (25.6 ns) and two later nets 547 and 544. That
+run was of the previous landing's context manager, before its parked lists and reference counts
+moved to register files.
+
+mly_reasm has no figure. Its latest synthesis, on the previous landing's RTL with the area script,
+was stopped by the kernel for lack of memory in ABC after 1 h 9 min at 19.3 GB, and earlier runs
+with the speed script were still in ABC after an hour. Its 32 working buffers of flip-flops (about
+90,000, read through wide multiplexers) are the likely cause. A synthesis of mly_tcpt with the end
+slots was stopped for lack of memory at 12.8 GB in Yosys's memory pass, because the slots were then
+an array of structures written field by field, which Yosys took for a memory with 32 write ports.
+The slots are now one packed vector, and the engine has not been synthesized to the end since.
+A coarse Yosys pass of mly_ctxm_ift alone (`synth -run :fine`, then `stat`) gives it 22,829 cells
+before its parked lists and reference counts moved to register files and 18,131 after, or 162,116
+and 74,620 single-bit cells after `techmap` (no ABC).
 
 The half-open table's RAM and the packet store's data RAM take address, data and enables from
 registered copies that drive at most 16 tiles each (`READ_LATENCY` 3 of the RAM wrapper). mly_key's
@@ -282,10 +300,6 @@ a reading of the code, with its reason.
     sends the gap (timestamp 156,888 against 154,478). Not traced. It looks like the engine judging
     on an out-of-date summary while a buffered segment is still inside mly_reasm, as in `top.74`.
   - `top.49` (`long_release`): input held off 1,130 beats, above.
-  - `top.53` (`full_bucket_tcp`): the replaced flow holds buffered data. Its gap and buffered bytes
-    are delivered, its blocks freed, its flow-end event and the anomaly event carry the gap-sent bit
-    and every counter agrees with the model, but the last data record (offset 512, 88 bytes) lacks
-    the `flow_end` flag, which only mly_reasm can set (Engines, below).
   - `top.78` (`overlap_attack`): input hold-off, above.
   - `reasm.37` (`overtake`): a flow waiting for its compare holds up another flow of its engine,
     above.
@@ -309,8 +323,10 @@ a reading of the code, with its reason.
   of 2^16 buckets that run 3 had before puts six of its flows in one bucket, where the block must
   end one of them, so the run now grows the table to 2^20 buckets and fails when a bucket would get
   more than four flows.
-- **Simulation speed.** About a quarter of the time of a top-level run goes into copying the sampled
-  value of `allocated`, the 1 Mi-entry array of mly_sbuf_pool that its assertions read, in every cycle.
+- **Simulation speed.** mly_sbuf_pool checks double allocation and double free against a 1 Mi-entry
+  array of allocated blocks with immediate assertions ahead of blocking writes, because with
+  concurrent assertions and nonblocking writes Verilator copied the whole array at every edge, about
+  a quarter of the time of a top-level run. The scaled target 4 run went from 132 to 81 CPU-seconds.
 - **Flow table.** The wide per-entry fields (the descriptor, bad bits, ways read, the lookup waiting
   on a write-back, bucket links and the read shape of each port) are in register files, one copy per
   reader. The bucket of each of the 512 entries stays in flip-flops, because three stages compare it
@@ -349,9 +365,11 @@ a reading of the code, with its reason.
   which halves its states without changing its rules, sizes or invariants.
 - **Timing.** See the synthesis table. The half-open table's RAM and the packet store's data RAM take
   their inputs from registered copies of at most 16 tiles each; those copies still drive up to about
-  128 flip-flop inputs, and synthesis keeps them apart only through a keep attribute. mly_ftab,
-  mly_ctxm and mly_reasm have no synthesis figure (their runs did not finish), and mly_tcpt's figure
-  predates this landing's engine. mly_out applies a new queue count one cycle late, which is safe only
+  128 flip-flop inputs, and synthesis keeps them apart only through a keep attribute. mly_ftab
+  misses 360 MHz by 3,396 ps and the previous landing's mly_ctxm by 53,409 ps, both on nets of very
+  high fanout (the hint RAM's inputs to 128 tiles, the cache data RAM's read address to 544 tiles),
+  which need registered copies per group of tiles. mly_reasm has no synthesis figure (ABC ran out of
+  memory), and mly_tcpt's figure predates this landing's engine. mly_out applies a new queue count one cycle late, which is safe only
   because the configuration changes while the unit is idle.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
@@ -378,8 +396,8 @@ a reading of the code, with its reason.
   every slot is taken, commands, RSTs and packets with a completed handshake wait at the engine's
   input, so four ends whose queue the host has stopped hold those dispatches of the engine until the
   host takes that queue again. Such an end with a final gap waits 12 cycles in the engine while its
-  H2 is computed from the key. mly_reasm sets no `flow_end` flag on the last record of a flow ended
-  through it (`top.53`). The first segment of a reused port is dropped (`CNT_OOO_DROP`) when it
+  H2 is computed from the key. mly_reasm marks the last record it returns for a flow ended through it
+  with `flow_end`, and with `rst` when an RST ended the flow (`top.53`). The first segment of a reused port is dropped (`CNT_OOO_DROP`) when it
   would go to mly_reasm beside the old flow's end item and the engine's segment queue has no room
   for both items. The decide stage makes every segment compare three times side by side, which
   costs area. Byte counters of the flow record are 34 bits and wrap after 16 GiB per direction.
