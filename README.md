@@ -132,7 +132,7 @@ otherwise.
 | Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
-| Unit and top-level test runs | all pass | 313 passed, 6 failed: the 6 known failures listed below (5 of the 86 top-level runs and the unit run `reasm.37`), every other run passes | `make test` |
+| Unit and top-level test runs | all pass | 322 passed, 4 failed: the 4 known failures listed below (3 of the 88 top-level runs and the unit run `reasm.37`), every other run passes | `make test` |
 | Deliberate test bugs | every row killed or waived | 37 rows: 35 killed, 2 waived | `make mutants` |
 | Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (in-flight entries and table answers as scalarsets, 2,748,589 states) no error in 166 s, cycle model no error in 130 s, at a machine load of about 25; run on the context manager's branch, whose protocol is the landed one | `make model` |
 | Formal proofs at small sizes (table below) | every proof passes | 9 of 9 (the packet-store check bounded at 8 cycles), 49 s for the longest proof | `make formal` |
@@ -169,7 +169,7 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | four before | `make synth UNIT=mly_parse` |
 | mly_key | 58,312 | 10,173 | +107 | +1,470 | three before | `make synth UNIT=mly_key` |
 | mly_out | 159,905 | 35,355 | +50 | +130 | two before | `make synth UNIT=mly_out` |
-| mly_tcpt (one engine, before the pacing of released records) | 172,380 | 34,379 | +92 | +441 | three before | `make synth UNIT=mly_tcpt` |
+| mly_tcpt (one engine) | 190,594 | 37,499 | -139 | +561 | this | `make synth UNIT=mly_tcpt` |
 | mly_age | 18,490 | 3,929 | +830 | +1,838 | two before | `make synth UNIT=mly_age` |
 | mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | four before | `make synth UNIT=mly_sbuf` |
 | mly_ftab | 359,923 | 555,258 | -3,396 | -3,396 | this (the flow table did not change since the previous landing) | `make synth UNIT=mly_ftab ABC_AREA=1` |
@@ -183,8 +183,8 @@ holds inside the block. The landing column names the landing whose RTL was synth
 mly_ftab and mly_ctxm were mapped with the flow's area script for ABC (`ABC_AREA=1`), because with
 the default speed script ABC had not finished after 2 h 25 min and 2 h in earlier runs. With the
 area script each synthesis took about 70 minutes. Every other row used the speed script.
-mly_tcpt's row predates the pacing of released records, the out-of-order count, the engine's queue
-stage, the tracked victim, the item counts and the end slots. mly_host's row was synthesized with
+mly_tcpt's worst path runs from the port `i_queue_full` to the port `o_disp_ready`, which inside the
+block has the 506 ps of a port-to-port path split between two units. mly_host's row was synthesized with
 four event sources, and `syn/config.mk` now gives it the eight that mly_top gives it.
 
 Neither mly_ftab nor mly_ctxm meets 360 MHz, and in both the worst paths are nets of very high
@@ -205,10 +205,10 @@ moved to register files.
 mly_reasm has no figure. Its latest synthesis, on the previous landing's RTL with the area script,
 was stopped by the kernel for lack of memory in ABC after 1 h 9 min at 19.3 GB, and earlier runs
 with the speed script were still in ABC after an hour. Its 32 working buffers of flip-flops (about
-90,000, read through wide multiplexers) are the likely cause. A synthesis of mly_tcpt with the end
+90,000, read through wide multiplexers) are the likely cause. A first synthesis of mly_tcpt with the end
 slots was stopped for lack of memory at 12.8 GB in Yosys's memory pass, because the slots were then
 an array of structures written field by field, which Yosys took for a memory with 32 write ports.
-The slots are now one packed vector, and the engine has not been synthesized to the end since.
+The slots are now one packed vector, and the row above is of that RTL.
 A coarse Yosys pass of mly_ctxm_ift alone (`synth -run :fine`, then `stat`) gives it 22,829 cells
 before its parked lists and reference counts moved to register files and 18,131 after, or 162,116
 and 74,620 single-bit cells after `techmap` (no ABC).
@@ -326,7 +326,9 @@ a reading of the code, with its reason.
 - **Simulation speed.** mly_sbuf_pool checks double allocation and double free against a 1 Mi-entry
   array of allocated blocks with immediate assertions ahead of blocking writes, because with
   concurrent assertions and nonblocking writes Verilator copied the whole array at every edge, about
-  a quarter of the time of a top-level run. The scaled target 4 run went from 132 to 81 CPU-seconds.
+  a quarter of the time of a top-level run. In this landing's `make test` the five longest top-level
+  runs took 19 to 32 % fewer CPU-seconds than in the CI-time measurement above (`top.59` 89 against
+  132), which ran under a heavier load, so part of that drop comes from the load.
 - **Flow table.** The wide per-entry fields (the descriptor, bad bits, ways read, the lookup waiting
   on a write-back, bucket links and the read shape of each port) are in register files, one copy per
   reader. The bucket of each of the 512 entries stays in flip-flops, because three stages compare it
@@ -369,7 +371,7 @@ a reading of the code, with its reason.
   misses 360 MHz by 3,396 ps and the previous landing's mly_ctxm by 53,409 ps, both on nets of very
   high fanout (the hint RAM's inputs to 128 tiles, the cache data RAM's read address to 544 tiles),
   which need registered copies per group of tiles. mly_reasm has no synthesis figure (ABC ran out of
-  memory), and mly_tcpt's figure predates this landing's engine. mly_out applies a new queue count one cycle late, which is safe only
+  memory). mly_out applies a new queue count one cycle late, which is safe only
   because the configuration changes while the unit is idle.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
@@ -401,9 +403,9 @@ a reading of the code, with its reason.
   would go to mly_reasm beside the old flow's end item and the engine's segment queue has no room
   for both items. The decide stage makes every segment compare three times side by side, which
   costs area. Byte counters of the flow record are 34 bits and wrap after 16 GiB per direction.
-  mly_tcpt.sv has about 870 lines, above the 600 aimed at, and the engine has not been synthesized
-  since the item counts and end slots went in, which add a compare of four flow IDs and 64-bit gap
-  sums to the decide stage of return items.
+  mly_tcpt.sv has about 870 lines, above the 600 aimed at. The item counts and end slots add a
+  compare of four flow IDs and 64-bit gap sums to the decide stage of return items, and the engine
+  still meets 360 MHz register to register (+561 ps, synthesis table).
 - **Aging.** A flow live in an engine is judged on its older table copy, because engines are not
   walked, so it may get an age command every pass that does nothing. A flush completion can come
   before the flow-end event of a flow that an earlier packet or command left ending at a full queue.
