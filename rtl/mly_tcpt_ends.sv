@@ -45,6 +45,7 @@ module mly_tcpt_ends
   logic [END_SLOTS-1:0] take;
   logic [END_SLOT_W-1:0] index;
   logic [$clog2(END_SLOTS+1)-1:0] free_count;
+  logic [NUM_QUEUES-1:0] queue_full_r;
 
   // Slot of the item in the decide stage
   always_comb begin
@@ -77,12 +78,17 @@ module mly_tcpt_ends
 
   assign o_room = 32'(free_count) > 32'(i_may_end);
 
-  // Flush requests
+  // Flush requests. They read the full flags of the cycle before, so that the engine's ready does not
+  // depend on mly_out's flags. The flush item itself decides on the flags of its own cycle.
+  always_ff @(posedge i_clk) begin
+    queue_full_r <= i_queue_full;
+  end
+
   always_comb begin
     want = '0;
     for (int k = 0; k < END_SLOTS; k++) begin
       want[k] = valid_r[k] && !flushing_r[k] && slot_r[k].left == '0 &&
-          slot_r[k].gap_valid != '0 && !i_queue_full[slot_r[k].out_queue];
+          slot_r[k].gap_valid != '0 && !queue_full_r[slot_r[k].out_queue];
     end
     o_flush_slot = '0;
     for (int k = END_SLOTS - 1; k >= 0; k--) begin

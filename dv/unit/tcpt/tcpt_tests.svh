@@ -2293,6 +2293,14 @@ task automatic test_victimkeep();
   repeat (200) @(posedge clk);
   queue_full = '0;
   drain();
+  // Kept slots are flushed one after another, so give the last one time to come out
+  for (int n = 0; n < 200; n++) begin
+    ends = 0;
+    foreach (seen_evs[i]) ends += int'(seen_evs[i].body.etype == EVT_FLOW_END);
+    if (ends >= 3) break;
+    @(posedge clk);
+  end
+  drain();
   ends = 0;
   foreach (seen_evs[i]) begin
     if (seen_evs[i].body.etype == EVT_FLOW_END) begin

@@ -124,7 +124,7 @@ otherwise.
 | Target 3 with drawn delays, scaled to 200 connections | 99 % delivered byte-exact | 200 of 200, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200`) |
 | Input hold-off during target 3 | at most 16 beats | 0 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
 | Target 4, scaled: 300 attacker directions, each holding a hole at its quota of 40 blocks (checked through `FREE_BLOCKS`), 40 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.205 beats per cycle over the legitimate traffic; the attackers reach their quota in 271,055 cycles, their 3,300 frames taken at 0.20 beats per cycle with the input held off up to 1,035 beats | `make unit U=top` (`+test=target4`) |
-| Target 4 as stated: 20,000 attacker flows at their quota of 40 blocks in a table of 2^20 buckets, 200 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | not met: 27 of 200 (13.5 %). Every attacker reached its quota (800,000 blocks held). Of the 173 misses, 154 streams carry one to four gap records and 19 end one to three 900-byte segments short with no gap. 16,538,292 cycles in 79 CPU-minutes, run by hand with the arguments of run 3 on a build without the bucket check, which was run on its own (at most three flows in a bucket) | `make targets` (run 3) |
+| Target 4 as stated: 20,000 attacker flows at their quota of 40 blocks in a table of 2^20 buckets, 200 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | not met: 27 of 200 (13.5 %). Every attacker reached its quota (800,000 blocks held). Of the 173 misses, 154 streams carry one to four gap records and 19 end one to three 900-byte segments short with no gap. 16,538,292 cycles in 79 CPU-minutes, run by hand with the arguments of run 3 on the previous landing's RTL, in a build without the bucket check, which was run on its own (at most three flows in a bucket) | `make targets` (run 3) |
 | 1,000 flows each holding a hole, in bursts of 100 with 10 new flows each | in-flight entries back to the live level between bursts, every new flow delivered | `IFT_USED` back to 0 between bursts (45 at most during them), every stream byte-exact | `make unit U=top` (`+test=hole_hold`) |
 | 200 attackers sending overlapping retransmissions at line rate beside 40 legitimate flows reordered eight deep | every legitimate flow byte-exact, input held off at most 16 beats | every stream byte-exact; not met: input held off 3,858 beats (see known issues) | `make unit U=top` (`+test=overlap_attack`) |
 | Flow-table lookups at full size: 1,000,000 flows in 4 Mi buckets, 0.83 offered per cycle, 144-cycle memory | 0.827 per cycle, 119 in flight | 0.829 per cycle, 131.7 in flight on average (161 at most), 2.151 beats per lookup | `make unit U=ftab` (`+test=full_size`) |
@@ -310,8 +310,8 @@ a reading of the code, with its reason.
   the oldest one. A flow whose table copy is older than a cached copy that was evicted between the
   table read and the decision is still ranked by the older time; no run has shown it. A replace
   writes its new record without the packet's time.
-- **Target 4 as stated.** Missed: in the full-size run only 27 of the 200 legitimate flows come out
-  byte-exact, although every attacker holds its quota (see the results table). With 3,000 attackers,
+- **Target 4 as stated.** Missed: in the full-size run, on the previous landing's RTL, only 27 of the
+  200 legitimate flows come out byte-exact, although every attacker holds its quota (see the results table). With 3,000 attackers,
   fewer flows than the 4,096 lines of the context cache, the same 200 legitimate flows all come out
   byte-exact, and so do the 40 of the scaled run. The loss therefore appears between 3,000 and
   20,000 attackers, where the flows come to outnumber the cache. Its cause is not traced. The 19
@@ -389,7 +389,9 @@ a reading of the code, with its reason.
 - **Engines.** A victim or write-error end whose queue is full sends its final gaps in the room
   mly_out keeps above the mark, at most two records per engine and queue while the queue stays full.
   The rest wait with the flow-end event in one of four end slots of the engine and go out once the
-  queue has room. A flow that ends through mly_reasm (RST, command, port reuse or a victim that
+  queue has room. A slot asks for its flush item on the full flags of the cycle before, so that the
+  engine's ready does not depend on mly_out's flags in the same cycle. Through that dependence the
+  check across modules of `make elab` grew past 16 GB, against 7.1 GB without it. A flow that ends through mly_reasm (RST, command, port reuse or a victim that
   holds reassembly state) also holds its flow-end event in an end slot until its end item retires,
   so the event follows mly_reasm's gaps and carries the gap-sent bit. The engine counts the items of
   each cell out at mly_reasm to find that retire, and its own at-quota drop applies only while that
