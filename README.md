@@ -183,8 +183,9 @@ holds inside the block. The landing column names the landing whose RTL was synth
 mly_ftab and mly_ctxm were mapped with the flow's area script for ABC (`ABC_AREA=1`), because with
 the default speed script ABC had not finished after 2 h 25 min and 2 h in earlier runs. With the
 area script each synthesis took about 70 minutes. Every other row used the speed script.
-mly_tcpt's worst path runs from the port `i_queue_full` to the port `o_disp_ready`, which inside the
-block has the 506 ps of a port-to-port path split between two units. mly_host's row was synthesized with
+mly_tcpt's worst path ran from the port `i_queue_full` to the port `o_disp_ready`. That path is gone
+since the end slots ask for a flush on the full flags of the cycle before, a change made after this
+synthesis. mly_host's row was synthesized with
 four event sources, and `syn/config.mk` now gives it the eight that mly_top gives it.
 
 Neither mly_ftab nor mly_ctxm meets 360 MHz, and in both the worst paths are nets of very high
@@ -390,8 +391,7 @@ a reading of the code, with its reason.
   mly_out keeps above the mark, at most two records per engine and queue while the queue stays full.
   The rest wait with the flow-end event in one of four end slots of the engine and go out once the
   queue has room. A slot asks for its flush item on the full flags of the cycle before, so that the
-  engine's ready does not depend on mly_out's flags in the same cycle. Through that dependence the
-  check across modules of `make elab` grew past 16 GB, against 7.1 GB without it. A flow that ends through mly_reasm (RST, command, port reuse or a victim that
+  engine's ready does not depend on mly_out's flags in the same cycle. A flow that ends through mly_reasm (RST, command, port reuse or a victim that
   holds reassembly state) also holds its flow-end event in an end slot until its end item retires,
   so the event follows mly_reasm's gaps and carries the gap-sent bit. The engine counts the items of
   each cell out at mly_reasm to find that retire, and its own at-quota drop applies only while that
@@ -501,10 +501,13 @@ a reading of the code, with its reason.
   mly_host) to choose which events it expects, and compares the drops with the counter pulses of the
   same block, so in that testbench the rule for dropping events at a full queue is not checked
   against a model.
-- **CI time.** Lint, elab and test are expected to take about 13 minutes on eight idle cores (see
-  CI time), over the ten-minute aim, because elab is a chain of 13 minutes on one core and about
-  80 % of it is Yosys's `check`. The check across modules also peaks at 7.1 GB of memory, and on the shared
-  machine one such run was stopped by the kernel for lack of memory. A full `.ci/run` of the
+- **CI time.** The CI-time measurement above gave elab a chain of 13 minutes on one core, about 80 %
+  of it Yosys's `check`, so lint, elab and test were expected to take about 13 minutes on eight idle
+  cores, over the ten-minute aim. With this landing's engine the `check` of the flattened block grew
+  past 16 GB and was stopped, so the step across modules now finds loops with `scc` (84 s, 6.4 GB
+  peak, on its own). Undriven and multiply driven nets are still found by `check` in each part
+  (the engine alone and the rest), and across modules by slang and Verilator's lint, not by Yosys.
+  The two per-part checks take about 5 minutes each side by side. A full `.ci/run` of the
   previous landing took 27 minutes on the shared 8-core machine (12 for lint, elab and test). A
   2-core machine was not measured. From the CPU times we expect about 39 minutes there for lint,
   elab and test and, from the 48 CPU-minutes of coverage runs measured before, about 35 for
