@@ -136,8 +136,8 @@ otherwise.
 | Deliberate test bugs | every row killed or waived | 37 rows: 35 killed, 2 waived | `make mutants` |
 | Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (in-flight entries and table answers as scalarsets, 2,748,589 states) no error in 166 s, cycle model no error in 130 s, at a machine load of about 25; run on the context manager's branch, whose protocol is the landed one | `make model` |
 | Formal proofs at small sizes (table below) | every proof passes | 9 of 9 (the packet-store check bounded at 8 cycles), 49 s for the longest proof | `make formal` |
-| Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (306 databases) | 90 % in every unit | 99.7 % of lines (6,806 of 6,826) and 98.7 % of branches (2,200 of 2,228), every unit at 94.4 % or more (mly_host's branches are the lowest) | `make coverage-ci` |
-| Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources of the landing before the previous one (see known issues); 139 minutes with three jobs | `make coverage` |
+| Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (316 databases) | 90 % in every unit | 99.6 % of lines (7,085 of 7,113) and 98.6 % of branches (2,288 of 2,320), every unit at 95.3 % or more (mly_sbuf's branches are the lowest) | `make coverage-ci` |
+| Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources of the third landing before this one (see known issues); 139 minutes with three jobs | `make coverage` |
 
 ### Formal proofs
 
@@ -485,15 +485,14 @@ a reading of the code, with its reason.
   cover double allocation and double frees in simulation. The choice of the least loaded engine and
   the count of free cells are checked by the proof alone. No proof covers mly_reasm or the output
   offsets yet.
-- **Coverage.** `make coverage` was last run on the sources of the landing before the previous one,
+- **Coverage.** `make coverage` was last run on the sources of the third landing before this one,
   so its figures are not of this RTL. `make coverage-ci` ran on this landing's sources. It leaves out six long top-level runs and the
   known failures, which write no database anyway, and every unit still reaches 90 % without them.
   The check now fails when any unit is below 90 %, where before only the total was checked.
   Verilator counts only procedural code and conditional operators as line and branch points, so
   continuous assigns are not measured, and runs that stop on `$fatal` or a time-out (the known
-  failures, and `syn_flood` in that run) write no database. The coverage figures above predate the
-  unit run `host.4`, which sends commands of five to sixteen beats. With it the host unit runs alone
-  reach every line and branch of mly_host (78 and 18), where before one branch was never taken.
+  failures, and `syn_flood` in that run) write no database. The unit run `host.4` sends commands of
+  five to sixteen beats, and with it mly_host's lines and branches are all reached (78 and 18).
 - **Testbench.** A top-level run stops after 200 errors (`+max_errors=N`). The credit returned in the
   first cycle after reset is checked only as offered, and no top-level run resets during an APB
   transfer. `overlap_attack` lets the block drop conflict events, which are checked against
@@ -502,15 +501,15 @@ a reading of the code, with its reason.
   same block, so in that testbench the rule for dropping events at a full queue is not checked
   against a model.
 - **CI time.** The CI-time measurement above gave elab a chain of 13 minutes on one core, about 80 %
-  of it Yosys's `check`, so lint, elab and test were expected to take about 13 minutes on eight idle
-  cores, over the ten-minute aim. With this landing's engine the `check` of the flattened block grew
-  past 16 GB and was stopped, so the step across modules now finds loops with `scc` (84 s, 6.4 GB
-  peak, on its own). Undriven and multiply driven nets are still found by `check` in each part
-  (the engine alone and the rest), and across modules by slang and Verilator's lint, not by Yosys.
-  The two per-part checks take about 5 minutes each side by side. A full `.ci/run` of the
-  previous landing took 27 minutes on the shared 8-core machine (12 for lint, elab and test). A
-  2-core machine was not measured. From the CPU times we expect about 39 minutes there for lint,
-  elab and test and, from the 48 CPU-minutes of coverage runs measured before, about 35 for
-  `make coverage-ci`. That leaves about 45 minutes of the 120-minute limit for the mutant rows and
-  the proofs, and the mutant rows were not timed. The top-level testbench is built at -O1, which
+  of it Yosys's `check`. With this landing's engine the `check` of the flattened block grew past
+  16 GB and was stopped, so the step across modules now finds loops with `scc` (84 s, 6.4 GB peak,
+  on its own). Undriven and multiply driven nets are still found by `check` in each part (the engine
+  alone and the rest), and across modules by slang and Verilator's lint, not by Yosys. A full
+  `.ci/run` of this landing, in a fresh clone with an empty HOME on the 8-core machine with little
+  else running, took 18 minutes: about 8 for the package installs, lint, elab and test (322 passed,
+  4 failed, the 4 known failures), then `make coverage-ci`, `make mutants` (37 rows: 35 killed, 2
+  waived) and `make formal` (9 of 9). A 2-core machine was not measured. From the CPU times we
+  expect about 33 minutes there for lint, elab and test and about 35 for `make coverage-ci`, which
+  leaves about 50 minutes of the 120-minute limit for the mutant rows and the proofs; the mutant rows
+  were not timed. The top-level testbench is built at -O1, which
   gave the shortest build plus run. -O2 took 10.5 CPU-minutes to build cold against 7.6.
