@@ -412,10 +412,25 @@ segment that starts beyond the lowest hole while the flow is at its quota is dro
 keeps up to eight buffered ranges per direction, trims overlaps with buffered bytes by the overlap
 policy (``MODE.OVERLAP_LAST_WINS``), compares the overlapping bytes and raises a conflict event when
 they differ, and releases ranges as data records when they become contiguous with ``rcv_nxt``. A
-hole is abandoned as a gap record when the reverse direction acknowledges past its start, when it is
-older than ``HOLE_TIMEOUT``, or when its blocks are evicted. The acknowledgment of every segment
+hole is abandoned as a gap record when the reverse direction acknowledges past its end, when it is
+older than ``HOLE_TIMEOUT``, or when its blocks are evicted. An acknowledgment that falls inside the
+lowest hole gives up only the bytes below it: they leave as one gap record, ``rcv_nxt`` moves to the
+acknowledgment, and the rest of the hole stays open. For example, with ``rcv_nxt`` at 1,000 and
+``[3,920, 6,840)`` buffered, an acknowledgment of 2,460 sends a gap ``[1,000, 2,460)``, and a later
+segment ``[2,460, 3,920)`` is delivered together with the range. The acknowledgment of every segment
 counts, whatever it carries, except that of an RST, a SYN or a segment outside the window. A ninth range or a segment over quota is
 dropped (``CNT_RANGE_DROP``, ``CNT_QUOTA_DROP``) and its bytes end up inside a gap.
+
+The out-of-order path may hold only a share of the block's in-flight entries and packet-store cells
+with segments that wait for segment memory (a record load, a block allocation or an overlap compare)
+or that wait behind such a segment of their flow. The share is set in ``OOO_SHARE`` and the amount
+held is read in ``OOO_HELD``. While either part is used up, a data segment that would go to the
+out-of-order path for its bytes is dropped by its engine and counted in ``CNT_OOO_SHARE_DROP``
+(not in ``CNT_OOO_SEGMENTS``), and its bytes end up inside a gap. Its acknowledgment, FIN and RST are
+ignored with it. Overlap compares may use a fixed part of the segment port's read beats, one beat
+in two on average with a burst of at most 64. A segment whose compare finds no beats left is not
+compared (``CNT_CMP_SKIP``), sends no conflict event, and is trimmed by the overlap policy as if its
+bytes were equal.
 
 Whether a direction has a hole is judged on its state after every earlier segment of the flow was
 handled in full. A segment that fills the lowest hole releases every range it makes contiguous with
@@ -642,15 +657,14 @@ finds the old flow's queue over a limit while the old flow has a pending gap or 
 out-of-order data does not start the new flow. The old flow is marked ending with reason
 ``END_REUSED`` and ends as described in *Ending a flow*, and the segment is handled as untracked.
 
-Bytes released from segment memory are delivered whenever the host keeps returning credits for
-their queue. Their records wait while the queue holds at least one record and no fewer than 8 below
-its mark, so a release of many slices leaves at the pace of the stream and does not reach the mark.
-Once the queue's first record has found no credit for 64 cycles, the host counts as stopped, and
-released records then follow the rule above like every other record. For example, a range of
-14,000 bytes released at once to a queue whose host grants credits goes out as 55 data records
-without a gap, and the same release to a queue whose host has stopped leaves a pending gap.
-Released records can still be skipped when a cell limit is reached, or when several engines release
-into one queue at the same time.
+The records that one segment or command releases from the out-of-order path are judged together,
+when the first of them reaches its engine's output. When the queue is under its mark, all of them
+are queued, also past the mark, because every queue keeps room for a whole release of 64 slices per
+engine above its mark. When the queue is over its mark, none of them is queued, their bytes become
+the direction's pending gap at once and count in ``CNT_QUEUE_SKIP``, and their blocks are freed. A
+release therefore never waits for credits. For example, a range of 14,000 bytes released at once to
+a queue under its mark goes out as 55 data records without a gap, whether or not its host grants
+credits meanwhile, and the same release to a queue over its mark leaves a pending gap.
 
 The host also learns of an overflow from a queue-overflow event (type 6). Its ``offset`` is the
 queue number and its ``len`` the payload bytes of the data records skipped for that queue since the
@@ -1052,6 +1066,12 @@ Aging and output
      - rw
      - 512
      - ``[9:0]`` packet-store cells all queues together may hold
+   * - 0x068
+     - ``OOO_SHARE``
+     - rw
+     - 0x01000040
+     - ``[8:0]`` in-flight entries (64) and ``[26:16]`` packet-store cells (256) that segments
+       waiting in the out-of-order path may hold
 
 The reset cell limits leave half of the 1,024-cell packet store to frames in flight, which is more
 than the 119 parked frames of the full-rate budget, and let no single queue take more than a quarter
@@ -1141,6 +1161,12 @@ Occupancy
      - ro
      - 0
      - ``[8:0]`` in-flight entries in use (loading, live or draining), counted live
+   * - 0x0CC
+     - ``OOO_HELD``
+     - ro
+     - 0
+     - ``[8:0]`` in-flight entries and ``[26:16]`` packet-store cells held by segments waiting in
+       the out-of-order path, counted live
 
 Counters
 ~~~~~~~~
@@ -1401,8 +1427,16 @@ access phase on. *Register block* gives the exact timing.
      - 0x5D0
      - ``CNT_BAD_PLACE_FULL``
      - failed table writes that found the bad-place table full
+   * - 59
+     - 0x5D8
+     - ``CNT_OOO_SHARE_DROP``
+     - data segments dropped by an engine while the out-of-order share was used up
+   * - 60
+     - 0x5E0
+     - ``CNT_CMP_SKIP``
+     - overlap compares skipped for lack of read beats
 
-Addresses from 0x5D8 up are unmapped.
+Addresses from 0x5E8 up are unmapped.
 
 Ordering and meeting requests
 -----------------------------

@@ -81,6 +81,12 @@
 #define MLY_REG_QUEUE_CELL_LIMIT  0x060u
 #define MLY_REG_TOTAL_CELL_LIMIT  0x064u
 
+/* Share of the out-of-order path */
+#define MLY_REG_OOO_SHARE         0x068u
+#define MLY_OOO_SHARE_ENTRIES_MASK 0x000001FFu
+#define MLY_OOO_SHARE_CELLS_SHIFT 16
+#define MLY_OOO_SHARE_CELLS_MASK  0x07FF0000u
+
 /* Hash keys, word 0 holds key bits [31:0] */
 #define MLY_REG_H1_KEY(n)         (0x080u + 4u * (n))
 #define MLY_REG_H2_KEY(n)         (0x090u + 4u * (n))
@@ -89,6 +95,7 @@
 #define MLY_REG_HO_OCCUPANCY      0x0C0u
 #define MLY_REG_FREE_BLOCKS       0x0C4u
 #define MLY_REG_IFT_USED          0x0C8u
+#define MLY_REG_OOO_HELD          0x0CCu
 
 /* Counters, 64 bits each: low word at the counter's offset, high word 4 bytes above */
 #define MLY_REG_COUNTER(n)        (0x400u + 8u * (n))
@@ -153,6 +160,8 @@ enum mly_counter {
   MLY_CNT_END_REPLACED,
   MLY_CNT_END_WRITE_ERR,
   MLY_CNT_BAD_PLACE_FULL,
+  MLY_CNT_OOO_SHARE_DROP,
+  MLY_CNT_CMP_SKIP,
   MLY_NUM_COUNTERS
 };
 

@@ -30,8 +30,10 @@ module mly_csr
     input  logic     [       16:0] i_ho_occupancy,
     input  logic     [BLOCK_W-1:0] i_free_blocks,
     input  logic     [    IFT_W:0] i_ift_used,
+    input  logic     [        8:0] i_ooo_held_entries,
+    input  logic     [       10:0] i_ooo_held_cells,
     // Counter increments
-    input  cnt_inc_t               i_cnt_inc     [NUM_CNT_SRC]
+    input  cnt_inc_t               i_cnt_inc         [NUM_CNT_SRC]
 );
 
   localparam int unsigned INDEX_W = $clog2(NUM_COUNTERS);
@@ -63,6 +65,7 @@ module mly_csr
   localparam logic [7:0] ADDR_QUEUE_MARK = 8'h5C;
   localparam logic [7:0] ADDR_QUEUE_CELL_LIMIT = 8'h60;
   localparam logic [7:0] ADDR_TOTAL_CELL_LIMIT = 8'h64;
+  localparam logic [7:0] ADDR_OOO_SHARE = 8'h68;
   localparam logic [7:0] ADDR_H1_KEY0 = 8'h80;
   localparam logic [7:0] ADDR_H1_KEY1 = 8'h84;
   localparam logic [7:0] ADDR_H1_KEY2 = 8'h88;
@@ -74,6 +77,7 @@ module mly_csr
   localparam logic [7:0] ADDR_HO_OCCUPANCY = 8'hC0;
   localparam logic [7:0] ADDR_FREE_BLOCKS = 8'hC4;
   localparam logic [7:0] ADDR_IFT_USED = 8'hC8;
+  localparam logic [7:0] ADDR_OOO_HELD = 8'hCC;
 
   // Counter window at 0x400, 8 bytes per counter
   localparam logic [6:0] COUNTER_PAGE = 7'h02;
@@ -117,6 +121,8 @@ module mly_csr
     cfg.queue_mark = 8'd16;
     cfg.queue_cell_limit = 10'd128;
     cfg.total_cell_limit = 10'd512;
+    cfg.ooo_share_entries = 9'd64;
+    cfg.ooo_share_cells = 11'd256;
     cfg.h1_key = 128'h0370_7344_1319_8A2E_85A3_08D3_243F_6A88;
     cfg.h2_key = 128'hEC4E_6C89_082E_FA98_299F_31D0_A409_3822;
     return cfg;
@@ -229,6 +235,8 @@ module mly_csr
         ADDR_QUEUE_MARK: read_value = 32'(cfg_r.queue_mark);
         ADDR_QUEUE_CELL_LIMIT: read_value = 32'(cfg_r.queue_cell_limit);
         ADDR_TOTAL_CELL_LIMIT: read_value = 32'(cfg_r.total_cell_limit);
+        ADDR_OOO_SHARE:
+        read_value = 32'({5'd0, cfg_r.ooo_share_cells, 7'd0, cfg_r.ooo_share_entries});
         ADDR_H1_KEY0: read_value = cfg_r.h1_key[31:0];
         ADDR_H1_KEY1: read_value = cfg_r.h1_key[63:32];
         ADDR_H1_KEY2: read_value = cfg_r.h1_key[95:64];
@@ -240,6 +248,7 @@ module mly_csr
         ADDR_HO_OCCUPANCY: read_value = 32'(i_ho_occupancy);
         ADDR_FREE_BLOCKS: read_value = 32'(i_free_blocks);
         ADDR_IFT_USED: read_value = 32'(i_ift_used);
+        ADDR_OOO_HELD: read_value = 32'({5'd0, i_ooo_held_cells, 7'd0, i_ooo_held_entries});
         default: read_mapped = 1'b0;
       endcase
     end else begin
@@ -260,7 +269,7 @@ module mly_csr
             ADDR_CLOSED_TIMEOUT, ADDR_HOLE_TIMEOUT, ADDR_HO_TIMEOUT, ADDR_HO_SYNACK_FLOOR,
             ADDR_HO_STEP0, ADDR_HO_STEP1, ADDR_HO_STEP2, ADDR_HO_STEP3, ADDR_QUOTA_FLOW,
             ADDR_QUOTA_PREFIX, ADDR_PREFIX_LEN, ADDR_LOW_WATER, ADDR_WALK_INTERVAL,
-            ADDR_QUEUE_MARK, ADDR_QUEUE_CELL_LIMIT, ADDR_TOTAL_CELL_LIMIT, ADDR_H1_KEY0,
+            ADDR_QUEUE_MARK, ADDR_QUEUE_CELL_LIMIT, ADDR_TOTAL_CELL_LIMIT, ADDR_OOO_SHARE, ADDR_H1_KEY0,
             ADDR_H1_KEY1, ADDR_H1_KEY2, ADDR_H1_KEY3, ADDR_H2_KEY0, ADDR_H2_KEY1, ADDR_H2_KEY2,
             ADDR_H2_KEY3:
         write_error = 1'b0;
@@ -326,6 +335,10 @@ module mly_csr
         ADDR_QUEUE_MARK: cfg_r.queue_mark <= wdata_r[7:0];
         ADDR_QUEUE_CELL_LIMIT: cfg_r.queue_cell_limit <= wdata_r[9:0];
         ADDR_TOTAL_CELL_LIMIT: cfg_r.total_cell_limit <= wdata_r[9:0];
+        ADDR_OOO_SHARE: begin
+          cfg_r.ooo_share_entries <= wdata_r[8:0];
+          cfg_r.ooo_share_cells   <= wdata_r[26:16];
+        end
         ADDR_H1_KEY0: cfg_r.h1_key[31:0] <= wdata_r;
         ADDR_H1_KEY1: cfg_r.h1_key[63:32] <= wdata_r;
         ADDR_H1_KEY2: cfg_r.h1_key[95:64] <= wdata_r;

@@ -16,9 +16,9 @@ package mly_pkg;
 
   // AXI4 channels of the memory ports (64-byte beats, INCR bursts)
   typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ID_W-1:0]   id;
     logic [AXI_ADDR_W-1:0] addr;
-    logic [AXI_LEN_W-1:0] len;
+    logic [AXI_LEN_W-1:0]  len;
   } axi_a_t;
 
   typedef struct packed {
@@ -209,7 +209,7 @@ package mly_pkg;
 
   typedef enum logic [1:0] {
     CSRC_HOST = 2'd0,
-    CSRC_AGE = 2'd1,
+    CSRC_AGE  = 2'd1,
     CSRC_SBUF = 2'd2,
     CSRC_CTXM = 2'd3
   } cmd_src_e;
@@ -492,10 +492,10 @@ package mly_pkg;
 
   // Out-of-order path back to its engine, one ordered channel
   typedef enum logic [1:0] {
-    RRET_OUTPUT = 2'd0,
-    RRET_SUMMARY = 2'd1,
+    RRET_OUTPUT   = 2'd0,
+    RRET_SUMMARY  = 2'd1,
     RRET_HANDBACK = 2'd2,
-    RRET_RETIRE = 2'd3
+    RRET_RETIRE   = 2'd3
   } rret_kind_e;
 
   // Output records
@@ -566,6 +566,8 @@ package mly_pkg;
     logic [7:0] anomalies;
     logic rrec_valid;
     logic [BLOCK_W-1:0] rrec_block;
+    // First RRET_OUTPUT of an item's records; the engine judges the item's release on it
+    logic release_start;
   } rret_t;
 
   // Segment buffer, requests of mly_reasm
@@ -596,7 +598,7 @@ package mly_pkg;
   // Flow behind a reassembly record, kept for eviction
   typedef struct packed {
     flow_key_t key;
-    flow_id_t flow_id;
+    flow_id_t  flow_id;
   } sb_owner_t;
 
   typedef struct packed {
@@ -747,6 +749,8 @@ package mly_pkg;
     CNT_END_REPLACED,
     CNT_END_WRITE_ERR,
     CNT_BAD_PLACE_FULL,
+    CNT_OOO_SHARE_DROP,
+    CNT_CMP_SKIP,
     CNT_NUM
   } cnt_e;
 
@@ -770,7 +774,7 @@ package mly_pkg;
   // Run-time configuration, from mly_csr
   typedef struct packed {
     logic [15:0] threshold;
-    logic [4:0] shift;
+    logic [4:0]  shift;
   } ho_step_t;
 
   typedef struct packed {
@@ -800,6 +804,8 @@ package mly_pkg;
     logic [7:0] queue_mark;
     logic [9:0] queue_cell_limit;
     logic [9:0] total_cell_limit;
+    logic [8:0] ooo_share_entries;
+    logic [10:0] ooo_share_cells;
     logic [127:0] h1_key;
     logic [127:0] h2_key;
   } cfg_t;

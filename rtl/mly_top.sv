@@ -181,29 +181,33 @@ module mly_top
   logic init_done;
   logic [16:0] ho_occupancy;
   logic [IFT_W:0] ift_used;
+  logic [8:0] ooo_held_entries;
+  logic [10:0] ooo_held_cells;
 
   mly_csr u_csr (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_psel        (i_psel),
-      .i_penable     (i_penable),
-      .i_pwrite      (i_pwrite),
-      .i_paddr       (i_paddr),
-      .i_pwdata      (i_pwdata),
-      .o_prdata      (o_prdata),
-      .o_pready      (o_pready),
-      .o_pslverr     (o_pslverr),
-      .o_cfg         (cfg),
-      .o_init_start  (init_start),
-      .o_flush_start (flush_start),
-      .i_init_busy   (init_busy),
-      .i_init_done   (init_done),
-      .i_flush_busy  (flush_busy),
-      .i_tab_bad_full(tab_bad_full),
-      .i_ho_occupancy(ho_occupancy),
-      .i_free_blocks (free_blocks),
-      .i_ift_used    (ift_used),
-      .i_cnt_inc     (cnt_inc)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_psel            (i_psel),
+      .i_penable         (i_penable),
+      .i_pwrite          (i_pwrite),
+      .i_paddr           (i_paddr),
+      .i_pwdata          (i_pwdata),
+      .o_prdata          (o_prdata),
+      .o_pready          (o_pready),
+      .o_pslverr         (o_pslverr),
+      .o_cfg             (cfg),
+      .o_init_start      (init_start),
+      .o_flush_start     (flush_start),
+      .i_init_busy       (init_busy),
+      .i_init_done       (init_done),
+      .i_flush_busy      (flush_busy),
+      .i_tab_bad_full    (tab_bad_full),
+      .i_ho_occupancy    (ho_occupancy),
+      .i_free_blocks     (free_blocks),
+      .i_ift_used        (ift_used),
+      .i_ooo_held_entries(ooo_held_entries),
+      .i_ooo_held_cells  (ooo_held_cells),
+      .i_cnt_inc         (cnt_inc)
   );
 
   // Parsers into the packet store
@@ -755,6 +759,10 @@ module mly_top
   sb_req_t sb_rq;
   logic sb_rs_valid;
   sb_rsp_t sb_rs;
+
+  // The out-of-order path holds no share of its own yet
+  assign ooo_held_entries = '0;
+  assign ooo_held_cells   = '0;
 
   mly_reasm u_reasm (
       .i_clk             (i_clk),

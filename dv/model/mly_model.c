@@ -1970,7 +1970,8 @@ static const char *const counter_names[MLY_NUM_COUNTERS] = {
     "OOW_RST",        "OOW_FIN",         "OOW_DATA",       "RETRANS_TRIM",  "OOO_SEGMENTS", "OOO_DROP",
     "QUOTA_DROP",     "RANGE_DROP",      "CONFLICT",       "GAP_RECORDS",   "QUEUE_SKIP",   "ACTION_DROP",
     "EVT_DROP",       "FLOW_END",        "REUSED_PORTS",
-    "SEG_ALLOC_FAIL", "SEG_FLOW_QUOTA", "SEG_PREFIX_QUOTA", "SEG_EVICT", "SEG_RD_ERR", "SEG_WR_ERR", "HOLE_EXPIRED", "END_FIN", "END_RST", "END_IDLE", "END_HOST", "END_REPLACED", "END_WRITE_ERR", "BAD_PLACE_FULL"};
+    "SEG_ALLOC_FAIL", "SEG_FLOW_QUOTA", "SEG_PREFIX_QUOTA", "SEG_EVICT", "SEG_RD_ERR", "SEG_WR_ERR", "HOLE_EXPIRED", "END_FIN", "END_RST", "END_IDLE", "END_HOST", "END_REPLACED", "END_WRITE_ERR", "BAD_PLACE_FULL",
+    "OOO_SHARE_DROP", "CMP_SKIP"};
 
 static const char *const error_names[] = {"NONE",     "FCS",      "TRUNC",    "OVERSIZE", "RUNT",    "ETHERTYPE",
                                           "IP_VERSION", "IHL",    "IP_LEN",   "IP_CSUM",  "FRAGMENT", "CHAIN",

@@ -273,6 +273,7 @@ int mly_dpi_reg(const char *name) {
       {"QUEUE_MARK", MLY_REG_QUEUE_MARK},
       {"QUEUE_CELL_LIMIT", MLY_REG_QUEUE_CELL_LIMIT},
       {"TOTAL_CELL_LIMIT", MLY_REG_TOTAL_CELL_LIMIT},
+      {"OOO_SHARE", MLY_REG_OOO_SHARE},
       {"H1_KEY0", MLY_REG_H1_KEY(0)},
       {"H1_KEY1", MLY_REG_H1_KEY(1)},
       {"H1_KEY2", MLY_REG_H1_KEY(2)},
@@ -284,6 +285,7 @@ int mly_dpi_reg(const char *name) {
       {"HO_OCCUPANCY", MLY_REG_HO_OCCUPANCY},
       {"FREE_BLOCKS", MLY_REG_FREE_BLOCKS},
       {"IFT_USED", MLY_REG_IFT_USED},
+      {"OOO_HELD", MLY_REG_OOO_HELD},
   };
   unsigned i;
   int counter = mly_model_counter_index(name);

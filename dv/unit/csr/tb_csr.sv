@@ -40,30 +40,34 @@ module tb_csr;
   logic [16:0] ho_occupancy = '0;
   logic [BLOCK_W-1:0] free_blocks = '0;
   logic [IFT_W:0] ift_used = '0;
+  logic [8:0] ooo_held_entries = '0;
+  logic [10:0] ooo_held_cells = '0;
   cnt_inc_t inc[NUM_CNT_SRC];
 
   mly_csr dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_psel        (psel),
-      .i_penable     (penable),
-      .i_pwrite      (pwrite),
-      .i_paddr       (paddr),
-      .i_pwdata      (pwdata),
-      .o_prdata      (prdata),
-      .o_pready      (pready),
-      .o_pslverr     (pslverr),
-      .o_cfg         (cfg),
-      .o_init_start  (init_start),
-      .o_flush_start (flush_start),
-      .i_init_busy   (init_busy),
-      .i_init_done   (init_done),
-      .i_flush_busy  (flush_busy),
-      .i_tab_bad_full(tab_bad_full),
-      .i_ho_occupancy(ho_occupancy),
-      .i_free_blocks (free_blocks),
-      .i_ift_used    (ift_used),
-      .i_cnt_inc     (inc)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_psel            (psel),
+      .i_penable         (penable),
+      .i_pwrite          (pwrite),
+      .i_paddr           (paddr),
+      .i_pwdata          (pwdata),
+      .o_prdata          (prdata),
+      .o_pready          (pready),
+      .o_pslverr         (pslverr),
+      .o_cfg             (cfg),
+      .o_init_start      (init_start),
+      .o_flush_start     (flush_start),
+      .i_init_busy       (init_busy),
+      .i_init_done       (init_done),
+      .i_flush_busy      (flush_busy),
+      .i_tab_bad_full    (tab_bad_full),
+      .i_ho_occupancy    (ho_occupancy),
+      .i_free_blocks     (free_blocks),
+      .i_ift_used        (ift_used),
+      .i_ooo_held_entries(ooo_held_entries),
+      .i_ooo_held_cells  (ooo_held_cells),
+      .i_cnt_inc         (inc)
   );
 
   import "DPI-C" function int mly_header_register(input string name);
@@ -88,6 +92,7 @@ module tb_csr;
     RK_OCCUPANCY,
     RK_FREE,
     RK_IFT_USED,
+    RK_OOO_HELD,
     RK_CTRL,
     RK_SIZE,
     RK_RW
@@ -152,6 +157,7 @@ module tb_csr;
     add_reg("QUEUE_MARK", 16'h05C, RK_RW, 32'd16, 32'hFF);
     add_reg("QUEUE_CELL_LIMIT", 16'h060, RK_RW, 32'd128, 32'h3FF);
     add_reg("TOTAL_CELL_LIMIT", 16'h064, RK_RW, 32'd512, 32'h3FF);
+    add_reg("OOO_SHARE", 16'h068, RK_RW, 32'h0100_0040, 32'h07FF_01FF);
     add_reg("H1_KEY0", 16'h080, RK_RW, 32'h243F_6A88, '1);
     add_reg("H1_KEY1", 16'h084, RK_RW, 32'h85A3_08D3, '1);
     add_reg("H1_KEY2", 16'h088, RK_RW, 32'h1319_8A2E, '1);
@@ -163,6 +169,7 @@ module tb_csr;
     add_reg("HO_OCCUPANCY", 16'h0C0, RK_OCCUPANCY, 32'h0, '0);
     add_reg("FREE_BLOCKS", 16'h0C4, RK_FREE, 32'h0, '0);
     add_reg("IFT_USED", 16'h0C8, RK_IFT_USED, 32'h0, '0);
+    add_reg("OOO_HELD", 16'h0CC, RK_OOO_HELD, 32'h0, '0);
   endfunction
 
   function automatic int find_reg(logic [15:0] addr);
@@ -195,7 +202,7 @@ module tb_csr;
       return 1'b1;
     end
     case (regs[index].kind)
-      RK_CONST, RK_STATUS, RK_OCCUPANCY, RK_FREE, RK_IFT_USED: return 1'b1;
+      RK_CONST, RK_STATUS, RK_OCCUPANCY, RK_FREE, RK_IFT_USED, RK_OOO_HELD: return 1'b1;
       RK_SIZE: begin
         if (model[A_CTRL][0] || data < regs[index].min || data > regs[index].max) begin
           return 1'b1;
@@ -214,6 +221,7 @@ module tb_csr;
       RK_OCCUPANCY: return 32'(ho_occupancy);
       RK_FREE: return 32'(free_blocks);
       RK_IFT_USED: return 32'(ift_used);
+      RK_OOO_HELD: return {5'd0, ooo_held_cells, 7'd0, ooo_held_entries};
       default: return model[addr];
     endcase
   endfunction
@@ -249,6 +257,8 @@ module tb_csr;
     expect_cfg.queue_mark = model[16'h05C][7:0];
     expect_cfg.queue_cell_limit = model[16'h060][9:0];
     expect_cfg.total_cell_limit = model[16'h064][9:0];
+    expect_cfg.ooo_share_entries = model[16'h068][8:0];
+    expect_cfg.ooo_share_cells = model[16'h068][26:16];
     expect_cfg.h1_key = {model[16'h08C], model[16'h088], model[16'h084], model[16'h080]};
     expect_cfg.h2_key = {model[16'h09C], model[16'h098], model[16'h094], model[16'h090]};
     return expect_cfg;
@@ -639,6 +649,8 @@ module tb_csr;
           ho_occupancy = op.value[16:0];
           free_blocks = op.value[32+:BLOCK_W];
           ift_used = op.value[52+:IFT_W+1];
+          ooo_held_entries = op.data[12:4];
+          ooo_held_cells = op.data[23:13];
           released_at = $realtime;
         end
         OP_RESET: apply_reset(op.count);
@@ -673,11 +685,11 @@ module tb_csr;
         16'h002,
         16'h003,
         16'h00A,
-        16'h068,
+        16'h06C,
         16'h07C,
         16'h0A0,
         16'h0BC,
-        16'h0CC,
+        16'h0D0,
         16'h0FC,
         16'h100,
         16'h3FC,
@@ -712,11 +724,12 @@ module tb_csr;
       push_read(16'h0C0);
       push_read(16'h0C4);
       push_read(16'h0C8);
+      push_read(16'h0CC);
     end
 
     // Read-only registers and counters
     foreach (regs[i]) begin
-      if (regs[i].kind inside {RK_CONST, RK_STATUS, RK_OCCUPANCY, RK_FREE, RK_IFT_USED}) begin
+      if (regs[i].kind inside {RK_CONST, RK_STATUS, RK_OCCUPANCY, RK_FREE, RK_IFT_USED, RK_OOO_HELD}) begin
         push_write(regs[i].addr, $urandom());
         push_read(regs[i].addr);
       end
@@ -922,7 +935,7 @@ module tb_csr;
         0, 1: addr = 16'h01C;
         2, 3: addr = A_TABLE_LOG2;
         4: addr = counter_addr(round, 1'b0);
-        default: addr = 16'h0CC;
+        default: addr = 16'h0D0;
       endcase
       push_write(16'h01C, $urandom());
       push_write(A_CTRL, 32'h1);

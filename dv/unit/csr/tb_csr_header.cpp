@@ -38,6 +38,7 @@ const Entry registers[] = {
     {"QUEUE_MARK", MLY_REG_QUEUE_MARK},
     {"QUEUE_CELL_LIMIT", MLY_REG_QUEUE_CELL_LIMIT},
     {"TOTAL_CELL_LIMIT", MLY_REG_TOTAL_CELL_LIMIT},
+    {"OOO_SHARE", MLY_REG_OOO_SHARE},
     {"H1_KEY0", MLY_REG_H1_KEY(0)},
     {"H1_KEY1", MLY_REG_H1_KEY(1)},
     {"H1_KEY2", MLY_REG_H1_KEY(2)},
@@ -49,6 +50,7 @@ const Entry registers[] = {
     {"HO_OCCUPANCY", MLY_REG_HO_OCCUPANCY},
     {"FREE_BLOCKS", MLY_REG_FREE_BLOCKS},
     {"IFT_USED", MLY_REG_IFT_USED},
+    {"OOO_HELD", MLY_REG_OOO_HELD},
 };
 
 const Entry counters[] = {
@@ -111,6 +113,8 @@ const Entry counters[] = {
     {"CNT_END_REPLACED", MLY_CNT_END_REPLACED},
     {"CNT_END_WRITE_ERR", MLY_CNT_END_WRITE_ERR},
     {"CNT_BAD_PLACE_FULL", MLY_CNT_BAD_PLACE_FULL},
+    {"CNT_OOO_SHARE_DROP", MLY_CNT_OOO_SHARE_DROP},
+    {"CNT_CMP_SKIP", MLY_CNT_CMP_SKIP},
 };
 
 long lookup(const Entry *table, size_t count, const char *name) {
