@@ -5,7 +5,12 @@
 // mly_host the command and event streams, and mly_age walks the table for aging and flush.
 module mly_top
   import mly_pkg::*;
-(
+#(
+    // Smaller context cache and block pool, for top-level runs only
+    parameter  int unsigned CTX_CACHE_SETS = CACHE_SETS,
+    parameter  int unsigned SEG_BLOCKS     = (1 << BLOCK_W) - 1,
+    localparam int unsigned CTX_SET_W      = $clog2(CTX_CACHE_SETS)
+) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     // MAC input, direction 0
@@ -426,7 +431,9 @@ module mly_top
   flow_id_t age_cache_rsp_id;
   flow_rec_t age_cache_rsp_rec;
 
-  mly_ctxm u_ctxm (
+  mly_ctxm #(
+      .SETS(CTX_CACHE_SETS)
+  ) u_ctxm (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_cfg              (cfg),
@@ -456,7 +463,7 @@ module mly_top
       .o_ps_free          (ps_free[FREE_CTXM]),
       .i_age_valid        (age_cache_valid),
       .o_age_ready        (age_cache_ready),
-      .i_age_set          (age_cache_set),
+      .i_age_set          (age_cache_set[CTX_SET_W-1:0]),
       .i_age_way          (age_cache_way),
       .o_age_rsp_valid    (age_cache_rsp_valid),
       .o_age_rsp_live     (age_cache_rsp_live),
@@ -860,7 +867,9 @@ module mly_top
   axi_a_t seg_ar;
   logic   seg_r_ready;
 
-  mly_sbuf u_sbuf (
+  mly_sbuf #(
+      .NUM_BLOCKS(SEG_BLOCKS)
+  ) u_sbuf (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (cfg),
