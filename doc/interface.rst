@@ -100,8 +100,9 @@ the segment memory. Each port has the usual five channels with these signals (``
 Addresses are byte addresses and bursts never cross a 256-byte boundary. On ``tab0`` and
 ``tab1`` the write IDs 256 to 511 belong to write-backs, which never read. The block uses AXI IDs
 freely: the memory may return responses of different IDs in any order, and responses of one ID in
-issue order. The block keeps its own order where it needs one (see Ordering), so no response order
-between the read and write channels is assumed. ``OKAY`` is the only successful response; ``SLVERR``
+issue order. Writes of one ID to one address take effect in issue order, as AXI requires. The block
+keeps its own order where it needs one (see Ordering), so no response order between the read and
+write channels is assumed. ``OKAY`` is the only successful response; ``SLVERR``
 and ``DECERR`` are errors (see Errors).
 
 Output stream
@@ -1432,7 +1433,8 @@ Ordering and meeting requests
    * - a write-back and a lookup of one record
      - the lookup sees the written record
    * - two writes to one segment-memory line
-     - applied in issue order; the second waits for the response of the first
+     - applied in issue order; both are sent on one AXI ID, and the second does not wait for the
+       response of the first
    * - a read and a write of one segment-memory line
      - the read waits for the write's response
 

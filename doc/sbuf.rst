@@ -7,9 +7,9 @@ them and compares packet-store bytes with them. mly_out reads released blocks, a
 turns memory pressure into eviction commands. The channels are in *Unit boundaries*, and the memory
 layout, quotas and error outcomes in the interface specification under *Segment memory*.
 
-The unit has one AXI ID for all writes, so memory answers them in issue order, and one ID per reader
-(mly_out 0, mly_reasm 1, free-stack refill 2, eviction list 3, compare 4), so each reader's answers
-come back in its own order while different readers overtake each other. Every read has a reserved
+The unit has one AXI ID for all writes, so memory answers and applies them in issue order, and one
+ID per reader (mly_out 0, mly_reasm 1, free-stack refill 2, eviction list 3, compare 4), so each
+reader's answers come back in its own order while different readers overtake each other. Every read has a reserved
 place for its data before it is issued, and ``rready`` is always high.
 
 Submodules
@@ -85,10 +85,17 @@ Write table and ordering
 
 A write enters the write table of 16 entries when its request is accepted, before its data is
 complete, and leaves when memory answers. An entry holds the 256-byte region and its first and last
-line. Entries are issued in table order. An entry waits while an issued, unanswered entry covers one
-of its lines, so two writes of one line are never in memory at once. Because the table is searched
-from acceptance on, a read accepted after a write of its lines waits for that write even when the
-write's packet-store bytes have not arrived yet.
+line. Entries are issued in table order on the one write ID. A write of a line that already has an
+unanswered write goes out at once, because AXI answers and applies writes of one ID in issue order.
+Each write keeps its own entry, so a line stays in the table until the last write that covers it
+is answered. Because the table is searched from acceptance on, a read accepted after a write of its
+lines waits for that write even when the write's packet-store bytes have not arrived yet.
+
+For example, two 1,400-byte segments that follow each other in one stream share the line that holds
+their boundary. The copy of the second segment's first piece goes out right behind the copy of the
+first segment's last piece, and a read of that line waits for both answers. Before writes of one
+line were sent back to back, the second copy waited one write round trip, and every write behind it
+in the table waited too.
 
 Each reader's head request is checked against every table entry in the cycle it competes for the
 address register, and it is held while any entry covers one of its lines. Reads do not enter the
@@ -192,8 +199,9 @@ keep a shadow bit per block and check that an allocation takes a block that is n
 a free returns one that is. ``a_granted_in_quota`` (mly_sbuf_quota) checks that no granted
 allocation has a flow at its quota or a prefix counter at its quota, and ``a_count_held`` that the
 counter the last stage decides on equals the grants less the frees of that counter.
-``a_read_after_write`` (mly_sbuf_rd) and ``a_one_write_per_line`` (mly_sbuf_wr) check the ordering
-rules. The shadow bits and counts are simulation-only.
+``a_read_after_write`` (mly_sbuf_rd) checks that no read is issued over an unanswered write of its
+lines, and ``a_one_write_id`` (mly_sbuf_wr) that every write goes out on the one write ID. The
+shadow bits and counts are simulation-only.
 
 Two proofs of ``make formal`` cover this unit. ``dv/formal/sbuf_pool.sby`` takes the pool at sixteen
 blocks with a sixteen-entry cache, where the stack is never used. Its harness keeps the set of
@@ -212,13 +220,45 @@ counter above zero, as they do when every block is freed with the source of its 
 Tests
 -----
 
-``make unit U=sbuf`` runs the unit testbench in five runs (seeds 1, 2 with error injection, 3 with a
-reset in mid-traffic, 13 with both, and 5 with errors while mly_reasm takes only one answer in five). The segment-memory model applies a write only when it answers
-it and takes a read's data when it accepts the address, so a read that overtook an unanswered write
-would return old bytes. It answers reads of different IDs in random order with interleaved beats,
-answers writes 20 to 400 cycles late and reads 1 to 30 cycles late, and injects read and write
-errors at 3 % per burst in the error runs. Expected bytes, quota outcomes and eviction order come from
-the testbench's own model of the requests it sent. The directed cases are:
+``make unit U=sbuf`` runs the unit testbench, with a pool of 600 blocks and an eviction list of 64
+lines, in these runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - arguments
+     - what it adds
+   * - 1
+     - ``+seed=1``
+     - directed cases and random traffic
+   * - 2
+     - ``+seed=2 +err``
+     - read and write errors at 3 % per burst in the random traffic
+   * - 3
+     - ``+seed=3 +reset_mid``
+     - a reset in mid-traffic
+   * - 4
+     - ``+seed=13 +err +reset_mid``
+     - both
+   * - 5
+     - ``+seed=5 +rs_ready=20 +err``
+     - errors while mly_reasm takes only one answer in five
+   * - 6
+     - ``+seed=6 +err +evt_ready=0``
+     - errors while the event queue takes nothing, so events are dropped
+   * - 7
+     - ``+seed=7 +same_line=40``
+     - forty rounds of the writes of one line instead of four
+
+The segment-memory model applies a write only when it answers it and takes a read's data when it
+accepts the address, so a read that overtook an unanswered write would return old bytes. It answers
+reads of different IDs in random order with interleaved beats, and writes of different IDs in random
+order too, while the writes of one ID are answered and applied in issue order. A write of a line
+that has an unanswered write on another ID fails the run, because AXI would not order the two. The
+model answers writes 20 to 400 cycles late and reads 1 to 30 cycles late. Expected bytes, quota
+outcomes and eviction order come from the testbench's own model of the requests it sent. The
+directed cases are:
 
 - an allocation in the first cycle after reset;
 - a read, a compare and an mly_out read right behind a write of the same lines, twenty times, and a
@@ -226,6 +266,14 @@ the testbench's own model of the requests it sent. The directed cases are:
 - two writes of one line, then a read;
 - a copy that fails while a read, a compare and an mly_out read of its lines wait behind it, eight
   times, after which every read of those lines must fail and the block goes back to the pool;
+- writes of one line with answers 300 to 400 cycles late, four rounds: six writes back to back
+  (whole-line, copied and partial strobes, so a change of order shows in the bytes), which must all
+  be issued before the first answer and on one ID; a read behind two writes of its line, which must
+  be issued after the second answer; and a failed write followed by a second write of its line,
+  issued before the first answer, after which a read, a compare and an mly_out read of the line
+  fail while a read of another line of the block succeeds;
+- forty consecutive 1,400-byte segments of one stream copied into their blocks with every write
+  answered 144 cycles late, which must take fewer than 144 cycles per segment (below);
 - flow quota, prefix quota for IPv4 /24 and IPv6 /48, and a free that lets a refused prefix through;
 - every block allocated, a refusal when none is free, a free of the only free block behind a slow
   write while allocations keep asking, 300 frees past the cache into the stack, and every block
@@ -240,3 +288,26 @@ issued over an unanswered write or a freed block is handed out again before its 
 answered. A read that fails without an injected error, a pending write or a failed write of its
 lines since its block was handed out also fails the run, which catches a mark that outlives its
 block.
+
+Segment rate
+------------
+
+The segment-rate case prints its figure in every run of ``make unit U=sbuf``. Writes are answered
+144 cycles late (400 ns at 360 MHz), the memory and the packet store never stall, and the 40
+segments make 257 copies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - writes of one line
+     - cycles for 40 segments
+     - cycles per segment
+   * - second waits for the first's answer (before)
+     - 7,491
+     - 187.3
+   * - back to back on one ID
+     - 2,965
+     - 74.1
+
+The copies now run at about 11.5 cycles each, which is the packet-store reader working on one copy
+at a time. A write table of 32 entries gives the same figure, so the table is not the limit.

@@ -1,8 +1,8 @@
 // Write side of the segment port. Every write enters the write table when it is accepted, so the
 // read side can hold any read that meets it, and leaves when memory answers. Writes are issued in
-// table order with one AXI ID, which keeps the answers in that order too; a write whose lines meet
-// an older issued write waits for its answer. Frees wait here until every write accepted before
-// them has been answered.
+// table order with one AXI ID, which keeps their answers and their effect in memory in that order,
+// so a write of a line with an unanswered write goes out without waiting. Frees wait here until
+// every write accepted before them has been answered.
 module mly_sbuf_wr
   import mly_pkg::*;
 #(
@@ -214,7 +214,6 @@ module mly_sbuf_wr
   // Tags and ops matter only when the answer comes back
   entry_t next;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ENTRIES-1:0] meets;
   logic pending;
   logic aw_valid_r;
   axi_a_t aw_r;
@@ -229,15 +228,8 @@ module mly_sbuf_wr
   assign next = entry_r[issue_r];
   assign pending = unissued_r != '0;
 
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      meets[e] = valid_r[e] && issued_r[e] && entry_r[e].region == next.region &&
-          entry_r[e].first <= next.last && next.first <= entry_r[e].last;
-    end
-  end
-
   assign w_end = w_fire && w_line_r == w_last_r;
-  assign issue = pending && meets == '0 && (!aw_valid_r || i_aw_ready) && (!w_active_r || w_end);
+  assign issue = pending && (!aw_valid_r || i_aw_ready) && (!w_active_r || w_end);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -439,9 +431,9 @@ module mly_sbuf_wr
     o_w_valid && !i_w_ready |=> o_w_valid && $stable(
       o_w
   ));
-  // Two issued writes of one line are never in memory at once
-  a_one_write_per_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> meets == '0);
+  // Writes of one line in memory at once share the write ID, so AXI keeps them in order
+  a_one_write_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aw_valid |-> o_aw.id == '0);
   a_burst_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rq_accept && rq_write && in_burst_r |-> !rq_push);

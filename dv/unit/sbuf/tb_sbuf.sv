@@ -138,8 +138,10 @@ module tb_sbuf;
   int unsigned seed = 1;
   bit err_mode = 0;
   bit reset_mid = 0;
+  int unsigned same_line_rounds = 4;
   longint unsigned cycle = 0;
   int unsigned rs_ready_percent = 90;
+  int unsigned rs_ready_run = 90;
 
   always_ff @(posedge clk) cycle <= cycle + 1;
 
@@ -164,6 +166,7 @@ module tb_sbuf;
   } ps_job_t;
   ps_job_t ps_q[$];
   int unsigned ps_beat = 0;
+  int unsigned ps_ready_percent = 70;
 
   always @(posedge clk) begin
     ps_rsp_valid <= 1'b0;
@@ -189,7 +192,7 @@ module tb_sbuf;
           void'(ps_q.pop_front());
         end
       end
-      ps_ready <= ($urandom % 100) < 70;
+      ps_ready <= ($urandom % 100) < ps_ready_percent;
     end
   end
 
@@ -346,7 +349,8 @@ module tb_sbuf;
     rq_q.push_back(q);
   endtask
 
-  task automatic write_lines(int unsigned block, int unsigned first, int unsigned count);
+  task automatic write_lines(int unsigned block, int unsigned first, int unsigned count,
+                             logic [KEEP_W-1:0] strb = '0);
     int unsigned tag = new_tag();
     for (int k = 0; k <= int'(count); k++) begin
       sb_req_t q;
@@ -359,7 +363,7 @@ module tb_sbuf;
       q.count = LINE_W'(count);
       q.last = k == int'(count);
       for (int i = 0; i < DATA_W / 32; i++) q.data[32*i+:32] = $urandom;
-      q.strb = ($urandom % 2) ? '1 : {$urandom, $urandom};
+      q.strb = (strb != '0) ? strb : ($urandom % 2) ? '1 : {$urandom, $urandom};
       for (int i = 0; i < KEEP_W; i++) begin
         if (q.strb[i]) begin
           exp_data[line][8*i+:8] = q.data[8*i+:8];
@@ -532,16 +536,33 @@ module tb_sbuf;
     evict_ready <= ($urandom % 100) < 70;
   end
 
-  // Writes as seen at the port: accepted, issued, answered
-  int unsigned aw_blocks[$];
-  axi_a_t aw_seen[$];
+  // Writes as seen at the port: accepted, issued, answered, each ID in its own order
+  localparam int unsigned PORT_IDS = 8;
+  int unsigned aw_blocks[PORT_IDS][$];
+  axi_a_t aw_seen[PORT_IDS][$];
+
+  // Port events of one block, for the cases that follow a line
+  int watch_block = -1;
+  longint unsigned watch_aw_cycle[$];
+  int unsigned watch_aw_id[$];
+  longint unsigned watch_b_cycle[$];
+  longint unsigned watch_ar_cycle[$];
+
+  task automatic watch(int blk);
+    watch_block = blk;
+    watch_aw_cycle.delete();
+    watch_aw_id.delete();
+    watch_b_cycle.delete();
+    watch_ar_cycle.delete();
+  endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (aw_valid && aw_ready) begin
         automatic int unsigned blk = int'(aw.addr >> 8);
-        aw_blocks.push_back(blk);
-        aw_seen.push_back(aw);
+        automatic int unsigned id = int'(aw.id) % PORT_IDS;
+        aw_blocks[id].push_back(blk);
+        aw_seen[id].push_back(aw);
         if (aw.addr < 34'h2_0000_0000 && blk <= NB) begin
           if (staged[blk] == 0)
             fail($sformatf(
@@ -549,19 +570,31 @@ module tb_sbuf;
           else staged[blk]--;
           at_port[blk]++;
         end
+        if (aw.addr < 34'h2_0000_0000 && int'(blk) == watch_block) begin
+          watch_aw_cycle.push_back(cycle);
+          watch_aw_id.push_back(int'(aw.id));
+        end
       end
       if (b_valid && b_ready) begin
-        automatic int unsigned blk = aw_blocks.pop_front();
-        automatic axi_a_t a = aw_seen.pop_front();
-        if (blk <= NB && at_port[blk] != 0) at_port[blk]--;
-        // A failed write leaves its lines unknown from the moment memory answers
-        if (b.resp != AXI_OKAY && a.addr < 34'h2_0000_0000 && blk <= NB) begin
-          for (int k = 0; k <= int'(a.len); k++) begin
-            automatic int unsigned line = int'(a.addr >> 6) + k;
-            err_gen[line]++;
-            exp_known[line] = '0;
-            bad_line[line]  = 1;
+        automatic int unsigned id = int'(b.id) % PORT_IDS;
+        automatic int unsigned blk;
+        automatic axi_a_t a;
+        if (aw_seen[id].size() == 0) begin
+          fail($sformatf("write answer on ID %0d without a write", b.id));
+        end else begin
+          blk = aw_blocks[id].pop_front();
+          a   = aw_seen[id].pop_front();
+          if (blk <= NB && at_port[blk] != 0) at_port[blk]--;
+          // A failed write leaves its lines unknown from the moment memory answers
+          if (b.resp != AXI_OKAY && a.addr < 34'h2_0000_0000 && blk <= NB) begin
+            for (int k = 0; k <= int'(a.len); k++) begin
+              automatic int unsigned line = int'(a.addr >> 6) + k;
+              err_gen[line]++;
+              exp_known[line] = '0;
+              bad_line[line]  = 1;
+            end
           end
+          if (a.addr < 34'h2_0000_0000 && int'(blk) == watch_block) watch_b_cycle.push_back(cycle);
         end
       end
       // Finding 1 at the port: no read overlaps a write that memory has not answered
@@ -570,14 +603,17 @@ module tb_sbuf;
         if (u_mem.write_pending(line, int'(ar.len) + 1)) begin
           fail($sformatf("read of line 0x%0h issued over an unanswered write", line));
         end
+        if (ar.addr < 34'h2_0000_0000 && int'(ar.addr >> 8) == watch_block) begin
+          watch_ar_cycle.push_back(cycle);
+        end
       end
     end else begin
-      aw_blocks.delete();
-      aw_seen.delete();
+      for (int id = 0; id < PORT_IDS; id++) begin
+        aw_blocks[id].delete();
+        aw_seen[id].delete();
+      end
     end
   end
-
-
 
   // Memory-error events, taken with random stalls
   int unsigned evt_rd = 0;
@@ -997,6 +1033,165 @@ module tb_sbuf;
     wait_idle();
   endtask
 
+  // Writes of one line back to back under a slow answer go out at once on one ID and land in
+  // request order. A read of the line waits for the last of them, and a failed first write marks
+  // the line although the second one succeeds.
+  task automatic case_same_line(int unsigned rounds);
+    u_mem.wr_lat_min = 300;
+    u_mem.wr_lat_max = 400;
+    u_mem.rd_lat_min = 1;
+    u_mem.rd_lat_max = 5;
+    for (int round = 0; round < int'(rounds); round++) begin
+      int blk;
+      int unsigned line = $urandom % LINES_PER_BLOCK;
+      int unsigned other = (line + 1 + $urandom % (LINES_PER_BLOCK - 1)) % LINES_PER_BLOCK;
+      logic [KEEP_W-1:0] half = {$urandom, $urandom};
+      alloc(round % FLOWS, 0);
+      wait_idle();
+      blk = pick_owned(1);
+
+      // Back to back, with strobes that make the order show in the bytes
+      watch(blk);
+      write_lines(blk, line, 0, '1);
+      write_lines(blk, line, 0, '1);
+      write_ps(blk, line * 64 + $urandom % 32, 1 + $urandom % 32, 9 + round, 100);
+      write_lines(blk, 0, LINES_PER_BLOCK - 1, half);
+      write_lines(blk, line, 0, half ^ {$urandom, $urandom});
+      write_lines(blk, line, 0, {$urandom, $urandom} | 1);
+      wait_writes();
+      if (watch_aw_cycle.size() != 6 || watch_b_cycle.size() != 6) begin
+        fail($sformatf(
+             "back-to-back writes: %0d issued, %0d answered, expected 6",
+             watch_aw_cycle.size(),
+             watch_b_cycle.size()
+             ));
+      end else begin
+        if (watch_aw_cycle[5] >= watch_b_cycle[0]) begin
+          fail($sformatf(
+               "back-to-back writes of one line waited: last issued at %0d, first answered at %0d",
+               watch_aw_cycle[5],
+               watch_b_cycle[0]
+               ));
+        end
+        foreach (watch_aw_id[i]) begin
+          if (watch_aw_id[i] != watch_aw_id[0]) fail("writes of one line on different IDs");
+        end
+      end
+      read_lines(blk, 0, LINES_PER_BLOCK - 1);
+      wait_reads(blk);
+
+      // A read behind two writes of its line
+      watch(blk);
+      write_lines(blk, line, 0);
+      write_lines(blk, line, 0);
+      read_lines(blk, line, 0);
+      wait_reads(blk);
+      if (watch_ar_cycle.size() != 1 || watch_b_cycle.size() != 2) begin
+        fail($sformatf(
+             "read behind two writes: %0d reads and %0d answers seen",
+             watch_ar_cycle.size(),
+             watch_b_cycle.size()
+             ));
+      end else if (watch_ar_cycle[0] <= watch_b_cycle[1]) begin
+        fail($sformatf(
+             "read issued at %0d before the second write's answer at %0d",
+             watch_ar_cycle[0],
+             watch_b_cycle[1]
+             ));
+      end
+
+      // The first of two writes of one line fails: both go out, and the line stays marked
+      watch(blk);
+      u_mem.fail_writes = 1;
+      write_lines(blk, line, 0, '1);
+      write_lines(blk, line, 0, '1);
+      wait_writes();
+      if (watch_aw_cycle.size() != 2 || watch_b_cycle.size() != 2) begin
+        fail("failed first write: writes missing at the port");
+      end else if (watch_aw_cycle[1] >= watch_b_cycle[0] || watch_aw_id[1] != watch_aw_id[0]) begin
+        fail("write behind a failing write of its line waited or took another ID");
+      end
+      read_lines(blk, line, 0);
+      rd_q[$].must_err = 1;
+      compare(blk, line * 64, 64, 5, 100);
+      cmp_q[$].must_err = 1;
+      read_lines(blk, other, 0);
+      wait_reads(blk);
+      wait_rq_empty();
+      free_block(blk, 1);
+      out_read(blk, line, 1, 1);
+      out_q[$].must_err = 1;
+      wait_idle();
+    end
+    u_mem.wr_lat_min = 20;
+    u_mem.wr_lat_max = 120;
+    u_mem.rd_lat_min = 2;
+    u_mem.rd_lat_max = 30;
+    free_all();
+    wait_idle();
+    watch(-1);
+  endtask
+
+  // Consecutive 1,400-byte segments of one stream copied into its blocks, with every write answered
+  // 144 cycles late (400 ns at 360 MHz). Neighbouring segments share the line at their boundary.
+  task automatic case_segment_rate();
+    localparam int unsigned SEGMENTS = 40;
+    localparam int unsigned SEGMENT_BYTES = 1400;
+    localparam int unsigned ROUND_TRIP = 144;
+    int blocks[$];
+    int unsigned needed = (SEGMENTS * SEGMENT_BYTES + BLOCK_BYTES - 1) / BLOCK_BYTES;
+    int unsigned pieces = 0;
+    longint unsigned start;
+    longint unsigned finish;
+    for (int n = 0; n < int'(needed); n++) alloc(n % FLOWS, 0);
+    wait_idle();
+    for (int i = 1; i <= NB; i++) if (owned[i]) blocks.push_back(i);
+    if (blocks.size() != needed) fail("segment rate: blocks left from an earlier case");
+    u_mem.wr_lat_min = ROUND_TRIP;
+    u_mem.wr_lat_max = ROUND_TRIP;
+    u_mem.ready_percent = 100;
+    ps_ready_percent = 100;
+    rs_ready_percent = 100;
+    @(posedge clk);
+    start = cycle;
+    for (int seg = 0; seg < int'(SEGMENTS); seg++) begin
+      int unsigned pos = seg * SEGMENT_BYTES;
+      int unsigned stop = pos + SEGMENT_BYTES;
+      while (pos < stop) begin
+        int unsigned slice = pos / BLOCK_BYTES;
+        int unsigned piece_end = (stop < (slice + 1) * BLOCK_BYTES) ? stop : (slice + 1) * BLOCK_BYTES;
+        write_ps(blocks[slice], pos % BLOCK_BYTES, piece_end - pos, seg,
+                 54 + pos - seg * SEGMENT_BYTES);
+        pieces++;
+        pos = piece_end;
+      end
+    end
+    wait_writes();
+    finish = cycle;
+    $display(
+        "segment rate: %0d segments of %0d bytes in %0d pieces, %0d cycles, %0.1f cycles per segment",
+        SEGMENTS, SEGMENT_BYTES, pieces, finish - start, real'(finish - start) / SEGMENTS);
+    if (finish - start >= SEGMENTS * ROUND_TRIP) begin
+      fail("segments that share a line taken at one per write round trip or slower");
+    end
+    u_mem.wr_lat_min = 20;
+    u_mem.wr_lat_max = 120;
+    u_mem.ready_percent = 80;
+    ps_ready_percent = 70;
+    rs_ready_percent = rs_ready_run;
+    foreach (blocks[i]) begin
+      read_lines(blocks[i], 0, LINES_PER_BLOCK - 1);
+      while (rd_q.size() > 8) @(posedge clk);
+    end
+    wait_idle();
+    free_all();
+    wait_idle();
+  endtask
+
+  task automatic wait_writes();
+    while (rq_q.size() != 0 || rq_valid || wr_q.size() != 0) @(posedge clk);
+  endtask
+
   task automatic wait_reads(int unsigned blk);
     while (reading[blk] != 0) @(posedge clk);
   endtask
@@ -1189,6 +1384,8 @@ module tb_sbuf;
     err_mode  = $test$plusargs("err");
     reset_mid = $test$plusargs("reset_mid");
     void'($value$plusargs("rs_ready=%d", rs_ready_percent));
+    rs_ready_run = rs_ready_percent;
+    void'($value$plusargs("same_line=%d", same_line_rounds));
     void'($urandom(seed));
     cfg = '0;
     cfg.quota_flow = 16'hffff;
@@ -1220,6 +1417,10 @@ module tb_sbuf;
     $display("read after write done, errors %0d, early reads %0d", errors, u_mem.early_reads);
     case_failed_copy();
     $display("failed copy done, errors %0d", errors);
+    case_same_line(same_line_rounds);
+    $display("writes of one line done, errors %0d", errors);
+    case_segment_rate();
+    $display("segment rate done, errors %0d", errors);
     case_quota();
     $display("quotas done, errors %0d", errors);
     case_pool_edges();
@@ -1245,6 +1446,8 @@ module tb_sbuf;
     wait_idle();
     if (int'(free_blocks) != NB) fail($sformatf("%0d blocks leaked", NB - int'(free_blocks)));
     if (err_mode && (seen_rd_err == 0 || seen_wr_err == 0)) fail("no error was injected");
+    if (u_mem.order_errors != 0)
+      fail($sformatf("%0d write-order errors at the memory", u_mem.order_errors));
     if (!reset_mid) begin
       if (cnt_seen[CNT_SEG_RD_ERR] != u_mem.rd_errs) fail("read-error count differs");
       if (cnt_seen[CNT_SEG_WR_ERR] != u_mem.wr_errs) fail("write-error count differs");

@@ -1,7 +1,7 @@
 // Segment memory for the segment-buffer testbench. A write takes effect only when its answer is
 // sent, and a read takes its data when its address is accepted, so a read that overtakes an
 // unanswered write returns the old bytes. Answers of different IDs come back in random order and
-// their beats interleave.
+// their beats interleave, while the writes of one ID are answered and applied in issue order.
 module tb_sbuf_mem
   import mly_pkg::*;
 (
@@ -27,6 +27,7 @@ module tb_sbuf_mem
   localparam int unsigned IDS = 8;
 
   typedef struct {
+    int unsigned id;
     longint unsigned line;
     int unsigned beats;
     longint unsigned due;
@@ -58,13 +59,16 @@ module tb_sbuf_mem
   int unsigned rd_errs = 0;
   int unsigned wr_errs = 0;
   int unsigned early_reads = 0;
+  // Writes of one line in memory at once on different IDs, which AXI would not keep in order
+  int unsigned order_errors = 0;
 
   burst_t aw_q[$];
   burst_t w_open[$];
   axi_w_t w_beats[$];
-  burst_t b_q[$];
+  burst_t b_q[IDS][$];
   burst_t r_q[IDS][$];
   longint unsigned cycle = 0;
+  int unsigned b_id = 0;
 
   function automatic int unsigned between(int unsigned lo, int unsigned hi);
     return lo + $urandom % (hi - lo + 1);
@@ -80,20 +84,33 @@ module tb_sbuf_mem
 
   function automatic bit idle();
     int unsigned open = 0;
-    for (int id = 0; id < IDS; id++) open += r_q[id].size();
-    return aw_q.size() == 0 && w_open.size() == 0 && w_beats.size() == 0 && b_q.size() == 0 &&
-        open == 0;
+    for (int id = 0; id < IDS; id++) open += r_q[id].size() + b_q[id].size();
+    return aw_q.size() == 0 && w_open.size() == 0 && w_beats.size() == 0 && open == 0;
+  endfunction
+
+  function automatic bit overlaps(burst_t b, longint unsigned line, int unsigned beats);
+    return b.line < line + beats && line < b.line + b.beats;
   endfunction
 
   // A pending write of the line, for counting reads that overtook one
   function automatic bit write_pending(longint unsigned line, int unsigned beats);
-    foreach (b_q[i]) begin
-      if (b_q[i].line < line + beats && line < b_q[i].line + b_q[i].beats) return 1;
+    for (int id = 0; id < IDS; id++) begin
+      foreach (b_q[id][i]) if (overlaps(b_q[id][i], line, beats)) return 1;
     end
-    foreach (w_open[i]) begin
-      if (w_open[i].line < line + beats && line < w_open[i].line + w_open[i].beats) return 1;
-    end
+    foreach (w_open[i]) if (overlaps(w_open[i], line, beats)) return 1;
     return 0;
+  endfunction
+
+  // An unanswered write of the lines on another ID
+  function automatic int other_id_pending(longint unsigned line, int unsigned beats,
+                                          int unsigned id);
+    for (int other = 0; other < IDS; other++) begin
+      if (other != int'(id))
+        foreach (b_q[other][i]) if (overlaps(b_q[other][i], line, beats)) return other;
+    end
+    foreach (w_open[i])
+    if (w_open[i].id != id && overlaps(w_open[i], line, beats)) return int'(w_open[i].id);
+    return -1;
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -105,8 +122,10 @@ module tb_sbuf_mem
       aw_q.delete();
       w_open.delete();
       w_beats.delete();
-      b_q.delete();
-      for (int id = 0; id < IDS; id++) r_q[id].delete();
+      for (int id = 0; id < IDS; id++) begin
+        r_q[id].delete();
+        b_q[id].delete();
+      end
       o_aw_ready <= 1'b0;
       o_w_ready  <= 1'b0;
       o_ar_ready <= 1'b0;
@@ -116,6 +135,8 @@ module tb_sbuf_mem
       // Write addresses
       if (i_aw_valid && o_aw_ready) begin
         automatic burst_t b;
+        automatic int other;
+        b.id    = int'(i_aw.id) % IDS;
         b.line  = longint'(i_aw.addr) >> 6;
         b.beats = int'(i_aw.len) + 1;
         b.got   = 0;
@@ -123,6 +144,12 @@ module tb_sbuf_mem
         if (fail_writes != 0 && i_aw.addr < 34'h2_0000_0000) begin
           b.err = 1'b1;
           fail_writes--;
+        end
+        other = other_id_pending(b.line, b.beats, b.id);
+        if (other >= 0) begin
+          order_errors++;
+          $display("mem: write of line 0x%0h on ID %0d while ID %0d has one unanswered", b.line,
+                   b.id, other);
         end
         w_open.push_back(b);
         if (i_aw.addr >= 34'h3_0000_0000) stack_writes++;
@@ -143,14 +170,14 @@ module tb_sbuf_mem
         if (w_open[0].got == w_open[0].beats) begin
           automatic burst_t b = w_open.pop_front();
           b.due = cycle + between(wr_lat_min, wr_lat_max);
-          if (b_q.size() != 0 && b.due < b_q[$].due) b.due = b_q[$].due;
-          b_q.push_back(b);
+          if (b_q[b.id].size() != 0 && b.due < b_q[b.id][$].due) b.due = b_q[b.id][$].due;
+          b_q[b.id].push_back(b);
         end
       end
 
-      // Write answers in issue order; the bytes land now
+      // Write answers in issue order per ID; the bytes land now
       if (o_b_valid && i_b_ready) begin
-        automatic burst_t b = b_q.pop_front();
+        automatic burst_t b = b_q[b_id].pop_front();
         if (!b.err) begin
           for (int k = 0; k < b.beats; k++) begin
             automatic logic [DATA_W-1:0] line;
@@ -165,10 +192,17 @@ module tb_sbuf_mem
         end
         o_b_valid <= 1'b0;
       end
-      if ((!o_b_valid || i_b_ready) && b_q.size() != 0 && b_q[0].due <= cycle) begin
-        o_b_valid <= 1'b1;
-        o_b.id <= '0;
-        o_b.resp <= b_q[0].err ? AXI_SLVERR : AXI_OKAY;
+      if (!o_b_valid || i_b_ready) begin
+        automatic int unsigned ready_ids[$];
+        for (int id = 0; id < IDS; id++) begin
+          if (b_q[id].size() != 0 && b_q[id][0].due <= cycle) ready_ids.push_back(id);
+        end
+        if (ready_ids.size() != 0) begin
+          b_id = ready_ids[$urandom%ready_ids.size()];
+          o_b_valid <= 1'b1;
+          o_b.id <= AXI_ID_W'(b_id);
+          o_b.resp <= b_q[b_id][0].err ? AXI_SLVERR : AXI_OKAY;
+        end
       end
 
       // Read addresses take their data at once
