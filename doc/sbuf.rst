@@ -189,6 +189,13 @@ A pool of fewer than 64 blocks never uses the stack, and its cache may then be a
 pool. The proof setting is ``NUM_BLOCKS = 16`` with ``CACHE_DEPTH = 16``, which covers the cache and
 the fresh counter but not the spill and refill paths.
 
+A top-level build in which allocations run out within a simulation passes a smaller pool, for
+example ``NUM_BLOCKS = 4,095`` with ``RING_ENTRIES = 4,096``. Nothing else has to change, because
+``BLOCK_W`` stays 20 and the stack and the list shrink with the parameters. ``FREE_BLOCKS`` then
+reads 4,095 after reset, the free stack takes at most 16,380 bytes and the eviction list 256 KiB.
+``RING_ENTRIES`` must be a power of two, and this setting keeps the default's ratio of one line
+per block. Run 8 of the unit testbench checks it.
+
 Assertions
 ----------
 
@@ -220,8 +227,9 @@ counter above zero, as they do when every block is freed with the source of its 
 Tests
 -----
 
-``make unit U=sbuf`` runs the unit testbench, with a pool of 600 blocks and an eviction list of 64
-lines, in these runs:
+``make unit U=sbuf`` runs the unit testbench. The main instance has a pool of 600 blocks and an
+eviction list of 64 lines, and a second instance has the sizes of a reduced top-level build (4,095
+blocks, 4,096 lines). The runs are:
 
 .. list-table::
    :header-rows: 1
@@ -250,6 +258,9 @@ lines, in these runs:
    * - 7
      - ``+seed=7 +same_line=40``
      - forty rounds of the writes of one line instead of four
+   * - 8
+     - ``+seed=8 +small_pool``
+     - the reduced pool alone
 
 The segment-memory model applies a write only when it answers it and takes a read's data when it
 accepts the address, so a read that overtook an unanswered write would return old bytes. It answers
@@ -288,6 +299,13 @@ issued over an unanswered write or a freed block is handed out again before its 
 answered. A read that fails without an injected error, a pending write or a failed write of its
 lines since its block was handed out also fails the run, which catches a mark that outlives its
 block.
+
+The reduced pool of run 8 hands out all 4,095 blocks from the fresh counter, then refuses ten sets
+of three chained allocations and five single ones, and ``CNT_SEG_ALLOC_FAIL`` must count 15. Every
+block is freed through the cache into the stack, whose writes must stay below its 4,095 numbers,
+and handed out again through refills as reassembly records, so the list wraps and keeps the newest
+4,096 owners. Under pressure the first twelve eviction commands must name the oldest of those in
+order. Five more refusals are counted, and every block must be free at the end.
 
 Segment rate
 ------------

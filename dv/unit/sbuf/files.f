@@ -14,3 +14,4 @@ rtl/mly_sbuf_evict.sv
 rtl/mly_sbuf_bad.sv
 rtl/mly_sbuf.sv
 dv/unit/sbuf/tb_sbuf_mem.sv
+dv/unit/sbuf/tb_sbuf_small.sv

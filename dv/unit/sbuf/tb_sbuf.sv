@@ -134,6 +134,9 @@ module tb_sbuf;
       .o_r       (r)
   );
 
+  // Reduced pool of a small top-level build, run alone under +small_pool
+  tb_sbuf_small u_small (.i_clk(clk));
+
   int unsigned errors = 0;
   int unsigned seed = 1;
   bit err_mode = 0;
@@ -1410,6 +1413,14 @@ module tb_sbuf;
     rq_valid  = 1'b0;
     out_valid = 1'b0;
     repeat (4) @(posedge clk);
+
+    if ($test$plusargs("small_pool")) begin
+      wait (u_small.done);
+      errors += u_small.errors;
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
 
     case_first_cycle();
     $display("first-cycle allocation done, errors %0d", errors);
