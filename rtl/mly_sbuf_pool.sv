@@ -275,6 +275,7 @@ module mly_sbuf_pool
   // of blocking writes, because Verilator would otherwise copy all million entries at every edge, for
   // the sampled values of concurrent assertions and for nonblocking writes in a reset loop. Both read
   // the values from before the edge.
+  localparam int unsigned SHADOW_W = $clog2(NUM_BLOCKS + 1);
   bit allocated[NUM_BLOCKS+1];
 
   /* verilator lint_off BLKSEQ */
@@ -283,15 +284,16 @@ module mly_sbuf_pool
       for (int n = 0; n <= NUM_BLOCKS; n++) allocated[n] = 1'b0;
     end else begin
       a_take_free_block :
-      assert (!i_take || (o_block != '0 && 32'(o_block) <= NUM_BLOCKS && !allocated[o_block]));
+      assert (!i_take ||
+          (o_block != '0 && 32'(o_block) <= NUM_BLOCKS && !allocated[SHADOW_W'(o_block)]));
       a_free_allocated :
       assert (!push_free ||
-          (push_block != '0 && 32'(push_block) <= NUM_BLOCKS && allocated[push_block]));
+          (push_block != '0 && 32'(push_block) <= NUM_BLOCKS && allocated[SHADOW_W'(push_block)]));
       a_drain_in_range :
       assert (!push_drain ||
-          (push_block != '0 && 32'(push_block) <= NUM_BLOCKS && !allocated[push_block]));
-      if (push_free) allocated[push_block] = 1'b0;
-      if (i_take) allocated[o_block] = 1'b1;
+          (push_block != '0 && 32'(push_block) <= NUM_BLOCKS && !allocated[SHADOW_W'(push_block)]));
+      if (push_free) allocated[SHADOW_W'(push_block)] = 1'b0;
+      if (i_take) allocated[SHADOW_W'(o_block)] = 1'b1;
     end
   end
   /* verilator lint_on BLKSEQ */
