@@ -305,7 +305,11 @@ of three chained allocations and five single ones, and ``CNT_SEG_ALLOC_FAIL`` mu
 block is freed through the cache into the stack, whose writes must stay below its 4,095 numbers,
 and handed out again through refills as reassembly records, so the list wraps and keeps the newest
 4,096 owners. Under pressure the first twelve eviction commands must name the oldest of those in
-order. Five more refusals are counted, and every block must be free at the end.
+order. Five more refusals are counted. With every block free again and most numbers in the stack,
+1,024 allocations back to back drain the cache faster than refills land, and the run prints how
+many were refused (213 of them in run 8, with 3,284 blocks still free). Such refusals are allowed,
+because an allocation is refused when the cache and the fresh counter are empty, even while a refill
+is on its way. Every refusal must be counted, and every block must be free at the end.
 
 Segment rate
 ------------

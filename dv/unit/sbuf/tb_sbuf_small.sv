@@ -378,6 +378,17 @@ module tb_sbuf_small
     if (evictions < 12) fail($sformatf("%0d eviction commands under pressure", evictions));
 
     free_all();
+
+    // Allocations back to back while most free numbers sit in the stack. The cache runs dry
+    // before a refill lands, so some are refused although blocks are free.
+    begin
+      int unsigned refused_before = refused;
+      for (int n = 0; n < 1024; n++) alloc(1'b0, 1'b0);
+      wait_answers();
+      $display("small pool: %0d of 1024 back-to-back allocations refused, %0d blocks free after",
+               refused - refused_before, free_blocks);
+    end
+    free_all();
     expected_fail = refused_counted;
     if (cnt_seen[CNT_SEG_ALLOC_FAIL] != expected_fail) begin
       fail($sformatf(
