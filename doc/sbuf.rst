@@ -316,7 +316,8 @@ Segment rate
 
 The segment-rate case prints its figure in every run of ``make unit U=sbuf``. Writes are answered
 144 cycles late (400 ns at 360 MHz), the memory and the packet store never stall, and the 40
-segments make 257 copies.
+segments make 257 copies. The first row was measured in runs 1 and 7 on the write side as it was
+before writes of one line went out back to back, the second in runs 1 to 7 as it is now.
 
 .. list-table::
    :header-rows: 1
@@ -324,12 +325,12 @@ segments make 257 copies.
    * - writes of one line
      - cycles for 40 segments
      - cycles per segment
-   * - second waits for the first's answer (before)
-     - 7,491
-     - 187.3
+   * - second waits for the first's answer
+     - 7,456 to 7,491
+     - 186.4 to 187.3
    * - back to back on one ID
-     - 2,965
-     - 74.1
+     - 2,982 to 2,997
+     - 74.5 to 74.9
 
-The copies now run at about 11.5 cycles each, which is the packet-store reader working on one copy
-at a time. A write table of 32 entries gives the same figure, so the table is not the limit.
+The copies now take about 11.6 cycles each, which is the packet-store reader working on one copy
+at a time. A write table of 32 entries gave the same figure, so the table is not the limit.
