@@ -7,9 +7,9 @@ them and compares packet-store bytes with them. mly_out reads released blocks, a
 turns memory pressure into eviction commands. The channels are in *Unit boundaries*, and the memory
 layout, quotas and error outcomes in the interface specification under *Segment memory*.
 
-The unit has one AXI ID for all writes, so memory answers them in issue order, and one ID per reader
-(mly_out 0, mly_reasm 1, free-stack refill 2, eviction list 3, compare 4), so each reader's answers
-come back in its own order while different readers overtake each other. Every read has a reserved
+The unit has one AXI ID for all writes, so memory answers and applies them in issue order, and one
+ID per reader (mly_out 0, mly_reasm 1, free-stack refill 2, eviction list 3, compare 4), so each
+reader's answers come back in its own order while different readers overtake each other. Every read has a reserved
 place for its data before it is issued, and ``rready`` is always high.
 
 Submodules
@@ -85,10 +85,17 @@ Write table and ordering
 
 A write enters the write table of 16 entries when its request is accepted, before its data is
 complete, and leaves when memory answers. An entry holds the 256-byte region and its first and last
-line. Entries are issued in table order. An entry waits while an issued, unanswered entry covers one
-of its lines, so two writes of one line are never in memory at once. Because the table is searched
-from acceptance on, a read accepted after a write of its lines waits for that write even when the
-write's packet-store bytes have not arrived yet.
+line. Entries are issued in table order on the one write ID. A write of a line that already has an
+unanswered write goes out at once, because AXI answers and applies writes of one ID in issue order.
+Each write keeps its own entry, so a line stays in the table until the last write that covers it
+is answered. Because the table is searched from acceptance on, a read accepted after a write of its
+lines waits for that write even when the write's packet-store bytes have not arrived yet.
+
+For example, two 1,400-byte segments that follow each other in one stream share the line that holds
+their boundary. The copy of the second segment's first piece goes out right behind the copy of the
+first segment's last piece, and a read of that line waits for both answers. Before writes of one
+line were sent back to back, the second copy waited one write round trip, and every write behind it
+in the table waited too.
 
 Each reader's head request is checked against every table entry in the cycle it competes for the
 address register, and it is held while any entry covers one of its lines. Reads do not enter the
@@ -182,6 +189,13 @@ A pool of fewer than 64 blocks never uses the stack, and its cache may then be a
 pool. The proof setting is ``NUM_BLOCKS = 16`` with ``CACHE_DEPTH = 16``, which covers the cache and
 the fresh counter but not the spill and refill paths.
 
+A top-level build in which allocations run out within a simulation passes a smaller pool, for
+example ``NUM_BLOCKS = 4,095`` with ``RING_ENTRIES = 4,096``. Nothing else has to change, because
+``BLOCK_W`` stays 20 and the stack and the list shrink with the parameters. ``FREE_BLOCKS`` then
+reads 4,095 after reset, the free stack takes at most 16,380 bytes and the eviction list 256 KiB.
+``RING_ENTRIES`` must be a power of two, and this setting keeps the default's ratio of one line
+per block. Run 8 of the unit testbench checks it.
+
 Assertions
 ----------
 
@@ -192,8 +206,9 @@ keep a shadow bit per block and check that an allocation takes a block that is n
 a free returns one that is. ``a_granted_in_quota`` (mly_sbuf_quota) checks that no granted
 allocation has a flow at its quota or a prefix counter at its quota, and ``a_count_held`` that the
 counter the last stage decides on equals the grants less the frees of that counter.
-``a_read_after_write`` (mly_sbuf_rd) and ``a_one_write_per_line`` (mly_sbuf_wr) check the ordering
-rules. The shadow bits and counts are simulation-only.
+``a_read_after_write`` (mly_sbuf_rd) checks that no read is issued over an unanswered write of its
+lines, and ``a_one_write_id`` (mly_sbuf_wr) that every write goes out on the one write ID. The
+shadow bits and counts are simulation-only.
 
 Two proofs of ``make formal`` cover this unit. ``dv/formal/sbuf_pool.sby`` takes the pool at sixteen
 blocks with a sixteen-entry cache, where the stack is never used. Its harness keeps the set of
@@ -212,13 +227,49 @@ counter above zero, as they do when every block is freed with the source of its 
 Tests
 -----
 
-``make unit U=sbuf`` runs the unit testbench in five runs (seeds 1, 2 with error injection, 3 with a
-reset in mid-traffic, 13 with both, and 5 with errors while mly_reasm takes only one answer in five). The segment-memory model applies a write only when it answers
-it and takes a read's data when it accepts the address, so a read that overtook an unanswered write
-would return old bytes. It answers reads of different IDs in random order with interleaved beats,
-answers writes 20 to 400 cycles late and reads 1 to 30 cycles late, and injects read and write
-errors at 3 % per burst in the error runs. Expected bytes, quota outcomes and eviction order come from
-the testbench's own model of the requests it sent. The directed cases are:
+``make unit U=sbuf`` runs the unit testbench. The main instance has a pool of 600 blocks and an
+eviction list of 64 lines, and a second instance has the sizes of a reduced top-level build (4,095
+blocks, 4,096 lines). The runs are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - arguments
+     - what it adds
+   * - 1
+     - ``+seed=1``
+     - directed cases and random traffic
+   * - 2
+     - ``+seed=2 +err``
+     - read and write errors at 3 % per burst in the random traffic
+   * - 3
+     - ``+seed=3 +reset_mid``
+     - a reset in mid-traffic
+   * - 4
+     - ``+seed=13 +err +reset_mid``
+     - both
+   * - 5
+     - ``+seed=5 +rs_ready=20 +err``
+     - errors while mly_reasm takes only one answer in five
+   * - 6
+     - ``+seed=6 +err +evt_ready=0``
+     - errors while the event queue takes nothing, so events are dropped
+   * - 7
+     - ``+seed=7 +same_line=40``
+     - forty rounds of the writes of one line instead of four
+   * - 8
+     - ``+seed=8 +small_pool``
+     - the reduced pool alone
+
+The segment-memory model applies a write only when it answers it and takes a read's data when it
+accepts the address, so a read that overtook an unanswered write would return old bytes. It answers
+reads of different IDs in random order with interleaved beats, and writes of different IDs in random
+order too, while the writes of one ID are answered and applied in issue order. A write of a line
+that has an unanswered write on another ID fails the run, because AXI would not order the two. The
+model answers writes 20 to 400 cycles late and reads 1 to 30 cycles late. Expected bytes, quota
+outcomes and eviction order come from the testbench's own model of the requests it sent. The
+directed cases are:
 
 - an allocation in the first cycle after reset;
 - a read, a compare and an mly_out read right behind a write of the same lines, twenty times, and a
@@ -226,6 +277,14 @@ the testbench's own model of the requests it sent. The directed cases are:
 - two writes of one line, then a read;
 - a copy that fails while a read, a compare and an mly_out read of its lines wait behind it, eight
   times, after which every read of those lines must fail and the block goes back to the pool;
+- writes of one line with answers 300 to 400 cycles late, four rounds: six writes back to back
+  (whole-line, copied and partial strobes, so a change of order shows in the bytes), which must all
+  be issued before the first answer and on one ID; a read behind two writes of its line, which must
+  be issued after the second answer; and a failed write followed by a second write of its line,
+  issued before the first answer, after which a read, a compare and an mly_out read of the line
+  fail while a read of another line of the block succeeds;
+- forty consecutive 1,400-byte segments of one stream copied into their blocks with every write
+  answered 144 cycles late, which must take fewer than 144 cycles per segment (below);
 - flow quota, prefix quota for IPv4 /24 and IPv6 /48, and a free that lets a refused prefix through;
 - every block allocated, a refusal when none is free, a free of the only free block behind a slow
   write while allocations keep asking, 300 frees past the cache into the stack, and every block
@@ -240,3 +299,38 @@ issued over an unanswered write or a freed block is handed out again before its 
 answered. A read that fails without an injected error, a pending write or a failed write of its
 lines since its block was handed out also fails the run, which catches a mark that outlives its
 block.
+
+The reduced pool of run 8 hands out all 4,095 blocks from the fresh counter, then refuses ten sets
+of three chained allocations and five single ones, and ``CNT_SEG_ALLOC_FAIL`` must count 15. Every
+block is freed through the cache into the stack, whose writes must stay below its 4,095 numbers,
+and handed out again through refills as reassembly records, so the list wraps and keeps the newest
+4,096 owners. Under pressure the first twelve eviction commands must name the oldest of those in
+order. Five more refusals are counted. With every block free again and most numbers in the stack,
+1,024 allocations back to back drain the cache faster than refills land, and the run prints how
+many were refused (213 of them in run 8, with 3,284 blocks still free). Such refusals are allowed,
+because an allocation is refused when the cache and the fresh counter are empty, even while a refill
+is on its way. Every refusal must be counted, and every block must be free at the end.
+
+Segment rate
+------------
+
+The segment-rate case prints its figure in every run of ``make unit U=sbuf``. Writes are answered
+144 cycles late (400 ns at 360 MHz), the memory and the packet store never stall, and the 40
+segments make 257 copies. The first row was measured in runs 1 and 7 on the write side as it was
+before writes of one line went out back to back, the second in runs 1 to 7 as it is now.
+
+.. list-table::
+   :header-rows: 1
+
+   * - writes of one line
+     - cycles for 40 segments
+     - cycles per segment
+   * - second waits for the first's answer
+     - 7,456 to 7,491
+     - 186.4 to 187.3
+   * - back to back on one ID
+     - 2,982 to 2,997
+     - 74.5 to 74.9
+
+The copies now take about 11.6 cycles each, which is the packet-store reader working on one copy
+at a time. A write table of 32 entries gave the same figure, so the table is not the limit.
