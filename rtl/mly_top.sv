@@ -868,7 +868,8 @@ module mly_top
   logic   seg_r_ready;
 
   mly_sbuf #(
-      .NUM_BLOCKS(SEG_BLOCKS)
+      .NUM_BLOCKS  (SEG_BLOCKS),
+      .RING_ENTRIES(2 ** $clog2(SEG_BLOCKS + 1))
   ) u_sbuf (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
