@@ -99,6 +99,18 @@ typedef struct {
   uint8_t *bytes;
 } orec_t;
 
+/* Stream bytes [start, stop) of the records that one segment or command released from the
+   out-of-order path in one direction. The block queues such a release whole or skips it whole,
+   depending on its queue's fill when the first record reaches the engine's output. The model does
+   not see that fill, so it only notes each release for the testbench. */
+typedef struct {
+  uint32_t id;
+  unsigned dir;
+  uint64_t start;
+  uint64_t stop;
+  unsigned records;
+} group_t;
+
 typedef struct {
   mly_cfg_t cfg;
   flow_t **buckets;
@@ -129,6 +141,12 @@ typedef struct {
   uint64_t queue_skipped[MLY_NUM_QUEUES];
   uint32_t blocks_used;
   uint32_t prefix_blocks[MLY_PREFIX_COUNTERS];
+  group_t *groups;
+  size_t group_count;
+  size_t group_cap;
+  group_t open_groups[4];
+  int open_count;
+  int releasing;
 } model_t;
 
 /* Two instances, so a behavioural stand-in of the block can run beside the reference */
@@ -486,6 +504,39 @@ static unsigned flow_flags(flow_t *f) {
   return flags;
 }
 
+/* Release groups */
+static void group_note(uint32_t id, int rdir, uint64_t offset, uint64_t len) {
+  group_t *g = NULL;
+  int i;
+  if (!m.releasing) return;
+  for (i = 0; i < m.open_count; i++)
+    if (m.open_groups[i].id == id && m.open_groups[i].dir == (unsigned)rdir) g = &m.open_groups[i];
+  if (!g) {
+    if (m.open_count == 4) return;
+    g = &m.open_groups[m.open_count++];
+    g->id = id;
+    g->dir = (unsigned)rdir;
+    g->start = offset;
+    g->stop = offset;
+    g->records = 0;
+  }
+  if (offset < g->start) g->start = offset;
+  if (offset + len > g->stop) g->stop = offset + len;
+  g->records++;
+}
+
+static void group_commit(void) {
+  int i;
+  for (i = 0; i < m.open_count; i++) {
+    if (m.group_count == m.group_cap) {
+      m.group_cap = m.group_cap ? m.group_cap * 2 : 256;
+      m.groups = (group_t *)realloc(m.groups, m.group_cap * sizeof(group_t));
+    }
+    m.groups[m.group_count++] = m.open_groups[i];
+  }
+  m.open_count = 0;
+}
+
 static void emit_flow(fref_t *fr, unsigned rtype, int rdir, uint64_t offset, uint32_t len, uint64_t ts,
                       unsigned extra, const uint8_t *bytes, uint32_t nbytes) {
   mly_hdr_t h;
@@ -528,6 +579,7 @@ static void deliver(fref_t *fr, int rdir, uint64_t offset, const uint8_t *bytes,
   flow_t *f = fr->f;
   dir_t *d = &f->dirs[rdir];
   uint32_t n = len;
+  group_note(fr->id, rdir, offset, len);
   if (f->action == MLY_ACT_DROP || f->action == MLY_ACT_HEADERS) {
     d->delivered += len;
     return;
@@ -546,6 +598,7 @@ static void deliver(fref_t *fr, int rdir, uint64_t offset, const uint8_t *bytes,
 
 static void gap(fref_t *fr, int rdir, uint64_t offset, uint64_t len, uint64_t ts, unsigned extra) {
   flow_t *f = fr->f;
+  group_note(fr->id, rdir, offset, len);
   m.counters[MLY_CNT_GAP_RECORDS]++;
   f->dirs[rdir].delivered += len;
   if (f->action == MLY_ACT_DROP || f->action == MLY_ACT_HEADERS) return;
@@ -597,11 +650,20 @@ static void release(fref_t *fr, int rdir) {
   }
 }
 
+/* An acknowledgment past the end of the lowest hole abandons it whole and releases the range above
+   it. One inside the hole gives up only the bytes below it, and the rest of the hole stays open. Each
+   hole it passes in turn is treated the same way. */
 static void abandon_holes(fref_t *fr, int rdir, uint32_t ack, uint64_t ts) {
   dir_t *d = &fr->f->dirs[rdir];
   while (d->nranges && SEQ_LT(d->rcv_nxt, ack)) {
     uint64_t from = d->off_nxt;
     uint64_t to = d->ranges[0].start;
+    uint64_t acked = from + (uint32_t)(ack - d->rcv_nxt);
+    if (acked < to) {
+      gap(fr, rdir, from, acked - from, ts, 0);
+      set_rcv_to(d, acked);
+      return;
+    }
     gap(fr, rdir, from, to - from, ts, 0);
     set_rcv_to(d, to);
     release(fr, rdir);
@@ -875,7 +937,9 @@ static void ooo_segment(fref_t *fr, int rdir, uint64_t start, const uint8_t *byt
     start = d->off_nxt;
   }
   if (start == d->off_nxt) {
+    m.releasing++;
     fill_hole(fr, rdir, start, bytes, len, fin, ts);
+    m.releasing--;
     return;
   }
 
@@ -1012,7 +1076,9 @@ static void end_flow(fref_t *fr, unsigned reason, uint64_t ts) {
   mly_event_t e;
   size_t first_rec = m.rec_count;
   int rdir;
+  m.releasing++;
   for (rdir = 0; rdir < 2; rdir++) flush_ranges(fr, rdir, ts);
+  m.releasing--;
   if (m.rec_count > first_rec) {
     m.recs[m.rec_count - 1].hdr.flags |= MLY_FLAG_FLOW_END;
     if (reason == MLY_END_RST) m.recs[m.rec_count - 1].hdr.flags |= MLY_FLAG_RST;
@@ -1368,7 +1434,9 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
     if (!r->started) start_dir(r, desc->ack);
     if (!r->acked || SEQ_LT(r->hi_ack, desc->ack)) r->hi_ack = desc->ack;
     r->acked = 1;
+    m.releasing++;
     abandon_holes(fr, rdir ^ 1, desc->ack, ts);
+    m.releasing--;
   }
 
   if (len > 0 && d->nranges == 0 && SEQ_LEQ(desc->seq, d->rcv_nxt)) {
@@ -1500,7 +1568,31 @@ uint32_t mly_model_write_error(const mly_key_t *key) {
   mem_error_event(fr.id, ((fr.id >> 9) & 1) | 4 | bad_place(fr.id >> 10, (fr.id >> 8) & 3));
   anomaly(fr.f, MLY_ANOM_WRITE_ERR);
   end_flow(&fr, MLY_END_WRITE_ERR, 0);
+  group_commit();
   return fr.id;
+}
+
+/* A load of the flow's reassembly record or of an index block failed on the next item that needs
+   it. The directions of the mask (bit 0 for direction 0) lose their buffered bytes and go on with
+   nothing buffered, keeping rcv_nxt. The model frees their blocks, although the block keeps those
+   that only the unreadable block named, so FREE_BLOCKS is then the testbench's to work out. */
+int mly_model_buffer_lost(const mly_key_t *key, unsigned dirs) {
+  uint32_t h1;
+  uint32_t h2;
+  fref_t fr;
+  int rdir;
+  int i;
+  mly_model_hash(key, &h1, &h2);
+  if (!lookup(key, h1, &fr)) return 0;
+  for (rdir = 0; rdir < 2; rdir++) {
+    dir_t *d = &fr.f->dirs[rdir];
+    if (!(dirs >> rdir & 1)) continue;
+    for (i = 0; i < d->nranges; i++) range_free(&d->ranges[i]);
+    d->nranges = 0;
+    d->fin_buffered = 0;
+  }
+  sync_blocks(fr.f);
+  return 1;
 }
 
 /* One frame through the whole block */
@@ -1510,6 +1602,7 @@ static void frame_body(int port, uint64_t ts, unsigned status, const uint8_t *by
    block may end it up to one walk pass later, which a test must leave room for. */
 void mly_model_frame(int port, uint64_t ts, unsigned status, const uint8_t *bytes, int len) {
   frame_body(port, ts, status, bytes, len);
+  group_commit();
   if (m.cfg.age_each_frame && m.cfg.dp_enable) mly_model_age(m.now_ts);
 }
 
@@ -1683,7 +1776,14 @@ static void cmd_done(unsigned tag, unsigned status) {
   post_event(&e);
 }
 
+static void command_body(const uint8_t *beats, int nbeats);
+
 void mly_model_command(const uint8_t *beats, int nbeats) {
+  command_body(beats, nbeats);
+  group_commit();
+}
+
+static void command_body(const uint8_t *beats, int nbeats) {
   unsigned op = (unsigned)bits_of(beats, 0, 4);
   unsigned tag = (unsigned)bits_of(beats, 4, 8);
   unsigned action = (unsigned)bits_of(beats, 12, 2);
@@ -1805,14 +1905,17 @@ void mly_model_age(uint64_t ts) {
           dir_t *d = &f->dirs[rdir];
           uint64_t to = d->ranges[0].start;
           m.counters[MLY_CNT_HOLE_EXPIRED]++;
+          m.releasing++;
           gap(&fr, rdir, d->off_nxt, to - d->off_nxt, ts, 0);
           set_rcv_to(d, to);
           release(&fr, rdir);
+          m.releasing--;
           d->hole_since = now;
           sync_blocks(f);
         }
       if (is_closed(f) && timed_out(now, f->last_seen, m.cfg.closed_timeout)) end_flow(&fr, MLY_END_FIN, ts);
       else if (timed_out(now, f->last_seen, m.cfg.idle_timeout)) end_flow(&fr, MLY_END_IDLE, ts);
+      group_commit();
     }
   }
 }
@@ -1887,6 +1990,19 @@ int mly_model_bad_full(void) { return m.bad_full; }
 
 uint32_t mly_model_free_blocks(void) { return MLY_SEG_BLOCKS - m.blocks_used; }
 
+/* A stream offset strictly inside a release, where a gap of a skipped release may neither start
+   nor end */
+int mly_model_release_inside(uint32_t flow_id, unsigned dir, uint64_t offset) {
+  size_t i;
+  for (i = 0; i < m.group_count; i++) {
+    const group_t *g = &m.groups[i];
+    if (g->id == flow_id && g->dir == dir && g->start < offset && offset < g->stop) return 1;
+  }
+  return 0;
+}
+
+size_t mly_model_release_groups(void) { return m.group_count; }
+
 mly_cfg_t *mly_model_cfg(void) { return &m.cfg; }
 
 static void drop_outputs(void) {
@@ -1898,6 +2014,9 @@ static void drop_outputs(void) {
   m.evt_count = 0;
   m.evt_cursor = 0;
   memset(m.queue_skipped, 0, sizeof(m.queue_skipped));
+  m.group_count = 0;
+  m.open_count = 0;
+  m.releasing = 0;
 }
 
 /* Reset values of the registers the model reads */
@@ -1923,6 +2042,8 @@ static void cfg_defaults(void) {
   m.cfg.quota_prefix = 4096;
   m.cfg.prefix_len_v4 = 24;
   m.cfg.prefix_len_v6 = 48;
+  m.cfg.ooo_share_entries = 64;
+  m.cfg.ooo_share_cells = 256;
   for (i = 0; i < 4; i++) {
     snprintf(name, sizeof(name), "HO_STEP%d", i);
     mly_model_set(name, step_reset[i]);
@@ -1961,6 +2082,8 @@ void mly_model_init(void) {
   mly_model_reset(0);
 }
 
+/* OOO_SHARE_DROP and CMP_SKIP stay at zero here, because whether the share is used up or a compare
+   finds read beats left depends on timing the model does not see */
 static const char *const counter_names[MLY_NUM_COUNTERS] = {
     "RX0_FRAMES",     "RX1_FRAMES",      "RX_FCS",         "RX_TRUNC",      "RX_OVERSIZE",  "RX_RUNT",
     "RX_ETHERTYPE",   "RX_IP_VERSION",   "RX_IHL",         "RX_IP_LEN",     "RX_IP_CSUM",   "RX_FRAGMENT",
@@ -2032,6 +2155,9 @@ int mly_model_set(const char *name, uint64_t v) {
     int i;
     if (word < 0 || word > 3) return 0;
     for (i = 0; i < 4; i++) key[15 - (word * 4 + i)] = (uint8_t)(v >> (8 * i));
+  } else if (!strcmp(name, "OOO_SHARE")) {
+    c->ooo_share_entries = (unsigned)v & 0x1ff;
+    c->ooo_share_cells = (unsigned)(v >> 16) & 0x7ff;
   } else if (!strcmp(name, "REASM_MODEL")) c->reasm_model = (int)v;
   else if (!strcmp(name, "AGE_EACH_FRAME")) c->age_each_frame = (int)v;
   else return 0;

@@ -2,6 +2,7 @@
 #ifndef MLY_MODEL_H
 #define MLY_MODEL_H
 
+#include <stddef.h>
 #include <stdint.h>
 
 #include "mly_regs.h"
@@ -156,6 +157,8 @@ typedef struct {
   unsigned quota_prefix;
   unsigned prefix_len_v4;
   unsigned prefix_len_v6;
+  unsigned ooo_share_entries;
+  unsigned ooo_share_cells;
   uint8_t h1_key[16];
   uint8_t h2_key[16];
 
@@ -213,6 +216,7 @@ void mly_model_read_error_ports(unsigned ports);
 void mly_model_write_fault(unsigned ports);
 uint32_t mly_model_flow_of(const mly_key_t *key);
 uint32_t mly_model_write_error(const mly_key_t *key);
+int mly_model_buffer_lost(const mly_key_t *key, unsigned dirs);
 void mly_model_cache_forget(void);
 
 /* Expected results */
@@ -226,6 +230,8 @@ uint64_t mly_model_queue_skipped(int queue);
 int mly_model_gap_seen(uint32_t flow_id);
 int mly_model_bad_full(void);
 uint32_t mly_model_free_blocks(void);
+int mly_model_release_inside(uint32_t flow_id, unsigned dir, uint64_t offset);
+size_t mly_model_release_groups(void);
 
 /* Helpers for the self-test and the testbench */
 unsigned mly_model_parse(const uint8_t *bytes, int len, unsigned status, mly_desc_t *desc);

@@ -189,6 +189,19 @@ unsigned mly_dpi_write_error(const svOpenArrayHandle bytes, int len) {
   return key_of_frame(bytes, len, &key) ? mly_model_write_error(&key) : 0;
 }
 
+/* Buffered bytes of the frame's flow lost at a failed record or index-block load; returns 0 when the
+   flow is absent */
+int mly_dpi_buffer_lost(const svOpenArrayHandle bytes, int len, int dirs) {
+  mly_key_t key;
+  return key_of_frame(bytes, len, &key) ? mly_model_buffer_lost(&key, (unsigned)dirs) : 0;
+}
+
+int mly_dpi_release_inside(unsigned flow_id, int dir, unsigned long long offset) {
+  return mly_model_release_inside(flow_id, (unsigned)dir, offset);
+}
+
+int mly_dpi_release_groups(void) { return (int)mly_model_release_groups(); }
+
 /* Canonical key of a frame as flow_key_t, and its H2; returns 0 when the frame forms no key */
 int mly_dpi_frame_key(const svOpenArrayHandle bytes, int len, svBitVecVal *key, unsigned *h1, unsigned *h2) {
   mly_desc_t d;

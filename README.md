@@ -301,6 +301,9 @@ a reading of the code, with its reason.
     sends the gap (timestamp 156,888 against 154,478). Not traced. It looks like the engine judging
     on an out-of-date summary while a buffered segment is still inside mly_reasm, as in `top.74`.
   - `top.49` (`long_release`): input held off 1,130 beats, above.
+  - `top.50` (`wrap_hole`): an acknowledgment of 300 inside the hole `[0, 400)` now gives up only
+    `[0, 300)` and leaves the rest of the hole open, as *Out-of-order segments* specifies. The block
+    still abandons the whole hole and delivers the range above it.
   - `top.78` (`overlap_attack`): input hold-off, above.
   - `reasm.37` (`overtake`): a flow waiting for its compare holds up another flow of its engine,
     above.
@@ -439,8 +442,15 @@ a reading of the code, with its reason.
   and then calls it (`half_open_age`), and other runs compare `CNT_HO_EXPIRED` without a sweep. The
   model decides points the interface specification does not state in so many words: a ninth range
   counts in `CNT_OOO_DROP` as well as `CNT_RANGE_DROP`, an acknowledgment
-  abandons only the holes open when it arrives, and a flow started by a reused handshake sends an
-  anomaly event for bit 7.
+  abandons only the holes open when it arrives, one that passes a hole and falls inside the next
+  also gives up the bytes of that next hole below it, and a flow started by a reused handshake sends
+  an anomaly event for bit 7. It counts the records a hole filler delivers from its own frame as
+  part of that segment's release. Whether a release is queued or skipped, share drops
+  (`CNT_OOO_SHARE_DROP`) and skipped compares (`CNT_CMP_SKIP`) depend on timing the model does not
+  see, so it counts neither. It notes the stream bytes of every release instead, and `slow_queue`
+  checks that no gap of a skipped record cuts through one. A failed record or index-block load is
+  told to the model by the run that injects it (`load_errors`), and the model then drops the bytes
+  of the directions that block covers.
 - **Parser and key.** Home Address options are not read. The two IPv6 routing traces have no
   tshark check. `o_cmd_ready` of mly_key follows
   `i_kdesc_ready` in the same cycle. The key testbench reads an internal signal (the input-queue pop)
