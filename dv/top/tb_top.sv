@@ -1156,6 +1156,7 @@ module tb_top;
   end
 
   `include "tb_top_tests.svh"
+  `include "tb_top_ooo2.svh"
 
   // Protocol checks at the ports
 `ifndef SYNTHESIS

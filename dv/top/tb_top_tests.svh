@@ -994,6 +994,13 @@ task automatic run_test(string name, int seed);
     "bad_place": fork test_bad_place(); join
     "hole_hold": fork test_hole_hold(); join
     "overlap_attack": fork test_overlap_attack(); join
+    "ack_in_hole": fork test_ack_in_hole(); join
+    "slow_queue": fork test_slow_queue(); join
+    "hole_crowd": fork test_hole_crowd(); join
+    "writeback_hit": fork test_writeback_hit(); join
+    "quota_filler": fork test_quota_filler(); join
+    "ooo_share": fork test_ooo_share(); join
+    "load_errors": fork test_load_errors(); join
     default: $fatal(1, "unknown test %s", name);
   endcase
   finish_test();

@@ -305,6 +305,22 @@ a reading of the code, with its reason.
     `[0, 300)` and leaves the rest of the hole open, as *Out-of-order segments* specifies. The block
     still abandons the whole hole and delivers the range above it.
   - `top.78` (`overlap_attack`): input hold-off, above.
+  - `top.89` (`ack_in_hole`): with `rcv_nxt` at 1,000, `[1,000, 2,460)` lost and `[3,920, 6,840)`
+    buffered, an acknowledgment of 2,460 makes the block send the gap `[1,000, 3,920)` and deliver
+    the range, so the late segment `[2,460, 3,920)` is trimmed. The specification now gives up only
+    `[1,000, 2,460)`.
+  - `top.90` (`slow_queue`): the input is held off 1,224 beats, because released records still wait
+    for their queue's credits, and no record of the slow queue is skipped.
+  - `top.91` (`hole_crowd`): small segments into the holes of 2,000 drained flows hold the input off
+    1,798 beats at line rate. Every legitimate flow comes out byte-exact and as the model has it.
+  - `top.92` (`writeback_hit`): a cache hit of direction 1 that arrives while direction 0's
+    reassembly record is written back takes up to 206 cycles (7 of 48 rounds above 64, all during a
+    write-back), against target 2's 64.
+  - `top.94` (`ooo_share`): the share is not built (`OOO_HELD` reads zero, nothing counts in
+    `CNT_OOO_SHARE_DROP`), and the input is held off 5,838 beats behind the slow compares.
+  - `top.95` (`load_errors`): after a failed record load and a failed index-block load, 10 blocks
+    stay allocated where the specification keeps the 8 that only the unreadable blocks named. The
+    two extra are likely the unreadable record and index block, which nothing names afterwards.
   - `reasm.37` (`overtake`): a flow waiting for its compare holds up another flow of its engine,
     above.
 - **Target 1.** Target 1 as stated is met in both full-size runs of `make targets`. The scaled `target1` runs (16,384 flows) pass, after the record that an
