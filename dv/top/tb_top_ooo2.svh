@@ -101,26 +101,28 @@ always @(posedge clk) begin
   end
 end
 
-// Flow ID the model gave a connection, 0 when it has none
-function automatic int unsigned conn_flow_id(int c);
+// A frame of the connection's client in frame_buf, for the model's look-ups by key
+function automatic int conn_probe(int c);
   byte unsigned frame[$];
   byte unsigned none[$];
   build_frame(frame, conns[c].udp, conns[c].addr[0], conns[c].addr[1], conns[c].port[0],
               conns[c].port[1], conns[c].isn[0], 0, 8'h10, 0, none);
   foreach (frame[i]) frame_buf[i] = frame[i];
-  return mly_dpi_flow_of(frame_buf, frame.size());
+  return frame.size();
+endfunction
+
+// Flow ID the model gave a connection, 0 when it has none
+function automatic int unsigned conn_flow_id(int c);
+  int len = conn_probe(c);
+  return mly_dpi_flow_of(frame_buf, len);
 endfunction
 
 function automatic bit [KEY_W-1:0] conn_key(int c);
   bit [KEY_W-1:0] key;
-  byte unsigned frame[$];
-  byte unsigned none[$];
   int unsigned h1;
   int unsigned h2;
-  build_frame(frame, conns[c].udp, conns[c].addr[0], conns[c].addr[1], conns[c].port[0],
-              conns[c].port[1], conns[c].isn[0], 0, 8'h10, 0, none);
-  foreach (frame[i]) frame_buf[i] = frame[i];
-  void'(mly_dpi_frame_key(frame_buf, frame.size(), key, h1, h2));
+  int len = conn_probe(c);
+  void'(mly_dpi_frame_key(frame_buf, len, key, h1, h2));
   return key;
 endfunction
 
@@ -287,7 +289,7 @@ task automatic test_ack_in_hole();
   conn_close(1);
   conn_close(2);
   drain();
-  check_hold("");
+  check_hold("over the run");
 endtask
 
 // One flow at line rate into a queue whose host grants credits at a tenth of the flow's rate, with
@@ -376,7 +378,8 @@ task automatic test_slow_queue();
 endtask
 
 // Small segments into the holes of flows that are not live, beside legitimate flows reordered
-// eight deep at line rate. Each hole segment needs the flow's record loaded. Every legitimate flow
+// eight deep at line rate. Each hole segment needs the flow's record loaded, and every attacker
+// gets at least one while there are fewer attackers than small segments. Every legitimate flow
 // must come out byte-exact and as the model has it, and the attackers' streams whole once their
 // holes are filled.
 task automatic test_hole_crowd();
@@ -385,9 +388,11 @@ task automatic test_hole_crowd();
   int depth = 8;
   int segments = 16;
   int size = 900;
-  int copies = 2;
+  int copies = 4;
   int missed = 0;
+  int hits = 0;
   int order[int][$];
+  int targets[$];
   longint unsigned drops;
   longint unsigned ranges_dropped;
   longint unsigned setup_start;
@@ -439,12 +444,15 @@ task automatic test_hole_crowd();
       block.shuffle();
       foreach (block[i]) order[c].push_back(block[i]);
     end
+  for (int a = 0; a < attackers; a++) targets.push_back(ATTACKER_BASE + a);
+  targets.shuffle();
   for (int step = 0; step < segments; step++)
     for (int c = 1; c <= legit; c++) begin
       line_frame(c, 0, order[c][step] * size, size);
-      for (int k = 0; k < copies; k++)
-        line_frame(ATTACKER_BASE + $urandom_range(0, attackers - 1), 0,
-                   100 + 64 * $urandom_range(1, 17), 48);
+      for (int k = 0; k < copies; k++) begin
+        line_frame(targets[hits % attackers], 0, 100 + 64 * $urandom_range(1, 17), 48);
+        hits++;
+      end
     end
   mac[0].clear_stats();
   mac[1].clear_stats();
@@ -555,7 +563,7 @@ task automatic test_writeback_hit();
            during, rounds, worst);
   if (during == 0) fail("stimulus: no segment met a write-back of the reassembly record");
   if (worst > HIT_LIMIT) fail($sformatf("a cache hit took %0d cycles, limit %0d", worst, HIT_LIMIT));
-  check_hold("");
+  check_hold("over the run");
   seg_send(1, 0, 200, 200);
   seg_acked(1, 0, 600 + rounds * size);
   conn_close(1);
@@ -594,7 +602,7 @@ task automatic test_quota_filler();
   expect_model_count("QUOTA_DROP", 2);
   conn_close(1);
   drain();
-  check_hold("");
+  check_hold("over the run");
   reg_read("FREE_BLOCKS", free_blocks);
   if (free_blocks != total) fail($sformatf("%0d of %0d blocks free at the end", free_blocks, total));
 endtask
@@ -811,7 +819,7 @@ task automatic test_load_errors();
   expect_model_count("GAP_RECORDS", 3);
   for (int c = 1; c <= 2; c++) host.push_command(make_command(2, c, 0, 0, conn_key(c)));
   drain();
-  check_hold("");
+  check_hold("over the run");
   seg_counter("SEG_RD_ERR", failed);
   if (failed != u_seg_mem.rd_err_count)
     fail($sformatf("SEG_RD_ERR = %0d, the memory failed %0d read bursts", failed,

@@ -117,6 +117,7 @@ otherwise.
 | Target 1 as stated: 1,000,000 flows in 4 Mi buckets, both inputs at 64-byte frames, 2 % of segments displaced by up to four positions, 400 ns memory, 200,000 packets | 0.827 frames per cycle, input held off at most 16 beats | met: 0.8267 frames per cycle of 0.8267 offered, input never held off, 122.4 lookups in flight on average (141 at most), all 381,346 records agree with the reference model; with the walk at 64 cycles 0.8267, never held off, 130.9 (161 at most), all records agree. Each run took 16 minutes (10 CPU-minutes) beside other work | `make targets` (runs 1 and 2) |
 | Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 48 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: cache hit whose reverse direction has a hole | 64 cycles | 48 cycles | `make unit U=top` (`+test=hole_latency`) |
+| Target 2: cache hit of direction 1 while direction 0's reassembly record is written back | 64 cycles | not met: 206 cycles, 7 of 48 rounds above 64 | `make unit U=top` (`+test=writeback_hit`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 205 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 200 cycles | `make unit U=top` (`+test=latency`) |
 | Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 1,999 of 2,000; the miss is connection 1868 (172.16.7.76:38628 to 198.51.100.1:80), of which no byte of either side is delivered, and the run's records agree with the reference model, which loses it too | `make unit U=top` (`+test=syn_flood`) |
@@ -312,7 +313,7 @@ a reading of the code, with its reason.
   - `top.90` (`slow_queue`): the input is held off 1,224 beats, because released records still wait
     for their queue's credits, and no record of the slow queue is skipped.
   - `top.91` (`hole_crowd`): small segments into the holes of 2,000 drained flows hold the input off
-    1,798 beats at line rate. Every legitimate flow comes out byte-exact and as the model has it.
+    1,508 beats at line rate. Every legitimate flow comes out byte-exact and as the model has it.
   - `top.92` (`writeback_hit`): a cache hit of direction 1 that arrives while direction 0's
     reassembly record is written back takes up to 206 cycles (7 of 48 rounds above 64, all during a
     write-back), against target 2's 64.
