@@ -117,6 +117,7 @@ otherwise.
 | Target 1 as stated: 1,000,000 flows in 4 Mi buckets, both inputs at 64-byte frames, 2 % of segments displaced by up to four positions, 400 ns memory, 200,000 packets | 0.827 frames per cycle, input held off at most 16 beats | met: 0.8267 frames per cycle of 0.8267 offered, input never held off, 122.4 lookups in flight on average (141 at most), all 381,346 records agree with the reference model; with the walk at 64 cycles 0.8267, never held off, 130.9 (161 at most), all records agree. Each run took 16 minutes (10 CPU-minutes) beside other work | `make targets` (runs 1 and 2) |
 | Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 48 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: cache hit whose reverse direction has a hole | 64 cycles | 48 cycles | `make unit U=top` (`+test=hole_latency`) |
+| Target 2: cache hit of direction 1 while direction 0's reassembly record is written back | 64 cycles | not met: 206 cycles, 7 of 48 rounds above 64 | `make unit U=top` (`+test=writeback_hit`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 205 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 200 cycles | `make unit U=top` (`+test=latency`) |
 | Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 1,999 of 2,000; the miss is connection 1868 (172.16.7.76:38628 to 198.51.100.1:80), of which no byte of either side is delivered, and the run's records agree with the reference model, which loses it too | `make unit U=top` (`+test=syn_flood`) |
@@ -301,7 +302,26 @@ a reading of the code, with its reason.
     sends the gap (timestamp 156,888 against 154,478). Not traced. It looks like the engine judging
     on an out-of-date summary while a buffered segment is still inside mly_reasm, as in `top.74`.
   - `top.49` (`long_release`): input held off 1,130 beats, above.
+  - `top.50` (`wrap_hole`): an acknowledgment of 300 inside the hole `[0, 400)` now gives up only
+    `[0, 300)` and leaves the rest of the hole open, as *Out-of-order segments* specifies. The block
+    still abandons the whole hole and delivers the range above it.
   - `top.78` (`overlap_attack`): input hold-off, above.
+  - `top.89` (`ack_in_hole`): with `rcv_nxt` at 1,000, `[1,000, 2,460)` lost and `[3,920, 6,840)`
+    buffered, an acknowledgment of 2,460 makes the block send the gap `[1,000, 3,920)` and deliver
+    the range, so the late segment `[2,460, 3,920)` is trimmed. The specification now gives up only
+    `[1,000, 2,460)`.
+  - `top.90` (`slow_queue`): the input is held off 1,224 beats, because released records still wait
+    for their queue's credits, and no record of the slow queue is skipped.
+  - `top.91` (`hole_crowd`): small segments into the holes of 2,000 drained flows hold the input off
+    1,508 beats at line rate. Every legitimate flow comes out byte-exact and as the model has it.
+  - `top.92` (`writeback_hit`): a cache hit of direction 1 that arrives while direction 0's
+    reassembly record is written back takes up to 206 cycles (7 of 48 rounds above 64, all during a
+    write-back), against target 2's 64.
+  - `top.94` (`ooo_share`): the share is not built (`OOO_HELD` reads zero, nothing counts in
+    `CNT_OOO_SHARE_DROP`), and the input is held off 5,838 beats behind the slow compares.
+  - `top.95` (`load_errors`): after a failed record load and a failed index-block load, 10 blocks
+    stay allocated where the specification keeps the 8 that only the unreadable blocks named. The
+    two extra are likely the unreadable record and index block, which nothing names afterwards.
   - `reasm.37` (`overtake`): a flow waiting for its compare holds up another flow of its engine,
     above.
 - **Target 1.** Target 1 as stated is met in both full-size runs of `make targets`. The scaled `target1` runs (16,384 flows) pass, after the record that an
@@ -439,8 +459,15 @@ a reading of the code, with its reason.
   and then calls it (`half_open_age`), and other runs compare `CNT_HO_EXPIRED` without a sweep. The
   model decides points the interface specification does not state in so many words: a ninth range
   counts in `CNT_OOO_DROP` as well as `CNT_RANGE_DROP`, an acknowledgment
-  abandons only the holes open when it arrives, and a flow started by a reused handshake sends an
-  anomaly event for bit 7.
+  abandons only the holes open when it arrives, one that passes a hole and falls inside the next
+  also gives up the bytes of that next hole below it, and a flow started by a reused handshake sends
+  an anomaly event for bit 7. It counts the records a hole filler delivers from its own frame as
+  part of that segment's release. Whether a release is queued or skipped, share drops
+  (`CNT_OOO_SHARE_DROP`) and skipped compares (`CNT_CMP_SKIP`) depend on timing the model does not
+  see, so it counts neither. It notes the stream bytes of every release instead, and `slow_queue`
+  checks that no gap of a skipped record cuts through one. A failed record or index-block load is
+  told to the model by the run that injects it (`load_errors`), and the model then drops the bytes
+  of the directions that block covers.
 - **Parser and key.** Home Address options are not read. The two IPv6 routing traces have no
   tshark check. `o_cmd_ready` of mly_key follows
   `i_kdesc_ready` in the same cycle. The key testbench reads an internal signal (the input-queue pop)
