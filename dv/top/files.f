@@ -1,6 +1,7 @@
 -f rtl/mly.f
 dv/common/mly_tb_if.sv
 dv/common/mly_axi_check.sv
+dv/common/mly_stream_check.sv
 dv/common/mly_model_pkg.sv
 dv/common/mly_mac_bfm.sv
 dv/common/mly_host_bfm.sv

@@ -1212,6 +1212,23 @@ module tb_top;
   mly_axi_check #(.PORT(1)) u_tab1_check (.bus(tab1_if));
   mly_axi_check #(.PORT(2)) u_seg_check (.bus(seg_if));
 
+  // Every stream covered exactly once, at the output and at mly_reasm's return channel
+  bind mly_top mly_stream_check u_stream_check (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_out_tvalid(o_out_tvalid),
+      .i_out_tready(i_out_tready),
+      .o_out_tlast(o_out_tlast),
+      .o_out_tuser(o_out_tuser),
+      .o_evt_tvalid(o_evt_tvalid),
+      .i_evt_tready(i_evt_tready),
+      .o_evt_tdata(o_evt_tdata),
+      .o_evt_tlast(o_evt_tlast),
+      .o_rret_valid(u_reasm.o_rret_valid),
+      .i_rret_ready(u_reasm.i_rret_ready),
+      .o_rret(u_reasm.o_rret)
+  );
+
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "handshake";
