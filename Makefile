@@ -21,7 +21,8 @@ OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export OBJCACHE
 export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
-UNITS := $(if $(wildcard dv/top/tb_top.sv),top) $(sort $(notdir $(wildcard dv/unit/*)))
+UNITS := $(if $(wildcard dv/top/tb_top.sv),top) $(if $(wildcard dv/top_small/tb_top_small.sv),top_small) \
+  $(sort $(notdir $(wildcard dv/unit/*)))
 # Runs of make test share the machine, and the longest ones passed 15 minutes that way
 RUN_TIMEOUT := 1800
 
@@ -77,8 +78,9 @@ unit:
 # before it comes back to the first goal, and the long top-level runs would then start last. The
 # makes share the job slots of JOBS. Testbenches go longest first by CPU time, and within one the
 # runs of SLOW_RUNS go first.
-SLOW_RUNS := top.72 top.39 top.78 top.59 top.77 top.29 top.58 top.57 top.45 top.23 top.75
-UNIT_ORDER := top reasm ftab out tcpt ctxm sbuf embr parse ctxm_sig age
+SLOW_RUNS := top.72 top.39 top.78 top.59 top.77 top.29 top.58 top.57 top.45 top.23 top.75 top_small.1 \
+  top_small.2
+UNIT_ORDER := top top_small reasm ftab out tcpt ctxm sbuf embr parse ctxm_sig age
 test_order = $(filter $(UNITS),$(UNIT_ORDER)) $(filter-out $(UNIT_ORDER),$(UNITS))
 test:
 	@rm -rf $(BUILD)/results; mkdir -p $(BUILD)/results
@@ -154,7 +156,8 @@ model:
 # databases are merged by verilator_coverage. A run that stops on an assertion or its time limit
 # writes no database, and is named. make coverage takes every unit and top-level run and is outside
 # CI. make coverage-ci leaves out the top-level runs of COVERAGE_CI_SKIP, which take a minute or more,
-# and the known failures, which stop before they write a database.
+# the small top-level build, whose runs take minutes too, and the known failures, which stop before
+# they write a database.
 COV_DIR = $(BUILD)/coverage
 COV_CI_DIR = $(BUILD)/coverage-ci
 COVERAGE_CI_SKIP := 39 57 58 59 72 77
@@ -166,7 +169,7 @@ coverage:
 	$(call coverage_of,$(COV_DIR),RUN_TIMEOUT=5400)
 
 coverage-ci:
-	$(call coverage_of,$(COV_CI_DIR),RUN_NUMBERS_top="$(coverage_ci_top)")
+	$(call coverage_of,$(COV_CI_DIR),RUN_NUMBERS_top="$(coverage_ci_top)" UNITS="$(filter-out top_small,$(UNITS))")
 
 define coverage_of
 @rm -rf $(1)/results $(1)/merged.* $(1)/unit/*/coverage*.dat

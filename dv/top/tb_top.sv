@@ -1,7 +1,11 @@
 // Top-level tests of mly_top against the reference model
-module tb_top;
-
+module tb_top
   import mly_pkg::*;
+#(
+    parameter int unsigned CTX_CACHE_SETS = CACHE_SETS,
+    parameter int unsigned SEG_BLOCKS = (1 << BLOCK_W) - 1
+);
+
   import mly_model_pkg::*;
   import mly_mac_bfm_pkg::*;
   import mly_host_bfm_pkg::*;
@@ -73,7 +77,10 @@ module tb_top;
       rst_n
   );
 
-  mly_top u_dut (
+  mly_top #(
+      .CTX_CACHE_SETS(CTX_CACHE_SETS),
+      .SEG_BLOCKS(SEG_BLOCKS)
+  ) u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_rx0_tvalid(rx0_if.tvalid),

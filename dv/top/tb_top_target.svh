@@ -152,6 +152,8 @@ task automatic test_target4();
   int legit = 40;
   int depth = 8;
   int quota = 40;
+  int quota_prefix;
+  int held;
   int segments = 16;
   int size = 900;
   int delivered = 0;
@@ -167,6 +169,12 @@ task automatic test_target4();
   void'($value$plusargs("attackers=%d", attackers));
   void'($value$plusargs("legit=%d", legit));
   void'($value$plusargs("quota=%d", quota));
+  void'($value$plusargs("size=%d", size));
+
+  // A pool smaller than the attackers' quotas gets +attacker_blocks, the blocks each attacker holds,
+  // and their segments over the legitimate traffic are then buffered, not dropped
+  held = quota;
+  void'($value$plusargs("attacker_blocks=%d", held));
   mode_pickup = 1;
   pace_limit = 0;
   table_log2 = 12;
@@ -177,6 +185,7 @@ task automatic test_target4();
   u_seg_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
   configure();
   config_write("QUOTA_FLOW", quota);
+  if ($value$plusargs("quota_prefix=%d", quota_prefix)) config_write("QUOTA_PREFIX", quota_prefix);
   grant_credits(65535);
   reg_read("FREE_BLOCKS", free_blocks);
   $display("target4: %0d free segment blocks, quota %0d blocks per flow, table of %0d buckets",
@@ -201,13 +210,13 @@ task automatic test_target4();
   mac[1].clear_stats();
 
   // Attackers, picked up from their first segment, then a hole below slice 2 and whole slices from
-  // there, so that each holds its record, its index block and quota - 2 data blocks
+  // there, so that each holds its record, its index block and held - 2 data blocks
   for (int a = 0; a < attackers; a++) begin
     int c = 100000 + a;
     conn_new(c, 1'b0, a % 2, attacker_client(a), attacker_port(a), OOO_SERVER, 16'd80);
     seg_burst(c, 0, 0, 100);
-    for (int slice = 2; slice < quota; slice += 4)
-      seg_burst(c, 0, 256 * slice, 256 * (slice + 4 <= quota ? 4 : quota - slice));
+    for (int slice = 2; slice < held; slice += 4)
+      seg_burst(c, 0, 256 * slice, 256 * (slice + 4 <= held ? 4 : held - slice));
     if ((a + 1) % 1000 == 0) $display("target4: [%0d] %0d attackers sent", cycle, a + 1);
   end
   wait_inputs_idle();
@@ -217,17 +226,17 @@ task automatic test_target4();
       mac[0].longest_hold > mac[1].longest_hold ? mac[0].longest_hold : mac[1].longest_hold,
       u_seg_mem.wr_beats - setup_writes);
 
-  // Every attacker at its quota
+  // Every attacker holding its blocks
   for (int waited = 0; waited < 50000; waited += 500) begin
     reg_read("FREE_BLOCKS", attacker_free);
-    if (free_blocks - attacker_free >= attackers * quota) break;
+    if (free_blocks - attacker_free >= attackers * held) break;
     repeat (500) @(negedge clk);
   end
-  $display("target4: [%0d] the attackers hold %0d blocks, %0d at quota", cycle,
-           free_blocks - attacker_free, attackers * quota);
-  if (free_blocks - attacker_free != attackers * quota)
-    fail($sformatf("the attackers hold %0d blocks, %0d attackers at a quota of %0d hold %0d",
-                   free_blocks - attacker_free, attackers, quota, attackers * quota));
+  $display("target4: [%0d] the attackers hold %0d blocks, %0d expected", cycle,
+           free_blocks - attacker_free, attackers * held);
+  if (free_blocks - attacker_free != attackers * held)
+    fail($sformatf("the attackers hold %0d blocks, %0d attackers of %0d blocks hold %0d",
+                   free_blocks - attacker_free, attackers, held, attackers * held));
 
   // Each legitimate stream in blocks of depth + 1 segments, shuffled within the block
   for (int c = 0; c < legit; c++) begin
@@ -247,7 +256,7 @@ task automatic test_target4();
     for (int c = 0; c < legit; c++) begin
       int a = $urandom_range(0, attackers - 1);
       seg_burst(c, 0, order[c][step] * size, size);
-      seg_burst(100000 + a, 0, 256 * quota + 64 * step, 10);
+      seg_burst(100000 + a, 0, 256 * held + 64 * step, 10);
     end
   end
   for (int c = 0; c < legit; c++) seg_acked(c, 0, segments * size);
@@ -265,10 +274,12 @@ task automatic test_target4();
   for (int c = 0; c < legit; c++) begin
     string verdict = conn_verdict(c, 0);
     if (verdict == "") delivered++;
-    else $display("target4 miss: connection %0d (%s): %s", c, conn_name(c), verdict);
+    else
+      $display("target4 miss: connection %0d (%s), stream %s: %s", c, conn_name(c),
+               seen_tagged.exists(c * 2) ? seen_tagged[c*2][0] : "none", verdict);
   end
-  $display("TARGET4 delivered=%0d of %0d legitimate flows (%.1f %%) attackers=%0d quota=%0d segment_port_beats_per_cycle=%.3f",
-           delivered, legit, 100.0 * real'(delivered) / real'(legit), attackers, quota,
+  $display("TARGET4 delivered=%0d of %0d legitimate flows (%.1f %%) attackers=%0d quota=%0d attacker_blocks=%0d segment_port_beats_per_cycle=%.3f",
+           delivered, legit, 100.0 * real'(delivered) / real'(legit), attackers, quota, held,
            real'(seg_beats) / real'(cycle - start));
   begin
     string names[$] = '{"SEG_FLOW_QUOTA", "SEG_PREFIX_QUOTA", "SEG_ALLOC_FAIL", "SEG_EVICT",

@@ -905,6 +905,8 @@ endtask
 `include "tb_top_target.svh"
 `include "tb_top_counts.svh"
 `include "tb_top_hold.svh"
+`include "tb_top_pool.svh"
+`include "tb_top_trace.svh"
 
 task automatic run_test(string name, int seed);
   // Builds sit two or three levels below the repository
@@ -994,6 +996,8 @@ task automatic run_test(string name, int seed);
     "bad_place": fork test_bad_place(); join
     "hole_hold": fork test_hole_hold(); join
     "overlap_attack": fork test_overlap_attack(); join
+    "seg_alloc_fail": fork test_seg_alloc_fail(); join
+    "quota_tail": fork test_quota_tail(); join
     default: $fatal(1, "unknown test %s", name);
   endcase
   finish_test();

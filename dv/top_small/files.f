@@ -1,0 +1,2 @@
+-f dv/top/files.f
+dv/top/tb_top.sv
