@@ -57,12 +57,12 @@ make formal JOBS=$(nproc)
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build; waivers with reasons in `rtl/mly.vlt` |
 | `make elab` | Yosys reads the design and fails on latches, combinational loops, undriven or multiply driven nets |
-| `make test` | every unit testbench in `dv/unit/` and the top-level testbench in `dv/top/`, on fixed seeds, built and run in parallel within `JOBS` |
+| `make test` | every unit testbench in `dv/unit/`, the top-level testbench in `dv/top/` and its small build in `dv/top_small/`, on fixed seeds, built and run in parallel within `JOBS` |
 | `make unit U=<unit>` | one testbench (`RUNS=<file>` takes another list of runs), failing when any of its runs fails, known failures included |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at small sizes; an undecided or timed-out proof fails |
 | `make coverage` | line and branch coverage of the RTL over every unit and top-level run, per unit against 90 %, exclusions with reasons in `dv/coverage/exclusions` (outside CI, about two hours on eight cores) |
-| `make coverage-ci` | the same check over every unit run and the top-level runs, less those of `COVERAGE_CI_SKIP` in the Makefile, which take a minute or more, and the known failures |
+| `make coverage-ci` | the same check over every unit run and the top-level runs, less those of `COVERAGE_CI_SKIP` in the Makefile, which take a minute or more, the small build's runs and the known failures |
 | `make long` | the whole top-level runs of `dv/top/runs_long`, which CI runs scaled (outside CI) |
 | `make targets` | the full-size target runs of `dv/top/runs_targets` (outside CI) |
 | `make model` | the Murphi models of the context protocol (outside CI) |
@@ -75,6 +75,20 @@ arguments, so no run number moves, and runs whole under `make long`.
 | run | in `make test` | in `make long` |
 |---|---|---|
 | top.72 | `+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200` | the same with 2,000 connections |
+
+The small build in `dv/top_small/` is the same testbench around a mly_top with a context cache of 64
+sets (256 lines) and a pool of 16,383 segment blocks, set through the parameters `CTX_CACHE_SETS`
+and `SEG_BLOCKS`. In it the flows of a run can outnumber the cache lines, and the pool can run dry.
+
+Every top-level build binds a stream checker (`dv/common/mly_stream_check.sv`) into mly_top. Its
+concurrent assertions check, for every flow and direction, that each data or gap record at the
+output starts where the previous one ended, from offset 0, and that no record continues a direction
+after its record with `flags.flow_end`. On mly_reasm's return channel they check that no record of a
+flow and direction starts below the end of one returned before. A flow-start record, or a record at
+offset 0 after the flow's end, starts a new stream, because flow IDs come back when places are
+reused. We made sure the checker fails by planting two faults in a copy of the tree: an offset one
+too high at mly_out's input fails the output check at the first such record (`ooo_ranges`), and
+return-channel records moved one byte down in the checker's view fail the return-channel check.
 
 ### CI time
 
@@ -105,6 +119,10 @@ Without elab the test step would take about 8 minutes. On two cores we expect ab
 lint, elab and test. `make coverage-ci`, `make mutants` and `make formal` were not run in this
 measurement.
 
+The small top-level build (`top_small`) came later and adds one testbench build of about 7 CPU
+minutes and two runs of about 1.8 and 2.8 CPU minutes (`top_small.1` and `top_small.2`, measured
+beside other work). Both runs are in `SLOW_RUNS`, so they start as soon as their build is done.
+
 ## Measured results
 
 Every figure below was printed by the named make target in this landing, unless the row says
@@ -124,6 +142,7 @@ otherwise.
 | Target 3 with drawn delays, scaled to 200 connections | 99 % delivered byte-exact | 200 of 200, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200`) |
 | Input hold-off during target 3 | at most 16 beats | 0 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
 | Target 4, scaled: 300 attacker directions, each holding a hole at its quota of 40 blocks (checked through `FREE_BLOCKS`), 40 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.205 beats per cycle over the legitimate traffic; the attackers reach their quota in 271,055 cycles, their 3,300 frames taken at 0.20 beats per cycle with the input held off up to 1,035 beats | `make unit U=top` (`+test=target4`) |
+| Target 4, scaled on the small build (256 cache lines, 16,383 blocks): 1,000 attackers, each holding a hole with 12 blocks at a quota of 40, and the 40 legitimate flows of the scaled run | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.217 beats per cycle over the legitimate traffic; the attackers' 12,000 blocks are held after 345,179 cycles, their 4,000 frames taken with the input held off up to 3,802 beats | `make unit U=top_small` (run 1) |
 | Target 4 as stated: 20,000 attacker flows at their quota of 40 blocks in a table of 2^20 buckets, 200 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | not met: 27 of 200 (13.5 %). Every attacker reached its quota (800,000 blocks held). Of the 173 misses, 154 streams carry one to four gap records and 19 end one to three 900-byte segments short with no gap. 16,538,292 cycles in 79 CPU-minutes, run by hand with the arguments of run 3 on the previous landing's RTL, in a build without the bucket check, which was run on its own (at most three flows in a bucket) | `make targets` (run 3) |
 | 1,000 flows each holding a hole, in bursts of 100 with 10 new flows each | in-flight entries back to the live level between bursts, every new flow delivered | `IFT_USED` back to 0 between bursts (45 at most during them), every stream byte-exact | `make unit U=top` (`+test=hole_hold`) |
 | 200 attackers sending overlapping retransmissions at line rate beside 40 legitimate flows reordered eight deep | every legitimate flow byte-exact, input held off at most 16 beats | every stream byte-exact; not met: input held off 3,858 beats (see known issues) | `make unit U=top` (`+test=overlap_attack`) |
@@ -304,6 +323,16 @@ a reading of the code, with its reason.
   - `top.78` (`overlap_attack`): input hold-off, above.
   - `reasm.37` (`overtake`): a flow waiting for its compare holds up another flow of its engine,
     above.
+  - `top.89` (`quota_tail`): bytes refused at a quota above the last buffered range never become a
+    gap (refused tail bytes, below).
+- **Flow ends at the ports.** Records of a flow can leave the output after its flow-end event has
+  left the event stream. In `top.19` (a host that returns credits slowly) the final gaps follow the
+  event by a cycle, and in `top.53` a victim's buffered range, read from segment memory, follows it
+  by about 140 cycles. The interface specification says that a flow sends its pending gaps before
+  its flow-end event, and does not say whether this holds at the ports, so the stream checker does
+  not order records against events. A flow that ends with gaps pending in both directions sets
+  `flags.flow_end` on the last gap of each direction (`top.19`), where the specification names only
+  the last gap of the flow.
 - **Target 1.** Target 1 as stated is met in both full-size runs of `make targets`. The scaled `target1` runs (16,384 flows) pass, after the record that an
   insert writes was given the inserting packet's time. Before that, a full bucket ranked a flow whose
   table copy was still its insert record as the oldest (last seen at 0) while its engine's copy was in
@@ -311,14 +340,34 @@ a reading of the code, with its reason.
   the oldest one. A flow whose table copy is older than a cached copy that was evicted between the
   table read and the decision is still ranked by the older time; no run has shown it. A replace
   writes its new record without the packet's time.
+- **Refused tail bytes.** A data segment refused at a quota (`CNT_QUOTA_DROP`) whose bytes lie
+  above every buffered range of its direction leaves no trace once the hole below is filled. Nothing
+  is buffered then, so an acknowledgment past those bytes, a FIN of the other side included, finds
+  no hole, and the stream ends short with no gap. The interface specification says that the bytes
+  of a segment over quota end up inside a gap. `top.89` (`quota_tail`) sends `[0, 900)`, buffers
+  `[1800, 2700)` at a flow quota of 6 blocks, has `[2700, 3600)` refused, fills `[900, 1800)` and
+  then the FINs of both sides, the second acknowledging 3,601. The stream ends at 2,700 with no gap
+  record and no gap is counted, where a gap `[2700, 3600)` is expected. The reference model does
+  the same, so the scoreboard passes and only the check against the bytes sent fails.
 - **Target 4 as stated.** Missed: in the full-size run, on the previous landing's RTL, only 27 of the
   200 legitimate flows come out byte-exact, although every attacker holds its quota (see the results table). With 3,000 attackers,
   fewer flows than the 4,096 lines of the context cache, the same 200 legitimate flows all come out
-  byte-exact, and so do the 40 of the scaled run. The loss therefore appears between 3,000 and
-  20,000 attackers, where the flows come to outnumber the cache. Its cause is not traced. The 19
-  streams that end short with no gap break the rule that the output offsets cover every stream
-  exactly once, because the FIN of the reverse direction acknowledges past their hole. The run takes
-  79 CPU-minutes, nearly all of it the attackers' setup at about 800 cycles per attacker, because
+  byte-exact, and so do the 40 of the scaled run. One cause found is the prefix quota, not the
+  cache. The 200 legitimate clients share one /24 prefix (10.70.0.0), so they share one prefix
+  counter, and by a count of the run's stimulus with the model's hash their buffered segments hold
+  about 3,900 to 4,000 blocks at once at the busiest step, just under `QUOTA_PREFIX` (4,096 at
+  reset). With 20,000 attackers, 10 of them hash to the same counter and hold 400 blocks there, and
+  with 3,000 none does. Past the quota, legitimate segments are refused (`CNT_SEG_PREFIX_QUOTA`),
+  their bytes become gaps, and where they lie above every buffered range the stream ends short
+  (refused tail bytes, above). On the small build, with `QUOTA_PREFIX` 400 blocks lower (3,696),
+  200 legitimate flows and 1,000 attackers of 6 blocks, 161 of 200 flows come out byte-exact and
+  the 39 others carry gaps (39 refusals), and with `QUOTA_PREFIX` at 300 and 40 legitimate flows,
+  32 streams carry gaps and 8 end short in whole segments (478 refusals). The full-size run lost far
+  more than the first of these, so the prefix quota may not account for all of its loss, and its
+  `CNT_SEG_PREFIX_QUOTA` is not known because it was not repeated. The flows outnumbering the cache
+  lines cost nothing at the scales simulated: on the small build (256 lines), 1,000 attackers with
+  40 or 200 legitimate flows, and 3,000 attackers with 40, each attacker holding 4 to 12 blocks,
+  deliver every legitimate flow byte-exact. The full-size run takes 79 CPU-minutes, nearly all of it the attackers' setup at about 800 cycles per attacker, because
   the block takes their buffered 1 KB segments at about 0.2 input beats per cycle and holds the
   input off for up to 1,367 beats. The testbench itself takes a few percent of the time. The table
   of 2^16 buckets that run 3 had before puts six of its flows in one bucket, where the block must
@@ -432,9 +481,9 @@ a reading of the code, with its reason.
   and `CNT_SEG_RD_ERR` and `CNT_SEG_WR_ERR` against the bursts that the memory model failed
   (`seg_errors +exact_counts`), not against the model. `CNT_QUEUE_SKIP`, `CNT_GAP_RECORDS` and
   `CNT_EVT_DROP` are checked against the model's count plus the skips, gaps and dropped events that
-  the testbench saw, because the model does not time queues. `CNT_SEG_ALLOC_FAIL` is
-  incremented by no top-level run, because running out of 1,048,575 blocks takes far longer than a
-  simulation, and the pool size is set on chip, so no setting of the memory model can shrink it. The
+  the testbench saw, because the model does not time queues. The model's pool is fixed
+  at 1,048,575 blocks, so `CNT_SEG_ALLOC_FAIL` is reached only in the small build (`top_small.2`,
+  `seg_alloc_fail`, 16,383 blocks) and is checked there against the testbench's own count. The
   model does not sweep the half-open table by itself: a run that needs the sweep waits two passes
   and then calls it (`half_open_age`), and other runs compare `CNT_HO_EXPIRED` without a sweep. The
   model decides points the interface specification does not state in so many words: a ninth range
