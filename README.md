@@ -119,9 +119,9 @@ Without elab the test step would take about 8 minutes. On two cores we expect ab
 lint, elab and test. `make coverage-ci`, `make mutants` and `make formal` were not run in this
 measurement.
 
-The small top-level build (`top_small`) came later and adds one testbench build of about 7 CPU
-minutes and two runs of about 1.8 and 2.8 CPU minutes (`top_small.1` and `top_small.2`, measured
-beside other work). Both runs are in `SLOW_RUNS`, so they start as soon as their build is done.
+The small top-level build (`top_small`) came later and adds one testbench build of about 8 CPU
+minutes and two runs of 1.7 and 2.9 CPU minutes (`top_small.1` and `top_small.2`, measured beside
+other work). Both runs are in `SLOW_RUNS`, so they start as soon as their build is done.
 
 ## Measured results
 
@@ -367,7 +367,8 @@ a reading of the code, with its reason.
   `CNT_SEG_PREFIX_QUOTA` is not known because it was not repeated. The flows outnumbering the cache
   lines cost nothing at the scales simulated: on the small build (256 lines), 1,000 attackers with
   40 or 200 legitimate flows, and 3,000 attackers with 40, each attacker holding 4 to 12 blocks,
-  deliver every legitimate flow byte-exact. The full-size run takes 79 CPU-minutes, nearly all of it the attackers' setup at about 800 cycles per attacker, because
+  deliver every legitimate flow byte-exact. The full-size run takes 79 CPU-minutes, nearly all of
+  it the attackers' setup at about 800 cycles per attacker, because
   the block takes their buffered 1 KB segments at about 0.2 input beats per cycle and holds the
   input off for up to 1,367 beats. The testbench itself takes a few percent of the time. The table
   of 2^16 buckets that run 3 had before puts six of its flows in one bucket, where the block must
