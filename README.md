@@ -362,9 +362,12 @@ a reading of the code, with its reason.
   (refused tail bytes, above). On the small build, with `QUOTA_PREFIX` 400 blocks lower (3,696),
   200 legitimate flows and 1,000 attackers of 6 blocks, 161 of 200 flows come out byte-exact and
   the 39 others carry gaps (39 refusals), and with `QUOTA_PREFIX` at 300 and 40 legitimate flows,
-  32 streams carry gaps and 8 end short in whole segments (478 refusals). The full-size run lost far
-  more than the first of these, so the prefix quota may not account for all of its loss, and its
-  `CNT_SEG_PREFIX_QUOTA` is not known because it was not repeated. The flows outnumbering the cache
+  32 streams carry gaps and 8 end short in whole segments (478 refusals). On the full-size build,
+  the 3,000-attacker run with `QUOTA_PREFIX` at 3,696 (`+test=target4 +grow=20 +attackers=3000
+  +legit=200 +quota_prefix=3696`, 9.6 CPU-minutes) delivers 24 of 200 byte-exact, 160 streams carry
+  gaps and 16 end one or two segments short with no gap (492 refusals), close to the 27, 154 and 19
+  of the full-size run. That run was not repeated, so its own `CNT_SEG_PREFIX_QUOTA` is not known.
+  The flows outnumbering the cache
   lines cost nothing at the scales simulated: on the small build (256 lines), 1,000 attackers with
   40 or 200 legitimate flows, and 3,000 attackers with 40, each attacker holding 4 to 12 blocks,
   deliver every legitimate flow byte-exact. The full-size run takes 79 CPU-minutes, nearly all of
