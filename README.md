@@ -365,7 +365,7 @@ a reading of the code, with its reason.
   32 streams carry gaps and 8 end short in whole segments (478 refusals). On the full-size build,
   the 3,000-attacker run with `QUOTA_PREFIX` at 3,696 (`+test=target4 +grow=20 +attackers=3000
   +legit=200 +quota_prefix=3696`, 9.6 CPU-minutes) delivers 24 of 200 byte-exact, 160 streams carry
-  gaps and 16 end one or two segments short with no gap (492 refusals), close to the 27, 154 and 19
+  gaps and 16 end one to three segments short with no gap (492 refusals), close to the 27, 154 and 19
   of the full-size run. That run was not repeated, so its own `CNT_SEG_PREFIX_QUOTA` is not known.
   The flows outnumbering the cache
   lines cost nothing at the scales simulated: on the small build (256 lines), 1,000 attackers with
