@@ -905,6 +905,8 @@ endtask
 `include "tb_top_target.svh"
 `include "tb_top_counts.svh"
 `include "tb_top_hold.svh"
+`include "tb_top_pool.svh"
+`include "tb_top_trace.svh"
 
 task automatic run_test(string name, int seed);
   // Builds sit two or three levels below the repository
@@ -1001,6 +1003,8 @@ task automatic run_test(string name, int seed);
     "quota_filler": fork test_quota_filler(); join
     "ooo_share": fork test_ooo_share(); join
     "load_errors": fork test_load_errors(); join
+    "seg_alloc_fail": fork test_seg_alloc_fail(); join
+    "quota_tail": fork test_quota_tail(); join
     default: $fatal(1, "unknown test %s", name);
   endcase
   finish_test();
