@@ -137,6 +137,9 @@ module mly_ftab
   logic done_rsp_valid;
   ftab_rsp_t done_rsp;
   logic [1:0] done_ar_valid;
+  logic [1:0] done_ar_held;
+  logic [1:0] done_job_held;
+  logic done_bad_dep_held;
   axi_a_t [1:0] done_ar;
   logic done_job_valid;
   logic done_job_port;
@@ -273,12 +276,11 @@ module mly_ftab
       .i_done_hint_valid(done_hint_valid),
       .i_done_hint(done_hint),
       .i_i1_bad(i1_bad),
-      .i_bad_dep(done_bad_dep),
+      .i_bad_dep(done_bad_dep_held),
       .i_ar_fifo_ready(ar_fifo_ready),
-      .i_done_ar_valid(done_ar_valid),
+      .i_done_ar_held(done_ar_held),
       .i_job_ready(job_ready),
-      .i_done_job_valid(done_job_valid),
-      .i_done_job_port(done_job_port),
+      .i_done_job_held(done_job_held),
       .i_start_ready(ev_start_ready),
       .o_bucket_mask(bucket_mask),
       .o_alloc_idx(alloc_idx),
@@ -519,9 +521,11 @@ module mly_ftab
       .i_rsp_grant   (done_grant),
       .o_rsp         (done_rsp),
       .o_ar_valid    (done_ar_valid),
+      .o_ar_held     (done_ar_held),
       .i_ar_ready    (ar_fifo_ready),
       .o_ar          (done_ar),
       .o_job_valid   (done_job_valid),
+      .o_job_held    (done_job_held),
       .o_job_port    (done_job_port),
       .i_job_ready   (job_ready),
       .o_job         (done_job),
@@ -533,6 +537,7 @@ module mly_ftab
       .o_bad_bucket  (done_bad_bucket),
       .o_bad_ways    (done_bad_ways),
       .o_bad_dep     (done_bad_dep),
+      .o_bad_dep_held(done_bad_dep_held),
       .o_bad_dep_idx (done_bad_dep_idx),
       .o_bad_dep_old (done_bad_dep_old),
       .o_merr_valid  (done_merr_valid),

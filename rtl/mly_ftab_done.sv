@@ -55,9 +55,11 @@ module mly_ftab_done
     input  logic                             i_rsp_grant,
     output ftab_rsp_t                        o_rsp,
     output logic       [           1:0]      o_ar_valid,
+    output logic       [           1:0]      o_ar_held,
     input  logic       [           1:0]      i_ar_ready,
     output axi_a_t     [           1:0]      o_ar,
     output logic                             o_job_valid,
+    output logic       [           1:0]      o_job_held,
     output logic                             o_job_port,
     input  logic       [           1:0]      i_job_ready,
     output wr_job_t                          o_job,
@@ -70,6 +72,7 @@ module mly_ftab_done
     output logic       [  TAB_WAYS-1:0]      o_bad_ways,
     // Bad bits of a lookup that waited on the finished write-back, before the update
     output logic                             o_bad_dep,
+    output logic                             o_bad_dep_held,
     output table_idx_t                       o_bad_dep_idx,
     output logic       [  TAB_WAYS-1:0]      o_bad_dep_old,
     // Memory error of the finished phase, valid when it fires
@@ -591,6 +594,13 @@ module mly_ftab_done
 
   assign o_rsp_valid = c2_valid_r && rsp_need && others_ok;
   assign o_rsp = c2_second_r ? act_r.second_rsp : act_r.rsp;
+
+  // Commands that stage 2 holds, from registers, so that I2 yields to them without waiting for
+  // the answer's grant
+  assign o_ar_held = (c2_valid_r && !c2_second_r) ? act_r.ar_en : 2'b00;
+  assign o_job_held = (c2_valid_r && !c2_second_r && act_r.job_en) ?
+      (act_r.job_port ? 2'b10 : 2'b01) : 2'b00;
+  assign o_bad_dep_held = c2_valid_r && !c2_second_r && act_r.bad_dep_en;
 
   assign o_ar_valid = (fire && !c2_second_r) ? act_r.ar_en : 2'b00;
   assign o_ar = act_r.ar;

@@ -1,7 +1,9 @@
 // Flow table request lane. Requests and initialization buckets pass I0, which takes woken entries
 // first and compares the bucket with every entry in flight, I1, which parks, attaches or takes a
-// request entry and reads the hint bits, and I2, which plans the reads from the hint bits. A new
-// request enters I1 only with an entry certain, and never before an earlier write-back of its bucket.
+// request entry, and I2, which plans the reads from the hint bits. A new lookup reads its hint bits
+// when it is taken, so they arrive as it reaches I2, and a woken lookup reads them in I1 and waits
+// there for them. A new request enters I1 only with an entry certain, and never before an earlier
+// write-back of its bucket.
 /* verilator lint_off PINCONNECTEMPTY */
 // Unused FIFO counts and arbiter outputs are left open
 module mly_ftab_issue
@@ -53,10 +55,9 @@ module mly_ftab_issue
     input logic [TAB_WAYS-1:0] i_i1_bad,
     input logic i_bad_dep,
     input logic [1:0] i_ar_fifo_ready,
-    input logic [1:0] i_done_ar_valid,
+    input logic [1:0] i_done_ar_held,
     input logic [1:0] i_job_ready,
-    input logic i_done_job_valid,
-    input logic i_done_job_port,
+    input logic [1:0] i_done_job_held,
     input logic i_start_ready,
     // Decisions and commands
     output bucket_t o_bucket_mask,
@@ -128,6 +129,17 @@ module mly_ftab_issue
       o_req_place_valid
   )) + older_t'(o_i1_waiting) - older_t'(o_req_left);
 
+  // Hint reads: a new lookup's when it is taken, a woken lookup's from I1
+  logic hint_rd_ready;
+  logic hint_early;
+  logic hint_late;
+  logic [1:0] hint_rd_bits;
+  bucket_t hint_rd_bucket;
+  logic [HINT_LATENCY-1:0] early_stage_r;
+  logic [HINT_LATENCY-1:0] late_stage_r;
+  logic i1_late;
+  logic hint_upd_take;
+
   // Request queue
   logic req_fifo_ready;
   logic req_head_valid;
@@ -168,7 +180,7 @@ module mly_ftab_issue
 
   assign o_init_busy = init_run_r || (init_out_r != '0);
   assign o_init_done = init_done_r;
-  assign o_req_ready = i_rst_n && req_fifo_ready && !o_init_busy;
+  assign o_req_ready = i_rst_n && req_fifo_ready && !o_init_busy && hint_rd_ready && !hint_late;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -236,8 +248,11 @@ module mly_ftab_issue
   logic i2_resume_r;
   logic [TAB_WAYS-1:0] i2_bad_r;
   logic i2_load;
+  logic i2_early_r;
+  logic i2_late_r;
+  logic [1:0] i2_late_bits_r;
   logic [1:0] hint_bits;
-  logic hint_rd_ready;
+
 
   // Free entries: fresh ones after reset, then returned ones
   logic [FRESH_W-1:0] fresh_r;
@@ -366,9 +381,9 @@ module mly_ftab_issue
   assign o_i1_alloc = !o_i1_resume;
   assign i1_hint = !o_i1_op.init &&
       (o_i1_op.req.op == FOP_LOOKUP || o_i1_op.req.op == FOP_LOOKUP_INSERT);
-  // The completion's update of a waiting lookup's bad bits takes the bad-bit write port
+  assign i1_late = o_i1_resume && i1_hint;
   assign o_i1_go = i1_valid_r && (o_i1_resume || free_avail) &&
-      (!i1_hint || o_i1_park || hint_rd_ready) && i2_load && !i_bad_dep;
+      (!i1_late || late_stage_r[HINT_LATENCY-1]) && i2_load && !i_bad_dep;
   assign o_i1_idx = o_i1_resume ? o_i1_resume_idx : o_alloc_idx;
 
   always_comb begin
@@ -418,19 +433,103 @@ module mly_ftab_issue
       .o_count(free_fifo_count)
   );
 
+  // A woken lookup reads ahead of new requests, which are not taken in that cycle, and it goes on
+  // only in the cycle its bits arrive; if I2 has no room then, it reads again.
+  assign hint_late = i1_valid_r && i1_late && (late_stage_r == '0) && hint_rd_ready;
+  assign hint_early = i_req_valid && o_req_ready &&
+      (i_req.op == FOP_LOOKUP || i_req.op == FOP_LOOKUP_INSERT);
+  assign hint_upd_take = i_done_hint_valid && o_hint_upd_ready;
+
   mly_ftab_hint #(
       .LOG2_MAX(LOG2_MAX)
   ) u_hint (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_rd_en    (o_i1_go && i1_hint && !o_i1_park),
-      .i_rd_bucket(o_i1_op.req.bucket),
+      .i_rd_en    (hint_early || hint_late),
+      .i_rd_bucket(hint_late ? o_i1_op.req.bucket : req_in.bucket),
       .o_rd_ready (hint_rd_ready),
-      .o_rd_bits  (hint_bits),
+      .o_rd_bits  (hint_rd_bits),
+      .o_rd_bucket(hint_rd_bucket),
       .i_upd_valid(i_done_hint_valid),
       .o_upd_ready(o_hint_upd_ready),
       .i_upd      (i_done_hint)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      early_stage_r <= '0;
+      late_stage_r  <= '0;
+    end else begin
+      early_stage_r <= {early_stage_r[HINT_LATENCY-2:0], hint_early};
+      late_stage_r  <= {late_stage_r[HINT_LATENCY-2:0], hint_late};
+    end
+  end
+
+  // Bits of new lookups wait here in arrival order until their lookup leaves I2. Updates taken
+  // meanwhile are applied to them.
+  localparam int unsigned EARLY_DEPTH = 4;
+
+  logic [EARLY_DEPTH-1:0] early_valid_r;
+  bucket_t [EARLY_DEPTH-1:0] early_bucket_r;
+  logic [EARLY_DEPTH-1:0][1:0] early_bits_r;
+  logic early_take;
+  logic early_push;
+  logic [1:0] early_arrival;
+
+  function automatic logic [1:0] updated(logic [1:0] bits, bucket_t bucket, logic take,
+                                         hint_upd_t upd);
+    logic [1:0] result;
+    result = bits;
+    if (take && upd.bucket == bucket) begin
+      result = (bits & ~upd.mask) | (upd.value & upd.mask);
+    end
+    return result;
+  endfunction
+
+  assign early_take = o_i2_fire && i2_early_r;
+  assign early_push = early_stage_r[HINT_LATENCY-1] && !(early_take && !early_valid_r[0]);
+  assign early_arrival = updated(hint_rd_bits, hint_rd_bucket, hint_upd_take, i_done_hint);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      early_valid_r <= '0;
+    end else begin
+      logic [EARLY_DEPTH-1:0] valid;
+      valid = early_valid_r;
+      if (early_take && valid[0]) begin
+        valid = valid >> 1;
+      end
+      if (early_push) begin
+        valid = {valid[EARLY_DEPTH-2:0], 1'b1};
+      end
+      early_valid_r <= valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bucket_t [EARLY_DEPTH-1:0] bucket;
+    logic [EARLY_DEPTH-1:0][1:0] bits;
+    int unsigned count;
+    bucket = early_bucket_r;
+    count  = 0;
+    for (int k = 0; k < EARLY_DEPTH; k++) begin
+      bits[k] = updated(early_bits_r[k], early_bucket_r[k], hint_upd_take, i_done_hint);
+      count += 32'(early_valid_r[k]);
+    end
+    if (early_take && early_valid_r[0]) begin
+      for (int k = 0; k < EARLY_DEPTH - 1; k++) begin
+        bucket[k] = bucket[k+1];
+        bits[k]   = bits[k+1];
+      end
+      count -= 1;
+    end
+    if (early_push) begin
+      bucket[count] = hint_rd_bucket;
+      bits[count]   = early_arrival;
+    end
+    early_bucket_r <= bucket;
+    early_bits_r   <= bits;
+  end
 
 
   // I2: read plan from the hint bits, then the commands
@@ -446,6 +545,8 @@ module mly_ftab_issue
 
   always_ff @(posedge i_clk) begin
     if (o_i1_go) begin
+      i2_early_r <= !o_i1_resume && i1_hint;
+      i2_late_r <= i1_late;
       i2_op_r <= o_i1_op;
       o_i2_idx <= o_i1_idx;
       o_i2_attach <= o_attach_idx;
@@ -453,6 +554,25 @@ module mly_ftab_issue
       i2_park_r <= o_i1_park;
       i2_resume_r <= o_i1_resume;
       i2_bad_r <= i_i1_bad;
+    end
+  end
+
+  // Bits of a woken lookup, kept from the cycle they arrived
+  always_ff @(posedge i_clk) begin
+    if (o_i1_go) begin
+      i2_late_bits_r <= early_arrival;
+    end else begin
+      i2_late_bits_r <= updated(i2_late_bits_r, i2_op_r.req.bucket, hint_upd_take, i_done_hint);
+    end
+  end
+
+  always_comb begin
+    if (i2_late_r) begin
+      hint_bits = i2_late_bits_r;
+    end else if (early_valid_r[0]) begin
+      hint_bits = early_bits_r[0];
+    end else begin
+      hint_bits = hint_rd_bits;
     end
   end
 
@@ -523,10 +643,10 @@ module mly_ftab_issue
   always_comb begin
     o_i2_fire = i2_valid_r && (!o_i2_start || i_start_ready);
     for (int q = 0; q < 2; q++) begin
-      if (o_i2_ar_need[q] && (!i_ar_fifo_ready[q] || i_done_ar_valid[q])) begin
+      if (o_i2_ar_need[q] && (!i_ar_fifo_ready[q] || i_done_ar_held[q])) begin
         o_i2_fire = 1'b0;
       end
-      if (o_i2_job_need[q] && (!i_job_ready[q] || (i_done_job_valid && i_done_job_port == q[0]))) begin
+      if (o_i2_job_need[q] && (!i_job_ready[q] || i_done_job_held[q])) begin
         o_i2_fire = 1'b0;
       end
     end
@@ -674,12 +794,19 @@ module mly_ftab_issue
     i1_valid_r && !o_i1_resume |-> free_avail);
   a_no_bucket_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i1_valid_r && !o_i1_go && i2_load |-> (i1_hint && !o_i1_park && !hint_rd_ready) || i_bad_dep);
+    i1_valid_r && !o_i1_go && i2_load |-> i1_late || i_bad_dep);
+  // A new lookup's bits are in by the time it reaches I2, and none are left over
+  a_early_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i2_valid_r && i2_early_r |-> early_valid_r[0] || early_stage_r[HINT_LATENCY-1]);
+  a_early_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    early_push |-> !early_valid_r[EARLY_DEPTH-1] || (early_take && early_valid_r[0]));
 
   for (genvar q = 0; q < 2; q++) begin : g_sva
     a_one_ar_source :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_done_ar_valid[q] && o_i2_fire && o_i2_ar_need[q]));
+      !(i_done_ar_held[q] && o_i2_fire && o_i2_ar_need[q]));
   end
 
 `endif

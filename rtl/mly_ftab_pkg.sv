@@ -21,6 +21,7 @@ package mly_ftab_pkg;
   localparam int unsigned HINT_GROUP = 16;
   localparam int unsigned HINT_GROUP_W = $clog2(HINT_GROUP);
   localparam int unsigned HINT_WORD_W = 2 * HINT_GROUP;
+  localparam int unsigned HINT_LATENCY = 3;
 
   // Table layout on each port
   localparam int unsigned PAIR_SHIFT = 8;

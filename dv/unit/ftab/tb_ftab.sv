@@ -1693,6 +1693,20 @@ module tb_ftab;
   // Flows placed in the full-size table through the memory models, as inserts would place them
   bit placed[];
 
+  // Hint words of the placed flows, loaded into each bank of the hint RAM (banks of 16 tiles)
+  localparam int unsigned HINT_WORDS = (1 << TAB_LOG2_MAX) / 16;
+  localparam int unsigned HINT_BANK_WORDS = (HINT_WORDS < 32768) ? HINT_WORDS : 32768;
+  logic [31:0] hint_image[HINT_WORDS];
+  event hint_load;
+
+  for (genvar b = 0; b < HINT_WORDS / HINT_BANK_WORDS; b++) begin : g_hint_load
+    always @(hint_load) begin
+      for (int a = 0; a < HINT_BANK_WORDS; a++) begin
+        u_dut.u_issue.u_hint.g_bank[b].u_ram.mem[a] = hint_image[b*HINT_BANK_WORDS+a];
+      end
+    end
+  end
+
   task automatic place_flows(int flows, int spread);
     int skipped;
     int displaced;
@@ -1700,7 +1714,7 @@ module tb_ftab;
     displaced = 0;
     placed = new[flows];
     for (int word = 0; word < (1 << TAB_LOG2_MAX) / 16; word++)
-      u_dut.u_issue.u_hint.u_ram.mem[word] = '0;
+      hint_image[word] = '0;
     for (int f = 0; f < flows; f++) begin
       int bkt;
       int home;
@@ -1738,9 +1752,11 @@ module tb_ftab;
     end
     foreach (rm.hint[bkt]) begin
       if (rm.hint[bkt] != 2'b00) begin
-        u_dut.u_issue.u_hint.u_ram.mem[bkt>>4][2*(bkt%16)+:2] = rm.hint[bkt];
+        hint_image[bkt>>4][2*(bkt%16)+:2] = rm.hint[bkt];
       end
     end
+    ->hint_load;
+    @(negedge clk);
     $display("placed %0d flows in %0d buckets, %0d outside their home way, %0d left out",
              flows - skipped, spread, displaced, skipped);
   endtask
