@@ -63,8 +63,6 @@ module mly_ftab_rd
   logic r_second;
   logic r_last;
 
-  beat_t first_wdata;
-  beat_t first_rdata;
   flow_key_t key_rdata;
 
   flow_rec_t rec;
@@ -97,22 +95,67 @@ module mly_ftab_rd
     end
   end
 
-  // First beats
-  assign first_wdata.err  = (i_r.resp != AXI_OKAY);
-  assign first_wdata.data = i_r.data;
+  // First beats. The last one taken waits in a register and is written from there, so the RAM's
+  // write port comes from registers, and a second beat that comes at once takes it from that
+  // register. The RAM of each position is read every cycle at the ID on the port, and the
+  // second-beat stage keeps the first beat it got while it stalls.
+  logic first_r;
+  table_idx_t first_idx_r;
+  logic first_pos_r;
+  beat_t first_beat_r;
+  beat_t [1:0] first_rdata;
+  logic s_new_r;
+  logic s_forward_r;
+  beat_t s_first_hold_r;
+  beat_t s_first;
 
-  mly_ram_1r1w #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(2 * TABLE_ENTRIES)
-  ) u_first (
-      .i_clk  (i_clk),
-      .i_we   (accept && !r_second),
-      .i_waddr({r_idx, r_cnt[1]}),
-      .i_wdata(first_wdata),
-      .i_re   (accept && r_second),
-      .i_raddr({r_idx, r_cnt[1]}),
-      .o_rdata(first_rdata)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_r <= 1'b0;
+    end else if (accept && !r_second) begin
+      first_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept && !r_second) begin
+      first_idx_r <= r_idx;
+      first_pos_r <= r_cnt[1];
+      first_beat_r.err <= (i_r.resp != AXI_OKAY);
+      first_beat_r.data <= i_r.data;
+    end
+  end
+
+  for (genvar pos = 0; pos < 2; pos++) begin : g_first
+    mly_ram_1r1w #(
+        .WIDTH($bits(beat_t)),
+        .DEPTH(TABLE_ENTRIES)
+    ) u_first (
+        .i_clk  (i_clk),
+        .i_we   (first_r && (first_pos_r == pos[0])),
+        .i_waddr(first_idx_r),
+        .i_wdata(first_beat_r),
+        .i_re   (1'b1),
+        .i_raddr(r_idx),
+        .o_rdata(first_rdata[pos])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    s_new_r <= accept && r_second;
+    s_forward_r <= first_r && (first_idx_r == r_idx) && (first_pos_r == r_cnt[1]);
+    s_first_hold_r <= s_first;
+  end
+
+  always_comb begin
+    if (!s_new_r) begin
+      s_first = s_first_hold_r;
+    end else if (s_forward_r) begin
+      s_first = first_beat_r;
+    end else begin
+      s_first = first_rdata[s_pos_r];
+    end
+  end
 
   mly_ram_1r1w #(
       .WIDTH(KEY_W),
@@ -206,8 +249,8 @@ module mly_ftab_rd
   end
 
   // Compare
-  assign rec = {s_data_r, first_rdata.data};
-  assign way_ok = !s_err_r && !first_rdata.err;
+  assign rec = {s_data_r, s_first.data};
+  assign way_ok = !s_err_r && !s_first.err;
   assign s_half = s_shape.pair ? s_pos_r : s_shape.upper;
   assign s_way = {PORT, s_half};
   assign s_op = s_desc.op;
