@@ -96,10 +96,12 @@ module mly_ftab_rd
   end
 
   // First beats. The last one taken waits in a register and is written from there, so the RAM's
-  // write port comes from registers, and a second beat that comes at once takes it from that
-  // register. The RAM of each position is read every cycle at the ID on the port, and the
-  // second-beat stage keeps the first beat it got while it stalls.
+  // write port comes from registers. A second beat that comes in the very next cycle reads before
+  // that write and takes its first beat from the register. The RAM of each position is read every
+  // cycle at the ID on the port, and the second-beat stage keeps the first beat it got while it
+  // stalls.
   logic first_r;
+  logic first_new_r;
   table_idx_t first_idx_r;
   logic first_pos_r;
   beat_t first_beat_r;
@@ -142,8 +144,9 @@ module mly_ftab_rd
   end
 
   always_ff @(posedge i_clk) begin
+    first_new_r <= accept && !r_second;
     s_new_r <= accept && r_second;
-    s_forward_r <= first_r && (first_idx_r == r_idx) && (first_pos_r == r_cnt[1]);
+    s_forward_r <= first_new_r && (first_idx_r == r_idx) && (first_pos_r == r_cnt[1]);
     s_first_hold_r <= s_first;
   end
 
