@@ -71,10 +71,13 @@ module mly_ftab
   logic [FT_ENTRIES-1:0] wr_class_r;
   logic [FT_ENTRIES-1:0] wb_wait_r;
   logic [FT_ENTRIES-1:0] dep_valid_r;
+  logic [FT_ENTRIES-1:0] lk_wait_r;
+  logic [FT_ENTRIES-1:0] rdone_r;
   logic [FT_ENTRIES-1:0] park_r;
   logic [FT_ENTRIES-1:0] next_valid_r;
   logic [FT_ENTRIES-1:0] next_wb_r;
   logic [FT_ENTRIES-1:0] hit_r;
+  logic [FT_ENTRIES-1:0] rehit_r;
   logic [FT_ENTRIES-1:0] rd_err_r;
   logic [FT_ENTRIES-1:0] wr_err_r;
   logic [FT_ENTRIES-1:0][1:0] err_port_r;
@@ -109,18 +112,18 @@ module mly_ftab
   ft_idx_t i2_idx_r;
   wr_job_t [1:0] i2_job;
   logic [1:0] i2_job_need;
-  logic i2_key_we;
   logic [TAB_WAYS-1:0] i2_mask;
   logic i2_start;
   logic hint_upd_ready;
-  flow_key_t i2_key;
-  logic [RTIME_W-1:0] i2_seen;
+  logic key_we;
+  table_idx_t key_idx;
+  ft_idx_t done_key_idx;
+  flow_key_t key;
+  logic [RTIME_W-1:0] seen;
   logic [1:0] wb_place_valid;
   bucket_t [1:0] wb_place_bucket;
   logic wb_left;
   logic [TAB_WAYS-1:0] i1_bad;
-  logic i2_defer;
-  ft_idx_t i2_attach;
   logic i2_place_bad;
   logic desc_we;
   table_idx_t desc_idx;
@@ -130,8 +133,8 @@ module mly_ftab
   logic [TAB_WAYS-1:0] bad_wdata;
   logic mask_we;
   logic dep_we;
-  ft_dep_t i2_dep;
-  ft_idx_t done_key_idx;
+  table_idx_t dep_idx;
+  ft_dep_t dep;
 
   // Completion outputs
   logic done_rsp_valid;
@@ -139,7 +142,6 @@ module mly_ftab
   logic [1:0] done_ar_valid;
   logic [1:0] done_ar_held;
   logic [1:0] done_job_held;
-  logic done_bad_dep_held;
   axi_a_t [1:0] done_ar;
   logic done_job_valid;
   logic done_job_port;
@@ -150,9 +152,11 @@ module mly_ftab
   logic done_bad_set;
   bucket_t done_bad_bucket;
   logic [TAB_WAYS-1:0] done_bad_ways;
-  logic done_bad_dep;
-  table_idx_t done_bad_dep_idx;
-  logic [TAB_WAYS-1:0] done_bad_dep_old;
+  logic done_dep_resolve;
+  table_idx_t done_dep_idx;
+  logic done_dep_hit;
+  logic done_wait;
+  ft_idx_t done_wait_idx;
   logic bad_overflow;
   logic done_merr_valid;
   flow_id_t done_merr_flow;
@@ -219,6 +223,7 @@ module mly_ftab
   ft_idx_t [1:0] rd_idx;
   logic [1:0] rd_last;
   logic [1:0] rd_hit;
+  logic [1:0] rd_rehit;
   logic [1:0] rd_err;
   logic [1:0] rd_sum_half;
   way_sum_t [1:0] rd_sum;
@@ -276,7 +281,6 @@ module mly_ftab
       .i_done_hint_valid(done_hint_valid),
       .i_done_hint(done_hint),
       .i_i1_bad(i1_bad),
-      .i_bad_dep(done_bad_dep_held),
       .i_ar_fifo_ready(ar_fifo_ready),
       .i_done_ar_held(done_ar_held),
       .i_job_ready(job_ready),
@@ -305,38 +309,28 @@ module mly_ftab
       .o_i2_idx(i2_idx_r),
       .o_i2_job(i2_job),
       .o_i2_job_need(i2_job_need),
-      .o_i2_key_we(i2_key_we),
       .o_i2_mask(i2_mask),
       .o_i2_start(i2_start),
-      .o_i2_defer(i2_defer),
-      .o_i2_attach(i2_attach),
       .o_i2_place_bad(i2_place_bad),
-      .o_i2_dep(i2_dep),
       .o_hint_upd_ready(hint_upd_ready),
-      .o_i2_key(i2_key),
-      .o_i2_seen(i2_seen),
+      .o_key_we(key_we),
+      .o_key_idx(key_idx),
+      .o_done_key_idx(done_key_idx),
+      .o_key(key),
+      .o_seen(seen),
+      .o_dep_we(dep_we),
+      .o_dep_idx(dep_idx),
+      .o_dep(dep),
       .o_desc_we(desc_we),
       .o_desc_idx(desc_idx),
       .o_desc(desc)
   );
 
-  // Entry register file writes. The bad bits of a request entry are written in I1, which waits
-  // while the completion updates those of a lookup that waited on a write-back.
-  assign bad_we  = done_bad_dep || (i1_go && !i1_idx[TABLE_IDX_W]);
-  assign bad_idx = done_bad_dep ? done_bad_dep_idx : i1_idx[TABLE_IDX_W-1:0];
-
-  always_comb begin
-    bad_wdata = i1_bad;
-    if (done_bad_dep) begin
-      for (int w = 0; w < TAB_WAYS; w++) begin
-        bad_wdata[w] = (bad_overflow || done_bad_ways[w]) ? done_bad_set : done_bad_dep_old[w];
-      end
-    end
-  end
-
+  // Entry register file writes
+  assign bad_we = i1_go && !i1_idx[TABLE_IDX_W];
+  assign bad_idx = i1_idx[TABLE_IDX_W-1:0];
+  assign bad_wdata = i1_bad;
   assign mask_we = i2_fire && !i2_idx_r[TABLE_IDX_W];
-  assign dep_we = i2_fire && i2_defer;
-  assign done_key_idx = i2_defer ? i2_attach : i2_idx_r;
 
   // Entries freed in this cycle by either completion
   assign done_free_wb = done_free && done_free_idx[TABLE_IDX_W];
@@ -429,9 +423,10 @@ module mly_ftab
         .i_bad_we    (bad_we),
         .i_bad_idx   (bad_idx),
         .i_bad       (bad_wdata),
-        .i_key_we    (i2_fire && i2_key_we),
-        .i_key_idx   (i2_idx_r[TABLE_IDX_W-1:0]),
-        .i_key       (i2_key),
+        .i_lk_wait   (lk_wait_r[TABLE_ENTRIES-1:0]),
+        .i_key_we    (key_we),
+        .i_key_idx   (key_idx),
+        .i_key       (key),
         .o_rsp_valid (rd_rsp_valid[q]),
         .i_rsp_ready (rd_rsp_grant[q]),
         .o_rsp       (rd_rsp[q]),
@@ -440,6 +435,7 @@ module mly_ftab
         .o_last      (rd_last[q]),
         .i_last_ready(ev_rd_ready[q]),
         .o_hit       (rd_hit[q]),
+        .o_rehit     (rd_rehit[q]),
         .o_err       (rd_err[q]),
         .o_sum_half  (rd_sum_half[q]),
         .o_sum       (rd_sum[q])
@@ -491,6 +487,9 @@ module mly_ftab
       .i_wphase      (wphase_r),
       .i_round2      (round2_r),
       .i_dep_valid   (dep_valid_r),
+      .i_lk_wait     (lk_wait_r),
+      .i_rdone       (rdone_r),
+      .i_rehit       (rehit_r),
       .i_req_desc_we (desc_we),
       .i_req_desc_idx(desc_idx),
       .i_req_desc    (desc),
@@ -504,16 +503,16 @@ module mly_ftab
       .i_mask_idx    (i2_idx_r[TABLE_IDX_W-1:0]),
       .i_mask        (i2_mask),
       .i_dep_we      (dep_we),
-      .i_dep_idx     (i2_attach[TABLE_IDX_W-1:0]),
-      .i_dep         (i2_dep),
+      .i_dep_idx     (dep_idx),
+      .i_dep         (dep),
       .i_sum_we      (rd_fire),
       .i_sum_idx     (rd_idx),
       .i_sum_half    (rd_sum_half),
       .i_sum         (rd_sum),
-      .i_key_we      (i2_fire && i2_key_we),
+      .i_key_we      (key_we),
       .i_key_idx     (done_key_idx),
-      .i_key         (i2_key),
-      .i_seen        (i2_seen),
+      .i_key         (key),
+      .i_seen        (seen),
       .i_wdata_we    (wb_alloc),
       .i_wdata_idx   (wb_alloc_idx),
       .i_wdata       (wb_alloc_req.rec),
@@ -536,10 +535,11 @@ module mly_ftab
       .o_bad_set     (done_bad_set),
       .o_bad_bucket  (done_bad_bucket),
       .o_bad_ways    (done_bad_ways),
-      .o_bad_dep     (done_bad_dep),
-      .o_bad_dep_held(done_bad_dep_held),
-      .o_bad_dep_idx (done_bad_dep_idx),
-      .o_bad_dep_old (done_bad_dep_old),
+      .o_dep_resolve (done_dep_resolve),
+      .o_dep_idx     (done_dep_idx),
+      .o_dep_hit     (done_dep_hit),
+      .o_wait        (done_wait),
+      .o_wait_idx    (done_wait_idx),
       .o_merr_valid  (done_merr_valid),
       .o_merr_flow   (done_merr_flow),
       .o_merr_port   (done_merr_port),
@@ -685,9 +685,15 @@ module mly_ftab
       .i_done_wr_idx(done_wr_idx),
       .i_done_wr_pend(done_wr_pend),
       .i_done_wr_place_bad(done_wr_place_bad),
+      .i_done_dep_resolve(done_dep_resolve),
+      .i_done_dep_idx(done_dep_idx),
+      .i_done_dep_hit(done_dep_hit),
+      .i_done_wait(done_wait),
+      .i_done_wait_idx(done_wait_idx),
       .i_rd_last(rd_last),
       .i_rd_idx(rd_idx),
       .i_rd_hit(rd_hit),
+      .i_rd_rehit(rd_rehit),
       .i_rd_err(rd_err),
       .i_b_take(b_take),
       .i_b(i_b),
@@ -695,10 +701,13 @@ module mly_ftab
       .o_wr_class(wr_class_r),
       .o_wb_wait(wb_wait_r),
       .o_dep_valid(dep_valid_r),
+      .o_lk_wait(lk_wait_r),
+      .o_rdone(rdone_r),
       .o_park(park_r),
       .o_next_valid(next_valid_r),
       .o_next_wb(next_wb_r),
       .o_hit(hit_r),
+      .o_rehit(rehit_r),
       .o_rd_err(rd_err_r),
       .o_wr_err(wr_err_r),
       .o_err_port(err_port_r),

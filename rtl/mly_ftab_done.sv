@@ -20,6 +20,9 @@ module mly_ftab_done
     input  logic       [FT_ENTRIES-1:0]      i_wphase,
     input  logic       [FT_ENTRIES-1:0]      i_round2,
     input  logic       [FT_ENTRIES-1:0]      i_dep_valid,
+    input  logic       [FT_ENTRIES-1:0]      i_lk_wait,
+    input  logic       [FT_ENTRIES-1:0]      i_rdone,
+    input  logic       [FT_ENTRIES-1:0]      i_rehit,
     // Entry register file writes: descriptors, bad bits and read masks of request entries, and
     // the lookup that waits on a write-back
     input  logic                             i_req_desc_we,
@@ -70,11 +73,12 @@ module mly_ftab_done
     output logic                             o_bad_set,
     output bucket_t                          o_bad_bucket,
     output logic       [  TAB_WAYS-1:0]      o_bad_ways,
-    // Bad bits of a lookup that waited on the finished write-back, before the update
-    output logic                             o_bad_dep,
-    output logic                             o_bad_dep_held,
-    output table_idx_t                       o_bad_dep_idx,
-    output logic       [  TAB_WAYS-1:0]      o_bad_dep_old,
+    // A lookup beside the finished write-back, and a lookup whose reads wait for that write-back
+    output logic                             o_dep_resolve,
+    output table_idx_t                       o_dep_idx,
+    output logic                             o_dep_hit,
+    output logic                             o_wait,
+    output ft_idx_t                          o_wait_idx,
     // Memory error of the finished phase, valid when it fires
     output logic                             o_merr_valid,
     output flow_id_t                         o_merr_flow,
@@ -383,33 +387,57 @@ module mly_ftab_done
         act.hint.value = wr_state.hint_value;
       end
 
-      // A lookup parked behind this write is answered from the write data or sent to memory, and
-      // the write's outcome goes into its bad bits
+      // A lookup that read the other ways beside this write takes the written record for this
+      // way. It is answered here once its own reads are in, and otherwise only a hit is answered
+      // here and the lookup finishes when its reads are in. A hit of its own that its read port
+      // could not keep is read again, leaving out this way.
       if (op == FOP_WRITE && i_dep_valid[idx]) begin
-        act.bad_dep_en = act.bad_en;
+        logic write_hit;
+        logic reads_done;
+        write_hit = !i_wr_err[idx] && wdata_rdata.body.valid && wdata_rdata.body.key == key_rdata;
+        reads_done = i_rdone[dep] || (c2_valid_r && act_r.wait_en && act_r.idx == dep);
+        act.dep_en = 1'b1;
         act.dep_idx = c1_dep.idx;
-        act.dep_bad = c1_dep.bad;
-        if (!i_wr_err[idx] && wdata_rdata.body.valid && wdata_rdata.body.key == key_rdata) begin
-          act.second_en = 1'b1;
-          act.second_idx = dep;
+        act.dep_hit = write_hit && !i_hit[dep];
+        act.second_idx = dep;
+        act.second_rsp.op = FOP_LOOKUP;
+        act.second_rsp.tag = c1_dep.tag;
+        act.second_rsp.bucket = bucket;
+        if (write_hit) begin
           act.second_rsp.status = FST_HIT;
-          act.second_rsp.op = FOP_LOOKUP;
-          act.second_rsp.tag = c1_dep.tag;
-          act.second_rsp.bucket = bucket;
           act.second_rsp.way = way;
           act.second_rsp.rec = wdata_rdata;
         end else begin
+          act.second_rsp.status = i_rd_err[dep] ? FST_RD_ERR : FST_MISS;
+        end
+        act.second_en = reads_done || act.dep_hit;
+        act.second_rsp_en = !i_hit[dep];
+        act.second_free = reads_done;
+        if (reads_done && !write_hit && i_rehit[dep]) begin
+          act.second_en = 1'b0;
           act.rd_set = 1'b1;
           act.rd_idx = dep;
-          act = plan_reads(act, dep, bucket, c1_dep.mask);
+          act = plan_reads(act, dep, bucket, ~(TAB_WAYS'(1) << way));
         end
       end
     end else begin
       case (op)
         FOP_LOOKUP: begin
-          act.free_en = 1'b1;
-          act.rsp_en = !i_hit[idx];
-          act.rsp.status = i_rd_err[idx] ? FST_RD_ERR : FST_MISS;
+          // A lookup beside a write-back waits for it, unless stage 2 finishes the write now
+          logic resolving;
+          resolving = c2_valid_r && act_r.dep_en && !idx[TABLE_IDX_W] &&
+              (act_r.dep_idx == idx[TABLE_IDX_W-1:0]);
+          if (i_lk_wait[idx] && !resolving) begin
+            act.wait_en = 1'b1;
+          end else if (i_rehit[idx] && !(resolving && act_r.dep_hit)) begin
+            act.rd_set = 1'b1;
+            act.rd_idx = idx;
+            act = plan_reads(act, idx, bucket, c1_mask);
+          end else begin
+            act.free_en = 1'b1;
+            act.rsp_en = !(i_hit[idx] || (resolving && act_r.dep_hit));
+            act.rsp.status = i_rd_err[idx] ? FST_RD_ERR : FST_MISS;
+          end
         end
 
         FOP_LOOKUP_INSERT: begin
@@ -585,7 +613,7 @@ module mly_ftab_done
     end
   end
 
-  assign rsp_need = c2_second_r || act_r.rsp_en;
+  assign rsp_need = c2_second_r ? act_r.second_rsp_en : act_r.rsp_en;
   assign others_ok = c2_second_r ||
       ((!act_r.ar_en[0] || i_ar_ready[0]) && (!act_r.ar_en[1] || i_ar_ready[1]) &&
        (!act_r.job_en || i_job_ready[act_r.job_port]) && (!act_r.hint_en || i_hint_ready));
@@ -600,7 +628,6 @@ module mly_ftab_done
   assign o_ar_held = (c2_valid_r && !c2_second_r) ? act_r.ar_en : 2'b00;
   assign o_job_held = (c2_valid_r && !c2_second_r && act_r.job_en) ?
       (act_r.job_port ? 2'b10 : 2'b01) : 2'b00;
-  assign o_bad_dep_held = c2_valid_r && !c2_second_r && act_r.bad_dep_en;
 
   assign o_ar_valid = (fire && !c2_second_r) ? act_r.ar_en : 2'b00;
   assign o_ar = act_r.ar;
@@ -613,15 +640,17 @@ module mly_ftab_done
   assign o_bad_set = act_r.bad_set;
   assign o_bad_bucket = act_r.rsp.bucket;
   assign o_bad_ways = act_r.bad_ways;
-  assign o_bad_dep = fire && !c2_second_r && act_r.bad_dep_en;
-  assign o_bad_dep_idx = act_r.dep_idx;
-  assign o_bad_dep_old = act_r.dep_bad;
+  assign o_dep_resolve = fire && !c2_second_r && act_r.dep_en;
+  assign o_dep_idx = act_r.dep_idx;
+  assign o_dep_hit = act_r.dep_hit;
+  assign o_wait = fire && !c2_second_r && act_r.wait_en;
+  assign o_wait_idx = act_r.idx;
   assign o_merr_valid = fire && !c2_second_r && act_r.merr_en;
   assign o_merr_flow = act_r.merr_flow;
   assign o_merr_port = act_r.merr_port;
   assign o_merr_write = act_r.merr_write;
 
-  assign o_free = fire && (c2_second_r || act_r.free_en);
+  assign o_free = fire && (c2_second_r ? act_r.second_free : act_r.free_en);
   assign o_free_idx = c2_second_r ? act_r.second_idx : act_r.idx;
   assign o_free_init = !c2_second_r && act_r.free_init;
   assign o_rd_set = fire && !c2_second_r && act_r.rd_set;
@@ -642,7 +671,7 @@ module mly_ftab_done
     o_rsp_valid && !i_rsp_grant |=> c2_valid_r);
   a_free_or_continue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fire && !c2_second_r |-> act_r.free_en || act_r.rd_set || act_r.wr_set);
+    fire && !c2_second_r |-> act_r.free_en || act_r.rd_set || act_r.wr_set || act_r.wait_en);
 `endif
 
 endmodule

@@ -7,77 +7,86 @@ module mly_ftab_entry
   import mly_pkg::*;
   import mly_ftab_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
     // Request lane: allocation in I1, a woken entry going on, commands in I2
-    input  logic                                     i_i1_go,
-    input  logic                                     i_i1_alloc,
-    input  ft_idx_t                                  i_alloc_idx,
+    input  logic                                        i_i1_go,
+    input  logic                                        i_i1_alloc,
+    input  ft_idx_t                                     i_alloc_idx,
     /* verilator lint_off UNUSEDSIGNAL */
     // The key and record of the request are kept in the entry RAMs
-    input  ft_op_t                                   i_i1_op_r,
+    input  ft_op_t                                      i_i1_op_r,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                     i_i1_defer,
-    input  ft_idx_t                                  i_attach_idx,
-    input  logic                                     i_i1_park,
-    input  ft_idx_t                                  i_tail_idx,
-    input  logic                                     i_i1_resume_r,
-    input  ft_idx_t                                  i_i1_idx_r,
-    input  ft_idx_t                                  i_i1_idx,
-    input  logic                                     i_i2_fire,
-    input  ft_idx_t                                  i_i2_idx_r,
-    input  logic    [           1:0]                 i_i2_ar_need,
-    input  logic    [           1:0]                 i_i2_job_need,
+    input  logic                                        i_i1_defer,
+    input  ft_idx_t                                     i_attach_idx,
+    input  logic                                        i_i1_park,
+    input  ft_idx_t                                     i_tail_idx,
+    input  logic                                        i_i1_resume_r,
+    input  ft_idx_t                                     i_i1_idx_r,
+    input  ft_idx_t                                     i_i1_idx,
+    input  logic                                        i_i2_fire,
+    input  ft_idx_t                                     i_i2_idx_r,
+    input  logic       [           1:0]                 i_i2_ar_need,
+    input  logic       [           1:0]                 i_i2_job_need,
     // Write-back lane
-    input  logic                                     i_wb_alloc,
-    input  ft_idx_t                                  i_wb_alloc_idx,
-    input  logic                                     i_wb_alloc_park,
-    input  ft_idx_t                                  i_wb_alloc_tail,
-    input  bucket_t                                  i_wb_alloc_bucket,
-    input  logic                                     i_wb_alloc_place_bad,
-    input  logic    [           1:0]                 i_wb_job_take,
-    input  ft_idx_t [           1:0]                 i_wb_job_id,
-    input  logic                                     i_wb_free,
-    input  ft_idx_t                                  i_wb_free_idx,
+    input  logic                                        i_wb_alloc,
+    input  ft_idx_t                                     i_wb_alloc_idx,
+    input  logic                                        i_wb_alloc_park,
+    input  ft_idx_t                                     i_wb_alloc_tail,
+    input  bucket_t                                     i_wb_alloc_bucket,
+    input  logic                                        i_wb_alloc_place_bad,
+    input  logic       [           1:0]                 i_wb_job_take,
+    input  ft_idx_t    [           1:0]                 i_wb_job_id,
+    input  logic                                        i_wb_free,
+    input  ft_idx_t                                     i_wb_free_idx,
     // Main completion
-    input  logic                                     i_done_free,
-    input  ft_idx_t                                  i_done_free_idx,
-    input  logic                                     i_done_rd_set,
-    input  ft_idx_t                                  i_done_rd_idx,
-    input  logic    [           1:0]                 i_done_rd_pend,
-    input  logic                                     i_done_rd_round2,
-    input  logic                                     i_done_wr_set,
-    input  ft_idx_t                                  i_done_wr_idx,
-    input  logic    [           1:0]                 i_done_wr_pend,
-    input  logic                                     i_done_wr_place_bad,
+    input  logic                                        i_done_free,
+    input  ft_idx_t                                     i_done_free_idx,
+    input  logic                                        i_done_rd_set,
+    input  ft_idx_t                                     i_done_rd_idx,
+    input  logic       [           1:0]                 i_done_rd_pend,
+    input  logic                                        i_done_rd_round2,
+    input  logic                                        i_done_wr_set,
+    input  ft_idx_t                                     i_done_wr_idx,
+    input  logic       [           1:0]                 i_done_wr_pend,
+    input  logic                                        i_done_wr_place_bad,
+    input  logic                                        i_done_dep_resolve,
+    input  table_idx_t                                  i_done_dep_idx,
+    input  logic                                        i_done_dep_hit,
+    input  logic                                        i_done_wait,
+    input  ft_idx_t                                     i_done_wait_idx,
     // Port returns
-    input  logic    [           1:0]                 i_rd_last,
-    input  ft_idx_t [           1:0]                 i_rd_idx,
-    input  logic    [           1:0]                 i_rd_hit,
-    input  logic    [           1:0]                 i_rd_err,
-    input  logic    [           1:0]                 i_b_take,
+    input  logic       [           1:0]                 i_rd_last,
+    input  ft_idx_t    [           1:0]                 i_rd_idx,
+    input  logic       [           1:0]                 i_rd_hit,
+    input  logic       [           1:0]                 i_rd_rehit,
+    input  logic       [           1:0]                 i_rd_err,
+    input  logic       [           1:0]                 i_b_take,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the ID and the response code are used
-    input  axi_b_t  [           1:0]                 i_b,
+    input  axi_b_t     [           1:0]                 i_b,
     /* verilator lint_on UNUSEDSIGNAL */
     // Entry state
-    output logic    [FT_ENTRIES-1:0]                 o_busy,
-    output logic    [FT_ENTRIES-1:0]                 o_wr_class,
-    output logic    [FT_ENTRIES-1:0]                 o_wb_wait,
-    output logic    [FT_ENTRIES-1:0]                 o_dep_valid,
-    output logic    [FT_ENTRIES-1:0]                 o_park,
-    output logic    [FT_ENTRIES-1:0]                 o_next_valid,
-    output logic    [FT_ENTRIES-1:0]                 o_next_wb,
-    output logic    [FT_ENTRIES-1:0]                 o_hit,
-    output logic    [FT_ENTRIES-1:0]                 o_rd_err,
-    output logic    [FT_ENTRIES-1:0]                 o_wr_err,
-    output logic    [FT_ENTRIES-1:0][           1:0] o_err_port,
-    output logic    [FT_ENTRIES-1:0]                 o_wphase,
-    output logic    [FT_ENTRIES-1:0]                 o_round2,
-    output logic    [FT_ENTRIES-1:0]                 o_place_bad,
-    output bucket_t [FT_ENTRIES-1:0]                 o_bucket,
-    output logic    [           1:0][FT_ENTRIES-1:0] o_rd_pend,
-    output logic    [           1:0][FT_ENTRIES-1:0] o_wr_pend
+    output logic       [FT_ENTRIES-1:0]                 o_busy,
+    output logic       [FT_ENTRIES-1:0]                 o_wr_class,
+    output logic       [FT_ENTRIES-1:0]                 o_wb_wait,
+    output logic       [FT_ENTRIES-1:0]                 o_dep_valid,
+    output logic       [FT_ENTRIES-1:0]                 o_lk_wait,
+    output logic       [FT_ENTRIES-1:0]                 o_rdone,
+    output logic       [FT_ENTRIES-1:0]                 o_park,
+    output logic       [FT_ENTRIES-1:0]                 o_next_valid,
+    output logic       [FT_ENTRIES-1:0]                 o_next_wb,
+    output logic       [FT_ENTRIES-1:0]                 o_hit,
+    output logic       [FT_ENTRIES-1:0]                 o_rehit,
+    output logic       [FT_ENTRIES-1:0]                 o_rd_err,
+    output logic       [FT_ENTRIES-1:0]                 o_wr_err,
+    output logic       [FT_ENTRIES-1:0][           1:0] o_err_port,
+    output logic       [FT_ENTRIES-1:0]                 o_wphase,
+    output logic       [FT_ENTRIES-1:0]                 o_round2,
+    output logic       [FT_ENTRIES-1:0]                 o_place_bad,
+    output bucket_t    [FT_ENTRIES-1:0]                 o_bucket,
+    output logic       [           1:0][FT_ENTRIES-1:0] o_rd_pend,
+    output logic       [           1:0][FT_ENTRIES-1:0] o_wr_pend
 );
 
   // Taking, linking, commands, returns and release
@@ -87,6 +96,8 @@ module mly_ftab_entry
       o_wr_class <= '0;
       o_wb_wait <= '0;
       o_dep_valid <= '0;
+      o_lk_wait <= '0;
+      o_rdone <= '0;
       o_park <= '0;
       o_next_valid <= '0;
       o_rd_pend <= '0;
@@ -98,6 +109,8 @@ module mly_ftab_entry
         o_wr_class[i_alloc_idx] <= 1'b0;
         o_wb_wait[i_alloc_idx] <= 1'b0;
         o_dep_valid[i_alloc_idx] <= 1'b0;
+        o_lk_wait[i_alloc_idx] <= i_i1_defer;
+        o_rdone[i_alloc_idx] <= 1'b0;
         o_park[i_alloc_idx] <= i_i1_park;
         o_next_valid[i_alloc_idx] <= 1'b0;
       end
@@ -106,6 +119,8 @@ module mly_ftab_entry
         o_wr_class[i_wb_alloc_idx] <= 1'b1;
         o_wb_wait[i_wb_alloc_idx] <= !i_wb_alloc_park;
         o_dep_valid[i_wb_alloc_idx] <= 1'b0;
+        o_lk_wait[i_wb_alloc_idx] <= 1'b0;
+        o_rdone[i_wb_alloc_idx] <= 1'b0;
         o_park[i_wb_alloc_idx] <= i_wb_alloc_park;
         o_next_valid[i_wb_alloc_idx] <= 1'b0;
         if (i_wb_alloc_park) begin
@@ -125,6 +140,14 @@ module mly_ftab_entry
         if (!i_i1_op_r.init && i_i1_op_r.req.op == FOP_WRITE) begin
           o_wb_wait[i_i1_idx_r] <= 1'b1;
         end
+      end
+
+      // A lookup beside a write-back: its reads wait, or the write-back has finished
+      if (i_done_wait) begin
+        o_rdone[i_done_wait_idx] <= 1'b1;
+      end
+      if (i_done_dep_resolve) begin
+        o_lk_wait[{1'b0, i_done_dep_idx}] <= 1'b0;
       end
 
       // Commands sent
@@ -173,6 +196,7 @@ module mly_ftab_entry
         o_wr_class[i_done_free_idx] <= 1'b0;
         o_wb_wait[i_done_free_idx] <= 1'b0;
         o_dep_valid[i_done_free_idx] <= 1'b0;
+        o_lk_wait[i_done_free_idx] <= 1'b0;
         o_next_valid[i_done_free_idx] <= 1'b0;
       end
       if (i_wb_free) begin
@@ -203,6 +227,7 @@ module mly_ftab_entry
     // A woken write is sent by the completion stage, which sets its write phase
     if (i_i1_go) begin
       o_hit[i_i1_idx] <= 1'b0;
+      o_rehit[i_i1_idx] <= 1'b0;
       o_rd_err[i_i1_idx] <= 1'b0;
       o_wr_err[i_i1_idx] <= 1'b0;
       o_err_port[i_i1_idx] <= '0;
@@ -212,6 +237,7 @@ module mly_ftab_entry
     end
     if (i_wb_alloc) begin
       o_hit[i_wb_alloc_idx] <= 1'b0;
+      o_rehit[i_wb_alloc_idx] <= 1'b0;
       o_rd_err[i_wb_alloc_idx] <= 1'b0;
       o_wr_err[i_wb_alloc_idx] <= 1'b0;
       o_err_port[i_wb_alloc_idx] <= '0;
@@ -222,6 +248,7 @@ module mly_ftab_entry
 
     if (i_done_rd_set) begin
       o_wphase[i_done_rd_idx] <= 1'b0;
+      o_rehit[i_done_rd_idx]  <= 1'b0;
       if (i_done_rd_round2) begin
         o_round2[i_done_rd_idx] <= 1'b1;
       end
@@ -231,10 +258,17 @@ module mly_ftab_entry
       o_place_bad[i_done_wr_idx] <= i_done_wr_place_bad;
     end
 
+    if (i_done_dep_resolve && i_done_dep_hit) begin
+      o_hit[{1'b0, i_done_dep_idx}] <= 1'b1;
+    end
+
     // Returns
     for (int q = 0; q < 2; q++) begin
       if (i_rd_hit[q]) begin
         o_hit[i_rd_idx[q]] <= 1'b1;
+      end
+      if (i_rd_rehit[q]) begin
+        o_rehit[i_rd_idx[q]] <= 1'b1;
       end
       if (i_rd_err[q]) begin
         o_rd_err[i_rd_idx[q]] <= 1'b1;

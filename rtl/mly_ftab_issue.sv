@@ -53,7 +53,6 @@ module mly_ftab_issue
     input logic i_done_hint_valid,
     input hint_upd_t i_done_hint,
     input logic [TAB_WAYS-1:0] i_i1_bad,
-    input logic i_bad_dep,
     input logic [1:0] i_ar_fifo_ready,
     input logic [1:0] i_done_ar_held,
     input logic [1:0] i_job_ready,
@@ -83,16 +82,19 @@ module mly_ftab_issue
     output ft_idx_t o_i2_idx,
     output wr_job_t [1:0] o_i2_job,
     output logic [1:0] o_i2_job_need,
-    output logic o_i2_key_we,
     output logic [TAB_WAYS-1:0] o_i2_mask,
     output logic o_i2_start,
-    output logic o_i2_defer,
-    output ft_idx_t o_i2_attach,
     output logic o_i2_place_bad,
-    output ft_dep_t o_i2_dep,
     output logic o_hint_upd_ready,
-    output flow_key_t o_i2_key,
-    output logic [RTIME_W-1:0] o_i2_seen,
+    // Keys of new entries, and a lookup that reads beside a write-back, written in I1
+    output logic o_key_we,
+    output table_idx_t o_key_idx,
+    output ft_idx_t o_done_key_idx,
+    output flow_key_t o_key,
+    output logic [RTIME_W-1:0] o_seen,
+    output logic o_dep_we,
+    output table_idx_t o_dep_idx,
+    output ft_dep_t o_dep,
     // Descriptor of a new request entry
     output logic o_desc_we,
     output table_idx_t o_desc_idx,
@@ -244,6 +246,7 @@ module mly_ftab_issue
   logic i2_valid_r;
   ft_op_t i2_op_r;
   logic i2_defer_r;
+  table_idx_t i2_attach_r;
   logic i2_park_r;
   logic i2_resume_r;
   logic [TAB_WAYS-1:0] i2_bad_r;
@@ -383,7 +386,7 @@ module mly_ftab_issue
       (o_i1_op.req.op == FOP_LOOKUP || o_i1_op.req.op == FOP_LOOKUP_INSERT);
   assign i1_late = o_i1_resume && i1_hint;
   assign o_i1_go = i1_valid_r && (o_i1_resume || free_avail) &&
-      (!i1_late || late_stage_r[HINT_LATENCY-1]) && i2_load && !i_bad_dep;
+      (!i1_late || late_stage_r[HINT_LATENCY-1]) && i2_load;
   assign o_i1_idx = o_i1_resume ? o_i1_resume_idx : o_alloc_idx;
 
   always_comb begin
@@ -399,16 +402,28 @@ module mly_ftab_issue
     end
   end
 
-  assign fresh_avail  = !fresh_r[TABLE_IDX_W];
-  assign free_avail   = fresh_avail || free_fifo_valid;
-  assign o_alloc_idx  = {1'b0, fresh_avail ? fresh_r[TABLE_IDX_W-1:0] : free_fifo_head};
+  assign fresh_avail = !fresh_r[TABLE_IDX_W];
+  assign free_avail = fresh_avail || free_fifo_valid;
+  assign o_alloc_idx = {1'b0, fresh_avail ? fresh_r[TABLE_IDX_W-1:0] : free_fifo_head};
   assign o_i1_waiting = i1_valid_r && !o_i1_resume && !o_i1_op.init;
-  assign o_req_left   = o_i1_waiting && o_i1_go;
-  assign init_alloc   = o_i1_go && o_i1_alloc && o_i1_op.init;
-  assign init_retire  = i_done_free && i_done_free_init;
-  assign o_desc_we    = o_i1_go && o_i1_alloc;
-  assign o_desc_idx   = o_alloc_idx[TABLE_IDX_W-1:0];
-  assign o_desc       = desc_of(o_i1_op);
+  assign o_req_left = o_i1_waiting && o_i1_go;
+  assign init_alloc = o_i1_go && o_i1_alloc && o_i1_op.init;
+  assign init_retire = i_done_free && i_done_free_init;
+  assign o_desc_we = o_i1_go && o_i1_alloc;
+  assign o_desc_idx = o_alloc_idx[TABLE_IDX_W-1:0];
+  assign o_desc = desc_of(o_i1_op);
+
+  // Keys go to the read ports under the new entry, and to the completion under the write-back
+  // that a lookup reads beside, which compares it with the write data
+  assign o_key_we = o_i1_go && !o_i1_resume && !o_i1_op.init && (o_i1_op.req.op == FOP_LOOKUP ||
+      o_i1_op.req.op == FOP_LOOKUP_INSERT || o_i1_op.req.op == FOP_REPLACE);
+  assign o_key_idx = o_alloc_idx[TABLE_IDX_W-1:0];
+  assign o_done_key_idx = o_i1_defer ? o_attach_idx : o_alloc_idx;
+  assign o_key = o_i1_op.req.key;
+  assign o_seen = o_i1_op.req.rec.body.last_seen;
+  assign o_dep_we = o_i1_go && o_i1_defer;
+  assign o_dep_idx = o_attach_idx[TABLE_IDX_W-1:0];
+  assign o_dep = '{idx: o_alloc_idx[TABLE_IDX_W-1:0], tag: o_i1_op.req.tag};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -549,7 +564,7 @@ module mly_ftab_issue
       i2_late_r <= i1_late;
       i2_op_r <= o_i1_op;
       o_i2_idx <= o_i1_idx;
-      o_i2_attach <= o_attach_idx;
+      i2_attach_r <= o_attach_idx[TABLE_IDX_W-1:0];
       i2_defer_r <= o_i1_defer;
       i2_park_r <= o_i1_park;
       i2_resume_r <= o_i1_resume;
@@ -565,6 +580,21 @@ module mly_ftab_issue
       i2_late_bits_r <= updated(i2_late_bits_r, i2_op_r.req.bucket, hint_upd_take, i_done_hint);
     end
   end
+
+  // Way of each write-back entry, read for the write-back that I2's lookup reads beside
+  way_t wb_way;
+
+  mly_ftab_rf #(
+      .WIDTH(WAY_W),
+      .DEPTH(TABLE_ENTRIES)
+  ) u_wb_way (
+      .i_clk  (i_clk),
+      .i_we   (i_wb_alloc),
+      .i_waddr(i_wb_alloc_idx[TABLE_IDX_W-1:0]),
+      .i_wdata(i_wb_alloc_desc.way),
+      .i_raddr(o_i1_go ? o_attach_idx[TABLE_IDX_W-1:0] : i2_attach_r),
+      .o_rdata(wb_way)
+  );
 
   always_comb begin
     if (i2_late_r) begin
@@ -586,7 +616,6 @@ module mly_ftab_issue
     o_i2_mask = '0;
     o_i2_job_need = '0;
     o_i2_job = '0;
-    o_i2_key_we = 1'b0;
     if (i2_op_r.init) begin
       for (int q = 0; q < 2; q++) begin
         o_i2_job_need[q] = 1'b1;
@@ -602,11 +631,13 @@ module mly_ftab_issue
           o_i2_mask[2*home_pair+:2] = hint_bits[home_pair] ? 2'b11 :
               (req.home_way[0] ? 2'b10 : 2'b01);
           o_i2_mask[2*(!home_pair)+:2] = hint_bits[!home_pair] ? 2'b11 : 2'b00;
-          o_i2_key_we = 1'b1;
+          // The way that the write-back beside it writes is taken from the write data
+          if (i2_defer_r) begin
+            o_i2_mask[wb_way] = 1'b0;
+          end
         end
         FOP_DELETE, FOP_REPLACE: begin
           o_i2_mask[2*req.way[1]+:2] = 2'b11;
-          o_i2_key_we = (req.op == FOP_REPLACE);
           // A replace of a bad way reads the whole bucket to answer it as full
           if (req.op == FOP_REPLACE && i2_bad_r[req.way]) begin
             o_i2_mask = '1;
@@ -621,12 +652,11 @@ module mly_ftab_issue
       endcase
     end
 
-    // Parked: store the key only. Woken: the key store holds it already.
-    o_i2_start = 1'b0;
+    // A lookup beside a write-back with no way left to read goes straight to completion
+    o_i2_start = i2_defer_r && (o_i2_mask == '0);
     if (i2_park_r) begin
       o_i2_job_need = '0;
     end else if (i2_resume_r) begin
-      o_i2_key_we = 1'b0;
       if (!i2_op_r.init && req.op == FOP_WRITE) begin
         o_i2_job_need = '0;
         o_i2_start = 1'b1;
@@ -634,7 +664,7 @@ module mly_ftab_issue
     end
 
     for (int q = 0; q < 2; q++) begin
-      o_i2_ar_need[q] = (o_i2_mask[2*q+:2] != 2'b00) && !i2_defer_r && !i2_park_r;
+      o_i2_ar_need[q] = (o_i2_mask[2*q+:2] != 2'b00) && !i2_park_r;
       o_i2_ar[q] = read_cmd(o_i2_idx, req.bucket, o_i2_mask[2*q+:2]);
     end
   end
@@ -794,7 +824,7 @@ module mly_ftab_issue
     i1_valid_r && !o_i1_resume |-> free_avail);
   a_no_bucket_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i1_valid_r && !o_i1_go && i2_load |-> i1_late || i_bad_dep);
+    i1_valid_r && !o_i1_go && i2_load |-> i1_late);
   // A new lookup's bits are in by the time it reaches I2, and none are left over
   a_early_bits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -811,15 +841,6 @@ module mly_ftab_issue
 
 `endif
 
-  assign o_i2_key = i2_op_r.req.key;
-  assign o_i2_seen = i2_op_r.req.rec.body.last_seen;
-  assign o_i2_defer = i2_defer_r;
   assign o_i2_place_bad = i2_bad_r[i2_op_r.req.way];
-  assign o_i2_dep = '{
-          idx: o_i2_idx[TABLE_IDX_W-1:0],
-          tag: i2_op_r.req.tag,
-          mask: o_i2_mask,
-          bad: i2_bad_r
-      };
 
 endmodule

@@ -80,12 +80,10 @@ package mly_ftab_pkg;
     way_t way;
   } ft_desc_t;
 
-  // A lookup that waits on a write-back, kept under the write-back's entry
+  // A lookup that reads beside a write-back of its bucket, kept under the write-back's entry
   typedef struct packed {
     table_idx_t idx;
     logic [TM_W-1:0] tag;
-    logic [TAB_WAYS-1:0] mask;
-    logic [TAB_WAYS-1:0] bad;
   } ft_dep_t;
 
   function automatic ft_desc_t desc_of(ft_op_t op);
@@ -140,9 +138,10 @@ package mly_ftab_pkg;
     logic bad_en;
     logic bad_set;
     logic [TAB_WAYS-1:0] bad_ways;
-    logic bad_dep_en;
+    logic dep_en;
     table_idx_t dep_idx;
-    logic [TAB_WAYS-1:0] dep_bad;
+    logic dep_hit;
+    logic wait_en;
     logic merr_en;
     flow_id_t merr_flow;
     logic [1:0] merr_port;
@@ -165,6 +164,8 @@ package mly_ftab_pkg;
     logic cnt_rd_err;
     logic cnt_wr_err;
     logic second_en;
+    logic second_rsp_en;
+    logic second_free;
     ft_idx_t second_idx;
     ftab_rsp_t second_rsp;
   } ft_act_t;

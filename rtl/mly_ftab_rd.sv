@@ -7,38 +7,41 @@ module mly_ftab_rd
 #(
     parameter logic PORT = 1'b0
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // AXI read data
-    input  logic                      i_r_valid,
-    output logic                      o_r_ready,
-    input  axi_r_t                    i_r,
+    input  logic                           i_r_valid,
+    output logic                           o_r_ready,
+    input  axi_r_t                         i_r,
     // Read commands queued for this port, and writes of the request descriptors and bad bits
-    input  logic                      i_ar_we,
-    input  axi_a_t                    i_ar,
-    input  logic                      i_desc_we,
-    input  table_idx_t                i_desc_idx,
-    input  ft_desc_t                  i_desc,
-    input  logic                      i_bad_we,
-    input  table_idx_t                i_bad_idx,
-    input  logic       [TAB_WAYS-1:0] i_bad,
+    input  logic                           i_ar_we,
+    input  axi_a_t                         i_ar,
+    input  logic                           i_desc_we,
+    input  table_idx_t                     i_desc_idx,
+    input  ft_desc_t                       i_desc,
+    input  logic                           i_bad_we,
+    input  table_idx_t                     i_bad_idx,
+    input  logic       [     TAB_WAYS-1:0] i_bad,
+    // Lookups that read beside a write-back still in flight
+    input  logic       [TABLE_ENTRIES-1:0] i_lk_wait,
     // Key store
-    input  logic                      i_key_we,
-    input  table_idx_t                i_key_idx,
-    input  flow_key_t                 i_key,
+    input  logic                           i_key_we,
+    input  table_idx_t                     i_key_idx,
+    input  flow_key_t                      i_key,
     // Response
-    output logic                      o_rsp_valid,
-    input  logic                      i_rsp_ready,
-    output ftab_rsp_t                 o_rsp,
+    output logic                           o_rsp_valid,
+    input  logic                           i_rsp_ready,
+    output ftab_rsp_t                      o_rsp,
     // Entry updates, valid in the cycle the beat retires
-    output logic                      o_fire,
-    output ft_idx_t                   o_idx,
-    output logic                      o_last,
-    input  logic                      i_last_ready,
-    output logic                      o_hit,
-    output logic                      o_err,
-    output logic                      o_sum_half,
-    output way_sum_t                  o_sum
+    output logic                           o_fire,
+    output ft_idx_t                        o_idx,
+    output logic                           o_last,
+    input  logic                           i_last_ready,
+    output logic                           o_hit,
+    output logic                           o_rehit,
+    output logic                           o_err,
+    output logic                           o_sum_half,
+    output way_sum_t                       o_sum
 );
 
   typedef struct packed {
@@ -72,6 +75,7 @@ module mly_ftab_rd
   way_t s_way;
   ftab_op_e s_op;
   logic need_rsp;
+  ftab_rsp_t s_rsp;
   logic s_fire;
   logic s_half;
 
@@ -263,43 +267,82 @@ module mly_ftab_rd
 
   always_comb begin
     need_rsp = 1'b0;
-    o_rsp = '0;
-    o_rsp.op = s_op;
-    o_rsp.tag = s_desc.tag;
-    o_rsp.bucket = s_desc.bucket;
-    o_rsp.way = s_way;
-    o_rsp.rec = rec;
+    s_rsp = '0;
+    s_rsp.op = s_op;
+    s_rsp.tag = s_desc.tag;
+    s_rsp.bucket = s_desc.bucket;
+    s_rsp.way = s_way;
+    s_rsp.rec = rec;
     if (!s_desc.init) begin
       case (s_op)
         FOP_LOOKUP, FOP_LOOKUP_INSERT: begin
           need_rsp = match;
-          o_rsp.status = FST_HIT;
+          s_rsp.status = FST_HIT;
         end
         FOP_WALK: begin
           need_rsp = way_live;
-          o_rsp.status = FST_HIT;
+          s_rsp.status = FST_HIT;
         end
         FOP_REPLACE: begin
           // A free way has no victim, and a bad way is answered as a full bucket
           need_rsp = way_live && (s_way == s_desc.way);
-          o_rsp.status = FST_DONE;
+          s_rsp.status = FST_DONE;
         end
         default: begin
           need_rsp = 1'b0;
-          o_rsp.status = FST_DONE;
+          s_rsp.status = FST_DONE;
         end
       endcase
     end
   end
 
-  assign o_rsp_valid = s_valid_r && need_rsp && (!s_last_r || i_last_ready);
-  assign s_fire = s_valid_r && (!need_rsp || i_rsp_ready) && (!s_last_r || i_last_ready);
+  // A hit of a lookup that reads beside a write-back must not be answered before the write-back.
+  // It waits in the hold register until the write-back has finished, and a second such hit while
+  // the register is taken is dropped and read again.
+  logic hold_r;
+  logic hold_go_r;
+  table_idx_t hold_idx_r;
+  ftab_rsp_t hold_rsp_r;
+  logic hold_offer;
+  logic s_beside;
+  logic s_hit;
+
+  assign s_hit = match && (s_op == FOP_LOOKUP || s_op == FOP_LOOKUP_INSERT);
+  assign s_beside = s_hit && i_lk_wait[s_idx_r[TABLE_IDX_W-1:0]];
+  assign hold_offer = hold_r && (hold_go_r || !i_lk_wait[hold_idx_r]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+      hold_go_r <= 1'b0;
+    end else if (hold_offer && i_rsp_ready) begin
+      hold_r <= 1'b0;
+      hold_go_r <= 1'b0;
+    end else if (s_fire && s_beside && !hold_r) begin
+      hold_r <= 1'b1;
+    end else begin
+      hold_go_r <= hold_offer;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s_fire && s_beside && !hold_r) begin
+      hold_idx_r <= s_idx_r[TABLE_IDX_W-1:0];
+      hold_rsp_r <= s_rsp;
+    end
+  end
+
+  assign o_rsp = hold_offer ? hold_rsp_r : s_rsp;
+  assign o_rsp_valid = hold_offer || (s_valid_r && need_rsp && !s_beside && (!s_last_r || i_last_ready));
+  assign s_fire = s_valid_r && (!need_rsp || s_beside || (i_rsp_ready && !hold_offer)) &&
+      (!s_last_r || i_last_ready);
 
   // Entry updates
   assign o_fire = s_fire;
   assign o_idx = s_idx_r;
   assign o_last = s_fire && s_last_r;
-  assign o_hit = s_fire && match && (s_op == FOP_LOOKUP || s_op == FOP_LOOKUP_INSERT);
+  assign o_hit = s_fire && s_hit && !(s_beside && hold_r);
+  assign o_rehit = s_fire && s_beside && hold_r;
   assign o_err = s_fire && !way_ok;
   assign o_sum_half = s_half;
   assign o_sum = summarize(rec, way_ok);
@@ -315,7 +358,7 @@ module mly_ftab_rd
     (!s_valid_r || s_last_r == (!s_shape.pair || s_pos_r)));
   a_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rsp_valid && !i_rsp_ready |=> s_valid_r && $stable(
+    o_rsp_valid && !hold_offer && !i_rsp_ready |=> s_valid_r && $stable(
       s_idx_r
   ));
 `endif

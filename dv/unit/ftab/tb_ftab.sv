@@ -2022,6 +2022,77 @@ module tb_ftab;
     drain();
   endtask
 
+  // A lookup of a bucket with a write-back of one of its ways in flight reads the other ways at
+  // once and takes the write's record for that way, so it takes one round trip and is answered
+  // after the write-back. Flows 0 to 3 sit in their home ways 0 to 3.
+  task automatic beside(ftab_req_t w, ftab_req_t r, string what, int beats_want);
+    longint unsigned b0;
+    b0 = rd_beats();
+    send_both(w, r);
+    drain();
+    $display("beside: %s %0d cycles, overhead %0d cycles (%0d beats)", what, last_latency,
+             last_latency - LAT_400NS, rd_beats() - b0);
+    if (last_latency - LAT_400NS > 24) fail($sformatf("beside: %s above the miss bound", what));
+    expect_beats($sformatf("beside: %s", what), rd_beats() - b0, beats_want);
+  endtask
+
+  task automatic test_beside();
+    longint unsigned beats;
+    set_latency(LAT_400NS, LAT_400NS);
+    table_init(6);
+    for (int b = 20; b < 24; b++) begin
+      for (int n = 0; n < 4; n++) single(mk(FOP_LOOKUP_INSERT, b, n), beats);
+    end
+    beside(mk_write(20, 0, FST_OPEN, 100), mk(FOP_LOOKUP, 20, 1), "hit on the same port", 2);
+    beside(mk_write(20, 0, FST_OPEN, 101), mk(FOP_LOOKUP, 20, 2), "hit on the other port", 2);
+    beside(mk_write(20, 0, FST_OPEN, 102), mk(FOP_LOOKUP, 20, 0), "hit on the written way", 0);
+    beside(mk_write(21, 2, FST_OPEN, 103), mk(FOP_LOOKUP, 21, 6), "miss, home way written", 0);
+    beside(mk_write(21, 2, FST_OPEN, 104), mk(FOP_LOOKUP, 21, 5), "miss", 2);
+
+    // A displaced flow: flows 0 and 4 in pair 0, the lookup reads around the written way
+    single(mk(FOP_LOOKUP_INSERT, 24, 0), beats);
+    single(mk(FOP_LOOKUP_INSERT, 24, 4), beats);
+    expect_key("beside", 24, 1, 4);
+    beside(mk_write(24, 1, FST_OPEN, 105), mk(FOP_LOOKUP, 24, 0), "hit beside a displaced flow",
+           2);
+    beside(mk_write(24, 0, FST_OPEN, 106), mk(FOP_LOOKUP, 24, 4), "displaced hit", 2);
+    beside(mk_write(24, 0, FST_OPEN, 107), mk(FOP_LOOKUP, 24, 8), "miss beside a displaced flow",
+           2);
+
+    // A failed write-back marks its place bad, and the lookup of its flow misses
+    inject_wr(1, rm.way_addr(22, 3));
+    beside(mk_write(22, 3, FST_OPEN, 108), mk(FOP_LOOKUP, 22, 3), "failed write of the flow", 0);
+    beside(mk_write(22, 3, FST_OPEN, 109), mk(FOP_LOOKUP, 22, 2), "hit beside a failed write", 2);
+    clear_errs();
+    beside(mk_write(22, 3, FST_OPEN, 110), mk(FOP_LOOKUP, 22, 3), "repaired place", 0);
+    inject_rd(0, rm.way_addr(23, 1));
+    beside(mk_write(23, 0, FST_OPEN, 111), mk(FOP_LOOKUP, 23, 1), "read error", 2);
+    clear_errs();
+
+    // Many buckets at once with random latency, so that hits come before and after the writes
+    // and both read ports hold more than one waiting hit
+    set_latency(8, 220);
+    for (int round = 0; round < 20; round++) begin
+      for (int b = 20; b < 24; b++) begin
+        int way;
+        int n;
+        way = $urandom_range(3);
+        n = (b == 24) ? 0 : $urandom_range(7);
+        send(mk_write(b, way, FST_OPEN, 200 + round));
+        send(mk(FOP_LOOKUP, b, n));
+      end
+      for (int b = 30; b < 62; b++) begin
+        if (round == 0) single(mk(FOP_LOOKUP_INSERT, b, b % 4), beats);
+        if (round == 0) single(mk(FOP_LOOKUP_INSERT, b, (b + 1) % 4), beats);
+      end
+      for (int b = 30; b < 62; b++) begin
+        send(mk_write(b, b % 4, FST_OPEN, 300 + round));
+        send(mk(FOP_LOOKUP, b, (b + 1) % 4));
+      end
+      drain();
+    end
+  endtask
+
   // Write-back answers are held until every write-back entry is busy, and lookups of other
   // buckets must still flow at the full rate
   task automatic test_wb_full();
@@ -2230,6 +2301,7 @@ module tb_ftab;
       "two_lane": test_two_lane(count);
       "wb_full": test_wb_full();
       "wake": test_wake();
+      "beside": test_beside();
       default: $fatal(1, "unknown test %s", test);
     endcase
     drain();
