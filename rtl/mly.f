@@ -32,8 +32,10 @@ rtl/mly_ftab_rf.sv
 rtl/mly_ftab_desc.sv
 rtl/mly_ftab_bad.sv
 rtl/mly_ftab_hint.sv
+rtl/mly_ftab_bits.sv
 rtl/mly_ftab_rd.sv
 rtl/mly_ftab_wr.sv
+rtl/mly_ftab_cmd.sv
 rtl/mly_ftab_victim.sv
 rtl/mly_ftab_ev.sv
 rtl/mly_ftab_done.sv

@@ -3,8 +3,6 @@
 // against the buckets in flight, reads the bucket's hint bits and sends only the reads it needs.
 // Read data is compared per way on return, and a completion pipeline answers or starts the next
 // phase.
-/* verilator lint_off PINCONNECTEMPTY */
-// Unused FIFO counts and arbiter outputs are left open
 module mly_ftab
   import mly_pkg::*;
   import mly_ftab_pkg::*;
@@ -67,26 +65,7 @@ module mly_ftab
   end
 
   // Tracking entries
-  logic [FT_ENTRIES-1:0] busy_r;
-  logic [FT_ENTRIES-1:0] wr_class_r;
-  logic [FT_ENTRIES-1:0] wb_wait_r;
-  logic [FT_ENTRIES-1:0] dep_valid_r;
-  logic [FT_ENTRIES-1:0] lk_wait_r;
-  logic [FT_ENTRIES-1:0] rdone_r;
-  logic [FT_ENTRIES-1:0] park_r;
-  logic [FT_ENTRIES-1:0] next_valid_r;
-  logic [FT_ENTRIES-1:0] next_wb_r;
-  logic [FT_ENTRIES-1:0] hit_r;
-  logic [FT_ENTRIES-1:0] rehit_r;
-  logic [FT_ENTRIES-1:0] rd_err_r;
-  logic [FT_ENTRIES-1:0] wr_err_r;
-  logic [FT_ENTRIES-1:0][1:0] err_port_r;
-  logic [FT_ENTRIES-1:0] wphase_r;
-  logic [FT_ENTRIES-1:0] round2_r;
-  logic [FT_ENTRIES-1:0] place_bad_r;
-  bucket_t [FT_ENTRIES-1:0] bucket_r;
-  logic [1:0][FT_ENTRIES-1:0] rd_pend_r;
-  logic [1:0][FT_ENTRIES-1:0] wr_pend_r;
+  ft_state_t state;
 
   // Request lane
   bucket_t bucket_mask;
@@ -247,6 +226,7 @@ module mly_ftab
   ) u_issue (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_state(state),
       .i_cfg(i_cfg),
       .i_req_valid(i_req_valid),
       .o_req_ready(o_req_ready),
@@ -258,14 +238,6 @@ module mly_ftab
       .i_wb_left(wb_left),
       .i_wb_place_valid(wb_place_valid),
       .i_wb_place_bucket(wb_place_bucket),
-      .i_busy(busy_r),
-      .i_bucket(bucket_r),
-      .i_dep_valid(dep_valid_r),
-      .i_next_valid(next_valid_r),
-      .i_wr_class(wr_class_r),
-      .i_wb_wait(wb_wait_r),
-      .i_park(park_r),
-      .i_next_wb(next_wb_r),
       .i_freeing(freeing),
       .i_wb_alloc(wb_alloc),
       .i_wb_alloc_idx(wb_alloc_idx),
@@ -362,50 +334,41 @@ module mly_ftab
       .o_overflow    (bad_overflow),
       .o_full_seen   (o_bad_full)
   );
-  // Port command queues, completion first
+  // Table ports: command queues and read returns
   for (genvar q = 0; q < 2; q++) begin : g_port
-    assign ar_push[q] = done_ar_valid[q] || (i2_fire && i2_ar_need[q]);
-    assign ar_push_data[q] = done_ar_valid[q] ? done_ar[q] : i2_ar[q];
-    // Completion first, then I2, then new write-backs
-    logic done_here;
-    logic i2_here;
+    mly_ftab_cmd u_cmd (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_done_ar_valid (done_ar_valid[q]),
+        .i_done_ar       (done_ar[q]),
+        .i_i2_ar_valid   (i2_fire && i2_ar_need[q]),
+        .i_i2_ar         (i2_ar[q]),
+        .o_ar_ready      (ar_fifo_ready[q]),
+        .o_ar_push       (ar_push[q]),
+        .o_ar_push_data  (ar_push_data[q]),
+        .i_done_job_valid(done_job_valid && done_job_port == q[0]),
+        .i_done_job      (done_job),
+        .i_i2_job_valid  (i2_fire && i2_job_need[q]),
+        .i_i2_job        (i2_job[q]),
+        .i_wb_job_valid  (wb_job_valid[q]),
+        .i_wb_job        (wb_job[q]),
+        .o_job_ready     (job_ready[q]),
+        .o_wb_job_ready  (wb_job_ready[q]),
+        .o_job_push      (job_push[q]),
+        .o_job_push_data (job_push_data[q]),
+        .o_ar_valid      (o_ar_valid[q]),
+        .i_ar_ready      (i_ar_ready[q]),
+        .o_ar            (o_ar[q]),
+        .o_aw_valid      (o_aw_valid[q]),
+        .i_aw_ready      (i_aw_ready[q]),
+        .o_aw            (o_aw[q]),
+        .o_w_valid       (o_w_valid[q]),
+        .i_w_ready       (i_w_ready[q]),
+        .o_w             (o_w[q])
+    );
 
-    assign done_here = done_job_valid && done_job_port == q[0];
-    assign i2_here = i2_fire && i2_job_need[q];
-    assign wb_job_ready[q] = job_ready[q] && !done_here && !i2_here;
     assign wb_job_take[q] = wb_job_valid[q] && wb_job_ready[q];
-    assign wb_job_id[q] = wb_job[q].id;
-    assign job_push[q] = done_here || i2_here || wb_job_valid[q];
-    assign job_push_data[q] = done_here ? done_job : (i2_here ? i2_job[q] : wb_job[q]);
-
-    mly_fifo #(
-        .WIDTH($bits(axi_a_t)),
-        .DEPTH(4)
-    ) u_ar (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(ar_push[q]),
-        .o_ready(ar_fifo_ready[q]),
-        .i_data (ar_push_data[q]),
-        .o_valid(o_ar_valid[q]),
-        .i_ready(i_ar_ready[q]),
-        .o_data (o_ar[q]),
-        .o_count()
-    );
-
-    mly_ftab_wr u_wr (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_job_valid(job_push[q]),
-        .o_job_ready(job_ready[q]),
-        .i_job      (job_push_data[q]),
-        .o_aw_valid (o_aw_valid[q]),
-        .i_aw_ready (i_aw_ready[q]),
-        .o_aw       (o_aw[q]),
-        .o_w_valid  (o_w_valid[q]),
-        .i_w_ready  (i_w_ready[q]),
-        .o_w        (o_w[q])
-    );
+    assign wb_job_id[q]   = wb_job[q].id;
 
     mly_ftab_rd #(
         .PORT(q[0])
@@ -423,7 +386,7 @@ module mly_ftab
         .i_bad_we    (bad_we),
         .i_bad_idx   (bad_idx),
         .i_bad       (bad_wdata),
-        .i_lk_wait   (lk_wait_r[TABLE_ENTRIES-1:0]),
+        .i_lk_wait   (state.lk_wait[TABLE_ENTRIES-1:0]),
         .i_key_we    (key_we),
         .i_key_idx   (key_idx),
         .i_key       (key),
@@ -451,6 +414,7 @@ module mly_ftab
   mly_ftab_ev u_ev (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_state          (state),
       .i_rd_last        (rd_last),
       .i_rd_idx         (rd_idx),
       .o_rd_ready       (ev_rd_ready),
@@ -458,8 +422,6 @@ module mly_ftab
       .i_b_wb           (wb_b_take),
       .i_b_id           ({i_b[1].id, i_b[0].id}),
       .o_b_ready        (ev_b_ready),
-      .i_rd_pend        (rd_pend_r),
-      .i_wr_pend        (wr_pend_r),
       .i_start          (i2_fire && i2_start),
       .i_start_idx      (i2_idx_r),
       .i_start_place_bad(i2_place_bad),
@@ -476,20 +438,11 @@ module mly_ftab
   mly_ftab_done u_done (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_state       (state),
       .i_ev_valid    (ev_any),
       .o_ev_ready    (ev_take),
       .i_ev_idx      (ev_idx),
       .i_ev_place_bad(ev_place_bad),
-      .i_hit         (hit_r),
-      .i_rd_err      (rd_err_r),
-      .i_wr_err      (wr_err_r),
-      .i_err_port    (err_port_r),
-      .i_wphase      (wphase_r),
-      .i_round2      (round2_r),
-      .i_dep_valid   (dep_valid_r),
-      .i_lk_wait     (lk_wait_r),
-      .i_rdone       (rdone_r),
-      .i_rehit       (rehit_r),
       .i_req_desc_we (desc_we),
       .i_req_desc_idx(desc_idx),
       .i_req_desc    (desc),
@@ -564,18 +517,13 @@ module mly_ftab
   mly_ftab_wb u_wb (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_state           (state),
       .i_bucket_mask     (bucket_mask),
       .i_init_busy       (o_init_busy),
       .i_wb_valid        (i_wb_valid),
       .o_wb_ready        (o_wb_ready),
       .i_wb              (i_wb),
-      .i_busy            (busy_r),
-      .i_bucket          (bucket_r),
-      .i_dep_valid       (dep_valid_r),
-      .i_next_valid      (next_valid_r),
       .i_freeing         (freeing),
-      .i_wr_err          (wr_err_r),
-      .i_place_bad       (place_bad_r),
       .i_req_alloc       (i1_go && i1_alloc),
       .i_req_alloc_idx   (alloc_idx),
       .i_req_alloc_bucket(i1_op_r.req.bucket),
@@ -650,6 +598,7 @@ module mly_ftab
   mly_ftab_entry u_entry (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .o_state(state),
       .i_i1_go(i1_go),
       .i_i1_alloc(i1_alloc),
       .i_alloc_idx(alloc_idx),
@@ -696,27 +645,7 @@ module mly_ftab
       .i_rd_rehit(rd_rehit),
       .i_rd_err(rd_err),
       .i_b_take(b_take),
-      .i_b(i_b),
-      .o_busy(busy_r),
-      .o_wr_class(wr_class_r),
-      .o_wb_wait(wb_wait_r),
-      .o_dep_valid(dep_valid_r),
-      .o_lk_wait(lk_wait_r),
-      .o_rdone(rdone_r),
-      .o_park(park_r),
-      .o_next_valid(next_valid_r),
-      .o_next_wb(next_wb_r),
-      .o_hit(hit_r),
-      .o_rehit(rehit_r),
-      .o_rd_err(rd_err_r),
-      .o_wr_err(wr_err_r),
-      .o_err_port(err_port_r),
-      .o_wphase(wphase_r),
-      .o_round2(round2_r),
-      .o_place_bad(place_bad_r),
-      .o_bucket(bucket_r),
-      .o_rd_pend(rd_pend_r),
-      .o_wr_pend(wr_pend_r)
+      .i_b(i_b)
   );
 
 `ifndef SYNTHESIS
@@ -740,9 +669,9 @@ module mly_ftab
       job_bucket[q] = bucket_t'(job_push_data[q].addr >> PAIR_SHIFT);
     end
     for (int e = 0; e < FT_ENTRIES; e++) begin
-      other_writers[e] = busy_r[e] && (wr_pend_r[0][e] || wr_pend_r[1][e]) && (
-          (job_push[0] && bucket_r[e] == job_bucket[0] && ft_idx_t'(e) != job_push_data[0].id) ||
-          (job_push[1] && bucket_r[e] == job_bucket[1] && ft_idx_t'(e) != job_push_data[1].id));
+      other_writers[e] = state.busy[e] && (state.wr_pend[0][e] || state.wr_pend[1][e]) && (
+          (job_push[0] && state.bucket[e] == job_bucket[0] && ft_idx_t'(e) != job_push_data[0].id) ||
+          (job_push[1] && state.bucket[e] == job_bucket[1] && ft_idx_t'(e) != job_push_data[1].id));
     end
   end
 
@@ -755,7 +684,7 @@ module mly_ftab
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) other_writers == '0);
   a_release_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_free |-> busy_r[done_free_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_free |-> state.busy[done_free_idx]);
   a_two_frees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     done_free && wb_free |-> done_free_idx != wb_free_idx);
@@ -765,15 +694,15 @@ module mly_ftab
   for (genvar q = 0; q < 2; q++) begin : g_sva
     a_ar_id_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ar_push[q] |-> !rd_pend_r[q][ar_push_data[q].id]);
+      ar_push[q] |-> !state.rd_pend[q][ar_push_data[q].id]);
     a_aw_id_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_push[q] |-> !wr_pend_r[q][job_push_data[q].id]);
+      job_push[q] |-> !state.wr_pend[q][job_push_data[q].id]);
     a_r_id_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_r_valid[q] && o_r_ready[q] |-> rd_pend_r[q][i_r[q].id]);
+      i_r_valid[q] && o_r_ready[q] |-> state.rd_pend[q][i_r[q].id]);
     a_b_id_known :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take[q] |-> wr_pend_r[q][i_b[q].id]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take[q] |-> state.wr_pend[q][i_b[q].id]);
     a_ar_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ar_valid[q] && !i_ar_ready[q] |=> o_ar_valid[q] && $stable(

@@ -5,100 +5,94 @@ module mly_ftab_done
   import mly_pkg::*;
   import mly_ftab_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // Entries whose current phase finished
-    input  logic                             i_ev_valid,
-    output logic                             o_ev_ready,
-    input  ft_idx_t                          i_ev_idx,
-    input  logic                             i_ev_place_bad,
+    input  logic                      i_ev_valid,
+    output logic                      o_ev_ready,
+    input  ft_idx_t                   i_ev_idx,
+    input  logic                      i_ev_place_bad,
     // Tracking entries
-    input  logic       [FT_ENTRIES-1:0]      i_hit,
-    input  logic       [FT_ENTRIES-1:0]      i_rd_err,
-    input  logic       [FT_ENTRIES-1:0]      i_wr_err,
-    input  logic       [FT_ENTRIES-1:0][1:0] i_err_port,
-    input  logic       [FT_ENTRIES-1:0]      i_wphase,
-    input  logic       [FT_ENTRIES-1:0]      i_round2,
-    input  logic       [FT_ENTRIES-1:0]      i_dep_valid,
-    input  logic       [FT_ENTRIES-1:0]      i_lk_wait,
-    input  logic       [FT_ENTRIES-1:0]      i_rdone,
-    input  logic       [FT_ENTRIES-1:0]      i_rehit,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Each reader looks at some of the entry flags
+    input  ft_state_t                 i_state,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Entry register file writes: descriptors, bad bits and read masks of request entries, and
     // the lookup that waits on a write-back
-    input  logic                             i_req_desc_we,
-    input  table_idx_t                       i_req_desc_idx,
-    input  ft_desc_t                         i_req_desc,
-    input  logic                             i_wb_desc_we,
-    input  table_idx_t                       i_wb_desc_idx,
-    input  ft_desc_t                         i_wb_desc,
-    input  logic                             i_bad_we,
-    input  table_idx_t                       i_bad_idx,
-    input  logic       [  TAB_WAYS-1:0]      i_bad,
-    input  logic                             i_mask_we,
-    input  table_idx_t                       i_mask_idx,
-    input  logic       [  TAB_WAYS-1:0]      i_mask,
-    input  logic                             i_dep_we,
-    input  table_idx_t                       i_dep_idx,
-    input  ft_dep_t                          i_dep,
+    input  logic                      i_req_desc_we,
+    input  table_idx_t                i_req_desc_idx,
+    input  ft_desc_t                  i_req_desc,
+    input  logic                      i_wb_desc_we,
+    input  table_idx_t                i_wb_desc_idx,
+    input  ft_desc_t                  i_wb_desc,
+    input  logic                      i_bad_we,
+    input  table_idx_t                i_bad_idx,
+    input  logic       [TAB_WAYS-1:0] i_bad,
+    input  logic                      i_mask_we,
+    input  table_idx_t                i_mask_idx,
+    input  logic       [TAB_WAYS-1:0] i_mask,
+    input  logic                      i_dep_we,
+    input  table_idx_t                i_dep_idx,
+    input  ft_dep_t                   i_dep,
     // Way summaries from the read ports
-    input  logic       [           1:0]      i_sum_we,
-    input  ft_idx_t    [           1:0]      i_sum_idx,
-    input  logic       [           1:0]      i_sum_half,
-    input  way_sum_t   [           1:0]      i_sum,
+    input  logic       [         1:0] i_sum_we,
+    input  ft_idx_t    [         1:0] i_sum_idx,
+    input  logic       [         1:0] i_sum_half,
+    input  way_sum_t   [         1:0] i_sum,
     // Keys and write data of new entries
-    input  logic                             i_key_we,
-    input  ft_idx_t                          i_key_idx,
-    input  flow_key_t                        i_key,
-    input  logic       [   RTIME_W-1:0]      i_seen,
-    input  logic                             i_wdata_we,
-    input  ft_idx_t                          i_wdata_idx,
-    input  flow_rec_t                        i_wdata,
+    input  logic                      i_key_we,
+    input  ft_idx_t                   i_key_idx,
+    input  flow_key_t                 i_key,
+    input  logic       [ RTIME_W-1:0] i_seen,
+    input  logic                      i_wdata_we,
+    input  ft_idx_t                   i_wdata_idx,
+    input  flow_rec_t                 i_wdata,
     // Actions
-    output logic                             o_rsp_valid,
-    input  logic                             i_rsp_grant,
-    output ftab_rsp_t                        o_rsp,
-    output logic       [           1:0]      o_ar_valid,
-    output logic       [           1:0]      o_ar_held,
-    input  logic       [           1:0]      i_ar_ready,
-    output axi_a_t     [           1:0]      o_ar,
-    output logic                             o_job_valid,
-    output logic       [           1:0]      o_job_held,
-    output logic                             o_job_port,
-    input  logic       [           1:0]      i_job_ready,
-    output wr_job_t                          o_job,
-    output logic                             o_hint_valid,
-    input  logic                             i_hint_ready,
-    output hint_upd_t                        o_hint,
-    output logic                             o_bad_valid,
-    output logic                             o_bad_set,
-    output bucket_t                          o_bad_bucket,
-    output logic       [  TAB_WAYS-1:0]      o_bad_ways,
+    output logic                      o_rsp_valid,
+    input  logic                      i_rsp_grant,
+    output ftab_rsp_t                 o_rsp,
+    output logic       [         1:0] o_ar_valid,
+    output logic       [         1:0] o_ar_held,
+    input  logic       [         1:0] i_ar_ready,
+    output axi_a_t     [         1:0] o_ar,
+    output logic                      o_job_valid,
+    output logic       [         1:0] o_job_held,
+    output logic                      o_job_port,
+    input  logic       [         1:0] i_job_ready,
+    output wr_job_t                   o_job,
+    output logic                      o_hint_valid,
+    input  logic                      i_hint_ready,
+    output hint_upd_t                 o_hint,
+    output logic                      o_bad_valid,
+    output logic                      o_bad_set,
+    output bucket_t                   o_bad_bucket,
+    output logic       [TAB_WAYS-1:0] o_bad_ways,
     // A lookup beside the finished write-back, and a lookup whose reads wait for that write-back
-    output logic                             o_dep_resolve,
-    output table_idx_t                       o_dep_idx,
-    output logic                             o_dep_hit,
-    output logic                             o_wait,
-    output ft_idx_t                          o_wait_idx,
+    output logic                      o_dep_resolve,
+    output table_idx_t                o_dep_idx,
+    output logic                      o_dep_hit,
+    output logic                      o_wait,
+    output ft_idx_t                   o_wait_idx,
     // Memory error of the finished phase, valid when it fires
-    output logic                             o_merr_valid,
-    output flow_id_t                         o_merr_flow,
-    output logic       [           1:0]      o_merr_port,
-    output logic                             o_merr_write,
+    output logic                      o_merr_valid,
+    output flow_id_t                  o_merr_flow,
+    output logic       [         1:0] o_merr_port,
+    output logic                      o_merr_write,
     // Entry updates, valid in the cycle the action fires
-    output logic                             o_free,
-    output ft_idx_t                          o_free_idx,
-    output logic                             o_free_init,
-    output logic                             o_rd_set,
-    output ft_idx_t                          o_rd_idx,
-    output logic       [           1:0]      o_rd_pend,
-    output logic                             o_rd_round2,
-    output logic                             o_wr_set,
-    output ft_idx_t                          o_wr_idx,
-    output logic       [           1:0]      o_wr_pend,
-    output logic                             o_wr_place_bad,
-    output logic                             o_cnt_insert,
-    output logic                             o_cnt_rd_err,
-    output logic                             o_cnt_wr_err
+    output logic                      o_free,
+    output ft_idx_t                   o_free_idx,
+    output logic                      o_free_init,
+    output logic                      o_rd_set,
+    output ft_idx_t                   o_rd_idx,
+    output logic       [         1:0] o_rd_pend,
+    output logic                      o_rd_round2,
+    output logic                      o_wr_set,
+    output ft_idx_t                   o_wr_idx,
+    output logic       [         1:0] o_wr_pend,
+    output logic                      o_wr_place_bad,
+    output logic                      o_cnt_insert,
+    output logic                      o_cnt_rd_err,
+    output logic                      o_cnt_wr_err
 );
 
   // Stage registers
@@ -302,9 +296,9 @@ module mly_ftab_done
     bucket = c1_desc.bucket;
     home = c1_desc.home;
     // Only an insert chooses its way, so its write keeps it in the write state
-    way = (i_wphase[idx] && !c1_desc.init && op == FOP_LOOKUP_INSERT) ? wr_state.way : c1_desc.way;
+    way = (i_state.wphase[idx] && !c1_desc.init && op == FOP_LOOKUP_INSERT) ? wr_state.way : c1_desc.way;
     partner = way ^ WAY_W'(1);
-    mask = i_round2[idx] ? '1 : c1_mask;
+    mask = i_state.round2[idx] ? '1 : c1_mask;
     dep = {1'b0, c1_dep.idx};
     bad = c1_bad;
     // A bad way reads as empty but is never free
@@ -321,15 +315,15 @@ module mly_ftab_done
     act.rsp.op = op;
     act.rsp.tag = c1_desc.tag;
     act.rsp.bucket = bucket;
-    act.cnt_rd_err = i_rd_err[idx] && !i_wphase[idx];
-    act.cnt_wr_err = i_wr_err[idx] && i_wphase[idx];
+    act.cnt_rd_err = i_state.rd_err[idx] && !i_state.wphase[idx];
+    act.cnt_wr_err = i_state.wr_err[idx] && i_state.wphase[idx];
 
     // One memory-error event per failed phase, naming the lower port that failed
     act.merr_en = act.cnt_rd_err || act.cnt_wr_err;
     act.merr_flow.bucket = bucket;
     act.merr_flow.way = (op == FOP_LOOKUP || op == FOP_LOOKUP_INSERT || op == FOP_WALK) ? home : way;
-    act.merr_port = i_err_port[idx][0] ? 2'd0 : 2'd1;
-    act.merr_write = i_wphase[idx];
+    act.merr_port = i_state.err_port[idx][0] ? 2'd0 : 2'd1;
+    act.merr_write = i_state.wphase[idx];
 
     act.free_init = c1_desc.init;
 
@@ -338,22 +332,22 @@ module mly_ftab_done
       act.hint_en = 1'b1;
       act.hint.bucket = bucket;
       act.hint.mask = 2'b11;
-      act.hint.value = i_wr_err[idx] ? 2'b11 : 2'b00;
+      act.hint.value = i_state.wr_err[idx] ? 2'b11 : 2'b00;
       act.free_en = 1'b1;
-      act.bad_en = i_wr_err[idx];
+      act.bad_en = i_state.wr_err[idx];
       act.bad_set = 1'b1;
-      act.bad_ways = {{2{i_err_port[idx][1]}}, {2{i_err_port[idx][0]}}};
-      act.merr_flow.way = i_err_port[idx][0] ? 2'd0 : 2'd2;
-    end else if (i_wphase[idx]) begin
+      act.bad_ways = {{2{i_state.err_port[idx][1]}}, {2{i_state.err_port[idx][0]}}};
+      act.merr_flow.way = i_state.err_port[idx][0] ? 2'd0 : 2'd2;
+    end else if (i_state.wphase[idx]) begin
       act.free_en = 1'b1;
       act.rsp_en = 1'b1;
-      act.bad_en = i_wr_err[idx] || (op == FOP_WRITE) || (op == FOP_DELETE);
-      act.bad_set = i_wr_err[idx];
+      act.bad_en = i_state.wr_err[idx] || (op == FOP_WRITE) || (op == FOP_DELETE);
+      act.bad_set = i_state.wr_err[idx];
       act.bad_ways = TAB_WAYS'(1) << way;
       act.merr_flow.way = way;
       act.merr_flow.gen = (op == FOP_WRITE) ? wdata_rdata.body.gen : wr_state.gen;
       act.hint.bucket = bucket;
-      if (i_wr_err[idx]) begin
+      if (i_state.wr_err[idx]) begin
         // A failed write returns its place and the record it carried
         act.rsp.status = FST_WR_ERR;
         act.rsp.way = way;
@@ -391,14 +385,14 @@ module mly_ftab_done
       // way. It is answered here once its own reads are in, and otherwise only a hit is answered
       // here and the lookup finishes when its reads are in. A hit of its own that its read port
       // could not keep is read again, leaving out this way.
-      if (op == FOP_WRITE && i_dep_valid[idx]) begin
+      if (op == FOP_WRITE && i_state.dep_valid[idx]) begin
         logic write_hit;
         logic reads_done;
-        write_hit = !i_wr_err[idx] && wdata_rdata.body.valid && wdata_rdata.body.key == key_rdata;
-        reads_done = i_rdone[dep] || (c2_valid_r && act_r.wait_en && act_r.idx == dep);
+        write_hit = !i_state.wr_err[idx] && wdata_rdata.body.valid && wdata_rdata.body.key == key_rdata;
+        reads_done = i_state.rdone[dep] || (c2_valid_r && act_r.wait_en && act_r.idx == dep);
         act.dep_en = 1'b1;
         act.dep_idx = c1_dep.idx;
-        act.dep_hit = write_hit && !i_hit[dep];
+        act.dep_hit = write_hit && !i_state.hit[dep];
         act.second_idx = dep;
         act.second_rsp.op = FOP_LOOKUP;
         act.second_rsp.tag = c1_dep.tag;
@@ -408,12 +402,12 @@ module mly_ftab_done
           act.second_rsp.way = way;
           act.second_rsp.rec = wdata_rdata;
         end else begin
-          act.second_rsp.status = i_rd_err[dep] ? FST_RD_ERR : FST_MISS;
+          act.second_rsp.status = i_state.rd_err[dep] ? FST_RD_ERR : FST_MISS;
         end
         act.second_en = reads_done || act.dep_hit;
-        act.second_rsp_en = !i_hit[dep];
+        act.second_rsp_en = !i_state.hit[dep];
         act.second_free = reads_done;
-        if (reads_done && !write_hit && i_rehit[dep]) begin
+        if (reads_done && !write_hit && i_state.rehit[dep]) begin
           act.second_en = 1'b0;
           act.rd_set = 1'b1;
           act.rd_idx = dep;
@@ -427,23 +421,23 @@ module mly_ftab_done
           logic resolving;
           resolving = c2_valid_r && act_r.dep_en && !idx[TABLE_IDX_W] &&
               (act_r.dep_idx == idx[TABLE_IDX_W-1:0]);
-          if (i_lk_wait[idx] && !resolving) begin
+          if (i_state.lk_wait[idx] && !resolving) begin
             act.wait_en = 1'b1;
-          end else if (i_rehit[idx] && !(resolving && act_r.dep_hit)) begin
+          end else if (i_state.rehit[idx] && !(resolving && act_r.dep_hit)) begin
             act.rd_set = 1'b1;
             act.rd_idx = idx;
             act = plan_reads(act, idx, bucket, c1_mask);
           end else begin
             act.free_en = 1'b1;
-            act.rsp_en = !(i_hit[idx] || (resolving && act_r.dep_hit));
-            act.rsp.status = i_rd_err[idx] ? FST_RD_ERR : FST_MISS;
+            act.rsp_en = !(i_state.hit[idx] || (resolving && act_r.dep_hit));
+            act.rsp.status = i_state.rd_err[idx] ? FST_RD_ERR : FST_MISS;
           end
         end
 
         FOP_LOOKUP_INSERT: begin
-          if (i_hit[idx]) begin
+          if (i_state.hit[idx]) begin
             act.free_en = 1'b1;
-          end else if (i_rd_err[idx]) begin
+          end else if (i_state.rd_err[idx]) begin
             act.free_en = 1'b1;
             act.rsp_en = 1'b1;
             act.rsp.status = FST_RD_ERR;
@@ -543,7 +537,7 @@ module mly_ftab_done
             // The whole bucket was read, so the requester can choose again
             act.free_en = 1'b1;
             act.rsp_en  = 1'b1;
-            if (i_rd_err[idx]) begin
+            if (i_state.rd_err[idx]) begin
               act.rsp.status = FST_RD_ERR;
             end else begin
               act.rsp.status = FST_FULL;
@@ -582,7 +576,7 @@ module mly_ftab_done
           // Walk
           act.free_en = 1'b1;
           act.rsp_en = 1'b1;
-          act.rsp.status = i_rd_err[idx] ? FST_RD_ERR : FST_DONE;
+          act.rsp.status = i_state.rd_err[idx] ? FST_RD_ERR : FST_DONE;
         end
       endcase
     end

@@ -6,31 +6,33 @@ module mly_ftab_ev
   import mly_pkg::*;
   import mly_ftab_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
+    input  logic            i_clk,
+    input  logic            i_rst_n,
     // Last beats and write responses, with the commands each entry still has in flight
-    input  logic    [1:0]                 i_rd_last,
-    input  ft_idx_t [1:0]                 i_rd_idx,
-    output logic    [1:0]                 o_rd_ready,
-    input  logic    [1:0]                 i_b_take,
-    input  logic    [1:0]                 i_b_wb,
-    input  ft_idx_t [1:0]                 i_b_id,
-    output logic    [1:0]                 o_b_ready,
-    input  logic    [1:0][FT_ENTRIES-1:0] i_rd_pend,
-    input  logic    [1:0][FT_ENTRIES-1:0] i_wr_pend,
+    input  logic      [1:0] i_rd_last,
+    input  ft_idx_t   [1:0] i_rd_idx,
+    output logic      [1:0] o_rd_ready,
+    input  logic      [1:0] i_b_take,
+    input  logic      [1:0] i_b_wb,
+    input  ft_idx_t   [1:0] i_b_id,
+    output logic      [1:0] o_b_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Each reader looks at some of the entry flags
+    input  ft_state_t       i_state,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Woken write-backs with the bad bit of their place, and handed-over write-backs
-    input  logic                          i_start,
-    input  ft_idx_t                       i_start_idx,
-    input  logic                          i_start_place_bad,
-    output logic                          o_start_ready,
-    input  logic                          i_handoff,
-    input  ft_idx_t                       i_handoff_idx,
-    output logic                          o_handoff_ready,
+    input  logic            i_start,
+    input  ft_idx_t         i_start_idx,
+    input  logic            i_start_place_bad,
+    output logic            o_start_ready,
+    input  logic            i_handoff,
+    input  ft_idx_t         i_handoff_idx,
+    output logic            o_handoff_ready,
     // Head
-    output logic                          o_valid,
-    input  logic                          i_take,
-    output ft_idx_t                       o_idx,
-    output logic                          o_place_bad
+    output logic            o_valid,
+    input  logic            i_take,
+    output ft_idx_t         o_idx,
+    output logic            o_place_bad
 );
 
   localparam int unsigned SOURCES = 6;
@@ -47,11 +49,11 @@ module mly_ftab_ev
   // Phase ends; when both ports finish one entry together, port 0 reports it
   always_comb begin
     push[0] = i_rd_last[0] &&
-        !(i_rd_pend[1][i_rd_idx[0]] && !(i_rd_last[1] && i_rd_idx[1] == i_rd_idx[0]));
-    push[1] = i_rd_last[1] && !i_rd_pend[0][i_rd_idx[1]];
+        !(i_state.rd_pend[1][i_rd_idx[0]] && !(i_rd_last[1] && i_rd_idx[1] == i_rd_idx[0]));
+    push[1] = i_rd_last[1] && !i_state.rd_pend[0][i_rd_idx[1]];
     push[2] = i_b_take[0] && !i_b_wb[0] &&
-        !(i_wr_pend[1][i_b_id[0]] && !(i_b_take[1] && i_b_id[1] == i_b_id[0]));
-    push[3] = i_b_take[1] && !i_b_wb[1] && !i_wr_pend[0][i_b_id[1]];
+        !(i_state.wr_pend[1][i_b_id[0]] && !(i_b_take[1] && i_b_id[1] == i_b_id[0]));
+    push[3] = i_b_take[1] && !i_b_wb[1] && !i_state.wr_pend[0][i_b_id[1]];
     push[4] = i_start;
     push[5] = i_handoff;
     push_idx = {i_handoff_idx, i_start_idx, i_b_id, i_rd_idx};

@@ -30,14 +30,10 @@ module mly_ftab_issue
     input logic i_wb_left,
     input logic [1:0] i_wb_place_valid,
     input bucket_t [1:0] i_wb_place_bucket,
-    input logic [FT_ENTRIES-1:0] i_busy,
-    input bucket_t [FT_ENTRIES-1:0] i_bucket,
-    input logic [FT_ENTRIES-1:0] i_dep_valid,
-    input logic [FT_ENTRIES-1:0] i_next_valid,
-    input logic [FT_ENTRIES-1:0] i_wr_class,
-    input logic [FT_ENTRIES-1:0] i_wb_wait,
-    input logic [FT_ENTRIES-1:0] i_park,
-    input logic [FT_ENTRIES-1:0] i_next_wb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Each reader looks at some of the entry flags
+    input ft_state_t i_state,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [FT_ENTRIES-1:0] i_freeing,
     input logic i_wb_alloc,
     input ft_idx_t i_wb_alloc_idx,
@@ -132,15 +128,10 @@ module mly_ftab_issue
   )) + older_t'(o_i1_waiting) - older_t'(o_req_left);
 
   // Hint reads: a new lookup's when it is taken, a woken lookup's from I1
-  logic hint_rd_ready;
   logic hint_early;
-  logic hint_late;
-  logic [1:0] hint_rd_bits;
-  bucket_t hint_rd_bucket;
-  logic [HINT_LATENCY-1:0] early_stage_r;
-  logic [HINT_LATENCY-1:0] late_stage_r;
+  logic hint_early_ready;
+  logic hint_late_arrive;
   logic i1_late;
-  logic hint_upd_take;
 
   // Request queue
   logic req_fifo_ready;
@@ -182,7 +173,7 @@ module mly_ftab_issue
 
   assign o_init_busy = init_run_r || (init_out_r != '0);
   assign o_init_done = init_done_r;
-  assign o_req_ready = i_rst_n && req_fifo_ready && !o_init_busy && hint_rd_ready && !hint_late;
+  assign o_req_ready = i_rst_n && req_fifo_ready && !o_init_busy && hint_early_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -253,7 +244,6 @@ module mly_ftab_issue
   logic i2_load;
   logic i2_early_r;
   logic i2_late_r;
-  logic [1:0] i2_late_bits_r;
   logic [1:0] hint_bits;
 
 
@@ -321,7 +311,7 @@ module mly_ftab_issue
 
   always_comb begin
     for (int e = 0; e < FT_ENTRIES; e++) begin
-      i0_match[e] = i_busy[e] && (i_bucket[e] == i0_op.req.bucket);
+      i0_match[e] = i_state.busy[e] && (i_state.bucket[e] == i0_op.req.bucket);
     end
     // The entries taken in this cycle are not in the table yet
     if (o_i1_go && o_i1_alloc && o_i1_op.req.bucket == i0_op.req.bucket) begin
@@ -375,9 +365,9 @@ module mly_ftab_issue
   // behind the last entry of that bucket. A woken entry goes on with the entry it holds.
   // An entry that is freed in this cycle can no longer wake a successor
   assign i1_freeing = i_freeing;
-  assign i1_live = i1_match_r & i_busy & ~i1_freeing;
-  assign i1_attach = i1_live & i_wr_class & i_wb_wait & ~i_dep_valid & ~i_next_valid;
-  assign i1_tail = i1_live & ~i_dep_valid & ~i_next_valid;
+  assign i1_live = i1_match_r & i_state.busy & ~i1_freeing;
+  assign i1_attach = i1_live & i_state.wr_class & i_state.wb_wait & ~i_state.dep_valid & ~i_state.next_valid;
+  assign i1_tail = i1_live & ~i_state.dep_valid & ~i_state.next_valid;
   assign i1_lookup = !o_i1_op.init && (o_i1_op.req.op == FOP_LOOKUP);
   assign o_i1_defer = !o_i1_resume && i1_lookup && (i1_attach != '0) && (i1_live == i1_attach);
   assign o_i1_park = !o_i1_resume && !o_i1_defer && (i1_live != '0);
@@ -386,7 +376,7 @@ module mly_ftab_issue
       (o_i1_op.req.op == FOP_LOOKUP || o_i1_op.req.op == FOP_LOOKUP_INSERT);
   assign i1_late = o_i1_resume && i1_hint;
   assign o_i1_go = i1_valid_r && (o_i1_resume || free_avail) &&
-      (!i1_late || late_stage_r[HINT_LATENCY-1]) && i2_load;
+      (!i1_late || hint_late_arrive) && i2_load;
   assign o_i1_idx = o_i1_resume ? o_i1_resume_idx : o_alloc_idx;
 
   always_comb begin
@@ -448,104 +438,31 @@ module mly_ftab_issue
       .o_count(free_fifo_count)
   );
 
-  // A woken lookup reads ahead of new requests, which are not taken in that cycle, and it goes on
-  // only in the cycle its bits arrive; if I2 has no room then, it reads again.
-  assign hint_late = i1_valid_r && i1_late && (late_stage_r == '0) && hint_rd_ready;
+  // Hint bits: a new lookup reads when it is taken, a woken lookup from I1
   assign hint_early = i_req_valid && o_req_ready &&
       (i_req.op == FOP_LOOKUP || i_req.op == FOP_LOOKUP_INSERT);
-  assign hint_upd_take = i_done_hint_valid && o_hint_upd_ready;
 
-  mly_ftab_hint #(
+  mly_ftab_bits #(
       .LOG2_MAX(LOG2_MAX)
-  ) u_hint (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_rd_en    (hint_early || hint_late),
-      .i_rd_bucket(hint_late ? o_i1_op.req.bucket : req_in.bucket),
-      .o_rd_ready (hint_rd_ready),
-      .o_rd_bits  (hint_rd_bits),
-      .o_rd_bucket(hint_rd_bucket),
-      .i_upd_valid(i_done_hint_valid),
-      .o_upd_ready(o_hint_upd_ready),
-      .i_upd      (i_done_hint)
+  ) u_bits (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_early       (hint_early),
+      .i_early_bucket(req_in.bucket),
+      .o_early_ready (hint_early_ready),
+      .i_late        (i1_valid_r && i1_late),
+      .i_late_bucket (o_i1_op.req.bucket),
+      .o_late_arrive (hint_late_arrive),
+      .i_go          (o_i1_go),
+      .i_i2_early    (i2_valid_r && i2_early_r),
+      .i_i2_late     (i2_late_r),
+      .i_i2_bucket   (i2_op_r.req.bucket),
+      .i_i2_fire     (o_i2_fire),
+      .o_bits        (hint_bits),
+      .i_upd_valid   (i_done_hint_valid),
+      .o_upd_ready   (o_hint_upd_ready),
+      .i_upd         (i_done_hint)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      early_stage_r <= '0;
-      late_stage_r  <= '0;
-    end else begin
-      early_stage_r <= {early_stage_r[HINT_LATENCY-2:0], hint_early};
-      late_stage_r  <= {late_stage_r[HINT_LATENCY-2:0], hint_late};
-    end
-  end
-
-  // Bits of new lookups wait here in arrival order until their lookup leaves I2. Updates taken
-  // meanwhile are applied to them.
-  localparam int unsigned EARLY_DEPTH = 4;
-
-  logic [EARLY_DEPTH-1:0] early_valid_r;
-  bucket_t [EARLY_DEPTH-1:0] early_bucket_r;
-  logic [EARLY_DEPTH-1:0][1:0] early_bits_r;
-  logic early_take;
-  logic early_push;
-  logic [1:0] early_arrival;
-
-  function automatic logic [1:0] updated(logic [1:0] bits, bucket_t bucket, logic take,
-                                         hint_upd_t upd);
-    logic [1:0] result;
-    result = bits;
-    if (take && upd.bucket == bucket) begin
-      result = (bits & ~upd.mask) | (upd.value & upd.mask);
-    end
-    return result;
-  endfunction
-
-  assign early_take = o_i2_fire && i2_early_r;
-  assign early_push = early_stage_r[HINT_LATENCY-1] && !(early_take && !early_valid_r[0]);
-  assign early_arrival = updated(hint_rd_bits, hint_rd_bucket, hint_upd_take, i_done_hint);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      early_valid_r <= '0;
-    end else begin
-      logic [EARLY_DEPTH-1:0] valid;
-      valid = early_valid_r;
-      if (early_take && valid[0]) begin
-        valid = valid >> 1;
-      end
-      if (early_push) begin
-        valid = {valid[EARLY_DEPTH-2:0], 1'b1};
-      end
-      early_valid_r <= valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    bucket_t [EARLY_DEPTH-1:0] bucket;
-    logic [EARLY_DEPTH-1:0][1:0] bits;
-    int unsigned count;
-    bucket = early_bucket_r;
-    count  = 0;
-    for (int k = 0; k < EARLY_DEPTH; k++) begin
-      bits[k] = updated(early_bits_r[k], early_bucket_r[k], hint_upd_take, i_done_hint);
-      count += 32'(early_valid_r[k]);
-    end
-    if (early_take && early_valid_r[0]) begin
-      for (int k = 0; k < EARLY_DEPTH - 1; k++) begin
-        bucket[k] = bucket[k+1];
-        bits[k]   = bits[k+1];
-      end
-      count -= 1;
-    end
-    if (early_push) begin
-      bucket[count] = hint_rd_bucket;
-      bits[count]   = early_arrival;
-    end
-    early_bucket_r <= bucket;
-    early_bits_r   <= bits;
-  end
-
 
   // I2: read plan from the hint bits, then the commands
   assign i2_load = !i2_valid_r || o_i2_fire;
@@ -572,15 +489,6 @@ module mly_ftab_issue
     end
   end
 
-  // Bits of a woken lookup, kept from the cycle they arrived
-  always_ff @(posedge i_clk) begin
-    if (o_i1_go) begin
-      i2_late_bits_r <= early_arrival;
-    end else begin
-      i2_late_bits_r <= updated(i2_late_bits_r, i2_op_r.req.bucket, hint_upd_take, i_done_hint);
-    end
-  end
-
   // Way of each write-back entry, read for the write-back that I2's lookup reads beside
   way_t wb_way;
 
@@ -595,16 +503,6 @@ module mly_ftab_issue
       .i_raddr(o_i1_go ? o_attach_idx[TABLE_IDX_W-1:0] : i2_attach_r),
       .o_rdata(wb_way)
   );
-
-  always_comb begin
-    if (i2_late_r) begin
-      hint_bits = i2_late_bits_r;
-    end else if (early_valid_r[0]) begin
-      hint_bits = early_bits_r[0];
-    end else begin
-      hint_bits = hint_rd_bits;
-    end
-  end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The request copy carries fields that other operations use
@@ -698,14 +596,15 @@ module mly_ftab_issue
       wake_push <= '0;
     end else begin
       wake_push <= {
-        i_wb_free && i_next_valid[i_wb_free_idx], i_done_free && i_next_valid[i_done_free_idx]
+        i_wb_free && i_state.next_valid[i_wb_free_idx],
+        i_done_free && i_state.next_valid[i_done_free_idx]
       };
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < 2; k++) begin
-      wake_link_wb_r[k] <= i_next_wb[free_idx[k]];
+      wake_link_wb_r[k] <= i_state.next_wb[free_idx[k]];
     end
   end
 
@@ -759,11 +658,11 @@ module mly_ftab_issue
 `ifndef SYNTHESIS
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_i1_go && o_i1_alloc |-> !i_busy[o_alloc_idx]);
+    o_i1_go && o_i1_alloc |-> !i_state.busy[o_alloc_idx]);
   a_link_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!(o_i1_go && o_i1_park) || !i_next_valid[o_tail_idx]) &&
-    (!(i_wb_alloc && i_wb_alloc_park) || !i_next_valid[i_wb_alloc_tail]) &&
+    (!(o_i1_go && o_i1_park) || !i_state.next_valid[o_tail_idx]) &&
+    (!(i_wb_alloc && i_wb_alloc_park) || !i_state.next_valid[i_wb_alloc_tail]) &&
     (!(o_i1_go && o_i1_park && i_wb_alloc && i_wb_alloc_park) || o_tail_idx != i_wb_alloc_tail));
   a_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -795,8 +694,8 @@ module mly_ftab_issue
   logic one_tail;
 
   always_comb begin
-    parked = $countones(i_park);
-    waiting = $countones(i_next_valid) + $countones(wake_push) + 32'(wake_q_count[0]) +
+    parked = $countones(i_state.park);
+    waiting = $countones(i_state.next_valid) + $countones(wake_push) + 32'(wake_q_count[0]) +
         32'(wake_q_count[1]) + 32'(i1_valid_r && o_i1_resume);
     one_tail = $onehot(i1_tail);
   end
@@ -805,33 +704,27 @@ module mly_ftab_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) parked == waiting);
   a_park_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_i1_go && o_i1_park |-> one_tail && i_busy[o_tail_idx]);
+    o_i1_go && o_i1_park |-> one_tail && i_state.busy[o_tail_idx]);
   for (genvar k = 0; k < 2; k++) begin : g_sva_wake
     a_wake_parked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wake_push[k] |-> i_park[wake_push_idx[k]] && wake_q_ready[k]);
+      wake_push[k] |-> i_state.park[wake_push_idx[k]] && wake_q_ready[k]);
     a_wake_wait :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_wait_r[k] < 4'(WAKE_WAIT_MAX));
   end
   a_parked_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!i_done_free || !i_park[i_done_free_idx]) && (!i_wb_free || !i_park[i_wb_free_idx]));
+    (!i_done_free || !i_state.park[i_done_free_idx]) && (!i_wb_free || !i_state.park[i_wb_free_idx]));
   a_resume_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_i1_go && o_i1_resume |-> i_park[o_i1_resume_idx] && i_busy[o_i1_resume_idx]);
+    o_i1_go && o_i1_resume |-> i_state.park[o_i1_resume_idx] && i_state.busy[o_i1_resume_idx]);
   a_new_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i1_valid_r && !o_i1_resume |-> free_avail);
   a_no_bucket_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i1_valid_r && !o_i1_go && i2_load |-> i1_late);
-  // A new lookup's bits are in by the time it reaches I2, and none are left over
-  a_early_bits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i2_valid_r && i2_early_r |-> early_valid_r[0] || early_stage_r[HINT_LATENCY-1]);
-  a_early_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    early_push |-> !early_valid_r[EARLY_DEPTH-1] || (early_take && early_valid_r[0]));
+
 
   for (genvar q = 0; q < 2; q++) begin : g_sva
     a_one_ar_source :

@@ -70,6 +70,30 @@ package mly_ftab_pkg;
     logic [1:0] value;
   } hint_upd_t;
 
+  // Flags of every tracking entry, in registers because stages look at all entries at once
+  typedef struct packed {
+    logic [FT_ENTRIES-1:0] busy;
+    logic [FT_ENTRIES-1:0] wr_class;
+    logic [FT_ENTRIES-1:0] wb_wait;
+    logic [FT_ENTRIES-1:0] dep_valid;
+    logic [FT_ENTRIES-1:0] lk_wait;
+    logic [FT_ENTRIES-1:0] rdone;
+    logic [FT_ENTRIES-1:0] park;
+    logic [FT_ENTRIES-1:0] next_valid;
+    logic [FT_ENTRIES-1:0] next_wb;
+    logic [FT_ENTRIES-1:0] hit;
+    logic [FT_ENTRIES-1:0] rehit;
+    logic [FT_ENTRIES-1:0] rd_err;
+    logic [FT_ENTRIES-1:0] wr_err;
+    logic [FT_ENTRIES-1:0][1:0] err_port;
+    logic [FT_ENTRIES-1:0] wphase;
+    logic [FT_ENTRIES-1:0] round2;
+    logic [FT_ENTRIES-1:0] place_bad;
+    bucket_t [FT_ENTRIES-1:0] bucket;
+    logic [1:0][FT_ENTRIES-1:0] rd_pend;
+    logic [1:0][FT_ENTRIES-1:0] wr_pend;
+  } ft_state_t;
+
   // Entry fields that stay fixed from allocation to release, kept in register files by index
   typedef struct packed {
     logic init;

@@ -19,13 +19,11 @@ module mly_ftab_wb
     output logic                       o_wb_ready,
     input  ftab_req_t                  i_wb,
     // Tracking entries
-    input  logic      [FT_ENTRIES-1:0] i_busy,
-    input  bucket_t   [FT_ENTRIES-1:0] i_bucket,
-    input  logic      [FT_ENTRIES-1:0] i_dep_valid,
-    input  logic      [FT_ENTRIES-1:0] i_next_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Each reader looks at some of the entry flags
+    input  ft_state_t                  i_state,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [FT_ENTRIES-1:0] i_freeing,
-    input  logic      [FT_ENTRIES-1:0] i_wr_err,
-    input  logic      [FT_ENTRIES-1:0] i_place_bad,
     // The request lane: its allocation in this cycle, and the requests taken that wait for one
     input  logic                       i_req_alloc,
     input  ft_idx_t                    i_req_alloc_idx,
@@ -157,7 +155,7 @@ module mly_ftab_wb
 
   always_comb begin
     for (int e = 0; e < FT_ENTRIES; e++) begin
-      w0_match[e] = i_busy[e] && (i_bucket[e] == w0_bucket);
+      w0_match[e] = i_state.busy[e] && (i_state.bucket[e] == w0_bucket);
     end
     if (i_req_alloc && i_req_alloc_bucket == w0_bucket) begin
       w0_match[i_req_alloc_idx] = 1'b1;
@@ -214,8 +212,8 @@ module mly_ftab_wb
     end
   end
 
-  assign w1_live = w1_match_r & i_busy & ~i_freeing;
-  assign w1_tail = w1_live & ~i_dep_valid & ~i_next_valid;
+  assign w1_live = w1_match_r & i_state.busy & ~i_freeing;
+  assign w1_tail = w1_live & ~i_state.dep_valid & ~i_state.next_valid;
 
   always_comb begin
     tail_idx = '0;
@@ -354,7 +352,7 @@ module mly_ftab_wb
   );
 
   // A write sent to a bad place goes to the main completion, which clears the place
-  assign f1_handoff = i_dep_valid[f1_idx_r] || i_wr_err[f1_idx_r] || i_place_bad[f1_idx_r];
+  assign f1_handoff = i_state.dep_valid[f1_idx_r] || i_state.wr_err[f1_idx_r] || i_state.place_bad[f1_idx_r];
   assign f1_fire = f1_valid_r && (f1_handoff ? i_handoff_ready : (i_rsp_ready && !i_main_free));
 
   always_comb begin
@@ -379,7 +377,7 @@ module mly_ftab_wb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_alloc |-> fresh_avail || free_fifo_valid);
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc |-> !i_busy[o_alloc_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc |-> !i_state.busy[o_alloc_idx]);
   a_job_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (job_push & ~{32'(job_count[1]) < JOB_DEPTH, 32'(job_count[0]) < JOB_DEPTH}) == '0);
@@ -391,7 +389,7 @@ module mly_ftab_wb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!i_b_take[0] || i_b_id[0][TABLE_IDX_W]) && (!i_b_take[1] || i_b_id[1][TABLE_IDX_W]));
   a_free_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free |-> i_busy[o_free_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free |-> i_state.busy[o_free_idx]);
   a_main_free_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_main_free |-> i_main_free_idx[TABLE_IDX_W]);

@@ -888,19 +888,19 @@ module tb_ftab;
     if (rst_n && pend.size() != 0 && cycle - last_progress > 20000) begin
       $display(
           "busy %0d i1 %0b park %0b go %0b i2 %0b fire %0b free %0b rdpend %0d/%0d wrpend %0d/%0d",
-          $countones(u_dut.busy_r), u_dut.u_issue.i1_valid_r, u_dut.i1_park, u_dut.i1_go,
+          $countones(u_dut.state.busy), u_dut.u_issue.i1_valid_r, u_dut.i1_park, u_dut.i1_go,
           u_dut.u_issue.i2_valid_r, u_dut.i2_fire, u_dut.u_issue.free_avail,
-          $countones(u_dut.rd_pend_r[0]), $countones(u_dut.rd_pend_r[1]),
-          $countones(u_dut.wr_pend_r[0]), $countones(u_dut.wr_pend_r[1]));
+          $countones(u_dut.state.rd_pend[0]), $countones(u_dut.state.rd_pend[1]),
+          $countones(u_dut.state.wr_pend[0]), $countones(u_dut.state.wr_pend[1]));
       $display("i1 op %s bucket %0d live %h", u_dut.i1_op_r.req.op.name(),
                u_dut.i1_op_r.req.bucket, u_dut.u_issue.i1_live);
       for (int e = 0; e < 2 ** AXI_ID_W; e++) begin
-        if (u_dut.busy_r[e]) begin
+        if (u_dut.state.busy[e]) begin
           $display(
               "entry %0d bucket %0d park %0b next %0b wphase %0b dep %0b rdp %0b%0b wrp %0b%0b",
-              e, u_dut.bucket_r[e], u_dut.park_r[e], u_dut.next_valid_r[e], u_dut.wphase_r[e],
-              u_dut.dep_valid_r[e], u_dut.rd_pend_r[1][e], u_dut.rd_pend_r[0][e],
-              u_dut.wr_pend_r[1][e], u_dut.wr_pend_r[0][e]);
+              e, u_dut.state.bucket[e], u_dut.state.park[e], u_dut.state.next_valid[e], u_dut.state.wphase[e],
+              u_dut.state.dep_valid[e], u_dut.state.rd_pend[1][e], u_dut.state.rd_pend[0][e],
+              u_dut.state.wr_pend[1][e], u_dut.state.wr_pend[0][e]);
         end
       end
       $fatal(1, "watchdog: no response for 20000 cycles with %0d requests open", pend.size());
@@ -1673,7 +1673,7 @@ module tb_ftab;
            "%0d reads sent for 16 inserts of free buckets while answers were held", ar_count - b0));
     end
     $display("park: %0d entries parked, %0d reads sent for other buckets",
-             $countones(u_dut.park_r), ar_count - b0);
+             $countones(u_dut.state.park), ar_count - b0);
     rsp_stall_percent = 0;
     drain();
     expect_key("park", 3, 3, 5);
@@ -1702,7 +1702,7 @@ module tb_ftab;
   for (genvar b = 0; b < HINT_WORDS / HINT_BANK_WORDS; b++) begin : g_hint_load
     always @(hint_load) begin
       for (int a = 0; a < HINT_BANK_WORDS; a++) begin
-        u_dut.u_issue.u_hint.g_bank[b].u_ram.mem[a] = hint_image[b*HINT_BANK_WORDS+a];
+        u_dut.u_issue.u_bits.u_hint.g_bank[b].u_ram.mem[a] = hint_image[b*HINT_BANK_WORDS+a];
       end
     end
   end
@@ -2121,7 +2121,7 @@ module tb_ftab;
       end
     join_none
     repeat (600) @(negedge clk);
-    wb_busy = $countones(u_dut.busy_r[2**AXI_ID_W-1:2**(AXI_ID_W-1)]);
+    wb_busy = $countones(u_dut.state.busy[2**AXI_ID_W-1:2**(AXI_ID_W-1)]);
     if (wb_busy != 2 ** (AXI_ID_W - 1) || wb_ready) begin
       fail($sformatf("%0d write-back entries busy, channel ready %0b", wb_busy, wb_ready));
     end
@@ -2138,7 +2138,7 @@ module tb_ftab;
     end while (open_lookups != 0);
     $display("wb_full: %0d lookups in %0d cycles, %0.3f per cycle, %0d write-back entries busy",
              LOOKUPS, cycle - t0, real'(LOOKUPS) / real'(cycle - t0),
-             $countones(u_dut.busy_r[2**AXI_ID_W-1:2**(AXI_ID_W-1)]));
+             $countones(u_dut.state.busy[2**AXI_ID_W-1:2**(AXI_ID_W-1)]));
     if (real'(LOOKUPS) / real'(cycle - t0) < 0.8) fail("lookups below 0.8 per cycle");
     if (wb_sent) fail("write-backs were all taken while their answers were held");
     wb_rsp_stall_percent = 0;
@@ -2197,7 +2197,7 @@ module tb_ftab;
         begin
           repeat (290) @(negedge clk);
           if ($countones(
-                  u_dut.busy_r[2**(AXI_ID_W-1)-1:0]
+                  u_dut.state.busy[2**(AXI_ID_W-1)-1:0]
               ) != 2 ** (AXI_ID_W - 1) || req_ready) begin
             fail("request table not full with a request waiting");
           end
