@@ -10,7 +10,8 @@ so bursts on both ports complete in any order. A lookup reads only the ways that
 can hold its flow, compares the full key of each way it reads, and takes one memory round trip
 whether it hits or misses. An insert is answered as soon as its read has chosen the way, and its
 write completes behind the answer. Operations on one bucket run in arrival order, and operations on
-different buckets overlap freely. A request whose bucket is busy parks in its tracking entry, so it
+different buckets overlap freely. A lookup of a bucket with a write-back in flight reads beside it
+and also takes one round trip. A request whose bucket is busy parks in its tracking entry, so it
 never holds up the requests behind it. A small table on chip remembers the places whose last write
 failed, so that they read as empty until a write to them succeeds.
 
@@ -73,13 +74,27 @@ and clears it otherwise. A replace sets it when the new flow is displaced or the
 displaced flow. The other pair's bit is never changed by a delete or replace, since the delete
 reads only its own pair.
 
-The array is 32-bit words of 16 buckets in single-port RAM (``mly_ram_sp``). A bit update is a
-read-modify-write that reads the word in one cycle and writes it in the next, and it holds the port
-for both cycles, so the next access to the word always sees the written value and no forwarding is
-needed. Lookups read in the other cycles. Updates can come every other cycle, which is far above
-the rate of inserts and deletes. A bucket's bits change only when an operation on that bucket
-completes, and the next lookup of the bucket cannot read them before that write because it is
-parked until that operation is freed and then waits for the port.
+The array is 32-bit words of 16 buckets in single-port RAM (``mly_ram_sp``), cut into banks of
+32,768 words, so that a bank is at most 16 tiles of 2,048 x 39 (eight banks at 4 Mi buckets). Each
+bank takes its enable, address and write data from registers of its own, and the word read is
+registered once more after the banks, so the bits come back three cycles after the read. The
+hint-bit block of the request lane (``mly_ftab_bits``) hides this from lookups. A new lookup reads
+its bits in the cycle it is taken, and they wait in a queue of four until the lookup reaches I2,
+where they arrive just in time when the lookup did not wait on the way. A woken lookup reads from
+I1 ahead of new requests and waits there three cycles for its bits.
+
+A bit update is a read-modify-write that reads the word and writes it three cycles later. One
+update is in its read-modify-write at a time and one more can wait, so updates come at most every
+four cycles, which is far above the rate of inserts and deletes. The port serves the update's write
+first, then the waiting update's read, then a lookup. A lookup may read a word that an update has
+read but not yet written, so the bits it gets are patched with the update in flight, the one
+before it and the waiting one, and bits that wait in the queue or in I2 are patched with every
+update taken meanwhile. That covers every update a lookup must see, because a bucket's bits change
+only when an operation on that bucket completes, and a lookup leaves I1 for memory only after every
+earlier operation of its bucket has completed and handed its update over. For example, a delete of
+bucket 9 completes and hands over an update that clears pair 0's bit, and a lookup of bucket 9
+taken in the same cycle reads the word before the update writes it. Its bits come back with pair
+0's bit set, the waiting update is applied to them, and the lookup reads only its home way.
 
 Operations
 ----------
@@ -193,13 +208,13 @@ Requests enter a two-entry queue and then three issue stages. I0 takes a woken e
 Ordering) ahead of a new request and compares the request's bucket with the bucket of all 512
 tracking entries in parallel, and with the entries that either lane takes in the same cycle. A
 woken entry brings only its number, and I1 reads its operation, tag, bucket and ways from its own
-copy of the descriptors (see Entry storage). I1 decides whether the request goes to memory, waits
-on a write or parks, takes a free entry, starts the hint read and links the request to the entry
-it waits for.
-I2 turns the hint bits into one read command per port (a single way of 2 beats or a pair of 4
-beats) or into write jobs, and writes the key into the key RAMs. A free entry
-comes from a counter after reset and then from a queue of released entries, one of each per
-table.
+copy of the descriptors (see Entry storage). I1 decides whether the request goes to memory, reads
+beside a write-back or parks, takes a free entry, writes the key into the key RAMs and links the
+request to the entry it waits for. I2 turns the hint bits into one read command per port (a single
+way of 2 beats or a pair of 4 beats) or into write jobs. I2 leaves a port to a read or write that
+the completion stage holds, whether or not that one is sent in this cycle, so I2 never waits for
+the completion's answer to be taken. A free entry comes from a counter after reset and then from a
+queue of released entries, one of each per table.
 
 Write-backs enter their own two-entry queue. W0 compares the bucket like I0, and W1 takes a
 write-back entry, stores the write data and reads the bad places of the bucket on a second query
@@ -217,8 +232,11 @@ below. The main completion stage has priority on ``o_wb_rsp`` and on the free li
 entries, and the lane waits a cycle when both want them. At the target rate each completion sees
 about 0.83 entries per cycle.
 
-Each port has a read return path. Beat 0 of a way is parked in a RAM indexed by entry and by its
-position in the burst (beat 0 or 2). On beat 1 the record is complete, the way it came from
+Each port has its command queues (``mly_ftab_cmd``) and a read return path. Beat 0 of a way is
+taken into a register and written from there into a RAM of its position in the burst (beat 0 or
+2), indexed by entry. These RAMs are read every cycle at the ID on the port, and beat 1 takes beat 0
+from the RAM, or from the register when it comes in the very next cycle, before the write. On beat 1
+the record is complete, the way it came from
 follows from the shape of the read command (a pair, or the lower or upper way alone), which was
 stored by entry when the command was queued, its key is compared with the entry's key, and the
 way's summary
@@ -227,10 +245,14 @@ stage. A lookup hit, a valid way of a walk and the old record of a replace are a
 at once. When the last beat of an entry's reads arrives on a port and the other port has nothing
 outstanding for it, the entry joins a completion queue. Write responses do the same.
 
-The completion stage reads the way summaries, the key and the write data of the entry (C0),
-decides (C1) and acts (C2): it answers and frees the entry, sends the second read of an insert, or
-sends the record write, which for an insert goes out together with ``FST_INSERTED``. One entry
-completes per cycle.
+The completion stage takes an entry from the completion queue into C0, reads its way summaries,
+key, write state and write data (``mly_ftab_fetch``), decides (C1) and acts (C2): it answers and
+frees the entry, sends the second read of an insert, or sends the record write, which for an
+insert goes out together with ``FST_INSERTED``. C0 keeps the entry number in one register per RAM
+and one for the entry files, and these registers address the reads, so no read address waits for
+the queue's arbitration. An event that finds its queue empty goes straight into C0, so an entry
+still reaches C1 two cycles after its last beat. C1 gets the fields in the cycle it takes the
+entry and keeps them while it waits. One entry completes per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -248,8 +270,11 @@ completes per cycle.
      - 3 copies of 256 keys (one per read port, one for completion)
      - ``mly_ram_1r1w``
    * - parked beat 0
-     - 512 beats per port
-     - ``mly_ram_1r1w``
+     - 256 beats per port and position, and the last beat 0 of each port
+     - ``mly_ram_1r1w``, registers
+   * - hit beside a write-back
+     - one answer per port
+     - registers
    * - way summaries
      - 4 x 256
      - ``mly_ram_1r1w``
@@ -264,7 +289,10 @@ completes per cycle.
      - ``mly_fifo_ram``
    * - hint array
      - 2 bits x 4 Mi buckets
-     - ``mly_ram_sp``, 32-bit words
+     - ``mly_ram_sp``, 32-bit words, eight banks of 16 tiles behind registers
+   * - hint bits of new lookups
+     - 4 places
+     - registers
    * - bad-location table
      - 16 places (bucket and way)
      - registers, compared in parallel
@@ -283,9 +311,10 @@ The wide fields of an entry, which stages read by entry number, sit in 1R1W regi
 copies are written together. The read address is the entry number that the reading stage will
 hold in the next cycle, and a write to that entry in the same cycle is passed on with the read
 data. The stage therefore sees the same values as it would from registers indexed in its own
-cycle. The completions are the exception, since they learn which entry they free only in the cycle
-they free it. They read its link then, so the parked successor joins its wake queue one cycle
-later. A descriptor file is split into the request half and the write-back half, because the two
+cycle. The completion stage reads its files and RAMs at the entry number in C0, and C1 keeps what
+it read, because no file or RAM is written for an entry while it waits in C1. The completions
+learn which entry they free only in the cycle they free it. They read its link then, so the parked
+successor joins its wake queue one cycle later. A descriptor file is split into the request half and the write-back half, because the two
 lanes allocate in the same cycle.
 
 .. list-table::
@@ -302,15 +331,15 @@ lanes allocate in the same cycle.
        (write-back half)
    * - bad bits of the bucket's ways
      - 256 x 4
-     - I1, or C2 for a lookup that waited on a write-back
+     - I1
      - both read ports, C1
    * - ways read so far
      - 256 x 4
      - I2
      - C1
-   * - lookup waiting on the write-back (its entry, tag, ways to read and bad bits)
-     - 256 x 24, by write-back entry
-     - I2 of the waiting lookup
+   * - lookup reading beside the write-back (its entry and tag)
+     - 256 x 16, by write-back entry
+     - I1 of that lookup
      - C1
    * - link to the next entry of the bucket
      - 512 x 8, one file per lane that links
@@ -322,19 +351,16 @@ lanes allocate in the same cycle.
      - the port's second-beat stage
 
 The way that an insert chooses is kept with the rest of the write state, so the descriptor never
-changes after allocation. The key of a lookup that waits on a write-back is written under the
-write-back's entry in the completion's key store, where C0 reads it with the write data. A woken
+changes after allocation. The key of a lookup that reads beside a write-back is written under the
+write-back's entry in the completion's key store, where the completion reads it with the write
+data. A woken
 write-back carries the bad bit of its place through the completion queue, and every write-back
 entry keeps a one-bit flag saying that its write went to a bad place.
 
-Some state stays in registers, one or two bits per entry: busy, parked, the chain and wait flags,
-the commands in flight per port, the hit, error and phase flags that returns set, and the beat
-count of each read ID, which reset must clear. The bucket is kept in registers as well as in the
-descriptors, because I0, W0 and W1 compare it for every entry at once.
-
-Only one write reaches the bad-bit file per cycle. When C2 updates the bits of a lookup that
-waited on a write-back, I1 waits for that cycle. This happens once per write-back that a lookup
-waited on.
+Some state stays in registers, one or two bits per entry (``ft_state_t``): busy, parked, the chain
+and wait flags, the commands in flight per port, the hit, error and phase flags that returns set,
+and the beat count of each read ID, which reset must clear. The bucket is kept in registers as well
+as in the descriptors, because I0, W0 and W1 compare it for every entry at once.
 
 Ordering
 --------
@@ -368,11 +394,24 @@ reaches I1, and a lookup of bucket 9 behind it goes to memory in the next cycle.
 is taken and W is freed, the insert wakes, reads the hint bits and sends its reads.
 
 One case goes faster than the chain. A lookup that finds exactly one write-back to its bucket in
-flight (queued for its port or sent, its response not yet in) and nothing else waits on the write
-itself. When the write completes with OKAY and its
-record holds the lookup's key, the lookup is answered with the write data right after the write's
-``FST_DONE`` and reads no memory. Otherwise it sends its reads then. A later request of the bucket
-parks behind the lookup.
+flight (queued for its port or sent, its response not yet in) and nothing else reads beside it. It
+sends its reads at once, for the ways its hint bits name less the way that the write-back writes,
+and the write-back's completion compares the written record with the lookup's key. The lookup is
+answered in one round trip, never before the write-back:
+
+- a hit in the written way is answered with the write data right after the write-back's
+  ``FST_DONE``, and a failed write-back leaves its place bad, so the lookup does not hit there;
+- a hit in another way waits in a hold register of its read port until the write-back has been
+  answered;
+- a miss or read error is answered by the write-back's completion or by the lookup's own,
+  whichever comes last.
+
+Each read port has one hold register. A second such hit on a port while the register is taken is
+dropped, and that lookup reads again once the write-back is answered, leaving out the written way.
+A later request of the bucket parks behind the lookup. For example, flow A sits in way 0 and flow B
+in way 1 of bucket 20. A write-back of A and a lookup of B are taken together. The lookup reads
+way 1 while the write goes to way 0, finds B, and its ``FST_HIT`` leaves 12 cycles after the memory
+latency, just behind the write-back's ``FST_DONE``.
 
 An insert that has been answered and still waits for its write response counts as an operation in
 flight, and every request on its bucket parks behind it, lookups too. So a later request always sees
@@ -400,8 +439,9 @@ while all 256 request entries are in use, whatever their bucket, and write-backs
 W1 only while all 256 write-back entries are in use. Either table can be full while the other lane
 goes on (``+test=wb_full``). Each chain moves on. Its oldest entry is either in memory, waiting only
 for memory and for its answer to be taken, or in a wake queue. The head of each wake queue leaves it
-within 8 cycles in which I2 has room, so an entry at place ``p`` of its queue leaves within
-``8 * (p + 1)`` such cycles, whatever waits in the request queue.
+within 12 cycles in which I2 has room, because a woken lookup holds I1 for at least four cycles
+while it reads its hint bits, so an entry at place ``p`` of its queue leaves within ``12 * (p + 1)``
+such cycles, whatever waits in the request queue.
 
 Errors
 ------
@@ -518,7 +558,8 @@ Ports
      - only ``table_log2`` is used, clamped to 4 to 22
    * - ``i_req_valid``, ``o_req_ready``, ``i_req`` (``ftab_req_t``)
      - in
-     - requests
+     - requests; ``o_req_ready`` is low in a cycle in which an update or a woken lookup has the
+       hint RAM's port, two cycles per update
    * - ``o_rsp_valid``, ``i_rsp_ready``, ``o_rsp`` (``ftab_rsp_t``)
      - out
      - responses
@@ -590,6 +631,18 @@ cycles (400 ns) from the read address to the first data beat, we measured:
    * - insert whose home way is taken and partner not read (second read)
      - 306 cycles
      - 18 over two round trips
+   * - lookup beside a write-back of another way, hit on the same port (2 beats)
+     - 156 cycles
+     - 12
+   * - the same, hit on the other port
+     - 157 cycles
+     - 13
+   * - lookup beside a write-back of its own flow (no read)
+     - 156 cycles
+     - 12
+   * - miss beside a write-back (2 beats)
+     - 157 cycles
+     - 13
 
 .. list-table::
    :header-rows: 1
@@ -652,6 +705,7 @@ repository root:
    build/ftab/sim +test=throughput +count=20000 +buckets=2048
    build/ftab/sim +test=full_size +count=200000 +gap=17
    build/ftab/sim +test=full_size +count=200000 +gap=17 +wb
+   build/ftab/sim +test=beside
 
 ``make unit U=ftab`` builds the same binary and runs every line of ``dv/unit/ftab/runs``.
 
@@ -720,6 +774,14 @@ Tests
      - with the request table full and new requests waiting for an entry, an insert's write
        response wakes a lookup, then a write-back, parked behind it, which must reach memory within
        16 cycles
+   * - ``beside``
+     - lookups taken with a write-back of their bucket: a hit on the same port, on the other port
+       and in the written way, misses with and without a read, a displaced flow, a failed and a
+       repaired write-back and a read error, each failing above the memory latency plus 24 cycles
+       (target 2's miss bound) or on another beat count. Then 20 rounds of 36 such pairs at once
+       with random latency, so that hits come before and after the writes and the hold registers
+       overflow. The same test run against the design before lookups read beside a write-back
+       failed with 302 cycles, two round trips
    * - ``park``
      - answers are held back while a write-back of bucket 3 is in flight, then eight requests of
        every kind queue on bucket 3 (two of them write-backs) and sixteen inserts of other buckets
@@ -741,13 +803,16 @@ when busy, that responses retire only accepted requests, and that the address an
 hold their payload while stalled. For parking they check that the parked entries equal the links
 from busy entries plus the wake queue plus the successors being read at a free and a woken entry in
 I1, so none is lost, that a request links to exactly one youngest entry of its bucket, that a parked
-entry is never freed, that a new request in I1 always has a free entry, that I1 waits only for the
-hint port or a bad-bit update when I2 has room, and that the head of each wake queue leaves it
-within eight cycles in which I2 has room. For the two lanes they check that a write-back never takes
+entry is never freed, that a new request in I1 always has a free entry, that I1 waits only for a
+woken lookup's hint bits when I2 has room, and that the head of each wake queue leaves it within
+12 cycles in which I2 has room. For the two lanes they check that a write-back never takes
 its entry while an earlier request of its bucket waits in I1, that a link is never written twice,
 and that only one answer a cycle enters the write-back answer queue. The submodules check their own
 handshakes, the last-beat flag against the expected burst length, that only request entries read,
-the hint array's port sharing, and that a place is held at most once in the bad-location table.
+the hint array's port sharing and one update at a time in its read-modify-write, that a new
+lookup's hint bits are in by the time it reaches I2 and never overflow their queue, that a port's
+command queues get one read address and one write job a cycle, and that a place is held at most
+once in the bad-location table.
 
 Limitations
 -----------
@@ -760,12 +825,18 @@ Limitations
   (see Insert placement).
 - A request that meets an answered insert whose write is still in flight waits for the write
   response, like any other request that waits for its bucket.
-- A lookup answered from a write in flight reads no memory, so a read error injected on that way
+- A lookup beside a write-back never reads the written way, so a read error injected on that way
   is not seen. The testbench keeps write-backs out of its random runs while read errors are
   injected.
 - Two lookups of one bucket never overlap, even for different flows.
-- A lookup whose bucket has a write-back in flight of another flow waits for that write, so it
-  takes two memory round trips. At 1 M flows in 4 Mi buckets this is about 3 lookups in 100,000.
+- A hit beside a write-back that finds its port's hold register taken is read again after the
+  write-back, two round trips. In the 720 lookups of the second half of ``beside`` this happened
+  263 times, because 16 of them wait on each port at once. At 1 M flows in 4 Mi buckets a lookup
+  reads beside a write-back about 3 times in 100,000, so two at once on one port are rare.
+- A woken lookup waits three cycles in I1 for its hint bits, and no new request is taken in the
+  cycle it reads them.
+- Hint updates come at most every four cycles, and a completion that needs one waits when two are
+  ahead of it.
 - A failed write that finds the bad-location table full takes its bucket and the buckets that share
   its filter bit out of use until the next initialization.
 - Which bucket finds the table full depends on the order of operations on different buckets, so the

@@ -109,13 +109,12 @@ module mly_ftab
   ft_desc_t desc;
   logic bad_we;
   table_idx_t bad_idx;
-  logic [TAB_WAYS-1:0] bad_wdata;
-  logic mask_we;
   logic dep_we;
   table_idx_t dep_idx;
   ft_dep_t dep;
 
-  // Completion outputs
+  // Completion
+  ft_wr_t done_wr;
   logic done_rsp_valid;
   ftab_rsp_t done_rsp;
   logic [1:0] done_ar_valid;
@@ -301,8 +300,6 @@ module mly_ftab
   // Entry register file writes
   assign bad_we = i1_go && !i1_idx[TABLE_IDX_W];
   assign bad_idx = i1_idx[TABLE_IDX_W-1:0];
-  assign bad_wdata = i1_bad;
-  assign mask_we = i2_fire && !i2_idx_r[TABLE_IDX_W];
 
   // Entries freed in this cycle by either completion
   assign done_free_wb = done_free && done_free_idx[TABLE_IDX_W];
@@ -385,7 +382,7 @@ module mly_ftab
         .i_desc      (desc),
         .i_bad_we    (bad_we),
         .i_bad_idx   (bad_idx),
-        .i_bad       (bad_wdata),
+        .i_bad       (i1_bad),
         .i_lk_wait   (state.lk_wait[TABLE_ENTRIES-1:0]),
         .i_key_we    (key_we),
         .i_key_idx   (key_idx),
@@ -435,6 +432,36 @@ module mly_ftab
       .o_place_bad      (ev_place_bad)
   );
 
+  // Writes of the files and RAMs that the completion reads
+  assign done_wr = '{
+          req_desc_we: desc_we,
+          req_desc_idx: desc_idx,
+          req_desc: desc,
+          wb_desc_we: wb_alloc,
+          wb_desc_idx: wb_alloc_idx[TABLE_IDX_W-1:0],
+          wb_desc: wb_alloc_desc,
+          bad_we: bad_we,
+          bad_idx: bad_idx,
+          bad: i1_bad,
+          mask_we: i2_fire && !i2_idx_r[TABLE_IDX_W],
+          mask_idx: i2_idx_r[TABLE_IDX_W-1:0],
+          mask: i2_mask,
+          dep_we: dep_we,
+          dep_idx: dep_idx,
+          dep: dep,
+          sum_we: rd_fire,
+          sum_idx: rd_idx,
+          sum_half: rd_sum_half,
+          sum_data: rd_sum,
+          key_we: key_we,
+          key_idx: done_key_idx,
+          key: key,
+          seen: seen,
+          wdata_we: wb_alloc,
+          wdata_idx: wb_alloc_idx,
+          wdata: wb_alloc_req.rec
+      };
+
   mly_ftab_done u_done (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -443,32 +470,7 @@ module mly_ftab
       .o_ev_ready    (ev_take),
       .i_ev_idx      (ev_idx),
       .i_ev_place_bad(ev_place_bad),
-      .i_req_desc_we (desc_we),
-      .i_req_desc_idx(desc_idx),
-      .i_req_desc    (desc),
-      .i_wb_desc_we  (wb_alloc),
-      .i_wb_desc_idx (wb_alloc_idx[TABLE_IDX_W-1:0]),
-      .i_wb_desc     (wb_alloc_desc),
-      .i_bad_we      (bad_we),
-      .i_bad_idx     (bad_idx),
-      .i_bad         (bad_wdata),
-      .i_mask_we     (mask_we),
-      .i_mask_idx    (i2_idx_r[TABLE_IDX_W-1:0]),
-      .i_mask        (i2_mask),
-      .i_dep_we      (dep_we),
-      .i_dep_idx     (dep_idx),
-      .i_dep         (dep),
-      .i_sum_we      (rd_fire),
-      .i_sum_idx     (rd_idx),
-      .i_sum_half    (rd_sum_half),
-      .i_sum         (rd_sum),
-      .i_key_we      (key_we),
-      .i_key_idx     (done_key_idx),
-      .i_key         (key),
-      .i_seen        (seen),
-      .i_wdata_we    (wb_alloc),
-      .i_wdata_idx   (wb_alloc_idx),
-      .i_wdata       (wb_alloc_req.rec),
+      .i_wr          (done_wr),
       .o_rsp_valid   (done_rsp_valid),
       .i_rsp_grant   (done_grant),
       .o_rsp         (done_rsp),

@@ -1,7 +1,7 @@
 // Hint bits of the request lane. A new lookup reads the hint array when it is taken, and its bits
-// wait in a small queue until the lookup reaches I2. A woken lookup reads from I1 and takes its
-// bits along when it leaves I1 in the cycle they arrive. Bits that wait are updated by every hint
-// update taken meanwhile.
+// wait in a small queue until the lookup reaches I2. A woken lookup reads from I1, and its bits wait
+// in a register until it leaves I1 and in another while it is in I2. Bits that wait are updated by
+// every hint update taken meanwhile.
 module mly_ftab_bits
   import mly_pkg::*;
   import mly_ftab_pkg::*;
@@ -14,10 +14,10 @@ module mly_ftab_bits
     input  logic            i_early,
     input  bucket_t         i_early_bucket,
     output logic            o_early_ready,
-    // Woken lookup in I1, its bits arriving, and I1 going on
+    // Woken lookup in I1, its bits in, and I1 going on
     input  logic            i_late,
     input  bucket_t         i_late_bucket,
-    output logic            o_late_arrive,
+    output logic            o_late_ready,
     input  logic            i_go,
     // Lookup in I2: a new one, one that brought its bits, and I2 going on
     input  logic            i_i2_early,
@@ -52,12 +52,15 @@ module mly_ftab_bits
     return result;
   endfunction
 
-  // A woken lookup reads ahead of new requests, which are not taken in that cycle. It reads again
-  // when I2 has no room in the cycle its bits arrive.
-  assign rd_late = i_late && (late_stage_r == '0) && rd_ready;
+  // A woken lookup reads once, ahead of new requests, which are not taken in that cycle
+  logic late_sent_r;
+  logic late_have_r;
+  logic [1:0] late_wait_r;
+
+  assign rd_late = i_late && !late_sent_r && rd_ready;
   assign o_early_ready = rd_ready && !rd_late;
   assign rd_early = i_early;
-  assign o_late_arrive = late_stage_r[HINT_LATENCY-1];
+  assign o_late_ready = late_have_r || late_stage_r[HINT_LATENCY-1];
   assign upd_take = i_upd_valid && o_upd_ready;
 
   mly_ftab_hint #(
@@ -138,20 +141,41 @@ module mly_ftab_bits
     early_bits_r   <= bits;
   end
 
-  // Bits of a woken lookup, kept from the cycle they arrived
-  logic [1:0] late_bits_r;
+  // Bits of a woken lookup, in I1 from the cycle they arrive, then in I2
+  logic [1:0] late_now;
+  logic [1:0] i2_late_bits_r;
+
+  assign late_now = late_have_r ? late_wait_r : arrival;
 
   always_ff @(posedge i_clk) begin
-    if (i_go) begin
-      late_bits_r <= arrival;
+    if (!i_rst_n) begin
+      late_sent_r <= 1'b0;
+      late_have_r <= 1'b0;
+    end else if (i_go) begin
+      late_sent_r <= 1'b0;
+      late_have_r <= 1'b0;
     end else begin
-      late_bits_r <= updated(late_bits_r, i_i2_bucket, upd_take, i_upd);
+      if (rd_late) begin
+        late_sent_r <= 1'b1;
+      end
+      if (late_stage_r[HINT_LATENCY-1]) begin
+        late_have_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    late_wait_r <= updated(late_now, i_late_bucket, upd_take, i_upd);
+    if (i_go) begin
+      i2_late_bits_r <= updated(late_now, i_late_bucket, upd_take, i_upd);
+    end else begin
+      i2_late_bits_r <= updated(i2_late_bits_r, i_i2_bucket, upd_take, i_upd);
     end
   end
 
   always_comb begin
     if (i_i2_late) begin
-      o_bits = late_bits_r;
+      o_bits = i2_late_bits_r;
     end else if (early_valid_r[0]) begin
       o_bits = early_bits_r[0];
     end else begin
@@ -169,6 +193,12 @@ module mly_ftab_bits
     early_push |-> !early_valid_r[EARLY_DEPTH-1] || (early_take && early_valid_r[0]));
   a_early_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_early |-> o_early_ready);
+  // A woken lookup goes on only with its bits, and its read is the only one in flight
+  a_late_go :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go && i_late |-> o_late_ready);
+  a_late_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    late_stage_r[HINT_LATENCY-1] |-> late_sent_r && !late_have_r);
 `endif
 
 endmodule

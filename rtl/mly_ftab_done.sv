@@ -17,36 +17,8 @@ module mly_ftab_done
     // Each reader looks at some of the entry flags
     input  ft_state_t                 i_state,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Entry register file writes: descriptors, bad bits and read masks of request entries, and
-    // the lookup that waits on a write-back
-    input  logic                      i_req_desc_we,
-    input  table_idx_t                i_req_desc_idx,
-    input  ft_desc_t                  i_req_desc,
-    input  logic                      i_wb_desc_we,
-    input  table_idx_t                i_wb_desc_idx,
-    input  ft_desc_t                  i_wb_desc,
-    input  logic                      i_bad_we,
-    input  table_idx_t                i_bad_idx,
-    input  logic       [TAB_WAYS-1:0] i_bad,
-    input  logic                      i_mask_we,
-    input  table_idx_t                i_mask_idx,
-    input  logic       [TAB_WAYS-1:0] i_mask,
-    input  logic                      i_dep_we,
-    input  table_idx_t                i_dep_idx,
-    input  ft_dep_t                   i_dep,
-    // Way summaries from the read ports
-    input  logic       [         1:0] i_sum_we,
-    input  ft_idx_t    [         1:0] i_sum_idx,
-    input  logic       [         1:0] i_sum_half,
-    input  way_sum_t   [         1:0] i_sum,
-    // Keys and write data of new entries
-    input  logic                      i_key_we,
-    input  ft_idx_t                   i_key_idx,
-    input  flow_key_t                 i_key,
-    input  logic       [ RTIME_W-1:0] i_seen,
-    input  logic                      i_wdata_we,
-    input  ft_idx_t                   i_wdata_idx,
-    input  flow_rec_t                 i_wdata,
+    // Entry register file and RAM writes
+    input  ft_wr_t                    i_wr,
     // Actions
     output logic                      o_rsp_valid,
     input  logic                      i_rsp_grant,
@@ -98,7 +70,6 @@ module mly_ftab_done
   // Stage registers
   logic c1_valid_r;
   ft_idx_t c1_idx_r;
-  ft_idx_t c1_idx_next;
   logic c1_place_bad_r;
   logic c2_valid_r;
   logic c2_second_r;
@@ -111,156 +82,69 @@ module mly_ftab_done
   logic rsp_need;
   logic fire;
 
+  // Stage 0 takes an entry from the completion queue, and the reads for stage 1 are addressed
+  // from its registers
+  logic c0_valid_r;
+  logic c0_place_bad_r;
+  logic c1_load;
+
   way_sum_t [TAB_WAYS-1:0] sum;
   flow_key_t key_rdata;
   logic [RTIME_W-1:0] seen_rdata;
-  flow_rec_t wdata_rdata;
-  ft_idx_t key_raddr;
-
-  // Stage 0, table reads
-  // The key of a lookup that waits on a write-back is stored under the write-back's entry
-  assign o_ev_ready = !c1_valid_r || c1_move;
-  assign key_raddr  = i_ev_idx;
-
-  for (genvar w = 0; w < TAB_WAYS; w++) begin : g_sum
-    mly_ram_1r1w #(
-        .WIDTH($bits(way_sum_t)),
-        .DEPTH(FT_ENTRIES)
-    ) u_sum (
-        .i_clk  (i_clk),
-        .i_we   (i_sum_we[w/2] && (i_sum_half[w/2] == w[0])),
-        .i_waddr(i_sum_idx[w/2]),
-        .i_wdata(i_sum[w/2]),
-        .i_re   (i_ev_valid && o_ev_ready),
-        .i_raddr(i_ev_idx),
-        .o_rdata(sum[w])
-    );
-  end
-
-  // The inserting packet's time goes with the key, so that an insert record never ranks as the
-  // oldest flow of its bucket while its engine's copy is still in the cache
-  mly_ram_1r1w #(
-      .WIDTH(RTIME_W + KEY_W),
-      .DEPTH(FT_ENTRIES)
-  ) u_key (
-      .i_clk  (i_clk),
-      .i_we   (i_key_we),
-      .i_waddr(i_key_idx),
-      .i_wdata({i_seen, i_key}),
-      .i_re   (i_ev_valid && o_ev_ready),
-      .i_raddr(key_raddr),
-      .o_rdata({seen_rdata, key_rdata})
-  );
-
-  // Generation, displaced bit and hint update of the record write, kept from the cycle the
-  // write is sent until its response comes back
-  typedef struct packed {
-    way_t way;
-    logic [GEN_W-1:0] gen;
-    logic disp;
-    logic [1:0] hint_mask;
-    logic [1:0] hint_value;
-  } wr_state_t;
-
   wr_state_t wr_state;
-
-  mly_ram_1r1w #(
-      .WIDTH($bits(wr_state_t)),
-      .DEPTH(FT_ENTRIES)
-  ) u_wr_state (
-      .i_clk(i_clk),
-      .i_we(o_wr_set),
-      .i_waddr(act_r.idx),
-      .i_wdata({
-        act_r.wr_way, act_r.wr_gen, act_r.wr_disp, act_r.wr_hint_mask, act_r.wr_hint_value
-      }),
-      .i_re(i_ev_valid && o_ev_ready),
-      .i_raddr(i_ev_idx),
-      .o_rdata(wr_state)
-  );
-
-  mly_ram_1r1w #(
-      .WIDTH(REC_W),
-      .DEPTH(FT_ENTRIES)
-  ) u_wdata (
-      .i_clk  (i_clk),
-      .i_we   (i_wdata_we),
-      .i_waddr(i_wdata_idx),
-      .i_wdata(i_wdata),
-      .i_re   (i_ev_valid && o_ev_ready),
-      .i_raddr(i_ev_idx),
-      .o_rdata(wdata_rdata)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c1_valid_r <= 1'b0;
-    end else if (o_ev_ready) begin
-      c1_valid_r <= i_ev_valid;
-    end
-  end
-
-  assign c1_idx_next = (i_ev_valid && o_ev_ready) ? i_ev_idx : c1_idx_r;
-
-  always_ff @(posedge i_clk) begin
-    c1_idx_r <= c1_idx_next;
-    if (i_ev_valid && o_ev_ready) begin
-      c1_place_bad_r <= i_ev_place_bad;
-    end
-  end
-
-  // Entry fields, read for the entry that stage 1 holds in the next cycle
+  flow_rec_t wdata_rdata;
   ft_desc_t c1_desc;
   logic [TAB_WAYS-1:0] c1_bad;
   logic [TAB_WAYS-1:0] c1_mask;
   ft_dep_t c1_dep;
 
-  mly_ftab_desc u_desc (
-      .i_clk     (i_clk),
-      .i_req_we  (i_req_desc_we),
-      .i_req_idx (i_req_desc_idx),
-      .i_req_desc(i_req_desc),
-      .i_wb_we   (i_wb_desc_we),
-      .i_wb_idx  (i_wb_desc_idx),
-      .i_wb_desc (i_wb_desc),
-      .i_raddr   (c1_idx_next),
-      .o_desc    (c1_desc)
-  );
+  assign c1_load = !c1_valid_r || c1_move;
+  assign o_ev_ready = !c0_valid_r || c1_load;
 
-  mly_ftab_rf #(
-      .WIDTH(TAB_WAYS),
-      .DEPTH(TABLE_ENTRIES)
-  ) u_bad (
-      .i_clk  (i_clk),
-      .i_we   (i_bad_we),
-      .i_waddr(i_bad_idx),
-      .i_wdata(i_bad),
-      .i_raddr(c1_idx_next[TABLE_IDX_W-1:0]),
-      .o_rdata(c1_bad)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c0_valid_r <= 1'b0;
+      c1_valid_r <= 1'b0;
+    end else begin
+      if (o_ev_ready) begin
+        c0_valid_r <= i_ev_valid;
+      end
+      if (c1_load) begin
+        c1_valid_r <= c0_valid_r;
+      end
+    end
+  end
 
-  mly_ftab_rf #(
-      .WIDTH(TAB_WAYS),
-      .DEPTH(TABLE_ENTRIES)
-  ) u_mask (
-      .i_clk  (i_clk),
-      .i_we   (i_mask_we),
-      .i_waddr(i_mask_idx),
-      .i_wdata(i_mask),
-      .i_raddr(c1_idx_next[TABLE_IDX_W-1:0]),
-      .o_rdata(c1_mask)
-  );
+  always_ff @(posedge i_clk) begin
+    if (i_ev_valid && o_ev_ready) begin
+      c0_place_bad_r <= i_ev_place_bad;
+    end
+    if (c1_load) begin
+      c1_place_bad_r <= c0_place_bad_r;
+    end
+  end
 
-  mly_ftab_rf #(
-      .WIDTH($bits(ft_dep_t)),
-      .DEPTH(TABLE_ENTRIES)
-  ) u_dep (
-      .i_clk  (i_clk),
-      .i_we   (i_dep_we),
-      .i_waddr(i_dep_idx),
-      .i_wdata(i_dep),
-      .i_raddr(c1_idx_next[TABLE_IDX_W-1:0]),
-      .o_rdata(c1_dep)
+  mly_ftab_fetch u_fetch (
+      .i_clk(i_clk),
+      .i_load(i_ev_valid && o_ev_ready),
+      .i_idx(i_ev_idx),
+      .i_move(c0_valid_r && c1_load),
+      .o_idx(c1_idx_r),
+      .i_wr(i_wr),
+      .i_state_we(o_wr_set),
+      .i_state_idx(act_r.idx),
+      .i_state({
+        act_r.wr_way, act_r.wr_gen, act_r.wr_disp, act_r.wr_hint_mask, act_r.wr_hint_value
+      }),
+      .o_sum(sum),
+      .o_key(key_rdata),
+      .o_seen(seen_rdata),
+      .o_wr_state(wr_state),
+      .o_wdata(wdata_rdata),
+      .o_desc(c1_desc),
+      .o_bad(c1_bad),
+      .o_mask(c1_mask),
+      .o_dep(c1_dep)
   );
 
   // Replacement order and ways that may not be replaced

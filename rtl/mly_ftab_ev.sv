@@ -59,19 +59,31 @@ module mly_ftab_ev
     push_idx = {i_handoff_idx, i_start_idx, i_b_id, i_rd_idx};
   end
 
+  // An event that finds its queue empty can go straight on, so that a last beat reaches stage 0
+  // of the completion in the cycle after it
+  logic [SOURCES-3:0] queued;
+  ft_idx_t [SOURCES-3:0] queue_head;
+  logic [SOURCES-1:0] pass;
+
+  assign pass[SOURCES-1:SOURCES-2] = '0;
+
   for (genvar s = 0; s < SOURCES - 2; s++) begin : g_ev
+    assign pass[s]  = i_take && grant[s] && !queued[s];
+    assign valid[s] = queued[s] || push[s];
+    assign head[s]  = queued[s] ? queue_head[s] : push_idx[s];
+
     mly_fifo #(
         .WIDTH(FT_IDX_W),
         .DEPTH(4)
     ) u_ev (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(push[s]),
+        .i_valid(push[s] && !pass[s]),
         .o_ready(ready[s]),
         .i_data (push_idx[s]),
-        .o_valid(valid[s]),
-        .i_ready(i_take && grant[s]),
-        .o_data (head[s]),
+        .o_valid(queued[s]),
+        .i_ready(i_take && grant[s] && queued[s]),
+        .o_data (queue_head[s]),
         .o_count()
     );
   end
@@ -129,7 +141,7 @@ module mly_ftab_ev
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & ~ready) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & ~pass & ~ready) == '0);
 `endif
 
 endmodule

@@ -100,7 +100,7 @@ module mly_ftab_issue
   localparam int unsigned INIT_CNT_W = LOG2_MAX + 1;
   localparam int unsigned FRESH_W = TABLE_IDX_W + 1;
   localparam int unsigned FREE_CNT_W = TABLE_IDX_W + 2;
-  localparam int unsigned WAKE_WAIT_MAX = 8;
+  localparam int unsigned WAKE_WAIT_MAX = 12;
 
   // Configured size
   logic [4:0] log2_eff;
@@ -130,7 +130,7 @@ module mly_ftab_issue
   // Hint reads: a new lookup's when it is taken, a woken lookup's from I1
   logic hint_early;
   logic hint_early_ready;
-  logic hint_late_arrive;
+  logic hint_late_ready;
   logic i1_late;
 
   // Request queue
@@ -376,7 +376,7 @@ module mly_ftab_issue
       (o_i1_op.req.op == FOP_LOOKUP || o_i1_op.req.op == FOP_LOOKUP_INSERT);
   assign i1_late = o_i1_resume && i1_hint;
   assign o_i1_go = i1_valid_r && (o_i1_resume || free_avail) &&
-      (!i1_late || hint_late_arrive) && i2_load;
+      (!i1_late || hint_late_ready) && i2_load;
   assign o_i1_idx = o_i1_resume ? o_i1_resume_idx : o_alloc_idx;
 
   always_comb begin
@@ -452,7 +452,7 @@ module mly_ftab_issue
       .o_early_ready (hint_early_ready),
       .i_late        (i1_valid_r && i1_late),
       .i_late_bucket (o_i1_op.req.bucket),
-      .o_late_arrive (hint_late_arrive),
+      .o_late_ready  (hint_late_ready),
       .i_go          (o_i1_go),
       .i_i2_early    (i2_valid_r && i2_early_r),
       .i_i2_late     (i2_late_r),

@@ -147,6 +147,46 @@ package mly_ftab_pkg;
   endfunction
 
 
+  // Way, generation, displaced bit and hint update of a record write, kept from the cycle the
+  // write is sent until its response comes back
+  typedef struct packed {
+    way_t way;
+    logic [GEN_W-1:0] gen;
+    logic disp;
+    logic [1:0] hint_mask;
+    logic [1:0] hint_value;
+  } wr_state_t;
+
+  // Writes of the entry files and RAMs that the completion reads
+  typedef struct packed {
+    logic req_desc_we;
+    table_idx_t req_desc_idx;
+    ft_desc_t req_desc;
+    logic wb_desc_we;
+    table_idx_t wb_desc_idx;
+    ft_desc_t wb_desc;
+    logic bad_we;
+    table_idx_t bad_idx;
+    logic [TAB_WAYS-1:0] bad;
+    logic mask_we;
+    table_idx_t mask_idx;
+    logic [TAB_WAYS-1:0] mask;
+    logic dep_we;
+    table_idx_t dep_idx;
+    ft_dep_t dep;
+    logic [1:0] sum_we;
+    ft_idx_t [1:0] sum_idx;
+    logic [1:0] sum_half;
+    way_sum_t [1:0] sum_data;
+    logic key_we;
+    ft_idx_t key_idx;
+    flow_key_t key;
+    logic [RTIME_W-1:0] seen;
+    logic wdata_we;
+    ft_idx_t wdata_idx;
+    flow_rec_t wdata;
+  } ft_wr_t;
+
   // One completion decision: the answer, commands and entry updates it fires together
   typedef struct packed {
     ft_idx_t idx;

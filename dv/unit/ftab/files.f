@@ -14,6 +14,7 @@ rtl/mly_ftab_wr.sv
 rtl/mly_ftab_cmd.sv
 rtl/mly_ftab_victim.sv
 rtl/mly_ftab_ev.sv
+rtl/mly_ftab_fetch.sv
 rtl/mly_ftab_done.sv
 rtl/mly_ftab_inq.sv
 rtl/mly_ftab_wb.sv
