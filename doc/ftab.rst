@@ -235,15 +235,14 @@ about 0.83 entries per cycle.
 Each port has its command queues (``mly_ftab_cmd``) and a read return path. Beat 0 of a way is
 taken into a register and written from there into a RAM of its position in the burst (beat 0 or
 2), indexed by entry. These RAMs are read every cycle at the ID on the port, and beat 1 takes beat 0
-from the RAM, or from the register when it comes in the very next cycle, before the write. On beat 1
-the record is complete, the way it came from
-follows from the shape of the read command (a pair, or the lower or upper way alone), which was
-stored by entry when the command was queued, its key is compared with the entry's key, and the
-way's summary
-(valid, generation, state, ``last_seen``, displaced bit, read status) is written for the completion
-stage. A lookup hit, a valid way of a walk and the old record of a replace are answered from here
-at once. When the last beat of an entry's reads arrives on a port and the other port has nothing
-outstanding for it, the entry joins a completion queue. Write responses do the same.
+from the RAM, or from the register when it comes in the very next cycle, before the write. On beat
+1 the record is complete, the way it came from follows from the shape of the read command (a pair,
+or the lower or upper way alone), which was stored by entry when the command was queued, its key is
+compared with the entry's key, and the way's summary (valid, generation, state, ``last_seen``,
+displaced bit, read status) is written for the completion stage. A lookup hit, a valid way of a
+walk and the old record of a replace are answered from here at once. When the last beat of an
+entry's reads arrives on a port and the other port has nothing outstanding for it, the entry joins
+a completion queue. Write responses do the same.
 
 The completion stage takes an entry from the completion queue into C0, reads its way summaries,
 key, write state and write data (``mly_ftab_fetch``), decides (C1) and acts (C2): it answers and
@@ -314,8 +313,8 @@ data. The stage therefore sees the same values as it would from registers indexe
 cycle. The completion stage reads its files and RAMs at the entry number in C0, and C1 keeps what
 it read, because no file or RAM is written for an entry while it waits in C1. The completions
 learn which entry they free only in the cycle they free it. They read its link then, so the parked
-successor joins its wake queue one cycle later. A descriptor file is split into the request half and the write-back half, because the two
-lanes allocate in the same cycle.
+successor joins its wake queue one cycle later. A descriptor file is split into the request half
+and the write-back half, because the two lanes allocate in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -353,9 +352,8 @@ lanes allocate in the same cycle.
 The way that an insert chooses is kept with the rest of the write state, so the descriptor never
 changes after allocation. The key of a lookup that reads beside a write-back is written under the
 write-back's entry in the completion's key store, where the completion reads it with the write
-data. A woken
-write-back carries the bad bit of its place through the completion queue, and every write-back
-entry keeps a one-bit flag saying that its write went to a bad place.
+data. A woken write-back carries the bad bit of its place through the completion queue, and every
+write-back entry keeps a one-bit flag saying that its write went to a bad place.
 
 Some state stays in registers, one or two bits per entry (``ft_state_t``): busy, parked, the chain
 and wait flags, the commands in flight per port, the hit, error and phase flags that returns set,
@@ -831,8 +829,9 @@ Limitations
 - Two lookups of one bucket never overlap, even for different flows.
 - A hit beside a write-back that finds its port's hold register taken is read again after the
   write-back, two round trips. In the 720 lookups of the second half of ``beside`` this happened
-  263 times, because 16 of them wait on each port at once. At 1 M flows in 4 Mi buckets a lookup
-  reads beside a write-back about 3 times in 100,000, so two at once on one port are rare.
+  250 times, because the 36 lookups of a round are in flight together (counted by hand in a copy
+  of the testbench). At 1 M flows in 4 Mi buckets a lookup reads beside a write-back about 3 times
+  in 100,000, so two at once on one port are rare.
 - A woken lookup waits three cycles in I1 for its hint bits, and no new request is taken in the
   cycle it reads them.
 - Hint updates come at most every four cycles, and a completion that needs one waits when two are
