@@ -3,8 +3,6 @@
 // against the buckets in flight, reads the bucket's hint bits and sends only the reads it needs.
 // Read data is compared per way on return, and a completion pipeline answers or starts the next
 // phase.
-/* verilator lint_off PINCONNECTEMPTY */
-// Unused FIFO counts and arbiter outputs are left open
 module mly_ftab
   import mly_pkg::*;
   import mly_ftab_pkg::*;
@@ -67,23 +65,7 @@ module mly_ftab
   end
 
   // Tracking entries
-  logic [FT_ENTRIES-1:0] busy_r;
-  logic [FT_ENTRIES-1:0] wr_class_r;
-  logic [FT_ENTRIES-1:0] wb_wait_r;
-  logic [FT_ENTRIES-1:0] dep_valid_r;
-  logic [FT_ENTRIES-1:0] park_r;
-  logic [FT_ENTRIES-1:0] next_valid_r;
-  logic [FT_ENTRIES-1:0] next_wb_r;
-  logic [FT_ENTRIES-1:0] hit_r;
-  logic [FT_ENTRIES-1:0] rd_err_r;
-  logic [FT_ENTRIES-1:0] wr_err_r;
-  logic [FT_ENTRIES-1:0][1:0] err_port_r;
-  logic [FT_ENTRIES-1:0] wphase_r;
-  logic [FT_ENTRIES-1:0] round2_r;
-  logic [FT_ENTRIES-1:0] place_bad_r;
-  bucket_t [FT_ENTRIES-1:0] bucket_r;
-  logic [1:0][FT_ENTRIES-1:0] rd_pend_r;
-  logic [1:0][FT_ENTRIES-1:0] wr_pend_r;
+  ft_state_t state;
 
   // Request lane
   bucket_t bucket_mask;
@@ -109,34 +91,35 @@ module mly_ftab
   ft_idx_t i2_idx_r;
   wr_job_t [1:0] i2_job;
   logic [1:0] i2_job_need;
-  logic i2_key_we;
   logic [TAB_WAYS-1:0] i2_mask;
   logic i2_start;
   logic hint_upd_ready;
-  flow_key_t i2_key;
-  logic [RTIME_W-1:0] i2_seen;
+  logic key_we;
+  table_idx_t key_idx;
+  ft_idx_t done_key_idx;
+  flow_key_t key;
+  logic [RTIME_W-1:0] seen;
   logic [1:0] wb_place_valid;
   bucket_t [1:0] wb_place_bucket;
   logic wb_left;
   logic [TAB_WAYS-1:0] i1_bad;
-  logic i2_defer;
-  ft_idx_t i2_attach;
   logic i2_place_bad;
   logic desc_we;
   table_idx_t desc_idx;
   ft_desc_t desc;
   logic bad_we;
   table_idx_t bad_idx;
-  logic [TAB_WAYS-1:0] bad_wdata;
-  logic mask_we;
   logic dep_we;
-  ft_dep_t i2_dep;
-  ft_idx_t done_key_idx;
+  table_idx_t dep_idx;
+  ft_dep_t dep;
 
-  // Completion outputs
+  // Completion
+  ft_wr_t done_wr;
   logic done_rsp_valid;
   ftab_rsp_t done_rsp;
   logic [1:0] done_ar_valid;
+  logic [1:0] done_ar_held;
+  logic [1:0] done_job_held;
   axi_a_t [1:0] done_ar;
   logic done_job_valid;
   logic done_job_port;
@@ -147,9 +130,11 @@ module mly_ftab
   logic done_bad_set;
   bucket_t done_bad_bucket;
   logic [TAB_WAYS-1:0] done_bad_ways;
-  logic done_bad_dep;
-  table_idx_t done_bad_dep_idx;
-  logic [TAB_WAYS-1:0] done_bad_dep_old;
+  logic done_dep_resolve;
+  table_idx_t done_dep_idx;
+  logic done_dep_hit;
+  logic done_wait;
+  ft_idx_t done_wait_idx;
   logic bad_overflow;
   logic done_merr_valid;
   flow_id_t done_merr_flow;
@@ -216,6 +201,7 @@ module mly_ftab
   ft_idx_t [1:0] rd_idx;
   logic [1:0] rd_last;
   logic [1:0] rd_hit;
+  logic [1:0] rd_rehit;
   logic [1:0] rd_err;
   logic [1:0] rd_sum_half;
   way_sum_t [1:0] rd_sum;
@@ -239,6 +225,7 @@ module mly_ftab
   ) u_issue (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_state(state),
       .i_cfg(i_cfg),
       .i_req_valid(i_req_valid),
       .o_req_ready(o_req_ready),
@@ -250,14 +237,6 @@ module mly_ftab
       .i_wb_left(wb_left),
       .i_wb_place_valid(wb_place_valid),
       .i_wb_place_bucket(wb_place_bucket),
-      .i_busy(busy_r),
-      .i_bucket(bucket_r),
-      .i_dep_valid(dep_valid_r),
-      .i_next_valid(next_valid_r),
-      .i_wr_class(wr_class_r),
-      .i_wb_wait(wb_wait_r),
-      .i_park(park_r),
-      .i_next_wb(next_wb_r),
       .i_freeing(freeing),
       .i_wb_alloc(wb_alloc),
       .i_wb_alloc_idx(wb_alloc_idx),
@@ -273,12 +252,10 @@ module mly_ftab
       .i_done_hint_valid(done_hint_valid),
       .i_done_hint(done_hint),
       .i_i1_bad(i1_bad),
-      .i_bad_dep(done_bad_dep),
       .i_ar_fifo_ready(ar_fifo_ready),
-      .i_done_ar_valid(done_ar_valid),
+      .i_done_ar_held(done_ar_held),
       .i_job_ready(job_ready),
-      .i_done_job_valid(done_job_valid),
-      .i_done_job_port(done_job_port),
+      .i_done_job_held(done_job_held),
       .i_start_ready(ev_start_ready),
       .o_bucket_mask(bucket_mask),
       .o_alloc_idx(alloc_idx),
@@ -303,38 +280,26 @@ module mly_ftab
       .o_i2_idx(i2_idx_r),
       .o_i2_job(i2_job),
       .o_i2_job_need(i2_job_need),
-      .o_i2_key_we(i2_key_we),
       .o_i2_mask(i2_mask),
       .o_i2_start(i2_start),
-      .o_i2_defer(i2_defer),
-      .o_i2_attach(i2_attach),
       .o_i2_place_bad(i2_place_bad),
-      .o_i2_dep(i2_dep),
       .o_hint_upd_ready(hint_upd_ready),
-      .o_i2_key(i2_key),
-      .o_i2_seen(i2_seen),
+      .o_key_we(key_we),
+      .o_key_idx(key_idx),
+      .o_done_key_idx(done_key_idx),
+      .o_key(key),
+      .o_seen(seen),
+      .o_dep_we(dep_we),
+      .o_dep_idx(dep_idx),
+      .o_dep(dep),
       .o_desc_we(desc_we),
       .o_desc_idx(desc_idx),
       .o_desc(desc)
   );
 
-  // Entry register file writes. The bad bits of a request entry are written in I1, which waits
-  // while the completion updates those of a lookup that waited on a write-back.
-  assign bad_we  = done_bad_dep || (i1_go && !i1_idx[TABLE_IDX_W]);
-  assign bad_idx = done_bad_dep ? done_bad_dep_idx : i1_idx[TABLE_IDX_W-1:0];
-
-  always_comb begin
-    bad_wdata = i1_bad;
-    if (done_bad_dep) begin
-      for (int w = 0; w < TAB_WAYS; w++) begin
-        bad_wdata[w] = (bad_overflow || done_bad_ways[w]) ? done_bad_set : done_bad_dep_old[w];
-      end
-    end
-  end
-
-  assign mask_we = i2_fire && !i2_idx_r[TABLE_IDX_W];
-  assign dep_we = i2_fire && i2_defer;
-  assign done_key_idx = i2_defer ? i2_attach : i2_idx_r;
+  // Entry register file writes
+  assign bad_we = i1_go && !i1_idx[TABLE_IDX_W];
+  assign bad_idx = i1_idx[TABLE_IDX_W-1:0];
 
   // Entries freed in this cycle by either completion
   assign done_free_wb = done_free && done_free_idx[TABLE_IDX_W];
@@ -366,50 +331,41 @@ module mly_ftab
       .o_overflow    (bad_overflow),
       .o_full_seen   (o_bad_full)
   );
-  // Port command queues, completion first
+  // Table ports: command queues and read returns
   for (genvar q = 0; q < 2; q++) begin : g_port
-    assign ar_push[q] = done_ar_valid[q] || (i2_fire && i2_ar_need[q]);
-    assign ar_push_data[q] = done_ar_valid[q] ? done_ar[q] : i2_ar[q];
-    // Completion first, then I2, then new write-backs
-    logic done_here;
-    logic i2_here;
+    mly_ftab_cmd u_cmd (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_done_ar_valid (done_ar_valid[q]),
+        .i_done_ar       (done_ar[q]),
+        .i_i2_ar_valid   (i2_fire && i2_ar_need[q]),
+        .i_i2_ar         (i2_ar[q]),
+        .o_ar_ready      (ar_fifo_ready[q]),
+        .o_ar_push       (ar_push[q]),
+        .o_ar_push_data  (ar_push_data[q]),
+        .i_done_job_valid(done_job_valid && done_job_port == q[0]),
+        .i_done_job      (done_job),
+        .i_i2_job_valid  (i2_fire && i2_job_need[q]),
+        .i_i2_job        (i2_job[q]),
+        .i_wb_job_valid  (wb_job_valid[q]),
+        .i_wb_job        (wb_job[q]),
+        .o_job_ready     (job_ready[q]),
+        .o_wb_job_ready  (wb_job_ready[q]),
+        .o_job_push      (job_push[q]),
+        .o_job_push_data (job_push_data[q]),
+        .o_ar_valid      (o_ar_valid[q]),
+        .i_ar_ready      (i_ar_ready[q]),
+        .o_ar            (o_ar[q]),
+        .o_aw_valid      (o_aw_valid[q]),
+        .i_aw_ready      (i_aw_ready[q]),
+        .o_aw            (o_aw[q]),
+        .o_w_valid       (o_w_valid[q]),
+        .i_w_ready       (i_w_ready[q]),
+        .o_w             (o_w[q])
+    );
 
-    assign done_here = done_job_valid && done_job_port == q[0];
-    assign i2_here = i2_fire && i2_job_need[q];
-    assign wb_job_ready[q] = job_ready[q] && !done_here && !i2_here;
     assign wb_job_take[q] = wb_job_valid[q] && wb_job_ready[q];
-    assign wb_job_id[q] = wb_job[q].id;
-    assign job_push[q] = done_here || i2_here || wb_job_valid[q];
-    assign job_push_data[q] = done_here ? done_job : (i2_here ? i2_job[q] : wb_job[q]);
-
-    mly_fifo #(
-        .WIDTH($bits(axi_a_t)),
-        .DEPTH(4)
-    ) u_ar (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(ar_push[q]),
-        .o_ready(ar_fifo_ready[q]),
-        .i_data (ar_push_data[q]),
-        .o_valid(o_ar_valid[q]),
-        .i_ready(i_ar_ready[q]),
-        .o_data (o_ar[q]),
-        .o_count()
-    );
-
-    mly_ftab_wr u_wr (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_job_valid(job_push[q]),
-        .o_job_ready(job_ready[q]),
-        .i_job      (job_push_data[q]),
-        .o_aw_valid (o_aw_valid[q]),
-        .i_aw_ready (i_aw_ready[q]),
-        .o_aw       (o_aw[q]),
-        .o_w_valid  (o_w_valid[q]),
-        .i_w_ready  (i_w_ready[q]),
-        .o_w        (o_w[q])
-    );
+    assign wb_job_id[q]   = wb_job[q].id;
 
     mly_ftab_rd #(
         .PORT(q[0])
@@ -426,10 +382,11 @@ module mly_ftab
         .i_desc      (desc),
         .i_bad_we    (bad_we),
         .i_bad_idx   (bad_idx),
-        .i_bad       (bad_wdata),
-        .i_key_we    (i2_fire && i2_key_we),
-        .i_key_idx   (i2_idx_r[TABLE_IDX_W-1:0]),
-        .i_key       (i2_key),
+        .i_bad       (i1_bad),
+        .i_lk_wait   (state.lk_wait[TABLE_ENTRIES-1:0]),
+        .i_key_we    (key_we),
+        .i_key_idx   (key_idx),
+        .i_key       (key),
         .o_rsp_valid (rd_rsp_valid[q]),
         .i_rsp_ready (rd_rsp_grant[q]),
         .o_rsp       (rd_rsp[q]),
@@ -438,6 +395,7 @@ module mly_ftab
         .o_last      (rd_last[q]),
         .i_last_ready(ev_rd_ready[q]),
         .o_hit       (rd_hit[q]),
+        .o_rehit     (rd_rehit[q]),
         .o_err       (rd_err[q]),
         .o_sum_half  (rd_sum_half[q]),
         .o_sum       (rd_sum[q])
@@ -453,6 +411,7 @@ module mly_ftab
   mly_ftab_ev u_ev (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_state          (state),
       .i_rd_last        (rd_last),
       .i_rd_idx         (rd_idx),
       .o_rd_ready       (ev_rd_ready),
@@ -460,8 +419,6 @@ module mly_ftab
       .i_b_wb           (wb_b_take),
       .i_b_id           ({i_b[1].id, i_b[0].id}),
       .o_b_ready        (ev_b_ready),
-      .i_rd_pend        (rd_pend_r),
-      .i_wr_pend        (wr_pend_r),
       .i_start          (i2_fire && i2_start),
       .i_start_idx      (i2_idx_r),
       .i_start_place_bad(i2_place_bad),
@@ -475,53 +432,54 @@ module mly_ftab
       .o_place_bad      (ev_place_bad)
   );
 
+  // Writes of the files and RAMs that the completion reads
+  assign done_wr = '{
+          req_desc_we: desc_we,
+          req_desc_idx: desc_idx,
+          req_desc: desc,
+          wb_desc_we: wb_alloc,
+          wb_desc_idx: wb_alloc_idx[TABLE_IDX_W-1:0],
+          wb_desc: wb_alloc_desc,
+          bad_we: bad_we,
+          bad_idx: bad_idx,
+          bad: i1_bad,
+          mask_we: i2_fire && !i2_idx_r[TABLE_IDX_W],
+          mask_idx: i2_idx_r[TABLE_IDX_W-1:0],
+          mask: i2_mask,
+          dep_we: dep_we,
+          dep_idx: dep_idx,
+          dep: dep,
+          sum_we: rd_fire,
+          sum_idx: rd_idx,
+          sum_half: rd_sum_half,
+          sum_data: rd_sum,
+          key_we: key_we,
+          key_idx: done_key_idx,
+          key: key,
+          seen: seen,
+          wdata_we: wb_alloc,
+          wdata_idx: wb_alloc_idx,
+          wdata: wb_alloc_req.rec
+      };
+
   mly_ftab_done u_done (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_state       (state),
       .i_ev_valid    (ev_any),
       .o_ev_ready    (ev_take),
       .i_ev_idx      (ev_idx),
       .i_ev_place_bad(ev_place_bad),
-      .i_hit         (hit_r),
-      .i_rd_err      (rd_err_r),
-      .i_wr_err      (wr_err_r),
-      .i_err_port    (err_port_r),
-      .i_wphase      (wphase_r),
-      .i_round2      (round2_r),
-      .i_dep_valid   (dep_valid_r),
-      .i_req_desc_we (desc_we),
-      .i_req_desc_idx(desc_idx),
-      .i_req_desc    (desc),
-      .i_wb_desc_we  (wb_alloc),
-      .i_wb_desc_idx (wb_alloc_idx[TABLE_IDX_W-1:0]),
-      .i_wb_desc     (wb_alloc_desc),
-      .i_bad_we      (bad_we),
-      .i_bad_idx     (bad_idx),
-      .i_bad         (bad_wdata),
-      .i_mask_we     (mask_we),
-      .i_mask_idx    (i2_idx_r[TABLE_IDX_W-1:0]),
-      .i_mask        (i2_mask),
-      .i_dep_we      (dep_we),
-      .i_dep_idx     (i2_attach[TABLE_IDX_W-1:0]),
-      .i_dep         (i2_dep),
-      .i_sum_we      (rd_fire),
-      .i_sum_idx     (rd_idx),
-      .i_sum_half    (rd_sum_half),
-      .i_sum         (rd_sum),
-      .i_key_we      (i2_fire && i2_key_we),
-      .i_key_idx     (done_key_idx),
-      .i_key         (i2_key),
-      .i_seen        (i2_seen),
-      .i_wdata_we    (wb_alloc),
-      .i_wdata_idx   (wb_alloc_idx),
-      .i_wdata       (wb_alloc_req.rec),
+      .i_wr          (done_wr),
       .o_rsp_valid   (done_rsp_valid),
       .i_rsp_grant   (done_grant),
       .o_rsp         (done_rsp),
       .o_ar_valid    (done_ar_valid),
+      .o_ar_held     (done_ar_held),
       .i_ar_ready    (ar_fifo_ready),
       .o_ar          (done_ar),
       .o_job_valid   (done_job_valid),
+      .o_job_held    (done_job_held),
       .o_job_port    (done_job_port),
       .i_job_ready   (job_ready),
       .o_job         (done_job),
@@ -532,9 +490,11 @@ module mly_ftab
       .o_bad_set     (done_bad_set),
       .o_bad_bucket  (done_bad_bucket),
       .o_bad_ways    (done_bad_ways),
-      .o_bad_dep     (done_bad_dep),
-      .o_bad_dep_idx (done_bad_dep_idx),
-      .o_bad_dep_old (done_bad_dep_old),
+      .o_dep_resolve (done_dep_resolve),
+      .o_dep_idx     (done_dep_idx),
+      .o_dep_hit     (done_dep_hit),
+      .o_wait        (done_wait),
+      .o_wait_idx    (done_wait_idx),
       .o_merr_valid  (done_merr_valid),
       .o_merr_flow   (done_merr_flow),
       .o_merr_port   (done_merr_port),
@@ -559,18 +519,13 @@ module mly_ftab
   mly_ftab_wb u_wb (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_state           (state),
       .i_bucket_mask     (bucket_mask),
       .i_init_busy       (o_init_busy),
       .i_wb_valid        (i_wb_valid),
       .o_wb_ready        (o_wb_ready),
       .i_wb              (i_wb),
-      .i_busy            (busy_r),
-      .i_bucket          (bucket_r),
-      .i_dep_valid       (dep_valid_r),
-      .i_next_valid      (next_valid_r),
       .i_freeing         (freeing),
-      .i_wr_err          (wr_err_r),
-      .i_place_bad       (place_bad_r),
       .i_req_alloc       (i1_go && i1_alloc),
       .i_req_alloc_idx   (alloc_idx),
       .i_req_alloc_bucket(i1_op_r.req.bucket),
@@ -645,6 +600,7 @@ module mly_ftab
   mly_ftab_entry u_entry (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .o_state(state),
       .i_i1_go(i1_go),
       .i_i1_alloc(i1_alloc),
       .i_alloc_idx(alloc_idx),
@@ -680,29 +636,18 @@ module mly_ftab
       .i_done_wr_idx(done_wr_idx),
       .i_done_wr_pend(done_wr_pend),
       .i_done_wr_place_bad(done_wr_place_bad),
+      .i_done_dep_resolve(done_dep_resolve),
+      .i_done_dep_idx(done_dep_idx),
+      .i_done_dep_hit(done_dep_hit),
+      .i_done_wait(done_wait),
+      .i_done_wait_idx(done_wait_idx),
       .i_rd_last(rd_last),
       .i_rd_idx(rd_idx),
       .i_rd_hit(rd_hit),
+      .i_rd_rehit(rd_rehit),
       .i_rd_err(rd_err),
       .i_b_take(b_take),
-      .i_b(i_b),
-      .o_busy(busy_r),
-      .o_wr_class(wr_class_r),
-      .o_wb_wait(wb_wait_r),
-      .o_dep_valid(dep_valid_r),
-      .o_park(park_r),
-      .o_next_valid(next_valid_r),
-      .o_next_wb(next_wb_r),
-      .o_hit(hit_r),
-      .o_rd_err(rd_err_r),
-      .o_wr_err(wr_err_r),
-      .o_err_port(err_port_r),
-      .o_wphase(wphase_r),
-      .o_round2(round2_r),
-      .o_place_bad(place_bad_r),
-      .o_bucket(bucket_r),
-      .o_rd_pend(rd_pend_r),
-      .o_wr_pend(wr_pend_r)
+      .i_b(i_b)
   );
 
 `ifndef SYNTHESIS
@@ -726,9 +671,9 @@ module mly_ftab
       job_bucket[q] = bucket_t'(job_push_data[q].addr >> PAIR_SHIFT);
     end
     for (int e = 0; e < FT_ENTRIES; e++) begin
-      other_writers[e] = busy_r[e] && (wr_pend_r[0][e] || wr_pend_r[1][e]) && (
-          (job_push[0] && bucket_r[e] == job_bucket[0] && ft_idx_t'(e) != job_push_data[0].id) ||
-          (job_push[1] && bucket_r[e] == job_bucket[1] && ft_idx_t'(e) != job_push_data[1].id));
+      other_writers[e] = state.busy[e] && (state.wr_pend[0][e] || state.wr_pend[1][e]) && (
+          (job_push[0] && state.bucket[e] == job_bucket[0] && ft_idx_t'(e) != job_push_data[0].id) ||
+          (job_push[1] && state.bucket[e] == job_bucket[1] && ft_idx_t'(e) != job_push_data[1].id));
     end
   end
 
@@ -741,7 +686,7 @@ module mly_ftab
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) other_writers == '0);
   a_release_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_free |-> busy_r[done_free_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_free |-> state.busy[done_free_idx]);
   a_two_frees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     done_free && wb_free |-> done_free_idx != wb_free_idx);
@@ -751,15 +696,15 @@ module mly_ftab
   for (genvar q = 0; q < 2; q++) begin : g_sva
     a_ar_id_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ar_push[q] |-> !rd_pend_r[q][ar_push_data[q].id]);
+      ar_push[q] |-> !state.rd_pend[q][ar_push_data[q].id]);
     a_aw_id_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_push[q] |-> !wr_pend_r[q][job_push_data[q].id]);
+      job_push[q] |-> !state.wr_pend[q][job_push_data[q].id]);
     a_r_id_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_r_valid[q] && o_r_ready[q] |-> rd_pend_r[q][i_r[q].id]);
+      i_r_valid[q] && o_r_ready[q] |-> state.rd_pend[q][i_r[q].id]);
     a_b_id_known :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take[q] |-> wr_pend_r[q][i_b[q].id]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take[q] |-> state.wr_pend[q][i_b[q].id]);
     a_ar_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ar_valid[q] && !i_ar_ready[q] |=> o_ar_valid[q] && $stable(

@@ -5,99 +5,71 @@ module mly_ftab_done
   import mly_pkg::*;
   import mly_ftab_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // Entries whose current phase finished
-    input  logic                             i_ev_valid,
-    output logic                             o_ev_ready,
-    input  ft_idx_t                          i_ev_idx,
-    input  logic                             i_ev_place_bad,
+    input  logic                      i_ev_valid,
+    output logic                      o_ev_ready,
+    input  ft_idx_t                   i_ev_idx,
+    input  logic                      i_ev_place_bad,
     // Tracking entries
-    input  logic       [FT_ENTRIES-1:0]      i_hit,
-    input  logic       [FT_ENTRIES-1:0]      i_rd_err,
-    input  logic       [FT_ENTRIES-1:0]      i_wr_err,
-    input  logic       [FT_ENTRIES-1:0][1:0] i_err_port,
-    input  logic       [FT_ENTRIES-1:0]      i_wphase,
-    input  logic       [FT_ENTRIES-1:0]      i_round2,
-    input  logic       [FT_ENTRIES-1:0]      i_dep_valid,
-    // Entry register file writes: descriptors, bad bits and read masks of request entries, and
-    // the lookup that waits on a write-back
-    input  logic                             i_req_desc_we,
-    input  table_idx_t                       i_req_desc_idx,
-    input  ft_desc_t                         i_req_desc,
-    input  logic                             i_wb_desc_we,
-    input  table_idx_t                       i_wb_desc_idx,
-    input  ft_desc_t                         i_wb_desc,
-    input  logic                             i_bad_we,
-    input  table_idx_t                       i_bad_idx,
-    input  logic       [  TAB_WAYS-1:0]      i_bad,
-    input  logic                             i_mask_we,
-    input  table_idx_t                       i_mask_idx,
-    input  logic       [  TAB_WAYS-1:0]      i_mask,
-    input  logic                             i_dep_we,
-    input  table_idx_t                       i_dep_idx,
-    input  ft_dep_t                          i_dep,
-    // Way summaries from the read ports
-    input  logic       [           1:0]      i_sum_we,
-    input  ft_idx_t    [           1:0]      i_sum_idx,
-    input  logic       [           1:0]      i_sum_half,
-    input  way_sum_t   [           1:0]      i_sum,
-    // Keys and write data of new entries
-    input  logic                             i_key_we,
-    input  ft_idx_t                          i_key_idx,
-    input  flow_key_t                        i_key,
-    input  logic       [   RTIME_W-1:0]      i_seen,
-    input  logic                             i_wdata_we,
-    input  ft_idx_t                          i_wdata_idx,
-    input  flow_rec_t                        i_wdata,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Each reader looks at some of the entry flags
+    input  ft_state_t                 i_state,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Entry register file and RAM writes
+    input  ft_wr_t                    i_wr,
     // Actions
-    output logic                             o_rsp_valid,
-    input  logic                             i_rsp_grant,
-    output ftab_rsp_t                        o_rsp,
-    output logic       [           1:0]      o_ar_valid,
-    input  logic       [           1:0]      i_ar_ready,
-    output axi_a_t     [           1:0]      o_ar,
-    output logic                             o_job_valid,
-    output logic                             o_job_port,
-    input  logic       [           1:0]      i_job_ready,
-    output wr_job_t                          o_job,
-    output logic                             o_hint_valid,
-    input  logic                             i_hint_ready,
-    output hint_upd_t                        o_hint,
-    output logic                             o_bad_valid,
-    output logic                             o_bad_set,
-    output bucket_t                          o_bad_bucket,
-    output logic       [  TAB_WAYS-1:0]      o_bad_ways,
-    // Bad bits of a lookup that waited on the finished write-back, before the update
-    output logic                             o_bad_dep,
-    output table_idx_t                       o_bad_dep_idx,
-    output logic       [  TAB_WAYS-1:0]      o_bad_dep_old,
+    output logic                      o_rsp_valid,
+    input  logic                      i_rsp_grant,
+    output ftab_rsp_t                 o_rsp,
+    output logic       [         1:0] o_ar_valid,
+    output logic       [         1:0] o_ar_held,
+    input  logic       [         1:0] i_ar_ready,
+    output axi_a_t     [         1:0] o_ar,
+    output logic                      o_job_valid,
+    output logic       [         1:0] o_job_held,
+    output logic                      o_job_port,
+    input  logic       [         1:0] i_job_ready,
+    output wr_job_t                   o_job,
+    output logic                      o_hint_valid,
+    input  logic                      i_hint_ready,
+    output hint_upd_t                 o_hint,
+    output logic                      o_bad_valid,
+    output logic                      o_bad_set,
+    output bucket_t                   o_bad_bucket,
+    output logic       [TAB_WAYS-1:0] o_bad_ways,
+    // A lookup beside the finished write-back, and a lookup whose reads wait for that write-back
+    output logic                      o_dep_resolve,
+    output table_idx_t                o_dep_idx,
+    output logic                      o_dep_hit,
+    output logic                      o_wait,
+    output ft_idx_t                   o_wait_idx,
     // Memory error of the finished phase, valid when it fires
-    output logic                             o_merr_valid,
-    output flow_id_t                         o_merr_flow,
-    output logic       [           1:0]      o_merr_port,
-    output logic                             o_merr_write,
+    output logic                      o_merr_valid,
+    output flow_id_t                  o_merr_flow,
+    output logic       [         1:0] o_merr_port,
+    output logic                      o_merr_write,
     // Entry updates, valid in the cycle the action fires
-    output logic                             o_free,
-    output ft_idx_t                          o_free_idx,
-    output logic                             o_free_init,
-    output logic                             o_rd_set,
-    output ft_idx_t                          o_rd_idx,
-    output logic       [           1:0]      o_rd_pend,
-    output logic                             o_rd_round2,
-    output logic                             o_wr_set,
-    output ft_idx_t                          o_wr_idx,
-    output logic       [           1:0]      o_wr_pend,
-    output logic                             o_wr_place_bad,
-    output logic                             o_cnt_insert,
-    output logic                             o_cnt_rd_err,
-    output logic                             o_cnt_wr_err
+    output logic                      o_free,
+    output ft_idx_t                   o_free_idx,
+    output logic                      o_free_init,
+    output logic                      o_rd_set,
+    output ft_idx_t                   o_rd_idx,
+    output logic       [         1:0] o_rd_pend,
+    output logic                      o_rd_round2,
+    output logic                      o_wr_set,
+    output ft_idx_t                   o_wr_idx,
+    output logic       [         1:0] o_wr_pend,
+    output logic                      o_wr_place_bad,
+    output logic                      o_cnt_insert,
+    output logic                      o_cnt_rd_err,
+    output logic                      o_cnt_wr_err
 );
 
   // Stage registers
   logic c1_valid_r;
   ft_idx_t c1_idx_r;
-  ft_idx_t c1_idx_next;
   logic c1_place_bad_r;
   logic c2_valid_r;
   logic c2_second_r;
@@ -110,156 +82,69 @@ module mly_ftab_done
   logic rsp_need;
   logic fire;
 
+  // Stage 0 takes an entry from the completion queue, and the reads for stage 1 are addressed
+  // from its registers
+  logic c0_valid_r;
+  logic c0_place_bad_r;
+  logic c1_load;
+
   way_sum_t [TAB_WAYS-1:0] sum;
   flow_key_t key_rdata;
   logic [RTIME_W-1:0] seen_rdata;
-  flow_rec_t wdata_rdata;
-  ft_idx_t key_raddr;
-
-  // Stage 0, table reads
-  // The key of a lookup that waits on a write-back is stored under the write-back's entry
-  assign o_ev_ready = !c1_valid_r || c1_move;
-  assign key_raddr  = i_ev_idx;
-
-  for (genvar w = 0; w < TAB_WAYS; w++) begin : g_sum
-    mly_ram_1r1w #(
-        .WIDTH($bits(way_sum_t)),
-        .DEPTH(FT_ENTRIES)
-    ) u_sum (
-        .i_clk  (i_clk),
-        .i_we   (i_sum_we[w/2] && (i_sum_half[w/2] == w[0])),
-        .i_waddr(i_sum_idx[w/2]),
-        .i_wdata(i_sum[w/2]),
-        .i_re   (i_ev_valid && o_ev_ready),
-        .i_raddr(i_ev_idx),
-        .o_rdata(sum[w])
-    );
-  end
-
-  // The inserting packet's time goes with the key, so that an insert record never ranks as the
-  // oldest flow of its bucket while its engine's copy is still in the cache
-  mly_ram_1r1w #(
-      .WIDTH(RTIME_W + KEY_W),
-      .DEPTH(FT_ENTRIES)
-  ) u_key (
-      .i_clk  (i_clk),
-      .i_we   (i_key_we),
-      .i_waddr(i_key_idx),
-      .i_wdata({i_seen, i_key}),
-      .i_re   (i_ev_valid && o_ev_ready),
-      .i_raddr(key_raddr),
-      .o_rdata({seen_rdata, key_rdata})
-  );
-
-  // Generation, displaced bit and hint update of the record write, kept from the cycle the
-  // write is sent until its response comes back
-  typedef struct packed {
-    way_t way;
-    logic [GEN_W-1:0] gen;
-    logic disp;
-    logic [1:0] hint_mask;
-    logic [1:0] hint_value;
-  } wr_state_t;
-
   wr_state_t wr_state;
-
-  mly_ram_1r1w #(
-      .WIDTH($bits(wr_state_t)),
-      .DEPTH(FT_ENTRIES)
-  ) u_wr_state (
-      .i_clk(i_clk),
-      .i_we(o_wr_set),
-      .i_waddr(act_r.idx),
-      .i_wdata({
-        act_r.wr_way, act_r.wr_gen, act_r.wr_disp, act_r.wr_hint_mask, act_r.wr_hint_value
-      }),
-      .i_re(i_ev_valid && o_ev_ready),
-      .i_raddr(i_ev_idx),
-      .o_rdata(wr_state)
-  );
-
-  mly_ram_1r1w #(
-      .WIDTH(REC_W),
-      .DEPTH(FT_ENTRIES)
-  ) u_wdata (
-      .i_clk  (i_clk),
-      .i_we   (i_wdata_we),
-      .i_waddr(i_wdata_idx),
-      .i_wdata(i_wdata),
-      .i_re   (i_ev_valid && o_ev_ready),
-      .i_raddr(i_ev_idx),
-      .o_rdata(wdata_rdata)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c1_valid_r <= 1'b0;
-    end else if (o_ev_ready) begin
-      c1_valid_r <= i_ev_valid;
-    end
-  end
-
-  assign c1_idx_next = (i_ev_valid && o_ev_ready) ? i_ev_idx : c1_idx_r;
-
-  always_ff @(posedge i_clk) begin
-    c1_idx_r <= c1_idx_next;
-    if (i_ev_valid && o_ev_ready) begin
-      c1_place_bad_r <= i_ev_place_bad;
-    end
-  end
-
-  // Entry fields, read for the entry that stage 1 holds in the next cycle
+  flow_rec_t wdata_rdata;
   ft_desc_t c1_desc;
   logic [TAB_WAYS-1:0] c1_bad;
   logic [TAB_WAYS-1:0] c1_mask;
   ft_dep_t c1_dep;
 
-  mly_ftab_desc u_desc (
-      .i_clk     (i_clk),
-      .i_req_we  (i_req_desc_we),
-      .i_req_idx (i_req_desc_idx),
-      .i_req_desc(i_req_desc),
-      .i_wb_we   (i_wb_desc_we),
-      .i_wb_idx  (i_wb_desc_idx),
-      .i_wb_desc (i_wb_desc),
-      .i_raddr   (c1_idx_next),
-      .o_desc    (c1_desc)
-  );
+  assign c1_load = !c1_valid_r || c1_move;
+  assign o_ev_ready = !c0_valid_r || c1_load;
 
-  mly_ftab_rf #(
-      .WIDTH(TAB_WAYS),
-      .DEPTH(TABLE_ENTRIES)
-  ) u_bad (
-      .i_clk  (i_clk),
-      .i_we   (i_bad_we),
-      .i_waddr(i_bad_idx),
-      .i_wdata(i_bad),
-      .i_raddr(c1_idx_next[TABLE_IDX_W-1:0]),
-      .o_rdata(c1_bad)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c0_valid_r <= 1'b0;
+      c1_valid_r <= 1'b0;
+    end else begin
+      if (o_ev_ready) begin
+        c0_valid_r <= i_ev_valid;
+      end
+      if (c1_load) begin
+        c1_valid_r <= c0_valid_r;
+      end
+    end
+  end
 
-  mly_ftab_rf #(
-      .WIDTH(TAB_WAYS),
-      .DEPTH(TABLE_ENTRIES)
-  ) u_mask (
-      .i_clk  (i_clk),
-      .i_we   (i_mask_we),
-      .i_waddr(i_mask_idx),
-      .i_wdata(i_mask),
-      .i_raddr(c1_idx_next[TABLE_IDX_W-1:0]),
-      .o_rdata(c1_mask)
-  );
+  always_ff @(posedge i_clk) begin
+    if (i_ev_valid && o_ev_ready) begin
+      c0_place_bad_r <= i_ev_place_bad;
+    end
+    if (c1_load) begin
+      c1_place_bad_r <= c0_place_bad_r;
+    end
+  end
 
-  mly_ftab_rf #(
-      .WIDTH($bits(ft_dep_t)),
-      .DEPTH(TABLE_ENTRIES)
-  ) u_dep (
-      .i_clk  (i_clk),
-      .i_we   (i_dep_we),
-      .i_waddr(i_dep_idx),
-      .i_wdata(i_dep),
-      .i_raddr(c1_idx_next[TABLE_IDX_W-1:0]),
-      .o_rdata(c1_dep)
+  mly_ftab_fetch u_fetch (
+      .i_clk(i_clk),
+      .i_load(i_ev_valid && o_ev_ready),
+      .i_idx(i_ev_idx),
+      .i_move(c0_valid_r && c1_load),
+      .o_idx(c1_idx_r),
+      .i_wr(i_wr),
+      .i_state_we(o_wr_set),
+      .i_state_idx(act_r.idx),
+      .i_state({
+        act_r.wr_way, act_r.wr_gen, act_r.wr_disp, act_r.wr_hint_mask, act_r.wr_hint_value
+      }),
+      .o_sum(sum),
+      .o_key(key_rdata),
+      .o_seen(seen_rdata),
+      .o_wr_state(wr_state),
+      .o_wdata(wdata_rdata),
+      .o_desc(c1_desc),
+      .o_bad(c1_bad),
+      .o_mask(c1_mask),
+      .o_dep(c1_dep)
   );
 
   // Replacement order and ways that may not be replaced
@@ -295,9 +180,9 @@ module mly_ftab_done
     bucket = c1_desc.bucket;
     home = c1_desc.home;
     // Only an insert chooses its way, so its write keeps it in the write state
-    way = (i_wphase[idx] && !c1_desc.init && op == FOP_LOOKUP_INSERT) ? wr_state.way : c1_desc.way;
+    way = (i_state.wphase[idx] && !c1_desc.init && op == FOP_LOOKUP_INSERT) ? wr_state.way : c1_desc.way;
     partner = way ^ WAY_W'(1);
-    mask = i_round2[idx] ? '1 : c1_mask;
+    mask = i_state.round2[idx] ? '1 : c1_mask;
     dep = {1'b0, c1_dep.idx};
     bad = c1_bad;
     // A bad way reads as empty but is never free
@@ -314,15 +199,15 @@ module mly_ftab_done
     act.rsp.op = op;
     act.rsp.tag = c1_desc.tag;
     act.rsp.bucket = bucket;
-    act.cnt_rd_err = i_rd_err[idx] && !i_wphase[idx];
-    act.cnt_wr_err = i_wr_err[idx] && i_wphase[idx];
+    act.cnt_rd_err = i_state.rd_err[idx] && !i_state.wphase[idx];
+    act.cnt_wr_err = i_state.wr_err[idx] && i_state.wphase[idx];
 
     // One memory-error event per failed phase, naming the lower port that failed
     act.merr_en = act.cnt_rd_err || act.cnt_wr_err;
     act.merr_flow.bucket = bucket;
     act.merr_flow.way = (op == FOP_LOOKUP || op == FOP_LOOKUP_INSERT || op == FOP_WALK) ? home : way;
-    act.merr_port = i_err_port[idx][0] ? 2'd0 : 2'd1;
-    act.merr_write = i_wphase[idx];
+    act.merr_port = i_state.err_port[idx][0] ? 2'd0 : 2'd1;
+    act.merr_write = i_state.wphase[idx];
 
     act.free_init = c1_desc.init;
 
@@ -331,22 +216,22 @@ module mly_ftab_done
       act.hint_en = 1'b1;
       act.hint.bucket = bucket;
       act.hint.mask = 2'b11;
-      act.hint.value = i_wr_err[idx] ? 2'b11 : 2'b00;
+      act.hint.value = i_state.wr_err[idx] ? 2'b11 : 2'b00;
       act.free_en = 1'b1;
-      act.bad_en = i_wr_err[idx];
+      act.bad_en = i_state.wr_err[idx];
       act.bad_set = 1'b1;
-      act.bad_ways = {{2{i_err_port[idx][1]}}, {2{i_err_port[idx][0]}}};
-      act.merr_flow.way = i_err_port[idx][0] ? 2'd0 : 2'd2;
-    end else if (i_wphase[idx]) begin
+      act.bad_ways = {{2{i_state.err_port[idx][1]}}, {2{i_state.err_port[idx][0]}}};
+      act.merr_flow.way = i_state.err_port[idx][0] ? 2'd0 : 2'd2;
+    end else if (i_state.wphase[idx]) begin
       act.free_en = 1'b1;
       act.rsp_en = 1'b1;
-      act.bad_en = i_wr_err[idx] || (op == FOP_WRITE) || (op == FOP_DELETE);
-      act.bad_set = i_wr_err[idx];
+      act.bad_en = i_state.wr_err[idx] || (op == FOP_WRITE) || (op == FOP_DELETE);
+      act.bad_set = i_state.wr_err[idx];
       act.bad_ways = TAB_WAYS'(1) << way;
       act.merr_flow.way = way;
       act.merr_flow.gen = (op == FOP_WRITE) ? wdata_rdata.body.gen : wr_state.gen;
       act.hint.bucket = bucket;
-      if (i_wr_err[idx]) begin
+      if (i_state.wr_err[idx]) begin
         // A failed write returns its place and the record it carried
         act.rsp.status = FST_WR_ERR;
         act.rsp.way = way;
@@ -380,39 +265,63 @@ module mly_ftab_done
         act.hint.value = wr_state.hint_value;
       end
 
-      // A lookup parked behind this write is answered from the write data or sent to memory, and
-      // the write's outcome goes into its bad bits
-      if (op == FOP_WRITE && i_dep_valid[idx]) begin
-        act.bad_dep_en = act.bad_en;
+      // A lookup that read the other ways beside this write takes the written record for this
+      // way. It is answered here once its own reads are in, and otherwise only a hit is answered
+      // here and the lookup finishes when its reads are in. A hit of its own that its read port
+      // could not keep is read again, leaving out this way.
+      if (op == FOP_WRITE && i_state.dep_valid[idx]) begin
+        logic write_hit;
+        logic reads_done;
+        write_hit = !i_state.wr_err[idx] && wdata_rdata.body.valid && wdata_rdata.body.key == key_rdata;
+        reads_done = i_state.rdone[dep] || (c2_valid_r && act_r.wait_en && act_r.idx == dep);
+        act.dep_en = 1'b1;
         act.dep_idx = c1_dep.idx;
-        act.dep_bad = c1_dep.bad;
-        if (!i_wr_err[idx] && wdata_rdata.body.valid && wdata_rdata.body.key == key_rdata) begin
-          act.second_en = 1'b1;
-          act.second_idx = dep;
+        act.dep_hit = write_hit && !i_state.hit[dep];
+        act.second_idx = dep;
+        act.second_rsp.op = FOP_LOOKUP;
+        act.second_rsp.tag = c1_dep.tag;
+        act.second_rsp.bucket = bucket;
+        if (write_hit) begin
           act.second_rsp.status = FST_HIT;
-          act.second_rsp.op = FOP_LOOKUP;
-          act.second_rsp.tag = c1_dep.tag;
-          act.second_rsp.bucket = bucket;
           act.second_rsp.way = way;
           act.second_rsp.rec = wdata_rdata;
         end else begin
+          act.second_rsp.status = i_state.rd_err[dep] ? FST_RD_ERR : FST_MISS;
+        end
+        act.second_en = reads_done || act.dep_hit;
+        act.second_rsp_en = !i_state.hit[dep];
+        act.second_free = reads_done;
+        if (reads_done && !write_hit && i_state.rehit[dep]) begin
+          act.second_en = 1'b0;
           act.rd_set = 1'b1;
           act.rd_idx = dep;
-          act = plan_reads(act, dep, bucket, c1_dep.mask);
+          act = plan_reads(act, dep, bucket, ~(TAB_WAYS'(1) << way));
         end
       end
     end else begin
       case (op)
         FOP_LOOKUP: begin
-          act.free_en = 1'b1;
-          act.rsp_en = !i_hit[idx];
-          act.rsp.status = i_rd_err[idx] ? FST_RD_ERR : FST_MISS;
+          // A lookup beside a write-back waits for it, unless stage 2 finishes the write now
+          logic resolving;
+          resolving = c2_valid_r && act_r.dep_en && !idx[TABLE_IDX_W] &&
+              (act_r.dep_idx == idx[TABLE_IDX_W-1:0]);
+          if (i_state.lk_wait[idx] && !resolving) begin
+            act.wait_en = 1'b1;
+          end else if (i_state.rehit[idx] && !(resolving && act_r.dep_hit)) begin
+            act.rd_set = 1'b1;
+            act.rd_idx = idx;
+            act = plan_reads(act, idx, bucket, c1_mask);
+          end else begin
+            act.free_en = 1'b1;
+            act.rsp_en = !(i_state.hit[idx] || (resolving && act_r.dep_hit));
+            act.rsp.status = i_state.rd_err[idx] ? FST_RD_ERR : FST_MISS;
+          end
         end
 
         FOP_LOOKUP_INSERT: begin
-          if (i_hit[idx]) begin
+          if (i_state.hit[idx]) begin
             act.free_en = 1'b1;
-          end else if (i_rd_err[idx]) begin
+          end else if (i_state.rd_err[idx]) begin
             act.free_en = 1'b1;
             act.rsp_en = 1'b1;
             act.rsp.status = FST_RD_ERR;
@@ -512,7 +421,7 @@ module mly_ftab_done
             // The whole bucket was read, so the requester can choose again
             act.free_en = 1'b1;
             act.rsp_en  = 1'b1;
-            if (i_rd_err[idx]) begin
+            if (i_state.rd_err[idx]) begin
               act.rsp.status = FST_RD_ERR;
             end else begin
               act.rsp.status = FST_FULL;
@@ -551,7 +460,7 @@ module mly_ftab_done
           // Walk
           act.free_en = 1'b1;
           act.rsp_en = 1'b1;
-          act.rsp.status = i_rd_err[idx] ? FST_RD_ERR : FST_DONE;
+          act.rsp.status = i_state.rd_err[idx] ? FST_RD_ERR : FST_DONE;
         end
       endcase
     end
@@ -582,7 +491,7 @@ module mly_ftab_done
     end
   end
 
-  assign rsp_need = c2_second_r || act_r.rsp_en;
+  assign rsp_need = c2_second_r ? act_r.second_rsp_en : act_r.rsp_en;
   assign others_ok = c2_second_r ||
       ((!act_r.ar_en[0] || i_ar_ready[0]) && (!act_r.ar_en[1] || i_ar_ready[1]) &&
        (!act_r.job_en || i_job_ready[act_r.job_port]) && (!act_r.hint_en || i_hint_ready));
@@ -591,6 +500,12 @@ module mly_ftab_done
 
   assign o_rsp_valid = c2_valid_r && rsp_need && others_ok;
   assign o_rsp = c2_second_r ? act_r.second_rsp : act_r.rsp;
+
+  // Commands that stage 2 holds, from registers, so that I2 yields to them without waiting for
+  // the answer's grant
+  assign o_ar_held = (c2_valid_r && !c2_second_r) ? act_r.ar_en : 2'b00;
+  assign o_job_held = (c2_valid_r && !c2_second_r && act_r.job_en) ?
+      (act_r.job_port ? 2'b10 : 2'b01) : 2'b00;
 
   assign o_ar_valid = (fire && !c2_second_r) ? act_r.ar_en : 2'b00;
   assign o_ar = act_r.ar;
@@ -603,15 +518,17 @@ module mly_ftab_done
   assign o_bad_set = act_r.bad_set;
   assign o_bad_bucket = act_r.rsp.bucket;
   assign o_bad_ways = act_r.bad_ways;
-  assign o_bad_dep = fire && !c2_second_r && act_r.bad_dep_en;
-  assign o_bad_dep_idx = act_r.dep_idx;
-  assign o_bad_dep_old = act_r.dep_bad;
+  assign o_dep_resolve = fire && !c2_second_r && act_r.dep_en;
+  assign o_dep_idx = act_r.dep_idx;
+  assign o_dep_hit = act_r.dep_hit;
+  assign o_wait = fire && !c2_second_r && act_r.wait_en;
+  assign o_wait_idx = act_r.idx;
   assign o_merr_valid = fire && !c2_second_r && act_r.merr_en;
   assign o_merr_flow = act_r.merr_flow;
   assign o_merr_port = act_r.merr_port;
   assign o_merr_write = act_r.merr_write;
 
-  assign o_free = fire && (c2_second_r || act_r.free_en);
+  assign o_free = fire && (c2_second_r ? act_r.second_free : act_r.free_en);
   assign o_free_idx = c2_second_r ? act_r.second_idx : act_r.idx;
   assign o_free_init = !c2_second_r && act_r.free_init;
   assign o_rd_set = fire && !c2_second_r && act_r.rd_set;
@@ -632,7 +549,7 @@ module mly_ftab_done
     o_rsp_valid && !i_rsp_grant |=> c2_valid_r);
   a_free_or_continue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fire && !c2_second_r |-> act_r.free_en || act_r.rd_set || act_r.wr_set);
+    fire && !c2_second_r |-> act_r.free_en || act_r.rd_set || act_r.wr_set || act_r.wait_en);
 `endif
 
 endmodule

@@ -6,31 +6,33 @@ module mly_ftab_ev
   import mly_pkg::*;
   import mly_ftab_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
+    input  logic            i_clk,
+    input  logic            i_rst_n,
     // Last beats and write responses, with the commands each entry still has in flight
-    input  logic    [1:0]                 i_rd_last,
-    input  ft_idx_t [1:0]                 i_rd_idx,
-    output logic    [1:0]                 o_rd_ready,
-    input  logic    [1:0]                 i_b_take,
-    input  logic    [1:0]                 i_b_wb,
-    input  ft_idx_t [1:0]                 i_b_id,
-    output logic    [1:0]                 o_b_ready,
-    input  logic    [1:0][FT_ENTRIES-1:0] i_rd_pend,
-    input  logic    [1:0][FT_ENTRIES-1:0] i_wr_pend,
+    input  logic      [1:0] i_rd_last,
+    input  ft_idx_t   [1:0] i_rd_idx,
+    output logic      [1:0] o_rd_ready,
+    input  logic      [1:0] i_b_take,
+    input  logic      [1:0] i_b_wb,
+    input  ft_idx_t   [1:0] i_b_id,
+    output logic      [1:0] o_b_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Each reader looks at some of the entry flags
+    input  ft_state_t       i_state,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Woken write-backs with the bad bit of their place, and handed-over write-backs
-    input  logic                          i_start,
-    input  ft_idx_t                       i_start_idx,
-    input  logic                          i_start_place_bad,
-    output logic                          o_start_ready,
-    input  logic                          i_handoff,
-    input  ft_idx_t                       i_handoff_idx,
-    output logic                          o_handoff_ready,
+    input  logic            i_start,
+    input  ft_idx_t         i_start_idx,
+    input  logic            i_start_place_bad,
+    output logic            o_start_ready,
+    input  logic            i_handoff,
+    input  ft_idx_t         i_handoff_idx,
+    output logic            o_handoff_ready,
     // Head
-    output logic                          o_valid,
-    input  logic                          i_take,
-    output ft_idx_t                       o_idx,
-    output logic                          o_place_bad
+    output logic            o_valid,
+    input  logic            i_take,
+    output ft_idx_t         o_idx,
+    output logic            o_place_bad
 );
 
   localparam int unsigned SOURCES = 6;
@@ -47,29 +49,41 @@ module mly_ftab_ev
   // Phase ends; when both ports finish one entry together, port 0 reports it
   always_comb begin
     push[0] = i_rd_last[0] &&
-        !(i_rd_pend[1][i_rd_idx[0]] && !(i_rd_last[1] && i_rd_idx[1] == i_rd_idx[0]));
-    push[1] = i_rd_last[1] && !i_rd_pend[0][i_rd_idx[1]];
+        !(i_state.rd_pend[1][i_rd_idx[0]] && !(i_rd_last[1] && i_rd_idx[1] == i_rd_idx[0]));
+    push[1] = i_rd_last[1] && !i_state.rd_pend[0][i_rd_idx[1]];
     push[2] = i_b_take[0] && !i_b_wb[0] &&
-        !(i_wr_pend[1][i_b_id[0]] && !(i_b_take[1] && i_b_id[1] == i_b_id[0]));
-    push[3] = i_b_take[1] && !i_b_wb[1] && !i_wr_pend[0][i_b_id[1]];
+        !(i_state.wr_pend[1][i_b_id[0]] && !(i_b_take[1] && i_b_id[1] == i_b_id[0]));
+    push[3] = i_b_take[1] && !i_b_wb[1] && !i_state.wr_pend[0][i_b_id[1]];
     push[4] = i_start;
     push[5] = i_handoff;
     push_idx = {i_handoff_idx, i_start_idx, i_b_id, i_rd_idx};
   end
 
+  // An event that finds its queue empty can go straight on, so that a last beat reaches stage 0
+  // of the completion in the cycle after it
+  logic [SOURCES-3:0] queued;
+  ft_idx_t [SOURCES-3:0] queue_head;
+  logic [SOURCES-1:0] pass;
+
+  assign pass[SOURCES-1:SOURCES-2] = '0;
+
   for (genvar s = 0; s < SOURCES - 2; s++) begin : g_ev
+    assign pass[s]  = i_take && grant[s] && !queued[s];
+    assign valid[s] = queued[s] || push[s];
+    assign head[s]  = queued[s] ? queue_head[s] : push_idx[s];
+
     mly_fifo #(
         .WIDTH(FT_IDX_W),
         .DEPTH(4)
     ) u_ev (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(push[s]),
+        .i_valid(push[s] && !pass[s]),
         .o_ready(ready[s]),
         .i_data (push_idx[s]),
-        .o_valid(valid[s]),
-        .i_ready(i_take && grant[s]),
-        .o_data (head[s]),
+        .o_valid(queued[s]),
+        .i_ready(i_take && grant[s] && queued[s]),
+        .o_data (queue_head[s]),
         .o_count()
     );
   end
@@ -127,7 +141,7 @@ module mly_ftab_ev
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & ~ready) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & ~pass & ~ready) == '0);
 `endif
 
 endmodule

@@ -1,7 +1,9 @@
 // Flow table request lane. Requests and initialization buckets pass I0, which takes woken entries
 // first and compares the bucket with every entry in flight, I1, which parks, attaches or takes a
-// request entry and reads the hint bits, and I2, which plans the reads from the hint bits. A new
-// request enters I1 only with an entry certain, and never before an earlier write-back of its bucket.
+// request entry, and I2, which plans the reads from the hint bits. A new lookup reads its hint bits
+// when it is taken, so they arrive as it reaches I2, and a woken lookup reads them in I1 and waits
+// there for them. A new request enters I1 only with an entry certain, and never before an earlier
+// write-back of its bucket.
 /* verilator lint_off PINCONNECTEMPTY */
 // Unused FIFO counts and arbiter outputs are left open
 module mly_ftab_issue
@@ -28,14 +30,10 @@ module mly_ftab_issue
     input logic i_wb_left,
     input logic [1:0] i_wb_place_valid,
     input bucket_t [1:0] i_wb_place_bucket,
-    input logic [FT_ENTRIES-1:0] i_busy,
-    input bucket_t [FT_ENTRIES-1:0] i_bucket,
-    input logic [FT_ENTRIES-1:0] i_dep_valid,
-    input logic [FT_ENTRIES-1:0] i_next_valid,
-    input logic [FT_ENTRIES-1:0] i_wr_class,
-    input logic [FT_ENTRIES-1:0] i_wb_wait,
-    input logic [FT_ENTRIES-1:0] i_park,
-    input logic [FT_ENTRIES-1:0] i_next_wb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Each reader looks at some of the entry flags
+    input ft_state_t i_state,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [FT_ENTRIES-1:0] i_freeing,
     input logic i_wb_alloc,
     input ft_idx_t i_wb_alloc_idx,
@@ -51,12 +49,10 @@ module mly_ftab_issue
     input logic i_done_hint_valid,
     input hint_upd_t i_done_hint,
     input logic [TAB_WAYS-1:0] i_i1_bad,
-    input logic i_bad_dep,
     input logic [1:0] i_ar_fifo_ready,
-    input logic [1:0] i_done_ar_valid,
+    input logic [1:0] i_done_ar_held,
     input logic [1:0] i_job_ready,
-    input logic i_done_job_valid,
-    input logic i_done_job_port,
+    input logic [1:0] i_done_job_held,
     input logic i_start_ready,
     // Decisions and commands
     output bucket_t o_bucket_mask,
@@ -82,16 +78,19 @@ module mly_ftab_issue
     output ft_idx_t o_i2_idx,
     output wr_job_t [1:0] o_i2_job,
     output logic [1:0] o_i2_job_need,
-    output logic o_i2_key_we,
     output logic [TAB_WAYS-1:0] o_i2_mask,
     output logic o_i2_start,
-    output logic o_i2_defer,
-    output ft_idx_t o_i2_attach,
     output logic o_i2_place_bad,
-    output ft_dep_t o_i2_dep,
     output logic o_hint_upd_ready,
-    output flow_key_t o_i2_key,
-    output logic [RTIME_W-1:0] o_i2_seen,
+    // Keys of new entries, and a lookup that reads beside a write-back, written in I1
+    output logic o_key_we,
+    output table_idx_t o_key_idx,
+    output ft_idx_t o_done_key_idx,
+    output flow_key_t o_key,
+    output logic [RTIME_W-1:0] o_seen,
+    output logic o_dep_we,
+    output table_idx_t o_dep_idx,
+    output ft_dep_t o_dep,
     // Descriptor of a new request entry
     output logic o_desc_we,
     output table_idx_t o_desc_idx,
@@ -101,7 +100,7 @@ module mly_ftab_issue
   localparam int unsigned INIT_CNT_W = LOG2_MAX + 1;
   localparam int unsigned FRESH_W = TABLE_IDX_W + 1;
   localparam int unsigned FREE_CNT_W = TABLE_IDX_W + 2;
-  localparam int unsigned WAKE_WAIT_MAX = 8;
+  localparam int unsigned WAKE_WAIT_MAX = 12;
 
   // Configured size
   logic [4:0] log2_eff;
@@ -127,6 +126,12 @@ module mly_ftab_issue
   assign o_wb_older = older_t'($countones(
       o_req_place_valid
   )) + older_t'(o_i1_waiting) - older_t'(o_req_left);
+
+  // Hint reads: a new lookup's when it is taken, a woken lookup's from I1
+  logic hint_early;
+  logic hint_early_ready;
+  logic hint_late_ready;
+  logic i1_late;
 
   // Request queue
   logic req_fifo_ready;
@@ -168,7 +173,7 @@ module mly_ftab_issue
 
   assign o_init_busy = init_run_r || (init_out_r != '0);
   assign o_init_done = init_done_r;
-  assign o_req_ready = i_rst_n && req_fifo_ready && !o_init_busy;
+  assign o_req_ready = i_rst_n && req_fifo_ready && !o_init_busy && hint_early_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -232,12 +237,15 @@ module mly_ftab_issue
   logic i2_valid_r;
   ft_op_t i2_op_r;
   logic i2_defer_r;
+  table_idx_t i2_attach_r;
   logic i2_park_r;
   logic i2_resume_r;
   logic [TAB_WAYS-1:0] i2_bad_r;
   logic i2_load;
+  logic i2_early_r;
+  logic i2_late_r;
   logic [1:0] hint_bits;
-  logic hint_rd_ready;
+
 
   // Free entries: fresh ones after reset, then returned ones
   logic [FRESH_W-1:0] fresh_r;
@@ -303,7 +311,7 @@ module mly_ftab_issue
 
   always_comb begin
     for (int e = 0; e < FT_ENTRIES; e++) begin
-      i0_match[e] = i_busy[e] && (i_bucket[e] == i0_op.req.bucket);
+      i0_match[e] = i_state.busy[e] && (i_state.bucket[e] == i0_op.req.bucket);
     end
     // The entries taken in this cycle are not in the table yet
     if (o_i1_go && o_i1_alloc && o_i1_op.req.bucket == i0_op.req.bucket) begin
@@ -357,18 +365,18 @@ module mly_ftab_issue
   // behind the last entry of that bucket. A woken entry goes on with the entry it holds.
   // An entry that is freed in this cycle can no longer wake a successor
   assign i1_freeing = i_freeing;
-  assign i1_live = i1_match_r & i_busy & ~i1_freeing;
-  assign i1_attach = i1_live & i_wr_class & i_wb_wait & ~i_dep_valid & ~i_next_valid;
-  assign i1_tail = i1_live & ~i_dep_valid & ~i_next_valid;
+  assign i1_live = i1_match_r & i_state.busy & ~i1_freeing;
+  assign i1_attach = i1_live & i_state.wr_class & i_state.wb_wait & ~i_state.dep_valid & ~i_state.next_valid;
+  assign i1_tail = i1_live & ~i_state.dep_valid & ~i_state.next_valid;
   assign i1_lookup = !o_i1_op.init && (o_i1_op.req.op == FOP_LOOKUP);
   assign o_i1_defer = !o_i1_resume && i1_lookup && (i1_attach != '0) && (i1_live == i1_attach);
   assign o_i1_park = !o_i1_resume && !o_i1_defer && (i1_live != '0);
   assign o_i1_alloc = !o_i1_resume;
   assign i1_hint = !o_i1_op.init &&
       (o_i1_op.req.op == FOP_LOOKUP || o_i1_op.req.op == FOP_LOOKUP_INSERT);
-  // The completion's update of a waiting lookup's bad bits takes the bad-bit write port
+  assign i1_late = o_i1_resume && i1_hint;
   assign o_i1_go = i1_valid_r && (o_i1_resume || free_avail) &&
-      (!i1_hint || o_i1_park || hint_rd_ready) && i2_load && !i_bad_dep;
+      (!i1_late || hint_late_ready) && i2_load;
   assign o_i1_idx = o_i1_resume ? o_i1_resume_idx : o_alloc_idx;
 
   always_comb begin
@@ -384,16 +392,28 @@ module mly_ftab_issue
     end
   end
 
-  assign fresh_avail  = !fresh_r[TABLE_IDX_W];
-  assign free_avail   = fresh_avail || free_fifo_valid;
-  assign o_alloc_idx  = {1'b0, fresh_avail ? fresh_r[TABLE_IDX_W-1:0] : free_fifo_head};
+  assign fresh_avail = !fresh_r[TABLE_IDX_W];
+  assign free_avail = fresh_avail || free_fifo_valid;
+  assign o_alloc_idx = {1'b0, fresh_avail ? fresh_r[TABLE_IDX_W-1:0] : free_fifo_head};
   assign o_i1_waiting = i1_valid_r && !o_i1_resume && !o_i1_op.init;
-  assign o_req_left   = o_i1_waiting && o_i1_go;
-  assign init_alloc   = o_i1_go && o_i1_alloc && o_i1_op.init;
-  assign init_retire  = i_done_free && i_done_free_init;
-  assign o_desc_we    = o_i1_go && o_i1_alloc;
-  assign o_desc_idx   = o_alloc_idx[TABLE_IDX_W-1:0];
-  assign o_desc       = desc_of(o_i1_op);
+  assign o_req_left = o_i1_waiting && o_i1_go;
+  assign init_alloc = o_i1_go && o_i1_alloc && o_i1_op.init;
+  assign init_retire = i_done_free && i_done_free_init;
+  assign o_desc_we = o_i1_go && o_i1_alloc;
+  assign o_desc_idx = o_alloc_idx[TABLE_IDX_W-1:0];
+  assign o_desc = desc_of(o_i1_op);
+
+  // Keys go to the read ports under the new entry, and to the completion under the write-back
+  // that a lookup reads beside, which compares it with the write data
+  assign o_key_we = o_i1_go && !o_i1_resume && !o_i1_op.init && (o_i1_op.req.op == FOP_LOOKUP ||
+      o_i1_op.req.op == FOP_LOOKUP_INSERT || o_i1_op.req.op == FOP_REPLACE);
+  assign o_key_idx = o_alloc_idx[TABLE_IDX_W-1:0];
+  assign o_done_key_idx = o_i1_defer ? o_attach_idx : o_alloc_idx;
+  assign o_key = o_i1_op.req.key;
+  assign o_seen = o_i1_op.req.rec.body.last_seen;
+  assign o_dep_we = o_i1_go && o_i1_defer;
+  assign o_dep_idx = o_attach_idx[TABLE_IDX_W-1:0];
+  assign o_dep = '{idx: o_alloc_idx[TABLE_IDX_W-1:0], tag: o_i1_op.req.tag};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -418,20 +438,31 @@ module mly_ftab_issue
       .o_count(free_fifo_count)
   );
 
-  mly_ftab_hint #(
-      .LOG2_MAX(LOG2_MAX)
-  ) u_hint (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_rd_en    (o_i1_go && i1_hint && !o_i1_park),
-      .i_rd_bucket(o_i1_op.req.bucket),
-      .o_rd_ready (hint_rd_ready),
-      .o_rd_bits  (hint_bits),
-      .i_upd_valid(i_done_hint_valid),
-      .o_upd_ready(o_hint_upd_ready),
-      .i_upd      (i_done_hint)
-  );
+  // Hint bits: a new lookup reads when it is taken, a woken lookup from I1
+  assign hint_early = i_req_valid && o_req_ready &&
+      (i_req.op == FOP_LOOKUP || i_req.op == FOP_LOOKUP_INSERT);
 
+  mly_ftab_bits #(
+      .LOG2_MAX(LOG2_MAX)
+  ) u_bits (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_early       (hint_early),
+      .i_early_bucket(req_in.bucket),
+      .o_early_ready (hint_early_ready),
+      .i_late        (i1_valid_r && i1_late),
+      .i_late_bucket (o_i1_op.req.bucket),
+      .o_late_ready  (hint_late_ready),
+      .i_go          (o_i1_go),
+      .i_i2_early    (i2_valid_r && i2_early_r),
+      .i_i2_late     (i2_late_r),
+      .i_i2_bucket   (i2_op_r.req.bucket),
+      .i_i2_fire     (o_i2_fire),
+      .o_bits        (hint_bits),
+      .i_upd_valid   (i_done_hint_valid),
+      .o_upd_ready   (o_hint_upd_ready),
+      .i_upd         (i_done_hint)
+  );
 
   // I2: read plan from the hint bits, then the commands
   assign i2_load = !i2_valid_r || o_i2_fire;
@@ -446,15 +477,32 @@ module mly_ftab_issue
 
   always_ff @(posedge i_clk) begin
     if (o_i1_go) begin
+      i2_early_r <= !o_i1_resume && i1_hint;
+      i2_late_r <= i1_late;
       i2_op_r <= o_i1_op;
       o_i2_idx <= o_i1_idx;
-      o_i2_attach <= o_attach_idx;
+      i2_attach_r <= o_attach_idx[TABLE_IDX_W-1:0];
       i2_defer_r <= o_i1_defer;
       i2_park_r <= o_i1_park;
       i2_resume_r <= o_i1_resume;
       i2_bad_r <= i_i1_bad;
     end
   end
+
+  // Way of each write-back entry, read for the write-back that I2's lookup reads beside
+  way_t wb_way;
+
+  mly_ftab_rf #(
+      .WIDTH(WAY_W),
+      .DEPTH(TABLE_ENTRIES)
+  ) u_wb_way (
+      .i_clk  (i_clk),
+      .i_we   (i_wb_alloc),
+      .i_waddr(i_wb_alloc_idx[TABLE_IDX_W-1:0]),
+      .i_wdata(i_wb_alloc_desc.way),
+      .i_raddr(o_i1_go ? o_attach_idx[TABLE_IDX_W-1:0] : i2_attach_r),
+      .o_rdata(wb_way)
+  );
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The request copy carries fields that other operations use
@@ -466,7 +514,6 @@ module mly_ftab_issue
     o_i2_mask = '0;
     o_i2_job_need = '0;
     o_i2_job = '0;
-    o_i2_key_we = 1'b0;
     if (i2_op_r.init) begin
       for (int q = 0; q < 2; q++) begin
         o_i2_job_need[q] = 1'b1;
@@ -482,11 +529,13 @@ module mly_ftab_issue
           o_i2_mask[2*home_pair+:2] = hint_bits[home_pair] ? 2'b11 :
               (req.home_way[0] ? 2'b10 : 2'b01);
           o_i2_mask[2*(!home_pair)+:2] = hint_bits[!home_pair] ? 2'b11 : 2'b00;
-          o_i2_key_we = 1'b1;
+          // The way that the write-back beside it writes is taken from the write data
+          if (i2_defer_r) begin
+            o_i2_mask[wb_way] = 1'b0;
+          end
         end
         FOP_DELETE, FOP_REPLACE: begin
           o_i2_mask[2*req.way[1]+:2] = 2'b11;
-          o_i2_key_we = (req.op == FOP_REPLACE);
           // A replace of a bad way reads the whole bucket to answer it as full
           if (req.op == FOP_REPLACE && i2_bad_r[req.way]) begin
             o_i2_mask = '1;
@@ -501,12 +550,11 @@ module mly_ftab_issue
       endcase
     end
 
-    // Parked: store the key only. Woken: the key store holds it already.
-    o_i2_start = 1'b0;
+    // A lookup beside a write-back with no way left to read goes straight to completion
+    o_i2_start = i2_defer_r && (o_i2_mask == '0);
     if (i2_park_r) begin
       o_i2_job_need = '0;
     end else if (i2_resume_r) begin
-      o_i2_key_we = 1'b0;
       if (!i2_op_r.init && req.op == FOP_WRITE) begin
         o_i2_job_need = '0;
         o_i2_start = 1'b1;
@@ -514,7 +562,7 @@ module mly_ftab_issue
     end
 
     for (int q = 0; q < 2; q++) begin
-      o_i2_ar_need[q] = (o_i2_mask[2*q+:2] != 2'b00) && !i2_defer_r && !i2_park_r;
+      o_i2_ar_need[q] = (o_i2_mask[2*q+:2] != 2'b00) && !i2_park_r;
       o_i2_ar[q] = read_cmd(o_i2_idx, req.bucket, o_i2_mask[2*q+:2]);
     end
   end
@@ -523,10 +571,10 @@ module mly_ftab_issue
   always_comb begin
     o_i2_fire = i2_valid_r && (!o_i2_start || i_start_ready);
     for (int q = 0; q < 2; q++) begin
-      if (o_i2_ar_need[q] && (!i_ar_fifo_ready[q] || i_done_ar_valid[q])) begin
+      if (o_i2_ar_need[q] && (!i_ar_fifo_ready[q] || i_done_ar_held[q])) begin
         o_i2_fire = 1'b0;
       end
-      if (o_i2_job_need[q] && (!i_job_ready[q] || (i_done_job_valid && i_done_job_port == q[0]))) begin
+      if (o_i2_job_need[q] && (!i_job_ready[q] || i_done_job_held[q])) begin
         o_i2_fire = 1'b0;
       end
     end
@@ -548,14 +596,15 @@ module mly_ftab_issue
       wake_push <= '0;
     end else begin
       wake_push <= {
-        i_wb_free && i_next_valid[i_wb_free_idx], i_done_free && i_next_valid[i_done_free_idx]
+        i_wb_free && i_state.next_valid[i_wb_free_idx],
+        i_done_free && i_state.next_valid[i_done_free_idx]
       };
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < 2; k++) begin
-      wake_link_wb_r[k] <= i_next_wb[free_idx[k]];
+      wake_link_wb_r[k] <= i_state.next_wb[free_idx[k]];
     end
   end
 
@@ -609,11 +658,11 @@ module mly_ftab_issue
 `ifndef SYNTHESIS
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_i1_go && o_i1_alloc |-> !i_busy[o_alloc_idx]);
+    o_i1_go && o_i1_alloc |-> !i_state.busy[o_alloc_idx]);
   a_link_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!(o_i1_go && o_i1_park) || !i_next_valid[o_tail_idx]) &&
-    (!(i_wb_alloc && i_wb_alloc_park) || !i_next_valid[i_wb_alloc_tail]) &&
+    (!(o_i1_go && o_i1_park) || !i_state.next_valid[o_tail_idx]) &&
+    (!(i_wb_alloc && i_wb_alloc_park) || !i_state.next_valid[i_wb_alloc_tail]) &&
     (!(o_i1_go && o_i1_park && i_wb_alloc && i_wb_alloc_park) || o_tail_idx != i_wb_alloc_tail));
   a_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -645,8 +694,8 @@ module mly_ftab_issue
   logic one_tail;
 
   always_comb begin
-    parked = $countones(i_park);
-    waiting = $countones(i_next_valid) + $countones(wake_push) + 32'(wake_q_count[0]) +
+    parked = $countones(i_state.park);
+    waiting = $countones(i_state.next_valid) + $countones(wake_push) + 32'(wake_q_count[0]) +
         32'(wake_q_count[1]) + 32'(i1_valid_r && o_i1_resume);
     one_tail = $onehot(i1_tail);
   end
@@ -655,44 +704,36 @@ module mly_ftab_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) parked == waiting);
   a_park_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_i1_go && o_i1_park |-> one_tail && i_busy[o_tail_idx]);
+    o_i1_go && o_i1_park |-> one_tail && i_state.busy[o_tail_idx]);
   for (genvar k = 0; k < 2; k++) begin : g_sva_wake
     a_wake_parked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wake_push[k] |-> i_park[wake_push_idx[k]] && wake_q_ready[k]);
+      wake_push[k] |-> i_state.park[wake_push_idx[k]] && wake_q_ready[k]);
     a_wake_wait :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_wait_r[k] < 4'(WAKE_WAIT_MAX));
   end
   a_parked_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!i_done_free || !i_park[i_done_free_idx]) && (!i_wb_free || !i_park[i_wb_free_idx]));
+    (!i_done_free || !i_state.park[i_done_free_idx]) && (!i_wb_free || !i_state.park[i_wb_free_idx]));
   a_resume_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_i1_go && o_i1_resume |-> i_park[o_i1_resume_idx] && i_busy[o_i1_resume_idx]);
+    o_i1_go && o_i1_resume |-> i_state.park[o_i1_resume_idx] && i_state.busy[o_i1_resume_idx]);
   a_new_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i1_valid_r && !o_i1_resume |-> free_avail);
   a_no_bucket_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i1_valid_r && !o_i1_go && i2_load |-> (i1_hint && !o_i1_park && !hint_rd_ready) || i_bad_dep);
+    i1_valid_r && !o_i1_go && i2_load |-> i1_late);
+
 
   for (genvar q = 0; q < 2; q++) begin : g_sva
     a_one_ar_source :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_done_ar_valid[q] && o_i2_fire && o_i2_ar_need[q]));
+      !(i_done_ar_held[q] && o_i2_fire && o_i2_ar_need[q]));
   end
 
 `endif
 
-  assign o_i2_key = i2_op_r.req.key;
-  assign o_i2_seen = i2_op_r.req.rec.body.last_seen;
-  assign o_i2_defer = i2_defer_r;
   assign o_i2_place_bad = i2_bad_r[i2_op_r.req.way];
-  assign o_i2_dep = '{
-          idx: o_i2_idx[TABLE_IDX_W-1:0],
-          tag: i2_op_r.req.tag,
-          mask: o_i2_mask,
-          bad: i2_bad_r
-      };
 
 endmodule

@@ -21,6 +21,7 @@ package mly_ftab_pkg;
   localparam int unsigned HINT_GROUP = 16;
   localparam int unsigned HINT_GROUP_W = $clog2(HINT_GROUP);
   localparam int unsigned HINT_WORD_W = 2 * HINT_GROUP;
+  localparam int unsigned HINT_LATENCY = 3;
 
   // Table layout on each port
   localparam int unsigned PAIR_SHIFT = 8;
@@ -69,6 +70,30 @@ package mly_ftab_pkg;
     logic [1:0] value;
   } hint_upd_t;
 
+  // Flags of every tracking entry, in registers because stages look at all entries at once
+  typedef struct packed {
+    logic [FT_ENTRIES-1:0] busy;
+    logic [FT_ENTRIES-1:0] wr_class;
+    logic [FT_ENTRIES-1:0] wb_wait;
+    logic [FT_ENTRIES-1:0] dep_valid;
+    logic [FT_ENTRIES-1:0] lk_wait;
+    logic [FT_ENTRIES-1:0] rdone;
+    logic [FT_ENTRIES-1:0] park;
+    logic [FT_ENTRIES-1:0] next_valid;
+    logic [FT_ENTRIES-1:0] next_wb;
+    logic [FT_ENTRIES-1:0] hit;
+    logic [FT_ENTRIES-1:0] rehit;
+    logic [FT_ENTRIES-1:0] rd_err;
+    logic [FT_ENTRIES-1:0] wr_err;
+    logic [FT_ENTRIES-1:0][1:0] err_port;
+    logic [FT_ENTRIES-1:0] wphase;
+    logic [FT_ENTRIES-1:0] round2;
+    logic [FT_ENTRIES-1:0] place_bad;
+    bucket_t [FT_ENTRIES-1:0] bucket;
+    logic [1:0][FT_ENTRIES-1:0] rd_pend;
+    logic [1:0][FT_ENTRIES-1:0] wr_pend;
+  } ft_state_t;
+
   // Entry fields that stay fixed from allocation to release, kept in register files by index
   typedef struct packed {
     logic init;
@@ -79,12 +104,10 @@ package mly_ftab_pkg;
     way_t way;
   } ft_desc_t;
 
-  // A lookup that waits on a write-back, kept under the write-back's entry
+  // A lookup that reads beside a write-back of its bucket, kept under the write-back's entry
   typedef struct packed {
     table_idx_t idx;
     logic [TM_W-1:0] tag;
-    logic [TAB_WAYS-1:0] mask;
-    logic [TAB_WAYS-1:0] bad;
   } ft_dep_t;
 
   function automatic ft_desc_t desc_of(ft_op_t op);
@@ -124,6 +147,46 @@ package mly_ftab_pkg;
   endfunction
 
 
+  // Way, generation, displaced bit and hint update of a record write, kept from the cycle the
+  // write is sent until its response comes back
+  typedef struct packed {
+    way_t way;
+    logic [GEN_W-1:0] gen;
+    logic disp;
+    logic [1:0] hint_mask;
+    logic [1:0] hint_value;
+  } wr_state_t;
+
+  // Writes of the entry files and RAMs that the completion reads
+  typedef struct packed {
+    logic req_desc_we;
+    table_idx_t req_desc_idx;
+    ft_desc_t req_desc;
+    logic wb_desc_we;
+    table_idx_t wb_desc_idx;
+    ft_desc_t wb_desc;
+    logic bad_we;
+    table_idx_t bad_idx;
+    logic [TAB_WAYS-1:0] bad;
+    logic mask_we;
+    table_idx_t mask_idx;
+    logic [TAB_WAYS-1:0] mask;
+    logic dep_we;
+    table_idx_t dep_idx;
+    ft_dep_t dep;
+    logic [1:0] sum_we;
+    ft_idx_t [1:0] sum_idx;
+    logic [1:0] sum_half;
+    way_sum_t [1:0] sum_data;
+    logic key_we;
+    ft_idx_t key_idx;
+    flow_key_t key;
+    logic [RTIME_W-1:0] seen;
+    logic wdata_we;
+    ft_idx_t wdata_idx;
+    flow_rec_t wdata;
+  } ft_wr_t;
+
   // One completion decision: the answer, commands and entry updates it fires together
   typedef struct packed {
     ft_idx_t idx;
@@ -139,9 +202,10 @@ package mly_ftab_pkg;
     logic bad_en;
     logic bad_set;
     logic [TAB_WAYS-1:0] bad_ways;
-    logic bad_dep_en;
+    logic dep_en;
     table_idx_t dep_idx;
-    logic [TAB_WAYS-1:0] dep_bad;
+    logic dep_hit;
+    logic wait_en;
     logic merr_en;
     flow_id_t merr_flow;
     logic [1:0] merr_port;
@@ -164,6 +228,8 @@ package mly_ftab_pkg;
     logic cnt_rd_err;
     logic cnt_wr_err;
     logic second_en;
+    logic second_rsp_en;
+    logic second_free;
     ft_idx_t second_idx;
     ftab_rsp_t second_rsp;
   } ft_act_t;

@@ -888,19 +888,19 @@ module tb_ftab;
     if (rst_n && pend.size() != 0 && cycle - last_progress > 20000) begin
       $display(
           "busy %0d i1 %0b park %0b go %0b i2 %0b fire %0b free %0b rdpend %0d/%0d wrpend %0d/%0d",
-          $countones(u_dut.busy_r), u_dut.u_issue.i1_valid_r, u_dut.i1_park, u_dut.i1_go,
+          $countones(u_dut.state.busy), u_dut.u_issue.i1_valid_r, u_dut.i1_park, u_dut.i1_go,
           u_dut.u_issue.i2_valid_r, u_dut.i2_fire, u_dut.u_issue.free_avail,
-          $countones(u_dut.rd_pend_r[0]), $countones(u_dut.rd_pend_r[1]),
-          $countones(u_dut.wr_pend_r[0]), $countones(u_dut.wr_pend_r[1]));
+          $countones(u_dut.state.rd_pend[0]), $countones(u_dut.state.rd_pend[1]),
+          $countones(u_dut.state.wr_pend[0]), $countones(u_dut.state.wr_pend[1]));
       $display("i1 op %s bucket %0d live %h", u_dut.i1_op_r.req.op.name(),
                u_dut.i1_op_r.req.bucket, u_dut.u_issue.i1_live);
       for (int e = 0; e < 2 ** AXI_ID_W; e++) begin
-        if (u_dut.busy_r[e]) begin
+        if (u_dut.state.busy[e]) begin
           $display(
               "entry %0d bucket %0d park %0b next %0b wphase %0b dep %0b rdp %0b%0b wrp %0b%0b",
-              e, u_dut.bucket_r[e], u_dut.park_r[e], u_dut.next_valid_r[e], u_dut.wphase_r[e],
-              u_dut.dep_valid_r[e], u_dut.rd_pend_r[1][e], u_dut.rd_pend_r[0][e],
-              u_dut.wr_pend_r[1][e], u_dut.wr_pend_r[0][e]);
+              e, u_dut.state.bucket[e], u_dut.state.park[e], u_dut.state.next_valid[e], u_dut.state.wphase[e],
+              u_dut.state.dep_valid[e], u_dut.state.rd_pend[1][e], u_dut.state.rd_pend[0][e],
+              u_dut.state.wr_pend[1][e], u_dut.state.wr_pend[0][e]);
         end
       end
       $fatal(1, "watchdog: no response for 20000 cycles with %0d requests open", pend.size());
@@ -1673,7 +1673,7 @@ module tb_ftab;
            "%0d reads sent for 16 inserts of free buckets while answers were held", ar_count - b0));
     end
     $display("park: %0d entries parked, %0d reads sent for other buckets",
-             $countones(u_dut.park_r), ar_count - b0);
+             $countones(u_dut.state.park), ar_count - b0);
     rsp_stall_percent = 0;
     drain();
     expect_key("park", 3, 3, 5);
@@ -1693,6 +1693,20 @@ module tb_ftab;
   // Flows placed in the full-size table through the memory models, as inserts would place them
   bit placed[];
 
+  // Hint words of the placed flows, loaded into each bank of the hint RAM (banks of 16 tiles)
+  localparam int unsigned HINT_WORDS = (1 << TAB_LOG2_MAX) / 16;
+  localparam int unsigned HINT_BANK_WORDS = (HINT_WORDS < 32768) ? HINT_WORDS : 32768;
+  logic [31:0] hint_image[HINT_WORDS];
+  event hint_load;
+
+  for (genvar b = 0; b < HINT_WORDS / HINT_BANK_WORDS; b++) begin : g_hint_load
+    always @(hint_load) begin
+      for (int a = 0; a < HINT_BANK_WORDS; a++) begin
+        u_dut.u_issue.u_bits.u_hint.g_bank[b].u_ram.mem[a] = hint_image[b*HINT_BANK_WORDS+a];
+      end
+    end
+  end
+
   task automatic place_flows(int flows, int spread);
     int skipped;
     int displaced;
@@ -1700,7 +1714,7 @@ module tb_ftab;
     displaced = 0;
     placed = new[flows];
     for (int word = 0; word < (1 << TAB_LOG2_MAX) / 16; word++)
-      u_dut.u_issue.u_hint.u_ram.mem[word] = '0;
+      hint_image[word] = '0;
     for (int f = 0; f < flows; f++) begin
       int bkt;
       int home;
@@ -1738,9 +1752,11 @@ module tb_ftab;
     end
     foreach (rm.hint[bkt]) begin
       if (rm.hint[bkt] != 2'b00) begin
-        u_dut.u_issue.u_hint.u_ram.mem[bkt>>4][2*(bkt%16)+:2] = rm.hint[bkt];
+        hint_image[bkt>>4][2*(bkt%16)+:2] = rm.hint[bkt];
       end
     end
+    ->hint_load;
+    @(negedge clk);
     $display("placed %0d flows in %0d buckets, %0d outside their home way, %0d left out",
              flows - skipped, spread, displaced, skipped);
   endtask
@@ -2006,6 +2022,77 @@ module tb_ftab;
     drain();
   endtask
 
+  // A lookup of a bucket with a write-back of one of its ways in flight reads the other ways at
+  // once and takes the write's record for that way, so it takes one round trip and is answered
+  // after the write-back. Flows 0 to 3 sit in their home ways 0 to 3.
+  task automatic beside(ftab_req_t w, ftab_req_t r, string what, int beats_want);
+    longint unsigned b0;
+    b0 = rd_beats();
+    send_both(w, r);
+    drain();
+    $display("beside: %s %0d cycles, overhead %0d cycles (%0d beats)", what, last_latency,
+             last_latency - LAT_400NS, rd_beats() - b0);
+    if (last_latency - LAT_400NS > 24) fail($sformatf("beside: %s above the miss bound", what));
+    expect_beats($sformatf("beside: %s", what), rd_beats() - b0, beats_want);
+  endtask
+
+  task automatic test_beside();
+    longint unsigned beats;
+    set_latency(LAT_400NS, LAT_400NS);
+    table_init(6);
+    for (int b = 20; b < 24; b++) begin
+      for (int n = 0; n < 4; n++) single(mk(FOP_LOOKUP_INSERT, b, n), beats);
+    end
+    beside(mk_write(20, 0, FST_OPEN, 100), mk(FOP_LOOKUP, 20, 1), "hit on the same port", 2);
+    beside(mk_write(20, 0, FST_OPEN, 101), mk(FOP_LOOKUP, 20, 2), "hit on the other port", 2);
+    beside(mk_write(20, 0, FST_OPEN, 102), mk(FOP_LOOKUP, 20, 0), "hit on the written way", 0);
+    beside(mk_write(21, 2, FST_OPEN, 103), mk(FOP_LOOKUP, 21, 6), "miss, home way written", 0);
+    beside(mk_write(21, 2, FST_OPEN, 104), mk(FOP_LOOKUP, 21, 5), "miss", 2);
+
+    // A displaced flow: flows 0 and 4 in pair 0, the lookup reads around the written way
+    single(mk(FOP_LOOKUP_INSERT, 24, 0), beats);
+    single(mk(FOP_LOOKUP_INSERT, 24, 4), beats);
+    expect_key("beside", 24, 1, 4);
+    beside(mk_write(24, 1, FST_OPEN, 105), mk(FOP_LOOKUP, 24, 0), "hit beside a displaced flow",
+           2);
+    beside(mk_write(24, 0, FST_OPEN, 106), mk(FOP_LOOKUP, 24, 4), "displaced hit", 2);
+    beside(mk_write(24, 0, FST_OPEN, 107), mk(FOP_LOOKUP, 24, 8), "miss beside a displaced flow",
+           2);
+
+    // A failed write-back marks its place bad, and the lookup of its flow misses
+    inject_wr(1, rm.way_addr(22, 3));
+    beside(mk_write(22, 3, FST_OPEN, 108), mk(FOP_LOOKUP, 22, 3), "failed write of the flow", 0);
+    beside(mk_write(22, 3, FST_OPEN, 109), mk(FOP_LOOKUP, 22, 2), "hit beside a failed write", 2);
+    clear_errs();
+    beside(mk_write(22, 3, FST_OPEN, 110), mk(FOP_LOOKUP, 22, 3), "repaired place", 0);
+    inject_rd(0, rm.way_addr(23, 1));
+    beside(mk_write(23, 0, FST_OPEN, 111), mk(FOP_LOOKUP, 23, 1), "read error", 2);
+    clear_errs();
+
+    // Many buckets at once with random latency, so that hits come before and after the writes
+    // and both read ports hold more than one waiting hit
+    set_latency(8, 220);
+    for (int round = 0; round < 20; round++) begin
+      for (int b = 20; b < 24; b++) begin
+        int way;
+        int n;
+        way = $urandom_range(3);
+        n = (b == 24) ? 0 : $urandom_range(7);
+        send(mk_write(b, way, FST_OPEN, 200 + round));
+        send(mk(FOP_LOOKUP, b, n));
+      end
+      for (int b = 30; b < 62; b++) begin
+        if (round == 0) single(mk(FOP_LOOKUP_INSERT, b, b % 4), beats);
+        if (round == 0) single(mk(FOP_LOOKUP_INSERT, b, (b + 1) % 4), beats);
+      end
+      for (int b = 30; b < 62; b++) begin
+        send(mk_write(b, b % 4, FST_OPEN, 300 + round));
+        send(mk(FOP_LOOKUP, b, (b + 1) % 4));
+      end
+      drain();
+    end
+  endtask
+
   // Write-back answers are held until every write-back entry is busy, and lookups of other
   // buckets must still flow at the full rate
   task automatic test_wb_full();
@@ -2034,7 +2121,7 @@ module tb_ftab;
       end
     join_none
     repeat (600) @(negedge clk);
-    wb_busy = $countones(u_dut.busy_r[2**AXI_ID_W-1:2**(AXI_ID_W-1)]);
+    wb_busy = $countones(u_dut.state.busy[2**AXI_ID_W-1:2**(AXI_ID_W-1)]);
     if (wb_busy != 2 ** (AXI_ID_W - 1) || wb_ready) begin
       fail($sformatf("%0d write-back entries busy, channel ready %0b", wb_busy, wb_ready));
     end
@@ -2051,7 +2138,7 @@ module tb_ftab;
     end while (open_lookups != 0);
     $display("wb_full: %0d lookups in %0d cycles, %0.3f per cycle, %0d write-back entries busy",
              LOOKUPS, cycle - t0, real'(LOOKUPS) / real'(cycle - t0),
-             $countones(u_dut.busy_r[2**AXI_ID_W-1:2**(AXI_ID_W-1)]));
+             $countones(u_dut.state.busy[2**AXI_ID_W-1:2**(AXI_ID_W-1)]));
     if (real'(LOOKUPS) / real'(cycle - t0) < 0.8) fail("lookups below 0.8 per cycle");
     if (wb_sent) fail("write-backs were all taken while their answers were held");
     wb_rsp_stall_percent = 0;
@@ -2110,7 +2197,7 @@ module tb_ftab;
         begin
           repeat (290) @(negedge clk);
           if ($countones(
-                  u_dut.busy_r[2**(AXI_ID_W-1)-1:0]
+                  u_dut.state.busy[2**(AXI_ID_W-1)-1:0]
               ) != 2 ** (AXI_ID_W - 1) || req_ready) begin
             fail("request table not full with a request waiting");
           end
@@ -2214,6 +2301,7 @@ module tb_ftab;
       "two_lane": test_two_lane(count);
       "wb_full": test_wb_full();
       "wake": test_wake();
+      "beside": test_beside();
       default: $fatal(1, "unknown test %s", test);
     endcase
     drain();
