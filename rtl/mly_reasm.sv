@@ -1,17 +1,12 @@
-// Out-of-order path shared by the four engines. Each item reads the state of its direction in the
-// slot of the flow's in-flight entry and the ranges that direction holds, is decided over four
-// stages and returns its records, summary, hand-back and retire on the owning engine's channel.
-// Buffered bytes are copied into 256-byte blocks of segment memory, and the ranges and index of a
-// live flow are kept in on-chip buffers that are loaded from its reassembly record on the first item
-// that needs them and written back to it when the flow drains.
+// Out-of-order path shared by the four engines. Each item reads the rows of its flow's slot, one
+// slot per in-flight entry, is decided over four stages and returns its records, summary, hand-back
+// and retire on the owning engine's channel. Buffered bytes are copied into 256-byte blocks of
+// segment memory, and the ranges and index of a flow are loaded into its slot from its reassembly
+// record on the first item that needs them and written back to it when the flow drains.
 module mly_reasm
   import mly_pkg::*;
   import mly_reasm_pkg::*;
-#(
-    parameter  int unsigned LIMIT   = 28,
-    localparam int unsigned BUFFERS = LIMIT + 4,
-    localparam int unsigned BUF_W   = $clog2(BUFFERS)
-) (
+(
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -48,12 +43,10 @@ module mly_reasm
   localparam int unsigned COPY_DEPTH = 8;
   localparam int unsigned META_DEPTH = 4;
   localparam int unsigned COPY_WRITES = 16;
-  localparam int unsigned COUNT_W = $clog2(SLICES + 1);
   localparam int unsigned CMP_DEPTH = 8;
   localparam int unsigned LOAD_DEPTH = 4;
   localparam int unsigned WB_WAITS = 4;
   localparam int unsigned SOURCES = NUM_ENGINES + 6;
-  localparam int unsigned SLOT_ADDR_W = STATE_ADDR_W - 1;
   localparam int unsigned SRC_W = $clog2(SOURCES);
 
   // Pipeline registers. The later stages read only some fields of the item.
@@ -72,10 +65,9 @@ module mly_reasm
   logic [31:0] s2_rel_r;
   logic [31:0] s2_ack_rel_r;
   logic s2_buffered_r;
-  logic [BUF_W-1:0] s2_buf_r;
   logic s2_other_r;
-  logic [BUF_W-1:0] s2_other_buf_r;
   logic s2_load_r;
+  logic [STAGES:1] fill_pass_r;
 
   // Stage 3 and 4 inputs, registered in mly_reasm_decide
   logic s4_untracked_r;
@@ -86,7 +78,6 @@ module mly_reasm
   logic [OFFSET_W-1:0] s4_off_r;
   logic [5:0] s4_processed_r;
   logic s4_buffered_r;
-  logic [BUF_W-1:0] s4_buf_r;
   logic [RANGE_W-1:0] s4_old_count_r;
   logic [MAX_RANGES-1:0][REL_W-1:0] s4_start_rel_r;
   logic [MAX_RANGES-1:0][REL_W-1:0] s4_stop_rel_r;
@@ -108,7 +99,6 @@ module mly_reasm
   logic [HELD_BLOCKS_W-1:0] s4_held_base_r;
   logic [COUNT_W-1:0] s4_other_blocks_r;
   logic s4_other_used_r;
-  logic [BUF_W-1:0] s4_other_buf_r;
   logic s4_job_record_r;
   logic s4_job_index_r;
   logic s4_range_drop_r;
@@ -125,19 +115,15 @@ module mly_reasm
   logic [REL_W-1:0] s3_piece_start_r;
   logic [REL_W-1:0] s3_piece_stop_r;
 
-  // Slot state and buffers
+  // Slot state and rows
   logic [STATES-1:0] state_valid_r;
   rstate_t state_rdata;
   logic state_we;
   rstate_t state_wdata;
-  logic [BUFFERS-1:0] buf_used;
-  logic [BUFFERS-1:0][STATE_ADDR_W-1:0] buf_owner;
-  logic [BUFFERS-1:0] buf_busy;
+  logic [STATES-1:0] slot_used;
   logic [IFT_ENTRIES-1:0] slot_loaded_r;
   logic find_hit;
-  logic [BUF_W-1:0] find_buf;
   logic find_other_hit;
-  logic [BUF_W-1:0] find_other_buf;
   logic find_loaded;
   logic [5:0] find_processed;
   logic find_untracked;
@@ -151,20 +137,16 @@ module mly_reasm
   logic [COUNT_W-1:0] s4_blocks;
   logic s4_src_ipv6;
   logic [127:0] s4_src_addr;
-  logic s4_record;
   logic [BLOCK_W-1:0] s4_record_block;
+  logic s4_record_ipv6;
+  logic [127:0] s4_record_addr;
   logic [BLOCK_W-1:0] s4_index_block;
-  logic [BLOCK_W-1:0] s4_other_record_block;
-  hrange_t [MAX_RANGES-1:0] meta_ranges;
-  logic [RANGE_W-1:0] meta_count;
-  logic [RTIME_W-1:0] meta_hole_since;
-  logic [SLICES-1:0][BLOCK_W-1:0] meta_index;
-  logic meta_src_ipv6;
-  logic [127:0] meta_src_addr;
-  logic meta_record_ipv6;
-  logic [127:0] meta_record_addr;
-  logic [BLOCK_W-1:0] copy_lookup_block;
-  logic [BLOCK_W-1:0] cmp_lookup_block;
+  logic [SLICES-1:0][BLOCK_W-1:0] s4_index;
+  logic [SLICES-1:0][BLOCK_W-1:0] s4_index_next;
+  logic [SLICES-1:0] s4_bad;
+  logic [RTIME_W-1:0] s4_hole_since;
+  logic [SLOT_BITS-1:0] s4_first_slice;
+  logic [31:0] window_base;
 
   // Input side
   logic take;
@@ -187,17 +169,11 @@ module mly_reasm
   logic cmp_take;
   logic [NUM_ENGINES-1:0][RES_CNT_W-1:0] res_count;
 
-  // Free buffers
-  logic [BUF_W-1:0] free_buf;
-  logic free_buf_valid;
-  logic [1:0] load_room;
-
   // Stage 4 and the output side
   logic [SLICES-1:0] done_slots;
   logic [COUNT_W-1:0] done_count;
   logic emptied;
   logic buffer_freed;
-  logic uses_blocks;
   logic [COUNT_W-1:0] own_blocks_next;
   logic [HELD_BLOCKS_W-1:0] flow_blocks;
   logic [NUM_ENGINES-1:0] fresh_seen_r;
@@ -217,24 +193,21 @@ module mly_reasm
   logic load_rq_valid;
   logic load_rq_ready;
   sb_req_t load_rq;
-  logic load_fill;
-  logic [SLOT_ADDR_W-1:0] load_fill_slot;
   logic [1:0] load_fill_used;
-  logic [1:0][BUF_W-1:0] load_fill_buffer;
   rrec_t load_fill_record;
   logic [1:0][LINES_PER_BLOCK*DATA_W-1:0] load_fill_index;
-  logic [BUFFERS-1:0] load_free;
   logic [SLOT_ADDR_W-1:0] wb_head_slot;
   logic wb_head_bound;
   logic [SLOT_ADDR_W-1:0] wb_slot;
   logic [1:0] wb_bound;
-  logic wb_busy;
+  logic wb_read;
+  logic [SLOT_ADDR_W-1:0] wb_read_slot;
+  logic wb_read_done;
   logic wb_idle;
   rrec_t wb_record;
   logic [1:0][LINES_PER_BLOCK*DATA_W-1:0] wb_index;
   logic [1:0] wb_src_ipv6;
   logic [1:0][127:0] wb_src_addr;
-  logic wb_record_held;
   logic [BLOCK_W-1:0] wb_record_block;
   logic wb_record_ipv6;
   logic [127:0] wb_record_addr;
@@ -247,14 +220,6 @@ module mly_reasm
   sb_req_t wb_rq;
 
   // Return channels
-  logic [NUM_ENGINES-1:0][BUF_IDX_W-1:0] lookup_buffer;
-  logic [NUM_ENGINES-1:0][SLOT_BITS-1:0] lookup_slot;
-  logic [NUM_ENGINES-1:0][BLOCK_W-1:0] lookup_block;
-  logic [NUM_ENGINES-1:0] lookup_bad;
-  logic [NUM_ENGINES-1:0] lookup_busy;
-  logic [NUM_ENGINES-1:0] ret_done;
-  logic [NUM_ENGINES-1:0] ret_done_blocks;
-  logic [NUM_ENGINES-1:0][BUF_IDX_W-1:0] ret_done_buffer;
   logic [NUM_ENGINES-1:0] ret_free_valid;
   logic [NUM_ENGINES-1:0] ret_free_ready;
   sb_req_t [NUM_ENGINES-1:0] ret_free;
@@ -266,45 +231,28 @@ module mly_reasm
   logic alloc_rq_valid;
   logic alloc_rq_ready;
   sb_req_t alloc_rq;
-  logic alloc_idx_we;
-  // Buffer numbers are narrowed to the buffers built
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [BUF_IDX_W-1:0] alloc_idx_buffer;
-  logic [BUF_IDX_W-1:0] copy_lookup_buffer;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [SLOT_BITS-1:0] alloc_idx_slot;
-  logic [BLOCK_W-1:0] alloc_idx_block;
   logic [SLICES-1:0] alloc_granted;
+  logic [SLICES-1:0][BLOCK_W-1:0] alloc_blocks;
   logic alloc_record_got;
   logic [BLOCK_W-1:0] alloc_record_block;
   logic alloc_index_got;
   logic [BLOCK_W-1:0] alloc_index_block;
-  logic record_move;
   logic meta_push;
   meta_job_t meta_job;
   logic [$clog2(META_DEPTH+2)-1:0] meta_jobs;
-  logic [2**BUF_IDX_W-1:0] meta_pending;
-  // Buffer numbers are narrowed to the buffers built
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [BUF_IDX_W-1:0] meta_lookup_buffer;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [META_DEPTH:0] meta_wait_valid;
+  logic [META_DEPTH:0][STATE_ADDR_W-1:0] meta_wait_addr;
   logic meta_rq_valid;
   logic meta_rq_ready;
   sb_req_t meta_rq;
   logic alloc_job_push;
   logic alloc_finish;
   logic [$clog2(COPY_DEPTH+1)-1:0] copy_jobs;
-  logic [2**BUF_IDX_W-1:0] copy_issuing;
-  logic [SLOT_BITS-1:0] copy_lookup_slot;
+  logic [COPY_DEPTH-1:0] copy_wait_valid;
+  logic [COPY_DEPTH-1:0][STATE_ADDR_W-1:0] copy_wait_addr;
   logic copy_rq_valid;
   logic copy_rq_ready;
   sb_req_t copy_rq;
-  logic copy_issue;
-  logic [BUF_IDX_W-1:0] copy_issue_buffer;
-  logic copy_answer;
-  logic [BUF_IDX_W-1:0] copy_answer_buffer;
-  logic [SLOT_BITS-1:0] copy_answer_slot;
-  logic copy_answer_err;
   logic copy_job_push;
   copy_job_t copy_job;
 
@@ -319,14 +267,6 @@ module mly_reasm
   logic cmp_rq_valid;
   logic cmp_rq_ready;
   sb_req_t cmp_rq;
-  // Buffer numbers are narrowed to the buffers built
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [BUF_IDX_W-1:0] cmp_lookup_buffer;
-  logic [BUF_IDX_W-1:0] cmp_wr_err_buffer;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [SLOT_BITS-1:0] cmp_lookup_slot;
-  logic cmp_wr_err;
-  logic [SLOT_BITS-1:0] cmp_wr_err_slot;
   logic copy_rs_valid;
   logic cmp_wr_rs_valid;
 
@@ -338,14 +278,15 @@ module mly_reasm
   logic [SRC_W-1:0] rq_hold_src_r;
 
   mly_reasm_accept #(
-      .BUFFERS    (BUFFERS),
       .STAGES     (STAGES),
       .ALLOC_DEPTH(ALLOC_DEPTH),
       .COPY_DEPTH (COPY_DEPTH),
       .META_DEPTH (META_DEPTH),
       .CMP_DEPTH  (CMP_DEPTH),
       .LOAD_DEPTH (LOAD_DEPTH),
-      .WB_WAITS   (WB_WAITS)
+      .WB_WAITS   (WB_WAITS),
+      .COPY_WAITS (COPY_DEPTH),
+      .META_WAITS (META_DEPTH + 1)
   ) u_accept (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -372,9 +313,12 @@ module mly_reasm
       .i_s4_item         (item_r[4]),
       .i_s4_load         (s4_load_r),
       .i_s4_in_path      (s4_in_path_r),
-      .i_buf_used        (buf_used),
-      .i_buf_owner       (buf_owner),
-      .i_buf_busy        (buf_busy),
+      .i_used            (slot_used),
+      .i_copy_wait_valid (copy_wait_valid),
+      .i_copy_wait_addr  (copy_wait_addr),
+      .i_meta_wait_valid (meta_wait_valid),
+      .i_meta_wait_addr  (meta_wait_addr),
+      .i_pause           (wb_read),
       .i_slot_loaded     (slot_loaded_r),
       .i_alloc_lock_valid(alloc_lock_valid),
       .i_alloc_lock_addr (alloc_lock_addr),
@@ -410,7 +354,7 @@ module mly_reasm
       .o_rdata(state_rdata)
   );
 
-  // Stage 1: which position to trust, and the buffers of both directions. A slot whose record is
+  // Stage 1: which position to trust, and whether each direction buffers. A slot whose record is
   // not on chip yet sends the item to the load first. After a load, and whenever the slot state
   // was lost at a drain, the engine's position is exact, because every return item of the flow was
   // applied before it drained.
@@ -460,16 +404,14 @@ module mly_reasm
     end
     s2_rel_r <= item_r[1].seq - rcv;
     s2_ack_rel_r <= item_r[1].ack - rcv;
-    // The second pass of a fresh segment finds the buffer its first pass took
+    // The second pass of a fresh segment finds the direction its first pass took
     s2_buffered_r <= find_hit && (item_r[1].pass2 || !item_r[1].fresh);
-    s2_buf_r <= find_buf;
     s2_other_r <= find_other_hit;
-    s2_other_buf_r <= find_other_buf;
   end
 
   // Stages 2 and 3
   mly_reasm_decide #(
-      .BUF_W(BUF_W)
+      .BUF_W(1)
   ) u_decide (
       .i_clk            (i_clk),
       .i_cfg            (i_cfg),
@@ -484,9 +426,9 @@ module mly_reasm
       .i_s2_rel         (s2_rel_r),
       .i_s2_ack_rel     (s2_ack_rel_r),
       .i_s2_buffered    (s2_buffered_r),
-      .i_s2_buf         (s2_buf_r),
+      .i_s2_buf         (1'b0),
       .i_s2_other       (s2_other_r),
-      .i_s2_other_buf   (s2_other_buf_r),
+      .i_s2_other_buf   (1'b0),
       .i_s2_load        (s2_load_r),
       .i_s2_ranges      (s2_ranges),
       .i_s2_count       (s2_count),
@@ -494,8 +436,8 @@ module mly_reasm
       .i_s2_blocks      (s2_blocks),
       .i_s2_other_blocks(s2_other_blocks),
       .i_s2_hole_since  (s2_hole_since),
-      .i_free_buf       (free_buf),
-      .i_free_buf_valid (free_buf_valid),
+      .i_free_buf       (1'b0),
+      .i_free_buf_valid (1'b1),
       .i_s3_compare     (s3_compare),
       .i_s3_differ      (s3_differ),
       .o_s3_data        (s3_data),
@@ -512,7 +454,7 @@ module mly_reasm
       .o_s4_off         (s4_off_r),
       .o_s4_processed   (s4_processed_r),
       .o_s4_buffered    (s4_buffered_r),
-      .o_s4_buf         (s4_buf_r),
+      .o_s4_buf         (),
       .o_s4_old_count   (s4_old_count_r),
       .o_s4_start_rel   (s4_start_rel_r),
       .o_s4_stop_rel    (s4_stop_rel_r),
@@ -534,7 +476,7 @@ module mly_reasm
       .o_s4_held_base   (s4_held_base_r),
       .o_s4_other_blocks(s4_other_blocks_r),
       .o_s4_other_used  (s4_other_used_r),
-      .o_s4_other_buf   (s4_other_buf_r),
+      .o_s4_other_buf   (),
       .o_s4_job_record  (s4_job_record_r),
       .o_s4_job_index   (s4_job_index_r),
       .o_s4_range_drop  (s4_range_drop_r),
@@ -576,13 +518,9 @@ module mly_reasm
     logic changed;
     off_new = s4_off_r + OFFSET_W'(s4_advance_r);
     changed = s4_advance_r != '0 || s4_commit_r;
-    // A buffer is freed when its ranges are gone
+    // A direction stops buffering when its ranges are gone
     emptied = s4_buffered_r && s4_old_count_r != '0 && s4_count_r == '0;
     buffer_freed = emptied || (s4_refused_r && s4_old_count_r == '0 && s4_buffered_r);
-    uses_blocks = 1'b0;
-    for (int k = 0; k < OUTS; k++) begin
-      uses_blocks = uses_blocks || (s4_outs_r[k].valid && s4_outs_r[k].segment);
-    end
     own_blocks_next = (s4_buffered_r ? s4_blocks : '0) +
         (s4_commit_r ? s4_need_count_r : '0) - done_count;
     flow_blocks = HELD_BLOCKS_W'(own_blocks_next) + HELD_BLOCKS_W'(s4_other_blocks_r) +
@@ -621,20 +559,18 @@ module mly_reasm
     end
     result.anomalies[ANOM_QUOTA] = s4_quota_drop_r;
     result.anomalies[ANOM_CONFLICT] = cmp_conflict;
-    result.buffer = BUF_IDX_W'(s4_buf_r);
-    result.uses_blocks = uses_blocks;
+    result.index = s4_index;
+    result.bad = s4_bad;
     result.src_ipv6 = s4_src_ipv6;
     result.src_addr = s4_src_addr;
     result.blocks = 12'(flow_blocks);
     result.at_quota = i_cfg.quota_flow != '0 && flow_blocks >= i_cfg.quota_flow;
-    // One buffer of the flow holds its record, and a record that moves keeps its block
+    // The flow keeps its record while either direction buffers
     result.rrec_valid = (s4_buffered_r && !buffer_freed) || s4_other_used_r;
     if (item_r[4].pass2 && s4_commit_r && alloc_record_got) begin
       result.rrec_block = alloc_record_block;
-    end else if (s4_record && s4_buffered_r) begin
-      result.rrec_block = s4_record_block;
     end else begin
-      result.rrec_block = s4_other_record_block;
+      result.rrec_block = s4_record_block;
     end
     if (!result.rrec_valid) begin
       result.rrec_block = '0;
@@ -669,25 +605,17 @@ module mly_reasm
     assign res_push[engine] = res_done[engine] && !result_empty;
 
     mly_reasm_ret u_ret (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_push         (res_push[engine]),
-        .i_res          (result),
-        .o_count        (res_count[engine]),
-        .o_rret_valid   (o_rret_valid[engine]),
-        .i_rret_ready   (i_rret_ready[engine]),
-        .o_rret         (o_rret[engine]),
-        .o_lookup_buffer(lookup_buffer[engine]),
-        .o_lookup_slot  (lookup_slot[engine]),
-        .i_lookup_block (lookup_block[engine]),
-        .i_lookup_bad   (lookup_bad[engine]),
-        .i_lookup_busy  (lookup_busy[engine]),
-        .o_done         (ret_done[engine]),
-        .o_done_blocks  (ret_done_blocks[engine]),
-        .o_done_buffer  (ret_done_buffer[engine]),
-        .o_free_valid   (ret_free_valid[engine]),
-        .i_free_ready   (ret_free_ready[engine]),
-        .o_free         (ret_free[engine])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push      (res_push[engine]),
+        .i_res       (result),
+        .o_count     (res_count[engine]),
+        .o_rret_valid(o_rret_valid[engine]),
+        .i_rret_ready(i_rret_ready[engine]),
+        .o_rret      (o_rret[engine]),
+        .o_free_valid(ret_free_valid[engine]),
+        .i_free_ready(ret_free_ready[engine]),
+        .o_free      (ret_free[engine])
     );
 
   end
@@ -707,6 +635,15 @@ module mly_reasm
     for (int stage = 2; stage <= STAGES; stage++) begin
       item_r[stage] <= item_r[stage-1];
       addr_r[stage] <= addr_r[stage-1];
+    end
+  end
+
+  // The pass of an item after its record load, which brings the rows of its slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_pass_r <= '0;
+    end else begin
+      fill_pass_r <= {fill_pass_r[STAGES-1:1], load_take};
     end
   end
 
@@ -733,7 +670,6 @@ module mly_reasm
       .i_job_valid   (alloc_job_push),
       .i_job_item    (item_r[4]),
       .i_job_addr    (addr_r[4]),
-      .i_job_buffer  (BUF_IDX_W'(s4_buf_r)),
       .i_job_need    (s4_need_r),
       .i_job_record  (s4_job_record_r),
       .i_job_index   (s4_job_index_r),
@@ -746,15 +682,12 @@ module mly_reasm
       .o_rq          (alloc_rq),
       .i_rs_valid    (i_rs_valid && i_rs.op == SB_ALLOC),
       .i_rs          (i_rs),
-      .o_idx_we      (alloc_idx_we),
-      .o_idx_buffer  (alloc_idx_buffer),
-      .o_idx_slot    (alloc_idx_slot),
-      .o_idx_block   (alloc_idx_block),
       .o_cand_valid  (again_cand_valid),
       .o_cand        (again_cand),
       .o_cand_addr   (again_cand_addr),
       .i_cand_take   (again_take),
       .o_granted     (alloc_granted),
+      .o_blocks      (alloc_blocks),
       .o_record_got  (alloc_record_got),
       .o_record_block(alloc_record_block),
       .o_index_got   (alloc_index_got),
@@ -763,11 +696,12 @@ module mly_reasm
   );
 
   // Copies of the new bytes of every merged segment
-  assign copy_job_push = valid_r[4] && s4_commit_r && (s4_new_bytes_r || item_r[4].last_wins);
+  assign copy_job_push  = valid_r[4] && s4_commit_r && (s4_new_bytes_r || item_r[4].last_wins);
+
+  assign s4_first_slice = SLOT_BITS'((s4_off_r[15:0] + 16'(s4_piece_start_r)) >> 8);
 
   always_comb begin
     copy_job = '0;
-    copy_job.buffer = BUF_IDX_W'(s4_buf_r);
     copy_job.base = s4_off_r[15:0];
     copy_job.start = s4_piece_start_r;
     copy_job.stop = s4_piece_stop_r;
@@ -784,36 +718,30 @@ module mly_reasm
     copy_job.ecell = item_r[4].ecell;
     copy_job.cdir = item_r[4].cdir;
     copy_job.flow_id = item_r[4].flow_id;
+    copy_job.first_slice = s4_first_slice;
+    copy_job.blocks = job_blocks(s4_index_next, s4_first_slice);
   end
 
   mly_reasm_copy #(
       .DEPTH (COPY_DEPTH),
       .WRITES(COPY_WRITES)
   ) u_copy (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_job_valid    (copy_job_push),
-      .i_job          (copy_job),
-      .o_jobs         (copy_jobs),
-      .o_issuing      (copy_issuing),
-      .o_lookup_buffer(copy_lookup_buffer),
-      .o_lookup_slot  (copy_lookup_slot),
-      .i_lookup_block (copy_lookup_block),
-      .o_rq_valid     (copy_rq_valid),
-      .i_rq_ready     (copy_rq_ready),
-      .o_rq           (copy_rq),
-      .i_rs_valid     (copy_rs_valid),
-      .i_rs           (i_rs),
-      .o_issue        (copy_issue),
-      .o_issue_buffer (copy_issue_buffer),
-      .o_answer       (copy_answer),
-      .o_answer_buffer(copy_answer_buffer),
-      .o_answer_slot  (copy_answer_slot),
-      .o_answer_err   (copy_answer_err),
-      .o_cand_valid   (copied_cand_valid),
-      .o_cand         (copied_cand),
-      .o_cand_addr    (copied_cand_addr),
-      .i_cand_take    (copied_take)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_job_valid (copy_job_push),
+      .i_job       (copy_job),
+      .o_jobs      (copy_jobs),
+      .o_wait_valid(copy_wait_valid),
+      .o_wait_addr (copy_wait_addr),
+      .o_rq_valid  (copy_rq_valid),
+      .i_rq_ready  (copy_rq_ready),
+      .o_rq        (copy_rq),
+      .i_rs_valid  (copy_rs_valid),
+      .i_rs        (i_rs),
+      .o_cand_valid(copied_cand_valid),
+      .o_cand      (copied_cand),
+      .o_cand_addr (copied_cand_addr),
+      .i_cand_take (copied_take)
   );
 
   // Overlap compare of segments that reach buffered bytes, parked between their first pass and the
@@ -848,18 +776,12 @@ module mly_reasm
       .o_jobs(cmp_jobs),
       .o_lock_valid(cmp_lock_valid),
       .o_lock_addr(cmp_lock_addr),
-      .o_lookup_buffer(cmp_lookup_buffer),
-      .o_lookup_slot(cmp_lookup_slot),
-      .i_lookup_block(cmp_lookup_block),
       .o_rq_valid(cmp_rq_valid),
       .i_rq_ready(cmp_rq_ready),
       .o_rq(cmp_rq),
       .i_cmp_valid(i_rs_valid && i_rs.op == SB_COMPARE),
       .i_wr_valid(cmp_wr_rs_valid),
       .i_rs(i_rs),
-      .o_wr_err(cmp_wr_err),
-      .o_wr_err_buffer(cmp_wr_err_buffer),
-      .o_wr_err_slot(cmp_wr_err_slot),
       .o_cand_valid(cmp_cand_valid),
       .o_cand(cmp_cand),
       .o_cand_addr(cmp_cand_addr),
@@ -933,7 +855,7 @@ module mly_reasm
     end
   end
 
-  // Slot and buffer state, read and written by the last stage
+  // Slot state of the last stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evict_found_r <= '0;
@@ -942,9 +864,6 @@ module mly_reasm
       // A slot is on chip once an item passed the last stage without going to the load
       if (valid_r[4] && !item_r[4].internal && !s4_load_r) begin
         slot_loaded_r[addr_r[4][STATE_ADDR_W-1:1]] <= 1'b1;
-      end
-      if (load_fill) begin
-        slot_loaded_r[load_fill_slot] <= 1'b1;
       end
       if (drain_take) begin
         slot_loaded_r[i_drain_slot] <= 1'b0;
@@ -956,164 +875,120 @@ module mly_reasm
     end
   end
 
-  // A record that moves to the other direction when its own empties
-  assign record_move = valid_r[4] && emptied && s4_record && s4_other_used_r;
-
-  mly_reasm_slots #(
-      .LIMIT      (LIMIT),
-      .BUFFERS    (BUFFERS),
-      .COPY_WRITES(COPY_WRITES)
-  ) u_slots (
-      .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
-      .i_s4_valid             (valid_r[4]),
-      .i_s4_item              (item_r[4]),
-      .i_s4_addr              (addr_r[4]),
-      .i_s4_buf               (s4_buf_r),
-      .i_s4_other_buf         (s4_other_buf_r),
-      .i_s4_buffered          (s4_buffered_r),
-      .i_s4_allocate          (s4_allocate_r),
-      .i_s4_freed             (buffer_freed),
-      .i_s4_commit            (s4_commit_r),
-      .i_s4_old_count         (s4_old_count_r),
-      .i_s4_ranges            (s4_ranges_r),
-      .i_s4_count             (s4_count_r),
-      .i_s4_released          (s4_released_r),
-      .i_s4_time              (s4_time_r),
-      .i_state_we             (state_we),
-      .i_s4_processed         (s4_processed_r),
-      .i_s4_untracked         (s4_untracked_r),
-      .i_window_base          (meta_job.window_base),
-      .i_done_slots           (done_slots),
-      .i_own_blocks_next      (own_blocks_next),
-      .i_record_move          (record_move),
-      .i_emit_add             (valid_r[4] && res_push[item_r[4].engine] && uses_blocks),
-      .o_s4_index_valid       (s4_index_valid),
-      .o_s4_blocks            (s4_blocks),
-      .o_s4_src_ipv6          (s4_src_ipv6),
-      .o_s4_src_addr          (s4_src_addr),
-      .o_s4_record            (s4_record),
-      .o_s4_record_block      (s4_record_block),
-      .o_s4_index_block       (s4_index_block),
-      .o_s4_other_record_block(s4_other_record_block),
-      .i_alloc_record_got     (alloc_record_got),
-      .i_alloc_record_block   (alloc_record_block),
-      .i_alloc_index_got      (alloc_index_got),
-      .i_alloc_index_block    (alloc_index_block),
-      .i_alloc_granted        (alloc_granted),
-      .i_alloc_idx_we         (alloc_idx_we),
-      .i_alloc_idx_buffer     (alloc_idx_buffer),
-      .i_alloc_idx_slot       (alloc_idx_slot),
-      .i_alloc_idx_block      (alloc_idx_block),
-      .i_find_addr            (addr_r[1]),
-      .o_find_hit             (find_hit),
-      .o_find_buf             (find_buf),
-      .o_find_other_hit       (find_other_hit),
-      .o_find_other_buf       (find_other_buf),
-      .o_find_loaded          (find_loaded),
-      .o_find_processed       (find_processed),
-      .o_find_untracked       (find_untracked),
-      .i_s2_buf               (s2_buf_r),
-      .i_s2_other_buf         (s2_other_buf_r),
-      .o_s2_ranges            (s2_ranges),
-      .o_s2_count             (s2_count),
-      .o_s2_index_valid       (s2_index_valid),
-      .o_s2_blocks            (s2_blocks),
-      .o_s2_other_blocks      (s2_other_blocks),
-      .o_s2_hole_since        (s2_hole_since),
-      .o_free_buf             (free_buf),
-      .o_free_buf_valid       (free_buf_valid),
-      .o_load_free            (load_free),
-      .o_load_room            (load_room),
-      .o_used                 (buf_used),
-      .o_owner                (buf_owner),
-      .o_busy                 (buf_busy),
-      .i_fill                 (load_fill),
-      .i_fill_slot            (load_fill_slot),
-      .i_fill_used            (load_fill_used),
-      .i_fill_buffer          (load_fill_buffer),
-      .i_fill_record          (load_fill_record),
-      .i_fill_index           (load_fill_index),
-      .i_fill_key             (load_cand.key),
-      .i_fill_block           (load_cand.rrec_block),
-      .i_wb_head_slot         (wb_head_slot),
-      .o_wb_head_bound        (wb_head_bound),
-      .i_wb_slot              (wb_slot),
-      .o_wb_bound             (wb_bound),
-      .o_wb_busy              (wb_busy),
-      .o_wb_record            (wb_record),
-      .o_wb_index             (wb_index),
-      .o_wb_src_ipv6          (wb_src_ipv6),
-      .o_wb_src_addr          (wb_src_addr),
-      .o_wb_record_held       (wb_record_held),
-      .o_wb_record_block      (wb_record_block),
-      .o_wb_record_ipv6       (wb_record_ipv6),
-      .o_wb_record_addr       (wb_record_addr),
-      .i_unbind               (wb_unbind),
-      .i_unbind_slot          (wb_unbind_slot),
-      .i_copy_issuing         (copy_issuing),
-      .i_copy_issue           (copy_issue),
-      .i_copy_issue_buffer    (copy_issue_buffer),
-      .i_copy_answer          (copy_answer),
-      .i_copy_answer_err      (copy_answer_err),
-      .i_copy_answer_buffer   (copy_answer_buffer),
-      .i_copy_answer_slot     (copy_answer_slot),
-      .i_copy_lookup_buffer   (copy_lookup_buffer),
-      .i_copy_lookup_slot     (copy_lookup_slot),
-      .o_copy_lookup_block    (copy_lookup_block),
-      .i_cmp_wr_err           (cmp_wr_err),
-      .i_cmp_wr_err_buffer    (cmp_wr_err_buffer),
-      .i_cmp_wr_err_slot      (cmp_wr_err_slot),
-      .i_cmp_lookup_buffer    (cmp_lookup_buffer),
-      .i_cmp_lookup_slot      (cmp_lookup_slot),
-      .o_cmp_lookup_block     (cmp_lookup_block),
-      .i_meta_pending         (meta_pending),
-      .i_meta_lookup_buffer   (meta_lookup_buffer),
-      .o_meta_ranges          (meta_ranges),
-      .o_meta_count           (meta_count),
-      .o_meta_hole_since      (meta_hole_since),
-      .o_meta_index           (meta_index),
-      .o_meta_src_ipv6        (meta_src_ipv6),
-      .o_meta_src_addr        (meta_src_addr),
-      .o_meta_record_ipv6     (meta_record_ipv6),
-      .o_meta_record_addr     (meta_record_addr),
-      .i_ret_done             (ret_done),
-      .i_ret_done_blocks      (ret_done_blocks),
-      .i_ret_done_buffer      (ret_done_buffer),
-      .i_ret_lookup_buffer    (lookup_buffer),
-      .i_ret_lookup_slot      (lookup_slot),
-      .o_ret_lookup_block     (lookup_block),
-      .o_ret_lookup_bad       (lookup_bad),
-      .o_ret_lookup_busy      (lookup_busy)
+  mly_reasm_slots u_slots (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_take              (take),
+      .i_take_slot         (accept_addr[STATE_ADDR_W-1:1]),
+      .i_s1_addr           (addr_r[1]),
+      .i_s1_fill           (valid_r[1] && fill_pass_r[1]),
+      .o_find_hit          (find_hit),
+      .o_find_other_hit    (find_other_hit),
+      .o_find_loaded       (find_loaded),
+      .o_find_processed    (find_processed),
+      .o_find_untracked    (find_untracked),
+      .o_s2_ranges         (s2_ranges),
+      .o_s2_count          (s2_count),
+      .o_s2_index_valid    (s2_index_valid),
+      .o_s2_blocks         (s2_blocks),
+      .o_s2_other_blocks   (s2_other_blocks),
+      .o_s2_hole_since     (s2_hole_since),
+      .i_s3_valid          (valid_r[3]),
+      .i_s3_slot           (addr_r[3][STATE_ADDR_W-1:1]),
+      .i_s4_valid          (valid_r[4]),
+      .i_s4_item           (item_r[4]),
+      .i_s4_addr           (addr_r[4]),
+      .i_s4_buffered       (s4_buffered_r),
+      .i_s4_allocate       (s4_allocate_r),
+      .i_s4_freed          (buffer_freed),
+      .i_s4_commit         (s4_commit_r),
+      .i_s4_old_count      (s4_old_count_r),
+      .i_s4_ranges         (s4_ranges_r),
+      .i_s4_count          (s4_count_r),
+      .i_s4_released       (s4_released_r),
+      .i_s4_time           (s4_time_r),
+      .i_state_we          (state_we),
+      .i_s4_processed      (s4_processed_r),
+      .i_s4_untracked      (s4_untracked_r),
+      .i_window_base       (window_base),
+      .i_done_slots        (done_slots),
+      .i_own_blocks_next   (own_blocks_next),
+      .o_s4_index_valid    (s4_index_valid),
+      .o_s4_blocks         (s4_blocks),
+      .o_s4_src_ipv6       (s4_src_ipv6),
+      .o_s4_src_addr       (s4_src_addr),
+      .o_s4_record_block   (s4_record_block),
+      .o_s4_record_ipv6    (s4_record_ipv6),
+      .o_s4_record_addr    (s4_record_addr),
+      .o_s4_index_block    (s4_index_block),
+      .o_s4_index          (s4_index),
+      .o_s4_index_next     (s4_index_next),
+      .o_s4_bad            (s4_bad),
+      .o_s4_hole_since     (s4_hole_since),
+      .i_alloc_record_got  (alloc_record_got),
+      .i_alloc_record_block(alloc_record_block),
+      .i_alloc_index_got   (alloc_index_got),
+      .i_alloc_index_block (alloc_index_block),
+      .i_alloc_granted     (alloc_granted),
+      .i_alloc_blocks      (alloc_blocks),
+      .i_fill_used         (load_fill_used),
+      .i_fill_record       (load_fill_record),
+      .i_fill_index        (load_fill_index),
+      .i_fill_key          (load_cand.key),
+      .i_fill_block        (load_cand.rrec_block),
+      .o_used              (slot_used),
+      .i_wb_read           (wb_read),
+      .i_wb_slot           (wb_read_slot),
+      .o_wb_read_done      (wb_read_done),
+      .o_wb_record         (wb_record),
+      .o_wb_index          (wb_index),
+      .o_wb_src_ipv6       (wb_src_ipv6),
+      .o_wb_src_addr       (wb_src_addr),
+      .o_wb_record_block   (wb_record_block),
+      .o_wb_record_ipv6    (wb_record_ipv6),
+      .o_wb_record_addr    (wb_record_addr),
+      .i_unbind            (wb_unbind),
+      .i_unbind_slot       (wb_unbind_slot)
   );
 
   // Segment-memory upkeep: a new record is written whole, a direction that starts or stops
   // buffering beside an existing record writes its fields, granted data blocks enter the index
   // block, and the index block and the record are freed once nothing needs them
+  assign window_base = result.rcv_nxt - 32'(s4_off_r[7:0] + 8'(s4_advance_r));
+
   always_comb begin
-    logic [7:0] slice_pos;
     logic committed;
-    slice_pos = s4_off_r[7:0] + 8'(s4_advance_r);
     committed = item_r[4].pass2 && s4_commit_r;
     meta_job = '0;
-    meta_job.buffer = BUF_IDX_W'(s4_buf_r);
+    meta_job.slot = addr_r[4][STATE_ADDR_W-1:1];
     meta_job.dir = addr_r[4][0];
     meta_job.key = item_r[4].key;
     meta_job.flow_id = result.flow_id;
     meta_job.processed = s4_processed_r;
-    meta_job.window_base = result.rcv_nxt - 32'(slice_pos);
+    meta_job.window_base = window_base;
     meta_job.index_block = committed && alloc_index_got ? alloc_index_block : s4_index_block;
+    meta_job.ranges = s4_ranges_r;
+    meta_job.count = s4_count_r;
+    meta_job.hole_since = s4_hole_since;
+    meta_job.src_ipv6 = s4_src_ipv6;
+    meta_job.src_addr = s4_src_addr;
+    meta_job.record_src_ipv6 = s4_record_ipv6;
+    meta_job.record_src_addr = s4_record_addr;
+    meta_job.first_slice = s4_first_slice;
+    meta_job.blocks = job_blocks(s4_index_next, s4_first_slice);
+    meta_job.record_block = s4_record_block;
     if (committed) begin
       meta_job.write_record = alloc_record_got;
       meta_job.write_dir = alloc_index_got && !alloc_record_got;
       meta_job.entries = alloc_granted;
-      meta_job.record_block = alloc_record_got ? alloc_record_block : s4_other_record_block;
+      if (alloc_record_got) begin
+        meta_job.record_block = alloc_record_block;
+      end
     end else if (emptied) begin
-      meta_job.free_index = 1'b1;
-      meta_job.free_record = s4_record && !s4_other_used_r;
-      meta_job.write_dir = s4_other_used_r;
-      meta_job.dir_clear = 1'b1;
-      meta_job.record_block = s4_record ? s4_record_block : s4_other_record_block;
+      meta_job.free_index  = 1'b1;
+      meta_job.free_record = !s4_other_used_r;
+      meta_job.write_dir   = s4_other_used_r;
+      meta_job.dir_clear   = 1'b1;
     end
     meta_push = valid_r[4] && (committed || emptied);
   end
@@ -1121,30 +996,21 @@ module mly_reasm
   mly_reasm_meta #(
       .DEPTH(META_DEPTH)
   ) u_meta (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_job_valid      (meta_push),
-      .i_job            (meta_job),
-      .o_jobs           (meta_jobs),
-      .o_pending        (meta_pending),
-      .o_lookup_buffer  (meta_lookup_buffer),
-      .i_ranges         (meta_ranges),
-      .i_count          (meta_count),
-      .i_hole_since     (meta_hole_since),
-      .i_index          (meta_index),
-      .i_src_ipv6       (meta_src_ipv6),
-      .i_src_addr       (meta_src_addr),
-      .i_record_src_ipv6(meta_record_ipv6),
-      .i_record_src_addr(meta_record_addr),
-      .o_rq_valid       (meta_rq_valid),
-      .i_rq_ready       (meta_rq_ready),
-      .o_rq             (meta_rq)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_job_valid (meta_push),
+      .i_job       (meta_job),
+      .o_jobs      (meta_jobs),
+      .o_wait_valid(meta_wait_valid),
+      .o_wait_addr (meta_wait_addr),
+      .o_rq_valid  (meta_rq_valid),
+      .i_rq_ready  (meta_rq_ready),
+      .o_rq        (meta_rq)
   );
 
   // Record loads
   mly_reasm_load #(
-      .DEPTH  (LOAD_DEPTH),
-      .BUFFERS(BUFFERS)
+      .DEPTH(LOAD_DEPTH)
   ) u_load (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -1159,22 +1025,18 @@ module mly_reasm
       .o_rq         (load_rq),
       .i_rs_valid   (i_rs_valid && i_rs.op == SB_READ),
       .i_rs         (i_rs),
-      .i_free       (load_free),
-      .i_room       (load_room),
-      .o_fill       (load_fill),
-      .o_fill_slot  (load_fill_slot),
       .o_fill_used  (load_fill_used),
-      .o_fill_buffer(load_fill_buffer),
       .o_fill_record(load_fill_record),
       .o_fill_index (load_fill_index),
       .o_cand_valid (load_cand_valid),
       .o_cand       (load_cand),
-      .i_cand_take  (load_take)
+      .i_cand_take  (load_take),
+      .i_done       (valid_r[4] && fill_pass_r[4])
   );
 
   // A slot is idle for its write-back once no item, job or lock of it is left
   always_comb begin
-    wb_idle = !wb_busy;
+    wb_idle = 1'b1;
     for (int stage = 1; stage <= STAGES; stage++) begin
       if (valid_r[stage] && addr_r[stage][STATE_ADDR_W-1:1] == wb_slot) begin
         wb_idle = 1'b0;
@@ -1195,7 +1057,20 @@ module mly_reasm
         wb_idle = 1'b0;
       end
     end
+    for (int j = 0; j < COPY_DEPTH; j++) begin
+      if (copy_wait_valid[j] && copy_wait_addr[j][STATE_ADDR_W-1:1] == wb_slot) begin
+        wb_idle = 1'b0;
+      end
+    end
+    for (int j = 0; j <= META_DEPTH; j++) begin
+      if (meta_wait_valid[j] && meta_wait_addr[j][STATE_ADDR_W-1:1] == wb_slot) begin
+        wb_idle = 1'b0;
+      end
+    end
   end
+
+  assign wb_head_bound = slot_used[{wb_head_slot, 1'b0}] || slot_used[{wb_head_slot, 1'b1}];
+  assign wb_bound = {slot_used[{wb_slot, 1'b1}], slot_used[{wb_slot, 1'b0}]};
 
   // Write-backs at drains
   mly_reasm_wb #(
@@ -1215,11 +1090,14 @@ module mly_reasm
       .o_lookup_slot     (wb_slot),
       .i_bound           (wb_bound),
       .i_idle            (wb_idle),
+      .o_read            (wb_read),
+      .o_read_slot       (wb_read_slot),
+      .i_read_done       (wb_read_done),
       .i_record          (wb_record),
       .i_index           (wb_index),
       .i_src_ipv6        (wb_src_ipv6),
       .i_src_addr        (wb_src_addr),
-      .i_record_held     (wb_record_held),
+      .i_record_held     (wb_bound != '0),
       .i_record_block    (wb_record_block),
       .i_record_src_ipv6 (wb_record_ipv6),
       .i_record_src_addr (wb_record_addr),
@@ -1283,7 +1161,7 @@ module mly_reasm
   else $error("mly_reasm: more than eight ranges");
   a_fill_unbound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load_fill |-> !slot_loaded_r[load_fill_slot])
+    valid_r[4] && fill_pass_r[4] |-> !slot_loaded_r[addr_r[4][STATE_ADDR_W-1:1]])
   else $error("mly_reasm: record loaded twice in one live period");
   a_second_pass_same :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,7 +7,6 @@ module mly_reasm_accept
   import mly_pkg::*;
   import mly_reasm_pkg::*;
 #(
-    parameter  int unsigned BUFFERS     = 32,
     parameter  int unsigned STAGES      = 4,
     parameter  int unsigned ALLOC_DEPTH = 4,
     parameter  int unsigned COPY_DEPTH  = 8,
@@ -15,6 +14,8 @@ module mly_reasm_accept
     parameter  int unsigned CMP_DEPTH   = 8,
     parameter  int unsigned LOAD_DEPTH  = 4,
     parameter  int unsigned WB_WAITS    = 4,
+    parameter  int unsigned COPY_WAITS  = 8,
+    parameter  int unsigned META_WAITS  = 5,
     localparam int unsigned REQ_LOAD    = NUM_ENGINES,
     localparam int unsigned REQ_AGAIN   = NUM_ENGINES + 1,
     localparam int unsigned REQ_COPIED  = NUM_ENGINES + 2,
@@ -51,9 +52,13 @@ module mly_reasm_accept
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_s4_load,
     input logic i_s4_in_path,
-    input logic [BUFFERS-1:0] i_buf_used,
-    input logic [BUFFERS-1:0][STATE_ADDR_W-1:0] i_buf_owner,
-    input logic [BUFFERS-1:0] i_buf_busy,
+    input logic [STATES-1:0] i_used,
+    input logic [COPY_WAITS-1:0] i_copy_wait_valid,
+    input logic [COPY_WAITS-1:0][STATE_ADDR_W-1:0] i_copy_wait_addr,
+    input logic [META_WAITS-1:0] i_meta_wait_valid,
+    input logic [META_WAITS-1:0][STATE_ADDR_W-1:0] i_meta_wait_addr,
+    // A write-back reads the slot rows in this cycle
+    input logic i_pause,
     input logic [IFT_ENTRIES-1:0] i_slot_loaded,
     input logic [ALLOC_DEPTH:0] i_alloc_lock_valid,
     input logic [ALLOC_DEPTH:0][STATE_ADDR_W-1:0] i_alloc_lock_addr,
@@ -119,10 +124,8 @@ module mly_reasm_accept
       other_busy[engine] = (i_stage_valid[1] && i_stage_addr[1] == other_addr[engine]) ||
           (i_stage_valid[2] && i_stage_addr[2] == other_addr[engine]) ||
           (i_stage_valid[3] && i_stage_addr[3] == other_addr[engine]) ||
-          (i_stage_valid[4] && i_stage_addr[4] == other_addr[engine]);
-      for (int b = 0; b < BUFFERS; b++) begin
-        other_busy[engine] = other_busy[engine] || (i_buf_used[b] && i_buf_owner[b] == other_addr[engine]);
-      end
+          (i_stage_valid[4] && i_stage_addr[4] == other_addr[engine]) ||
+          i_used[other_addr[engine]];
       // Ranges of a record not loaded yet may be waiting in segment memory
       other_busy[engine] = other_busy[engine] ||
           (i_rseg[engine].rrec_valid && !i_slot_loaded[other_addr[engine][STATE_ADDR_W-1:1]]);
@@ -144,13 +147,7 @@ module mly_reasm_accept
         32'(i_load_jobs) + 32'(in_flight_all) < LOAD_DEPTH && (!cmp_may[engine] || cmp_room);
     // Only a data segment of a direction that already buffers can overlap buffered bytes, so only
     // those wait for room in the compare
-    always_comb begin
-      cmp_may[engine] = 1'b0;
-      for (int b = 0; b < BUFFERS; b++) begin
-        cmp_may[engine] = cmp_may[engine] || (i_buf_used[b] && i_buf_owner[b] == cand_addr[engine]);
-      end
-      cmp_may[engine] = cmp_may[engine] && cand[engine].kind == KIND_DATA;
-    end
+    assign cmp_may[engine] = i_used[cand_addr[engine]] && cand[engine].kind == KIND_DATA;
   end
 
   assign cmp_room = 32'(i_cmp_jobs) + 32'(in_flight_all) < CMP_DEPTH;
@@ -191,9 +188,9 @@ module mly_reasm_accept
   end
 
   // A flow waits while allocations, a compare or a record load of one of its directions are out or
-  // its write-back is on its way, and a direction waits while copies into its blocks are still to
-  // be issued, while records of its blocks wait in a return queue and while its record or index
-  // writes wait. The passes that come back from those units are exempt, because they are what the
+  // its write-back is on its way, and a direction waits while copies into its blocks are out and
+  // while its record or index writes wait. A copy marks failed slices only when its retire passes
+  // the last stage, so the direction waits until then. The passes that come back from those units are exempt, because they are what the
   // flow waits for.
   always_comb begin
     for (int source = 0; source < REQUESTERS; source++) begin
@@ -215,9 +212,13 @@ module mly_reasm_accept
           locked[source] = locked[source] ||
               (i_wb_lock_valid[j] && i_wb_lock_slot[j] == cand_addr[source][STATE_ADDR_W-1:1]);
         end
-        for (int b = 0; b < BUFFERS; b++) begin
+        for (int j = 0; j < COPY_WAITS; j++) begin
           locked[source] = locked[source] ||
-              (i_buf_used[b] && i_buf_busy[b] && i_buf_owner[b] == cand_addr[source]);
+              (i_copy_wait_valid[j] && i_copy_wait_addr[j] == cand_addr[source]);
+        end
+        for (int j = 0; j < META_WAITS; j++) begin
+          locked[source] = locked[source] ||
+              (i_meta_wait_valid[j] && i_meta_wait_addr[j] == cand_addr[source]);
         end
       end
     end
@@ -235,10 +236,10 @@ module mly_reasm_accept
       .o_valid  (grant_valid)
   );
 
-  assign take = i_rst_n && grant_valid;
+  assign take = i_rst_n && grant_valid && !i_pause;
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_ready
-    assign o_rseg_ready[engine] = i_rst_n && grant[engine] && !first_part[engine];
+    assign o_rseg_ready[engine] = take && grant[engine] && !first_part[engine];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin

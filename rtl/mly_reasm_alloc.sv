@@ -1,7 +1,7 @@
 // Block allocations of the out-of-order path. A segment that needs new blocks waits here while its
 // flow is locked: the reassembly record and the index block come first when the flow or the
-// direction has none yet, then the data blocks. Granted data blocks go into the index, and the
-// segment goes through the pipeline a second time with the outcome. When one allocation fails, no
+// direction has none yet, then the data blocks. The segment goes through the pipeline a second time
+// with the outcome, and that pass writes the granted blocks into the index. When one allocation fails, no
 // more are asked for and the blocks granted to the segment are freed again.
 module mly_reasm_alloc
   import mly_pkg::*;
@@ -19,7 +19,6 @@ module mly_reasm_alloc
     input  logic                                          i_job_valid,
     input  ritem_t                                        i_job_item,
     input  logic    [ STATE_ADDR_W-1:0]                   i_job_addr,
-    input  logic    [    BUF_IDX_W-1:0]                   i_job_buffer,
     input  logic    [       SLICES-1:0]                   i_job_need,
     input  logic                                          i_job_record,
     input  logic                                          i_job_index,
@@ -35,15 +34,12 @@ module mly_reasm_alloc
     // Only the status and block of an allocation answer are read
     input  sb_rsp_t                                       i_rs,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                          o_idx_we,
-    output logic    [    BUF_IDX_W-1:0]                   o_idx_buffer,
-    output logic    [    SLOT_BITS-1:0]                   o_idx_slot,
-    output logic    [      BLOCK_W-1:0]                   o_idx_block,
     output logic                                          o_cand_valid,
     output ritem_t                                        o_cand,
     output logic    [ STATE_ADDR_W-1:0]                   o_cand_addr,
     input  logic                                          i_cand_take,
     output logic    [       SLICES-1:0]                   o_granted,
+    output logic    [       SLICES-1:0][     BLOCK_W-1:0] o_blocks,
     output logic                                          o_record_got,
     output logic    [      BLOCK_W-1:0]                   o_record_block,
     output logic                                          o_index_got,
@@ -69,7 +65,6 @@ module mly_reasm_alloc
   typedef struct packed {
     ritem_t item;
     logic [STATE_ADDR_W-1:0] addr;
-    logic [BUF_IDX_W-1:0] buffer;
     logic [SLICES-1:0] need;
     logic record;
     logic index;
@@ -108,6 +103,7 @@ module mly_reasm_alloc
   logic [ASKS-1:0] to_free_r;
   logic failed_r;
   logic [SLICES-1:0] granted_r;
+  logic [SLICES-1:0][BLOCK_W-1:0] blocks_r;
   logic [SLOT_BITS-1:0] ask_slot;
   logic [$clog2(ASKS)-1:0] free_index;
   logic fire;
@@ -139,7 +135,6 @@ module mly_reasm_alloc
       queue_r[tail_r] <= '{
           item: i_job_item,
           addr: i_job_addr,
-          buffer: i_job_buffer,
           need: i_job_need,
           record: i_job_record,
           index: i_job_index,
@@ -219,13 +214,8 @@ module mly_reasm_alloc
     end
   end
 
-  // Answers in request order: a granted data block goes into the index at once, because nothing
-  // reads the slot before the second pass makes it valid
+  // Answers in request order
   assign answer_index = answered_r[$clog2(ASKS)-1:0];
-  assign o_idx_we = i_rs_valid && i_rs.status == SBS_OK && kind_r[answer_index] == ASK_DATA;
-  assign o_idx_buffer = job_r.buffer;
-  assign o_idx_slot = slot_r[answer_index];
-  assign o_idx_block = i_rs.block;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -320,6 +310,9 @@ module mly_reasm_alloc
       slot_r[issued_r[$clog2(ASKS)-1:0]] <= ask_slot;
       kind_r[issued_r[$clog2(ASKS)-1:0]] <= ask_kind;
     end
+    if (i_rs_valid && i_rs.status == SBS_OK && kind_r[answer_index] == ASK_DATA) begin
+      blocks_r[slot_r[answer_index]] <= i_rs.block;
+    end
     if (i_rs_valid) begin
       block_r[answer_index] <= i_rs.block;
       if (kind_r[answer_index] == ASK_RECORD) begin
@@ -341,6 +334,7 @@ module mly_reasm_alloc
   assign o_cand_valid = i_rst_n && state_r == ST_OFFER;
   assign o_cand_addr = job_r.addr;
   assign o_granted = granted_r;
+  assign o_blocks = blocks_r;
   assign o_record_got = record_got_r;
   assign o_record_block = record_block_r;
   assign o_index_got = index_got_r;

@@ -37,10 +37,6 @@ module mly_reasm_cmp
     output logic      [       CNT_W-1:0]                   o_jobs,
     output logic      [       DEPTH-1:0]                   o_lock_valid,
     output logic      [       DEPTH-1:0][STATE_ADDR_W-1:0] o_lock_addr,
-    // Index look-up of the piece being asked for
-    output logic      [   BUF_IDX_W-1:0]                   o_lookup_buffer,
-    output logic      [   SLOT_BITS-1:0]                   o_lookup_slot,
-    input  logic      [     BLOCK_W-1:0]                   i_lookup_block,
     // Segment buffer
     output logic                                           o_rq_valid,
     input  logic                                           i_rq_ready,
@@ -51,9 +47,6 @@ module mly_reasm_cmp
     // Only the status and the differing bytes of an answer are read
     input  sb_rsp_t                                        i_rs,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                           o_wr_err,
-    output logic      [   BUF_IDX_W-1:0]                   o_wr_err_buffer,
-    output logic      [   SLOT_BITS-1:0]                   o_wr_err_slot,
     // Second pass
     output logic                                           o_cand_valid,
     output ritem_t                                         o_cand,
@@ -84,7 +77,6 @@ module mly_reasm_cmp
 
   typedef struct packed {
     logic [IDX_W-1:0] entry;
-    logic [BUF_IDX_W-1:0] buffer;
     logic [SLOT_BITS-1:0] slot;
   } write_t;
 
@@ -139,6 +131,7 @@ module mly_reasm_cmp
   logic [DEPTH-1:0] err_r;
   logic [DEPTH-1:0][REL_W-1:0] first_r;
   logic [DEPTH-1:0][REL_W-1:0] last_r;
+  logic [DEPTH-1:0][SLICES-1:0] bad_r;
 
   logic [IDX_W-1:0] free_idx;
   logic free_valid;
@@ -306,14 +299,13 @@ module mly_reasm_cmp
     end
   end
 
-  assign o_lookup_buffer = head_job[sel].buffer;
-  assign o_lookup_slot   = step[sel].stream_low[8+:SLOT_BITS];
-
   always_comb begin
+    logic [SLOT_BITS-1:0] slice;
+    slice = step[sel].stream_low[8+:SLOT_BITS];
     o_rq = '0;
     o_rq.op = sel ? SB_WRITE_PS : SB_COMPARE;
     o_rq.tag = {TAG_OVERLAP, (SB_TAG_W - 2)'(order_head[sel])};
-    o_rq.block = i_lookup_block;
+    o_rq.block = head_job[sel].blocks[JOB_SLICE_W'(slice-head_job[sel].first_slice)];
     o_rq.offset = step[sel].stream_low[7:0];
     o_rq.len = (BOFF_W + 1)'(step[sel].piece_end - cursor_r[sel]);
     o_rq.store_cell = head_job[sel].store_cell;
@@ -326,7 +318,6 @@ module mly_reasm_cmp
   assign read_in.rel = cursor_r[WALK_CMP];
   assign write_push = fire[WALK_WR];
   assign write_in.entry = order_head[WALK_WR];
-  assign write_in.buffer = head_job[WALK_WR].buffer;
   assign write_in.slot = step[WALK_WR].stream_low[8+:SLOT_BITS];
 
   mly_fifo #(
@@ -359,9 +350,6 @@ module mly_reasm_cmp
       .o_count()
   );
 
-  assign o_wr_err = i_wr_valid && i_rs.status != SBS_OK;
-  assign o_wr_err_buffer = write_head.buffer;
-  assign o_wr_err_slot = write_head.slot;
 
   // Entry state
   always_ff @(posedge i_clk) begin
@@ -397,6 +385,7 @@ module mly_reasm_cmp
               written_r[e] <= !push_write;
               any_r[e] <= 1'b0;
               err_r[e] <= 1'b0;
+              bad_r[e] <= '0;
             end
           end
           E_BUSY: begin
@@ -415,6 +404,11 @@ module mly_reasm_cmp
             end
           end
         endcase
+      end
+
+      // A failed write marks its slice when the segment passes the last stage again
+      if (i_wr_valid && i_rs.status != SBS_OK) begin
+        bad_r[write_head.entry][write_head.slot] <= 1'b1;
       end
 
       // Compare answers, piece by piece in stream order. A failed read spoils the whole segment.
@@ -449,7 +443,10 @@ module mly_reasm_cmp
   end
 
   assign o_cand_valid = i_rst_n && offer_valid;
-  assign o_cand = item_r[offer_idx];
+  always_comb begin
+    o_cand = item_r[offer_idx];
+    o_cand.bad = bad_r[offer_idx];
+  end
   assign o_cand_addr = addr_r[offer_idx];
 
   // Events, one per segment whose overlapping bytes differed

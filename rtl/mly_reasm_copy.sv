@@ -1,7 +1,8 @@
 // Copies of buffered segment bytes from their packet-store frames into data blocks. A job covers
-// the new bytes of one segment: it skips the bytes already buffered and cuts the rest at slice
-// ends, one SB_WRITE_PS per piece. Writes are answered in issue order, and a job whose writes are
-// all answered returns the retire that frees its frame.
+// the new bytes of one segment and carries the blocks of its slices: it skips the bytes already
+// buffered and cuts the rest at slice ends, one SB_WRITE_PS per piece. Writes are answered in issue
+// order, and a job whose writes are all answered returns the retire that frees its frame and marks
+// the slices whose copy failed.
 module mly_reasm_copy
   import mly_pkg::*;
   import mly_reasm_pkg::*;
@@ -13,38 +14,29 @@ module mly_reasm_copy
     localparam int unsigned WCNT_W = $clog2(WRITES + 1),
     localparam int unsigned WPTR_W = $clog2(WRITES)
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_job_valid,
-    input  copy_job_t                  i_job,
-    output logic     [      CNT_W-1:0] o_jobs,
-    // Buffers whose copies are not all issued yet
-    output logic     [   2**BUF_IDX_W-1:0] o_issuing,
-    output logic     [  BUF_IDX_W-1:0] o_lookup_buffer,
-    output logic     [  SLOT_BITS-1:0] o_lookup_slot,
-    input  logic     [    BLOCK_W-1:0] i_lookup_block,
-    output logic                       o_rq_valid,
-    input  logic                       i_rq_ready,
-    output sb_req_t                    o_rq,
-    input  logic                       i_rs_valid,
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_job_valid,
+    input  copy_job_t                                      i_job,
+    output logic      [       CNT_W-1:0]                   o_jobs,
+    // Directions with a job whose retire has not been taken
+    output logic      [       DEPTH-1:0]                   o_wait_valid,
+    output logic      [       DEPTH-1:0][STATE_ADDR_W-1:0] o_wait_addr,
+    output logic                                           o_rq_valid,
+    input  logic                                           i_rq_ready,
+    output sb_req_t                                        o_rq,
+    input  logic                                           i_rs_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the status of a write answer is read
-    input  sb_rsp_t                    i_rs,
+    input  sb_rsp_t                                        i_rs,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                       o_issue,
-    output logic     [  BUF_IDX_W-1:0] o_issue_buffer,
-    output logic                       o_answer,
-    output logic     [  BUF_IDX_W-1:0] o_answer_buffer,
-    output logic     [  SLOT_BITS-1:0] o_answer_slot,
-    output logic                       o_answer_err,
-    output logic                       o_cand_valid,
-    output ritem_t                     o_cand,
-    output logic     [STATE_ADDR_W-1:0] o_cand_addr,
-    input  logic                       i_cand_take
+    output logic                                           o_cand_valid,
+    output ritem_t                                         o_cand,
+    output logic      [STATE_ADDR_W-1:0]                   o_cand_addr,
+    input  logic                                           i_cand_take
 );
 
   typedef struct packed {
-    logic [BUF_IDX_W-1:0] buffer;
     logic [SLOT_BITS-1:0] slot;
     logic [PTR_W-1:0] job;
   } write_t;
@@ -54,6 +46,8 @@ module mly_reasm_copy
   logic [DEPTH-1:0] issued_all_r;
   logic [DEPTH-1:0][WCNT_W-1:0] issued_r;
   logic [DEPTH-1:0][WCNT_W-1:0] answered_r;
+  logic [DEPTH-1:0][SLICES-1:0] bad_r;
+  logic [SLOT_BITS-1:0] slice;
   logic [PTR_W-1:0] head_r;
   logic [PTR_W-1:0] tail_r;
   logic [PTR_W-1:0] issue_r;
@@ -94,8 +88,8 @@ module mly_reasm_copy
     slice_end = cursor_r + REL_W'(SLICE_BYTES) - REL_W'(stream_low[7:0]);
     for (int i = 0; i < MAX_RANGES; i++) begin
       if (job.valid[i] && job.start_rel[i] <= cursor_r && cursor_r < job.stop_rel[i]) begin
-        in_range  = 1'b1;
-        skip_to = job.stop_rel[i];
+        in_range = 1'b1;
+        skip_to  = job.stop_rel[i];
       end
       if (job.valid[i] && job.start_rel[i] > cursor_r && job.start_rel[i] < piece_end) begin
         piece_end = job.start_rel[i];
@@ -106,14 +100,13 @@ module mly_reasm_copy
     end
   end
 
-  assign o_lookup_buffer = job.buffer;
-  assign o_lookup_slot = stream_low[8+:SLOT_BITS];
+  assign slice = stream_low[8+:SLOT_BITS];
 
   always_comb begin
     o_rq = '0;
     o_rq.op = SB_WRITE_PS;
     o_rq.tag = {TAG_COPY, (SB_TAG_W - 2)'(0)};
-    o_rq.block = i_lookup_block;
+    o_rq.block = job.blocks[JOB_SLICE_W'(slice-job.first_slice)];
     o_rq.offset = stream_low[7:0];
     o_rq.len = (BOFF_W + 1)'(piece_end - cursor_r);
     o_rq.store_cell = job.store_cell;
@@ -127,8 +120,6 @@ module mly_reasm_copy
       ((fire && piece_end >= job.stop) || (!in_range && cursor_r >= job.stop) ||
        (in_range && skip_to >= job.stop));
 
-  assign o_issue = fire;
-  assign o_issue_buffer = job.buffer;
 
   // Jobs in order: issued one by one, answered in the same order
   always_ff @(posedge i_clk) begin
@@ -173,23 +164,25 @@ module mly_reasm_copy
       job_r[tail_r] <= i_job;
       issued_r[tail_r] <= '0;
       answered_r[tail_r] <= '0;
+      bad_r[tail_r] <= '0;
     end
     if (fire) begin
       issued_r[issue_r] <= issued_r[issue_r] + 1'b1;
     end
     if (i_rs_valid) begin
       answered_r[write_r[write_head_r].job] <= answered_r[write_r[write_head_r].job] + 1'b1;
+      if (i_rs.status != SBS_OK) begin
+        bad_r[write_r[write_head_r].job][write_r[write_head_r].slot] <= 1'b1;
+      end
     end
   end
 
   assign o_jobs = count_r;
 
   always_comb begin
-    o_issuing = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (used_r[i] && !issued_all_r[i]) begin
-        o_issuing[job_r[i].buffer] = 1'b1;
-      end
+      o_wait_valid[i] = used_r[i];
+      o_wait_addr[i]  = {job_r[i].engine, job_r[i].ecell, job_r[i].cdir};
     end
   end
 
@@ -212,14 +205,9 @@ module mly_reasm_copy
 
   always_ff @(posedge i_clk) begin
     if (fire) begin
-      write_r[write_tail_r] <= '{buffer: job.buffer, slot: o_lookup_slot, job: issue_r};
+      write_r[write_tail_r] <= '{slot: slice, job: issue_r};
     end
   end
-
-  assign o_answer = i_rs_valid;
-  assign o_answer_buffer = write_r[write_head_r].buffer;
-  assign o_answer_slot = write_r[write_head_r].slot;
-  assign o_answer_err = i_rs.status != SBS_OK;
 
   // The oldest job, once every write of it is answered
   always_comb begin
@@ -233,6 +221,7 @@ module mly_reasm_copy
     o_cand.rdir = job_r[head_r].cdir;
     o_cand.retire = 1'b1;
     o_cand.store_cell = job_r[head_r].store_cell;
+    o_cand.bad = bad_r[head_r];
   end
 
   assign o_cand_addr = {job_r[head_r].engine, job_r[head_r].ecell, job_r[head_r].cdir};

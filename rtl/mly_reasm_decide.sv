@@ -6,8 +6,7 @@ module mly_reasm_decide
   import mly_pkg::*;
   import mly_reasm_pkg::*;
 #(
-    parameter  int unsigned BUF_W   = 5,
-    localparam int unsigned COUNT_W = $clog2(SLICES + 1)
+    parameter int unsigned BUF_W = 5
 ) (
     input logic i_clk,
     /* verilator lint_off UNUSEDSIGNAL */

@@ -1,16 +1,15 @@
 // Record loads of the out-of-order path. An item whose flow has a reassembly record in segment
 // memory that is not on chip waits here while its flow is locked. The record is read, then the index
-// block of every direction that buffers, and once buffers are free the directions are filled in one
-// cycle and the item goes through the pipeline again. A failed read leaves the direction empty.
+// block of every direction that buffers, and the item goes through the pipeline again with the rows
+// of its slot, which its last stage writes. A failed read leaves the direction empty. Loads are
+// offered in order, one at a time in the pipeline.
 module mly_reasm_load
   import mly_pkg::*;
   import mly_reasm_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 4,
-    parameter  int unsigned BUFFERS = 32,
-    localparam int unsigned BUF_W   = $clog2(BUFFERS),
-    localparam int unsigned CNT_W   = $clog2(DEPTH + 1),
-    localparam int unsigned JOB_W   = $clog2(DEPTH)
+    parameter  int unsigned DEPTH = 4,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned JOB_W = $clog2(DEPTH)
 ) (
     input  logic                                                   i_clk,
     input  logic                                                   i_rst_n,
@@ -28,19 +27,14 @@ module mly_reasm_load
     // Only the status, data and last flag of a read answer are used
     input  sb_rsp_t                                                i_rs,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Buffers free this cycle, and the fill of the job at the head
-    input  logic    [     BUFFERS-1:0]                             i_free,
-    // How many buffers may still be taken, up to two
-    input  logic    [             1:0]                             i_room,
-    output logic                                                   o_fill,
-    output logic    [STATE_ADDR_W-2:0]                             o_fill_slot,
+    // Rows of the job at the head, until its item leaves the last stage
     output logic    [             1:0]                             o_fill_used,
-    output logic    [             1:0][                 BUF_W-1:0] o_fill_buffer,
     output rrec_t                                                  o_fill_record,
     output logic    [             1:0][LINES_PER_BLOCK*DATA_W-1:0] o_fill_index,
     output logic                                                   o_cand_valid,
     output ritem_t                                                 o_cand,
-    input  logic                                                   i_cand_take
+    input  logic                                                   i_cand_take,
+    input  logic                                                   i_done
 );
 
   localparam int unsigned LINES = LINES_PER_BLOCK;
@@ -52,8 +46,8 @@ module mly_reasm_load
     ST_RECORD_WAIT,
     ST_INDEX,
     ST_INDEX_WAIT,
-    ST_FILL,
-    ST_OFFER
+    ST_OFFER,
+    ST_FLIGHT
   } state_e;
 
   // What each read answer belongs to: a job and the record or one direction's index block
@@ -94,12 +88,6 @@ module mly_reasm_load
   logic fire;
   logic answer;
   expect_t answer_to;
-  logic [1:0] need;
-  logic [BUF_W-1:0] first_free;
-  logic [BUF_W-1:0] second_free;
-  logic first_ok;
-  logic second_ok;
-  logic fill_ok;
 
   assign o_jobs = count_r;
 
@@ -169,35 +157,8 @@ module mly_reasm_load
   assign answer = i_rs_valid;
   assign answer_to = expect_r[exp_head_r];
 
-  // Buffers for the directions of the head job that buffer data
-  assign need = want_r[head_r] & ~lost_r[head_r];
-
-  always_comb begin
-    first_free = '0;
-    second_free = '0;
-    first_ok = 1'b0;
-    second_ok = 1'b0;
-    for (int b = BUFFERS - 1; b >= 0; b--) begin
-      if (i_free[b]) begin
-        first_free = BUF_W'(b);
-        first_ok   = 1'b1;
-      end
-    end
-    for (int b = 0; b < BUFFERS; b++) begin
-      if (i_free[b] && BUF_W'(b) != first_free) begin
-        second_free = BUF_W'(b);
-        second_ok   = 1'b1;
-      end
-    end
-    fill_ok = (need == 2'b11) ? (first_ok && second_ok && i_room == 2'd2) :
-        (need == '0 || (first_ok && i_room != '0));
-  end
-
-  assign o_fill = used_r[head_r] && state_r[head_r] == ST_FILL && fill_ok;
-  assign o_fill_slot = addr_r[head_r][STATE_ADDR_W-1:1];
-  assign o_fill_used = need;
-  assign o_fill_buffer[0] = first_free;
-  assign o_fill_buffer[1] = need[0] ? second_free : first_free;
+  // Directions of the head job that buffer data
+  assign o_fill_used = want_r[head_r] & ~lost_r[head_r];
   assign o_fill_record = record_r[head_r];
   assign o_fill_index = index_r[head_r];
 
@@ -271,18 +232,18 @@ module mly_reasm_load
           state_r[j] <= ST_INDEX_WAIT;
         end
         if (used_r[j] && state_r[j] == ST_INDEX_WAIT && open_r[j] == '0) begin
-          state_r[j] <= ST_FILL;
+          state_r[j] <= ST_OFFER;
         end
       end
 
-      if (o_fill) begin
-        state_r[head_r] <= ST_OFFER;
-      end
       if (o_cand_valid && i_cand_take) begin
+        state_r[head_r] <= ST_FLIGHT;
+      end
+      if (i_done) begin
         used_r[head_r] <= 1'b0;
         head_r <= head_r + 1'b1;
       end
-      count_r <= count_r + CNT_W'(i_job_valid) - CNT_W'(o_cand_valid && i_cand_take);
+      count_r <= count_r + CNT_W'(i_job_valid) - CNT_W'(i_done);
 
       if (fire) begin
         expect_r[exp_tail_r] <= '{job: ask_job, index: ask_index, dir: ask_dir};
@@ -316,10 +277,10 @@ module mly_reasm_load
       o_rq
   ))
   else $error("mly_reasm_load: request changed while waiting");
-  a_fill_two :
+  a_done_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fill && o_fill_used == 2'b11 |-> o_fill_buffer[0] != o_fill_buffer[1])
-  else $error("mly_reasm_load: both directions filled into one buffer");
+    i_done |-> used_r[head_r] && state_r[head_r] == ST_FLIGHT)
+  else $error("mly_reasm_load: load done without its item in the pipeline");
 `endif
 
 endmodule

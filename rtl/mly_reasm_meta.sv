@@ -1,32 +1,23 @@
 // Segment-memory upkeep of the out-of-order path. Each job writes the reassembly record, the fields
 // of one direction in it or the new entries of an index block, one line per request, and then frees
-// the index block and the record that are no longer needed. The on-chip buffers stay the working
-// copy, so a job reads the buffer it names, which is not reused while the job waits.
+// the index block and the record that are no longer needed. A job carries what it writes, as the
+// last stage left the slot.
 module mly_reasm_meta
   import mly_pkg::*;
   import mly_reasm_pkg::*;
 #(
     parameter  int unsigned DEPTH = 4,
     localparam int unsigned CNT_W = $clog2(DEPTH + 2),
-    localparam int unsigned PTR_W = $clog2(DEPTH),
-    localparam int unsigned NAMES = 2 ** BUF_IDX_W
+    localparam int unsigned PTR_W = $clog2(DEPTH)
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
     input  logic                                    i_job_valid,
     input  meta_job_t                               i_job,
-    output logic      [     CNT_W-1:0]              o_jobs,
-    output logic      [     NAMES-1:0]              o_pending,
-    // State of the buffer of the job being sent
-    output logic      [ BUF_IDX_W-1:0]              o_lookup_buffer,
-    input  hrange_t   [MAX_RANGES-1:0]              i_ranges,
-    input  logic      [   RANGE_W-1:0]              i_count,
-    input  logic      [   RTIME_W-1:0]              i_hole_since,
-    input  logic      [    SLICES-1:0][BLOCK_W-1:0] i_index,
-    input  logic                                    i_src_ipv6,
-    input  logic      [         127:0]              i_src_addr,
-    input  logic                                    i_record_src_ipv6,
-    input  logic      [         127:0]              i_record_src_addr,
+    output logic      [CNT_W-1:0]                   o_jobs,
+    // Directions with a job queued or being sent
+    output logic      [  DEPTH:0]                   o_wait_valid,
+    output logic      [  DEPTH:0][STATE_ADDR_W-1:0] o_wait_addr,
     output logic                                    o_rq_valid,
     input  logic                                    i_rq_ready,
     output sb_req_t                                 o_rq
@@ -99,15 +90,12 @@ module mly_reasm_meta
   assign o_jobs = queued_r + CNT_W'(active_r);
 
   always_comb begin
-    o_pending = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (queue_valid_r[i]) begin
-        o_pending[queue_r[i].buffer] = 1'b1;
-      end
+      o_wait_valid[i] = queue_valid_r[i];
+      o_wait_addr[i]  = {queue_r[i].slot, queue_r[i].dir};
     end
-    if (active_r) begin
-      o_pending[job_r.buffer] = 1'b1;
-    end
+    o_wait_valid[DEPTH] = active_r;
+    o_wait_addr[DEPTH]  = {job_r.slot, job_r.dir};
   end
 
   // Steps of the job: record lines, the two lines that hold the direction, index lines, frees
@@ -132,30 +120,29 @@ module mly_reasm_meta
     end
   end
 
-  assign o_lookup_buffer = job_r.buffer;
   assign o_rq_valid = i_rst_n && active_r && left != '0;
   assign fire = o_rq_valid && i_rq_ready;
   assign finish = active_r && (left == '0 || (fire && (left & ~(STEPS'(1) << step)) == '0));
 
-  // The record as the buffer holds it, with this direction's fields only
+  // The record with this direction's fields only
   always_comb begin
     rdir_t fields;
     fields = '0;
     for (int i = 0; i < MAX_RANGES; i++) begin
-      if (RANGE_W'(i) < i_count) begin
-        fields.ranges[i] = '{start: i_ranges[i].start, stop: i_ranges[i].stop};
-        if (i_ranges[i].fin) begin
+      if (RANGE_W'(i) < job_r.count) begin
+        fields.ranges[i] = '{start: job_r.ranges[i].start, stop: job_r.ranges[i].stop};
+        if (job_r.ranges[i].fin) begin
           fields.fin_valid = 1'b1;
-          fields.fin_seq   = i_ranges[i].stop;
+          fields.fin_seq   = job_r.ranges[i].stop;
         end
       end
     end
-    fields.range_count = 4'(i_count);
+    fields.range_count = 4'(job_r.count);
     fields.processed   = job_r.processed;
     fields.window_base = job_r.window_base;
     fields.index_valid = 1'b1;
     fields.index_block = job_r.index_block;
-    fields.hole_since  = i_hole_since;
+    fields.hole_since  = job_r.hole_since;
     if (job_r.dir_clear) begin
       fields = '0;
     end
@@ -168,9 +155,11 @@ module mly_reasm_meta
   always_comb begin
     logic [KEEP_W-1:0] strb;
     logic [DATA_W-1:0] data;
-    line = '0;
-    strb = '0;
-    data = '0;
+    logic [SLOT_BITS-1:0] slice;
+    slice = '0;
+    line  = '0;
+    strb  = '0;
+    data  = '0;
     if (32'(step) < LINES) begin
       line = LINE_W'(step);
       strb = '1;
@@ -185,8 +174,9 @@ module mly_reasm_meta
     end else begin
       line = LINE_W'(32'(step) - STEP_ENTRIES);
       for (int e = 0; e < ENTRIES_PER_LINE; e++) begin
-        if (job_r.entries[32'(line)*ENTRIES_PER_LINE+e]) begin
-          data[32*e+:32] = {1'b1, 11'b0, i_index[32'(line)*ENTRIES_PER_LINE+e]};
+        slice = SLOT_BITS'(32'(line) * ENTRIES_PER_LINE + e);
+        if (job_r.entries[slice]) begin
+          data[32*e+:32] = {1'b1, 11'b0, job_r.blocks[JOB_SLICE_W'(slice-job_r.first_slice)]};
           strb[4*e+:4]   = '1;
         end
       end
@@ -197,13 +187,13 @@ module mly_reasm_meta
     if (32'(step) == STEP_FREE_INDEX) begin
       o_rq.op = SB_FREE;
       o_rq.block = job_r.index_block;
-      o_rq.src_ipv6 = i_src_ipv6;
-      o_rq.src_addr = i_src_addr;
+      o_rq.src_ipv6 = job_r.src_ipv6;
+      o_rq.src_addr = job_r.src_addr;
     end else if (32'(step) == STEP_FREE_RECORD) begin
       o_rq.op = SB_FREE;
       o_rq.block = job_r.record_block;
-      o_rq.src_ipv6 = i_record_src_ipv6;
-      o_rq.src_addr = i_record_src_addr;
+      o_rq.src_ipv6 = job_r.record_src_ipv6;
+      o_rq.src_addr = job_r.record_src_addr;
     end else begin
       o_rq.op = SB_WRITE;
       o_rq.block = (32'(step) < STEP_ENTRIES) ? job_r.record_block : job_r.index_block;

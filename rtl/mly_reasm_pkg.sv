@@ -20,8 +20,13 @@ package mly_reasm_pkg;
   localparam int unsigned SLICES = 64;
   localparam int unsigned SLOT_BITS = $clog2(SLICES);
   localparam int unsigned SLICE_BYTES = 256;
-  localparam int unsigned BUF_IDX_W = 5;
   localparam int unsigned HELD_BLOCKS_W = 16;
+  localparam int unsigned COUNT_W = $clog2(SLICES + 1);
+  localparam int unsigned SLOT_ADDR_W = STATE_ADDR_W - 1;
+
+  // Slices one segment can touch, and the blocks of those slices that a copy or compare job carries
+  localparam int unsigned JOB_SLICES = MAX_FRAME / SLICE_BYTES + 1;
+  localparam int unsigned JOB_SLICE_W = $clog2(JOB_SLICES);
 
   // Index block entries: a data block holds the slice, its copy failed, and ten bits of the
   // direction's range attributes (the timestamp of each range, then its conflict mark)
@@ -96,6 +101,8 @@ package mly_reasm_pkg;
     logic loaded;
     // The sender is the flow key's hi endpoint
     logic src_hi;
+    // Slices whose copy or overlap write failed, marked when the item passes the last stage
+    logic [SLICES-1:0] bad;
   } ritem_t;
 
   // What the pipeline keeps of one direction of one slot
@@ -116,6 +123,37 @@ package mly_reasm_pkg;
     logic conflict;
     logic [TS_W-1:0] ts;
   } hrange_t;
+
+  // Slot rows of one direction. The first is read at acceptance for the decision, the second in
+  // stage 3 for the index and the blocks.
+  typedef struct packed {
+    logic loaded;
+    logic [RANGE_W-1:0] count;
+    hrange_t [MAX_RANGES-1:0] ranges;
+    logic [RTIME_W-1:0] hole_since;
+    logic [5:0] processed;
+    logic untracked;
+    logic [SLICES-1:0] index_valid;
+    logic [COUNT_W-1:0] blocks;
+  } slot_dir_t;
+
+  typedef struct packed {
+    logic [SLICES-1:0] bad;
+    logic [BLOCK_W-1:0] index_block;
+    logic [31:0] window_base;
+    logic src_ipv6;
+    logic src_hi;
+    logic [127:0] src_addr;
+    logic [SLICES-1:0][BLOCK_W-1:0] index;
+  } slot_index_t;
+
+  // Flow fields of a slot: the reassembly record and the sender charged for it
+  typedef struct packed {
+    logic [BLOCK_W-1:0] record_block;
+    logic record_ipv6;
+    logic record_src_hi;
+    logic [127:0] record_addr;
+  } slot_flow_t;
 
   // A run of bytes leaving the unit, optionally after a gap that ends where it starts. A run from
   // segment memory leaves as one record per slice, and free_last says whether the block of its
@@ -139,7 +177,6 @@ package mly_reasm_pkg;
 
   // New bytes of one segment to copy into their blocks, positions rebased to rcv_nxt
   typedef struct packed {
-    logic [BUF_IDX_W-1:0] buffer;
     logic [15:0] base;
     logic [REL_W-1:0] start;
     logic [REL_W-1:0] stop;
@@ -152,12 +189,15 @@ package mly_reasm_pkg;
     logic [ECELL_W-1:0] ecell;
     logic cdir;
     flow_id_t flow_id;
+    // Blocks of the slices from the one that holds the first byte of the segment on
+    logic [SLOT_BITS-1:0] first_slice;
+    logic [JOB_SLICES-1:0][BLOCK_W-1:0] blocks;
   } copy_job_t;
 
   // Segment-memory upkeep of one item: writes of the reassembly record and the index, and frees of
   // the blocks that held them
   typedef struct packed {
-    logic [BUF_IDX_W-1:0] buffer;
+    logic [SLOT_ADDR_W-1:0] slot;
     logic dir;
     logic write_record;
     logic write_dir;
@@ -171,6 +211,16 @@ package mly_reasm_pkg;
     flow_id_t flow_id;
     logic [5:0] processed;
     logic [31:0] window_base;
+    // What the writes and frees need of the slot, as the last stage left it
+    hrange_t [MAX_RANGES-1:0] ranges;
+    logic [RANGE_W-1:0] count;
+    logic [RTIME_W-1:0] hole_since;
+    logic src_ipv6;
+    logic [127:0] src_addr;
+    logic record_src_ipv6;
+    logic [127:0] record_src_addr;
+    logic [SLOT_BITS-1:0] first_slice;
+    logic [JOB_SLICES-1:0][BLOCK_W-1:0] blocks;
   } meta_job_t;
 
   // Everything one item returns to its engine
@@ -196,8 +246,9 @@ package mly_reasm_pkg;
     logic [31:0] hole_end;
     logic fin;
     logic [7:0] anomalies;
-    logic [BUF_IDX_W-1:0] buffer;
-    logic uses_blocks;
+    // The direction's index as the item found it, for the records of its blocks
+    logic [SLICES-1:0][BLOCK_W-1:0] index;
+    logic [SLICES-1:0] bad;
     logic src_ipv6;
     logic [127:0] src_addr;
     logic [11:0] blocks;
@@ -210,6 +261,16 @@ package mly_reasm_pkg;
     logic free_frame;
     logic [PS_CELL_W-1:0] store_cell;
   } rres_t;
+
+  // Blocks of the slices a job can touch, from the slice of its first byte on
+  function automatic logic [JOB_SLICES-1:0][BLOCK_W-1:0] job_blocks(
+      logic [SLICES-1:0][BLOCK_W-1:0] index, logic [SLOT_BITS-1:0] first);
+    logic [JOB_SLICES-1:0][BLOCK_W-1:0] blocks;
+    for (int k = 0; k < JOB_SLICES; k++) begin
+      blocks[k] = index[SLOT_BITS'(first+SLOT_BITS'(k))];
+    end
+    return blocks;
+  endfunction
 
   function automatic logic seq_before(logic [31:0] a, logic [31:0] b);
     logic [31:0] diff;
@@ -247,6 +308,7 @@ package mly_reasm_pkg;
     logic   data;
     data = seg.desc.pkt.pl_len != '0 || seg.desc.pkt.flags.fin;
     item.internal = 1'b0;
+    item.bad = '0;
     item.end_item = seg.op == ROP_END;
     item.end_rst = seg.op == ROP_END && seg.desc.kind == KIND_PKT && seg.desc.pkt.flags.rst;
     item.engine = engine;

@@ -7,28 +7,18 @@ module mly_reasm_ret
 #(
     localparam int unsigned CNT_W = $clog2(RES_DEPTH + 1)
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_push,
-    input  rres_t                   i_res,
-    output logic    [    CNT_W-1:0] o_count,
-    output logic                    o_rret_valid,
-    input  logic                    i_rret_ready,
-    output rret_t                   o_rret,
-    // Index look-up for the slice being sent
-    output logic    [BUF_IDX_W-1:0] o_lookup_buffer,
-    output logic    [SLOT_BITS-1:0] o_lookup_slot,
-    input  logic    [  BLOCK_W-1:0] i_lookup_block,
-    input  logic                    i_lookup_bad,
-    input  logic                    i_lookup_busy,
-    // Result taken off the queue, and whether it read blocks
-    output logic                    o_done,
-    output logic                    o_done_blocks,
-    output logic    [BUF_IDX_W-1:0] o_done_buffer,
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_push,
+    input  rres_t               i_res,
+    output logic    [CNT_W-1:0] o_count,
+    output logic                o_rret_valid,
+    input  logic                i_rret_ready,
+    output rret_t               o_rret,
     // Block frees toward mly_sbuf
-    output logic                    o_free_valid,
-    input  logic                    i_free_ready,
-    output sb_req_t                 o_free
+    output logic                o_free_valid,
+    input  logic                i_free_ready,
+    output sb_req_t             o_free
 );
 
   // Steps of a result: a gap and a run for each output, then the status items and the retire
@@ -61,6 +51,9 @@ module mly_reasm_ret
   logic [REL_W-1:0] piece_len;
   logic piece_last;
   logic piece_free;
+  logic [SLOT_BITS-1:0] piece_slice;
+  logic [BLOCK_W-1:0] piece_block;
+  logic piece_bad;
   logic free_valid_r;
   logic [BLOCK_W-1:0] free_block_r;
   logic free_handoff_r;
@@ -111,12 +104,12 @@ module mly_reasm_ret
   assign piece_len = (out.len - sent_r < piece_room) ? out.len - sent_r : piece_room;
   assign piece_last = sent_r + piece_len == out.len;
   assign piece_free = piece_len == piece_room || (piece_last && out.free_last);
-  assign o_lookup_buffer = head.buffer;
-  assign o_lookup_slot = piece_offset[8+:SLOT_BITS];
+  assign piece_slice = piece_offset[8+:SLOT_BITS];
+  assign piece_block = head.index[piece_slice];
+  assign piece_bad = head.bad[piece_slice];
 
-  // A piece waits for the copies into its block, and a piece that frees its block waits for the
-  // free register
-  assign stall = seg_step && (i_lookup_busy || (piece_free && free_valid_r));
+  // A piece that frees its block waits for the free register
+  assign stall = seg_step && piece_free && free_valid_r;
 
   always_comb begin
     o_rret = '0;
@@ -147,15 +140,15 @@ module mly_reasm_ret
     end else if (seg_step) begin
       // Bytes whose copy failed are never delivered: their piece leaves as a gap
       o_rret.kind = RRET_OUTPUT;
-      o_rret.odesc.hdr.rtype = i_lookup_bad ? REC_GAP : REC_DATA;
+      o_rret.odesc.hdr.rtype = piece_bad ? REC_GAP : REC_DATA;
       o_rret.odesc.hdr.offset = 64'(piece_offset);
       o_rret.odesc.hdr.len = 32'(piece_len);
-      o_rret.odesc.hdr.ts = i_lookup_bad ? head.ts : out.ts;
+      o_rret.odesc.hdr.ts = piece_bad ? head.ts : out.ts;
       o_rret.odesc.hdr.flags.fin = piece_last && out.fin;
       o_rret.odesc.hdr.flags.conflict = out.conflict;
-      if (!i_lookup_bad) begin
+      if (!piece_bad) begin
         o_rret.odesc.src = OSRC_SEGMENT;
-        o_rret.odesc.block = i_lookup_block;
+        o_rret.odesc.block = piece_block;
         o_rret.odesc.byte_offset = FLEN_W'(piece_offset[7:0]);
         o_rret.odesc.free_frame = piece_free;
       end
@@ -217,10 +210,6 @@ module mly_reasm_ret
     end
   end
 
-  assign o_done = pop;
-  assign o_done_blocks = head.uses_blocks;
-  assign o_done_buffer = head.buffer;
-
   // Free of a block whose last piece left. A block handed to mly_out returns to the pool after
   // mly_out's read; one whose bytes became a gap was never read and goes back at once.
   always_ff @(posedge i_clk) begin
@@ -235,8 +224,8 @@ module mly_reasm_ret
 
   always_ff @(posedge i_clk) begin
     if (sent && seg_step && piece_free) begin
-      free_block_r <= i_lookup_block;
-      free_handoff_r <= !i_lookup_bad;
+      free_block_r <= piece_block;
+      free_handoff_r <= !piece_bad;
       free_src_ipv6_r <= head.src_ipv6;
       free_src_addr_r <= head.src_addr;
     end

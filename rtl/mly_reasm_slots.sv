@@ -1,605 +1,490 @@
-// Working buffers of the out-of-order path. A buffer holds the ranges, the index and the record
-// fields of one buffering direction of a live flow, and is found by comparing its owner with the
-// item's slot direction. The last stage takes, updates and frees buffers, a record load fills them,
-// and the write-back reads and unbinds them at the drain. The other units read blocks of the index
-// through their own lookup ports.
+// Slots of the out-of-order path, one per in-flight entry. The rows of a slot sit in RAMs: the
+// ranges and counts of each direction, read at acceptance, the index and blocks of each direction,
+// read in stage 3, and the flow's record fields, read at acceptance. The last stage writes every
+// row of its item. A record load passes its rows with its item, which writes them like any update,
+// and a write-back reads the rows in a pipeline cycle left empty for it.
 module mly_reasm_slots
   import mly_pkg::*;
   import mly_reasm_pkg::*;
 #(
-    parameter  int unsigned LIMIT       = 28,
-    parameter  int unsigned BUFFERS     = LIMIT + 4,
-    parameter  int unsigned COPY_WRITES = 16,
-    localparam int unsigned BUF_W       = $clog2(BUFFERS),
-    localparam int unsigned COUNT_W     = $clog2(SLICES + 1),
-    localparam int unsigned SLOT_ADDR_W = STATE_ADDR_W - 1,
-    localparam int unsigned INDEX_W     = LINES_PER_BLOCK * DATA_W
+    localparam int unsigned INDEX_W = LINES_PER_BLOCK * DATA_W
 ) (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    // Last stage
-    input  logic                                           i_s4_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  ritem_t                                         i_s4_item,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [STATE_ADDR_W-1:0]                   i_s4_addr,
-    input  logic      [       BUF_W-1:0]                   i_s4_buf,
-    input  logic      [       BUF_W-1:0]                   i_s4_other_buf,
-    input  logic                                           i_s4_buffered,
-    input  logic                                           i_s4_allocate,
-    input  logic                                           i_s4_freed,
-    input  logic                                           i_s4_commit,
-    input  logic      [     RANGE_W-1:0]                   i_s4_old_count,
-    input  hrange_t   [  MAX_RANGES-1:0]                   i_s4_ranges,
-    input  logic      [     RANGE_W-1:0]                   i_s4_count,
-    input  logic      [  MAX_RANGES-1:0]                   i_s4_released,
-    input  logic      [     RTIME_W-1:0]                   i_s4_time,
-    input  logic                                           i_state_we,
-    input  logic      [             5:0]                   i_s4_processed,
-    input  logic                                           i_s4_untracked,
-    input  logic      [            31:0]                   i_window_base,
-    input  logic      [      SLICES-1:0]                   i_done_slots,
-    input  logic      [     COUNT_W-1:0]                   i_own_blocks_next,
-    input  logic                                           i_record_move,
-    input  logic                                           i_emit_add,
-    output logic      [      SLICES-1:0]                   o_s4_index_valid,
-    output logic      [     COUNT_W-1:0]                   o_s4_blocks,
-    output logic                                           o_s4_src_ipv6,
-    output logic      [           127:0]                   o_s4_src_addr,
-    output logic                                           o_s4_record,
-    output logic      [     BLOCK_W-1:0]                   o_s4_record_block,
-    output logic      [     BLOCK_W-1:0]                   o_s4_index_block,
-    output logic      [     BLOCK_W-1:0]                   o_s4_other_record_block,
-    // Allocation answers
-    input  logic                                           i_alloc_record_got,
-    input  logic      [     BLOCK_W-1:0]                   i_alloc_record_block,
-    input  logic                                           i_alloc_index_got,
-    input  logic      [     BLOCK_W-1:0]                   i_alloc_index_block,
-    input  logic      [      SLICES-1:0]                   i_alloc_granted,
-    input  logic                                           i_alloc_idx_we,
-    input  logic      [   BUF_IDX_W-1:0]                   i_alloc_idx_buffer,
-    input  logic      [   SLOT_BITS-1:0]                   i_alloc_idx_slot,
-    input  logic      [     BLOCK_W-1:0]                   i_alloc_idx_block,
-    // Stage 1: the buffers of both directions of a slot
-    input  logic      [STATE_ADDR_W-1:0]                   i_find_addr,
-    output logic                                           o_find_hit,
-    output logic      [       BUF_W-1:0]                   o_find_buf,
-    output logic                                           o_find_other_hit,
-    output logic      [       BUF_W-1:0]                   o_find_other_buf,
-    output logic                                           o_find_loaded,
-    output logic      [             5:0]                   o_find_processed,
-    output logic                                           o_find_untracked,
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    // Reads at acceptance
+    input  logic                                      i_take,
+    input  logic      [ SLOT_ADDR_W-1:0]              i_take_slot,
+    // Stage 1
+    input  logic      [STATE_ADDR_W-1:0]              i_s1_addr,
+    input  logic                                      i_s1_fill,
+    output logic                                      o_find_hit,
+    output logic                                      o_find_other_hit,
+    output logic                                      o_find_loaded,
+    output logic      [             5:0]              o_find_processed,
+    output logic                                      o_find_untracked,
     // Stage 2
-    input  logic      [       BUF_W-1:0]                   i_s2_buf,
-    input  logic      [       BUF_W-1:0]                   i_s2_other_buf,
-    output hrange_t   [  MAX_RANGES-1:0]                   o_s2_ranges,
-    output logic      [     RANGE_W-1:0]                   o_s2_count,
-    output logic      [      SLICES-1:0]                   o_s2_index_valid,
-    output logic      [     COUNT_W-1:0]                   o_s2_blocks,
-    output logic      [     COUNT_W-1:0]                   o_s2_other_blocks,
-    output logic      [     RTIME_W-1:0]                   o_s2_hole_since,
-    // Free buffers for the last stage and the record load
-    output logic      [       BUF_W-1:0]                   o_free_buf,
-    output logic                                           o_free_buf_valid,
-    output logic      [     BUFFERS-1:0]                   o_load_free,
-    output logic      [             1:0]                   o_load_room,
-    // Owners for acceptance
-    output logic      [     BUFFERS-1:0]                   o_used,
-    output logic      [     BUFFERS-1:0][STATE_ADDR_W-1:0] o_owner,
-    output logic      [     BUFFERS-1:0]                   o_busy,
-    // Record load fill
-    input  logic                                           i_fill,
-    input  logic      [ SLOT_ADDR_W-1:0]                   i_fill_slot,
-    input  logic      [             1:0]                   i_fill_used,
-    input  logic      [             1:0][       BUF_W-1:0] i_fill_buffer,
-    input  rrec_t                                          i_fill_record,
-    input  logic      [             1:0][     INDEX_W-1:0] i_fill_index,
+    output hrange_t   [  MAX_RANGES-1:0]              o_s2_ranges,
+    output logic      [     RANGE_W-1:0]              o_s2_count,
+    output logic      [      SLICES-1:0]              o_s2_index_valid,
+    output logic      [     COUNT_W-1:0]              o_s2_blocks,
+    output logic      [     COUNT_W-1:0]              o_s2_other_blocks,
+    output logic      [     RTIME_W-1:0]              o_s2_hole_since,
+    // Stage 3
+    input  logic                                      i_s3_valid,
+    input  logic      [ SLOT_ADDR_W-1:0]              i_s3_slot,
+    // Stage 4: the item and what it decided
+    input  logic                                      i_s4_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  flow_key_t                                      i_fill_key,
+    input  ritem_t                                    i_s4_item,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [     BLOCK_W-1:0]                   i_fill_block,
-    // Write-back
-    input  logic      [ SLOT_ADDR_W-1:0]                   i_wb_head_slot,
-    output logic                                           o_wb_head_bound,
-    input  logic      [ SLOT_ADDR_W-1:0]                   i_wb_slot,
-    output logic      [             1:0]                   o_wb_bound,
-    output logic                                           o_wb_busy,
-    output rrec_t                                          o_wb_record,
-    output logic      [             1:0][     INDEX_W-1:0] o_wb_index,
-    output logic      [             1:0]                   o_wb_src_ipv6,
-    output logic      [             1:0][           127:0] o_wb_src_addr,
-    output logic                                           o_wb_record_held,
-    output logic      [     BLOCK_W-1:0]                   o_wb_record_block,
-    output logic                                           o_wb_record_ipv6,
-    output logic      [           127:0]                   o_wb_record_addr,
-    input  logic                                           i_unbind,
-    input  logic      [ SLOT_ADDR_W-1:0]                   i_unbind_slot,
-    // Copies and compares
-    input  logic      [2**BUF_IDX_W-1:0]                   i_copy_issuing,
-    input  logic                                           i_copy_issue,
-    input  logic      [   BUF_IDX_W-1:0]                   i_copy_issue_buffer,
-    input  logic                                           i_copy_answer,
-    input  logic                                           i_copy_answer_err,
-    input  logic      [   BUF_IDX_W-1:0]                   i_copy_answer_buffer,
-    input  logic      [   SLOT_BITS-1:0]                   i_copy_answer_slot,
-    input  logic      [   BUF_IDX_W-1:0]                   i_copy_lookup_buffer,
-    input  logic      [   SLOT_BITS-1:0]                   i_copy_lookup_slot,
-    output logic      [     BLOCK_W-1:0]                   o_copy_lookup_block,
-    input  logic                                           i_cmp_wr_err,
-    input  logic      [   BUF_IDX_W-1:0]                   i_cmp_wr_err_buffer,
-    input  logic      [   SLOT_BITS-1:0]                   i_cmp_wr_err_slot,
-    input  logic      [   BUF_IDX_W-1:0]                   i_cmp_lookup_buffer,
-    input  logic      [   SLOT_BITS-1:0]                   i_cmp_lookup_slot,
-    output logic      [     BLOCK_W-1:0]                   o_cmp_lookup_block,
-    // Record upkeep
-    input  logic      [2**BUF_IDX_W-1:0]                   i_meta_pending,
-    input  logic      [   BUF_IDX_W-1:0]                   i_meta_lookup_buffer,
-    output hrange_t   [  MAX_RANGES-1:0]                   o_meta_ranges,
-    output logic      [     RANGE_W-1:0]                   o_meta_count,
-    output logic      [     RTIME_W-1:0]                   o_meta_hole_since,
-    output logic      [      SLICES-1:0][     BLOCK_W-1:0] o_meta_index,
-    output logic                                           o_meta_src_ipv6,
-    output logic      [           127:0]                   o_meta_src_addr,
-    output logic                                           o_meta_record_ipv6,
-    output logic      [           127:0]                   o_meta_record_addr,
-    // Return queues
-    input  logic      [ NUM_ENGINES-1:0]                   i_ret_done,
-    input  logic      [ NUM_ENGINES-1:0]                   i_ret_done_blocks,
-    input  logic      [ NUM_ENGINES-1:0][   BUF_IDX_W-1:0] i_ret_done_buffer,
-    input  logic      [ NUM_ENGINES-1:0][   BUF_IDX_W-1:0] i_ret_lookup_buffer,
-    input  logic      [ NUM_ENGINES-1:0][   SLOT_BITS-1:0] i_ret_lookup_slot,
-    output logic      [ NUM_ENGINES-1:0][     BLOCK_W-1:0] o_ret_lookup_block,
-    output logic      [ NUM_ENGINES-1:0]                   o_ret_lookup_bad,
-    output logic      [ NUM_ENGINES-1:0]                   o_ret_lookup_busy
+    input  logic      [STATE_ADDR_W-1:0]              i_s4_addr,
+    input  logic                                      i_s4_buffered,
+    input  logic                                      i_s4_allocate,
+    input  logic                                      i_s4_freed,
+    input  logic                                      i_s4_commit,
+    input  logic      [     RANGE_W-1:0]              i_s4_old_count,
+    input  hrange_t   [  MAX_RANGES-1:0]              i_s4_ranges,
+    input  logic      [     RANGE_W-1:0]              i_s4_count,
+    input  logic      [  MAX_RANGES-1:0]              i_s4_released,
+    input  logic      [     RTIME_W-1:0]              i_s4_time,
+    input  logic                                      i_state_we,
+    input  logic      [             5:0]              i_s4_processed,
+    input  logic                                      i_s4_untracked,
+    input  logic      [            31:0]              i_window_base,
+    input  logic      [      SLICES-1:0]              i_done_slots,
+    input  logic      [     COUNT_W-1:0]              i_own_blocks_next,
+    output logic      [      SLICES-1:0]              o_s4_index_valid,
+    output logic      [     COUNT_W-1:0]              o_s4_blocks,
+    output logic                                      o_s4_src_ipv6,
+    output logic      [           127:0]              o_s4_src_addr,
+    output logic      [     BLOCK_W-1:0]              o_s4_record_block,
+    output logic                                      o_s4_record_ipv6,
+    output logic      [           127:0]              o_s4_record_addr,
+    output logic      [     BLOCK_W-1:0]              o_s4_index_block,
+    output logic      [      SLICES-1:0][BLOCK_W-1:0] o_s4_index,
+    output logic      [      SLICES-1:0][BLOCK_W-1:0] o_s4_index_next,
+    output logic      [      SLICES-1:0]              o_s4_bad,
+    output logic      [     RTIME_W-1:0]              o_s4_hole_since,
+    // Allocation answers of a second pass
+    input  logic                                      i_alloc_record_got,
+    input  logic      [     BLOCK_W-1:0]              i_alloc_record_block,
+    input  logic                                      i_alloc_index_got,
+    input  logic      [     BLOCK_W-1:0]              i_alloc_index_block,
+    input  logic      [      SLICES-1:0]              i_alloc_granted,
+    input  logic      [      SLICES-1:0][BLOCK_W-1:0] i_alloc_blocks,
+    // Record load of the item in the pipeline
+    input  logic      [             1:0]              i_fill_used,
+    input  rrec_t                                     i_fill_record,
+    input  logic      [             1:0][INDEX_W-1:0] i_fill_index,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the addresses and the IP version of the key are read
+    input  flow_key_t                                 i_fill_key,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [     BLOCK_W-1:0]              i_fill_block,
+    // Directions that buffer
+    output logic      [      STATES-1:0]              o_used,
+    // Write-back reads
+    input  logic                                      i_wb_read,
+    input  logic      [ SLOT_ADDR_W-1:0]              i_wb_slot,
+    output logic                                      o_wb_read_done,
+    output rrec_t                                     o_wb_record,
+    output logic      [             1:0][INDEX_W-1:0] o_wb_index,
+    output logic      [             1:0]              o_wb_src_ipv6,
+    output logic      [             1:0][      127:0] o_wb_src_addr,
+    output logic      [     BLOCK_W-1:0]              o_wb_record_block,
+    output logic                                      o_wb_record_ipv6,
+    output logic      [           127:0]              o_wb_record_addr,
+    input  logic                                      i_unbind,
+    input  logic      [ SLOT_ADDR_W-1:0]              i_unbind_slot
 );
 
-  localparam int unsigned EMIT_W = 4;
-  localparam int unsigned WCNT_BITS = $clog2(COPY_WRITES + 1);
+  // Fields of the decision row that the last stage needs as they were read
+  typedef struct packed {
+    logic loaded;
+    logic [RTIME_W-1:0] hole_since;
+    logic [5:0] processed;
+    logic untracked;
+    logic [SLICES-1:0] index_valid;
+    logic [COUNT_W-1:0] blocks;
+  } carry_t;
 
-  logic [BUFFERS-1:0] buf_used_r;
-  logic [BUFFERS-1:0][STATE_ADDR_W-1:0] buf_owner_r;
-  logic [BUFFERS-1:0][RANGE_W-1:0] buf_count_r;
-  hrange_t [BUFFERS-1:0][MAX_RANGES-1:0] buf_ranges_r;
-  logic [BUFFERS-1:0][RTIME_W-1:0] buf_hole_since_r;
-  logic [BUFFERS-1:0] buf_src_ipv6_r;
-  logic [BUFFERS-1:0][127:0] buf_src_addr_r;
-  logic [BUFFERS-1:0] buf_src_hi_r;
-  logic [BUFFERS-1:0][5:0] buf_processed_r;
-  logic [BUFFERS-1:0] buf_loaded_r;
-  logic [BUFFERS-1:0] buf_untracked_r;
-  logic [BUFFERS-1:0][31:0] buf_base_r;
-  logic [BUFFERS-1:0][EMIT_W-1:0] buf_emit_r;
-  logic [BUFFERS-1:0][COUNT_W-1:0] buf_blocks_r;
-  logic [BUFFERS-1:0][WCNT_BITS-1:0] buf_copies_r;
-  logic [BUFFERS-1:0][BLOCK_W-1:0] buf_index_block_r;
-  logic [BUFFERS-1:0] buf_record_r;
-  logic [BUFFERS-1:0][BLOCK_W-1:0] buf_record_block_r;
-  logic [BUFFERS-1:0] buf_record_ipv6_r;
-  logic [BUFFERS-1:0][127:0] buf_record_addr_r;
-  logic [BUFFERS-1:0] buf_record_src_hi_r;
+  logic [STATES-1:0] used_r;
+  logic [SLOT_ADDR_W-1:0] read_slot;
+  logic read_en;
+  slot_dir_t [1:0] dir_rdata;
+  slot_flow_t flow_rdata;
+  slot_index_t [1:0] index_rdata;
+  logic [1:0] dir_we;
+  slot_dir_t [1:0] dir_wdata;
+  logic [1:0] index_we;
+  slot_index_t [1:0] index_wdata;
+  logic flow_we;
+  slot_flow_t flow_wdata;
+  logic index_re;
+  logic [SLOT_ADDR_W-1:0] index_slot;
 
-  // Index: the data block of each slice of a buffered direction
-  logic [BUFFERS-1:0][SLICES-1:0] index_valid_r;
-  logic [BUFFERS-1:0][SLICES-1:0] index_bad_r;
-  logic [BUFFERS-1:0][SLICES-1:0][BLOCK_W-1:0] index_block_r;
+  // Rows a record load brings
+  slot_dir_t [1:0] fill_dir;
+  slot_index_t [1:0] fill_index;
+  slot_flow_t fill_flow;
 
-  logic [BUF_W:0] used_count;
-  logic [BUFFERS-1:0] free_base;
-  logic [1:0][SLICES-1:0] load_valid;
-  logic [1:0][SLICES-1:0] load_bad;
-  logic [1:0][SLICES-1:0][BLOCK_W-1:0] load_blocks;
-  hrange_t [1:0][MAX_RANGES-1:0] load_ranges;
-  logic [1:0][BUF_W-1:0] wb_buffer;
-  logic [BUF_W-1:0] wb_record_buffer;
-  logic committed;
+  // Rows of stage 1, with a load's rows in place of the RAM's
+  slot_dir_t [1:0] s1_dir;
+  slot_flow_t s1_flow;
+  logic s1_own;
+  carry_t [4:2] carry_r;
+  slot_flow_t [4:2] flow_r;
+  logic [4:2] fill_r;
 
-  assign committed = i_s4_valid && i_s4_item.pass2 && i_s4_commit;
+  // Write-back reads, four cycles like an item
+  logic [4:1] wb_pass_r;
+  logic [SLOT_ADDR_W-1:0] wb_slot_r;
+  slot_dir_t [1:0] wb_dir_r;
+  slot_flow_t wb_flow_r;
+  slot_index_t [1:0] wb_index_r;
 
-  // Owners and busy directions
-  assign o_used = buf_used_r;
-  assign o_owner = buf_owner_r;
+  // Reads
+  assign read_en = i_take || i_wb_read;
+  assign read_slot = i_wb_read ? i_wb_slot : i_take_slot;
+  assign index_re = i_s3_valid || wb_pass_r[3];
+  assign index_slot = wb_pass_r[3] ? wb_slot_r : i_s3_slot;
 
-  for (genvar b = 0; b < BUFFERS; b++) begin : g_busy
-    assign o_busy[b] = buf_emit_r[b] != '0 || i_copy_issuing[b] || i_meta_pending[b];
+  for (genvar d = 0; d < 2; d++) begin : g_rams
+    mly_ram_1r1w #(
+        .WIDTH($bits(slot_dir_t)),
+        .DEPTH(IFT_ENTRIES)
+    ) u_dir (
+        .i_clk  (i_clk),
+        .i_we   (dir_we[d]),
+        .i_waddr(i_s4_addr[STATE_ADDR_W-1:1]),
+        .i_wdata(dir_wdata[d]),
+        .i_re   (read_en),
+        .i_raddr(read_slot),
+        .o_rdata(dir_rdata[d])
+    );
+
+    mly_ram_1r1w #(
+        .WIDTH($bits(slot_index_t)),
+        .DEPTH(IFT_ENTRIES)
+    ) u_index (
+        .i_clk  (i_clk),
+        .i_we   (index_we[d]),
+        .i_waddr(i_s4_addr[STATE_ADDR_W-1:1]),
+        .i_wdata(index_wdata[d]),
+        .i_re   (index_re),
+        .i_raddr(index_slot),
+        .o_rdata(index_rdata[d])
+    );
   end
 
-  // Buffers of a slot direction and of the other direction of the slot
-  always_comb begin
-    o_find_hit = 1'b0;
-    o_find_buf = '0;
-    o_find_other_hit = 1'b0;
-    o_find_other_buf = '0;
-    for (int b = 0; b < BUFFERS; b++) begin
-      if (buf_used_r[b] && buf_owner_r[b] == i_find_addr) begin
-        o_find_buf = BUF_W'(b);
-        o_find_hit = 1'b1;
-      end
-      if (buf_used_r[b] && buf_owner_r[b] == {i_find_addr[STATE_ADDR_W-1:1], !i_find_addr[0]}) begin
-        o_find_other_buf = BUF_W'(b);
-        o_find_other_hit = 1'b1;
-      end
-    end
-  end
+  mly_ram_1r1w #(
+      .WIDTH($bits(slot_flow_t)),
+      .DEPTH(IFT_ENTRIES)
+  ) u_flow (
+      .i_clk  (i_clk),
+      .i_we   (flow_we),
+      .i_waddr(i_s4_addr[STATE_ADDR_W-1:1]),
+      .i_wdata(flow_wdata),
+      .i_re   (read_en),
+      .i_raddr(read_slot),
+      .o_rdata(flow_rdata)
+  );
 
-  assign o_find_loaded = buf_loaded_r[o_find_buf];
-  assign o_find_processed = buf_processed_r[o_find_buf];
-  assign o_find_untracked = buf_untracked_r[o_find_buf];
-
-  // Stage 2 and last-stage views
-  assign o_s2_ranges = buf_ranges_r[i_s2_buf];
-  assign o_s2_count = buf_count_r[i_s2_buf];
-  assign o_s2_index_valid = index_valid_r[i_s2_buf];
-  assign o_s2_blocks = buf_blocks_r[i_s2_buf];
-  assign o_s2_other_blocks = buf_blocks_r[i_s2_other_buf];
-  assign o_s2_hole_since = buf_hole_since_r[i_s2_buf];
-
-  assign o_s4_index_valid = index_valid_r[i_s4_buf];
-  assign o_s4_blocks = buf_blocks_r[i_s4_buf];
-  assign o_s4_src_ipv6 = buf_src_ipv6_r[i_s4_buf];
-  assign o_s4_src_addr = buf_src_addr_r[i_s4_buf];
-  assign o_s4_record = buf_record_r[i_s4_buf];
-  assign o_s4_record_block = buf_record_block_r[i_s4_buf];
-  assign o_s4_index_block = buf_index_block_r[i_s4_buf];
-  assign o_s4_other_record_block = buf_record_block_r[i_s4_other_buf];
-
-  // Free buffers. A freed buffer is taken again only once its records and copies are done, and the
-  // one that the last stage takes or frees is not free yet. At most LIMIT are in use, and the
-  // spares let a freed buffer finish its records and copies before it is taken again, so the
-  // limit does not depend on their timing. A record load picks first.
-  always_comb begin
-    used_count = '0;
-    for (int b = 0; b < BUFFERS; b++) begin
-      used_count = used_count + (BUF_W + 1)'(buf_used_r[b]);
-    end
-    if (i_s4_valid && i_s4_allocate) begin
-      used_count = used_count + 1'b1;
-    end
-    if (i_s4_valid && i_s4_freed) begin
-      used_count = used_count - 1'b1;
-    end
-    o_load_room = (32'(used_count) < LIMIT) ? 2'(LIMIT - 32'(used_count) > 1 ? 2 : 1) : '0;
-    free_base   = ~buf_used_r;
-    for (int b = 0; b < BUFFERS; b++) begin
-      if (buf_emit_r[b] != '0 || i_copy_issuing[b] || buf_copies_r[b] != '0 ||
-          i_meta_pending[b]) begin
-        free_base[b] = 1'b0;
-      end
-    end
-    if (i_s4_valid && (i_s4_allocate || i_s4_freed)) begin
-      free_base[i_s4_buf] = 1'b0;
-    end
-  end
-
-  assign o_load_free = free_base;
-
-  always_comb begin
-    logic [BUFFERS-1:0] free_mask;
-    free_mask = free_base;
-    for (int d = 0; d < 2; d++) begin
-      if (i_fill && i_fill_used[d]) begin
-        free_mask[i_fill_buffer[d]] = 1'b0;
-      end
-    end
-    o_free_buf = '0;
-    o_free_buf_valid = 1'b0;
-    for (int b = BUFFERS - 1; b >= 0; b--) begin
-      if (free_mask[b]) begin
-        o_free_buf = BUF_W'(b);
-        o_free_buf_valid = 32'(used_count) + 32'(i_fill_used[0] && i_fill) +
-            32'(i_fill_used[1] && i_fill) < LIMIT;
-      end
-    end
-  end
-
-  // Loaded record and index blocks as the buffers keep them
+  // Rows of a loaded record and its index blocks
   always_comb begin
     logic [ATTR_W-1:0] attr;
     for (int d = 0; d < 2; d++) begin
+      fill_dir[d]   = '0;
+      fill_index[d] = '0;
       for (int e = 0; e < SLICES; e++) begin
-        load_valid[d][e] = i_fill_index[d][32*e+IDX_VALID_BIT];
-        load_bad[d][e] = i_fill_index[d][32*e+IDX_BAD_BIT];
-        load_blocks[d][e] = i_fill_index[d][32*e+:BLOCK_W];
+        fill_dir[d].index_valid[e] = i_fill_index[d][32*e+IDX_VALID_BIT];
+        fill_index[d].bad[e] = i_fill_index[d][32*e+IDX_BAD_BIT];
+        fill_index[d].index[e] = i_fill_index[d][32*e+:BLOCK_W];
         attr[IDX_ATTR_W*e+:IDX_ATTR_W] = i_fill_index[d][32*e+IDX_ATTR_LSB+:IDX_ATTR_W];
       end
       for (int i = 0; i < MAX_RANGES; i++) begin
-        load_ranges[d][i].start = i_fill_record.body.dirs[d].ranges[i].start;
-        load_ranges[d][i].stop = i_fill_record.body.dirs[d].ranges[i].stop;
-        load_ranges[d][i].fin = i_fill_record.body.dirs[d].fin_valid &&
+        fill_dir[d].ranges[i].start = i_fill_record.body.dirs[d].ranges[i].start;
+        fill_dir[d].ranges[i].stop = i_fill_record.body.dirs[d].ranges[i].stop;
+        fill_dir[d].ranges[i].fin = i_fill_record.body.dirs[d].fin_valid &&
             RANGE_W'(i) < RANGE_W'(i_fill_record.body.dirs[d].range_count) &&
             i_fill_record.body.dirs[d].fin_seq == i_fill_record.body.dirs[d].ranges[i].stop;
-        load_ranges[d][i].conflict = attr[ATTR_CONFLICT+i];
-        load_ranges[d][i].ts = attr[TS_W*i+:TS_W];
+        fill_dir[d].ranges[i].conflict = attr[ATTR_CONFLICT+i];
+        fill_dir[d].ranges[i].ts = attr[TS_W*i+:TS_W];
       end
+      fill_dir[d].loaded = 1'b1;
+      fill_dir[d].count = RANGE_W'(i_fill_record.body.dirs[d].range_count);
+      fill_dir[d].hole_since = i_fill_record.body.dirs[d].hole_since;
+      fill_dir[d].processed = i_fill_record.body.dirs[d].processed;
+      fill_dir[d].untracked = i_fill_record[REC_UNTRACKED_BIT+d];
+      fill_dir[d].blocks = COUNT_W'($countones(fill_dir[d].index_valid));
+      fill_index[d].index_block = i_fill_record.body.dirs[d].index_block;
+      fill_index[d].window_base = i_fill_record.body.dirs[d].window_base;
+      fill_index[d].src_ipv6 = i_fill_key.ipv6;
+      fill_index[d].src_hi = i_fill_record[REC_SRC_BIT+1+d];
+      fill_index[d].src_addr = i_fill_record[REC_SRC_BIT+1+d] ? i_fill_key.addr_hi :
+          i_fill_key.addr_lo;
     end
+    fill_flow.record_block  = i_fill_block;
+    fill_flow.record_ipv6   = i_fill_key.ipv6;
+    fill_flow.record_src_hi = i_fill_record[REC_SRC_BIT];
+    fill_flow.record_addr   = i_fill_record[REC_SRC_BIT] ? i_fill_key.addr_hi : i_fill_key.addr_lo;
   end
 
-  // Taken and freed by the last stage, filled by a record load, given back at a write-back
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      buf_used_r <= '0;
-      buf_blocks_r <= '0;
-      index_valid_r <= '0;
-      index_bad_r <= '0;
-      buf_record_r <= '0;
-      buf_loaded_r <= '0;
-    end else begin
-      if (i_state_we && (i_s4_allocate || i_s4_buffered)) begin
-        buf_loaded_r[i_s4_buf] <= 1'b0;
-      end
-      for (int d = 0; d < 2; d++) begin
-        if (i_fill && i_fill_used[d]) begin
-          buf_used_r[i_fill_buffer[d]] <= 1'b1;
-          buf_blocks_r[i_fill_buffer[d]] <= COUNT_W'($countones(load_valid[d]));
-          index_valid_r[i_fill_buffer[d]] <= load_valid[d];
-          index_bad_r[i_fill_buffer[d]] <= load_bad[d];
-          buf_record_r[i_fill_buffer[d]] <= d == 0 || !i_fill_used[0];
-          buf_loaded_r[i_fill_buffer[d]] <= 1'b1;
-        end
-      end
-      if (i_unbind) begin
-        for (int b = 0; b < BUFFERS; b++) begin
-          if (buf_owner_r[b][STATE_ADDR_W-1:1] == i_unbind_slot) begin
-            buf_used_r[b]   <= 1'b0;
-            buf_record_r[b] <= 1'b0;
-          end
-        end
-      end
-      if (i_s4_valid) begin
-        if (i_s4_allocate) begin
-          buf_used_r[i_s4_buf] <= 1'b1;
-          buf_loaded_r[i_s4_buf] <= 1'b0;
-          buf_blocks_r[i_s4_buf] <= '0;
-          index_valid_r[i_s4_buf] <= '0;
-          buf_record_r[i_s4_buf] <= 1'b0;
-        end else if (i_s4_freed) begin
-          buf_used_r[i_s4_buf]   <= 1'b0;
-          buf_record_r[i_s4_buf] <= 1'b0;
-        end
-        if (committed && i_alloc_record_got) begin
-          buf_record_r[i_s4_buf] <= 1'b1;
-        end
-        if (i_record_move) begin
-          buf_record_r[i_s4_other_buf] <= 1'b1;
-        end
-        if (i_s4_buffered && (i_s4_commit || i_done_slots != '0)) begin
-          buf_blocks_r[i_s4_buf] <= i_own_blocks_next;
-          index_valid_r[i_s4_buf] <= (index_valid_r[i_s4_buf] & ~i_done_slots) |
-              (committed ? i_alloc_granted : '0);
-          if (committed) begin
-            index_bad_r[i_s4_buf] <= index_bad_r[i_s4_buf] & ~i_alloc_granted;
-          end
-        end
-      end
-      if (i_copy_answer && i_copy_answer_err) begin
-        index_bad_r[BUF_W'(i_copy_answer_buffer)][i_copy_answer_slot] <= 1'b1;
-      end
-      if (i_cmp_wr_err) begin
-        index_bad_r[BUF_W'(i_cmp_wr_err_buffer)][i_cmp_wr_err_slot] <= 1'b1;
-      end
-    end
-  end
+  // Stage 1: the directions of the slot
+  assign s1_own = i_s1_addr[0];
 
-  always_ff @(posedge i_clk) begin
-    if (i_s4_valid && (i_s4_allocate || i_s4_buffered)) begin
-      buf_ranges_r[i_s4_buf] <= i_s4_ranges;
-      buf_count_r[i_s4_buf]  <= i_s4_count;
-      if (i_s4_allocate) begin
-        buf_owner_r[i_s4_buf] <= i_s4_addr;
-        buf_src_ipv6_r[i_s4_buf] <= i_s4_item.src_ipv6;
-        buf_src_addr_r[i_s4_buf] <= i_s4_item.src_addr;
-        buf_src_hi_r[i_s4_buf] <= i_s4_item.src_hi;
-      end
-      if ((i_s4_commit && i_s4_old_count == '0) ||
-          (i_s4_item.kind == KIND_AGE && i_s4_released != '0)) begin
-        buf_hole_since_r[i_s4_buf] <= i_s4_time;
-      end
-      // What the record needs of the slot state at a write-back
-      if (i_state_we) begin
-        buf_processed_r[i_s4_buf] <= i_s4_processed;
-        buf_untracked_r[i_s4_buf] <= i_s4_untracked;
-        buf_base_r[i_s4_buf] <= i_window_base;
-      end
-    end
-
-    // A record load fills the buffers of the directions that buffer
+  always_comb begin
     for (int d = 0; d < 2; d++) begin
-      if (i_fill && i_fill_used[d]) begin
-        buf_ranges_r[i_fill_buffer[d]] <= load_ranges[d];
-        buf_count_r[i_fill_buffer[d]] <= RANGE_W'(i_fill_record.body.dirs[d].range_count);
-        buf_owner_r[i_fill_buffer[d]] <= {i_fill_slot, 1'(d)};
-        buf_src_ipv6_r[i_fill_buffer[d]] <= i_fill_key.ipv6;
-        buf_src_hi_r[i_fill_buffer[d]] <= i_fill_record[REC_SRC_BIT+1+d];
-        buf_src_addr_r[i_fill_buffer[d]] <= i_fill_record[REC_SRC_BIT+1+d] ?
-            i_fill_key.addr_hi : i_fill_key.addr_lo;
-        buf_hole_since_r[i_fill_buffer[d]] <= i_fill_record.body.dirs[d].hole_since;
-        buf_processed_r[i_fill_buffer[d]] <= i_fill_record.body.dirs[d].processed;
-        buf_untracked_r[i_fill_buffer[d]] <= i_fill_record[REC_UNTRACKED_BIT+d];
-        buf_base_r[i_fill_buffer[d]] <= i_fill_record.body.dirs[d].window_base;
-      end
+      s1_dir[d] = (i_s1_fill && i_fill_used[d]) ? fill_dir[d] : dir_rdata[d];
+    end
+    s1_flow = i_s1_fill ? fill_flow : flow_rdata;
+    o_find_hit = i_s1_fill ? i_fill_used[s1_own] : used_r[i_s1_addr];
+    o_find_other_hit = i_s1_fill ? i_fill_used[!s1_own] :
+        used_r[{i_s1_addr[STATE_ADDR_W-1:1], !s1_own}];
+  end
+
+  assign o_find_loaded = s1_dir[s1_own].loaded;
+  assign o_find_processed = s1_dir[s1_own].processed;
+  assign o_find_untracked = s1_dir[s1_own].untracked;
+
+  always_ff @(posedge i_clk) begin
+    o_s2_ranges <= s1_dir[s1_own].ranges;
+    o_s2_count <= s1_dir[s1_own].count;
+    o_s2_index_valid <= s1_dir[s1_own].index_valid;
+    o_s2_blocks <= s1_dir[s1_own].blocks;
+    o_s2_other_blocks <= s1_dir[!s1_own].blocks;
+    o_s2_hole_since <= s1_dir[s1_own].hole_since;
+    carry_r[2] <= '{
+        loaded: s1_dir[s1_own].loaded,
+        hole_since: s1_dir[s1_own].hole_since,
+        processed: s1_dir[s1_own].processed,
+        untracked: s1_dir[s1_own].untracked,
+        index_valid: s1_dir[s1_own].index_valid,
+        blocks: s1_dir[s1_own].blocks
+    };
+    flow_r[2] <= s1_flow;
+    fill_r[2] <= i_s1_fill;
+    for (int stage = 3; stage <= 4; stage++) begin
+      carry_r[stage] <= carry_r[stage-1];
+      flow_r[stage]  <= flow_r[stage-1];
+      fill_r[stage]  <= fill_r[stage-1];
     end
   end
 
-  // Record and index blocks of a committed second pass, and a record that moves to the other
-  // direction when its own empties
-  always_ff @(posedge i_clk) begin
+  // Stage 4: the rows as read, then as the item leaves them
+  logic s4_own;
+  slot_index_t s4_index_old;
+  slot_dir_t s4_dir_new;
+  slot_index_t s4_index_new;
+  slot_flow_t s4_flow_new;
+  logic committed;
+
+  assign s4_own = i_s4_addr[0];
+  assign committed = i_s4_valid && i_s4_item.pass2 && i_s4_commit;
+  assign s4_index_old = (fill_r[4] && i_fill_used[s4_own]) ? fill_index[s4_own] :
+      index_rdata[s4_own];
+
+  assign o_s4_index_valid = carry_r[4].index_valid;
+  assign o_s4_blocks = carry_r[4].blocks;
+  assign o_s4_src_ipv6 = s4_index_old.src_ipv6;
+  assign o_s4_src_addr = s4_index_old.src_addr;
+  assign o_s4_record_block = flow_r[4].record_block;
+  assign o_s4_record_ipv6 = flow_r[4].record_ipv6;
+  assign o_s4_record_addr = flow_r[4].record_addr;
+  assign o_s4_index_block = s4_index_old.index_block;
+  assign o_s4_index = s4_index_old.index;
+  assign o_s4_index_next = s4_index_new.index;
+  assign o_s4_bad = s4_index_old.bad;
+  assign o_s4_hole_since = s4_dir_new.hole_since;
+
+  always_comb begin
+    logic buffering;
+    buffering = i_s4_allocate || i_s4_buffered;
+
+    s4_dir_new = '0;
+    s4_dir_new.loaded = carry_r[4].loaded;
+    s4_dir_new.hole_since = carry_r[4].hole_since;
+    s4_dir_new.processed = carry_r[4].processed;
+    s4_dir_new.untracked = carry_r[4].untracked;
+    s4_dir_new.index_valid = carry_r[4].index_valid;
+    s4_dir_new.blocks = carry_r[4].blocks;
+    s4_dir_new.ranges = i_s4_ranges;
+    s4_dir_new.count = i_s4_count;
+    s4_index_new = s4_index_old;
+    if (i_s4_allocate) begin
+      s4_dir_new.loaded = 1'b0;
+      s4_dir_new.blocks = '0;
+      s4_dir_new.index_valid = '0;
+      s4_index_new.src_ipv6 = i_s4_item.src_ipv6;
+      s4_index_new.src_addr = i_s4_item.src_addr;
+      s4_index_new.src_hi = i_s4_item.src_hi;
+    end
+    if ((i_s4_commit && i_s4_old_count == '0) ||
+        (i_s4_item.kind == KIND_AGE && i_s4_released != '0)) begin
+      s4_dir_new.hole_since = i_s4_time;
+    end
+    // What the record needs of the slot state at a write-back
+    if (i_state_we && buffering) begin
+      s4_dir_new.loaded = 1'b0;
+      s4_dir_new.processed = i_s4_processed;
+      s4_dir_new.untracked = i_s4_untracked;
+      s4_index_new.window_base = i_window_base;
+    end
+    if (i_s4_buffered && (i_s4_commit || i_done_slots != '0)) begin
+      s4_dir_new.blocks = i_own_blocks_next;
+      s4_dir_new.index_valid = (carry_r[4].index_valid & ~i_done_slots) |
+          (committed ? i_alloc_granted : '0);
+    end
     if (committed) begin
       if (i_alloc_index_got) begin
-        buf_index_block_r[i_s4_buf] <= i_alloc_index_block;
+        s4_index_new.index_block = i_alloc_index_block;
       end
-      if (i_alloc_record_got) begin
-        buf_record_block_r[i_s4_buf]  <= i_alloc_record_block;
-        buf_record_ipv6_r[i_s4_buf]   <= i_s4_item.src_ipv6;
-        buf_record_addr_r[i_s4_buf]   <= i_s4_item.src_addr;
-        buf_record_src_hi_r[i_s4_buf] <= i_s4_item.src_hi;
+      for (int s = 0; s < SLICES; s++) begin
+        if (i_alloc_granted[s]) begin
+          s4_index_new.index[s] = i_alloc_blocks[s];
+        end
       end
+      s4_index_new.bad = s4_index_new.bad & ~i_alloc_granted;
     end
-    if (i_record_move) begin
-      buf_record_block_r[i_s4_other_buf]  <= buf_record_block_r[i_s4_buf];
-      buf_record_ipv6_r[i_s4_other_buf]   <= buf_record_ipv6_r[i_s4_buf];
-      buf_record_addr_r[i_s4_other_buf]   <= buf_record_addr_r[i_s4_buf];
-      buf_record_src_hi_r[i_s4_other_buf] <= buf_record_src_hi_r[i_s4_buf];
+    s4_index_new.bad = s4_index_new.bad | i_s4_item.bad;
+
+    s4_flow_new = flow_r[4];
+    if (committed && i_alloc_record_got) begin
+      s4_flow_new.record_block  = i_alloc_record_block;
+      s4_flow_new.record_ipv6   = i_s4_item.src_ipv6;
+      s4_flow_new.record_addr   = i_s4_item.src_addr;
+      s4_flow_new.record_src_hi = i_s4_item.src_hi;
     end
+
+    // Writes: the item's own direction, the other one when a load brought it, and the flow
     for (int d = 0; d < 2; d++) begin
-      if (i_fill && i_fill_used[d]) begin
-        buf_index_block_r[i_fill_buffer[d]] <= i_fill_record.body.dirs[d].index_block;
-        buf_record_block_r[i_fill_buffer[d]] <= i_fill_block;
-        buf_record_ipv6_r[i_fill_buffer[d]] <= i_fill_key.ipv6;
-        buf_record_src_hi_r[i_fill_buffer[d]] <= i_fill_record[REC_SRC_BIT];
-        buf_record_addr_r[i_fill_buffer[d]] <= i_fill_record[REC_SRC_BIT] ?
-            i_fill_key.addr_hi : i_fill_key.addr_lo;
+      if (1'(d) == s4_own) begin
+        dir_we[d] = i_s4_valid && (buffering || (fill_r[4] && i_fill_used[d]));
+        dir_wdata[d] = buffering ? s4_dir_new : fill_dir[d];
+        index_we[d] = i_s4_valid && (buffering || (fill_r[4] && i_fill_used[d]) ||
+                                     i_s4_item.bad != '0);
+        index_wdata[d] = s4_index_new;
+      end else begin
+        dir_we[d] = i_s4_valid && fill_r[4] && i_fill_used[d];
+        dir_wdata[d] = fill_dir[d];
+        index_we[d] = dir_we[d];
+        index_wdata[d] = fill_index[d];
       end
     end
+    flow_we = i_s4_valid && (fill_r[4] || (committed && i_alloc_record_got));
+    flow_wdata = s4_flow_new;
   end
 
-  // Granted blocks go into the index as they are answered
-  always_ff @(posedge i_clk) begin
-    if (i_alloc_idx_we) begin
-      index_block_r[BUF_W'(i_alloc_idx_buffer)][i_alloc_idx_slot] <= i_alloc_idx_block;
-    end
-    for (int d = 0; d < 2; d++) begin
-      if (i_fill && i_fill_used[d]) begin
-        index_block_r[i_fill_buffer[d]] <= load_blocks[d];
-      end
-    end
-  end
-
-  // Results that read blocks, and copies not answered yet, per buffer
+  // Directions that buffer: taken by the last stage or a load, freed by the last stage or at the
+  // end of a write-back
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      buf_emit_r   <= '0;
-      buf_copies_r <= '0;
+      used_r <= '0;
     end else begin
-      for (int b = 0; b < BUFFERS; b++) begin
-        logic add;
-        logic [2:0] sub;
-        add = i_emit_add && i_s4_buf == BUF_W'(b);
-        sub = '0;
-        for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-          sub = sub + 3'(i_ret_done[engine] && i_ret_done_blocks[engine] &&
-                         i_ret_done_buffer[engine] == BUF_IDX_W'(b));
+      if (i_s4_valid && fill_r[4]) begin
+        for (int d = 0; d < 2; d++) begin
+          if (i_fill_used[d]) begin
+            used_r[{i_s4_addr[STATE_ADDR_W-1:1], 1'(d)}] <= 1'b1;
+          end
         end
-        buf_emit_r[b] <= buf_emit_r[b] + EMIT_W'(add) - EMIT_W'(sub);
-        buf_copies_r[b] <= buf_copies_r[b] +
-            WCNT_BITS'(i_copy_issue && i_copy_issue_buffer == BUF_IDX_W'(b)) -
-            WCNT_BITS'(i_copy_answer && i_copy_answer_buffer == BUF_IDX_W'(b));
+      end
+      if (i_s4_valid && i_s4_allocate) begin
+        used_r[i_s4_addr] <= 1'b1;
+      end else if (i_s4_valid && i_s4_freed) begin
+        used_r[i_s4_addr] <= 1'b0;
+      end
+      if (i_unbind) begin
+        used_r[{i_unbind_slot, 1'b0}] <= 1'b0;
+        used_r[{i_unbind_slot, 1'b1}] <= 1'b0;
       end
     end
   end
 
-  // Lookups of the other units
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_ret_lookup
-    assign o_ret_lookup_block[engine] =
-        index_block_r[BUF_W'(i_ret_lookup_buffer[engine])][i_ret_lookup_slot[engine]];
-    assign o_ret_lookup_bad[engine] =
-        index_bad_r[BUF_W'(i_ret_lookup_buffer[engine])][i_ret_lookup_slot[engine]];
-    assign o_ret_lookup_busy[engine] = buf_copies_r[BUF_W'(i_ret_lookup_buffer[engine])] != '0;
-  end
+  assign o_used = used_r;
 
-  assign o_copy_lookup_block = index_block_r[BUF_W'(i_copy_lookup_buffer)][i_copy_lookup_slot];
-  assign o_cmp_lookup_block = index_block_r[BUF_W'(i_cmp_lookup_buffer)][i_cmp_lookup_slot];
-
-  assign o_meta_ranges = buf_ranges_r[BUF_W'(i_meta_lookup_buffer)];
-  assign o_meta_count = buf_count_r[BUF_W'(i_meta_lookup_buffer)];
-  assign o_meta_hole_since = buf_hole_since_r[BUF_W'(i_meta_lookup_buffer)];
-  assign o_meta_index = index_block_r[BUF_W'(i_meta_lookup_buffer)];
-  assign o_meta_src_ipv6 = buf_src_ipv6_r[BUF_W'(i_meta_lookup_buffer)];
-  assign o_meta_src_addr = buf_src_addr_r[BUF_W'(i_meta_lookup_buffer)];
-  assign o_meta_record_ipv6 = buf_record_ipv6_r[BUF_W'(i_meta_lookup_buffer)];
-  assign o_meta_record_addr = buf_record_addr_r[BUF_W'(i_meta_lookup_buffer)];
-
-  // The slot that the write-back looks at: its buffers, whether any of them still has work out,
-  // and its record and index blocks as they are written
-  always_comb begin
-    o_wb_head_bound = 1'b0;
-    for (int b = 0; b < BUFFERS; b++) begin
-      o_wb_head_bound = o_wb_head_bound ||
-          (buf_used_r[b] && buf_owner_r[b][STATE_ADDR_W-1:1] == i_wb_head_slot);
+  // Write-back reads: the decision rows and the flow row after the read cycle, the index rows
+  // three cycles later, where an item would read them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_pass_r <= '0;
+    end else begin
+      wb_pass_r <= {wb_pass_r[3:1], i_wb_read};
     end
   end
 
-  always_comb begin
-    o_wb_bound = '0;
-    wb_buffer  = '0;
-    o_wb_busy  = 1'b0;
-    for (int b = 0; b < BUFFERS; b++) begin
-      if (buf_owner_r[b][STATE_ADDR_W-1:1] == i_wb_slot) begin
-        if (buf_used_r[b]) begin
-          o_wb_bound[buf_owner_r[b][0]] = 1'b1;
-          wb_buffer[buf_owner_r[b][0]]  = BUF_W'(b);
-        end
-        if (buf_emit_r[b] != '0 || i_copy_issuing[b] || buf_copies_r[b] != '0 ||
-            i_meta_pending[b]) begin
-          o_wb_busy = 1'b1;
-        end
-      end
+  always_ff @(posedge i_clk) begin
+    if (i_wb_read) begin
+      wb_slot_r <= i_wb_slot;
+    end
+    if (wb_pass_r[1]) begin
+      wb_dir_r  <= dir_rdata;
+      wb_flow_r <= flow_rdata;
+    end
+    if (wb_pass_r[4]) begin
+      wb_index_r <= index_rdata;
     end
   end
 
+  assign o_wb_read_done = wb_pass_r[4];
+
+  // The record and index blocks as written back
   always_comb begin
-    logic [ BUF_W-1:0] b;
     logic [ATTR_W-1:0] attr;
     o_wb_record = '0;
-    o_wb_index = '0;
-    o_wb_record_held = 1'b0;
-    wb_record_buffer = '0;
+    o_wb_index  = '0;
     for (int d = 0; d < 2; d++) begin
-      b = wb_buffer[d];
-      o_wb_src_ipv6[d] = buf_src_ipv6_r[b];
-      o_wb_src_addr[d] = buf_src_addr_r[b];
-      if (o_wb_bound[d] && buf_record_r[b]) begin
-        o_wb_record_held = 1'b1;
-        wb_record_buffer = b;
-      end
       attr = '0;
-      if (o_wb_bound[d]) begin
+      o_wb_src_ipv6[d] = wb_index_r[d].src_ipv6;
+      o_wb_src_addr[d] = wb_index_r[d].src_addr;
+      if (used_r[{wb_slot_r, 1'(d)}]) begin
         for (int i = 0; i < MAX_RANGES; i++) begin
-          if (RANGE_W'(i) < buf_count_r[b]) begin
-            o_wb_record.body.dirs[d].ranges[i].start = buf_ranges_r[b][i].start;
-            o_wb_record.body.dirs[d].ranges[i].stop = buf_ranges_r[b][i].stop;
-            attr[TS_W*i+:TS_W] = buf_ranges_r[b][i].ts;
-            attr[ATTR_CONFLICT+i] = buf_ranges_r[b][i].conflict;
-            if (buf_ranges_r[b][i].fin) begin
+          if (RANGE_W'(i) < wb_dir_r[d].count) begin
+            o_wb_record.body.dirs[d].ranges[i].start = wb_dir_r[d].ranges[i].start;
+            o_wb_record.body.dirs[d].ranges[i].stop = wb_dir_r[d].ranges[i].stop;
+            attr[TS_W*i+:TS_W] = wb_dir_r[d].ranges[i].ts;
+            attr[ATTR_CONFLICT+i] = wb_dir_r[d].ranges[i].conflict;
+            if (wb_dir_r[d].ranges[i].fin) begin
               o_wb_record.body.dirs[d].fin_valid = 1'b1;
-              o_wb_record.body.dirs[d].fin_seq   = buf_ranges_r[b][i].stop;
+              o_wb_record.body.dirs[d].fin_seq   = wb_dir_r[d].ranges[i].stop;
             end
           end
         end
-        o_wb_record.body.dirs[d].range_count = 4'(buf_count_r[b]);
-        o_wb_record.body.dirs[d].processed = buf_processed_r[b];
-        o_wb_record.body.dirs[d].window_base = buf_base_r[b];
+        o_wb_record.body.dirs[d].range_count = 4'(wb_dir_r[d].count);
+        o_wb_record.body.dirs[d].processed = wb_dir_r[d].processed;
+        o_wb_record.body.dirs[d].window_base = wb_index_r[d].window_base;
         o_wb_record.body.dirs[d].index_valid = 1'b1;
-        o_wb_record.body.dirs[d].index_block = buf_index_block_r[b];
-        o_wb_record.body.dirs[d].hole_since = buf_hole_since_r[b];
-        o_wb_record[REC_SRC_BIT+1+d] = buf_src_hi_r[b];
-        o_wb_record[REC_UNTRACKED_BIT+d] = buf_untracked_r[b];
+        o_wb_record.body.dirs[d].index_block = wb_index_r[d].index_block;
+        o_wb_record.body.dirs[d].hole_since = wb_dir_r[d].hole_since;
+        o_wb_record[REC_SRC_BIT+1+d] = wb_index_r[d].src_hi;
+        o_wb_record[REC_UNTRACKED_BIT+d] = wb_dir_r[d].untracked;
         for (int e = 0; e < SLICES; e++) begin
-          o_wb_index[d][32*e+IDX_VALID_BIT] = index_valid_r[b][e];
-          o_wb_index[d][32*e+IDX_BAD_BIT] = index_valid_r[b][e] && index_bad_r[b][e];
+          o_wb_index[d][32*e+IDX_VALID_BIT] = wb_dir_r[d].index_valid[e];
+          o_wb_index[d][32*e+IDX_BAD_BIT] = wb_dir_r[d].index_valid[e] && wb_index_r[d].bad[e];
           o_wb_index[d][32*e+IDX_ATTR_LSB+:IDX_ATTR_W] = attr[IDX_ATTR_W*e+:IDX_ATTR_W];
-          o_wb_index[d][32*e+:BLOCK_W] = index_valid_r[b][e] ? index_block_r[b][e] : '0;
+          o_wb_index[d][32*e+:BLOCK_W] = wb_dir_r[d].index_valid[e] ? wb_index_r[d].index[e] : '0;
         end
       end
     end
-    o_wb_record[REC_SRC_BIT] = buf_record_src_hi_r[wb_record_buffer];
+    o_wb_record[REC_SRC_BIT] = wb_flow_r.record_src_hi;
   end
 
-  assign o_wb_record_block = buf_record_block_r[wb_record_buffer];
-  assign o_wb_record_ipv6  = buf_record_ipv6_r[wb_record_buffer];
-  assign o_wb_record_addr  = buf_record_addr_r[wb_record_buffer];
+  assign o_wb_record_block = wb_flow_r.record_block;
+  assign o_wb_record_ipv6  = wb_flow_r.record_ipv6;
+  assign o_wb_record_addr  = wb_flow_r.record_addr;
 
 `ifndef SYNTHESIS
-  a_buffer_owner :
+  a_allocate_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_s4_valid && i_s4_allocate |-> !buf_used_r[i_s4_buf])
-  else $error("mly_reasm_slots: buffer taken twice");
+    i_s4_valid && i_s4_allocate |-> !used_r[i_s4_addr])
+  else $error("mly_reasm_slots: direction taken twice");
+  a_wb_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_read |-> !i_take)
+  else $error("mly_reasm_slots: write-back read in a cycle with an item");
   a_fill_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill |-> (!i_fill_used[0] || !buf_used_r[i_fill_buffer[0]]) &&
-        (!i_fill_used[1] || !buf_used_r[i_fill_buffer[1]]))
-  else $error("mly_reasm_slots: record loaded into a buffer in use");
-  a_buffers_fit :
-  assert property (@(posedge i_clk) 32'(BUFFERS) <= 2 ** BUF_IDX_W)
-  else $error("mly_reasm_slots: more buffers than a result can name");
+    i_s4_valid && fill_r[4] |->
+        !used_r[{i_s4_addr[STATE_ADDR_W-1:1], 1'b0}] && !used_r[{i_s4_addr[STATE_ADDR_W-1:1], 1'b1}])
+  else $error("mly_reasm_slots: record loaded into a slot that buffers");
 `endif
 
 endmodule

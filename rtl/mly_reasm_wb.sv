@@ -1,17 +1,16 @@
 // Write-back of the reassembly state of a slot when its in-flight entry drains. A drain of a slot
-// that holds no buffer is answered at once. Otherwise we wait until nothing of the slot is in
-// flight, write its directions into the record and the index blocks, and answer once every write is
-// answered. The buffers stay bound until then, so a failed write can still free every block of the
-// flow before the drain is answered as lost.
+// that buffers nothing is answered at once. Otherwise we wait until nothing of the slot is in
+// flight, read its rows in a pipeline cycle, write its directions into the record and the index
+// blocks, and answer once every write is answered. The slot keeps its rows until then, so a failed
+// write reads them again and frees every block of the flow before the drain is answered as lost.
 module mly_reasm_wb
   import mly_pkg::*;
   import mly_reasm_pkg::*;
 #(
-    parameter int unsigned WAITS = 4,
+    parameter  int unsigned WAITS  = 4,
     localparam int unsigned WAIT_W = $clog2(WAITS),
     localparam int unsigned DRAINS = 4,
-    localparam int unsigned LINES = LINES_PER_BLOCK,
-    localparam int unsigned SLOT_ADDR_W = STATE_ADDR_W - 1
+    localparam int unsigned LINES  = LINES_PER_BLOCK
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
@@ -22,13 +21,17 @@ module mly_reasm_wb
     input  logic                                        i_drain_done_ready,
     output logic    [SLOT_ADDR_W-1:0]                   o_drain_done_slot,
     output logic                                        o_drain_done_lost,
-    // Whether the slot of the head drain holds a buffer
+    // Whether the slot of the head drain buffers
     output logic    [SLOT_ADDR_W-1:0]                   o_head_slot,
     input  logic                                        i_head_bound,
-    // State of the slot being looked at: the slot of the head drain, or of a write-back
+    // Slot being looked at: the slot of the head drain, or of a write-back
     output logic    [SLOT_ADDR_W-1:0]                   o_lookup_slot,
     input  logic    [            1:0]                   i_bound,
     input  logic                                        i_idle,
+    // Reads of the slot rows, answered four cycles later
+    output logic                                        o_read,
+    output logic    [SLOT_ADDR_W-1:0]                   o_read_slot,
+    input  logic                                        i_read_done,
     input  rrec_t                                       i_record,
     input  logic    [            1:0][LINES*DATA_W-1:0] i_index,
     input  logic    [            1:0]                   i_src_ipv6,
@@ -59,9 +62,11 @@ module mly_reasm_wb
   localparam int unsigned FREE_STEPS = 2 * SLICES + 3;
   localparam int unsigned FREE_W = $clog2(FREE_STEPS + 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
+    ST_READ,
     ST_WRITE,
+    ST_FREE_READ,
     ST_FREE
   } state_e;
 
@@ -86,6 +91,7 @@ module mly_reasm_wb
   logic [STEPS-1:0] left;
   logic [STEP_W-1:0] step;
   logic [WAIT_W-1:0] wait_index_r;
+  logic read_sent_r;
   logic fire;
 
   // Write-backs waiting for their answers
@@ -146,9 +152,9 @@ module mly_reasm_wb
   end
 
   always_comb begin
-    if (state_r == ST_FREE) begin
+    if (state_r == ST_FREE || state_r == ST_FREE_READ) begin
       o_lookup_slot = wait_slot_r[free_of_r];
-    end else if (state_r == ST_WRITE) begin
+    end else if (state_r == ST_WRITE || state_r == ST_READ) begin
       o_lookup_slot = slot_r;
     end else if (finish_ok) begin
       o_lookup_slot = wait_slot_r[finish_index];
@@ -175,7 +181,7 @@ module mly_reasm_wb
   logic free_done;
 
   assign o_head_slot = head_slot;
-  assign answer_now = state_r != ST_FREE && head_valid && !slot_busy && !i_head_bound &&
+  assign answer_now = state_r != ST_FREE && state_r != ST_FREE_READ && head_valid && !slot_busy && !i_head_bound &&
       done_ready && !o_unbind;
   assign start = state_r == ST_IDLE && !finish_ok && head_valid && !slot_busy && i_head_bound &&
       i_idle && free_wait_ok;
@@ -262,13 +268,21 @@ module mly_reasm_wb
                                   (state_r == ST_FREE && free_want));
   assign fire = o_rq_valid && i_rq_ready;
 
+  // One read of the rows for the writes, and one more for the frees after a failure
+  assign o_read = i_rst_n && (state_r == ST_READ || state_r == ST_FREE_READ) && !read_sent_r;
+  assign o_read_slot = (state_r == ST_READ) ? slot_r : wait_slot_r[free_of_r];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
       wait_valid_r <= '0;
       done_r <= '0;
       free_step_r <= '0;
+      read_sent_r <= 1'b0;
     end else begin
+      if (o_read) begin
+        read_sent_r <= 1'b1;
+      end
       // Answers of the writes
       for (int w = 0; w < WAITS; w++) begin
         if (i_rs_valid && i_rs.op == SB_WRITE && i_rs.tag[SB_TAG_W-1-:3] == {TAG_META, 1'b1} &&
@@ -285,7 +299,8 @@ module mly_reasm_wb
       case (state_r)
         ST_IDLE: begin
           if (start) begin
-            state_r <= ST_WRITE;
+            state_r <= ST_READ;
+            read_sent_r <= 1'b0;
             slot_r <= head_slot;
             bound_r <= i_bound;
             // The lookup names the head slot in this cycle
@@ -298,9 +313,20 @@ module mly_reasm_wb
           end else if (finish_good) begin
             wait_valid_r[finish_index] <= 1'b0;
           end else if (finish_bad) begin
-            state_r <= ST_FREE;
+            state_r <= ST_FREE_READ;
+            read_sent_r <= 1'b0;
             free_of_r <= finish_index;
             free_step_r <= '0;
+          end
+        end
+        ST_READ: begin
+          if (i_read_done) begin
+            state_r <= ST_WRITE;
+          end
+        end
+        ST_FREE_READ: begin
+          if (i_read_done) begin
+            state_r <= ST_FREE;
           end
         end
         ST_WRITE: begin
@@ -312,7 +338,7 @@ module mly_reasm_wb
             end
           end
         end
-        default: begin
+        ST_FREE: begin
           if (!free_want || fire) begin
             free_step_r <= free_step_r + 1'b1;
             if (32'(free_step_r) == FREE_STEPS - 1) begin
@@ -322,6 +348,8 @@ module mly_reasm_wb
               wait_valid_r[free_of_r] <= 1'b0;
             end
           end
+        end
+        default: begin
         end
       endcase
     end

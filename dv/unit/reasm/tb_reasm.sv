@@ -8,7 +8,6 @@ module tb_reasm;
   localparam int unsigned FLOWS = 160;
   localparam int unsigned FRAMES = PS_CELLS;
   localparam int unsigned WATCHDOG = 5000;
-  localparam int unsigned TB_BUFFERS = 16;
   localparam int unsigned WINDOW = mly_reasm_pkg::WINDOW;
   localparam int WIN = WINDOW;
   localparam int unsigned MAX_RANGES = mly_pkg::MAX_RANGES;
@@ -49,9 +48,7 @@ module tb_reasm;
 
   cfg_t cfg;
 
-  mly_reasm #(
-      .LIMIT(TB_BUFFERS)
-  ) u_dut (
+  mly_reasm u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_cfg             (cfg),
@@ -156,7 +153,7 @@ module tb_reasm;
   int unsigned no_retire_pct = 0;
   int unsigned evict_counts = 0;
   int unsigned bufs_used = 0;
-  // Flows that have sent an item since their last drain hold the buffers of their ranges
+  // Flows that have sent an item since their last drain
   bit live[FLOWS];
   int unsigned loads_lost = 0;
   bit fresh_seen[NUM_ENGINES];
@@ -420,18 +417,6 @@ module tb_reasm;
     end
   endfunction
 
-  // Directions whose ranges sit in buffers of the unit: those of flows that sent since their drain
-  function automatic int unsigned bound_dirs();
-    int unsigned n;
-    n = 0;
-    for (int f = 0; f < FLOWS; f++) begin
-      if (live[f]) begin
-        n += (mod_ranges[f][0].size() != 0) + (mod_ranges[f][1].size() != 0);
-      end
-    end
-    return n;
-  endfunction
-
   function automatic void mark_live(int unsigned flow);
     if (!live[flow]) begin
       live[flow] = 1'b1;
@@ -573,7 +558,8 @@ module tb_reasm;
       limit = WINDOW - int'(off % 256);
       window_drop = s > 0 && e > int'(limit);
       piece = a < b;
-      can_insert = n > 0 || bound_dirs() < TB_BUFFERS;
+      // Every direction has its slot, so a segment above rcv_nxt never finds the unit without room
+      can_insert = 1'b1;
       gap_through = n == 0 && !can_insert;
       lead = (piece && (a == 0 || gap_through)) || (fin_ok && a == 0 && b == 0);
       above = piece && !lead;
@@ -1817,13 +1803,13 @@ module tb_reasm;
 
   // Loads and write-backs of the unit, for the log
   always @(posedge clk) begin
-    if (verbose && u_dut.load_fill) begin
-      $display("[%0d] dut load slot %0d used %b buffers %0d %0d", cycle, u_dut.load_fill_slot,
-               u_dut.load_fill_used, u_dut.load_fill_buffer[0], u_dut.load_fill_buffer[1]);
+    if (verbose && u_dut.valid_r[4] && u_dut.fill_pass_r[4]) begin
+      $display("[%0d] dut load slot %0d used %b", cycle, u_dut.addr_r[4] >> 1,
+               u_dut.load_fill_used);
       for (int d = 0; d < 2; d++) begin
         for (int e = 0; e < 64; e++) begin
-          if (u_dut.u_slots.load_valid[d][e]) begin
-            $display("    dir %0d slice %0d block %0d", d, e, u_dut.u_slots.load_blocks[d][e]);
+          if (u_dut.u_slots.fill_dir[d].index_valid[e]) begin
+            $display("    dir %0d slice %0d block %0d", d, e, u_dut.u_slots.fill_index[d].index[e]);
           end
         end
       end
@@ -1940,9 +1926,11 @@ module tb_reasm;
     paused = 1'b0;
   endtask
 
-  // Both directions of every flow buffer a range, four flows at a time, each drained before the
-  // next four, so every range is held in segment memory at the end
+  // Both directions of every flow buffer a range, four flows at a time. In many each group is
+  // drained before the next four, so every range is held in segment memory at the end. In
+  // many_live no flow drains, so every range is held in the unit's slots at once.
   task automatic many_fill();
+    int unsigned held;
     paused = 1'b1;
     for (int base = 0; base < int'(active_flows); base += NUM_ENGINES) begin
       for (int flow = base; flow < base + NUM_ENGINES; flow++) begin
@@ -1952,20 +1940,42 @@ module tb_reasm;
       while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
         @(posedge clk);
       end
-      for (int flow = base; flow < base + NUM_ENGINES; flow++) begin
-        drain_flow(flow, 1'b0);
+      if (test == "many") begin
+        for (int flow = base; flow < base + NUM_ENGINES; flow++) begin
+          drain_flow(flow, 1'b0);
+        end
       end
+    end
+    if (test == "many_live") begin
+      held = 0;
+      for (int flow = 0; flow < FLOWS; flow++) begin
+        held += live[flow] && mod_ranges[flow][0].size() != 0;
+        held += live[flow] && mod_ranges[flow][1].size() != 0;
+      end
+      if (held < 300 || $countones(u_dut.slot_used) != held) begin
+        $error("tb_reasm: %0d live directions buffer, the unit holds %0d", held,
+               $countones(u_dut.slot_used));
+      end
+      $display("tb_reasm: %0d live directions buffer at once", held);
     end
     paused = 1'b0;
   endtask
 
-  // Drain flows that have nothing outstanding until at most half of the live ones are left
+  // Drain flows that have nothing outstanding until at most half of the live ones are left. The
+  // traffic and the final flush both call this, and only one drain may be out at a time.
+  bit draining_some = 1'b0;
+
   task automatic drain_some();
+    if (draining_some) begin
+      return;
+    end
+    draining_some = 1'b1;
     for (int flow = 0; flow < int'(active_flows); flow++) begin
       if (live[flow] && outstanding[flow] == 0 && live_count > live_limit / 2) begin
         drain_flow(flow, 1'b0);
       end
     end
+    draining_some = 1'b0;
   endtask
 
   function automatic int unsigned expected_items();
@@ -2040,9 +2050,9 @@ module tb_reasm;
       active_flows = 40;
     end
     // Many flows that buffer, a few live at a time and drained in between
-    if (test == "many") begin
+    if (test == "many" || test == "many_live") begin
       active_flows = 152;
-      live_limit = 8;
+      live_limit = (test == "many") ? 8 : FLOWS;
       ack_pct = 2;
     end
     void'($urandom(seed));
@@ -2163,7 +2173,7 @@ module tb_reasm;
     to_send = count;
     last_progress = cycle;
 
-    if (test == "many") begin
+    if (test == "many" || test == "many_live") begin
       many_fill();
     end
 
@@ -2175,7 +2185,7 @@ module tb_reasm;
             drain_flow($urandom_range(0, active_flows - 1), $urandom_range(0, 1));
           end else if (test == "drain_all") begin
             drain_all();
-          end else if (test == "many") begin
+          end else if (test == "many" || test == "many_live") begin
             drain_some();
           end else if (test == "reset" && $urandom_range(0, 3) == 0) begin
             reset_mid_traffic();
@@ -2191,7 +2201,7 @@ module tb_reasm;
         flushing = 1'b1;
         while (bufs_used != 0 && cycle - last_progress < WATCHDOG) begin
           @(posedge clk);
-          if (test == "many") begin
+          if (test == "many" || test == "many_live") begin
             drain_some();
           end
         end
@@ -2243,7 +2253,7 @@ module tb_reasm;
       $error("tb_reasm: no drain of a flow with buffered data");
       errors++;
     end
-    if (test == "many" && peak_buffered < 300) begin
+    if ((test == "many" || test == "many_live") && peak_buffered < 300) begin
       $error("tb_reasm: at most %0d directions buffered at once, not 300", peak_buffered);
       errors++;
     end
