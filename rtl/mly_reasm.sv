@@ -46,6 +46,7 @@ module mly_reasm
   localparam int unsigned CMP_DEPTH = 8;
   localparam int unsigned LOAD_DEPTH = 4;
   localparam int unsigned WB_WAITS = 4;
+  localparam int unsigned PARK_DEPTH = 128;
   localparam int unsigned SOURCES = NUM_ENGINES + 6;
   localparam int unsigned SRC_W = $clog2(SOURCES);
 
@@ -148,6 +149,23 @@ module mly_reasm
   logic [SLOT_BITS-1:0] s4_first_slice;
   logic [31:0] window_base;
 
+  // Park memory
+  logic park_push;
+  rseg_t park_item;
+  logic [NUM_ENGINES-1:0] park_engine;
+  logic park_part_done;
+  logic park_room;
+  logic [IFT_ENTRIES-1:0] parked;
+  logic park_cand_valid;
+  rseg_t park_cand;
+  logic [ENGINE_W-1:0] park_cand_engine;
+  logic park_cand_part_done;
+  logic park_take;
+  logic park_part;
+  logic park_drop;
+  logic meta_done;
+  logic [SLOT_ADDR_W-1:0] meta_done_slot;
+
   // Input side
   logic take;
   ritem_t accept_item;
@@ -182,7 +200,7 @@ module mly_reasm
   rres_t result;
   logic result_empty;
   cnt_inc_t cnt_nxt;
-  logic [NUM_ENGINES-1:0] evict_found_r;
+  logic [IFT_ENTRIES-1:0] evict_found_r;
   logic evict_count;
   logic drain_take;
 
@@ -293,6 +311,19 @@ module mly_reasm
       .i_rseg_valid      (i_rseg_valid),
       .o_rseg_ready      (o_rseg_ready),
       .i_rseg            (i_rseg),
+      .o_park_push       (park_push),
+      .o_park_item       (park_item),
+      .o_park_engine     (park_engine),
+      .o_park_part_done  (park_part_done),
+      .i_park_room       (park_room),
+      .i_parked          (parked),
+      .i_park_valid      (park_cand_valid),
+      .i_park_item       (park_cand),
+      .i_park_item_engine(park_cand_engine),
+      .i_park_part_done  (park_cand_part_done),
+      .o_park_take       (park_take),
+      .o_park_part       (park_part),
+      .o_park_drop       (park_drop),
       .i_load_valid      (load_cand_valid),
       .i_load_item       (load_cand),
       .o_load_take       (load_take),
@@ -869,7 +900,7 @@ module mly_reasm
         slot_loaded_r[i_drain_slot] <= 1'b0;
       end
       if (valid_r[4] && item_r[4].evict && !s4_load_r) begin
-        evict_found_r[item_r[4].engine] <= !item_r[4].retire &&
+        evict_found_r[addr_r[4][STATE_ADDR_W-1:1]] <= !item_r[4].retire &&
             s4_buffered_r && s4_old_count_r != '0;
       end
     end
@@ -1003,9 +1034,37 @@ module mly_reasm
       .o_jobs      (meta_jobs),
       .o_wait_valid(meta_wait_valid),
       .o_wait_addr (meta_wait_addr),
+      .o_done      (meta_done),
+      .o_done_slot (meta_done_slot),
       .o_rq_valid  (meta_rq_valid),
       .i_rq_ready  (meta_rq_ready),
       .o_rq        (meta_rq)
+  );
+
+  // Items of flows that wait, in arrival order per slot
+  mly_reasm_park #(
+      .DEPTH(PARK_DEPTH)
+  ) u_park (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_push           (park_push),
+      .i_push_item      (park_item),
+      .i_push_engine    (park_engine),
+      .i_push_part_done (park_part_done),
+      .o_room           (park_room),
+      .o_parked         (parked),
+      .o_count          (),
+      .i_event          (valid_r[4]),
+      .i_event_slot     (addr_r[4][STATE_ADDR_W-1:1]),
+      .i_meta_event     (meta_done),
+      .i_meta_event_slot(meta_done_slot),
+      .o_cand_valid     (park_cand_valid),
+      .o_cand           (park_cand),
+      .o_cand_engine    (park_cand_engine),
+      .o_cand_part_done (park_cand_part_done),
+      .i_cand_take      (park_take),
+      .i_cand_part      (park_part),
+      .i_cand_drop      (park_drop)
   );
 
   // Record loads
@@ -1131,7 +1190,7 @@ module mly_reasm
 
   // Counters. Gap records are counted by mly_out as they leave.
   assign evict_count = valid_r[4] && item_r[4].evict && item_r[4].retire && !s4_load_r &&
-      ((s4_buffered_r && s4_old_count_r != '0) || evict_found_r[item_r[4].engine]);
+      ((s4_buffered_r && s4_old_count_r != '0) || evict_found_r[addr_r[4][STATE_ADDR_W-1:1]]);
 
   always_comb begin
     cnt_nxt = '0;

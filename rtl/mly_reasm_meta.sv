@@ -10,17 +10,20 @@ module mly_reasm_meta
     localparam int unsigned CNT_W = $clog2(DEPTH + 2),
     localparam int unsigned PTR_W = $clog2(DEPTH)
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic                                    i_job_valid,
-    input  meta_job_t                               i_job,
-    output logic      [CNT_W-1:0]                   o_jobs,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                                          i_job_valid,
+    input  meta_job_t                                     i_job,
+    output logic      [      CNT_W-1:0]                   o_jobs,
     // Directions with a job queued or being sent
-    output logic      [  DEPTH:0]                   o_wait_valid,
-    output logic      [  DEPTH:0][STATE_ADDR_W-1:0] o_wait_addr,
-    output logic                                    o_rq_valid,
-    input  logic                                    i_rq_ready,
-    output sb_req_t                                 o_rq
+    output logic      [        DEPTH:0]                   o_wait_valid,
+    output logic      [        DEPTH:0][STATE_ADDR_W-1:0] o_wait_addr,
+    // A job ends
+    output logic                                          o_done,
+    output logic      [SLOT_ADDR_W-1:0]                   o_done_slot,
+    output logic                                          o_rq_valid,
+    input  logic                                          i_rq_ready,
+    output sb_req_t                                       o_rq
 );
 
   localparam int unsigned LINES = LINES_PER_BLOCK;
@@ -88,6 +91,8 @@ module mly_reasm_meta
   end
 
   assign o_jobs = queued_r + CNT_W'(active_r);
+  assign o_done = finish;
+  assign o_done_slot = job_r.slot;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin

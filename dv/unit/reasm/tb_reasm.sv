@@ -160,6 +160,9 @@ module tb_reasm;
   int unsigned quota_flow = 0;
   int unsigned refusals = 0;
   int unsigned cmp_delay = 0;
+  int unsigned read_delay = 0;
+  int unsigned parked_items = 0;
+  longint unsigned phase_done[2];
   longint unsigned done_at[FLOWS];
 
   // Cover check: next stream offset that a record must start at
@@ -1399,7 +1402,7 @@ module tb_reasm;
           answer.rsp.line = LINE_W'(l);
           answer.rsp.last = l == int'(rq.line) + int'(rq.count);
           answer.rsp.status = fail ? SBS_ERR : SBS_OK;
-          answer.due = cycle + $urandom_range(2, 60);
+          answer.due = cycle + (read_delay != 0 ? longint'(read_delay) : $urandom_range(2, 60));
           if (sb_write_q.size() != 0 && sb_write_q[$].due >= answer.due) begin
             answer.due = sb_write_q[$].due + 1;
           end
@@ -1961,6 +1964,36 @@ module tb_reasm;
     paused = 1'b0;
   endtask
 
+  // Engine items the unit took into its park memory
+  always @(posedge clk) begin
+    if (rst_n && u_dut.park_push) begin
+      parked_items++;
+    end
+  end
+
+  // A flow buffers a range and drains, so its next segment loads the record. A later segment of
+  // the same flow waits behind the load, and a segment of another flow of the same engine must
+  // pass both.
+  task automatic park_load();
+    paused = 1'b1;
+    push_directed(0, 300, 100, 0, 0);
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    drain_flow(0, 1'b0);
+    push_directed(0, 600, 100, 0, 0);
+    push_directed(0, 800, 100, 0, 0);
+    push_directed(4, 300, 100, 0, 0);
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    phase_done[0] = done_at[0];
+    phase_done[1] = done_at[4];
+    $display("tb_reasm: flow 0 done at cycle %0d, flow 4 at %0d, %0d items parked", phase_done[0],
+             phase_done[1], parked_items);
+    paused = 1'b0;
+  endtask
+
   // Drain flows that have nothing outstanding until at most half of the live ones are left. The
   // traffic and the final flush both call this, and only one drain may be out at a time.
   bit draining_some = 1'b0;
@@ -2040,6 +2073,7 @@ module tb_reasm;
     void'($value$plusargs("errors=%d", sb_err_pct));
     void'($value$plusargs("sbready=%d", sb_ready_pct));
     void'($value$plusargs("cmpdelay=%d", cmp_delay));
+    void'($value$plusargs("readdelay=%d", read_delay));
     last_wins = $test$plusargs("lastwins");
     cmp_fail = $test$plusargs("cmpfail");
     cfg = '0;
@@ -2122,6 +2156,9 @@ module tb_reasm;
       count = 0;
     end
     // A flow that waits for its compare must not hold up another flow of the same engine
+    if (test == "park_load") begin
+      count = 0;
+    end
     if (test == "overtake") begin
       push_directed(0, 300, 200, 0, 0);
       push_directed(4, 300, 200, 0, 0);
@@ -2175,6 +2212,9 @@ module tb_reasm;
 
     if (test == "many" || test == "many_live") begin
       many_fill();
+    end
+    if (test == "park_load") begin
+      park_load();
     end
 
     fork
@@ -2234,6 +2274,11 @@ module tb_reasm;
     if (test == "reset" ? conflict_counts > conflicts : conflict_counts != conflicts) begin
       $error("tb_reasm: %0d conflicts, counted %0d", conflicts, conflict_counts);
       errors++;
+    end
+    if (test == "park_load" && (phase_done[1] >= phase_done[0] || parked_items == 0 ||
+                                sb_reads == 0)) begin
+      $error("tb_reasm: flow 4 done at cycle %0d, flow 0 at %0d, %0d items parked, %0d reads",
+             phase_done[1], phase_done[0], parked_items, sb_reads);
     end
     if (test == "overtake" && done_at[4] >= done_at[0]) begin
       $error("tb_reasm: flow 4 was done at cycle %0d, after flow 0 at %0d", done_at[4], done_at[0]);
