@@ -89,6 +89,7 @@ rtl/mly_reasm_load.sv
 rtl/mly_reasm_wb.sv
 rtl/mly_reasm_slots.sv
 rtl/mly_reasm_decide.sv
+rtl/mly_reasm_share.sv
 rtl/mly_reasm_park.sv
 rtl/mly_reasm_accept.sv
 rtl/mly_reasm.sv

@@ -34,7 +34,11 @@ module mly_reasm
     output logic                       o_evt_valid,
     input  logic                       i_evt_ready,
     output event_t                     o_evt,
-    output cnt_inc_t                   o_cnt_inc
+    output cnt_inc_t                   o_cnt_inc,
+    // What waiting and parked items hold of the block
+    output logic                       o_share_full,
+    output logic     [            8:0] o_held_entries,
+    output logic     [           10:0] o_held_cells
 );
 
   localparam int unsigned STAGES = 4;
@@ -165,6 +169,11 @@ module mly_reasm
   logic park_drop;
   logic meta_done;
   logic [SLOT_ADDR_W-1:0] meta_done_slot;
+
+  // Items that wait for a unit, as they enter it
+  ritem_t wait_item;
+  logic wait_start;
+  logic wait_end;
 
   // Input side
   logic take;
@@ -699,7 +708,7 @@ module mly_reasm
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_job_valid   (alloc_job_push),
-      .i_job_item    (item_r[4]),
+      .i_job_item    (wait_item),
       .i_job_addr    (addr_r[4]),
       .i_job_need    (s4_need_r),
       .i_job_record  (s4_job_record_r),
@@ -797,7 +806,7 @@ module mly_reasm
       .o_s3_compare(s3_compare),
       .o_s3_differ(s3_differ),
       .i_push(valid_r[4] && s4_cmp_r),
-      .i_push_item(item_r[4]),
+      .i_push_item(wait_item),
       .i_push_addr(addr_r[4]),
       .i_push_job(copy_job),
       .i_push_offset(s4_off_r),
@@ -1041,6 +1050,31 @@ module mly_reasm
       .o_rq        (meta_rq)
   );
 
+  // Share of the block that waiting and parked items hold
+  always_comb begin
+    wait_item = item_r[4];
+    wait_item.waiting = 1'b1;
+  end
+
+  assign wait_start = valid_r[4] && (s4_load_r || s4_job_r || s4_cmp_r) && !item_r[4].waiting;
+  assign wait_end   = valid_r[4] && item_r[4].waiting && !(s4_load_r || s4_job_r || s4_cmp_r);
+
+  mly_reasm_share u_share (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (i_cfg),
+      .i_wait_start     (wait_start),
+      .i_wait_end       (wait_end),
+      .i_wait_cells     (item_r[4].cells),
+      .i_park_push      (park_push),
+      .i_park_push_cells(frame_cells(park_item)),
+      .i_park_pop       (park_take),
+      .i_park_pop_cells (frame_cells(park_cand)),
+      .o_share_full     (o_share_full),
+      .o_held_entries   (o_held_entries),
+      .o_held_cells     (o_held_cells)
+  );
+
   // Items of flows that wait, in arrival order per slot
   mly_reasm_park #(
       .DEPTH(PARK_DEPTH)
@@ -1074,7 +1108,7 @@ module mly_reasm
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_job_valid  (valid_r[4] && s4_load_r),
-      .i_job_item   (item_r[4]),
+      .i_job_item   (wait_item),
       .i_job_addr   (addr_r[4]),
       .o_jobs       (load_jobs),
       .o_lock_valid (load_lock_valid),

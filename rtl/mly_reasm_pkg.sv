@@ -103,6 +103,10 @@ package mly_reasm_pkg;
     logic src_hi;
     // Slices whose copy or overlap write failed, marked when the item passes the last stage
     logic [SLICES-1:0] bad;
+    // The item waits for a record load, a compare or an allocation, and the packet-store cells of
+    // its frame
+    logic waiting;
+    logic [5:0] cells;
   } ritem_t;
 
   // What the pipeline keeps of one direction of one slot
@@ -293,6 +297,11 @@ package mly_reasm_pkg;
     return run[SLICES-1:0] | run[2*SLICES-1:SLICES];
   endfunction
 
+  // Packet-store cells of the frame an engine item holds
+  function automatic logic [5:0] frame_cells(rseg_t seg);
+    return (seg.desc.kind == KIND_PKT) ? 6'((32'(seg.desc.pkt.frame_len) + 63) >> 6) : '0;
+  endfunction
+
   // An engine item that touches two directions is taken twice: a data segment first as the
   // acknowledgment of the other direction when that one holds or may hold ranges, and a command
   // once per direction
@@ -309,6 +318,8 @@ package mly_reasm_pkg;
     data = seg.desc.pkt.pl_len != '0 || seg.desc.pkt.flags.fin;
     item.internal = 1'b0;
     item.bad = '0;
+    item.waiting = 1'b0;
+    item.cells = frame_cells(seg);
     item.end_item = seg.op == ROP_END;
     item.end_rst = seg.op == ROP_END && seg.desc.kind == KIND_PKT && seg.desc.pkt.flags.rst;
     item.engine = engine;

@@ -760,9 +760,10 @@ module mly_top
   logic sb_rs_valid;
   sb_rsp_t sb_rs;
 
-  // The out-of-order path holds no share of its own yet
-  assign ooo_held_entries = '0;
-  assign ooo_held_cells   = '0;
+  // Share of the block that the out-of-order path holds. The engines read the full flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ooo_share_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mly_reasm u_reasm (
       .i_clk             (i_clk),
@@ -789,7 +790,10 @@ module mly_top
       .o_evt_valid       (evt_valid[EVT_REASM]),
       .i_evt_ready       (evt_ready[EVT_REASM]),
       .o_evt             (evt[EVT_REASM]),
-      .o_cnt_inc         (cnt_inc[CNT_SRC_REASM])
+      .o_cnt_inc         (cnt_inc[CNT_SRC_REASM]),
+      .o_share_full      (ooo_share_full),
+      .o_held_entries    (ooo_held_entries),
+      .o_held_cells      (ooo_held_cells)
   );
 
   // Output, with its segment-memory reads through mly_sbuf

@@ -36,6 +36,9 @@ module tb_reasm;
   logic [IFT_W-1:0] drain_done_slot;
   logic drain_done_lost;
   cnt_inc_t cnt_inc;
+  logic share_full;
+  logic [8:0] held_entries;
+  logic [10:0] held_cells;
 
   logic sb_rq_valid;
   logic sb_rq_ready;
@@ -73,7 +76,10 @@ module tb_reasm;
       .o_evt_valid       (evt_valid),
       .i_evt_ready       (evt_ready),
       .o_evt             (evt),
-      .o_cnt_inc         (cnt_inc)
+      .o_cnt_inc         (cnt_inc),
+      .o_share_full      (share_full),
+      .o_held_entries    (held_entries),
+      .o_held_cells      (held_cells)
   );
 
   // Options
@@ -161,6 +167,8 @@ module tb_reasm;
   int unsigned refusals = 0;
   int unsigned cmp_delay = 0;
   int unsigned read_delay = 0;
+  int unsigned share_entries = 64;
+  int unsigned share_cells = 256;
   int unsigned parked_items = 0;
   longint unsigned phase_done[2];
   longint unsigned done_at[FLOWS];
@@ -1994,6 +2002,56 @@ module tb_reasm;
     paused = 1'b0;
   endtask
 
+  // Held flows and cells against the testbench's own count: the frames of the testbench that are
+  // still out, and the flows given a compare answered late
+  task automatic check_share(string when, int unsigned flows);
+    int unsigned cells;
+    bit full;
+    cells = 0;
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      if (frame_busy[frame]) begin
+        cells += (frame_pl[frame] + frame_len[frame] + 4 + 63) / 64;
+      end
+    end
+    full = flows >= int'(cfg.ooo_share_entries) || cells >= int'(cfg.ooo_share_cells);
+    $display("tb_reasm: %s, %0d flows and %0d cells held, share full %0d", when, held_entries,
+             held_cells, share_full);
+    if (int'(held_entries) != flows || int'(held_cells) != cells || share_full != full) begin
+      $error("tb_reasm: %s, the unit holds %0d flows and %0d cells (full %0d), expected %0d and %0d (full %0d)",
+             when, held_entries, held_cells, share_full, flows, cells, full);
+    end
+  endtask
+
+  // Five flows buffer a range, then each sends a segment over it, whose compare is answered late,
+  // and a segment behind it, which is parked. The share counts the five waiting flows and the ten
+  // frames.
+  task automatic share_fill();
+    paused = 1'b1;
+    for (int flow = 0; flow < 5; flow++) begin
+      push_directed(flow, 300, 100, 0, 0);
+    end
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    check_share("before the overlaps", 0);
+    for (int flow = 0; flow < 5; flow++) begin
+      push_directed(flow, 350, 100, 0, 0);
+      push_directed(flow, 600, 100, 0, 0);
+    end
+    while (directed_q.size() != 0 || rseg_valid != '0) begin
+      @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    check_share("while the compares wait", 5);
+    while (sent_items != returned) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    check_share("after the compares", 0);
+    paused = 1'b0;
+  endtask
+
   // Drain flows that have nothing outstanding until at most half of the live ones are left. The
   // traffic and the final flush both call this, and only one drain may be out at a time.
   bit draining_some = 1'b0;
@@ -2074,11 +2132,15 @@ module tb_reasm;
     void'($value$plusargs("sbready=%d", sb_ready_pct));
     void'($value$plusargs("cmpdelay=%d", cmp_delay));
     void'($value$plusargs("readdelay=%d", read_delay));
+    void'($value$plusargs("share=%d", share_entries));
+    void'($value$plusargs("sharecells=%d", share_cells));
     last_wins = $test$plusargs("lastwins");
     cmp_fail = $test$plusargs("cmpfail");
     cfg = '0;
     cfg.quota_flow = 16'(quota_flow);
     cfg.hole_timeout = 32'($urandom_range(100, 600));
+    cfg.ooo_share_entries = 9'(share_entries);
+    cfg.ooo_share_cells = 11'(share_cells);
     if (test == "quota") begin
       engines_used = 1;
       active_flows = 40;
@@ -2156,7 +2218,7 @@ module tb_reasm;
       count = 0;
     end
     // A flow that waits for its compare must not hold up another flow of the same engine
-    if (test == "park_load") begin
+    if (test == "park_load" || test == "share") begin
       count = 0;
     end
     if (test == "overtake") begin
@@ -2215,6 +2277,9 @@ module tb_reasm;
     end
     if (test == "park_load") begin
       park_load();
+    end
+    if (test == "share") begin
+      share_fill();
     end
 
     fork
