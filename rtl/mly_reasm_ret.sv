@@ -113,6 +113,9 @@ module mly_reasm_ret
 
   always_comb begin
     o_rret = '0;
+    // The engine judges all records of the result at its first one
+    o_rret.release_start = 32'(step) < STEP_SUMMARY && sent_r == '0 &&
+        (done_r & STEPS'((1 << STEP_SUMMARY) - 1)) == '0;
     o_rret.ecell = head.ecell;
     o_rret.dir = head.dir;
     o_rret.rcv_nxt = head.rcv_nxt;

@@ -340,14 +340,18 @@ module tb_reasm;
     return (offset >= frame_tlo[frame] && offset < frame_thi[frame]) ? value ^ 8'h5a : value;
   endfunction
 
-  // Timestamp of the item being modelled
+  // Timestamp of the item being modelled, and whether it has predicted a record yet. The first
+  // record of each item carries the release start.
   longint unsigned model_ts;
+  bit model_first = 1'b0;
 
   // A gap, then a run of bytes: from the frame, or from segment memory cut at slice ends
   function automatic void expect_gap(int unsigned flow, bit dir, longint unsigned offset,
                                      int unsigned gap);
     rret_t item;
     item = exp_item(RRET_OUTPUT, flow, dir);
+    item.release_start = model_first;
+    model_first = 1'b0;
     item.odesc.hdr.rtype = REC_GAP;
     item.odesc.hdr.offset = offset - gap;
     item.odesc.hdr.len = gap;
@@ -361,6 +365,8 @@ module tb_reasm;
                                      bit conflict);
     rret_t item;
     item = exp_item(RRET_OUTPUT, flow, dir);
+    item.release_start = model_first;
+    model_first = 1'b0;
     item.odesc.hdr.rtype = REC_DATA;
     item.odesc.hdr.ts = ts;
     item.odesc.hdr.offset = offset;
@@ -496,6 +502,7 @@ module tb_reasm;
     int unsigned diff_last;
 
     known = kind == 0 || mod_known[flow][cdir];
+    model_first = 1'b1;
     model_ts = longint'(now);
     if (fresh) begin
       mod_untracked[flow][cdir] = 1'b0;
@@ -1605,7 +1612,8 @@ module tb_reasm;
     case (want.kind)
       RRET_OUTPUT: begin
         ok = ok && got.odesc.hdr.flow_id == id_of(flow) && got.odesc.hdr.dir == want.dir &&
-            got.odesc.h2_low == 16'(flow * 977) && got.odesc.hdr.offset == want.odesc.hdr.offset;
+            got.odesc.h2_low == 16'(flow * 977) && got.odesc.hdr.offset == want.odesc.hdr.offset &&
+            got.release_start == want.release_start;
         if (want.odesc.src == OSRC_SEGMENT) begin
           // One record per slice; a slice whose copy failed leaves as a gap
           int unsigned piece;
@@ -1623,6 +1631,7 @@ module tb_reasm;
                 got.odesc.hdr.ts == want.odesc.hdr.ts;
           end
           if (piece < want.odesc.hdr.len) begin
+            want.release_start = 1'b0;
             want.odesc.hdr.offset += 64'(piece);
             want.odesc.hdr.len -= 32'(piece);
             exp_q[flow].push_front(want);
