@@ -170,6 +170,8 @@ package mly_reasm_pkg;
     logic fin;
     logic conflict;
     logic segment;
+    // Only the gap leaves, for an acknowledgment inside the lowest hole
+    logic gap_only;
     logic free_last;
     logic [PS_CELL_W-1:0] store_cell;
     logic [FLEN_W-1:0] byte_offset;

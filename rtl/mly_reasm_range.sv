@@ -63,12 +63,14 @@ module mly_reasm_range
   logic [MAX_RANGES-1:0] abandon;
   logic [MAX_RANGES-1:0] releasing;
   logic [RANGE_W-1:0] released_count;
+  logic partial;
+  logic [RANGE_W-1:0] partial_at;
+  logic [REL_W-1:0] partial_from;
   logic [MAX_RANGES-1:0] free_last;
 
   for (genvar i = 0; i < MAX_RANGES; i++) begin : g_valid
     assign valid[i] = RANGE_W'(i) < i_count;
-    assign touch[i] = valid[i] && i_start_rel[i] <= i_piece_stop &&
-        i_stop_rel[i] >= i_piece_start;
+    assign touch[i] = valid[i] && i_start_rel[i] <= i_piece_stop && i_stop_rel[i] >= i_piece_start;
     assign below[i] = valid[i] && i_stop_rel[i] < i_piece_start;
     assign covering[i] = valid[i] && i_start_rel[i] <= i_piece_start &&
         i_stop_rel[i] >= i_piece_stop;
@@ -147,12 +149,14 @@ module mly_reasm_range
     if (i == 0) begin : g_first
       assign adjacent[i] = 1'b0;
       assign abandon[i] = valid[i] && (i_kind == KIND_ABANDON ||
-                                       ((i_kind == KIND_ACK || i_kind == KIND_AGE) && i_ack_rel > '0));
+                                       (i_kind == KIND_AGE && i_ack_rel > '0) ||
+                                       (i_kind == KIND_ACK && i_ack_rel > '0 &&
+                                        i_ack_rel >= i_start_rel[i]));
     end else begin : g_next
       assign adjacent[i] = valid[i] && i_start_rel[i] == end_rel[i-1];
       assign abandon[i] = valid[i] && (i_kind == KIND_ABANDON ||
-                                       ((i_kind == KIND_ACK || i_kind == KIND_AGE) &&
-                                        i_ack_rel > i_stop_rel[i-1]));
+                                       (i_kind == KIND_AGE && i_ack_rel > i_stop_rel[i-1]) ||
+                                       (i_kind == KIND_ACK && i_ack_rel >= i_start_rel[i]));
     end
   end
 
@@ -178,6 +182,27 @@ module mly_reasm_range
 
   assign o_released = releasing;
 
+  // An acknowledgment inside the lowest hole left after the releases gives up the bytes below it
+  // only, so the rest of the hole stays open for a late segment
+  always_comb begin
+    logic [REL_W-1:0] low;
+    partial = 1'b0;
+    partial_at = '0;
+    partial_from = '0;
+    low = '0;
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      if (releasing[i]) begin
+        low = end_rel[i];
+      end
+      if (valid[i] && !releasing[i] && (i == 0 || releasing[(i+MAX_RANGES-1)%MAX_RANGES]) &&
+          i_kind == KIND_ACK && i_ack_rel > low && i_ack_rel < i_start_rel[i]) begin
+        partial = 1'b1;
+        partial_at = RANGE_W'(i);
+        partial_from = low;
+      end
+    end
+  end
+
   // Whether the item counts as out of order. An engine keeps sending a direction here until the
   // hand-back arrives, so a segment that finds no range and starts at or before rcv_nxt is in
   // order, and one whose bytes were all delivered is a trimmed retransmission.
@@ -191,8 +216,8 @@ module mly_reasm_range
     for (int i = 0; i < MAX_RANGES; i++) begin
       logic [7:0] last_slice;
       logic [7:0] next_slice;
-      last_slice = 8'((i_rcv_offset[15:0] + 16'(i_stop_rel[i]) - 16'd1) >> 8);
-      next_slice = 8'((i_rcv_offset[15:0] + 16'(i_start_rel[(i+1)%MAX_RANGES])) >> 8);
+      last_slice   = 8'((i_rcv_offset[15:0] + 16'(i_stop_rel[i]) - 16'd1) >> 8);
+      next_slice   = 8'((i_rcv_offset[15:0] + 16'(i_start_rel[(i+1)%MAX_RANGES])) >> 8);
       free_last[i] = i == MAX_RANGES - 1 || !valid[(i+1)%MAX_RANGES] || last_slice != next_slice;
     end
   end
@@ -230,8 +255,17 @@ module mly_reasm_range
       end
       if (lead && touch[i]) begin
         tail_start = i_stop_rel[i];
-        any_touch = 1'b1;
+        any_touch  = 1'b1;
       end
+    end
+
+    if (partial) begin
+      o_outs[2*partial_at+1] = '0;
+      o_outs[2*partial_at+1].valid = 1'b1;
+      o_outs[2*partial_at+1].gap_only = 1'b1;
+      o_outs[2*partial_at+1].gap = i_ack_rel - partial_from;
+      o_outs[2*partial_at+1].offset = i_rcv_offset + OFFSET_W'(i_ack_rel);
+      o_outs[2*partial_at+1].ts = i_ts;
     end
 
     // The FIN of a lead goes on its last record
@@ -266,6 +300,10 @@ module mly_reasm_range
           o_advance = end_rel[i];
           o_fin = fin_taken[i];
         end
+      end
+      if (partial) begin
+        o_advance = i_ack_rel;
+        o_fin = 1'b0;
       end
     end
   end

@@ -80,7 +80,7 @@ module mly_reasm_ret
     todo = '0;
     for (int k = 0; k < OUTS; k++) begin
       todo[2*k]   = head.outs[k].valid && head.outs[k].gap != '0;
-      todo[2*k+1] = head.outs[k].valid;
+      todo[2*k+1] = head.outs[k].valid && !head.outs[k].gap_only;
     end
     todo[STEP_SUMMARY]  = head.status_valid;
     todo[STEP_HANDBACK] = head.handback_valid;

@@ -171,6 +171,7 @@ module tb_reasm;
   int unsigned share_cells = 256;
   int unsigned parked_items = 0;
   longint unsigned phase_done[2];
+  longint unsigned gap_bytes[FLOWS];
   longint unsigned done_at[FLOWS];
 
   // Cover check: next stream offset that a record must start at
@@ -756,11 +757,13 @@ module tb_reasm;
         fin_t[i] = mod_ranges[flow][cdir][i].fin && !(i + 1 < n && st[i+1] == sp[i]);
         en[i] = sp[i] + fin_t[i];
       end
+      // An acknowledgment abandons a hole once it reaches the hole's end, and one inside the lowest
+      // hole left gives up the bytes below it only
       if (n > 0) begin
-        rel[0] = ackc > 0;
+        rel[0] = ackc > 0 && (kind != 1 || ackc >= st[0]);
       end
       for (int i = 1; i < n; i++) begin
-        rel[i] = rel[i-1] && (st[i] == en[i-1] || ackc > sp[i-1]);
+        rel[i] = rel[i-1] && (st[i] == en[i-1] || (kind == 1 ? ackc >= st[i] : ackc > sp[i-1]));
       end
       if (kind == 4 && rel[0]) begin
         expired++;
@@ -778,6 +781,19 @@ module tb_reasm;
           adv_fin = fin_t[i];
         end
         prev = en[i];
+      end
+      if (kind == 1) begin
+        int unsigned k;
+        int unsigned low;
+        k = 0;
+        while (k < n && rel[k]) k++;
+        low = (k > 0) ? en[k-1] : 0;
+        if (k < n && ackc > low && ackc < st[k]) begin
+          expect_gap(flow, cdir, off + ackc, int'(ackc) - low);
+          any_gap = 1'b1;
+          advance = int'(ackc);
+          adv_fin = 1'b0;
+        end
       end
     end
 
@@ -988,13 +1004,15 @@ module tb_reasm;
     end else begin
       ack = mod_rcv[flow][!d] - 32'($urandom_range(0, 500));
     end
+    // A directed item without length is a pure acknowledgment of the other direction, rel bytes
+    // past its rcv_nxt
     if (directed_now) begin
       d = directed_item.d;
-      data = 1'b1;
+      data = directed_item.len != 0;
       fin = 1'b0;
       len = directed_item.len;
       seq = mod_rcv[flow][d] + 32'(directed_item.rel);
-      ack = mod_rcv[flow][!d] - 32'd1;
+      ack = data ? mod_rcv[flow][!d] - 32'd1 : mod_rcv[flow][!d] + 32'(directed_item.rel);
     end
     pl = $urandom_range(54, 90);
 
@@ -1088,7 +1106,8 @@ module tb_reasm;
     return 1'b1;
   endfunction
 
-  // Engine drivers
+  // Engine drivers. The engines drop data for the unit while its share is used up, so the random
+  // traffic holds back meanwhile.
   int unsigned to_send;
   bit reset_now;
 
@@ -1129,7 +1148,8 @@ module tb_reasm;
             rseg_valid[engine] <= 1'b1;
           end
           directed_now = 1'b0;
-        end else if (to_send != 0 && !paused && !quota_wait && $urandom_range(0, 99) < 80) begin
+        end else if (to_send != 0 && !paused && !quota_wait && !share_full &&
+                     $urandom_range(0, 99) < 80) begin
           rseg_t item;
           int unsigned flow;
           flow = engine + NUM_ENGINES * $urandom_range(0, active_flows / NUM_ENGINES - 1);
@@ -1778,6 +1798,7 @@ module tb_reasm;
               check_cover(flow, got.odesc);
               if (got.odesc.hdr.rtype == REC_GAP) begin
                 gaps_seen++;
+                gap_bytes[flow] += got.odesc.hdr.len;
               end
               if (got.odesc.free_frame && got.odesc.src == OSRC_STORE) begin
                 free_frame(got.odesc.store_cell);
@@ -2061,6 +2082,31 @@ module tb_reasm;
     paused = 1'b0;
   endtask
 
+  // An acknowledgment inside a hole: with rcv_nxt at r, [r + 2920, r + 5840) buffered and an
+  // acknowledgment of r + 1460, only [r, r + 1460) leaves as a gap, and a late [r + 1460, r + 2920)
+  // is delivered together with the range
+  task automatic ack_hole();
+    longint unsigned start;
+    paused = 1'b1;
+    start = mod_off[0][0];
+    gap_bytes[0] = 0;
+    push_directed(0, 2920, 1460, 0, 0);
+    push_directed(0, 4380, 1460, 0, 0);
+    directed_q.push_back('{flow: 0, d: 1'b1, rel: 1460, len: 0, evict: 1'b0});
+    tamper_q.push_back('{lo: 0, hi: 0});
+    push_directed(0, 0, 1460, 0, 0);
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    $display("tb_reasm: %0d gap bytes, records reached offset %0d of %0d", gap_bytes[0],
+             covered[0][0] - start, 5840);
+    if (gap_bytes[0] != 1460 || covered[0][0] != start + 5840) begin
+      $error("tb_reasm: the acknowledgment inside the hole gave up %0d bytes, records reached %0d",
+             gap_bytes[0], covered[0][0] - start);
+    end
+    paused = 1'b0;
+  endtask
+
   // Drain flows that have nothing outstanding until at most half of the live ones are left. The
   // traffic and the final flush both call this, and only one drain may be out at a time.
   bit draining_some = 1'b0;
@@ -2227,7 +2273,7 @@ module tb_reasm;
       count = 0;
     end
     // A flow that waits for its compare must not hold up another flow of the same engine
-    if (test == "park_load" || test == "share") begin
+    if (test == "park_load" || test == "share" || test == "ack_hole") begin
       count = 0;
     end
     if (test == "overtake") begin
@@ -2289,6 +2335,9 @@ module tb_reasm;
     end
     if (test == "share") begin
       share_fill();
+    end
+    if (test == "ack_hole") begin
+      ack_hole();
     end
 
     fork
