@@ -1266,6 +1266,36 @@ module mly_reasm
       o_rq
   ))
   else $error("mly_reasm: segment-buffer request changed while waiting");
+
+  // The records of one result cover the stream from the item's rcv_nxt once: every gap ends where
+  // its record starts, each record starts where the one before ended, and the last one ends at
+  // the new rcv_nxt, a taken FIN counting as one offset
+  logic [OFFSET_W-1:0] cover_end;
+  logic cover_any;
+  logic cover_joined;
+
+  always_comb begin
+    cover_end = s4_off_r;
+    cover_any = 1'b0;
+    cover_joined = 1'b1;
+    for (int k = 0; k < OUTS; k++) begin
+      if (s4_outs_r[k].valid) begin
+        cover_joined = cover_joined &&
+            s4_outs_r[k].offset - OFFSET_W'(s4_outs_r[k].gap) == cover_end;
+        cover_end = s4_outs_r[k].offset + OFFSET_W'(s4_outs_r[k].len) + OFFSET_W'(s4_outs_r[k].fin);
+        cover_any = 1'b1;
+      end
+    end
+  end
+
+  a_records_joined :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[4] && s4_known_r && cover_any |-> cover_joined)
+  else $error("mly_reasm: records of one item leave a hole or overlap");
+  a_records_reach :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[4] && s4_known_r && cover_any |-> cover_end == s4_off_r + OFFSET_W'(s4_advance_r))
+  else $error("mly_reasm: records of one item do not end at the new rcv_nxt");
 `endif
 
 endmodule
