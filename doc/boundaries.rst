@@ -193,8 +193,10 @@ Engines to the out-of-order path (mly_tcpt to mly_reasm)
 --------------------------------------------------------
 
 Each engine has an ``rseg_t`` channel to mly_reasm and an ``rret_t`` channel back, both valid/ready.
-mly_reasm takes at most one item per cycle from the four engines together. Its state for a flow is
-kept in the slot of the flow's in-flight entry, ``{engine, ecell}``.
+mly_reasm takes at most one item per cycle from the four engines into its pipeline, and in the
+same cycle at most one more into its park memory, where the items of a flow that waits for
+segment memory wait in order. Its state for a flow is kept in the slot of the flow's in-flight
+entry, ``{engine, ecell}``.
 
 .. list-table::
    :header-rows: 1
@@ -231,12 +233,16 @@ notice counts in that of ``!d``. ``ROP_AGE``, ``ROP_EVICT`` and ``ROP_END`` coun
 mly_reasm counts ``processed`` per direction by the same rule, restarting at one on a ``fresh``
 segment, so a hand-back carries the number of items of that direction it has handled. The
 acknowledgment of every ``ROP_SEGMENT`` item with ``flags.ack`` applies to the holes of direction
-``!d``: every hole that starts before ``desc.pkt.ack`` is abandoned.
+``!d``: every hole whose end ``desc.pkt.ack`` reaches is abandoned, and an acknowledgment inside the
+lowest hole left sends a gap up to it and moves ``rcv_nxt`` there.
 
 Every item that mly_reasm produces for a flow returns on the owning engine's channel, in the order
-mly_reasm decided it. Each received item gets exactly one ``RRET_RETIRE``, after every other return
-item that it caused, except an item with ``no_retire`` set, which gets none. Every return item carries in ``odesc.hdr.flow_id`` the flow ID of the item that
-caused it, so the engine can tell the returns of a flow that ended in the cell from those of the
+mly_reasm decided it. Items of one flow are decided in the order they were sent. Items of different
+flows return in the order they finish, which can differ from the order they were sent, because the
+items of a flow that waits are parked while other flows go on. Each received item gets exactly one
+``RRET_RETIRE``, after every other return item that it caused, except an item with ``no_retire``
+set, which gets none. Every return item carries in ``odesc.hdr.flow_id`` the flow ID of the item
+that caused it, so the engine can tell the returns of a flow that ended in the cell from those of the
 flow that holds it now.
 
 .. list-table::
@@ -246,10 +252,12 @@ flow that holds it now.
      - fields used
      - effect in the engine
    * - ``RRET_OUTPUT``
-     - ``dir``, ``odesc``
+     - ``dir``, ``odesc``, ``release_start``
      - queued like an in-order record, with the same full-queue handling. ``flags.fin`` is set on
        the record that carries the last byte before a buffered FIN. A FIN that comes alone at
        ``rcv_nxt`` makes no record, as in order, and only the summary's ``fin`` reports it.
+       ``release_start`` is set on the first record of each part of an item that returns records,
+       so an item taken in two parts can have two.
    * - ``RRET_SUMMARY``
      - ``dir``, ``rcv_nxt``, ``wrap``, ``rsum``, ``fin``, ``anomalies``, ``rrec_valid``,
        ``rrec_block``, ``odesc.hdr.flow_id``, ``ooo_segment``
@@ -292,6 +300,27 @@ frees the record's frame, by setting ``free_frame`` on the ``RRET_RETIRE`` of th
 follows it. Only the last record taken from one frame has ``free_frame`` set. When it skips an
 ``OSRC_SEGMENT`` record with ``free_frame``, it returns the block with a free-only descriptor to
 mly_out (see *Engines to output*), within a limit per queue.
+
+Out-of-order share (mly_reasm to the engines and mly_csr)
+---------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``o_share_full``
+     - mly_reasm to engines
+     - registered; high while the flows with a waiting item reach ``cfg.ooo_share_entries`` or the
+       packet-store cells of waiting and parked items reach ``cfg.ooo_share_cells``
+   * - ``o_held_entries[8:0]``, ``o_held_cells[10:0]``
+     - mly_reasm to mly_csr
+     - the two counts, read in ``OOO_HELD``
+
+An item waits from the pass that sends it to a record load, an allocation or a compare until the
+pass that sends it to none of them, and a parked item holds its frame until it is taken from the
+park memory. A frame counts ``ceil(frame_len / 64)`` cells.
 
 Out-of-order path to context manager (drain)
 --------------------------------------------

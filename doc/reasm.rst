@@ -11,12 +11,16 @@ boundaries*.
 
 The state of a flow that buffers data lives in segment memory: its reassembly record holds the
 ranges of both directions, and an index block per buffering direction maps each 256-byte slice of
-the stream to its data block. While the flow is live, the ranges and the index of each buffering
-direction are worked on in an on-chip buffer bound to the flow's slot. The first item of a live
-period that needs them loads the record and the index blocks into buffers, and the drain of the
-in-flight entry writes them back and frees the buffers. The buffers therefore bound only the
-directions that buffer data in live flows, never the flows that hold holes. Each item gets its own
-retire, so a flow with buffered bytes drains like any other (see Record load and write-back).
+the stream to its data block. While the flow is live, this state is worked on in the flow's slot.
+There is one slot per in-flight entry, ``{engine, ecell}``, 256 in all, and the slots sit in RAMs,
+so every live flow has room for both directions and no hole is given up for lack of room. The first
+item of a live period that needs the ranges loads the record and the index blocks into the slot,
+and the drain of the in-flight entry writes them back. Each item gets its own retire, so a flow
+with buffered bytes drains like any other (see Record load and write-back).
+
+A record load, an allocation or an overlap compare takes a memory round trip. The item that needs
+one waits in its unit, and later items of its flow are taken off their engine queue into the park
+memory, so the items of other flows on that engine go on.
 
 Pipeline
 --------
@@ -27,24 +31,25 @@ Pipeline
    * - stage
      - work
    * - accept
-     - round-robin over the four engines, the pass after a record load, the second pass of a
-       segment after its allocations, the retire of a copied segment and the pass after a compare;
-       read of the slot state RAM
+     - round-robin over the four engines, the park memory, the pass after a record load, the
+       second pass of a segment after its allocations, the retire of a copied segment and the pass
+       after a compare; an engine item whose flow waits goes to the park memory instead; read of
+       the slot state RAM, the decision rows of both directions and the flow row
    * - 1
      - picks the position to trust (the one kept in the slot, or the engine's for a fresh segment
-       or a direction just loaded), finds the buffers of both directions by owner compare, sends
-       the item to the record load when its flow's record is not on chip, computes
-       ``seq - rcv_nxt``
+       or a direction just loaded), takes the rows of a load in place of the RAM's, sends the item
+       to the record load when its flow's record is not on chip, computes ``seq - rcv_nxt``
    * - 2
-     - reads the buffer and rebases every range, the segment and the acknowledgment to
-       ``rcv_nxt``, clamped to the window
+     - rebases every range, the segment and the acknowledgment to ``rcv_nxt``, clamped to the
+       window
    * - 3
-     - range decision (``mly_reasm_range``), the blocks the segment still needs and the room check
+     - range decision (``mly_reasm_range``), the blocks the segment still needs and the room
+       check; read of the index rows of both directions
    * - 4
-     - result for the engine, slot state, buffer and index, jobs for allocation and copy
+     - result for the engine, writes of the slot rows, jobs for allocation, copy and compare
 
-An item waits at acceptance while any item of the same flow is in stages 1 to 4, because it reads
-the block count of the other direction. Back-to-back items of one flow are therefore taken five
+An item waits at acceptance while any item of the same flow is in stages 1 to 4, because the last
+stage writes what the next item reads. Back-to-back items of one flow are therefore taken five
 cycles apart, while other flows go on every cycle. Each engine has a result queue of four entries
 (``RES_DEPTH``), and an item is taken only while its engine's queue and the job queues behind the
 pipeline have room for everything in flight, so stage 4 never stalls.
@@ -60,18 +65,22 @@ direction. The part that carries the retire always goes last.
    * - module
      - job
    * - ``mly_reasm``
-     - slot state, stages 1 and 4, requests to mly_sbuf, counters
+     - slot state, stages 1 and 4, requests to mly_sbuf, counters, wiring
    * - ``mly_reasm_accept``
-     - arbitration over the engines and the passes of the units, two-part items, flow locks and
-       the room in each unit
+     - arbitration over the engines, the park memory and the passes of the units, two-part items,
+       flow locks, parking and the room in each unit
+   * - ``mly_reasm_park``
+     - park memory: parked items in per-slot lists and the offer of the oldest one of a slot
+   * - ``mly_reasm_share``
+     - flows and packet-store cells held by waiting and parked items, and the share flag
+   * - ``mly_reasm_slots``
+     - slot RAMs: reads at acceptance and in stage 3, the rows of a record load, the writes of
+       stage 4, the buffering bit of each direction and the reads of a write-back
    * - ``mly_reasm_decide``
      - stages 2 and 3: rebasing, window and quota settling, the range decision and the blocks a
        segment still needs
-   * - ``mly_reasm_slots``
-     - working buffers: ranges, index and record fields of each buffering direction, found by
-       owner compare, with the fill at a record load and the read and unbind at a write-back
    * - ``mly_reasm_load``
-     - record loads: reads of the record and the index blocks, and the fill of the buffers
+     - record loads: reads of the record and the index blocks, held for the item's next pass
    * - ``mly_reasm_wb``
      - drains: write-back of the record and the index blocks, and the drain answers
    * - ``mly_reasm_range``
@@ -89,10 +98,106 @@ direction. The part that carries the retire always goes last.
    * - ``mly_reasm_pkg``
      - internal types
 
+Slots
+-----
+
+A slot's rows are split over five RAMs of 256 words by the stage that reads them. Stage 4 writes
+every row its item changes, and items of one flow are spaced so that the next one reads what the
+last one wrote.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - read
+     - contents
+   * - decision row, one RAM per direction
+     - at acceptance
+     - the eight ranges with their FIN, conflict mark and timestamp, the range count,
+       ``hole_since``, ``processed`` and the untracked mark, the valid bit of each slice, the
+       blocks the direction holds, and whether it was just loaded (about 1,150 bits)
+   * - index row, one RAM per direction
+     - in stage 3
+     - the data block and copy-failed mark of each slice, the index block, ``window_base`` and the
+       sender charged for the direction's blocks (about 1,530 bits)
+   * - flow row
+     - at acceptance
+     - the reassembly record's block and the sender charged for it
+
+Only two things are flip-flops: a buffering bit per direction (512), which acceptance reads to
+split two-part items and to reserve a place in the compare, and the loaded bit per slot (256). A
+direction buffers from the pass that takes its first blocks, or from the load of a record that has
+ranges for it, until its ranges are gone or the write-back ends. The other fields of a direction
+that does not buffer are not read.
+
+Jobs and results carry the blocks they need, so no unit looks the index up later. A copy or
+compare job carries the blocks of the nine slices a segment can touch from its first byte on, a
+record write job the blocks it enters, and a result the whole index of its direction with the
+copy-failed marks, as stage 3 read it. A copy or overlap write that fails marks its slice when the
+retire of the copy or the pass after the compare goes through stage 4, and the direction waits
+until then, so a later result finds the mark.
+
+Waits and the park memory
+-------------------------
+
+An item that goes to the record load, the allocations or the compare leaves the pipeline after its
+first pass and waits in that unit, which offers it to acceptance again when its answers are in. A
+flow with such an item is locked, and so is a direction with a copy whose retire has not been taken
+or a record write that waits. An engine item of a locked flow is taken off its engine queue into
+the park memory, and so is any engine item of a slot that already has parked items, so items of one
+flow keep their order. An engine item that only meets an item of its flow in the pipeline waits at
+its engine, at most four cycles.
+
+The park memory holds 128 items (``PARK_DEPTH``) in one list per slot, with a head and a tail per
+slot, the links and a free list, and the items themselves in a RAM. Whenever an item of a slot
+leaves stage 4 and whenever a record write of it ends, the slot is queued if it has parked items.
+The oldest item of the queued slot at the front is read and offered to acceptance beside the engine
+items, and it is taken as soon as its flow is free. A candidate whose flow is still locked or has
+an item in the pipeline is dropped from the offer, and its slot is queued again by the next event.
+A new candidate is read in the cycle the previous one ends. A two-part item keeps its place at the
+head of its list until its second part is taken. While the park memory is full, engine items that
+would be parked wait at their engine.
+
+For example, flows A and B are both on engine 0, and a segment of A overlaps a buffered range
+whose compare is answered 400 cycles late. A's hole filler arrives next and is parked, and B's
+segments behind it go through at once. When A's compare is answered and its segment leaves stage 4,
+A is queued, and its filler is offered and taken.
+
+Returns
+-------
+
+Each engine has one result queue, filled in the order items leave stage 4. Items of one flow leave
+in the order they arrived, because a flow is locked while it waits and its later items are parked
+in order. Items of different flows may return in another order than they were sent, which the
+engine handles because it counts the items it has out per cell and applies return items by cell.
+Within the records of one result, the first ``RRET_OUTPUT`` item carries ``release_start``.
+
+Share
+-----
+
+mly_reasm counts what its waiting and parked items hold of the block. A flow counts while one of
+its items waits for a record load, an allocation or a compare (the item is marked when it enters
+the first of these units and unmarked on the pass that enters none). A frame counts while its item
+waits or is parked, with ``ceil(frame_len / 64)`` packet-store cells. Both are counters updated
+from those events, not popcounts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - meaning
+   * - ``o_held_entries[8:0]``
+     - flows with a waiting item (``OOO_HELD``)
+   * - ``o_held_cells[10:0]``
+     - packet-store cells of the frames of waiting and parked items (``OOO_HELD``)
+   * - ``o_share_full``
+     - registered, high while the flows reach ``cfg.ooo_share_entries`` or the cells reach
+       ``cfg.ooo_share_cells``; the engines drop data segments for this path while it is high
+
 Ranges
 ------
 
-A buffer holds up to eight ranges ``[start, stop)`` of one direction, sorted, disjoint and never
+A direction holds up to eight ranges ``[start, stop)`` of one direction, sorted, disjoint and never
 adjacent. All positions are compared after rebasing to ``rcv_nxt`` (16 bits), so a hole that
 straddles the sequence-number wrap needs nothing special.
 
@@ -124,19 +229,16 @@ the return latency. For example, with ``QUOTA_FLOW = 3`` and positions as stream
 and one data block. A segment ``[450, 500)`` is then dropped even though its slice already has a
 block, while the filler ``[100, 300)`` is delivered together with the range.
 
-A new buffer is taken by the first segment of a direction that has to be kept, and at most
-``LIMIT`` buffers (28 in mly_top) are in use. The four spare buffers let a freed buffer send its
-last records and finish its copies before it is taken again, so the limit does not depend on their
-timing. A segment that finds no buffer abandons its hole at once: a gap up to the segment, then
-the segment. Because buffers are given back at every drain, this happens only when more than
-``LIMIT`` directions of live flows buffer at the same time.
-
-An acknowledgment abandons every hole that starts before it: a gap record covers the hole and the
-range behind it is released, and so on up the list. ``ROP_EVICT`` and ``ROP_END`` abandon every hole
+An acknowledgment abandons every hole whose end it reaches: a gap record covers the hole and the
+range behind it is released, and so on up the list. An acknowledgment that falls inside the lowest
+hole left gives up only the bytes below it. They leave as one gap record, ``rcv_nxt`` moves to the
+acknowledgment, and the rest of the hole stays open for a late segment. For example, with
+``rcv_nxt`` at 1,000 and ``[3,920, 6,840)`` buffered, an acknowledgment of 2,460 sends the gap
+``[1,000, 2,460)``, and a later segment ``[2,460, 3,920)`` is delivered together with the range. ``ROP_EVICT`` and ``ROP_END`` abandon every hole
 of both directions, so the buffered data is delivered before the flow's end. ``ROP_AGE`` abandons the
 lowest hole of a direction when ``now - hole_since`` is positive and above ``HOLE_TIMEOUT``, where
 ``now`` is ``desc.pkt.ts >> TIME_SHIFT`` and ``hole_since`` is the record time of the segment that
-opened the buffer, or of the last age check that abandoned a hole in it (``CNT_HOLE_EXPIRED``).
+started the direction's first range, or of the last age check that abandoned a hole in it (``CNT_HOLE_EXPIRED``).
 ``hole_since`` travels with the record, so the age walk finds the holes of idle flows too.
 
 A FIN is kept with the range that ends at it and counts as one stream offset when it is released.
@@ -174,11 +276,12 @@ segment's retire with ``free_frame``, which frees its frame. A direction waits w
 its blocks are still to be issued, so a block is never written after it was handed to mly_out.
 
 Released ranges leave as ``OSRC_SEGMENT`` records, one per slice piece, with ``block`` from the
-index and ``byte_offset`` the position inside the block. A range keeps one timestamp: that of the
-segment that opened it, or after a merge that of the lowest range merged. Every piece carries it. The record that ends the use of a block has
-``free_frame`` set, and ``mly_reasm_ret`` sends ``SB_FREE`` with ``handoff`` set for it, so mly_out
-returns the block to the pool after its read. A direction waits while records of its blocks are in a
-return queue, and such a record waits until the copies into its buffer are answered. When a copy
+index that the result carries and ``byte_offset`` the position inside the block. A range keeps one
+timestamp: that of the segment that opened it, or after a merge that of the lowest range merged.
+Every piece carries it. The record that ends the use of a block has ``free_frame`` set, and
+``mly_reasm_ret`` sends ``SB_FREE`` with ``handoff`` set for it, so mly_out returns the block to
+the pool after its read. A direction waits while copies into its blocks are out, so a result that
+reads them is made only after they are answered and marked. When a copy
 into a slice failed, the pieces of that slice leave as gap records of the same offset and length,
 and the block is freed at once. mly_sbuf also answers mly_out's reads of such lines with an error,
 and mly_out then sends a gap of its own.
@@ -186,14 +289,15 @@ and mly_out then sends a gap of its own.
 Record and index blocks
 -----------------------
 
-The record of a flow is kept in the buffer of the direction that allocated it. When that direction
-empties while the other one still buffers, the record moves to the other buffer, and when no
-direction is left, the record is freed. The index block of a direction is freed when the direction
-empties. Both frees carry the source that was charged for the block.
+The record of a flow is allocated by the first direction that buffers and stays while either
+direction buffers. When the last direction empties, the record is freed. The index block of a
+direction is freed when the direction empties. Both frees carry the source that was charged for the
+block.
 
 ``mly_reasm_meta`` writes the blocks through ``SB_WRITE``, one line per request, from a queue of
-four jobs. A direction waits while a job of its buffer is queued, and a buffer is not taken again
-before its jobs are done, so a job reads the buffer's state when it sends. The writes are:
+four jobs. Each job carries the ranges, the blocks and the sources it writes, as stage 4 left them.
+A direction waits while a job of it is queued, so the writes of one direction go out in order and
+the write-back comes after them. The writes are:
 
 .. list-table::
    :header-rows: 1
@@ -223,27 +327,29 @@ Every item carries the flow record's ``rrec_valid`` and ``rrec_block``. The firs
 period whose flow has a record leaves the pipeline after its first pass, changing nothing, and
 waits in ``mly_reasm_load`` while its flow is locked. The load reads the four lines of the record
 (``SB_READ``), then the four lines of the index block of every direction whose ``range_count`` is
-not zero, and fills a buffer for each such direction in one cycle, once enough buffers are free.
-The item then goes through the pipeline again and finds the flow on chip, and so do later items of
-the flow. Up to four loads (``LOAD_DEPTH``) are in flight, and their reads are answered in request
-order. A data item whose other direction may hold ranges in a record not loaded yet is taken in
-two parts, so the acknowledgment part loads the record.
+not zero. The item then goes through the pipeline again with the rows of its slot built from what
+was read, in place of the RAM's, and its stage 4 writes them like any update. Up to four loads
+(``LOAD_DEPTH``) are in flight, and their reads are answered in request order. Loads are offered in
+order, and one at a time is in the pipeline, because the rows come from the load at the head. A
+data item whose other direction may hold ranges in a record not loaded yet is taken in two parts,
+so the acknowledgment part loads the record.
 
 A direction just loaded has no slot state of its own. Its next item trusts the engine's
 ``rcv_nxt`` and takes ``processed`` from the record. This is exact, because every return item of
 the flow was applied by its engine before the flow drained.
 
-When the in-flight entry drains, ``mly_reasm_wb`` answers at once for a slot without a buffer,
-at one drain per cycle. For a slot with buffers it waits until nothing of the slot is in flight
-(pipeline, allocation, compare, copies, records of its blocks in a return queue, record and index
-writes), then writes lines 0 to 2 of the record with the fields of both directions, the byte of
-line 3 that holds the senders and the count marks, and all four lines of the index block of each
+When the in-flight entry drains, ``mly_reasm_wb`` answers at once for a slot where no direction
+buffers, at one drain per cycle. Otherwise it waits until nothing of the slot is in flight
+(pipeline, allocation, compare, load, copies, record and index writes), then reads the slot's rows.
+For the read, acceptance takes no item in one cycle, and the rows are read where an item would
+read them. It then writes lines 0 to 2 of the record with the fields of both directions, the byte
+of line 3 that holds the senders and the count marks, and all four lines of the index block of each
 buffering direction. Entries of slices without a data block are written as zero, so entries of
-freed data blocks are cleared. Once every write is answered, the buffers are given back and the
-drain is answered. Up to four write-backs (``WB_WAITS``) wait for their answers at a time, and drains
-behind one that waits for a place wait too.
+freed data blocks are cleared. Once every write is answered, the directions stop buffering and the
+drain is answered. Up to four write-backs (``WB_WAITS``) wait for their answers at a time, and
+drains behind one that waits for a place wait too.
 
-Beyond the fields of the package layout, the record and the index block keep what the buffers need
+Beyond the fields of the package layout, the record and the index block keep what the slot needs
 again after a load (see *Interface*, Segment memory): the sender that was charged for the record and
 for each direction's blocks, the copy-failed mark of each slice, and the timestamp and conflict
 mark of each range, spread over bits ``[29:20]`` of the 64 index entries.
@@ -252,7 +358,7 @@ A failed read makes the load give up the directions it covers: a failed record r
 and a failed index read loses its direction. Those directions go on with nothing buffered, their
 bytes become part of a hole that the next acknowledgment or age check abandons once the direction
 buffers again, and the blocks that only the unreadable block named stay allocated until reset. A
-failed write-back frees every block of the flow, the data blocks named by the index, the index
+failed write-back reads the slot's rows again and frees every block of the flow, the data blocks named by the index, the index
 blocks and the record, before the drain is answered with ``o_drain_done_lost``. mly_ctxm then
 clears ``rrec_valid``, and the flow's directions go on as after a failed load.
 
@@ -260,7 +366,7 @@ Overlaps
 --------
 
 A data segment whose bytes overlap a buffered range leaves the pipeline after its first pass and
-waits in ``mly_reasm_cmp``, which changes nothing in the slot state or the buffer. The overlapping
+waits in ``mly_reasm_cmp``, which changes nothing in the slot. The overlapping
 bytes are cut at slice ends like a copy, and each piece goes to mly_sbuf as an ``SB_COMPARE`` of the
 frame bytes against the block. Compares are answered in order, and the unit keeps the first and
 last differing byte over all pieces of the segment. Once every piece is answered, the segment goes
@@ -285,9 +391,9 @@ For example, with ``rcv_nxt = 100`` and a range ``[300, 500)``, a filler ``[100,
 last-wins compares 300 to 399, writes them into the block, and then leaves as bytes 100 to 299 from
 its frame and 300 to 499 from the block, where 300 to 399 are its own.
 
-While a segment waits, its flow is locked like one waiting for allocations, so that flow waits one
-memory round trip for the compare, and a hole filler under last-wins a second one for its writes.
-Other flows go on. At most eight segments (``CMP_DEPTH``) wait or have an outcome not yet used,
+While a segment waits, its flow is locked like one waiting for allocations, and its later items
+are parked, so that flow waits one memory round trip for the compare, and a hole filler under
+last-wins a second one for its writes. Other flows go on. At most eight segments (``CMP_DEPTH``) wait or have an outcome not yet used,
 and the conflict events waiting for mly_host count against the same eight places. A data segment of
 a direction that buffers takes one of them when it is accepted, so such segments wait at acceptance
 while all eight are in use, and segments of other directions never do.
@@ -342,8 +448,9 @@ keeps the flow record's view (``rcv_nxt``, ``ooo_active``, ``sent_count``), sett
 segments itself and applies summaries and hand-backs as the engine does. A reference model written
 from this document predicts the return items of every flow in order, with the timestamp of every
 record except the gaps of failed copies. It predicts each run of segment bytes as a whole, and the
-records must cut it at slice ends. The retires of copied segments
-are checked as a set, because their order depends on the memory. Every record is also checked on
+records must cut it at slice ends, and the first record of each item must carry
+``release_start``. The retires of copied segments are checked as a set, because their order
+depends on the memory. Every record is also checked on
 its own: the offsets of each stream must be covered exactly once, a frame record must point at the
 stream bytes it claims, and a block record must find the stream's bytes in the block.
 
@@ -355,19 +462,23 @@ slices only. Frames must be freed exactly once and only after their copies are a
 must be freed exactly once and never written after they went to mly_out, every item must be
 retired once, and the counters must match. A record or index write (``SB_WRITE``) must be one line
 into a held block that never took segment bytes, and no copy may go into a block that took such a
-write. Each run ends by acknowledging past every hole, so all buffers empty and every block, records
-and index blocks included, must be back in the pool, except the blocks of records whose load the
-run made fail. The model keeps the lines of record and index writes as they are answered, and a
-read (``SB_READ``) returns them, answered after every write accepted before it, in order among
-reads. A read of a block that is not a held record or index block fails the run.
+write. Each run ends by acknowledging past every hole, so every direction empties and every block,
+records and index blocks included, must be back in the pool, except the blocks of records whose
+load the run made fail. The model keeps the lines of record and index writes as they are answered,
+and a read (``SB_READ``) returns them, answered 2 to 60 cycles late (with ``+readdelay``, that many
+cycles late) after every write accepted before it, in order among reads. A read of a block that is
+not a held record or index block fails the run.
 
 The engine model passes ``rrec_valid`` and ``rrec_block`` as the last summary left them, and a drain
-of a flow is sent only when the flow has nothing outstanding. A drain of a flow with buffered data
+of a flow is sent only when the flow has nothing outstanding. Its random traffic holds back while
+``o_share_full`` is high, as the engines drop data for the unit then. Assertions at the end of
+``mly_reasm`` check that the records of each result start at the item's ``rcv_nxt``, follow each
+other without a hole or an overlap, each gap ending where its record starts, and end at the new
+``rcv_nxt``. A drain of a flow with buffered data
 must be answered without ``lost`` unless the run fails write-backs (``+wberr``), and a lost drain
 drops the flow's ranges in the model. With ``+loadfail`` the first item after a drain makes the
 record read fail for that share of the loads, every later read of that record fails too, and the
-model drops the flow's ranges before that item. The model counts the buffers of the directions of
-flows that have sent since their last drain against ``LIMIT``.
+model drops the flow's ranges before that item.
 
 Compares are answered 2 to 60 cycles late (with ``+cmpdelay``, that many cycles late) from the block
 bytes at that time, each after every write accepted before it, and fail when they cover a line whose
@@ -376,8 +487,12 @@ overlap tests send segments whose frames carry other bytes than the stream over 
 names. The model keeps every delivered byte that differs from the stream, predicts each conflict
 event by flow, and block records must hold those bytes. With ``+lastwins`` every segment carries the
 last-wins policy, and with ``+cmpfail`` every compare fails. In the ``quota`` run the engine model
-offers nothing while an item is in the pipeline or parked for its compare, because the model counts
-buffers in the order items are sent and a parked segment lets later ones overtake it.
+offers nothing while an item is in the pipeline or waits for its compare, as it did when the
+model counted working buffers in the order items were sent.
+
+The share counts are checked in the ``share`` run against the testbench's own count: the flows it
+gave a late compare and the cells of its frames that are still out, each ``ceil((payload offset +
+payload + 4) / 64)`` as the engine model builds the frame length.
 
 .. list-table::
    :header-rows: 1
@@ -400,7 +515,7 @@ buffers in the order items are sent and a parked segment lets later ones overtak
    * - ``b2b``
      - one flow per engine, back-to-back segments of one direction
    * - ``quota``
-     - one engine, 20 directions, so the buffers run out
+     - one engine, 40 flows, items offered one at a time
    * - ``random +cmds=10``
      - one item in ten an age check, eviction or end, with a hole timeout of 100 to 600 cycles
    * - ``drain_all``
@@ -451,33 +566,51 @@ buffers in the order items are sent and a parked segment lets later ones overtak
      - two flows of engine 0 with a range each, then on the first flow a segment whose compare is
        answered 400 cycles late and its hole filler, then the filler of the second flow. The second
        flow must be done before the first
+   * - ``many_live``
+     - 152 flows whose two directions each buffer a range, none drained, so 304 directions hold
+       ranges in the slots at once, checked against the unit's buffering bits; then random traffic
+       with drains
+   * - ``park_load +readdelay=300``, also with ``+loadfail=100``
+     - a flow buffers a range and drains; its next segment loads the record (reads answered 300
+       cycles late), the segment behind it is parked, and a segment of another flow of the same
+       engine must be done first. With ``+loadfail`` the record read fails
+   * - ``share +cmpdelay=400``, with ``+share=3`` and with ``+sharecells=20``
+     - five flows each with a range get a segment over it, whose compare is answered 400 cycles
+       late, and a segment behind it; the held flows and cells and the share flag are checked
+       before, while the compares wait and after
+   * - ``ack_hole``
+     - rcv_nxt r, ``[r + 2920, r + 5840)`` buffered, a pure acknowledgment of ``r + 1460``, then
+       ``[r, r + 1460)`` with its new rcv_nxt; exactly 1,460 gap bytes and the records reach
+       ``r + 5840``
 
-Commands are 2 % of the items in the other runs. With assertions on (``make unit U=reasm``),
-thirty-six of the thirty-seven runs pass. ``overtake`` fails, because the filler of the first flow
-waits at engine 0 for the compare and holds up the second flow behind it (see Limitations).
+Commands are 2 % of the items in the other runs. With assertions on (``make unit U=reasm``), all
+43 runs pass.
 
 Limitations
 -----------
 
-* The working buffers are flops, 32 of them in mly_top (``LIMIT`` 28 and four spares, about 90,000
-  flops), not 256 slots in RAM. At most 28 directions of live flows buffer at a time. Past that, a
-  direction that starts to buffer abandons its hole at once, and a record load waits for buffers.
-* A load that waits for buffers holds its engine's channel for the later items of its flow, and so
-  do compares and allocations. Items of other flows on that engine wait behind them. When every
-  engine channel is held by a load that waits, and every buffer belongs to a flow whose items wait
-  behind them, nothing moves, because no buffer is given back before a drain. No run has shown it.
-  The unit run ``overtake`` shows the hold-up for a compare and fails.
+* The waiting items stay in their units (four record loads, four allocations of which one is
+  asked at a time, eight compares), not in a wait memory of 256 entries. While a unit is full, an
+  item that may need it waits at acceptance, and so do the engines behind it. Compares and loads of
+  different flows are in flight together; allocations are asked for one segment at a time.
+* Items are parked only when their flow waits for a unit, a copy or a record write, or when their
+  slot already has parked items. An item that meets only an item of its flow in the pipeline waits
+  at its engine for up to four cycles, and back-to-back items of one flow are not forwarded from
+  stage 4.
+* A parked slot is offered one item per pass through stage 4, so a flow whose items arrive faster
+  than one in six cycles while it has parked items keeps its list. Then the park memory fills, and
+  engine items that would be parked wait at their engine. The park memory is sized 128, not from
+  the share, and no assertion bounds it, because the unit testbench's engines offer items faster
+  than the block's in-flight entries allow.
+* The heads and tails of the park lists, the queued and part-done bits of each slot and the links
+  are flip-flops (about 5,000), as are the held buffering bits (512).
+* A result carries the whole index of its direction (1,344 bits) through a return queue of four
+  flip-flop entries per engine, and the record load keeps the record and both index blocks of four
+  loads in flip-flops. The write-back keeps the rows it read (about 5,500 bits) in flip-flops.
 * The index blocks of a loaded direction are read whole at the load, four lines each, rather than
-  one line at a release or a compare.
-* A segment that overlaps buffered bytes holds up its flow for a memory round trip, and a hole
-  filler under last-wins for two. Past eight such segments in the unit, data segments of buffering
-  directions wait at acceptance.
-* A segment that needs blocks holds up its whole flow for its allocations, one segment at a time
-  for the unit, and an item of a direction waits while the records of its blocks are in a return
-  queue. A flow with steady reordering therefore runs slower than one segment per cycle.
+  the lines in use, and the drain waits for the write-back's answers.
+* A direction waits while copies into its blocks are out, so a flow that buffers one segment after
+  another takes them at about one per memory round trip.
 * A direction whose record was lost stays on this path until a fresh segment, because its count no
   longer matches the engine's.
-* ``mly_reasm.sv`` still holds about 1,300 lines, about 1,200 of them logic, above the house limit
-  of about 600. The acceptance side (``mly_reasm_accept``), the working buffers
-  (``mly_reasm_slots``) and stages 2 and 3 (``mly_reasm_decide``) have been split off, while
-  stages 1 and 4, the request multiplexer and the wiring of the units are still in it.
+* ``mly_reasm.sv`` holds about 1,250 lines, above the house limit of about 600.
