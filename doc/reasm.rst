@@ -365,8 +365,16 @@ clears ``rrec_valid``, and the flow's directions go on as after a failed load.
 Overlaps
 --------
 
-A data segment whose bytes overlap a buffered range leaves the pipeline after its first pass and
-waits in ``mly_reasm_cmp``, which changes nothing in the slot. The overlapping
+Compares may use one line read of the segment port in two cycles on average, with a burst of 64.
+``mly_reasm_cmp`` keeps a token count that gains one every second cycle up to 64, and a segment
+whose compare is decided in stage 3 takes one token for every 64-byte line its overlapping bytes
+cover. A segment that finds fewer tokens than it needs is not compared (``CNT_CMP_SKIP``), sends
+no conflict event, and is handled by the overlap policy as if its bytes were equal. For example, a
+segment of 1,460 bytes inside a buffered range covers 23 or 24 lines, so after a quiet spell two
+such segments are compared at once and a third right behind them is skipped.
+
+A data segment whose bytes overlap a buffered range and that finds its tokens leaves the pipeline
+after its first pass and waits in ``mly_reasm_cmp``, which changes nothing in the slot. The overlapping
 bytes are cut at slice ends like a copy, and each piece goes to mly_sbuf as an ``SB_COMPARE`` of the
 frame bytes against the block. Compares are answered in order, and the unit keeps the first and
 last differing byte over all pieces of the segment. Once every piece is answered, the segment goes
@@ -437,6 +445,8 @@ Counters
      - an eviction command that found buffered data in either direction
    * - ``CNT_CONFLICT``
      - a kept segment whose compared bytes differed
+   * - ``CNT_CMP_SKIP``
+     - a segment that overlapped buffered bytes and found too few compare tokens
 
 Gap records are counted by mly_out as they leave.
 
@@ -582,9 +592,13 @@ payload + 4) / 64)`` as the engine model builds the frame length.
      - rcv_nxt r, ``[r + 2920, r + 5840)`` buffered, a pure acknowledgment of ``r + 1460``, then
        ``[r, r + 1460)`` with its new rcv_nxt; exactly 1,460 gap bytes and the records reach
        ``r + 5840``
+   * - ``cmp_burst``
+     - twenty flows with a range of 2,000 bytes each get a segment of 1,460 bytes inside it at
+       once; compares must be skipped, and the compare lines asked for never exceed 64 plus one in
+       two cycles since reset (checked in every run)
 
 Commands are 2 % of the items in the other runs. With assertions on (``make unit U=reasm``), all
-43 runs pass.
+44 runs pass.
 
 Limitations
 -----------

@@ -289,6 +289,9 @@ module mly_reasm
   logic [CMP_DEPTH-1:0][STATE_ADDR_W-1:0] cmp_lock_addr;
   logic s3_data;
   logic s3_compare;
+  logic s3_compare_skip;
+  logic s4_compare_skip_r;
+  logic [15:0] s3_off_r;
   logic s3_differ;
   logic cmp_conflict;
   logic cmp_rq_valid;
@@ -678,6 +681,12 @@ module mly_reasm
     end
   end
 
+  // Stream offset of rcv_nxt in stage 3, and a compare skipped for lack of tokens
+  always_ff @(posedge i_clk) begin
+    s3_off_r <= s2_off_r[15:0];
+    s4_compare_skip_r <= s3_compare_skip;
+  end
+
   // The pass of an item after its record load, which brings the rows of its slot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -803,7 +812,9 @@ module mly_reasm
       .i_s3_stop_rel(s3_stop_rel_r),
       .i_s3_piece_start(s3_piece_start_r),
       .i_s3_piece_stop(s3_piece_stop_r),
+      .i_s3_base(s3_off_r),
       .o_s3_compare(s3_compare),
+      .o_s3_skip(s3_compare_skip),
       .o_s3_differ(s3_differ),
       .i_push(valid_r[4] && s4_cmp_r),
       .i_push_item(wait_item),
@@ -1236,6 +1247,7 @@ module mly_reasm
     cnt_nxt[CNT_SEG_EVICT] = evict_count;
     cnt_nxt[CNT_CONFLICT] = cmp_conflict;
     cnt_nxt[CNT_RETRANS_TRIM] = valid_r[4] && s4_known_r && s4_trimmed_r;
+    cnt_nxt[CNT_CMP_SKIP] = valid_r[4] && s4_compare_skip_r;
   end
 
   always_ff @(posedge i_clk) begin

@@ -23,7 +23,10 @@ module mly_reasm_cmp
     input  logic      [  MAX_RANGES-1:0][       REL_W-1:0] i_s3_stop_rel,
     input  logic      [       REL_W-1:0]                   i_s3_piece_start,
     input  logic      [       REL_W-1:0]                   i_s3_piece_stop,
+    // Stream offset of rcv_nxt, low bits, for the lines a compare reads
+    input  logic      [            15:0]                   i_s3_base,
     output logic                                           o_s3_compare,
+    output logic                                           o_s3_skip,
     output logic                                           o_s3_differ,
     // Stage 4: a segment parked, or the last pass of a segment after its compare
     input  logic                                           i_push,
@@ -163,8 +166,53 @@ module mly_reasm_cmp
     end
   end
 
-  assign o_s3_compare = i_s3_data && s3_overlap && !s3_hit;
-  assign o_s3_differ  = s3_hit && any_r[s3_idx] && !err_r[s3_idx];
+  // Compare share of the segment port: a token every second cycle, at most 64, and a compare takes
+  // one per line it reads when it is decided. A segment that finds too few is not compared and is
+  // handled as if its bytes were equal.
+  localparam int unsigned TOKENS = 64;
+  localparam int unsigned TOKEN_W = $clog2(TOKENS + 1);
+
+  logic [TOKEN_W-1:0] tokens_r;
+  logic tick_r;
+  logic [TOKEN_W:0] s3_lines;
+  logic s3_want;
+
+  always_comb begin
+    s3_lines = '0;
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      logic [REL_W-1:0] lo;
+      logic [REL_W-1:0] hi;
+      logic [16:0] first;
+      logic [16:0] last;
+      lo = (i_s3_start_rel[i] > i_s3_piece_start) ? i_s3_start_rel[i] : i_s3_piece_start;
+      hi = (i_s3_stop_rel[i] < i_s3_piece_stop) ? i_s3_stop_rel[i] : i_s3_piece_stop;
+      first = (17'(i_s3_base) + 17'(lo)) >> 6;
+      last = (17'(i_s3_base) + 17'(hi) - 17'd1) >> 6;
+      if (RANGE_W'(i) < i_s3_count && lo < hi) begin
+        s3_lines = s3_lines + (TOKEN_W + 1)'(last - first + 17'd1);
+      end
+    end
+  end
+
+  assign s3_want = i_s3_data && s3_overlap && !s3_hit;
+  assign o_s3_compare = s3_want && (TOKEN_W + 1)'(tokens_r) >= s3_lines;
+  assign o_s3_skip = s3_want && !o_s3_compare;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tokens_r <= TOKEN_W'(TOKENS);
+      tick_r   <= 1'b0;
+    end else begin
+      logic [TOKEN_W:0] next;
+      tick_r <= !tick_r;
+      next = (TOKEN_W + 1)'(tokens_r) + (TOKEN_W + 1)'(tick_r && 32'(tokens_r) < TOKENS);
+      if (o_s3_compare) begin
+        next = next - s3_lines;
+      end
+      tokens_r <= TOKEN_W'(next);
+    end
+  end
+  assign o_s3_differ = s3_hit && any_r[s3_idx] && !err_r[s3_idx];
 
   always_ff @(posedge i_clk) begin
     s4_hit_r <= s3_hit;

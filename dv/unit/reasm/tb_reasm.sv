@@ -1218,6 +1218,18 @@ module tb_reasm;
   // Compares not answered yet, by block: the unit must not write or free such a block
   int unsigned sb_cmp_open[int unsigned];
   int unsigned sb_compares = 0;
+  longint unsigned cmp_lines = 0;
+  longint unsigned cmp_epoch = 0;
+  int unsigned cmp_skips = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_lines <= 0;
+      cmp_epoch <= cycle + 1;
+    end else begin
+      cmp_skips += cnt_inc[CNT_CMP_SKIP];
+    end
+  end
   int unsigned sb_cmp_errors = 0;
   int unsigned sb_writes_done = 0;
   // Lines of a block whose write failed, read back with an error until the block is freed
@@ -1386,6 +1398,12 @@ module tb_reasm;
         sb_cmp_open[rq.block] = sb_cmp_open.exists(rq.block) ? sb_cmp_open[rq.block] + 1 : 1;
         sb_cmp_q.push_back(answer);
         sb_compares++;
+        // Compares may read one line in two cycles on average, with a burst of 64
+        cmp_lines += (int'(rq.offset) + int'(rq.len) - 1) / 64 - int'(rq.offset) / 64 + 1;
+        if (cmp_lines > 64 + (cycle - cmp_epoch) / 2) begin
+          $error("tb_reasm: %0d compare lines in the %0d cycles since reset", cmp_lines,
+                 cycle - cmp_epoch);
+        end
       end
       SB_WRITE: begin
         if (!sb_taken.exists(rq.block) || sb_handed.exists(rq.block) ||
@@ -2107,6 +2125,32 @@ module tb_reasm;
     paused = 1'b0;
   endtask
 
+  // Twenty flows buffer a range of 2,000 bytes, then each sends a segment of 1,460 bytes inside it
+  // at once, about 460 lines to compare against the 64 the compare share allows at once. The bytes
+  // are equal, so a skipped compare changes no record.
+  task automatic cmp_burst();
+    paused = 1'b1;
+    for (int flow = 0; flow < 20; flow++) begin
+      push_directed(flow, 1000, 1000, 0, 0);
+      push_directed(flow, 2000, 1000, 0, 0);
+    end
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    for (int flow = 0; flow < 20; flow++) begin
+      push_directed(flow, 1200, 1460, 0, 0);
+    end
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    $display("tb_reasm: %0d compares asked, %0d lines, %0d skipped", sb_compares, cmp_lines,
+             cmp_skips);
+    if (cmp_skips == 0 || sb_compares == 0) begin
+      $error("tb_reasm: the burst skipped %0d compares and asked %0d", cmp_skips, sb_compares);
+    end
+    paused = 1'b0;
+  endtask
+
   // Drain flows that have nothing outstanding until at most half of the live ones are left. The
   // traffic and the final flush both call this, and only one drain may be out at a time.
   bit draining_some = 1'b0;
@@ -2273,7 +2317,7 @@ module tb_reasm;
       count = 0;
     end
     // A flow that waits for its compare must not hold up another flow of the same engine
-    if (test == "park_load" || test == "share" || test == "ack_hole") begin
+    if (test == "park_load" || test == "share" || test == "ack_hole" || test == "cmp_burst") begin
       count = 0;
     end
     if (test == "overtake") begin
@@ -2338,6 +2382,9 @@ module tb_reasm;
     end
     if (test == "ack_hole") begin
       ack_hole();
+    end
+    if (test == "cmp_burst") begin
+      cmp_burst();
     end
 
     fork
