@@ -124,7 +124,7 @@ last one wrote.
      - at acceptance
      - the reassembly record's block and the sender charged for it
 
-Only two things are flip-flops: a buffering bit per direction (512), which acceptance reads to
+Of the slot state, only two things are flip-flops: a buffering bit per direction (512), which acceptance reads to
 split two-part items and to reserve a place in the compare, and the loaded bit per slot (256). A
 direction buffers from the pass that takes its first blocks, or from the load of a record that has
 ranges for it, until its ranges are gone or the write-back ends. The other fields of a direction
@@ -197,7 +197,7 @@ from those events, not popcounts.
 Ranges
 ------
 
-A direction holds up to eight ranges ``[start, stop)`` of one direction, sorted, disjoint and never
+A direction holds up to eight ranges ``[start, stop)``, sorted, disjoint and never
 adjacent. All positions are compared after rebasing to ``rcv_nxt`` (16 bits), so a hole that
 straddles the sequence-number wrap needs nothing special.
 
