@@ -65,7 +65,16 @@ direction. The part that carries the retire always goes last.
    * - module
      - job
    * - ``mly_reasm``
-     - slot state, stages 1 and 4, requests to mly_sbuf, counters, wiring
+     - the pipeline registers and the wiring of the units
+   * - ``mly_reasm_position``
+     - stage 1 and the slot state RAM, with the valid and loaded bits of each slot
+   * - ``mly_reasm_result``
+     - stage 4: the result for the engine, the new slot state and the jobs for the copy, compare
+       and record units
+   * - ``mly_reasm_request``
+     - requests of the units to mly_sbuf, by fixed priority
+   * - ``mly_reasm_count``
+     - counter increments
    * - ``mly_reasm_accept``
      - arbitration over the engines, the park memory and the passes of the units, two-part items,
        flow locks, parking and the room in each unit
@@ -627,4 +636,3 @@ Limitations
   another takes them at about one per memory round trip.
 * A direction whose record was lost stays on this path until a fresh segment, because its count no
   longer matches the engine's.
-* ``mly_reasm.sv`` holds about 1,250 lines, above the house limit of about 600.

@@ -51,8 +51,6 @@ module mly_reasm
   localparam int unsigned LOAD_DEPTH = 4;
   localparam int unsigned WB_WAITS = 4;
   localparam int unsigned PARK_DEPTH = 128;
-  localparam int unsigned SOURCES = NUM_ENGINES + 6;
-  localparam int unsigned SRC_W = $clog2(SOURCES);
 
   // Pipeline registers. The later stages read only some fields of the item.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,12 +119,10 @@ module mly_reasm
   logic [REL_W-1:0] s3_piece_stop_r;
 
   // Slot state and rows
-  logic [STATES-1:0] state_valid_r;
-  rstate_t state_rdata;
   logic state_we;
   rstate_t state_wdata;
   logic [STATES-1:0] slot_used;
-  logic [IFT_ENTRIES-1:0] slot_loaded_r;
+  logic [IFT_ENTRIES-1:0] slot_loaded;
   logic find_hit;
   logic find_other_hit;
   logic find_loaded;
@@ -150,7 +146,6 @@ module mly_reasm
   logic [SLICES-1:0][BLOCK_W-1:0] s4_index_next;
   logic [SLICES-1:0] s4_bad;
   logic [RTIME_W-1:0] s4_hole_since;
-  logic [SLOT_BITS-1:0] s4_first_slice;
   logic [31:0] window_base;
 
   // Park memory
@@ -198,19 +193,12 @@ module mly_reasm
 
   // Stage 4 and the output side
   logic [SLICES-1:0] done_slots;
-  logic [COUNT_W-1:0] done_count;
-  logic emptied;
   logic buffer_freed;
   logic [COUNT_W-1:0] own_blocks_next;
-  logic [HELD_BLOCKS_W-1:0] flow_blocks;
-  logic [NUM_ENGINES-1:0] fresh_seen_r;
   logic [NUM_ENGINES-1:0] res_done;
   logic [NUM_ENGINES-1:0] res_push;
   rres_t result;
   logic result_empty;
-  cnt_inc_t cnt_nxt;
-  logic [IFT_ENTRIES-1:0] evict_found_r;
-  logic evict_count;
   logic drain_take;
 
   // Record loads and write-backs
@@ -300,13 +288,6 @@ module mly_reasm
   logic copy_rs_valid;
   logic cmp_wr_rs_valid;
 
-  // Segment-buffer requests: one source keeps the port until its request is taken
-  logic [SOURCES-1:0] rq_want;
-  logic [SOURCES-1:0] rq_grant;
-  logic [SRC_W-1:0] rq_src;
-  logic rq_hold_r;
-  logic [SRC_W-1:0] rq_hold_src_r;
-
   mly_reasm_accept #(
       .STAGES     (STAGES),
       .ALLOC_DEPTH(ALLOC_DEPTH),
@@ -362,7 +343,7 @@ module mly_reasm
       .i_meta_wait_valid (meta_wait_valid),
       .i_meta_wait_addr  (meta_wait_addr),
       .i_pause           (wb_read),
-      .i_slot_loaded     (slot_loaded_r),
+      .i_slot_loaded     (slot_loaded),
       .i_alloc_lock_valid(alloc_lock_valid),
       .i_alloc_lock_addr (alloc_lock_addr),
       .i_cmp_lock_valid  (cmp_lock_valid),
@@ -383,74 +364,39 @@ module mly_reasm
       .o_addr            (accept_addr)
   );
 
-  // State of every slot direction, read at acceptance and written in the last stage
-  mly_ram_1r1w #(
-      .WIDTH($bits(rstate_t)),
-      .DEPTH(STATES)
-  ) u_state (
-      .i_clk  (i_clk),
-      .i_we   (state_we),
-      .i_waddr(addr_r[4]),
-      .i_wdata(state_wdata),
-      .i_re   (take),
-      .i_raddr(accept_addr),
-      .o_rdata(state_rdata)
+  // Stage 1 and the slot state
+  mly_reasm_position u_position (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_take          (take),
+      .i_take_addr     (accept_addr),
+      .i_s1_item       (item_r[1]),
+      .i_s1_addr       (addr_r[1]),
+      .i_find_hit      (find_hit),
+      .i_find_other_hit(find_other_hit),
+      .i_find_loaded   (find_loaded),
+      .i_find_processed(find_processed),
+      .i_find_untracked(find_untracked),
+      .i_s4_valid      (valid_r[4]),
+      .i_s4_item       (item_r[4]),
+      .i_s4_addr       (addr_r[4]),
+      .i_s4_load       (s4_load_r),
+      .i_state_we      (state_we),
+      .i_state_wdata   (state_wdata),
+      .i_drain_take    (drain_take),
+      .i_drain_slot    (i_drain_slot),
+      .o_slot_loaded   (slot_loaded),
+      .o_s2_known      (s2_known_r),
+      .o_s2_load       (s2_load_r),
+      .o_s2_rcv        (s2_rcv_r),
+      .o_s2_off        (s2_off_r),
+      .o_s2_processed  (s2_processed_r),
+      .o_s2_untracked  (s2_untracked_r),
+      .o_s2_rel        (s2_rel_r),
+      .o_s2_ack_rel    (s2_ack_rel_r),
+      .o_s2_buffered   (s2_buffered_r),
+      .o_s2_other      (s2_other_r)
   );
-
-  // Stage 1: which position to trust, and whether each direction buffers. A slot whose record is
-  // not on chip yet sends the item to the load first. After a load, and whenever the slot state
-  // was lost at a drain, the engine's position is exact, because every return item of the flow was
-  // applied before it drained.
-  always_ff @(posedge i_clk) begin
-    logic own;
-    logic load;
-    logic [31:0] rcv;
-    logic [OFFSET_W-1:0] off;
-    logic known;
-    own = state_valid_r[addr_r[1]] &&
-        (state_rdata.flow_id == item_r[1].flow_id || item_r[1].internal);
-    rcv = item_r[1].pos.rcv_nxt;
-    off = {item_r[1].pos.wrap, item_r[1].pos.rcv_nxt - item_r[1].pos.isn - 32'd1};
-    known = item_r[1].kind == KIND_DATA;
-    load = !item_r[1].internal && !item_r[1].loaded && item_r[1].rrec_valid &&
-        !slot_loaded_r[addr_r[1][STATE_ADDR_W-1:1]] && item_r[1].kind != KIND_RETIRE_ONLY;
-    // Only a data segment brings a position of its own; the other kinds trust the state kept here
-    if (own && !item_r[1].fresh) begin
-      known = 1'b1;
-      if (item_r[1].kind != KIND_DATA || !seq_before(
-              state_rdata.rcv_nxt, item_r[1].pos.rcv_nxt
-          )) begin
-        rcv = state_rdata.rcv_nxt;
-        off = state_rdata.offset;
-      end
-    end
-    // A direction loaded in this live period has no state of its own until its first item
-    if (!own && find_hit && find_loaded && !item_r[1].fresh) begin
-      known = 1'b1;
-    end
-    s2_known_r <= known && !load && item_r[1].kind != KIND_RETIRE_ONLY &&
-        item_r[1].kind != KIND_COPIED;
-    s2_load_r <= load;
-    s2_rcv_r <= rcv;
-    s2_off_r <= off;
-    // A count that restarts without a fresh segment, after its record was lost, cannot match the
-    // engine's any more, so that direction gets no hand-back until a fresh segment restarts both
-    if (own && !item_r[1].fresh) begin
-      s2_processed_r <= state_rdata.processed + 6'(item_r[1].counted);
-      s2_untracked_r <= state_rdata.untracked;
-    end else if (find_hit && find_loaded && !item_r[1].fresh) begin
-      s2_processed_r <= find_processed + 6'(item_r[1].counted);
-      s2_untracked_r <= find_untracked;
-    end else begin
-      s2_processed_r <= 6'd1;
-      s2_untracked_r <= !item_r[1].fresh;
-    end
-    s2_rel_r <= item_r[1].seq - rcv;
-    s2_ack_rel_r <= item_r[1].ack - rcv;
-    // The second pass of a fresh segment finds the direction its first pass took
-    s2_buffered_r <= find_hit && (item_r[1].pass2 || !item_r[1].fresh);
-    s2_other_r <= find_other_hit;
-  end
 
   // Stages 2 and 3
   mly_reasm_decide #(
@@ -531,117 +477,76 @@ module mly_reasm
       .o_s4_allocate    (s4_allocate_r),
       .o_s4_cmp         (s4_cmp_r)
   );
-  // Stage 4: slices whose last buffered byte leaves, and the result for the engine
-  always_comb begin
-    logic [SLICES-1:0] released_slots;
-    logic [SLICES-1:0] kept_slots;
-    released_slots = '0;
-    kept_slots = '0;
-    for (int i = 0; i < MAX_RANGES; i++) begin
-      if (s4_released_r[i]) begin
-        released_slots = released_slots | slot_mask(s4_off_r[15:0] + 16'(s4_start_rel_r[i]),
-                                                    16'(s4_stop_rel_r[i] - s4_start_rel_r[i]));
-      end
-      if (RANGE_W'(i) < s4_count_r) begin
-        kept_slots = kept_slots | slot_mask(
-          s4_off_r[15:0] + 16'(s4_ranges_r[i].start - s4_rcv_r),
-          16'(s4_ranges_r[i].stop - s4_ranges_r[i].start)
-        );
-      end
-    end
-    done_slots = released_slots & ~kept_slots & s4_index_valid;
-    done_count = '0;
-    for (int s = 0; s < SLICES; s++) begin
-      done_count = done_count + COUNT_W'(done_slots[s]);
-    end
-  end
-
-  always_comb begin
-    logic [OFFSET_W-1:0] off_new;
-    logic changed;
-    off_new = s4_off_r + OFFSET_W'(s4_advance_r);
-    changed = s4_advance_r != '0 || s4_commit_r;
-    // A direction stops buffering when its ranges are gone
-    emptied = s4_buffered_r && s4_old_count_r != '0 && s4_count_r == '0;
-    buffer_freed = emptied || (s4_refused_r && s4_old_count_r == '0 && s4_buffered_r);
-    own_blocks_next = (s4_buffered_r ? s4_blocks : '0) +
-        (s4_commit_r ? s4_need_count_r : '0) - done_count;
-    flow_blocks = HELD_BLOCKS_W'(own_blocks_next) + HELD_BLOCKS_W'(s4_other_blocks_r) +
-        HELD_BLOCKS_W'(s4_count_r != '0) + HELD_BLOCKS_W'(s4_other_used_r);
-    if (flow_blocks != '0) begin
-      flow_blocks = flow_blocks + 1'b1;
-    end
-
-    result = '0;
-    result.ecell = item_r[4].ecell;
-    result.dir = item_r[4].cdir;
-    result.rdir = item_r[4].cdir;
-    result.flow_id = item_r[4].flow_id;
-    result.h2_low = item_r[4].h2_low;
-    result.udp = item_r[4].udp;
-    result.ts = item_r[4].ts;
-    result.outs = s4_outs_r;
-    // An end item abandons direction 0 first, so its first part sends the flow's last record only
-    // when direction 1 holds nothing
-    result.end_last = item_r[4].end_item && (item_r[4].cdir || !s4_other_used_r);
-    result.end_rst = item_r[4].end_rst;
-    result.status_valid = s4_known_r && !s4_job_r && (item_r[4].counted || changed);
-    result.handback_valid = result.status_valid && s4_count_r == '0 && !s4_untracked_r &&
-        (fresh_seen_r[item_r[4].engine] || item_r[4].fresh);
-    result.rcv_nxt = s4_rcv_r + 32'(s4_advance_r);
-    result.wrap = off_new[OFFSET_W-1:32];
-    result.processed = s4_processed_r;
-    result.ooo_segment = result.status_valid && item_r[4].counted &&
-        (s4_in_path_r || item_r[4].ack_path);
-    result.range_count = s4_count_r;
-    result.hole_end = s4_ranges_r[0].start;
-    result.fin = s4_fin_r;
-    for (int k = 0; k < OUTS; k++) begin
-      result.anomalies[ANOM_GAP] = result.anomalies[ANOM_GAP] ||
-          (s4_outs_r[k].valid && s4_outs_r[k].gap != '0);
-    end
-    result.anomalies[ANOM_QUOTA] = s4_quota_drop_r;
-    result.anomalies[ANOM_CONFLICT] = cmp_conflict;
-    result.index = s4_index;
-    result.bad = s4_bad;
-    result.src_ipv6 = s4_src_ipv6;
-    result.src_addr = s4_src_addr;
-    result.blocks = 12'(flow_blocks);
-    result.at_quota = i_cfg.quota_flow != '0 && flow_blocks >= i_cfg.quota_flow;
-    // The flow keeps its record while either direction buffers
-    result.rrec_valid = (s4_buffered_r && !buffer_freed) || s4_other_used_r;
-    if (item_r[4].pass2 && s4_commit_r && alloc_record_got) begin
-      result.rrec_block = alloc_record_block;
-    end else begin
-      result.rrec_block = s4_record_block;
-    end
-    if (!result.rrec_valid) begin
-      result.rrec_block = '0;
-    end
-    // A segment copied into blocks retires once its copies are answered
-    if (item_r[4].kind == KIND_COPIED) begin
-      result.retire = 1'b1;
-      result.free_frame = 1'b1;
-    end else begin
-      result.retire = item_r[4].retire && !s4_job_r && !s4_cmp_r && !s4_load_r &&
-          !(s4_commit_r && (s4_new_bytes_r || item_r[4].last_wins));
-      result.free_frame = item_r[4].counted && !s4_frame_used_r && !s4_cmp_r && !s4_load_r;
-    end
-    result.store_cell = item_r[4].store_cell;
-    result_empty = !result.status_valid && !result.retire;
-    for (int k = 0; k < OUTS; k++) begin
-      result_empty = result_empty && !s4_outs_r[k].valid;
-    end
-
-    state_we = valid_r[4] && s4_known_r && !s4_job_r;
-    state_wdata = '{
-        flow_id: result.flow_id,
-        rcv_nxt: result.rcv_nxt,
-        offset: off_new,
-        processed: s4_processed_r,
-        untracked: s4_untracked_r
-    };
-  end
+  // Stage 4
+  mly_reasm_result u_result (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cfg               (i_cfg),
+      .i_item              (item_r[4]),
+      .i_valid             (valid_r[4]),
+      .i_addr              (addr_r[4]),
+      .i_untracked         (s4_untracked_r),
+      .i_load              (s4_load_r),
+      .i_known             (s4_known_r),
+      .i_rcv               (s4_rcv_r),
+      .i_off               (s4_off_r),
+      .i_processed         (s4_processed_r),
+      .i_buffered          (s4_buffered_r),
+      .i_old_count         (s4_old_count_r),
+      .i_start_rel         (s4_start_rel_r),
+      .i_stop_rel          (s4_stop_rel_r),
+      .i_piece_start       (s4_piece_start_r),
+      .i_piece_stop        (s4_piece_stop_r),
+      .i_piece_skip        (s4_piece_skip_r),
+      .i_outs              (s4_outs_r),
+      .i_ranges            (s4_ranges_r),
+      .i_count             (s4_count_r),
+      .i_advance           (s4_advance_r),
+      .i_fin               (s4_fin_r),
+      .i_commit            (s4_commit_r),
+      .i_job               (s4_job_r),
+      .i_refused           (s4_refused_r),
+      .i_new_bytes         (s4_new_bytes_r),
+      .i_frame_used        (s4_frame_used_r),
+      .i_need              (s4_need_r),
+      .i_need_count        (s4_need_count_r),
+      .i_other_blocks      (s4_other_blocks_r),
+      .i_other_used        (s4_other_used_r),
+      .i_quota_drop        (s4_quota_drop_r),
+      .i_released          (s4_released_r),
+      .i_in_path           (s4_in_path_r),
+      .i_cmp               (s4_cmp_r),
+      .i_index_valid       (s4_index_valid),
+      .i_blocks            (s4_blocks),
+      .i_src_ipv6          (s4_src_ipv6),
+      .i_src_addr          (s4_src_addr),
+      .i_record_block      (s4_record_block),
+      .i_record_ipv6       (s4_record_ipv6),
+      .i_record_addr       (s4_record_addr),
+      .i_index_block       (s4_index_block),
+      .i_index             (s4_index),
+      .i_index_next        (s4_index_next),
+      .i_bad               (s4_bad),
+      .i_hole_since        (s4_hole_since),
+      .i_alloc_granted     (alloc_granted),
+      .i_alloc_record_got  (alloc_record_got),
+      .i_alloc_record_block(alloc_record_block),
+      .i_alloc_index_got   (alloc_index_got),
+      .i_alloc_index_block (alloc_index_block),
+      .i_conflict          (cmp_conflict),
+      .o_result            (result),
+      .o_result_empty      (result_empty),
+      .o_state_we          (state_we),
+      .o_state_wdata       (state_wdata),
+      .o_done_slots        (done_slots),
+      .o_buffer_freed      (buffer_freed),
+      .o_own_blocks_next   (own_blocks_next),
+      .o_window_base       (window_base),
+      .o_copy_push         (copy_job_push),
+      .o_copy_job          (copy_job),
+      .o_meta_push         (meta_push),
+      .o_meta_job          (meta_job)
+  );
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_ret
     assign res_done[engine] = valid_r[4] && item_r[4].engine == ENGINE_W'(engine);
@@ -696,17 +601,6 @@ module mly_reasm
     end
   end
 
-  // Hand-backs wait until the engine has marked a fresh segment. An engine that never marks them
-  // keeps its directions on this path, which is slower but exact, because a hand-back whose count
-  // matched by chance would let in-order data overtake items still queued here.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fresh_seen_r <= '0;
-    end else if (valid_r[4] && item_r[4].fresh) begin
-      fresh_seen_r[item_r[4].engine] <= 1'b1;
-    end
-  end
-
   // Allocations
   assign alloc_job_push = valid_r[4] && s4_job_r;
   assign alloc_finish   = valid_r[4] && item_r[4].pass2;
@@ -743,33 +637,6 @@ module mly_reasm
       .o_index_block (alloc_index_block),
       .i_finish      (alloc_finish)
   );
-
-  // Copies of the new bytes of every merged segment
-  assign copy_job_push  = valid_r[4] && s4_commit_r && (s4_new_bytes_r || item_r[4].last_wins);
-
-  assign s4_first_slice = SLOT_BITS'((s4_off_r[15:0] + 16'(s4_piece_start_r)) >> 8);
-
-  always_comb begin
-    copy_job = '0;
-    copy_job.base = s4_off_r[15:0];
-    copy_job.start = s4_piece_start_r;
-    copy_job.stop = s4_piece_stop_r;
-    // A copy skips the buffered bytes unless it writes over them under last-wins. Parked for the
-    // compare, the same job names the ranges the segment overlaps.
-    for (int i = 0; i < MAX_RANGES; i++) begin
-      copy_job.valid[i] = RANGE_W'(i) < s4_old_count_r && !(s4_commit_r && item_r[4].last_wins);
-    end
-    copy_job.start_rel = s4_start_rel_r;
-    copy_job.stop_rel = s4_stop_rel_r;
-    copy_job.store_cell = item_r[4].store_cell;
-    copy_job.byte_base = item_r[4].pl_offset + s4_piece_skip_r;
-    copy_job.engine = item_r[4].engine;
-    copy_job.ecell = item_r[4].ecell;
-    copy_job.cdir = item_r[4].cdir;
-    copy_job.flow_id = item_r[4].flow_id;
-    copy_job.first_slice = s4_first_slice;
-    copy_job.blocks = job_blocks(s4_index_next, s4_first_slice);
-  end
 
   mly_reasm_copy #(
       .DEPTH (COPY_DEPTH),
@@ -842,89 +709,35 @@ module mly_reasm
       .o_evt(o_evt)
   );
 
-  // Requests to mly_sbuf: frees first, then write-backs, record and index upkeep, record loads,
-  // allocations, copies and compares
-  always_comb begin
-    rq_want = {
-      cmp_rq_valid,
-      copy_rq_valid,
-      alloc_rq_valid,
-      load_rq_valid,
-      meta_rq_valid,
-      wb_rq_valid,
-      ret_free_valid
-    };
-    rq_src = '0;
-    if (rq_hold_r) begin
-      rq_src = rq_hold_src_r;
-    end else begin
-      for (int s = SOURCES - 1; s >= 0; s--) begin
-        if (rq_want[s]) begin
-          rq_src = SRC_W'(s);
-        end
-      end
-    end
-    o_rq_valid = i_rst_n && rq_want[rq_src];
-    if (32'(rq_src) < NUM_ENGINES) begin
-      o_rq = ret_free[rq_src];
-    end else if (32'(rq_src) == NUM_ENGINES) begin
-      o_rq = wb_rq;
-    end else if (32'(rq_src) == NUM_ENGINES + 1) begin
-      o_rq = meta_rq;
-    end else if (32'(rq_src) == NUM_ENGINES + 2) begin
-      o_rq = load_rq;
-    end else if (32'(rq_src) == NUM_ENGINES + 3) begin
-      o_rq = alloc_rq;
-    end else if (32'(rq_src) == NUM_ENGINES + 4) begin
-      o_rq = copy_rq;
-    end else begin
-      o_rq = cmp_rq;
-    end
-  end
-
-  // Kept apart from the request mux, whose valid the segment buffer's ready depends on
-  always_comb begin
-    rq_grant = '0;
-    rq_grant[rq_src] = o_rq_valid && i_rq_ready;
-  end
-
-  assign ret_free_ready = rq_grant[NUM_ENGINES-1:0];
-  assign wb_rq_ready = rq_grant[NUM_ENGINES];
-  assign meta_rq_ready = rq_grant[NUM_ENGINES+1];
-  assign load_rq_ready = rq_grant[NUM_ENGINES+2];
-  assign alloc_rq_ready = rq_grant[NUM_ENGINES+3];
-  assign copy_rq_ready = rq_grant[NUM_ENGINES+4];
-  assign cmp_rq_ready = rq_grant[NUM_ENGINES+5];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rq_hold_r <= 1'b0;
-      rq_hold_src_r <= '0;
-    end else begin
-      rq_hold_r <= o_rq_valid && !i_rq_ready;
-      rq_hold_src_r <= rq_src;
-    end
-  end
-
-  // Slot state of the last stage
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      evict_found_r <= '0;
-      slot_loaded_r <= '0;
-    end else begin
-      // A slot is on chip once an item passed the last stage without going to the load
-      if (valid_r[4] && !item_r[4].internal && !s4_load_r) begin
-        slot_loaded_r[addr_r[4][STATE_ADDR_W-1:1]] <= 1'b1;
-      end
-      if (drain_take) begin
-        slot_loaded_r[i_drain_slot] <= 1'b0;
-      end
-      if (valid_r[4] && item_r[4].evict && !s4_load_r) begin
-        evict_found_r[addr_r[4][STATE_ADDR_W-1:1]] <= !item_r[4].retire &&
-            s4_buffered_r && s4_old_count_r != '0;
-      end
-    end
-  end
+  // Requests to mly_sbuf
+  mly_reasm_request u_request (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_free_valid (ret_free_valid),
+      .o_free_ready (ret_free_ready),
+      .i_free       (ret_free),
+      .i_wb_valid   (wb_rq_valid),
+      .o_wb_ready   (wb_rq_ready),
+      .i_wb         (wb_rq),
+      .i_meta_valid (meta_rq_valid),
+      .o_meta_ready (meta_rq_ready),
+      .i_meta       (meta_rq),
+      .i_load_valid (load_rq_valid),
+      .o_load_ready (load_rq_ready),
+      .i_load       (load_rq),
+      .i_alloc_valid(alloc_rq_valid),
+      .o_alloc_ready(alloc_rq_ready),
+      .i_alloc      (alloc_rq),
+      .i_copy_valid (copy_rq_valid),
+      .o_copy_ready (copy_rq_ready),
+      .i_copy       (copy_rq),
+      .i_cmp_valid  (cmp_rq_valid),
+      .o_cmp_ready  (cmp_rq_ready),
+      .i_cmp        (cmp_rq),
+      .o_rq_valid   (o_rq_valid),
+      .i_rq_ready   (i_rq_ready),
+      .o_rq         (o_rq)
+  );
 
   mly_reasm_slots u_slots (
       .i_clk               (i_clk),
@@ -1001,48 +814,6 @@ module mly_reasm
       .i_unbind            (wb_unbind),
       .i_unbind_slot       (wb_unbind_slot)
   );
-
-  // Segment-memory upkeep: a new record is written whole, a direction that starts or stops
-  // buffering beside an existing record writes its fields, granted data blocks enter the index
-  // block, and the index block and the record are freed once nothing needs them
-  assign window_base = result.rcv_nxt - 32'(s4_off_r[7:0] + 8'(s4_advance_r));
-
-  always_comb begin
-    logic committed;
-    committed = item_r[4].pass2 && s4_commit_r;
-    meta_job = '0;
-    meta_job.slot = addr_r[4][STATE_ADDR_W-1:1];
-    meta_job.dir = addr_r[4][0];
-    meta_job.key = item_r[4].key;
-    meta_job.flow_id = result.flow_id;
-    meta_job.processed = s4_processed_r;
-    meta_job.window_base = window_base;
-    meta_job.index_block = committed && alloc_index_got ? alloc_index_block : s4_index_block;
-    meta_job.ranges = s4_ranges_r;
-    meta_job.count = s4_count_r;
-    meta_job.hole_since = s4_hole_since;
-    meta_job.src_ipv6 = s4_src_ipv6;
-    meta_job.src_addr = s4_src_addr;
-    meta_job.record_src_ipv6 = s4_record_ipv6;
-    meta_job.record_src_addr = s4_record_addr;
-    meta_job.first_slice = s4_first_slice;
-    meta_job.blocks = job_blocks(s4_index_next, s4_first_slice);
-    meta_job.record_block = s4_record_block;
-    if (committed) begin
-      meta_job.write_record = alloc_record_got;
-      meta_job.write_dir = alloc_index_got && !alloc_record_got;
-      meta_job.entries = alloc_granted;
-      if (alloc_record_got) begin
-        meta_job.record_block = alloc_record_block;
-      end
-    end else if (emptied) begin
-      meta_job.free_index  = 1'b1;
-      meta_job.free_record = !s4_other_used_r;
-      meta_job.write_dir   = s4_other_used_r;
-      meta_job.dir_clear   = 1'b1;
-    end
-    meta_push = valid_r[4] && (committed || emptied);
-  end
 
   mly_reasm_meta #(
       .DEPTH(META_DEPTH)
@@ -1216,98 +987,35 @@ module mly_reasm
       .i_rs              (i_rs)
   );
 
-  // Valid bits of the slot state, cleared when the in-flight entry drains
   assign drain_take = i_drain_valid && o_drain_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_valid_r <= '0;
-    end else begin
-      if (state_we) begin
-        state_valid_r[addr_r[4]] <= 1'b1;
-      end
-      if (drain_take) begin
-        state_valid_r[{i_drain_slot, 1'b0}] <= 1'b0;
-        state_valid_r[{i_drain_slot, 1'b1}] <= 1'b0;
-      end
-    end
-  end
-
-  // Counters. Gap records are counted by mly_out as they leave.
-  assign evict_count = valid_r[4] && item_r[4].evict && item_r[4].retire && !s4_load_r &&
-      ((s4_buffered_r && s4_old_count_r != '0) || evict_found_r[addr_r[4][STATE_ADDR_W-1:1]]);
-
-  always_comb begin
-    cnt_nxt = '0;
-    cnt_nxt[CNT_RANGE_DROP] = valid_r[4] && s4_range_drop_r;
-    cnt_nxt[CNT_QUOTA_DROP] = valid_r[4] && s4_quota_drop_r;
-    cnt_nxt[CNT_OOO_DROP] = valid_r[4] && (s4_range_drop_r || s4_quota_drop_r) &&
-        !s4_quota_settle_r;
-    cnt_nxt[CNT_HOLE_EXPIRED] = valid_r[4] && item_r[4].kind == KIND_AGE && s4_released_r != '0;
-    cnt_nxt[CNT_SEG_EVICT] = evict_count;
-    cnt_nxt[CNT_CONFLICT] = cmp_conflict;
-    cnt_nxt[CNT_RETRANS_TRIM] = valid_r[4] && s4_known_r && s4_trimmed_r;
-    cnt_nxt[CNT_CMP_SKIP] = valid_r[4] && s4_compare_skip_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_cnt_inc <= '0;
-    end else begin
-      o_cnt_inc <= cnt_nxt;
-    end
-  end
+  // Counters
+  mly_reasm_count u_count (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (valid_r[4]),
+      .i_item        (item_r[4]),
+      .i_slot        (addr_r[4][STATE_ADDR_W-1:1]),
+      .i_load        (s4_load_r),
+      .i_known       (s4_known_r),
+      .i_buffered    (s4_buffered_r),
+      .i_old_count   (s4_old_count_r),
+      .i_range_drop  (s4_range_drop_r),
+      .i_quota_drop  (s4_quota_drop_r),
+      .i_quota_settle(s4_quota_settle_r),
+      .i_released    (s4_released_r),
+      .i_trimmed     (s4_trimmed_r),
+      .i_compare_skip(s4_compare_skip_r),
+      .i_conflict    (cmp_conflict),
+      .o_cnt_inc     (o_cnt_inc)
+  );
 
 `ifndef SYNTHESIS
   // Assertions
-  a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[4] |-> s4_count_r <= RANGE_W'(MAX_RANGES))
-  else $error("mly_reasm: more than eight ranges");
   a_fill_unbound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[4] && fill_pass_r[4] |-> !slot_loaded_r[addr_r[4][STATE_ADDR_W-1:1]])
+    valid_r[4] && fill_pass_r[4] |-> !slot_loaded[addr_r[4][STATE_ADDR_W-1:1]])
   else $error("mly_reasm: record loaded twice in one live period");
-  a_second_pass_same :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[4] && item_r[4].pass2 && s4_commit_r |-> s4_need_r == alloc_granted)
-  else $error("mly_reasm: second pass needs other blocks than were granted");
-  a_rq_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rq_valid && !i_rq_ready |=> o_rq_valid && $stable(
-      o_rq
-  ))
-  else $error("mly_reasm: segment-buffer request changed while waiting");
-
-  // The records of one result cover the stream from the item's rcv_nxt once: every gap ends where
-  // its record starts, each record starts where the one before ended, and the last one ends at
-  // the new rcv_nxt, a taken FIN counting as one offset
-  logic [OFFSET_W-1:0] cover_end;
-  logic cover_any;
-  logic cover_joined;
-
-  always_comb begin
-    cover_end = s4_off_r;
-    cover_any = 1'b0;
-    cover_joined = 1'b1;
-    for (int k = 0; k < OUTS; k++) begin
-      if (s4_outs_r[k].valid) begin
-        cover_joined = cover_joined &&
-            s4_outs_r[k].offset - OFFSET_W'(s4_outs_r[k].gap) == cover_end;
-        cover_end = s4_outs_r[k].offset + OFFSET_W'(s4_outs_r[k].len) + OFFSET_W'(s4_outs_r[k].fin);
-        cover_any = 1'b1;
-      end
-    end
-  end
-
-  a_records_joined :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[4] && s4_known_r && cover_any |-> cover_joined)
-  else $error("mly_reasm: records of one item leave a hole or overlap");
-  a_records_reach :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[4] && s4_known_r && cover_any |-> cover_end == s4_off_r + OFFSET_W'(s4_advance_r))
-  else $error("mly_reasm: records of one item do not end at the new rcv_nxt");
 `endif
 
 endmodule

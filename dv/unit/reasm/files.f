@@ -16,4 +16,8 @@ rtl/mly_reasm_decide.sv
 rtl/mly_reasm_share.sv
 rtl/mly_reasm_park.sv
 rtl/mly_reasm_accept.sv
+rtl/mly_reasm_position.sv
+rtl/mly_reasm_result.sv
+rtl/mly_reasm_request.sv
+rtl/mly_reasm_count.sv
 rtl/mly_reasm.sv
