@@ -48,9 +48,10 @@ Pipeline
    * - 4
      - result for the engine, writes of the slot rows, jobs for allocation, copy and compare
 
-An item waits at acceptance while any item of the same flow is in stages 1 to 4, because the last
-stage writes what the next item reads. Back-to-back items of one flow are therefore taken five
-cycles apart, while other flows go on every cycle. Each engine has a result queue of four entries
+No item is taken while an item of the same flow is in stages 1 to 4, because the last stage
+writes what the next item reads. An engine item that meets one is parked, and it is offered again
+when that item leaves stage 4, so back-to-back items of one flow are taken about six cycles apart,
+while other flows go on every cycle. Each engine has a result queue of four entries
 (``RES_DEPTH``), and an item is taken only while its engine's queue and the job queues behind the
 pipeline have room for everything in flight, so stage 4 never stalls.
 
@@ -154,18 +155,22 @@ first pass and waits in that unit, which offers it to acceptance again when its 
 flow with such an item is locked, and so is a direction with a copy whose retire has not been taken
 or a record write that waits. An engine item of a locked flow is taken off its engine queue into
 the park memory, and so is any engine item of a slot that already has parked items, so items of one
-flow keep their order. An engine item that only meets an item of its flow in the pipeline waits at
-its engine, at most four cycles.
+flow keep their order. So is an engine item that meets an item of its flow in the pipeline, because
+that item's pass through stage 4 queues the slot.
 
-The park memory holds 128 items (``PARK_DEPTH``) in one list per slot, with a head and a tail per
+The park memory holds 320 items (``PARK_DEPTH``) in one list per slot, with a head and a tail per
 slot, the links and a free list, and the items themselves in a RAM. Whenever an item of a slot
 leaves stage 4 and whenever a record write of it ends, the slot is queued if it has parked items.
 The oldest item of the queued slot at the front is read and offered to acceptance beside the engine
 items, and it is taken as soon as its flow is free. A candidate whose flow is still locked or has
 an item in the pipeline is dropped from the offer, and its slot is queued again by the next event.
 A new candidate is read in the cycle the previous one ends. A two-part item keeps its place at the
-head of its list until its second part is taken. While the park memory is full, engine items that
-would be parked wait at their engine.
+head of its list until its second part is taken.
+
+The park memory is sized for the default share. Every parked frame holds at least one
+packet-store cell, so the share's 256 cells bound the parked frames, and the other 64 entries
+cover the items already in the engine queues when the share fills and commands, which hold no
+cell. An assertion checks that an item that must be parked always finds a free entry.
 
 For example, flows A and B are both on engine 0, and a segment of A overlaps a buffered range
 whose compare is answered 400 cycles late. A's hole filler arrives next and is parked, and B's
@@ -616,15 +621,13 @@ Limitations
   asked at a time, eight compares), not in a wait memory of 256 entries. While a unit is full, an
   item that may need it waits at acceptance, and so do the engines behind it. Compares and loads of
   different flows are in flight together; allocations are asked for one segment at a time.
-* Items are parked only when their flow waits for a unit, a copy or a record write, or when their
-  slot already has parked items. An item that meets only an item of its flow in the pipeline waits
-  at its engine for up to four cycles, and back-to-back items of one flow are not forwarded from
-  stage 4.
+* Back-to-back items of one flow are not forwarded from stage 4, so every item that follows
+  another of its flow within five cycles is parked and replayed.
 * A parked slot is offered one item per pass through stage 4, so a flow whose items arrive faster
-  than one in six cycles while it has parked items keeps its list. Then the park memory fills, and
-  engine items that would be parked wait at their engine. The park memory is sized 128, not from
-  the share, and no assertion bounds it, because the unit testbench's engines offer items faster
-  than the block's in-flight entries allow.
+  than one in six cycles keeps its list until they slow down.
+* The park memory is sized for the default share. A larger share set in ``OOO_SHARE``, or many
+  commands while the share is full, can fill it, which the assertion reports, and engine items
+  that must be parked then wait at their engine.
 * The heads and tails of the park lists, the queued and part-done bits of each slot and the links
   are flip-flops (about 5,000), as are the held buffering bits (512).
 * A result carries the whole index of its direction (1,344 bits) through a return queue of four

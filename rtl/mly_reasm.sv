@@ -50,7 +50,9 @@ module mly_reasm
   localparam int unsigned CMP_DEPTH = 8;
   localparam int unsigned LOAD_DEPTH = 4;
   localparam int unsigned WB_WAITS = 4;
-  localparam int unsigned PARK_DEPTH = 128;
+  // Every parked frame holds at least one of the default share's 256 cells. The rest covers the
+  // items in the engine queues when the share fills and commands, which hold no cell.
+  localparam int unsigned PARK_DEPTH = 256 + 64;
 
   // Pipeline registers. The later stages read only some fields of the item.
   /* verilator lint_off UNUSEDSIGNAL */

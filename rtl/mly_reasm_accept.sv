@@ -1,10 +1,10 @@
 // Acceptance of the out-of-order path. Every cycle we take at most one item for the pipeline,
 // round-robin over the four engines, the park memory, the pass after a record load, the second
 // pass of a segment after its allocations, the retire of a copied segment and the pass after a
-// compare. An engine item whose flow waits for one of the units behind the pipeline, or has items
-// parked, goes to the park memory instead, so the items of other flows behind it go on. An item
-// also waits while its flow has an item in the pipeline and while a unit it may need or its
-// engine's result queue has no room.
+// compare. An engine item whose flow waits for one of the units behind the pipeline, has an item
+// in the pipeline or has items parked goes to the park memory instead, so the items of other flows
+// behind it go on. An item also waits while a unit it may need or its engine's result queue has no
+// room.
 module mly_reasm_accept
   import mly_pkg::*;
   import mly_reasm_pkg::*;
@@ -128,6 +128,7 @@ module mly_reasm_accept
   logic take;
 
   // Parking
+  logic [NUM_ENGINES-1:0] park_need;
   logic [NUM_ENGINES-1:0] park_want;
   logic [NUM_ENGINES-1:0] park_grant;
   logic park_grant_valid;
@@ -275,9 +276,12 @@ module mly_reasm_accept
     end
   end
 
+  // An engine item that meets an item of its own flow in the pipeline is parked as well. That
+  // item's pass through the last stage queues the slot again.
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_park_want
-    assign park_want[engine] = i_rseg_valid[engine] && i_park_room &&
-        (locked[engine] || i_parked[ch_slot[engine]]);
+    assign park_need[engine] = i_rseg_valid[engine] &&
+        (locked[engine] || hazard[engine] || i_parked[ch_slot[engine]]);
+    assign park_want[engine] = park_need[engine] && i_park_room;
   end
 
   mly_rr_arb #(
@@ -394,6 +398,9 @@ module mly_reasm_accept
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && grant_index <= REQ_W'(REQ_PARK) |-> !locked[grant_index])
   else $error("mly_reasm_accept: engine item taken while its flow waits");
+  a_park_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_need != '0 |-> i_park_room)
+  else $error("mly_reasm_accept: park memory full");
   a_second_part_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_park_push && o_park_part_done |-> !i_parked[park_slot])

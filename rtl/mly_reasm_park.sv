@@ -55,6 +55,11 @@ module mly_reasm_park
   logic pop;
   logic [PTR_W-1:0] pop_ptr;
 
+  // The free list wraps at DEPTH, which need not be a power of two
+  function automatic logic [PTR_W-1:0] wrap_next(logic [PTR_W-1:0] ptr);
+    return (32'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
   // Candidate
   logic cand_valid_r;
   logic cand_next;
@@ -120,7 +125,7 @@ module mly_reasm_park
       // Append, and take the oldest item of a slot. A list of one item that is taken while an
       // item is appended is left with the new item alone.
       if (i_push) begin
-        free_head_r <= free_head_r + 1'b1;
+        free_head_r <= wrap_next(free_head_r);
         tail_r[push_slot] <= push_ptr;
         if (!parked_r[push_slot] || (pop && cand_slot_r == push_slot &&
                                      head_r[push_slot] == tail_r[push_slot])) begin
@@ -133,7 +138,7 @@ module mly_reasm_park
       end
       if (pop) begin
         free_r[free_tail_r] <= pop_ptr;
-        free_tail_r <= free_tail_r + 1'b1;
+        free_tail_r <= wrap_next(free_tail_r);
         if (head_r[cand_slot_r] == tail_r[cand_slot_r]) begin
           if (!(i_push && push_slot == cand_slot_r)) begin
             parked_r[cand_slot_r] <= 1'b0;
