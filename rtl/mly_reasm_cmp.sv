@@ -23,7 +23,10 @@ module mly_reasm_cmp
     input  logic      [  MAX_RANGES-1:0][       REL_W-1:0] i_s3_stop_rel,
     input  logic      [       REL_W-1:0]                   i_s3_piece_start,
     input  logic      [       REL_W-1:0]                   i_s3_piece_stop,
+    // Stream offset of rcv_nxt, low bits, for the lines a compare reads
+    input  logic      [            15:0]                   i_s3_base,
     output logic                                           o_s3_compare,
+    output logic                                           o_s3_skip,
     output logic                                           o_s3_differ,
     // Stage 4: a segment parked, or the last pass of a segment after its compare
     input  logic                                           i_push,
@@ -37,10 +40,6 @@ module mly_reasm_cmp
     output logic      [       CNT_W-1:0]                   o_jobs,
     output logic      [       DEPTH-1:0]                   o_lock_valid,
     output logic      [       DEPTH-1:0][STATE_ADDR_W-1:0] o_lock_addr,
-    // Index look-up of the piece being asked for
-    output logic      [   BUF_IDX_W-1:0]                   o_lookup_buffer,
-    output logic      [   SLOT_BITS-1:0]                   o_lookup_slot,
-    input  logic      [     BLOCK_W-1:0]                   i_lookup_block,
     // Segment buffer
     output logic                                           o_rq_valid,
     input  logic                                           i_rq_ready,
@@ -51,9 +50,6 @@ module mly_reasm_cmp
     // Only the status and the differing bytes of an answer are read
     input  sb_rsp_t                                        i_rs,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                           o_wr_err,
-    output logic      [   BUF_IDX_W-1:0]                   o_wr_err_buffer,
-    output logic      [   SLOT_BITS-1:0]                   o_wr_err_slot,
     // Second pass
     output logic                                           o_cand_valid,
     output ritem_t                                         o_cand,
@@ -84,7 +80,6 @@ module mly_reasm_cmp
 
   typedef struct packed {
     logic [IDX_W-1:0] entry;
-    logic [BUF_IDX_W-1:0] buffer;
     logic [SLOT_BITS-1:0] slot;
   } write_t;
 
@@ -139,6 +134,7 @@ module mly_reasm_cmp
   logic [DEPTH-1:0] err_r;
   logic [DEPTH-1:0][REL_W-1:0] first_r;
   logic [DEPTH-1:0][REL_W-1:0] last_r;
+  logic [DEPTH-1:0][SLICES-1:0] bad_r;
 
   logic [IDX_W-1:0] free_idx;
   logic free_valid;
@@ -170,8 +166,53 @@ module mly_reasm_cmp
     end
   end
 
-  assign o_s3_compare = i_s3_data && s3_overlap && !s3_hit;
-  assign o_s3_differ  = s3_hit && any_r[s3_idx] && !err_r[s3_idx];
+  // Compare share of the segment port: a token every second cycle, at most 64, and a compare takes
+  // one per line it reads when it is decided. A segment that finds too few is not compared and is
+  // handled as if its bytes were equal.
+  localparam int unsigned TOKENS = 64;
+  localparam int unsigned TOKEN_W = $clog2(TOKENS + 1);
+
+  logic [TOKEN_W-1:0] tokens_r;
+  logic tick_r;
+  logic [TOKEN_W:0] s3_lines;
+  logic s3_want;
+
+  always_comb begin
+    s3_lines = '0;
+    for (int i = 0; i < MAX_RANGES; i++) begin
+      logic [REL_W-1:0] lo;
+      logic [REL_W-1:0] hi;
+      logic [16:0] first;
+      logic [16:0] last;
+      lo = (i_s3_start_rel[i] > i_s3_piece_start) ? i_s3_start_rel[i] : i_s3_piece_start;
+      hi = (i_s3_stop_rel[i] < i_s3_piece_stop) ? i_s3_stop_rel[i] : i_s3_piece_stop;
+      first = (17'(i_s3_base) + 17'(lo)) >> 6;
+      last = (17'(i_s3_base) + 17'(hi) - 17'd1) >> 6;
+      if (RANGE_W'(i) < i_s3_count && lo < hi) begin
+        s3_lines = s3_lines + (TOKEN_W + 1)'(last - first + 17'd1);
+      end
+    end
+  end
+
+  assign s3_want = i_s3_data && s3_overlap && !s3_hit;
+  assign o_s3_compare = s3_want && (TOKEN_W + 1)'(tokens_r) >= s3_lines;
+  assign o_s3_skip = s3_want && !o_s3_compare;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tokens_r <= TOKEN_W'(TOKENS);
+      tick_r   <= 1'b0;
+    end else begin
+      logic [TOKEN_W:0] next;
+      tick_r <= !tick_r;
+      next = (TOKEN_W + 1)'(tokens_r) + (TOKEN_W + 1)'(tick_r && 32'(tokens_r) < TOKENS);
+      if (o_s3_compare) begin
+        next = next - s3_lines;
+      end
+      tokens_r <= TOKEN_W'(next);
+    end
+  end
+  assign o_s3_differ = s3_hit && any_r[s3_idx] && !err_r[s3_idx];
 
   always_ff @(posedge i_clk) begin
     s4_hit_r <= s3_hit;
@@ -306,14 +347,13 @@ module mly_reasm_cmp
     end
   end
 
-  assign o_lookup_buffer = head_job[sel].buffer;
-  assign o_lookup_slot   = step[sel].stream_low[8+:SLOT_BITS];
-
   always_comb begin
+    logic [SLOT_BITS-1:0] slice;
+    slice = step[sel].stream_low[8+:SLOT_BITS];
     o_rq = '0;
     o_rq.op = sel ? SB_WRITE_PS : SB_COMPARE;
     o_rq.tag = {TAG_OVERLAP, (SB_TAG_W - 2)'(order_head[sel])};
-    o_rq.block = i_lookup_block;
+    o_rq.block = head_job[sel].blocks[JOB_SLICE_W'(slice-head_job[sel].first_slice)];
     o_rq.offset = step[sel].stream_low[7:0];
     o_rq.len = (BOFF_W + 1)'(step[sel].piece_end - cursor_r[sel]);
     o_rq.store_cell = head_job[sel].store_cell;
@@ -326,7 +366,6 @@ module mly_reasm_cmp
   assign read_in.rel = cursor_r[WALK_CMP];
   assign write_push = fire[WALK_WR];
   assign write_in.entry = order_head[WALK_WR];
-  assign write_in.buffer = head_job[WALK_WR].buffer;
   assign write_in.slot = step[WALK_WR].stream_low[8+:SLOT_BITS];
 
   mly_fifo #(
@@ -359,9 +398,6 @@ module mly_reasm_cmp
       .o_count()
   );
 
-  assign o_wr_err = i_wr_valid && i_rs.status != SBS_OK;
-  assign o_wr_err_buffer = write_head.buffer;
-  assign o_wr_err_slot = write_head.slot;
 
   // Entry state
   always_ff @(posedge i_clk) begin
@@ -397,6 +433,7 @@ module mly_reasm_cmp
               written_r[e] <= !push_write;
               any_r[e] <= 1'b0;
               err_r[e] <= 1'b0;
+              bad_r[e] <= '0;
             end
           end
           E_BUSY: begin
@@ -415,6 +452,11 @@ module mly_reasm_cmp
             end
           end
         endcase
+      end
+
+      // A failed write marks its slice when the segment passes the last stage again
+      if (i_wr_valid && i_rs.status != SBS_OK) begin
+        bad_r[write_head.entry][write_head.slot] <= 1'b1;
       end
 
       // Compare answers, piece by piece in stream order. A failed read spoils the whole segment.
@@ -449,7 +491,10 @@ module mly_reasm_cmp
   end
 
   assign o_cand_valid = i_rst_n && offer_valid;
-  assign o_cand = item_r[offer_idx];
+  always_comb begin
+    o_cand = item_r[offer_idx];
+    o_cand.bad = bad_r[offer_idx];
+  end
   assign o_cand_addr = addr_r[offer_idx];
 
   // Events, one per segment whose overlapping bytes differed

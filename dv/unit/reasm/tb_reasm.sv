@@ -8,7 +8,6 @@ module tb_reasm;
   localparam int unsigned FLOWS = 160;
   localparam int unsigned FRAMES = PS_CELLS;
   localparam int unsigned WATCHDOG = 5000;
-  localparam int unsigned TB_BUFFERS = 16;
   localparam int unsigned WINDOW = mly_reasm_pkg::WINDOW;
   localparam int WIN = WINDOW;
   localparam int unsigned MAX_RANGES = mly_pkg::MAX_RANGES;
@@ -37,6 +36,9 @@ module tb_reasm;
   logic [IFT_W-1:0] drain_done_slot;
   logic drain_done_lost;
   cnt_inc_t cnt_inc;
+  logic share_full;
+  logic [8:0] held_entries;
+  logic [10:0] held_cells;
 
   logic sb_rq_valid;
   logic sb_rq_ready;
@@ -49,9 +51,7 @@ module tb_reasm;
 
   cfg_t cfg;
 
-  mly_reasm #(
-      .LIMIT(TB_BUFFERS)
-  ) u_dut (
+  mly_reasm u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_cfg             (cfg),
@@ -76,7 +76,10 @@ module tb_reasm;
       .o_evt_valid       (evt_valid),
       .i_evt_ready       (evt_ready),
       .o_evt             (evt),
-      .o_cnt_inc         (cnt_inc)
+      .o_cnt_inc         (cnt_inc),
+      .o_share_full      (share_full),
+      .o_held_entries    (held_entries),
+      .o_held_cells      (held_cells)
   );
 
   // Options
@@ -156,13 +159,19 @@ module tb_reasm;
   int unsigned no_retire_pct = 0;
   int unsigned evict_counts = 0;
   int unsigned bufs_used = 0;
-  // Flows that have sent an item since their last drain hold the buffers of their ranges
+  // Flows that have sent an item since their last drain
   bit live[FLOWS];
   int unsigned loads_lost = 0;
   bit fresh_seen[NUM_ENGINES];
   int unsigned quota_flow = 0;
   int unsigned refusals = 0;
   int unsigned cmp_delay = 0;
+  int unsigned read_delay = 0;
+  int unsigned share_entries = 64;
+  int unsigned share_cells = 256;
+  int unsigned parked_items = 0;
+  longint unsigned phase_done[2];
+  longint unsigned gap_bytes[FLOWS];
   longint unsigned done_at[FLOWS];
 
   // Cover check: next stream offset that a record must start at
@@ -332,14 +341,18 @@ module tb_reasm;
     return (offset >= frame_tlo[frame] && offset < frame_thi[frame]) ? value ^ 8'h5a : value;
   endfunction
 
-  // Timestamp of the item being modelled
+  // Timestamp of the item being modelled, and whether it has predicted a record yet. The first
+  // record of each item carries the release start.
   longint unsigned model_ts;
+  bit model_first = 1'b0;
 
   // A gap, then a run of bytes: from the frame, or from segment memory cut at slice ends
   function automatic void expect_gap(int unsigned flow, bit dir, longint unsigned offset,
                                      int unsigned gap);
     rret_t item;
     item = exp_item(RRET_OUTPUT, flow, dir);
+    item.release_start = model_first;
+    model_first = 1'b0;
     item.odesc.hdr.rtype = REC_GAP;
     item.odesc.hdr.offset = offset - gap;
     item.odesc.hdr.len = gap;
@@ -353,6 +366,8 @@ module tb_reasm;
                                      bit conflict);
     rret_t item;
     item = exp_item(RRET_OUTPUT, flow, dir);
+    item.release_start = model_first;
+    model_first = 1'b0;
     item.odesc.hdr.rtype = REC_DATA;
     item.odesc.hdr.ts = ts;
     item.odesc.hdr.offset = offset;
@@ -418,18 +433,6 @@ module tb_reasm;
         mod_known[flow][d] = 1'b0;
       end
     end
-  endfunction
-
-  // Directions whose ranges sit in buffers of the unit: those of flows that sent since their drain
-  function automatic int unsigned bound_dirs();
-    int unsigned n;
-    n = 0;
-    for (int f = 0; f < FLOWS; f++) begin
-      if (live[f]) begin
-        n += (mod_ranges[f][0].size() != 0) + (mod_ranges[f][1].size() != 0);
-      end
-    end
-    return n;
   endfunction
 
   function automatic void mark_live(int unsigned flow);
@@ -500,6 +503,7 @@ module tb_reasm;
     int unsigned diff_last;
 
     known = kind == 0 || mod_known[flow][cdir];
+    model_first = 1'b1;
     model_ts = longint'(now);
     if (fresh) begin
       mod_untracked[flow][cdir] = 1'b0;
@@ -573,7 +577,8 @@ module tb_reasm;
       limit = WINDOW - int'(off % 256);
       window_drop = s > 0 && e > int'(limit);
       piece = a < b;
-      can_insert = n > 0 || bound_dirs() < TB_BUFFERS;
+      // Every direction has its slot, so a segment above rcv_nxt never finds the unit without room
+      can_insert = 1'b1;
       gap_through = n == 0 && !can_insert;
       lead = (piece && (a == 0 || gap_through)) || (fin_ok && a == 0 && b == 0);
       above = piece && !lead;
@@ -752,11 +757,13 @@ module tb_reasm;
         fin_t[i] = mod_ranges[flow][cdir][i].fin && !(i + 1 < n && st[i+1] == sp[i]);
         en[i] = sp[i] + fin_t[i];
       end
+      // An acknowledgment abandons a hole once it reaches the hole's end, and one inside the lowest
+      // hole left gives up the bytes below it only
       if (n > 0) begin
-        rel[0] = ackc > 0;
+        rel[0] = ackc > 0 && (kind != 1 || ackc >= st[0]);
       end
       for (int i = 1; i < n; i++) begin
-        rel[i] = rel[i-1] && (st[i] == en[i-1] || ackc > sp[i-1]);
+        rel[i] = rel[i-1] && (st[i] == en[i-1] || (kind == 1 ? ackc >= st[i] : ackc > sp[i-1]));
       end
       if (kind == 4 && rel[0]) begin
         expired++;
@@ -774,6 +781,19 @@ module tb_reasm;
           adv_fin = fin_t[i];
         end
         prev = en[i];
+      end
+      if (kind == 1) begin
+        int unsigned k;
+        int unsigned low;
+        k = 0;
+        while (k < n && rel[k]) k++;
+        low = (k > 0) ? en[k-1] : 0;
+        if (k < n && ackc > low && ackc < st[k]) begin
+          expect_gap(flow, cdir, off + ackc, int'(ackc) - low);
+          any_gap = 1'b1;
+          advance = int'(ackc);
+          adv_fin = 1'b0;
+        end
       end
     end
 
@@ -984,13 +1004,15 @@ module tb_reasm;
     end else begin
       ack = mod_rcv[flow][!d] - 32'($urandom_range(0, 500));
     end
+    // A directed item without length is a pure acknowledgment of the other direction, rel bytes
+    // past its rcv_nxt
     if (directed_now) begin
       d = directed_item.d;
-      data = 1'b1;
+      data = directed_item.len != 0;
       fin = 1'b0;
       len = directed_item.len;
       seq = mod_rcv[flow][d] + 32'(directed_item.rel);
-      ack = mod_rcv[flow][!d] - 32'd1;
+      ack = data ? mod_rcv[flow][!d] - 32'd1 : mod_rcv[flow][!d] + 32'(directed_item.rel);
     end
     pl = $urandom_range(54, 90);
 
@@ -1084,7 +1106,8 @@ module tb_reasm;
     return 1'b1;
   endfunction
 
-  // Engine drivers
+  // Engine drivers. The engines drop data for the unit while its share is used up, so the random
+  // traffic holds back meanwhile.
   int unsigned to_send;
   bit reset_now;
 
@@ -1125,7 +1148,8 @@ module tb_reasm;
             rseg_valid[engine] <= 1'b1;
           end
           directed_now = 1'b0;
-        end else if (to_send != 0 && !paused && !quota_wait && $urandom_range(0, 99) < 80) begin
+        end else if (to_send != 0 && !paused && !quota_wait && !share_full &&
+                     $urandom_range(0, 99) < 80) begin
           rseg_t item;
           int unsigned flow;
           flow = engine + NUM_ENGINES * $urandom_range(0, active_flows / NUM_ENGINES - 1);
@@ -1194,6 +1218,18 @@ module tb_reasm;
   // Compares not answered yet, by block: the unit must not write or free such a block
   int unsigned sb_cmp_open[int unsigned];
   int unsigned sb_compares = 0;
+  longint unsigned cmp_lines = 0;
+  longint unsigned cmp_epoch = 0;
+  int unsigned cmp_skips = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_lines <= 0;
+      cmp_epoch <= cycle + 1;
+    end else begin
+      cmp_skips += cnt_inc[CNT_CMP_SKIP];
+    end
+  end
   int unsigned sb_cmp_errors = 0;
   int unsigned sb_writes_done = 0;
   // Lines of a block whose write failed, read back with an error until the block is freed
@@ -1362,6 +1398,12 @@ module tb_reasm;
         sb_cmp_open[rq.block] = sb_cmp_open.exists(rq.block) ? sb_cmp_open[rq.block] + 1 : 1;
         sb_cmp_q.push_back(answer);
         sb_compares++;
+        // Compares may read one line in two cycles on average, with a burst of 64
+        cmp_lines += (int'(rq.offset) + int'(rq.len) - 1) / 64 - int'(rq.offset) / 64 + 1;
+        if (cmp_lines > 64 + (cycle - cmp_epoch) / 2) begin
+          $error("tb_reasm: %0d compare lines in the %0d cycles since reset", cmp_lines,
+                 cycle - cmp_epoch);
+        end
       end
       SB_WRITE: begin
         if (!sb_taken.exists(rq.block) || sb_handed.exists(rq.block) ||
@@ -1413,7 +1455,7 @@ module tb_reasm;
           answer.rsp.line = LINE_W'(l);
           answer.rsp.last = l == int'(rq.line) + int'(rq.count);
           answer.rsp.status = fail ? SBS_ERR : SBS_OK;
-          answer.due = cycle + $urandom_range(2, 60);
+          answer.due = cycle + (read_delay != 0 ? longint'(read_delay) : $urandom_range(2, 60));
           if (sb_write_q.size() != 0 && sb_write_q[$].due >= answer.due) begin
             answer.due = sb_write_q[$].due + 1;
           end
@@ -1608,7 +1650,8 @@ module tb_reasm;
     case (want.kind)
       RRET_OUTPUT: begin
         ok = ok && got.odesc.hdr.flow_id == id_of(flow) && got.odesc.hdr.dir == want.dir &&
-            got.odesc.h2_low == 16'(flow * 977) && got.odesc.hdr.offset == want.odesc.hdr.offset;
+            got.odesc.h2_low == 16'(flow * 977) && got.odesc.hdr.offset == want.odesc.hdr.offset &&
+            got.release_start == want.release_start;
         if (want.odesc.src == OSRC_SEGMENT) begin
           // One record per slice; a slice whose copy failed leaves as a gap
           int unsigned piece;
@@ -1626,6 +1669,7 @@ module tb_reasm;
                 got.odesc.hdr.ts == want.odesc.hdr.ts;
           end
           if (piece < want.odesc.hdr.len) begin
+            want.release_start = 1'b0;
             want.odesc.hdr.offset += 64'(piece);
             want.odesc.hdr.len -= 32'(piece);
             exp_q[flow].push_front(want);
@@ -1772,6 +1816,7 @@ module tb_reasm;
               check_cover(flow, got.odesc);
               if (got.odesc.hdr.rtype == REC_GAP) begin
                 gaps_seen++;
+                gap_bytes[flow] += got.odesc.hdr.len;
               end
               if (got.odesc.free_frame && got.odesc.src == OSRC_STORE) begin
                 free_frame(got.odesc.store_cell);
@@ -1817,13 +1862,13 @@ module tb_reasm;
 
   // Loads and write-backs of the unit, for the log
   always @(posedge clk) begin
-    if (verbose && u_dut.load_fill) begin
-      $display("[%0d] dut load slot %0d used %b buffers %0d %0d", cycle, u_dut.load_fill_slot,
-               u_dut.load_fill_used, u_dut.load_fill_buffer[0], u_dut.load_fill_buffer[1]);
+    if (verbose && u_dut.valid_r[4] && u_dut.fill_pass_r[4]) begin
+      $display("[%0d] dut load slot %0d used %b", cycle, u_dut.addr_r[4] >> 1,
+               u_dut.load_fill_used);
       for (int d = 0; d < 2; d++) begin
         for (int e = 0; e < 64; e++) begin
-          if (u_dut.u_slots.load_valid[d][e]) begin
-            $display("    dir %0d slice %0d block %0d", d, e, u_dut.u_slots.load_blocks[d][e]);
+          if (u_dut.u_slots.fill_dir[d].index_valid[e]) begin
+            $display("    dir %0d slice %0d block %0d", d, e, u_dut.u_slots.fill_index[d].index[e]);
           end
         end
       end
@@ -1940,9 +1985,11 @@ module tb_reasm;
     paused = 1'b0;
   endtask
 
-  // Both directions of every flow buffer a range, four flows at a time, each drained before the
-  // next four, so every range is held in segment memory at the end
+  // Both directions of every flow buffer a range, four flows at a time. In many each group is
+  // drained before the next four, so every range is held in segment memory at the end. In
+  // many_live no flow drains, so every range is held in the unit's slots at once.
   task automatic many_fill();
+    int unsigned held;
     paused = 1'b1;
     for (int base = 0; base < int'(active_flows); base += NUM_ENGINES) begin
       for (int flow = base; flow < base + NUM_ENGINES; flow++) begin
@@ -1952,20 +1999,173 @@ module tb_reasm;
       while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
         @(posedge clk);
       end
-      for (int flow = base; flow < base + NUM_ENGINES; flow++) begin
-        drain_flow(flow, 1'b0);
+      if (test == "many") begin
+        for (int flow = base; flow < base + NUM_ENGINES; flow++) begin
+          drain_flow(flow, 1'b0);
+        end
       end
+    end
+    if (test == "many_live") begin
+      held = 0;
+      for (int flow = 0; flow < FLOWS; flow++) begin
+        held += live[flow] && mod_ranges[flow][0].size() != 0;
+        held += live[flow] && mod_ranges[flow][1].size() != 0;
+      end
+      if (held < 300 || $countones(u_dut.slot_used) != held) begin
+        $error("tb_reasm: %0d live directions buffer, the unit holds %0d", held,
+               $countones(u_dut.slot_used));
+      end
+      $display("tb_reasm: %0d live directions buffer at once", held);
     end
     paused = 1'b0;
   endtask
 
-  // Drain flows that have nothing outstanding until at most half of the live ones are left
+  // Engine items the unit took into its park memory
+  always @(posedge clk) begin
+    if (rst_n && u_dut.park_push) begin
+      parked_items++;
+    end
+  end
+
+  // A flow buffers a range and drains, so its next segment loads the record. A later segment of
+  // the same flow waits behind the load, and a segment of another flow of the same engine must
+  // pass both.
+  task automatic park_load();
+    paused = 1'b1;
+    push_directed(0, 300, 100, 0, 0);
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    drain_flow(0, 1'b0);
+    push_directed(0, 600, 100, 0, 0);
+    push_directed(0, 800, 100, 0, 0);
+    push_directed(4, 300, 100, 0, 0);
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    phase_done[0] = done_at[0];
+    phase_done[1] = done_at[4];
+    $display("tb_reasm: flow 0 done at cycle %0d, flow 4 at %0d, %0d items parked", phase_done[0],
+             phase_done[1], parked_items);
+    paused = 1'b0;
+  endtask
+
+  // Held flows and cells against the testbench's own count: the frames of the testbench that are
+  // still out, and the flows given a compare answered late
+  task automatic check_share(string when, int unsigned flows);
+    int unsigned cells;
+    bit full;
+    cells = 0;
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      if (frame_busy[frame]) begin
+        cells += (frame_pl[frame] + frame_len[frame] + 4 + 63) / 64;
+      end
+    end
+    full = flows >= int'(cfg.ooo_share_entries) || cells >= int'(cfg.ooo_share_cells);
+    $display("tb_reasm: %s, %0d flows and %0d cells held, share full %0d", when, held_entries,
+             held_cells, share_full);
+    if (int'(held_entries) != flows || int'(held_cells) != cells || share_full != full) begin
+      $error("tb_reasm: %s, the unit holds %0d flows and %0d cells (full %0d), expected %0d and %0d (full %0d)",
+             when, held_entries, held_cells, share_full, flows, cells, full);
+    end
+  endtask
+
+  // Five flows buffer a range, then each sends a segment over it, whose compare is answered late,
+  // and a segment behind it, which is parked. The share counts the five waiting flows and the ten
+  // frames.
+  task automatic share_fill();
+    paused = 1'b1;
+    for (int flow = 0; flow < 5; flow++) begin
+      push_directed(flow, 300, 100, 0, 0);
+    end
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    check_share("before the overlaps", 0);
+    for (int flow = 0; flow < 5; flow++) begin
+      push_directed(flow, 350, 100, 0, 0);
+      push_directed(flow, 600, 100, 0, 0);
+    end
+    while (directed_q.size() != 0 || rseg_valid != '0) begin
+      @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    check_share("while the compares wait", 5);
+    while (sent_items != returned) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    check_share("after the compares", 0);
+    paused = 1'b0;
+  endtask
+
+  // An acknowledgment inside a hole: with rcv_nxt at r, [r + 2920, r + 5840) buffered and an
+  // acknowledgment of r + 1460, only [r, r + 1460) leaves as a gap, and a late [r + 1460, r + 2920)
+  // is delivered together with the range
+  task automatic ack_hole();
+    longint unsigned start;
+    paused = 1'b1;
+    start = mod_off[0][0];
+    gap_bytes[0] = 0;
+    push_directed(0, 2920, 1460, 0, 0);
+    push_directed(0, 4380, 1460, 0, 0);
+    directed_q.push_back('{flow: 0, d: 1'b1, rel: 1460, len: 0, evict: 1'b0});
+    tamper_q.push_back('{lo: 0, hi: 0});
+    push_directed(0, 0, 1460, 0, 0);
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    $display("tb_reasm: %0d gap bytes, records reached offset %0d of %0d", gap_bytes[0],
+             covered[0][0] - start, 5840);
+    if (gap_bytes[0] != 1460 || covered[0][0] != start + 5840) begin
+      $error("tb_reasm: the acknowledgment inside the hole gave up %0d bytes, records reached %0d",
+             gap_bytes[0], covered[0][0] - start);
+    end
+    paused = 1'b0;
+  endtask
+
+  // Twenty flows buffer a range of 2,000 bytes, then each sends a segment of 1,460 bytes inside it
+  // at once, about 460 lines to compare against the 64 the compare share allows at once. The bytes
+  // are equal, so a skipped compare changes no record.
+  task automatic cmp_burst();
+    paused = 1'b1;
+    for (int flow = 0; flow < 20; flow++) begin
+      push_directed(flow, 1000, 1000, 0, 0);
+      push_directed(flow, 2000, 1000, 0, 0);
+    end
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    for (int flow = 0; flow < 20; flow++) begin
+      push_directed(flow, 1200, 1460, 0, 0);
+    end
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    $display("tb_reasm: %0d compares asked, %0d lines, %0d skipped", sb_compares, cmp_lines,
+             cmp_skips);
+    if (cmp_skips == 0 || sb_compares == 0) begin
+      $error("tb_reasm: the burst skipped %0d compares and asked %0d", cmp_skips, sb_compares);
+    end
+    paused = 1'b0;
+  endtask
+
+  // Drain flows that have nothing outstanding until at most half of the live ones are left. The
+  // traffic and the final flush both call this, and only one drain may be out at a time.
+  bit draining_some = 1'b0;
+
   task automatic drain_some();
+    if (draining_some) begin
+      return;
+    end
+    draining_some = 1'b1;
     for (int flow = 0; flow < int'(active_flows); flow++) begin
       if (live[flow] && outstanding[flow] == 0 && live_count > live_limit / 2) begin
         drain_flow(flow, 1'b0);
       end
     end
+    draining_some = 1'b0;
   endtask
 
   function automatic int unsigned expected_items();
@@ -2030,19 +2230,24 @@ module tb_reasm;
     void'($value$plusargs("errors=%d", sb_err_pct));
     void'($value$plusargs("sbready=%d", sb_ready_pct));
     void'($value$plusargs("cmpdelay=%d", cmp_delay));
+    void'($value$plusargs("readdelay=%d", read_delay));
+    void'($value$plusargs("share=%d", share_entries));
+    void'($value$plusargs("sharecells=%d", share_cells));
     last_wins = $test$plusargs("lastwins");
     cmp_fail = $test$plusargs("cmpfail");
     cfg = '0;
     cfg.quota_flow = 16'(quota_flow);
     cfg.hole_timeout = 32'($urandom_range(100, 600));
+    cfg.ooo_share_entries = 9'(share_entries);
+    cfg.ooo_share_cells = 11'(share_cells);
     if (test == "quota") begin
       engines_used = 1;
       active_flows = 40;
     end
     // Many flows that buffer, a few live at a time and drained in between
-    if (test == "many") begin
+    if (test == "many" || test == "many_live") begin
       active_flows = 152;
-      live_limit = 8;
+      live_limit = (test == "many") ? 8 : FLOWS;
       ack_pct = 2;
     end
     void'($urandom(seed));
@@ -2112,6 +2317,9 @@ module tb_reasm;
       count = 0;
     end
     // A flow that waits for its compare must not hold up another flow of the same engine
+    if (test == "park_load" || test == "share" || test == "ack_hole" || test == "cmp_burst") begin
+      count = 0;
+    end
     if (test == "overtake") begin
       push_directed(0, 300, 200, 0, 0);
       push_directed(4, 300, 200, 0, 0);
@@ -2163,8 +2371,20 @@ module tb_reasm;
     to_send = count;
     last_progress = cycle;
 
-    if (test == "many") begin
+    if (test == "many" || test == "many_live") begin
       many_fill();
+    end
+    if (test == "park_load") begin
+      park_load();
+    end
+    if (test == "share") begin
+      share_fill();
+    end
+    if (test == "ack_hole") begin
+      ack_hole();
+    end
+    if (test == "cmp_burst") begin
+      cmp_burst();
     end
 
     fork
@@ -2175,7 +2395,7 @@ module tb_reasm;
             drain_flow($urandom_range(0, active_flows - 1), $urandom_range(0, 1));
           end else if (test == "drain_all") begin
             drain_all();
-          end else if (test == "many") begin
+          end else if (test == "many" || test == "many_live") begin
             drain_some();
           end else if (test == "reset" && $urandom_range(0, 3) == 0) begin
             reset_mid_traffic();
@@ -2191,7 +2411,7 @@ module tb_reasm;
         flushing = 1'b1;
         while (bufs_used != 0 && cycle - last_progress < WATCHDOG) begin
           @(posedge clk);
-          if (test == "many") begin
+          if (test == "many" || test == "many_live") begin
             drain_some();
           end
         end
@@ -2225,6 +2445,11 @@ module tb_reasm;
       $error("tb_reasm: %0d conflicts, counted %0d", conflicts, conflict_counts);
       errors++;
     end
+    if (test == "park_load" && (phase_done[1] >= phase_done[0] || parked_items == 0 ||
+                                sb_reads == 0)) begin
+      $error("tb_reasm: flow 4 done at cycle %0d, flow 0 at %0d, %0d items parked, %0d reads",
+             phase_done[1], phase_done[0], parked_items, sb_reads);
+    end
     if (test == "overtake" && done_at[4] >= done_at[0]) begin
       $error("tb_reasm: flow 4 was done at cycle %0d, after flow 0 at %0d", done_at[4], done_at[0]);
       errors++;
@@ -2243,7 +2468,7 @@ module tb_reasm;
       $error("tb_reasm: no drain of a flow with buffered data");
       errors++;
     end
-    if (test == "many" && peak_buffered < 300) begin
+    if ((test == "many" || test == "many_live") && peak_buffered < 300) begin
       $error("tb_reasm: at most %0d directions buffered at once, not 300", peak_buffered);
       errors++;
     end
