@@ -83,11 +83,11 @@ module mly_ctxm
     output cnt_inc_t           o_cnt_inc
 );
 
-  localparam int unsigned DISP_DEPTH = 8;
+  localparam int unsigned DISP_DEPTH = 12;
   localparam int unsigned FQ_DEPTH = 16;
   localparam int unsigned WB_DEPTH = 8;
-  localparam int unsigned JOB_DEPTH = 4;
-  localparam int unsigned RETRY_DEPTH = 4;
+  localparam int unsigned JOB_DEPTH = 8;
+  localparam int unsigned RETRY_DEPTH = 8;
 
   logic init_done;
   logic rel_loc_we;
@@ -105,10 +105,10 @@ module mly_ctxm
   flow_rec_t d1_rec;
   logic d1_parked;
 
-  // Stage 3, dispatch of a stage 2 decision
-  logic p3_r;
-  logic [ENGINE_W-1:0] p3_engine_r;
-  dispatch_t p3_disp;
+  // Stage 7, dispatch of a stage 4 decision
+  logic p7_r;
+  logic [ENGINE_W-1:0] p7_engine_r;
+  dispatch_t p7_disp;
 
   // Free cells per engine
   logic rel_cell_valid;
@@ -125,15 +125,16 @@ module mly_ctxm
   werr_op_t werr_op_head;
   logic [NUM_ENGINES-1:0][$clog2(DISP_DEPTH+1)-1:0] disp_count;
   logic [$clog2(FQ_DEPTH+1)-1:0] fq_count;
-  logic [$clog2(JOB_DEPTH+1)-1:0] p2_job_count;
+  logic [$clog2(JOB_DEPTH+1)-1:0] p4_job_count;
   logic hold_adm;
   logic adm_valid;
-  sig_t adm_sig;
-  bucket_t adm_bucket;
+  logic search_valid;
+  sig_t search_sig;
+  bucket_t search_bucket;
   logic [SET_W-1:0] adm_set;
-  flow_key_t p1_key;
-  logic [2:0] busy_valid;
-  logic [2:0][SET_W-1:0] busy_set;
+  flow_key_t p3_key;
+  logic [4:0] busy_valid;
+  logic [4:0][SET_W-1:0] busy_set;
   logic [IDX_W-1:0] decide_idx;
   sig_t alloc_sig;
   bucket_t alloc_bucket;
@@ -141,14 +142,15 @@ module mly_ctxm
   flow_id_t alloc_loc;
   logic hold_take;
   logic [SET_W-1:0] take_set;
-  logic p2_fq_push;
-  ftab_req_t p2_fq_req;
-  logic p2_job_push;
-  job_t p2_job;
+  logic p4_fq_push;
+  ftab_req_t p4_fq_req;
+  logic p4_job_push;
+  job_t p4_job;
   flow_rec_t werr_rec;
   logic werr_pop;
   logic hold_valid;
-  logic hold_next;
+  logic [1:0] evict_pending;
+  logic evict_room;
   flow_rec_t hold_rec;
   flow_id_t hold_id;
 
@@ -162,8 +164,8 @@ module mly_ctxm
   logic rel_load_valid;
   logic [IDX_W-1:0] rel_load_idx;
   logic [IDX_W-1:0] rel_idx;
-  logic p1_valid;
-  logic [IDX_W-1:0] p1_idx;
+  logic p3_valid;
+  logic [IDX_W-1:0] p3_idx;
   logic [SLOT_W-1:0] ift_rel_head;
   logic [CNT_W-1:0] ift_rel_count;
   logic [SLOT_W-1:0] ift_park_tail;
@@ -201,9 +203,9 @@ module mly_ctxm
   ) u_ift (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_search_valid   (adm_valid),
-      .i_search_sig     (adm_sig),
-      .i_search_bucket  (adm_bucket),
+      .i_search_valid   (search_valid),
+      .i_search_sig     (search_sig),
+      .i_search_bucket  (search_bucket),
       .o_match          (ift_match),
       .o_bucket_way_live(ift_bucket_way_live),
       .o_bucket_loading (ift_bucket_loading),
@@ -227,8 +229,8 @@ module mly_ctxm
       .i_join_idx       (join_idx),
       .i_victim_valid   (victim_ref),
       .i_victim_idx     (victim_idx),
-      .i_p1_valid       (p1_valid),
-      .i_p1_idx         (p1_idx),
+      .i_p3_valid       (p3_valid),
+      .i_p3_idx         (p3_idx),
       .i_park_valid     (park_valid),
       .i_park_idx       (park_idx),
       .i_park_slot      (park_slot),
@@ -253,9 +255,9 @@ module mly_ctxm
   );
 
 
-  logic [CACHE_WAYS-1:0] c_p1_hit;
-  logic [CACHE_WAYS-1:0] c_p1_valid;
-  loc_t [CACHE_WAYS-1:0] c_p1_loc;
+  logic [CACHE_WAYS-1:0] c_p3_hit;
+  logic [CACHE_WAYS-1:0] c_p3_valid;
+  loc_t [CACHE_WAYS-1:0] c_p3_loc;
   logic take_valid;
   logic [$clog2(CACHE_WAYS)-1:0] take_way;
   flow_rec_t take_rec;
@@ -269,35 +271,36 @@ module mly_ctxm
       .SETS(SETS),
       .WAYS(CACHE_WAYS)
   ) u_cache (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_lk_valid   (adm_valid),
-      .i_lk_set     (adm_set),
-      .i_p1_key     (p1_key),
-      .o_p1_hit     (c_p1_hit),
-      .o_p1_valid   (c_p1_valid),
-      .o_p1_loc     (c_p1_loc),
-      .i_take_valid (take_valid),
-      .i_take_set   (take_set),
-      .i_take_way   (take_way),
-      .o_take_rec   (take_rec),
-      .i_fill_valid (c_fill_valid),
-      .i_fill_set   (d1_set),
-      .i_fill_key   (d1_rec.body.key),
-      .i_fill_loc   (d1_loc),
-      .i_fill_rec   (d1_rec),
-      .o_fill_evicts(fill_set_full),
-      .o_evict_valid(evict_valid),
-      .o_evict_rec  (evict_rec),
-      .o_evict_loc  (evict_loc),
-      .i_walk_valid (i_age_valid),
-      .o_walk_ready (o_age_ready),
-      .i_walk_set   (i_age_set),
-      .i_walk_way   (i_age_way),
-      .o_walk_rvalid(o_age_rsp_valid),
-      .o_walk_live  (o_age_rsp_live),
-      .o_walk_id    (o_age_rsp_id),
-      .o_walk_rec   (o_age_rsp_rec)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lk_valid     (adm_valid),
+      .i_lk_set       (adm_set),
+      .i_p1_key       (p3_key),
+      .o_p1_hit       (c_p3_hit),
+      .o_p1_valid     (c_p3_valid),
+      .o_p1_loc       (c_p3_loc),
+      .i_take_valid   (take_valid),
+      .i_take_set     (take_set),
+      .i_take_way     (take_way),
+      .o_take_rec     (take_rec),
+      .i_fill_valid   (c_fill_valid),
+      .i_fill_set     (d1_set),
+      .i_fill_key     (d1_rec.body.key),
+      .i_fill_loc     (d1_loc),
+      .i_fill_rec     (d1_rec),
+      .o_fill_evicts  (fill_set_full),
+      .o_evict_valid  (evict_valid),
+      .o_evict_rec    (evict_rec),
+      .o_evict_loc    (evict_loc),
+      .o_evict_pending(evict_pending),
+      .i_walk_valid   (i_age_valid),
+      .o_walk_ready   (o_age_ready),
+      .i_walk_set     (i_age_set),
+      .i_walk_way     (i_age_way),
+      .o_walk_rvalid  (o_age_rsp_valid),
+      .o_walk_live    (o_age_rsp_live),
+      .o_walk_id      (o_age_rsp_id),
+      .o_walk_rec     (o_age_rsp_rec)
   );
 
 
@@ -317,87 +320,88 @@ module mly_ctxm
       .JOB_DEPTH  (JOB_DEPTH),
       .RETRY_DEPTH(RETRY_DEPTH)
   ) u_lk (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_table_log2  (i_cfg.table_log2),
-      .i_time_shift  (i_cfg.time_shift),
-      .i_ift_ready   (ift_init_done),
-      .o_init_done   (init_done),
-      .i_hold_adm    (hold_adm),
-      .i_desc_valid  (i_desc_valid),
-      .o_desc_ready  (o_desc_ready),
-      .i_desc        (i_desc),
-      .i_disp_count  (disp_count),
-      .i_fq_count    (fq_count),
-      .i_job_count   (p2_job_count),
-      .i_op_valid    (op_valid),
-      .i_op_werr     (op_werr),
-      .i_full_op     (full_head),
-      .i_werr_op     (werr_op_head),
-      .o_op_pop      (op_pop),
-      .i_werr_rec    (werr_rec),
-      .o_adm_valid   (adm_valid),
-      .o_adm_sig     (adm_sig),
-      .o_adm_bucket  (adm_bucket),
-      .o_adm_set     (adm_set),
-      .i_ift_match   (ift_match),
-      .i_ift_way_live(ift_bucket_way_live),
-      .i_ift_loading (ift_bucket_loading),
-      .o_p1_key      (p1_key),
-      .o_p1_valid    (p1_valid),
-      .o_p1_idx      (p1_idx),
-      .i_cache_hit   (c_p1_hit),
-      .i_cache_valid (c_p1_valid),
-      .i_cache_loc   (c_p1_loc),
-      .o_busy_valid  (busy_valid),
-      .o_busy_set    (busy_set),
-      .o_decide_idx  (decide_idx),
-      .i_ift_state   (ift_rd_state),
-      .i_hold_valid  (hold_valid),
-      .i_hold_rec    (hold_rec),
-      .i_hold_id     (hold_id),
-      .o_hold_take   (hold_take),
-      .o_take_valid  (take_valid),
-      .o_take_set    (take_set),
-      .o_take_way    (take_way),
-      .i_take_rec    (take_rec),
-      .o_best_engine (best_engine),
-      .i_free_a      (d1_free),
-      .i_free_a_idx  (d1_idx),
-      .i_free_b      (rel_cell_valid),
-      .i_free_b_idx  (rel_cell_idx),
-      .i_park_count  (ift_park_count),
-      .i_park_tail   (ift_park_tail),
-      .o_park_slot   (park_slot),
-      .i_rel_valid   (rel_valid),
-      .i_rel_peek    (victim_ref),
-      .i_rel_slot    (ift_rel_head),
-      .o_rel_next    (tm_next),
-      .o_rel_desc    (tm_rel_desc),
-      .i_rel_active  (rel_active),
-      .i_rel_idx     (rel_idx),
-      .i_r1_active   (rel_r1_active),
-      .i_r1_idx      (rel_r1_idx),
-      .o_alloc_valid (alloc_valid),
-      .o_alloc_idx   (alloc_idx),
-      .o_alloc_sig   (alloc_sig),
-      .o_alloc_bucket(alloc_bucket),
-      .o_alloc_live  (alloc_live),
-      .o_alloc_way   (alloc_way),
-      .o_alloc_home  (alloc_home),
-      .o_alloc_loc   (alloc_loc),
-      .o_join_valid  (join_valid),
-      .o_join_idx    (join_idx),
-      .o_park_valid  (park_valid),
-      .o_park_idx    (park_idx),
-      .o_werr_pop    (werr_pop),
-      .o_fq_push     (p2_fq_push),
-      .o_fq_req      (p2_fq_req),
-      .o_job_push    (p2_job_push),
-      .o_job         (p2_job),
-      .o_p3_valid    (p3_r),
-      .o_p3_engine   (p3_engine_r),
-      .o_p3_disp     (p3_disp)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_table_log2   (i_cfg.table_log2),
+      .i_time_shift   (i_cfg.time_shift),
+      .i_ift_ready    (ift_init_done),
+      .o_init_done    (init_done),
+      .i_hold_adm     (hold_adm),
+      .i_desc_valid   (i_desc_valid),
+      .o_desc_ready   (o_desc_ready),
+      .i_desc         (i_desc),
+      .i_disp_count   (disp_count),
+      .i_fq_count     (fq_count),
+      .i_job_count    (p4_job_count),
+      .i_op_valid     (op_valid),
+      .i_op_werr      (op_werr),
+      .i_full_op      (full_head),
+      .i_werr_op      (werr_op_head),
+      .o_op_pop       (op_pop),
+      .i_werr_rec     (werr_rec),
+      .o_adm_valid    (adm_valid),
+      .o_adm_set      (adm_set),
+      .o_search_valid (search_valid),
+      .o_search_sig   (search_sig),
+      .o_search_bucket(search_bucket),
+      .i_ift_match    (ift_match),
+      .i_ift_way_live (ift_bucket_way_live),
+      .i_ift_loading  (ift_bucket_loading),
+      .o_p3_key       (p3_key),
+      .o_p3_valid     (p3_valid),
+      .o_p3_idx       (p3_idx),
+      .i_cache_hit    (c_p3_hit),
+      .i_cache_valid  (c_p3_valid),
+      .i_cache_loc    (c_p3_loc),
+      .o_busy_valid   (busy_valid),
+      .o_busy_set     (busy_set),
+      .o_decide_idx   (decide_idx),
+      .i_ift_state    (ift_rd_state),
+      .i_hold_valid   (hold_valid),
+      .i_hold_rec     (hold_rec),
+      .i_hold_id      (hold_id),
+      .o_hold_take    (hold_take),
+      .o_take_valid   (take_valid),
+      .o_take_set     (take_set),
+      .o_take_way     (take_way),
+      .i_take_rec     (take_rec),
+      .o_best_engine  (best_engine),
+      .i_free_a       (d1_free),
+      .i_free_a_idx   (d1_idx),
+      .i_free_b       (rel_cell_valid),
+      .i_free_b_idx   (rel_cell_idx),
+      .i_park_count   (ift_park_count),
+      .i_park_tail    (ift_park_tail),
+      .o_park_slot    (park_slot),
+      .i_rel_valid    (rel_valid),
+      .i_rel_peek     (victim_ref),
+      .i_rel_slot     (ift_rel_head),
+      .o_rel_next     (tm_next),
+      .o_rel_desc     (tm_rel_desc),
+      .i_rel_active   (rel_active),
+      .i_rel_idx      (rel_idx),
+      .i_r1_active    (rel_r1_active),
+      .i_r1_idx       (rel_r1_idx),
+      .o_alloc_valid  (alloc_valid),
+      .o_alloc_idx    (alloc_idx),
+      .o_alloc_sig    (alloc_sig),
+      .o_alloc_bucket (alloc_bucket),
+      .o_alloc_live   (alloc_live),
+      .o_alloc_way    (alloc_way),
+      .o_alloc_home   (alloc_home),
+      .o_alloc_loc    (alloc_loc),
+      .o_join_valid   (join_valid),
+      .o_join_idx     (join_idx),
+      .o_park_valid   (park_valid),
+      .o_park_idx     (park_idx),
+      .o_werr_pop     (werr_pop),
+      .o_fq_push      (p4_fq_push),
+      .o_fq_req       (p4_fq_req),
+      .o_job_push     (p4_job_push),
+      .o_job          (p4_job),
+      .o_p7_valid     (p7_r),
+      .o_p7_engine    (p7_engine_r),
+      .o_p7_disp      (p7_disp)
   );
 
   // Flow-table channels and release jobs
@@ -420,12 +424,12 @@ module mly_ctxm
   ) u_tab (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_p2_req_push    (p2_fq_push),
-      .i_p2_req         (p2_fq_req),
+      .i_p4_req_push    (p4_fq_push),
+      .i_p4_req         (p4_fq_req),
       .o_req_count      (fq_count),
-      .i_p2_job_push    (p2_job_push),
-      .i_p2_job         (p2_job),
-      .o_p2_job_count   (p2_job_count),
+      .i_p4_job_push    (p4_job_push),
+      .i_p4_job         (p4_job),
+      .o_p4_job_count   (p4_job_count),
       .o_op_valid       (op_valid),
       .o_op_werr        (op_werr),
       .o_full_op        (full_head),
@@ -437,7 +441,8 @@ module mly_ctxm
       .i_evict_rec      (evict_rec),
       .i_evict_loc      (evict_loc),
       .i_hold_take      (hold_take),
-      .o_hold_next      (hold_next),
+      .i_evict_pending  (evict_pending),
+      .o_evict_room     (evict_room),
       .o_hold_valid     (hold_valid),
       .o_hold_rec       (hold_rec),
       .o_hold_id        (hold_id),
@@ -537,9 +542,9 @@ module mly_ctxm
   ) u_ret (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_p3_valid      (p3_r),
-      .i_p3_engine     (p3_engine_r),
-      .i_p3_disp       (p3_disp),
+      .i_p7_valid      (p7_r),
+      .i_p7_engine     (p7_engine_r),
+      .i_p7_disp       (p7_disp),
       .i_rel_valid     (rel_disp_valid),
       .i_rel_engine    (rel_disp_engine),
       .i_rel_disp      (rel_disp),
@@ -607,7 +612,7 @@ module mly_ctxm
       .i_parked     (d1_parked),
       .i_busy_valid (busy_valid),
       .i_busy_set   (busy_set),
-      .i_fill_block (fill_set_full && (take_valid || hold_next)),
+      .i_fill_block (fill_set_full && (take_valid || !evict_room)),
       .o_fq_push    (d1_fq_push),
       .o_fq_req     (d1_fq_req),
       .i_fq_acc     (d1_fq_acc),
@@ -647,7 +652,7 @@ module mly_ctxm
   always_comb begin
     alloc_dup = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
-      if ((u_ift.state_r[i] != IFT_FREE) && (u_lk.u_key.mem[i][KEY_W-1:0] == u_lk.p2_q.desc.key)) begin
+      if ((u_ift.state_r[i] != IFT_FREE) && (u_lk.u_key.mem[i][KEY_W-1:0] == u_lk.p4_q.desc.key)) begin
         alloc_dup = 1'b1;
       end
     end

@@ -1,8 +1,9 @@
 // Write-back context cache, set-associative on the bucket index. A hit moves the record out of the
 // cache (the line is invalidated when the lookup decides), so a record is either here or in an engine.
 // A fill takes a free way or the set's round-robin victim; the victim's record is read in the cycle the
-// new one is written and comes out on the evict port in the next cycle. Every line is written back on
-// eviction, because almost every live period changes the record.
+// new one is written and comes out on the evict port three cycles later. Every line is written back on
+// eviction, because almost every live period changes the record. Tags and records sit in RAMs fed
+// from registered copies of their inputs, so every read returns three cycles after it is issued.
 module mly_ctxm_cache
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
@@ -16,7 +17,7 @@ module mly_ctxm_cache
     input logic i_clk,
     input logic i_rst_n,
 
-    // Tag read in stage 0, compare in stage 1
+    // Tag read in stage 0, compare in stage 3 (the p1 names are of the compare stage)
     input  logic                  i_lk_valid,
     input  logic      [SET_W-1:0] i_lk_set,
     input  flow_key_t             i_p1_key,
@@ -24,7 +25,7 @@ module mly_ctxm_cache
     output logic      [ WAYS-1:0] o_p1_valid,
     output loc_t      [ WAYS-1:0] o_p1_loc,
 
-    // Take a line out in stage 2, record one cycle later
+    // Take a line out in stage 4, record three cycles later
     input  logic                    i_take_valid,
     input  logic      [  SET_W-1:0] i_take_set,
     input  logic      [WAY_W_C-1:0] i_take_way,
@@ -38,10 +39,11 @@ module mly_ctxm_cache
     input  flow_rec_t             i_fill_rec,
     output logic                  o_fill_evicts,
 
-    // Victim of the previous cycle's fill
-    output logic      o_evict_valid,
-    output flow_rec_t o_evict_rec,
-    output loc_t      o_evict_loc,
+    // Victim of the fill three cycles back, and evictions still on their way
+    output logic            o_evict_valid,
+    output flow_rec_t       o_evict_rec,
+    output loc_t            o_evict_loc,
+    output logic      [1:0] o_evict_pending,
 
     // Age walk read, served when the record port is idle
     input  logic                    i_walk_valid,
@@ -64,12 +66,13 @@ module mly_ctxm_cache
 
   logic [WAYS-1:0][SETS-1:0] valid_r;
   logic [SETS-1:0][WAY_W_C-1:0] victim_r;
+  logic [2:0][SET_W-1:0] set_r;
   logic [SET_W-1:0] p1_set_r;
   logic [WAYS-1:0][TAG_W-1:0] tag_rd;
   logic [WAYS-1:0] fill_free;
   logic [WAY_W_C-1:0] fill_way;
   logic fill_evicts;
-  logic evict_r;
+  logic [2:0] evict_r;
   logic [DATA_W_C-1:0] data_rd;
   logic data_re;
   logic [SET_W+WAY_W_C-1:0] data_raddr;
@@ -81,8 +84,9 @@ module mly_ctxm_cache
 
   for (genvar w = 0; w < WAYS; w++) begin : g_way
     mly_ram_1r1w #(
-        .WIDTH(TAG_W),
-        .DEPTH(SETS)
+        .WIDTH       (TAG_W),
+        .DEPTH       (SETS),
+        .READ_LATENCY(3)
     ) u_tag (
         .i_clk  (i_clk),
         .i_we   (i_fill_valid && (32'(fill_way) == w)),
@@ -100,11 +104,12 @@ module mly_ctxm_cache
     assign o_p1_loc[w] = tag_p1.loc;
   end
 
+  // Set of the compare stage, so that its valid bits are read fresh
   always_ff @(posedge i_clk) begin
-    if (i_lk_valid) begin
-      p1_set_r <= i_lk_set;
-    end
+    set_r <= {set_r[1:0], i_lk_set};
   end
+
+  assign p1_set_r = set_r[2];
 
   // Way for a fill
   always_comb begin
@@ -126,7 +131,7 @@ module mly_ctxm_cache
     if (!i_rst_n) begin
       valid_r  <= '0;
       victim_r <= '0;
-      evict_r  <= 1'b0;
+      evict_r  <= '0;
     end else begin
       if (i_take_valid) begin
         valid_r[i_take_way][i_take_set] <= 1'b0;
@@ -137,15 +142,15 @@ module mly_ctxm_cache
           victim_r[i_fill_set] <= victim_r[i_fill_set] + 1'b1;
         end
       end
-      evict_r <= fill_evicts;
+      evict_r <= {evict_r[1:0], fill_evicts};
     end
   end
 
   // Records. The age walk reads only in a cycle that neither a take nor an evicting fill uses, and
-  // both of those take their record exactly one cycle after the read.
+  // each reader takes its record exactly three cycles after the read.
   logic walk_read;
-  logic walk_rsp_r;
-  logic walk_live_r;
+  logic [2:0] walk_rsp_r;
+  logic [2:0] walk_live_r;
 
   assign o_walk_ready = i_rst_n && !i_take_valid && !fill_evicts;
   assign walk_read = i_walk_valid && o_walk_ready;
@@ -163,26 +168,25 @@ module mly_ctxm_cache
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walk_rsp_r <= 1'b0;
+      walk_rsp_r <= '0;
     end else begin
-      walk_rsp_r <= walk_read;
+      walk_rsp_r <= {walk_rsp_r[1:0], walk_read};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (walk_read) begin
-      walk_live_r <= valid_r[i_walk_way][i_walk_set];
-    end
+    walk_live_r <= {walk_live_r[1:0], valid_r[i_walk_way][i_walk_set]};
   end
 
-  assign o_walk_rvalid = walk_rsp_r;
-  assign o_walk_live = walk_live_r;
+  assign o_walk_rvalid = walk_rsp_r[2];
+  assign o_walk_live = walk_live_r[2];
   assign o_walk_id = o_evict_loc.flow_id;
   assign o_walk_rec = o_evict_rec;
 
   mly_ram_1r1w #(
-      .WIDTH(DATA_W_C),
-      .DEPTH(SETS * WAYS)
+      .WIDTH       (DATA_W_C),
+      .DEPTH       (SETS * WAYS),
+      .READ_LATENCY(3)
   ) u_data (
       .i_clk  (i_clk),
       .i_we   (i_fill_valid),
@@ -194,7 +198,8 @@ module mly_ctxm_cache
   );
 
   assign o_take_rec = flow_rec_t'(data_rd[REC_W-1:0]);
-  assign o_evict_valid = evict_r;
+  assign o_evict_valid = evict_r[2];
+  assign o_evict_pending = 2'(evict_r[0]) + 2'(evict_r[1]) + 2'(evict_r[2]);
   assign o_evict_rec = flow_rec_t'(data_rd[REC_W-1:0]);
   assign o_evict_loc = loc_t'(data_rd[DATA_W_C-1:REC_W]);
 
@@ -203,7 +208,7 @@ module mly_ctxm_cache
   a_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_take_valid && fill_evicts));
   a_walk_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(walk_rsp_r && evict_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(walk_rsp_r[2] && evict_r[2]));
   a_take_valid_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_take_valid |-> valid_r[i_take_way][i_take_set]);

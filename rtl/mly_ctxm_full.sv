@@ -1,4 +1,4 @@
-// Table request and release job of a stage 2 decision in the context manager. A miss asks mly_ftab
+// Table request and release job of a stage 4 decision in the context manager. A miss asks mly_ftab
 // for its record, a full-bucket answer picks the way to replace (skipping ways whose flow is live,
 // loading, cached or in the hold register), and a failed write-back gives up its place when nothing
 // on chip holds that place. Failed inserts, flows ended after a write error and descriptors that
@@ -14,8 +14,8 @@ module mly_ctxm_full
     input logic [5:0] i_time_shift,
     input logic [63:0] i_ts,
 
-    // Stage 2 item
-    input logic                                i_p2_valid,
+    // Stage 4 item
+    input logic                                i_p4_valid,
     input lop_e                                i_lop,
     input flow_key_t                           i_key,
     input logic      [   WAY_W-1:0]            i_home_way,
@@ -26,7 +26,7 @@ module mly_ctxm_full
     input logic      [TAB_WAYS-1:0][WAY_W-1:0] i_victim_order,
     input logic      [TAB_WAYS-1:0]            i_way_valid,
 
-    // What stage 2 read about the bucket
+    // What stage 4 read about the bucket
     input logic      [CACHE_WAYS-1:0] i_cache_valid,
     input loc_t      [CACHE_WAYS-1:0] i_cache_loc,
     input logic      [  TAB_WAYS-1:0] i_way_live,
@@ -116,9 +116,9 @@ module mly_ctxm_full
 
   assign recent_loading = (h_alloc_r[0] && !h_live_r[0] && (h_bucket_r[0] == i_bucket))
       || (h_alloc_r[1] && !h_live_r[1] && (h_bucket_r[1] == i_bucket));
-  assign full_fail = i_p2_valid && (i_lop == LOP_FULL)
+  assign full_fail = i_p4_valid && (i_lop == LOP_FULL)
       && (!cand_valid || i_bucket_loading || recent_loading);
-  assign o_werr_pop = i_p2_valid && (i_lop == LOP_WERR);
+  assign o_werr_pop = i_p4_valid && (i_lop == LOP_WERR);
   assign werr_victim = o_werr_pop && !i_way_live[i_way] && !loc_cached[i_way];
 
   // Table request
@@ -133,7 +133,7 @@ module mly_ctxm_full
       o_fq_push = 1'b1;
       o_fq_req.op = i_insert ? FOP_LOOKUP_INSERT : FOP_LOOKUP;
       o_fq_req.rec.body.last_seen = RTIME_W'(i_ts >> i_time_shift);
-    end else if (i_p2_valid && (i_lop == LOP_FULL) && !full_fail) begin
+    end else if (i_p4_valid && (i_lop == LOP_FULL) && !full_fail) begin
       o_fq_push = 1'b1;
       o_fq_req.op = FOP_REPLACE;
       o_fq_req.tag = TM_W'(i_tag);

@@ -57,9 +57,9 @@ module mly_ctxm_ift
     input logic             i_victim_valid,
     input logic [IDX_W-1:0] i_victim_idx,
 
-    // Park behind the entry, with stage 1's matched entry named one cycle ahead
-    input  logic              i_p1_valid,
-    input  logic [ IDX_W-1:0] i_p1_idx,
+    // Park behind the entry, with stage 3's matched entry named one cycle ahead
+    input  logic              i_p3_valid,
+    input  logic [ IDX_W-1:0] i_p3_idx,
     input  logic              i_park_valid,
     input  logic [ IDX_W-1:0] i_park_idx,
     input  logic [SLOT_W-1:0] i_park_slot,
@@ -174,8 +174,8 @@ module mly_ctxm_ift
   logic load_park;
 
   // The count and tail of a park come from the park one or two cycles back when it named the same
-  // entry, else from the read that stage 1 made for its matched entry. Any other entry reached
-  // through the stage 2 forwarding was joined, not parked, so it has no list.
+  // entry, else from the read that stage 3 made for its matched entry. Any other entry reached
+  // through the stage 4 forwarding was joined, not parked, so it has no list.
   assign park_walked = walk_valid_r && (i_park_idx == i_rel_idx);
   assign park_alloc  = i_alloc_valid && (i_alloc_idx == i_park_idx);
 
@@ -216,7 +216,7 @@ module mly_ctxm_ift
     write_slot_r  <= {write_slot_r[0], i_park_slot};
   end
 
-  // Count and tail for stage 2, count and head for the releaser
+  // Count and tail for stage 4, count and head for the releaser
   mly_ram_1r1w #(
       .WIDTH(CNT_W + SLOT_W),
       .DEPTH(ENTRIES)
@@ -225,8 +225,8 @@ module mly_ctxm_ift
       .i_we   (i_park_valid),
       .i_waddr(i_park_idx),
       .i_wdata({park_count_next, i_park_slot}),
-      .i_re   (i_p1_valid),
-      .i_raddr(i_p1_idx),
+      .i_re   (i_p3_valid),
+      .i_raddr(i_p3_idx),
       .o_rdata({lk_count_rd, lk_tail_rd})
   );
 

@@ -1,8 +1,9 @@
 // Lookup stages of the context manager. Stage 0 admits a full-bucket or write-error answer, a
-// descriptor waiting after a signature collision or a new descriptor, and searches the in-flight
-// signatures and the cache tags. Stage 1 encodes the match and compares the tags, and stage 2 acts on
-// the entry state as it stands: join a live context, park behind a loading or walked one, move a
-// cached record to an engine, or park and ask mly_ftab. Stage 3 dispatches what stage 2 decided.
+// descriptor waiting after a signature collision or a new descriptor, and reads the cache tags, which
+// arrive in stage 3. Stage 2 searches the in-flight signatures, stage 3 encodes the match and compares
+// the tags, and stage 4 acts on the entry state as it stands: join a live context, park behind a
+// loading or walked one, move a cached record to an engine, or park and ask mly_ftab. Stage 7
+// dispatches what stage 4 decided, once a cached record has come out of its RAM.
 module mly_ctxm_lk
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
@@ -49,24 +50,25 @@ module mly_ctxm_lk
     output logic      o_op_pop,
     input  flow_rec_t i_werr_rec,
 
-    // Search of stage 0, answered in stage 1
+    // Tag read of stage 0, search of stage 2, both answered in stage 3
     output logic                                  o_adm_valid,
-    output sig_t                                  o_adm_sig,
-    output bucket_t                               o_adm_bucket,
     output logic      [     SET_W-1:0]            o_adm_set,
+    output logic                                  o_search_valid,
+    output sig_t                                  o_search_sig,
+    output bucket_t                               o_search_bucket,
     input  logic      [   ENTRIES-1:0]            i_ift_match,
     input  logic      [  TAB_WAYS-1:0]            i_ift_way_live,
     input  logic      [   ENTRIES-1:0]            i_ift_loading,
-    output flow_key_t                             o_p1_key,
-    output logic                                  o_p1_valid,
-    output logic      [     IDX_W-1:0]            o_p1_idx,
+    output flow_key_t                             o_p3_key,
+    output logic                                  o_p3_valid,
+    output logic      [     IDX_W-1:0]            o_p3_idx,
     input  logic      [CACHE_WAYS-1:0]            i_cache_hit,
     input  logic      [CACHE_WAYS-1:0]            i_cache_valid,
     input  loc_t      [CACHE_WAYS-1:0]            i_cache_loc,
-    output logic      [           2:0]            o_busy_valid,
-    output logic      [           2:0][SET_W-1:0] o_busy_set,
+    output logic      [           4:0]            o_busy_valid,
+    output logic      [           4:0][SET_W-1:0] o_busy_set,
 
-    // Entry and records read in stage 2
+    // Entry and records read in stage 4
     output logic       [IDX_W-1:0] o_decide_idx,
     input  ift_state_e             i_ift_state,
     input  logic                   i_hold_valid,
@@ -120,10 +122,10 @@ module mly_ctxm_lk
     output logic                  o_job_push,
     output job_t                  o_job,
 
-    // Stage 3
-    output logic                     o_p3_valid,
-    output logic      [ENGINE_W-1:0] o_p3_engine,
-    output dispatch_t                o_p3_disp
+    // Stage 7
+    output logic                     o_p7_valid,
+    output logic      [ENGINE_W-1:0] o_p7_engine,
+    output dispatch_t                o_p7_disp
 );
 
   typedef struct packed {
@@ -164,21 +166,27 @@ module mly_ctxm_lk
   logic retry_restart;
   logic [IDX_W:0] retry_next_start;
   logic retry_cmp_hit;
-  logic p1_behind;
-  logic p2_behind_r;
-  logic [IDX_W:0] p1_start_r;
+  logic p3_behind;
+  logic p4_behind_r;
+  logic [IDX_W:0] p3_start_r;
 
   logic p1_r;
   lk_t p1_q;
+  logic [IDX_W:0] p1_start_r;
   logic p2_r;
   lk_t p2_q;
-  logic [CACHE_WAYS-1:0] p2_cache_hit_r;
-  loc_t [CACHE_WAYS-1:0] p2_cache_loc_r;
-  logic [CACHE_WAYS-1:0] p2_cache_valid_r;
-  logic p2_match_r;
-  logic [IDX_W-1:0] p2_match_idx_r;
-  logic [TAB_WAYS-1:0] p2_bucket_way_live_r;
-  logic p2_bucket_loading_r;
+  logic [IDX_W:0] p2_start_r;
+  logic p3_r;
+  lk_t p3_q;
+  logic p4_r;
+  lk_t p4_q;
+  logic [CACHE_WAYS-1:0] p4_cache_hit_r;
+  loc_t [CACHE_WAYS-1:0] p4_cache_loc_r;
+  logic [CACHE_WAYS-1:0] p4_cache_valid_r;
+  logic p4_match_r;
+  logic [IDX_W-1:0] p4_match_idx_r;
+  logic [TAB_WAYS-1:0] p4_bucket_way_live_r;
+  logic p4_bucket_loading_r;
 
   // Decision history for the same-flow interlock
   logic h1_r;
@@ -190,11 +198,13 @@ module mly_ctxm_lk
   logic walker_on;
   logic orphan;
 
-  // Stage 3
-  dispatch_t p3_disp_r;
-  logic p3_from_cache_r;
-  logic p3_from_hold_r;
-  flow_rec_t p3_hold_rec_r;
+  // Stages 5 to 7
+  logic [1:0] wait_valid_r;
+  logic [1:0][ENGINE_W-1:0] wait_engine_r;
+  dispatch_t [1:0] wait_disp_r;
+  logic [1:0] wait_from_cache_r;
+  dispatch_t p7_disp_r;
+  logic p7_from_cache_r;
 
   // Transaction memory and free cells
   logic init_done;
@@ -215,7 +225,7 @@ module mly_ctxm_lk
       .o_init_done (tm_init_done),
       .o_free_count(tm_free),
       .i_park_valid(o_park_valid),
-      .i_park_desc (p2_q.desc),
+      .i_park_desc (p4_q.desc),
       .i_link_valid(i_park_count != '0 && !(o_alloc_valid && o_alloc_idx == o_park_idx)),
       .i_link_tail (i_park_tail),
       .o_park_slot (o_park_slot),
@@ -245,9 +255,9 @@ module mly_ctxm_lk
   // Keys and home ways of the entries
   flow_key_t key_rd;
   logic [WAY_W-1:0] home_rd;
-  logic [IDX_W-1:0] p1_key_addr;
-  logic [IDX_W-1:0] p1_match_idx;
-  logic p1_match;
+  logic [IDX_W-1:0] p3_key_addr;
+  logic [IDX_W-1:0] p3_match_idx;
+  logic p3_match;
 
   mly_ram_1r1w #(
       .WIDTH(WAY_W + KEY_W),
@@ -256,9 +266,9 @@ module mly_ctxm_lk
       .i_clk  (i_clk),
       .i_we   (o_alloc_valid),
       .i_waddr(o_alloc_idx),
-      .i_wdata({o_alloc_home, p2_q.desc.key}),
-      .i_re   (p1_r),
-      .i_raddr(p1_key_addr),
+      .i_wdata({o_alloc_home, p4_q.desc.key}),
+      .i_re   (p3_r),
+      .i_raddr(p3_key_addr),
       .o_rdata({home_rd, key_rd})
   );
 
@@ -274,14 +284,14 @@ module mly_ctxm_lk
   // Room for the worst case of everything in the stages. Operations never park or take an entry,
   // so a full transaction memory cannot hold back the answer that empties it.
   always_comb begin
-    room_op   = (32'(i_fq_count) + 5 <= FQ_DEPTH) && (32'(i_job_count) + 3 <= JOB_DEPTH);
+    room_op   = (32'(i_fq_count) + 7 <= FQ_DEPTH) && (32'(i_job_count) + 5 <= JOB_DEPTH);
     room_disp = 1'b1;
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (32'(i_disp_count[e]) + 5 > DISP_DEPTH) begin
+      if (32'(i_disp_count[e]) + 9 > DISP_DEPTH) begin
         room_disp = 1'b0;
       end
     end
-    room_ok = room_op && room_disp && (32'(tm_free) >= 4) && (32'(total_free) >= 4);
+    room_ok = room_op && room_disp && (32'(tm_free) >= 6) && (32'(total_free) >= 6);
   end
 
   // A descriptor that never looks up (a SYN of the half-open table, an exception) only needs a
@@ -299,9 +309,10 @@ module mly_ctxm_lk
   end
 
   // Waiting descriptors go ahead of new ones, one lookup at a time. A new descriptor needs room in
-  // the retry queue for itself and the two ahead of it.
-  assign replay_go  = retry_valid && !(p1_r && p1_q.replay) && !(p2_r && p2_q.replay);
-  assign room_retry = 32'(retry_count) + 3 <= RETRY_DEPTH;
+  // the retry queue for itself and the four ahead of it.
+  assign replay_go  = retry_valid && !(p1_r && p1_q.replay) && !(p2_r && p2_q.replay)
+      && !(p3_r && p3_q.replay) && !(p4_r && p4_q.replay);
+  assign room_retry = 32'(retry_count) + 5 <= RETRY_DEPTH;
 
   always_comb begin
     replay_lk = '0;
@@ -318,13 +329,17 @@ module mly_ctxm_lk
   assign o_op_pop = o_adm_valid && i_op_valid;
   assign o_desc_ready = init_done && !i_hold_adm && room_desc && !i_op_valid && !replay_go;
 
-  // Stage 1: encode the match, compare the cache
+  // Stages 1 and 2: wait for the tags
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p1_r <= 1'b0;
+      p2_r <= 1'b0;
+      p3_r <= 1'b0;
     end else begin
       p1_r <= o_adm_valid;
+      p2_r <= p1_r;
+      p3_r <= p2_r;
     end
   end
 
@@ -333,54 +348,64 @@ module mly_ctxm_lk
       p1_q <= adm;
       p1_start_r <= (!i_op_valid && replay_go) ? retry_start : '0;
     end
+    if (p1_r) begin
+      p2_q <= p1_q;
+      p2_start_r <= p1_start_r;
+    end
+    if (p2_r) begin
+      p3_q <= p2_q;
+      p3_start_r <= p2_start_r;
+    end
   end
 
-  // A lookup again after a collision skips the entries it has already compared
-  logic [ENTRIES-1:0] p1_search;
+  // Stage 3: encode the match, compare the cache
 
-  assign p1_search = i_ift_match & ({ENTRIES{1'b1}} << p1_start_r);
+  // A lookup again after a collision skips the entries it has already compared
+  logic [ENTRIES-1:0] p3_search;
+
+  assign p3_search = i_ift_match & ({ENTRIES{1'b1}} << p3_start_r);
 
   always_comb begin
-    p1_match = |p1_search;
-    p1_match_idx = '0;
+    p3_match = |p3_search;
+    p3_match_idx = '0;
     for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (p1_search[i]) begin
-        p1_match_idx = IDX_W'(i);
+      if (p3_search[i]) begin
+        p3_match_idx = IDX_W'(i);
       end
     end
   end
 
   // A descriptor goes behind an older one of its flow that waits to look up again
-  assign p1_behind = (p1_q.lop == LOP_DESC) && !p1_q.replay
-      && (retry_cmp_hit || (retry_push && (p2_q.desc.key == p1_q.desc.key)));
+  assign p3_behind = (p3_q.lop == LOP_DESC) && !p3_q.replay
+      && (retry_cmp_hit || (retry_push && (p4_q.desc.key == p3_q.desc.key)));
 
-  assign p1_key_addr = (p1_q.lop == LOP_DESC) ? p1_match_idx : p1_q.tag;
-  assign o_p1_valid = p1_r;
-  assign o_p1_idx = p1_match_idx;
+  assign p3_key_addr = (p3_q.lop == LOP_DESC) ? p3_match_idx : p3_q.tag;
+  assign o_p3_valid = p3_r;
+  assign o_p3_idx = p3_match_idx;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p2_r <= 1'b0;
+      p4_r <= 1'b0;
     end else begin
-      p2_r <= p1_r;
+      p4_r <= p3_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (p1_r) begin
-      p2_q <= p1_q;
-      p2_cache_hit_r <= i_cache_hit;
-      p2_cache_valid_r <= i_cache_valid;
-      p2_cache_loc_r <= i_cache_loc;
-      p2_match_r <= p1_match;
-      p2_match_idx_r <= p1_match_idx;
-      p2_bucket_way_live_r <= i_ift_way_live;
-      p2_bucket_loading_r <= |(i_ift_loading & ~(ENTRIES'(1) << p1_q.tag));
-      p2_behind_r <= p1_behind;
+    if (p3_r) begin
+      p4_q <= p3_q;
+      p4_cache_hit_r <= i_cache_hit;
+      p4_cache_valid_r <= i_cache_valid;
+      p4_cache_loc_r <= i_cache_loc;
+      p4_match_r <= p3_match;
+      p4_match_idx_r <= p3_match_idx;
+      p4_bucket_way_live_r <= i_ift_way_live;
+      p4_bucket_loading_r <= |(i_ift_loading & ~(ENTRIES'(1) << p3_q.tag));
+      p4_behind_r <= p3_behind;
     end
   end
 
-  // Stage 2: decide
+  // Stage 4: decide
 
   logic fwd1;
   logic fwd2;
@@ -396,11 +421,11 @@ module mly_ctxm_lk
   logic d_alloc;
   logic d_untracked;
 
-  assign fwd1 = h1_r && (h1_key_r == p2_q.desc.key);
-  assign fwd2 = h2_r && (h2_key_r == p2_q.desc.key);
-  assign cam_ok = p2_match_r && (key_rd == p2_q.desc.key);
-  assign collision = p2_match_r && !cam_ok && !fwd1 && !fwd2;
-  assign untracked = p2_q.desc.no_lookup || (p2_q.desc.kind == KIND_EXC);
+  assign fwd1 = h1_r && (h1_key_r == p4_q.desc.key);
+  assign fwd2 = h2_r && (h2_key_r == p4_q.desc.key);
+  assign cam_ok = p4_match_r && (key_rd == p4_q.desc.key);
+  assign collision = p4_match_r && !cam_ok && !fwd1 && !fwd2;
+  assign untracked = p4_q.desc.no_lookup || (p4_q.desc.kind == KIND_EXC);
 
   always_comb begin
     if (fwd1) begin
@@ -408,35 +433,35 @@ module mly_ctxm_lk
     end else if (fwd2) begin
       o_decide_idx = h2_idx_r;
     end else begin
-      o_decide_idx = p2_match_idx_r;
+      o_decide_idx = p4_match_idx_r;
     end
   end
 
   assign entry_hit = (fwd1 || fwd2 || cam_ok) && (i_ift_state != IFT_FREE);
-  assign cache_hit = |p2_cache_hit_r;
-  assign hold_hit  = i_hold_valid && (i_hold_rec.body.key == p2_q.desc.key);
+  assign cache_hit = |p4_cache_hit_r;
+  assign hold_hit  = i_hold_valid && (i_hold_rec.body.key == p4_q.desc.key);
 
   always_comb begin
     o_take_way = '0;
     for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
-      if (p2_cache_hit_r[w]) begin
+      if (p4_cache_hit_r[w]) begin
         o_take_way = $clog2(CACHE_WAYS)'(w);
       end
     end
-    o_alloc_loc = (hold_hit && !cache_hit) ? i_hold_id : p2_cache_loc_r[o_take_way].flow_id;
+    o_alloc_loc = (hold_hit && !cache_hit) ? i_hold_id : p4_cache_loc_r[o_take_way].flow_id;
   end
 
-  wire p2_desc = p2_r && (p2_q.lop == LOP_DESC);
+  wire p4_desc = p4_r && (p4_q.lop == LOP_DESC);
 
   // A signature that matched another flow's entry looks up again from the next entry on, so a
   // collision never loses a descriptor or joins it to the wrong flow
-  assign retry_now = p2_desc && !untracked && (collision || p2_behind_r);
-  assign retry_push = retry_now && !p2_q.replay;
-  assign retry_restart = retry_now && p2_q.replay;
-  assign retry_pop = p2_desc && p2_q.replay && !retry_now;
+  assign retry_now = p4_desc && !untracked && (collision || p4_behind_r);
+  assign retry_push = retry_now && !p4_q.replay;
+  assign retry_restart = retry_now && p4_q.replay;
+  assign retry_pop = p4_desc && p4_q.replay && !retry_now;
   // A descriptor sent behind an older one of its flow searches from entry 0 again, because the
   // older one may take an entry below its collision
-  assign retry_next_start = (collision && !p2_behind_r) ? ((IDX_W + 1)'(p2_match_idx_r) + 1'b1) : '0;
+  assign retry_next_start = (collision && !p4_behind_r) ? ((IDX_W + 1)'(p4_match_idx_r) + 1'b1) : '0;
 
   mly_ctxm_retry #(
       .DEPTH  (RETRY_DEPTH),
@@ -445,7 +470,7 @@ module mly_ctxm_lk
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_push         (retry_push),
-      .i_push_desc    (p2_q.desc),
+      .i_push_desc    (p4_q.desc),
       .i_push_start   (retry_next_start),
       .o_head_valid   (retry_valid),
       .o_head_desc    (retry_desc),
@@ -453,20 +478,20 @@ module mly_ctxm_lk
       .i_pop          (retry_pop),
       .i_restart      (retry_restart),
       .i_restart_start(retry_next_start),
-      .i_cmp_key      (p1_q.desc.key),
+      .i_cmp_key      (p3_q.desc.key),
       .o_cmp_hit      (retry_cmp_hit),
       .o_count        (retry_count)
   );
 
-  assign d_untracked = p2_desc && untracked;
+  assign d_untracked = p4_desc && untracked;
   // A live entry whose parked descriptors are still leaving through the releaser takes a new
   // descriptor into its list, so it cannot overtake them on the way to the engine
   assign walker_on = (i_rel_active && (i_rel_idx == o_decide_idx)) || (i_r1_active && (i_r1_idx == o_decide_idx));
-  assign d_join = p2_desc && !untracked && !retry_now && entry_hit && (i_ift_state == IFT_LIVE)
+  assign d_join = p4_desc && !untracked && !retry_now && entry_hit && (i_ift_state == IFT_LIVE)
       && !walker_on;
-  assign d_park = p2_desc && !untracked && !retry_now && entry_hit
+  assign d_park = p4_desc && !untracked && !retry_now && entry_hit
       && ((i_ift_state != IFT_LIVE) || walker_on);
-  assign d_alloc = p2_desc && !untracked && !retry_now && !entry_hit;
+  assign d_alloc = p4_desc && !untracked && !retry_now && !entry_hit;
 
   assign o_alloc_valid = d_alloc;
   assign o_alloc_idx = cell_idx;
@@ -489,22 +514,22 @@ module mly_ctxm_lk
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_time_shift(i_time_shift),
-      .i_ts((p2_q.desc.kind == KIND_CMD) ? 64'(p2_q.desc.cmd.ts) : 64'(p2_q.desc.pkt.ts)),
-      .i_p2_valid(p2_r),
-      .i_lop(p2_q.lop),
-      .i_key(p2_q.desc.key),
-      .i_home_way(p2_q.desc.h2[WAY_W-1:0]),
-      .i_insert        (p2_q.desc.may_insert || (p2_q.desc.kind == KIND_CMD
-          && p2_q.desc.cmd.op == CMD_INSERT)),
-      .i_tag(p2_q.tag),
-      .i_bucket(p2_q.bucket),
-      .i_way(p2_q.way),
-      .i_victim_order(p2_q.victim_order),
-      .i_way_valid(p2_q.way_valid),
-      .i_cache_valid(p2_cache_valid_r),
-      .i_cache_loc(p2_cache_loc_r),
-      .i_way_live(p2_bucket_way_live_r),
-      .i_bucket_loading(p2_bucket_loading_r),
+      .i_ts((p4_q.desc.kind == KIND_CMD) ? 64'(p4_q.desc.cmd.ts) : 64'(p4_q.desc.pkt.ts)),
+      .i_p4_valid(p4_r),
+      .i_lop(p4_q.lop),
+      .i_key(p4_q.desc.key),
+      .i_home_way(p4_q.desc.h2[WAY_W-1:0]),
+      .i_insert        (p4_q.desc.may_insert || (p4_q.desc.kind == KIND_CMD
+          && p4_q.desc.cmd.op == CMD_INSERT)),
+      .i_tag(p4_q.tag),
+      .i_bucket(p4_q.bucket),
+      .i_way(p4_q.way),
+      .i_victim_order(p4_q.victim_order),
+      .i_way_valid(p4_q.way_valid),
+      .i_cache_valid(p4_cache_valid_r),
+      .i_cache_loc(p4_cache_loc_r),
+      .i_way_live(p4_bucket_way_live_r),
+      .i_bucket_loading(p4_bucket_loading_r),
       .i_hold_valid(i_hold_valid),
       .i_hold_bucket(i_hold_id.bucket),
       .i_hold_way(i_hold_id.way),
@@ -536,40 +561,44 @@ module mly_ctxm_lk
   end
 
   always_ff @(posedge i_clk) begin
-    h1_key_r <= p2_q.desc.key;
+    h1_key_r <= p4_q.desc.key;
     h1_idx_r <= d_alloc ? o_alloc_idx : o_decide_idx;
     h2_key_r <= h1_key_r;
     h2_idx_r <= h1_idx_r;
   end
 
-  // Stage 3: dispatch a join, a cache hit or an untracked descriptor
-
+  // Stages 5 to 7: dispatch a join, a cache hit or an untracked descriptor. Every dispatch waits
+  // for the cache RAM's three-cycle read, so a flow's descriptors reach the engine in order.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_p3_valid <= 1'b0;
+      wait_valid_r <= '0;
+      o_p7_valid   <= 1'b0;
     end else begin
-      o_p3_valid <= d_join || d_untracked || (d_alloc && o_alloc_live);
+      wait_valid_r <= {wait_valid_r[0], d_join || d_untracked || (d_alloc && o_alloc_live)};
+      o_p7_valid   <= wait_valid_r[1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    p3_disp_r.desc <= p2_q.desc;
-    p3_disp_r.ecell <= d_join ? o_decide_idx[CELL_W-1:0] : o_alloc_idx[CELL_W-1:0];
-    p3_disp_r.load <= d_join ? LOAD_JOIN : (d_untracked ? LOAD_UNTRACKED : LOAD_RECORD);
-    p3_disp_r.flow_id <= o_alloc_loc;
-    p3_disp_r.rec <= '0;
-    o_p3_engine <= d_join ? o_decide_idx[IDX_W-1:CELL_W] : o_best_engine;
-    p3_from_cache_r <= d_alloc && cache_hit;
-    p3_from_hold_r <= d_alloc && !cache_hit && hold_hit;
-    p3_hold_rec_r <= i_hold_rec;
+    wait_disp_r[0].desc <= p4_q.desc;
+    wait_disp_r[0].ecell <= d_join ? o_decide_idx[CELL_W-1:0] : o_alloc_idx[CELL_W-1:0];
+    wait_disp_r[0].load <= d_join ? LOAD_JOIN : (d_untracked ? LOAD_UNTRACKED : LOAD_RECORD);
+    wait_disp_r[0].flow_id <= o_alloc_loc;
+    wait_disp_r[0].rec <= (d_alloc && !cache_hit && hold_hit) ? i_hold_rec : '0;
+    wait_engine_r[0] <= d_join ? o_decide_idx[IDX_W-1:CELL_W] : o_best_engine;
+    wait_from_cache_r[0] <= d_alloc && cache_hit;
+    wait_disp_r[1] <= wait_disp_r[0];
+    wait_engine_r[1] <= wait_engine_r[0];
+    wait_from_cache_r[1] <= wait_from_cache_r[0];
+    p7_disp_r <= wait_disp_r[1];
+    o_p7_engine <= wait_engine_r[1];
+    p7_from_cache_r <= wait_from_cache_r[1];
   end
 
   always_comb begin
-    o_p3_disp = p3_disp_r;
-    if (p3_from_cache_r) begin
-      o_p3_disp.rec = i_take_rec;
-    end else if (p3_from_hold_r) begin
-      o_p3_disp.rec = p3_hold_rec_r;
+    o_p7_disp = p7_disp_r;
+    if (p7_from_cache_r) begin
+      o_p7_disp.rec = i_take_rec;
     end
   end
 
@@ -593,24 +622,25 @@ module mly_ctxm_lk
 
 
   // Search and cache ports
-  assign o_adm_sig = signature(adm.desc.h1[31:16], adm.desc.h2[31:16]);
-  assign o_adm_bucket = adm.bucket;
   assign o_adm_set = adm.set;
-  assign o_p1_key = p1_q.desc.key;
-  assign o_busy_valid = {o_adm_valid, p1_r, p2_r};
-  assign o_busy_set = {adm.set, p1_q.set, p2_q.set};
-  assign o_take_set = p2_q.set;
+  assign o_search_valid = p2_r;
+  assign o_search_sig = signature(p2_q.desc.h1[31:16], p2_q.desc.h2[31:16]);
+  assign o_search_bucket = p2_q.bucket;
+  assign o_p3_key = p3_q.desc.key;
+  assign o_busy_valid = {o_adm_valid, p1_r, p2_r, p3_r, p4_r};
+  assign o_busy_set = {adm.set, p1_q.set, p2_q.set, p3_q.set, p4_q.set};
+  assign o_take_set = p4_q.set;
   assign o_hold_take = d_alloc && !cache_hit && hold_hit;
-  assign o_alloc_sig = signature(p2_q.desc.h1[31:16], p2_q.desc.h2[31:16]);
-  assign o_alloc_bucket = p2_q.bucket;
-  assign o_alloc_home = p2_q.desc.h2[WAY_W-1:0];
+  assign o_alloc_sig = signature(p4_q.desc.h1[31:16], p4_q.desc.h2[31:16]);
+  assign o_alloc_bucket = p4_q.bucket;
+  assign o_alloc_home = p4_q.desc.h2[WAY_W-1:0];
 
 `ifndef SYNTHESIS
   a_take_new_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take_valid |-> o_alloc_valid);
   a_retry_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    retry_push |-> !(retry_valid && p2_q.replay));
+    retry_push |-> !(retry_valid && p4_q.replay));
   a_decide_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {d_join, d_park && !d_alloc, d_alloc, d_untracked}

@@ -3,7 +3,7 @@
 // after a failed write) walks its entry's parked list in stage R0, one descriptor per cycle, and stage
 // R1 dispatches each one with everything it needs, so the next job starts in the cycle after the last
 // descriptor of a job is read. A descriptor that parks onto an entry that only R1 still holds gets a
-// continuation job from stage 2, so a flow's descriptors leave in arrival order.
+// continuation job from stage 4, so a flow's descriptors leave in arrival order.
 module mly_ctxm_rel
   import mly_pkg::*;
   import mly_ctxm_pkg::*;

@@ -1,5 +1,5 @@
-// Engine side of the context manager. Each engine has a dispatch queue fed by stage 3 and by the
-// releaser, with stage 3 first in a shared cycle. Retires are taken one per cycle round-robin, and
+// Engine side of the context manager. Each engine has a dispatch queue fed by stage 7 and by the
+// releaser, with stage 7 first in a shared cycle. Retires are taken one per cycle round-robin, and
 // the frames that retires and dropped descriptors free go out through one queue to mly_pstore.
 module mly_ctxm_ret
   import mly_pkg::*;
@@ -13,10 +13,10 @@ module mly_ctxm_ret
     input logic i_clk,
     input logic i_rst_n,
 
-    // Stage 3 and the releaser
-    input  logic                                    i_p3_valid,
-    input  logic      [   ENGINE_W-1:0]             i_p3_engine,
-    input  dispatch_t                               i_p3_disp,
+    // Stage 7 and the releaser
+    input  logic                                    i_p7_valid,
+    input  logic      [   ENGINE_W-1:0]             i_p7_engine,
+    input  dispatch_t                               i_p7_disp,
     input  logic                                    i_rel_valid,
     input  logic      [   ENGINE_W-1:0]             i_rel_engine,
     input  dispatch_t                               i_rel_disp,
@@ -56,9 +56,9 @@ module mly_ctxm_ret
     for (int e = 0; e < NUM_ENGINES; e++) begin
       disp_push[e] = 1'b0;
       disp_in[e]   = i_rel_disp;
-      if (i_p3_valid && (32'(i_p3_engine) == e)) begin
+      if (i_p7_valid && (32'(i_p7_engine) == e)) begin
         disp_push[e] = 1'b1;
-        disp_in[e]   = i_p3_disp;
+        disp_in[e]   = i_p7_disp;
       end else if (i_rel_valid && (32'(i_rel_engine) == e) && disp_fifo_ready[e]) begin
         disp_push[e] = 1'b1;
       end
@@ -66,7 +66,7 @@ module mly_ctxm_ret
   end
 
   assign o_rel_ok = i_rel_valid && disp_fifo_ready[i_rel_engine]
-      && !(i_p3_valid && (i_p3_engine == i_rel_engine));
+      && !(i_p7_valid && (i_p7_engine == i_rel_engine));
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_disp
     mly_fifo #(

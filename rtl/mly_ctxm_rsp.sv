@@ -1,7 +1,7 @@
 // Answers of the flow table and the release queues of the context manager. Record, insert, miss,
 // read-error and victim answers become release jobs, and so does a replace whose write failed.
 // Full-bucket answers and failed write-backs (which come on their own answer channel) become
-// operations that go down the lookup stages. Jobs from the table, from stage 2 and from drains wait
+// operations that go down the lookup stages. Jobs from the table, from stage 4 and from drains wait
 // in three queues served round-robin. Every answer is taken in the cycle it is offered, so answers
 // that wait for engine room never hold up the answers to deletes queued behind them in mly_ftab.
 module mly_ctxm_rsp
@@ -44,10 +44,10 @@ module mly_ctxm_rsp
     output flow_rec_t                  o_werr_rec,
     output logic      [WERR_CNT_W-1:0] o_werr_count,
 
-    // Jobs from stage 2 and from drains
-    input  logic             i_p2_push,
-    input  job_t             i_p2_job,
-    output logic [CNT_W-1:0] o_p2_count,
+    // Jobs from stage 4 and from drains
+    input  logic             i_p4_push,
+    input  job_t             i_p4_job,
+    output logic [CNT_W-1:0] o_p4_count,
     input  logic             i_drain_push,
     input  job_t             i_drain_job,
     output logic             o_drain_ready,
@@ -83,7 +83,7 @@ module mly_ctxm_rsp
   logic [1:0] index;
   logic any;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the stage 2 queue's fill count is needed, for admission
+  // Only the stage 4 queue's fill count is needed, for admission
   logic [2:0][CNT_W-1:0] count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -206,8 +206,8 @@ module mly_ctxm_rsp
   );
 
   // Job queues. The table's queue has a place for every answer that can be outstanding.
-  assign push   = {i_drain_push, i_p2_push, i_rsp_valid && takes_job && ready[0]};
-  assign job_in = {i_drain_job, i_p2_job, rsp_job};
+  assign push   = {i_drain_push, i_p4_push, i_rsp_valid && takes_job && ready[0]};
+  assign job_in = {i_drain_job, i_p4_job, rsp_job};
 
   mly_fifo_ram #(
       .WIDTH($bits(job_t)),
@@ -256,7 +256,7 @@ module mly_ctxm_rsp
 
   assign o_job_valid = any;
   assign o_job = head[index];
-  assign o_p2_count = count[1];
+  assign o_p4_count = count[1];
   assign o_drain_ready = ready[2];
 
 `ifndef SYNTHESIS
@@ -271,8 +271,8 @@ module mly_ctxm_rsp
       && ((i_wb_rsp.status == FST_DONE) || (i_wb_rsp.status == FST_WR_ERR)));
   a_no_write_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> i_rsp.op != FOP_WRITE);
-  a_p2_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_push |-> ready[1]);
+  a_p4_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p4_push |-> ready[1]);
   a_drain_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_push |-> ready[2]);
 `endif

@@ -1,7 +1,8 @@
-// Requests of the context manager to the flow table, on two channels. Stage 2 decisions and drain
+// Requests of the context manager to the flow table, on two channels. Stage 4 decisions and drain
 // requests share the request queue, and writes of evicted cache lines have a queue of their own. An
 // evicted line waits in the hold register while that queue is full or out of credits, and a lookup
-// of the flow can take the record back from there. The request head is held back while a write to
+// of the flow can take the record back from there. A fill may evict only when every eviction still
+// on its way from the cache finds a place in the queue or the hold register. The request head is held back while a write to
 // its bucket waits in the write-back queue, so mly_ftab never reads a record older than one that has
 // left the context manager.
 module mly_ctxm_treq
@@ -17,19 +18,20 @@ module mly_ctxm_treq
     input logic i_clk,
     input logic i_rst_n,
 
-    // Stage 2 decision, always taken
-    input logic      i_p2_push,
-    input ftab_req_t i_p2_req,
+    // Stage 4 decision, always taken
+    input logic      i_p4_push,
+    input ftab_req_t i_p4_req,
 
     // Hold register
-    input  logic      i_evict_valid,
-    input  flow_rec_t i_evict_rec,
-    input  loc_t      i_evict_loc,
-    input  logic      i_hold_take,
-    output logic      o_hold_next,
-    output logic      o_hold_valid,
-    output flow_rec_t o_hold_rec,
-    output flow_id_t  o_hold_id,
+    input  logic            i_evict_valid,
+    input  flow_rec_t       i_evict_rec,
+    input  loc_t            i_evict_loc,
+    input  logic      [1:0] i_evict_pending,
+    output logic            o_evict_room,
+    input  logic            i_hold_take,
+    output logic            o_hold_valid,
+    output flow_rec_t       o_hold_rec,
+    output flow_id_t        o_hold_id,
 
     // A write answered, or its failure taken by the lookup stages
     input  logic            i_wr_done,
@@ -70,6 +72,7 @@ module mly_ctxm_treq
   logic req_ready;
   logic req_head_valid;
   logic req_blocked;
+  logic [$clog2(WB_DEPTH+1)-1:0] wb_count;
 
   // Write of an evicted record
   function automatic ftab_req_t write_req(flow_rec_t rec, loc_t loc);
@@ -88,8 +91,8 @@ module mly_ctxm_treq
   assign evict_req = write_req(i_evict_rec, i_evict_loc);
 
   // Request queue, the decision first
-  assign o_drain_acc = i_drain_push && req_ready && !i_p2_push;
-  assign req_push = i_p2_push || o_drain_acc;
+  assign o_drain_acc = i_drain_push && req_ready && !i_p4_push;
+  assign req_push = i_p4_push || o_drain_acc;
 
   mly_fifo #(
       .WIDTH($bits(ftab_req_t)),
@@ -99,7 +102,7 @@ module mly_ctxm_treq
       .i_rst_n(i_rst_n),
       .i_valid(req_push),
       .o_ready(req_ready),
-      .i_data (i_p2_push ? i_p2_req : i_drain_req),
+      .i_data (i_p4_push ? i_p4_req : i_drain_req),
       .o_valid(req_head_valid),
       .i_ready(i_req_ready && !req_blocked),
       .o_data (o_req),
@@ -135,7 +138,7 @@ module mly_ctxm_treq
       .o_valid(o_wb_valid),
       .i_ready(i_wb_ready),
       .o_data (o_wb),
-      .o_count()
+      .o_count(wb_count)
   );
 
   // Buckets of the queued write-backs, kept in step with the queue
@@ -191,8 +194,23 @@ module mly_ctxm_treq
 
   assign o_req_valid = req_head_valid && !req_blocked;
 
-  // Hold register. A fill may evict only when the register will be free in the next cycle, which
-  // lets evicting fills run back to back while the queue takes their writes.
+  // Room for one more eviction. Queue places, credits and the hold register only grow until an
+  // eviction arrives, so counting the evictions on their way is enough. An eviction that finds the
+  // register taken arrives in a cycle where the held record leaves, for the queue or to a lookup.
+  logic [WR_W:0] credit_places;
+  logic [$clog2(WB_DEPTH+1):0] queue_places;
+  logic [2:0] needed;
+
+  assign needed = 3'(i_evict_pending) + 3'd1 - 3'(!hold_r);
+  assign queue_places = ($clog2(
+      WB_DEPTH + 1
+  ) + 1)'(WB_DEPTH) - ($clog2(
+      WB_DEPTH + 1
+  ) + 1)'(wb_count);
+  assign credit_places = (WR_W + 1)'(WR_CREDITS) - (WR_W + 1)'(wr_out_r);
+  assign o_evict_room = (32'(queue_places) >= 32'(needed)) && (32'(credit_places) >= 32'(needed));
+
+  // Hold register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_r <= 1'b0;
@@ -202,8 +220,6 @@ module mly_ctxm_treq
       hold_r <= 1'b0;
     end
   end
-
-  assign o_hold_next = (i_evict_valid && !evict_push) || (hold_r && !hold_push && !i_hold_take);
 
   always_ff @(posedge i_clk) begin
     if (i_evict_valid && !evict_push) begin
@@ -218,10 +234,11 @@ module mly_ctxm_treq
 
 `ifndef SYNTHESIS
   // Admission reserved room for every decision
-  a_p2_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p2_push |-> req_ready);
+  a_p4_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p4_push |-> req_ready);
   a_hold_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evict_valid |-> !hold_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_evict_valid && hold_r |-> hold_push || i_hold_take);
   a_wr_done_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_done |-> wr_out_r != '0);
   a_credit_range :
