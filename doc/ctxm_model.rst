@@ -76,25 +76,35 @@ Cycle model
 -----------
 
 ``model/mly_ctx_pipe.m`` has three flows in one cache set of one line, three in-flight entries, three
-slots, one write-back register, a table queue of three and an engine queue of six. One rule firing is
+slots, one write-back register, a table queue of three and an engine queue of ten. One rule firing is
 one clock. In each cycle the environment chooses whether a descriptor arrives, whether the table
 answers its oldest request, whether the engine finishes a descriptor, whether a retire arrives and
 which draining entry, if any, mly_reasm answers. Inside the cycle the retire is applied first, then
-the drain answer and the table answer, the stage 2 decision, the releaser (R1 into the engine
-queue, then R0 reads the next descriptor of its job and takes the next job when its list is
-empty), one drain, and the shift of the stages with admission into stage 0. Release jobs wait in
-one queue in the order they were made.
+the drain answer and the table answer, stage 7 into the engine queue, the stage 4 decision, the
+releaser (R1 into the engine queue when stage 7 left it free, then R0 reads the next descriptor of
+its job and takes the next job when its list is empty), one drain, and the shift of the stages with
+the signature search of stage 2 and admission into stage 0. Release jobs wait in one queue in the
+order they were made.
 
-A descriptor reads the signature CAM and the cache tags in stage 0 and keeps what it read. In stage 2
-it acts on the entry state as it is then, with the match taken from the same-flow interlock when an
-older descriptor of its flow was in stage 1 or 2 at its admission. The checks are one entry per flow,
-one copy of a record, no table read for a flow held on chip, dispatch in arrival order, slot and
-reference counts, at most one release job per entry, and no deadlock.
+A descriptor reads the cache tags in stage 0 and the signature CAM in stage 2, and keeps what it
+read. In stage 4 it acts on the entry state as it is then, with the match taken from the same-flow
+interlock when an older descriptor of its flow was in stage 3 or 4 at its search. A decision takes
+its reference at once, and its dispatch reaches the engine queue from stage 7, as in the RTL, where
+it waits for the record to come out of the cache RAM. The checks are one entry per flow, one copy
+of a record, no table read for a flow held on chip, dispatch in arrival order, slot and reference
+counts, at most one release job per entry, and no deadlock.
 
 A run has five descriptors. The releaser in two stages and the drain answer made the state space
 larger. With six descriptors the run passed 2,000,000 states and was still proving liveness after
-four minutes on a loaded machine, so we cut it to five. With the old releaser it ran six. Left out: the engines and the out-of-order path (a finish is one cycle), commands, memory
-errors, replacement, and the key confirm of a signature match (flows have distinct signatures).
+four minutes on a loaded machine, so we cut it to five. With the old releaser it ran six. The two
+tag stages and the three dispatch stages took it from 459,487 to 645,115 states. Left out: the
+engines and the out-of-order path (a finish is one cycle), commands, memory errors, replacement, and
+the key confirm of a signature match (flows have distinct signatures).
+
+To check that the model depends on the new stages, we ran it twice with one of them taken out. With
+the drain waiting only for stages 0 and 1, a lookup missed a flow whose record the drain had just
+put in the cache ("miss on a flow held on chip"). With the interlock at the search taken only
+against stage 4, a flow took two entries.
 
 Results
 -------
@@ -114,12 +124,12 @@ upper bounds.
    * - mly_ctx_msg
      - 2,748,589
      - 7,655,500
-     - 166 s
+     - 191 s
      - no error
    * - mly_ctx_pipe
-     - 459,487
-     - 2,219,824
-     - 130 s
+     - 645,115
+     - 2,653,957
+     - 175 s
      - no error
 
 Counterexamples
@@ -265,10 +275,10 @@ RTL and repeat the model's hazards at a level the model leaves out.
 
    * - P6 (removed)
      - Without R1 in the walk check, a descriptor of an entry whose last parked descriptor waits in
-       R1 joins, and stage 3 puts it into the engine queue ahead of that descriptor.
+       R1 joins, and stage 7 puts it into the engine queue ahead of that descriptor.
      - Rule 12, an entry is walked while R1 holds one of its descriptors.
      - The cycle model (dispatch out of order after 223 states). In the RTL, R1 waits only when
-       stage 3 takes its engine queue in the same cycle, and with the check taken out no unit run
+       stage 7 takes its engine queue in the same cycle, and with the check taken out no unit run
        dispatched out of order; ``+test=rel_orphan`` fails only because no descriptor parks behind
        R1 any more.
    * - P7 (removed)
@@ -283,13 +293,22 @@ RTL and repeat the model's hazards at a level the model leaves out.
        cycle where a drain returned a cell too, when R1 held a dropped descriptor.
      - R1 returns its cell only in the cycle it leaves, and leaves only when the cell port is free.
      - ``+test=errors`` (seeds 1, 3, 4, 5, 8, 9), assertion ``a_cell_once``.
+   * - T15 (removed)
+     - Without the hold register in the replacement filter, a full-bucket answer replaces the way
+       of a flow whose evicted record waits in the hold register for a write-back credit. The flow
+       is ended from its stale table copy, or the held write lands on the new flow's way.
+     - Rule 8.
+     - ``+test=hold_replace``, which counts the full-bucket decisions made while the hold register
+       holds a flow of their bucket and fails if there is none.
 
 The tests named for the rows marked "removed" and for T1, T2 and T4 were checked by building the RTL
 with that mechanism taken out and running every test in ``dv/unit/ctxm/runs``. Each such build failed
 the tests named. For P6 and P7 the RTL builds were run only on ``+test=rel_orphan``,
 ``+test=rel_rate``, ``+test=release_join``, ``+test=drain_park``, ``+test=random +seed=2`` and
-``+test=burst``. Taking out the check of the hold register in the replacement filter (part of rule 8)
-failed no test, so that part has no covering test yet.
+``+test=burst``. These builds were of the RTL before the cache RAMs took three cycles, and they were
+not repeated after that change. For T15 the check was taken out of the replacement filter only (a
+failed write-back still looks at the hold register), and ``+test=hold_replace`` failed on each of
+seeds 1 to 6 and passes on all of them with the check.
 
 Rules
 -----
@@ -304,7 +323,10 @@ Ownership
    table queue or mly_ftab's write queue, or its table way. A cache hit moves the record to the engine and
    invalidates the line in the cycle the lookup decides.
 2. An evicted record goes straight into the write-back queue when that queue has a place and a
-   credit is free, and waits in the hold register otherwise. A lookup that finds its flow's record
+   credit is free, and waits in the hold register otherwise. The record comes out of the cache RAM
+   three cycles after its fill, so a fill evicts only when the queue's free places and credits,
+   with the hold register if it is free, cover that eviction and those still on their way. A
+   lookup that finds its flow's record
    in the hold register takes it from there, and the write is not sent. A record already in the
    write-back queue or in mly_ftab's write queue is served to a later read of that record from the
    write data, because the read waits for the write (rule 22).
@@ -361,7 +383,9 @@ Lookup stages
 13. An entry drains only when its reference count is zero and its parked list is empty. A live
     entry never has a parked list (rule 12), and only a live entry drains.
 14. A drain writes the cache, deletes the record or reloads it only when no lookup of the same cache
-    set is in stages 0 to 2. If it has waited two cycles, admission stops until it is done.
+    set is in stages 0 to 4. If it has waited two cycles, admission stops until it is done. A lookup
+    admitted after an evicting fill decides at least four cycles later, when the victim's record
+    has left the cache RAM for the hold register or the write-back queue.
 15. Admission reserves an entry, a slot, room in the table queue and room in every engine queue for
     each descriptor in the stages. A full-bucket answer or a write error needs only room in the table
     queue and the release queue, so parked descriptors can never hold back the answer that frees
@@ -375,11 +399,11 @@ Lookup stages
     credit comes back when the write is answered or its failure leaves that queue, so every failed
     write-back finds a place. There are 192 credits: one write-back per cycle over a 400 ns round
     trip (144 cycles) and about 40 cycles in mly_ftab and the queues keeps 184 in flight. Target 1
-    needs 0.827 per cycle, about 150. A continuation job of rule 12 goes to the stage 2 job queue,
+    needs 0.827 per cycle, about 150. A continuation job of rule 12 goes to the stage 4 job queue,
     whose room admission reserves like that of a failed insert. A descriptor that never looks up (a
     SYN of the half-open table or an exception) needs only room in the engine queues.
 16. Retires, drains and releases never wait for the lookup stages, except for rule 14. A release
-    yields the engine queue to stage 3 in the same cycle.
+    yields the engine queue to stage 7 in the same cycle.
 
 Other decisions
 ~~~~~~~~~~~~~~~

@@ -6,7 +6,7 @@ const
   NSLOT: 3;       -- transaction-memory slots
   MAXD: 5;        -- descriptors over the run
   FQD: 3;         -- table queue depth
-  EQD: 6;         -- engine queue depth
+  EQD: 10;        -- engine queue depth
 
 type
   flow_t: 0..NF-1;
@@ -24,14 +24,21 @@ type
     seq: seq_t;
   end;
 
-  -- stage register: descriptor and what was read for it at admission
+  -- stage register: descriptor and what was read for it on its way to stage 4
   stage_t: record
     valid: boolean;
     d: desc_t;
-    cam: entx_t;            -- signature match taken in stage 0
-    tag_hit: boolean;       -- cache tag compare in stage 1
+    cam: entx_t;            -- signature match taken in stage 2
+    tag_hit: boolean;       -- cache tags read in stage 0
     ahead: entx_t;          -- entry forwarded from an older same-flow descriptor
     fwd: boolean;
+  end;
+
+  -- dispatch decided in stage 4, waiting for the cache record until stage 7
+  wait_t: record
+    valid: boolean;
+    ent: ent_t;
+    d: desc_t;
   end;
 
   ent_rec: record
@@ -63,9 +70,16 @@ var
   s0: stage_t;
   s1: stage_t;
   s2: stage_t;
+  s3: stage_t;
+  s4: stage_t;
   -- decisions of the last two cycles, for the same-flow interlock
   h1: stage_t;
   h2: stage_t;
+  -- dispatches in stages 5 to 7, and the one stage 4 decides in this cycle
+  p5: wait_t;
+  p6: wait_t;
+  p7: wait_t;
+  pd: wait_t;
 
   ent: array [ent_t] of ent_rec;
   slots: pn_t;
@@ -150,7 +164,7 @@ end;
 function set_busy(): boolean;
 begin
   -- every flow shares the one set, so any lookup in the stages blocks a fill
-  return s0.valid | s1.valid | s2.valid;
+  return s0.valid | s1.valid | s2.valid | s3.valid | s4.valid;
 end;
 
 function parked_total(): 0..NENT*NSLOT;
@@ -178,6 +192,9 @@ begin
   if r1_valid & r1_ent = x then
     c := c + 1;
   end;
+  if p5.valid & p5.ent = x then c := c + 1; end;
+  if p6.valid & p6.ent = x then c := c + 1; end;
+  if p7.valid & p7.ent = x then c := c + 1; end;
   return c;
 end;
 
@@ -191,10 +208,13 @@ begin
   eqn := eqn + 1;
 end;
 
+-- a decision takes its reference at once and reaches the engine queue from stage 7
 procedure dispatch(x: ent_t; d: desc_t);
 begin
   ent[x].ref := ent[x].ref + 1;
-  enqueue(x, d);
+  pd.valid := true;
+  pd.ent := x;
+  pd.d := d;
 end;
 
 procedure job_push(x: ent_t);
@@ -228,7 +248,13 @@ begin
   s.valid := false;
 end;
 
--- stage 2: act on the entry state as it is now, with the match taken from
+procedure clear_wait(var w: wait_t);
+begin
+  undefine w;
+  w.valid := false;
+end;
+
+-- stage 4: act on the entry state as it is now, with the match taken from
 -- the interlock when an older descriptor of the flow was in the stages
 procedure decide(var s: stage_t);
 var x: entx_t;
@@ -288,18 +314,25 @@ end;
 -- Admission needs a free entry and a free slot for the worst case of each
 -- descriptor in the stages, so a decision never fails.
 function admit_ok(): boolean;
-var need: 0..3;
+var need: 0..5;
+var waiting: 0..3;
 var freeent: 0..NENT;
 begin
   need := 0;
   if s0.valid then need := need + 1; end;
   if s1.valid then need := need + 1; end;
   if s2.valid then need := need + 1; end;
+  if s3.valid then need := need + 1; end;
+  if s4.valid then need := need + 1; end;
+  waiting := 0;
+  if p5.valid then waiting := waiting + 1; end;
+  if p6.valid then waiting := waiting + 1; end;
+  if p7.valid then waiting := waiting + 1; end;
   freeent := 0;
   for x: ent_t do
     if ent[x].st = FREE then freeent := freeent + 1; end;
   end;
-  return freeent > need & NSLOT - slots > need & fqn + need < FQD & eqn + need < EQD;
+  return freeent > need & NSLOT - slots > need & fqn + need < FQD & eqn + need + waiting < EQD;
 end;
 
 -- one clock
@@ -361,13 +394,20 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean; dans: entx_t d
       undefine fq[fqn];
     end;
 
-    -- stage 2 decides on the entry state and the releaser stages as they stand
-    if s2.valid then
-      decide(s2);
+    -- stage 7 enters the engine queue, ahead of the releaser
+    if p7.valid then
+      enqueue(p7.ent, p7.d);
     end;
 
-    -- R1 enters the engine queue, leaving it room for what admission reserved
-    if r1_valid & eqn + 3 < EQD then
+    -- stage 4 decides on the entry state and the releaser stages as they stand
+    clear_wait(pd);
+    if s4.valid then
+      decide(s4);
+    end;
+
+    -- R1 enters the engine queue in a cycle that stage 7 leaves free, leaving it room for what
+    -- admission reserved
+    if r1_valid & !p7.valid & eqn + 8 < EQD then
       enqueue(r1_ent, r1_d);
       r1_valid := false;
       undefine r1_ent;
@@ -408,7 +448,8 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean; dans: entx_t d
     -- in the stages; a dirty victim goes to the table queue
     drained := false;
     for x: ent_t do
-      if !drained & ent[x].st = DRAINING & !ent[x].dwait & !s1.valid & !s0.valid & fqn < FQD
+      if !drained & ent[x].st = DRAINING & !ent[x].dwait & !s3.valid & !s2.valid & !s1.valid
+         & !s0.valid & fqn < FQD
          & (!line_valid | !line_dirty | !wb_valid) then
         if line_valid & line_dirty then
           wb_valid := true;
@@ -442,10 +483,25 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean; dans: entx_t d
     end;
 
     -- shift
+    p7 := p6;
+    p6 := p5;
+    p5 := pd;
+    clear_wait(pd);
+    if !p5.valid then clear_wait(p5); end;
+    if !p6.valid then clear_wait(p6); end;
+    if !p7.valid then clear_wait(p7); end;
     h2 := h1;
-    h1 := s2;
+    h1 := s4;
+    s4 := s3;
+    s3 := s2;
     s2 := s1;
     s1 := s0;
+
+    -- stage 2 searches the signatures, interlocked against the two older stages
+    if s2.valid then
+      s2.cam := entry_of(s2.d.flow);
+      s2.fwd := s3.valid & s3.d.flow = s2.d.flow | s4.valid & s4.d.flow = s2.d.flow;
+    end;
 
     -- stage 0 admission, held while an answered drain waits for its set; a drain that waits for
     -- the out-of-order path holds nothing up
@@ -456,23 +512,19 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean; dans: entx_t d
       s0.valid := true;
       s0.d.flow := inflow;
       s0.d.seq := nextseq[inflow];
-      s0.cam := entry_of(inflow);
+      undefine s0.cam;
       s0.tag_hit := line_valid & line_flow = inflow;
       s0.fwd := false;
       undefine s0.ahead;
-      -- same-flow interlock against the two older stages
-      if s1.valid & s1.d.flow = inflow | s2.valid & s2.d.flow = inflow then
-        s0.fwd := true;
-      end;
     else
       clear_stage(s0);
     end;
 
     -- forward the entry an older same-flow descriptor decided on
-    if s2.valid & s2.fwd & h1.valid & h1.d.flow = s2.d.flow then
-      s2.ahead := h1.ahead;
-    elsif s2.valid & s2.fwd & h2.valid & h2.d.flow = s2.d.flow then
-      s2.ahead := h2.ahead;
+    if s4.valid & s4.fwd & h1.valid & h1.d.flow = s4.d.flow then
+      s4.ahead := h1.ahead;
+    elsif s4.valid & s4.fwd & h2.valid & h2.d.flow = s4.d.flow then
+      s4.ahead := h2.ahead;
     end;
     if !h1.valid then clear_stage(h1); end;
     if !h2.valid then clear_stage(h2); end;
@@ -481,7 +533,8 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean; dans: entx_t d
 end;
 
 rule "finished"
-  arrived = MAXD & !s0.valid & !s1.valid & !s2.valid & eqn = 0 & !rt_valid & fqn = 0
+  arrived = MAXD & !s0.valid & !s1.valid & !s2.valid & !s3.valid & !s4.valid
+    & !p5.valid & !p6.valid & !p7.valid & eqn = 0 & !rt_valid & fqn = 0
     & rj = NENT & jqn = 0 & !r1_valid
     & forall x: ent_t do ent[x].st = FREE end
 ==>
@@ -498,8 +551,14 @@ begin
   clear_stage(s0);
   clear_stage(s1);
   clear_stage(s2);
+  clear_stage(s3);
+  clear_stage(s4);
   clear_stage(h1);
   clear_stage(h2);
+  clear_wait(p5);
+  clear_wait(p6);
+  clear_wait(p7);
+  clear_wait(pd);
   undefine ent;
   for x: ent_t do
     ent[x].st := FREE;
@@ -544,5 +603,6 @@ invariant "reference counts"
   end;
 
 liveness "progress"
-  !s0.valid & !s1.valid & !s2.valid & eqn = 0 & !rt_valid & fqn = 0 & !r1_valid
+  !s0.valid & !s1.valid & !s2.valid & !s3.valid & !s4.valid & !p5.valid & !p6.valid & !p7.valid
+    & eqn = 0 & !rt_valid & fqn = 0 & !r1_valid
     & forall x: ent_t do ent[x].st = FREE end;

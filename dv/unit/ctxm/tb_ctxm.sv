@@ -167,6 +167,7 @@ module tb_ctxm
   int unsigned job_stalls = 0;
   int unsigned walk_parks = 0;
   int unsigned orphan_parks = 0;
+  int unsigned hold_full = 0;
   bit exp_rrec[MAX_FLOWS];
   rsum_t exp_rsum[MAX_FLOWS][2];
 
@@ -857,6 +858,10 @@ module tb_ctxm
         job_stalls++;
       if (u_dut.u_rel.o_job_active && u_dut.u_rel.i_park_same) walk_parks++;
       if (u_dut.u_lk.orphan) orphan_parks++;
+      if (u_dut.u_lk.u_full.i_p4_valid && (u_dut.u_lk.u_full.i_lop == mly_ctxm_pkg::LOP_FULL)
+          && u_dut.u_lk.u_full.i_hold_valid
+          && (u_dut.u_lk.u_full.i_hold_bucket == u_dut.u_lk.u_full.i_bucket))
+        hold_full++;
     end
   end
 
@@ -1026,6 +1031,16 @@ module tb_ctxm
         burst_pct = 0;
         stall_pct = 70;
         cmd_pct   = 0;
+      end
+      // Full-bucket answers decided while the hold register holds a flow of their bucket, because
+      // write-backs are answered late and their credits run out
+      "hold_replace": begin
+        num_flows = 12;
+        same_set  = 1'b1;
+        burst_pct = 0;
+        stall_pct = 70;
+        cmd_pct   = 0;
+        wr_lat    = 200;
       end
       // Back-to-back descriptors with no stalls, to measure the sustained rate
       "rate": begin
@@ -1213,10 +1228,13 @@ module tb_ctxm
     $display("release jobs %0d, cycles a one-descriptor job waited %0d, parks onto the walk %0d",
              job_takes, job_stalls, walk_parks);
     $display("parks behind a descriptor in the dispatch stage of the releaser %0d", orphan_parks);
+    $display("full-bucket decisions with a flow of the bucket in the hold register %0d", hold_full);
+    if (test_name == "hold_replace" && hold_full == 0)
+      fail("no full-bucket decision while the hold register held a flow of its bucket");
     if (test_name == "wb_pair" && both_cycles == 0)
       fail("no lookup and write-back were taken in the same cycle");
     // One job per cycle: a job of one descriptor waits only for the dispatch stage to yield to
-    // stage 3 or for the location write port
+    // stage 7 or for the location write port
     if (test_name == "rel_rate" && (job_stalls * 20 > job_takes || walk_parks == 0))
       fail("releaser slower than one job per cycle, or no park onto a walked entry");
     if (test_name == "rel_orphan" && orphan_parks == 0)
