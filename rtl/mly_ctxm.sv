@@ -266,41 +266,47 @@ module mly_ctxm
   flow_rec_t evict_rec;
   loc_t evict_loc;
   logic fill_set_full;
+  logic fill_next_load;
+  logic [SET_W-1:0] fill_next_set;
+  logic fill_hold;
 
   mly_ctxm_cache #(
       .SETS(SETS),
       .WAYS(CACHE_WAYS)
   ) u_cache (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_lk_valid     (adm_valid),
-      .i_lk_set       (adm_set),
-      .i_p1_key       (p3_key),
-      .o_p1_hit       (c_p3_hit),
-      .o_p1_valid     (c_p3_valid),
-      .o_p1_loc       (c_p3_loc),
-      .i_take_valid   (take_valid),
-      .i_take_set     (take_set),
-      .i_take_way     (take_way),
-      .o_take_rec     (take_rec),
-      .i_fill_valid   (c_fill_valid),
-      .i_fill_set     (d1_set),
-      .i_fill_key     (d1_rec.body.key),
-      .i_fill_loc     (d1_loc),
-      .i_fill_rec     (d1_rec),
-      .o_fill_evicts  (fill_set_full),
-      .o_evict_valid  (evict_valid),
-      .o_evict_rec    (evict_rec),
-      .o_evict_loc    (evict_loc),
-      .o_evict_pending(evict_pending),
-      .i_walk_valid   (i_age_valid),
-      .o_walk_ready   (o_age_ready),
-      .i_walk_set     (i_age_set),
-      .i_walk_way     (i_age_way),
-      .o_walk_rvalid  (o_age_rsp_valid),
-      .o_walk_live    (o_age_rsp_live),
-      .o_walk_id      (o_age_rsp_id),
-      .o_walk_rec     (o_age_rsp_rec)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_lk_valid      (adm_valid),
+      .i_lk_set        (adm_set),
+      .i_p1_key        (p3_key),
+      .o_p1_hit        (c_p3_hit),
+      .o_p1_valid      (c_p3_valid),
+      .o_p1_loc        (c_p3_loc),
+      .i_take_valid    (take_valid),
+      .i_take_set      (take_set),
+      .i_take_way      (take_way),
+      .o_take_rec      (take_rec),
+      .i_fill_next_load(fill_next_load),
+      .i_fill_next_set (fill_next_set),
+      .o_fill_hold     (fill_hold),
+      .i_fill_valid    (c_fill_valid),
+      .i_fill_set      (d1_set),
+      .i_fill_key      (d1_rec.body.key),
+      .i_fill_loc      (d1_loc),
+      .i_fill_rec      (d1_rec),
+      .o_fill_evicts   (fill_set_full),
+      .o_evict_valid   (evict_valid),
+      .o_evict_rec     (evict_rec),
+      .o_evict_loc     (evict_loc),
+      .o_evict_pending (evict_pending),
+      .i_walk_valid    (i_age_valid),
+      .o_walk_ready    (o_age_ready),
+      .i_walk_set      (i_age_set),
+      .i_walk_way      (i_age_way),
+      .o_walk_rvalid   (o_age_rsp_valid),
+      .o_walk_live     (o_age_rsp_live),
+      .o_walk_id       (o_age_rsp_id),
+      .o_walk_rec      (o_age_rsp_rec)
   );
 
 
@@ -612,7 +618,9 @@ module mly_ctxm
       .i_parked     (d1_parked),
       .i_busy_valid (busy_valid),
       .i_busy_set   (busy_set),
-      .i_fill_block (fill_set_full && (take_valid || !evict_room)),
+      .i_fill_block (fill_hold || (fill_set_full && (take_valid || !evict_room))),
+      .o_next_load  (fill_next_load),
+      .o_next_set   (fill_next_set),
       .o_fq_push    (d1_fq_push),
       .o_fq_req     (d1_fq_req),
       .i_fq_acc     (d1_fq_acc),

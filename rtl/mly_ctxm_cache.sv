@@ -3,7 +3,8 @@
 // A fill takes a free way or the set's round-robin victim; the victim's record is read in the cycle the
 // new one is written and comes out on the evict port three cycles later. Every line is written back on
 // eviction, because almost every live period changes the record. Tags and records sit in RAMs fed
-// from registered copies of their inputs, so every read returns three cycles after it is issued.
+// from registered copies of their inputs, so every read returns three cycles after it is issued. The
+// valid bits and victim pointers are flops, read and written through registered copies of the set.
 module mly_ctxm_cache
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
@@ -31,7 +32,10 @@ module mly_ctxm_cache
     input  logic      [WAY_W_C-1:0] i_take_way,
     output flow_rec_t               o_take_rec,
 
-    // Fill from a drain
+    // Fill from a drain, its set given a cycle ahead
+    input  logic                  i_fill_next_load,
+    input  logic      [SET_W-1:0] i_fill_next_set,
+    output logic                  o_fill_hold,
     input  logic                  i_fill_valid,
     input  logic      [SET_W-1:0] i_fill_set,
     input  flow_key_t             i_fill_key,
@@ -66,8 +70,7 @@ module mly_ctxm_cache
 
   logic [WAYS-1:0][SETS-1:0] valid_r;
   logic [SETS-1:0][WAY_W_C-1:0] victim_r;
-  logic [2:0][SET_W-1:0] set_r;
-  logic [SET_W-1:0] p1_set_r;
+  logic [1:0][SET_W-1:0] set_r;
   logic [WAYS-1:0][TAG_W-1:0] tag_rd;
   logic [WAYS-1:0] fill_free;
   logic [WAY_W_C-1:0] fill_way;
@@ -77,6 +80,53 @@ module mly_ctxm_cache
   logic data_re;
   logic [SET_W+WAY_W_C-1:0] data_raddr;
   tag_t fill_tag;
+  logic walk_read;
+
+  // Valid bits and victim pointers. Each reader and writer has a registered copy of its set for
+  // every slice of SLICE_SETS sets, so no set bit drives more than a slice. Takes and fills reach
+  // the flops one cycle after they are decided. A lookup then reads the state two cycles old, which
+  // the same-flow interlock covers, and a fill waits when a take or fill of its set was decided in
+  // the cycle before.
+  localparam int unsigned SLICE_SETS = (SETS < 32) ? SETS : 32;
+  localparam int unsigned SLICES = SETS / SLICE_SETS;
+
+  typedef logic [SLICES-1:0][SET_W-1:0] copies_t;
+
+  function automatic logic [SETS-1:0] select(input copies_t copies);
+    logic [SETS-1:0] hit;
+    for (int set = 0; set < SETS; set++) begin
+      hit[set] = (copies[set/SLICE_SETS] == SET_W'(set));
+    end
+    return hit;
+  endfunction
+
+  function automatic logic [WAY_W_C-1:0] pick_victim(input logic [SETS-1:0] hit,
+                                                     input logic [SETS-1:0][WAY_W_C-1:0] victims);
+    logic [WAY_W_C-1:0] way;
+    way = '0;
+    for (int set = 0; set < SETS; set++) begin
+      way |= victims[set] & {WAY_W_C{hit[set]}};
+    end
+    return way;
+  endfunction
+
+  copies_t look_copy_r;
+  copies_t fill_copy_r;
+  copies_t walk_copy_r;
+  copies_t take_copy_r;
+  copies_t fill_write_copy_r;
+  copies_t decide_copy_r;
+  logic [SETS-1:0] look_select;
+  logic [SETS-1:0] fill_select;
+  logic [SETS-1:0] walk_select;
+  logic [SETS-1:0] take_hit;
+  logic [SETS-1:0] fill_hit;
+  logic [SLICES-1:0] take_valid_r;
+  logic [SLICES-1:0][WAY_W_C-1:0] take_way_r;
+  logic [SLICES-1:0] fill_valid_r;
+  logic [SLICES-1:0][WAY_W_C-1:0] fill_way_r;
+  logic [SLICES-1:0] fill_evicts_r;
+  logic [WAYS-1:0] fill_valid_bits;
 
   // Tags, one RAM per way
   assign fill_tag.key = i_fill_key;
@@ -99,47 +149,109 @@ module mly_ctxm_cache
 
     tag_t tag_p1;
     assign tag_p1 = tag_t'(tag_rd[w]);
-    assign o_p1_valid[w] = valid_r[w][p1_set_r];
-    assign o_p1_hit[w] = valid_r[w][p1_set_r] && (tag_p1.key == i_p1_key);
+    assign o_p1_valid[w] = |(look_select & valid_r[w]);
+    assign o_p1_hit[w] = o_p1_valid[w] && (tag_p1.key == i_p1_key);
     assign o_p1_loc[w] = tag_p1.loc;
   end
 
-  // Set of the compare stage, so that its valid bits are read fresh
+
+  // Set of stages 1 and 2
   always_ff @(posedge i_clk) begin
-    set_r <= {set_r[1:0], i_lk_set};
+    set_r <= {set_r[0], i_lk_set};
   end
 
-  assign p1_set_r = set_r[2];
+  // Copies of the set of stage 3, then stage 4, of the next fill and of a walk read
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    look_copy_r   <= {SLICES{set_r[1]}};
+    decide_copy_r <= look_copy_r;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (i_fill_next_load) begin
+      fill_copy_r <= {SLICES{i_fill_next_set}};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (walk_read) begin
+      walk_copy_r <= {SLICES{i_walk_set}};
+    end
+  end
+
+  assign look_select = select(look_copy_r);
+  assign fill_select = select(fill_copy_r);
+  assign walk_select = select(walk_copy_r);
 
   // Way for a fill
   always_comb begin
-    fill_way = victim_r[i_fill_set];
+    for (int w = 0; w < WAYS; w++) begin
+      fill_valid_bits[w] = |(fill_select & valid_r[w]);
+    end
+    fill_way = pick_victim(fill_select, victim_r);
     for (int w = WAYS - 1; w >= 0; w--) begin
-      fill_free[w] = !valid_r[w][i_fill_set];
+      fill_free[w] = !fill_valid_bits[w];
       if (fill_free[w]) begin
         fill_way = WAY_W_C'(w);
       end
     end
   end
 
-  assign fill_evicts   = i_fill_valid && !(|fill_free);
+  assign fill_evicts = i_fill_valid && !(|fill_free);
   assign o_fill_evicts = !(|fill_free);
+  assign o_fill_hold   = (take_valid_r[0] && (take_copy_r[0] == i_fill_set))
+      || (fill_valid_r[0] && (fill_write_copy_r[0] == i_fill_set));
 
-  // Valid bits and victim pointers. Both are packed, so that synthesis sees registers and not a
-  // memory with a write port per reset element.
+  // Takes and fills, one cycle later
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_valid_r <= '0;
+      fill_valid_r <= '0;
+    end else begin
+      take_valid_r <= {SLICES{i_take_valid}};
+      fill_valid_r <= {SLICES{i_fill_valid}};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    take_copy_r <= decide_copy_r;
+    take_way_r <= {SLICES{i_take_way}};
+    fill_write_copy_r <= fill_copy_r;
+    fill_way_r <= {SLICES{fill_way}};
+    fill_evicts_r <= {SLICES{fill_evicts}};
+  end
+
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      take_hit[set] = take_valid_r[set/SLICE_SETS] && (take_copy_r[set/SLICE_SETS] == SET_W'(set));
+      fill_hit[set] = fill_valid_r[set/SLICE_SETS]
+          && (fill_write_copy_r[set/SLICE_SETS] == SET_W'(set));
+    end
+  end
+
+  // Both are packed, so that synthesis sees registers and not a memory with a write port per reset
+  // element
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r  <= '0;
       victim_r <= '0;
       evict_r  <= '0;
     end else begin
-      if (i_take_valid) begin
-        valid_r[i_take_way][i_take_set] <= 1'b0;
-      end
-      if (i_fill_valid) begin
-        valid_r[fill_way][i_fill_set] <= 1'b1;
-        if (fill_evicts) begin
-          victim_r[i_fill_set] <= victim_r[i_fill_set] + 1'b1;
+      for (int set = 0; set < SETS; set++) begin
+        for (int w = 0; w < WAYS; w++) begin
+          if (take_hit[set] && (32'(take_way_r[set/SLICE_SETS]) == w)) begin
+            valid_r[w][set] <= 1'b0;
+          end
+          if (fill_hit[set] && (32'(fill_way_r[set/SLICE_SETS]) == w)) begin
+            valid_r[w][set] <= 1'b1;
+          end
+        end
+        if (fill_hit[set] && fill_evicts_r[set/SLICE_SETS]) begin
+          victim_r[set] <= victim_r[set] + 1'b1;
         end
       end
       evict_r <= {evict_r[1:0], fill_evicts};
@@ -148,9 +260,10 @@ module mly_ctxm_cache
 
   // Records. The age walk reads only in a cycle that neither a take nor an evicting fill uses, and
   // each reader takes its record exactly three cycles after the read.
-  logic walk_read;
   logic [2:0] walk_rsp_r;
-  logic [2:0] walk_live_r;
+  logic [2:1] walk_live_r;
+  logic [WAY_W_C-1:0] walk_way_r;
+  logic [WAYS-1:0] walk_live_ways;
 
   assign o_walk_ready = i_rst_n && !i_take_valid && !fill_evicts;
   assign walk_read = i_walk_valid && o_walk_ready;
@@ -174,8 +287,22 @@ module mly_ctxm_cache
     end
   end
 
+  // The flops lag the decisions by a cycle, so one cycle after the read they hold the state the
+  // record was read in
   always_ff @(posedge i_clk) begin
-    walk_live_r <= {walk_live_r[1:0], valid_r[i_walk_way][i_walk_set]};
+    if (walk_read) begin
+      walk_way_r <= i_walk_way;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      walk_live_ways[w] = |(walk_select & valid_r[w]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    walk_live_r <= {walk_live_r[1], walk_live_ways[walk_way_r]};
   end
 
   assign o_walk_rvalid = walk_rsp_r[2];
@@ -215,6 +342,15 @@ module mly_ctxm_cache
   a_no_take_and_fill_same_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_take_valid && i_fill_valid && i_take_set == i_fill_set));
+  // The copies name the sets of their stages
+  a_take_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take_valid |-> decide_copy_r[0] == i_take_set);
+  a_fill_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_valid |-> fill_copy_r[0] == i_fill_set);
+  a_fill_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_valid |-> !o_fill_hold);
 `endif
 
 endmodule

@@ -2,8 +2,8 @@
 // indexed by entry while mly_reasm writes the entry's reassembly state back. Once mly_reasm answers,
 // the record is written back once: into the cache, to the table as a delete when the flow ended, or
 // straight back to the releaser when descriptors parked on the entry meanwhile. Stage D0 reads the
-// record and its location, stage D1 acts once no lookup of its cache set is in the stages, so a
-// descriptor parking on the entry is never lost.
+// location, stage DA hands its cache set to the cache and reads the record, and stage D1 acts once
+// no lookup of its cache set is in the stages, so a descriptor parking on the entry is never lost.
 module mly_ctxm_drain
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
@@ -55,6 +55,10 @@ module mly_ctxm_drain
     input logic [4:0][SET_W-1:0] i_busy_set,
     input logic                  i_fill_block,
 
+    // Cache set of the drain entering D1
+    output logic             o_next_load,
+    output logic [SET_W-1:0] o_next_set,
+
     output logic      o_fq_push,
     output ftab_req_t o_fq_req,
     input  logic      i_fq_acc,
@@ -76,9 +80,13 @@ module mly_ctxm_drain
 );
 
   flow_id_t loc;
+  flow_id_t loc_r;
   logic head_valid;
   drain_t head;
   logic d0_take;
+  logic da_r;
+  drain_t da_q;
+  logic da_move;
   logic d1_r;
   drain_t d1_q;
   drain_rec_t d1_rec_rd;
@@ -98,8 +106,8 @@ module mly_ctxm_drain
       .i_we   (i_rec_valid),
       .i_waddr(IDX_W'(i_rec_idx)),
       .i_wdata(i_rec),
-      .i_re   (d0_take),
-      .i_raddr(IDX_W'(head.idx)),
+      .i_re   (da_move),
+      .i_raddr(IDX_W'(da_q.idx)),
       .o_rdata(d1_rec_rd)
   );
 
@@ -139,7 +147,7 @@ module mly_ctxm_drain
   );
 
   // Stage D0
-  assign d0_take = head_valid && (!d1_r || d1_done);
+  assign d0_take = head_valid && (!da_r || da_move);
   mly_ram_1r1w #(
       .WIDTH(FLOW_ID_W),
       .DEPTH(ENTRIES)
@@ -154,6 +162,7 @@ module mly_ctxm_drain
   );
 
   logic [WAY_W-1:0] home;
+  logic [WAY_W-1:0] home_r;
 
   mly_ram_1r1w #(
       .WIDTH(WAY_W),
@@ -168,13 +177,25 @@ module mly_ctxm_drain
       .o_rdata(home)
   );
 
+  // Stage DA. The location RAM holds its output until D0 reads again, which it does only as DA
+  // moves on.
+  assign da_move = da_r && (!d1_r || d1_done);
+  assign o_next_load = da_move;
+  assign o_next_set = SET_W'(loc.bucket);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      da_r   <= 1'b0;
       d1_r   <= 1'b0;
       step_r <= 1'b0;
       wait_r <= '0;
     end else begin
       if (d0_take) begin
+        da_r <= 1'b1;
+      end else if (da_move) begin
+        da_r <= 1'b0;
+      end
+      if (da_move) begin
         d1_r <= 1'b1;
       end else if (d1_done) begin
         d1_r <= 1'b0;
@@ -194,7 +215,12 @@ module mly_ctxm_drain
 
   always_ff @(posedge i_clk) begin
     if (d0_take) begin
-      d1_q <= head;
+      da_q <= head;
+    end
+    if (da_move) begin
+      d1_q   <= da_q;
+      loc_r  <= loc;
+      home_r <= home;
     end
   end
 
@@ -216,9 +242,9 @@ module mly_ctxm_drain
   end
 
   assign o_idx = d1_q.idx;
-  assign o_fill_set = SET_W'(loc.bucket);
-  assign o_fill_loc.flow_id = loc;
-  assign o_fill_loc.home_way = home;
+  assign o_fill_set = SET_W'(loc_r.bucket);
+  assign o_fill_loc.flow_id = loc_r;
+  assign o_fill_loc.home_way = home_r;
   assign o_fill_rec = d1_rec.rec;
   assign o_hold_adm = (wait_r == 2'(HOLD_LIMIT));
 
@@ -235,9 +261,9 @@ module mly_ctxm_drain
     o_fq_push = 1'b0;
     o_fq_req = '0;
     o_fq_req.tag = TM_W'(d1_q.idx);
-    o_fq_req.bucket = loc.bucket;
-    o_fq_req.way = loc.way;
-    o_fq_req.home_way = home;
+    o_fq_req.bucket = loc_r.bucket;
+    o_fq_req.way = loc_r.way;
+    o_fq_req.home_way = home_r;
     o_fq_req.key = d1_rec.rec.body.key;
     o_fq_req.op = step_r ? FOP_LOOKUP : FOP_DELETE;
     o_job_push = 1'b0;
@@ -245,7 +271,7 @@ module mly_ctxm_drain
     o_job.mode = REL_RECORD;
     o_job.idx = d1_q.idx;
     o_job.rec = d1_rec.rec;
-    o_job.flow_id = loc;
+    o_job.flow_id = loc_r;
     o_fill_valid = 1'b0;
     d1_done = 1'b0;
     o_free = 1'b0;

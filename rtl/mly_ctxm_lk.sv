@@ -323,8 +323,10 @@ module mly_ctxm_lk
     replay_lk.replay = 1'b1;
   end
 
-  assign o_adm_valid = init_done && !i_hold_adm && (i_op_valid ? room_op :
-      (replay_go ? room_ok : (room_desc && i_desc_valid)));
+  // A drain that waits holds back descriptors but not answers, because a failed write-back returns
+  // its credit only when it leaves the stages, and an evicting fill may wait for that credit
+  assign o_adm_valid = init_done && (i_op_valid ? room_op :
+      (!i_hold_adm && (replay_go ? room_ok : (room_desc && i_desc_valid))));
   assign adm = i_op_valid ? op_head : (replay_go ? replay_lk : desc_lk);
   assign o_op_pop = o_adm_valid && i_op_valid;
   assign o_desc_ready = init_done && !i_hold_adm && room_desc && !i_op_valid && !replay_go;
