@@ -17,7 +17,7 @@ module mly_ctxm_ift
     input logic i_clk,
     input logic i_rst_n,
 
-    // Signature and bucket search, answered one cycle later
+    // Signature and bucket search, compared in the next cycle and answered in the one after
     input  logic                   i_search_valid,
     input  sig_t                   i_search_sig,
     input  bucket_t                i_search_bucket,
@@ -114,24 +114,49 @@ module mly_ctxm_ift
     end
   end
 
-  // Search
+  // Search. Each group of SEARCH_GROUP entries compares against its own registered copy of the
+  // signature and bucket, so no search bit drives more than a group.
+  localparam int unsigned SEARCH_GROUP = 16;
+  localparam int unsigned GROUPS = (ENTRIES + SEARCH_GROUP - 1) / SEARCH_GROUP;
+
+  logic search_valid_r;
+  sig_t [GROUPS-1:0] search_sig_r;
+  bucket_t [GROUPS-1:0] search_bucket_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_valid_r <= 1'b0;
+    end else begin
+      search_valid_r <= i_search_valid;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (i_search_valid) begin
+      search_sig_r <= {GROUPS{i_search_sig}};
+      search_bucket_r <= {GROUPS{i_search_bucket}};
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_match <= '0;
       o_bucket_way_live <= '0;
       o_bucket_loading <= '0;
-    end else if (i_search_valid) begin
+    end else if (search_valid_r) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        o_match[i] <= (state_r[i] != IFT_FREE) && (sig_hi_r[i] == i_search_sig.hi)
-            && (sig_lo_r[i] == i_search_sig.lo);
+        o_match[i] <= (state_r[i] != IFT_FREE)
+            && (sig_hi_r[i] == search_sig_r[i/SEARCH_GROUP].hi)
+            && (sig_lo_r[i] == search_sig_r[i/SEARCH_GROUP].lo);
         o_bucket_loading[i] <= (state_r[i] != IFT_FREE) && !loc_r[i]
-            && (bucket_r[i] == i_search_bucket);
+            && (bucket_r[i] == search_bucket_r[i/SEARCH_GROUP]);
       end
       for (int w = 0; w < TAB_WAYS; w++) begin
         o_bucket_way_live[w] <= 1'b0;
         for (int i = 0; i < ENTRIES; i++) begin
-          if ((state_r[i] != IFT_FREE) && loc_r[i] && (bucket_r[i] == i_search_bucket)
-              && (32'(way_r[i]) == w)) begin
+          if ((state_r[i] != IFT_FREE) && loc_r[i]
+              && (bucket_r[i] == search_bucket_r[i/SEARCH_GROUP]) && (32'(way_r[i]) == w)) begin
             o_bucket_way_live[w] <= 1'b1;
           end
         end

@@ -50,7 +50,8 @@ module mly_ctxm_lk
     output logic      o_op_pop,
     input  flow_rec_t i_werr_rec,
 
-    // Tag read of stage 0, search of stage 2, both answered in stage 3
+    // Tag read of stage 0 and search of stage 2, both answered in stage 3. The search key is given in
+    // stage 1.
     output logic                                  o_adm_valid,
     output logic      [     SET_W-1:0]            o_adm_set,
     output logic                                  o_search_valid,
@@ -625,9 +626,9 @@ module mly_ctxm_lk
 
   // Search and cache ports
   assign o_adm_set = adm.set;
-  assign o_search_valid = p2_r;
-  assign o_search_sig = signature(p2_q.desc.h1[31:16], p2_q.desc.h2[31:16]);
-  assign o_search_bucket = p2_q.bucket;
+  assign o_search_valid = p1_r;
+  assign o_search_sig = signature(p1_q.desc.h1[31:16], p1_q.desc.h2[31:16]);
+  assign o_search_bucket = p1_q.bucket;
   assign o_p3_key = p3_q.desc.key;
   assign o_busy_valid = {o_adm_valid, p1_r, p2_r, p3_r, p4_r};
   assign o_busy_set = {adm.set, p1_q.set, p2_q.set, p3_q.set, p4_q.set};
