@@ -383,9 +383,13 @@ Lookup stages
 13. An entry drains only when its reference count is zero and its parked list is empty. A live
     entry never has a parked list (rule 12), and only a live entry drains.
 14. A drain writes the cache, deletes the record or reloads it only when no lookup of the same cache
-    set is in stages 0 to 4. If it has waited two cycles, admission stops until it is done. A lookup
-    admitted after an evicting fill decides at least four cycles later, when the victim's record
-    has left the cache RAM for the hold register or the write-back queue.
+    set is in stages 0 to 4. If it has waited two cycles, admission of descriptors stops until it
+    is done. Full-bucket and write-error answers are still admitted, because a failed write-back
+    frees its credit only when it leaves the stages, and an evicting fill may wait for that credit.
+    A lookup admitted after an evicting fill decides at least four cycles later, when the victim's
+    record has left the cache RAM for the hold register or the write-back queue. The cache's valid
+    bits and victim pointers take each take and fill one cycle after it is decided, so a fill also
+    waits when a take or a fill of its set was decided in the cycle before.
 15. Admission reserves an entry, a slot, room in the table queue and room in every engine queue for
     each descriptor in the stages. A full-bucket answer or a write error needs only room in the table
     queue and the release queue, so parked descriptors can never hold back the answer that frees
