@@ -149,7 +149,11 @@ module mly_ctxm_lk
     return sig;
   endfunction
 
+  localparam int unsigned START_GROUP = 16;
+  localparam int unsigned START_COPIES = (ENTRIES + START_GROUP - 1) / START_GROUP;
+
   lk_t adm;
+  logic [ENTRIES-1:0] start_mask;
   logic room_ok;
   logic room_op;
   logic room_disp;
@@ -169,14 +173,14 @@ module mly_ctxm_lk
   logic retry_cmp_hit;
   logic p3_behind;
   logic p4_behind_r;
-  logic [IDX_W:0] p3_start_r;
+  logic [ENTRIES-1:0] p3_start_mask_r;
 
   logic p1_r;
   lk_t p1_q;
   logic [IDX_W:0] p1_start_r;
   logic p2_r;
   lk_t p2_q;
-  logic [IDX_W:0] p2_start_r;
+  logic [START_COPIES-1:0][IDX_W:0] p2_start_r;
   logic p3_r;
   lk_t p3_q;
   logic p4_r;
@@ -280,7 +284,10 @@ module mly_ctxm_lk
 
   lk_t op_head;
 
-  assign bucket_mask = bucket_t'((64'd1 << i_table_log2) - 64'd1);
+  // The table size changes only while the block is idle, so its mask is taken a cycle late
+  always_ff @(posedge i_clk) begin
+    bucket_mask <= bucket_t'((64'd1 << i_table_log2) - 64'd1);
+  end
 
   // Room for the worst case of everything in the stages. Operations never park or take an entry,
   // so a full transaction memory cannot hold back the answer that empties it.
@@ -353,11 +360,25 @@ module mly_ctxm_lk
     end
     if (p1_r) begin
       p2_q <= p1_q;
-      p2_start_r <= p1_start_r;
     end
     if (p2_r) begin
       p3_q <= p2_q;
-      p3_start_r <= p2_start_r;
+      p3_start_mask_r <= start_mask;
+    end
+  end
+
+  // Entries a lookup again searches, from its start on. Each group of START_GROUP entries compares
+  // against its own copy of the start.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (p1_r) begin
+      p2_start_r <= {START_COPIES{p1_start_r}};
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      start_mask[i] = ((IDX_W + 1)'(i) >= p2_start_r[i/START_GROUP]);
     end
   end
 
@@ -366,7 +387,7 @@ module mly_ctxm_lk
   // A lookup again after a collision skips the entries it has already compared
   logic [ENTRIES-1:0] p3_search;
 
-  assign p3_search = i_ift_match & ({ENTRIES{1'b1}} << p3_start_r);
+  assign p3_search = i_ift_match & p3_start_mask_r;
 
   always_comb begin
     p3_match = |p3_search;
