@@ -127,14 +127,14 @@ module mly_ctxm
   logic [$clog2(FQ_DEPTH+1)-1:0] fq_count;
   logic [$clog2(JOB_DEPTH+1)-1:0] p4_job_count;
   logic hold_adm;
-  logic adm_valid;
+  logic tag_valid;
   logic search_valid;
   sig_t search_sig;
   bucket_t search_bucket;
-  logic [SET_W-1:0] adm_set;
-  flow_key_t p3_key;
-  logic [4:0] busy_valid;
-  logic [4:0][SET_W-1:0] busy_set;
+  logic [SET_W-1:0] tag_set;
+  flow_key_t p4_key;
+  logic [3:0] busy_valid;
+  logic [3:0][SET_W-1:0] busy_set;
   logic [IDX_W-1:0] decide_idx;
   sig_t alloc_sig;
   bucket_t alloc_bucket;
@@ -255,9 +255,9 @@ module mly_ctxm
   );
 
 
-  logic [CACHE_WAYS-1:0] c_p3_hit;
-  logic [CACHE_WAYS-1:0] c_p3_valid;
-  loc_t [CACHE_WAYS-1:0] c_p3_loc;
+  logic [CACHE_WAYS-1:0] c_p4_hit;
+  logic [CACHE_WAYS-1:0] c_p4_valid;
+  loc_t [CACHE_WAYS-1:0] c_p4_loc;
   logic take_valid;
   logic [$clog2(CACHE_WAYS)-1:0] take_way;
   flow_rec_t take_rec;
@@ -276,12 +276,12 @@ module mly_ctxm
   ) u_cache (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_lk_valid      (adm_valid),
-      .i_lk_set        (adm_set),
-      .i_p1_key        (p3_key),
-      .o_p1_hit        (c_p3_hit),
-      .o_p1_valid      (c_p3_valid),
-      .o_p1_loc        (c_p3_loc),
+      .i_lk_valid      (tag_valid),
+      .i_lk_set        (tag_set),
+      .i_p1_key        (p4_key),
+      .o_p1_hit        (c_p4_hit),
+      .o_p1_valid      (c_p4_valid),
+      .o_p1_loc        (c_p4_loc),
       .i_take_valid    (take_valid),
       .i_take_set      (take_set),
       .i_take_way      (take_way),
@@ -345,20 +345,20 @@ module mly_ctxm
       .i_werr_op      (werr_op_head),
       .o_op_pop       (op_pop),
       .i_werr_rec     (werr_rec),
-      .o_adm_valid    (adm_valid),
-      .o_adm_set      (adm_set),
+      .o_tag_valid    (tag_valid),
+      .o_tag_set      (tag_set),
       .o_search_valid (search_valid),
       .o_search_sig   (search_sig),
       .o_search_bucket(search_bucket),
       .i_ift_match    (ift_match),
       .i_ift_way_live (ift_bucket_way_live),
       .i_ift_loading  (ift_bucket_loading),
-      .o_p3_key       (p3_key),
+      .o_p4_key       (p4_key),
       .o_p3_valid     (p3_valid),
       .o_p3_idx       (p3_idx),
-      .i_cache_hit    (c_p3_hit),
-      .i_cache_valid  (c_p3_valid),
-      .i_cache_loc    (c_p3_loc),
+      .i_cache_hit    (c_p4_hit),
+      .i_cache_valid  (c_p4_valid),
+      .i_cache_loc    (c_p4_loc),
       .o_busy_valid   (busy_valid),
       .o_busy_set     (busy_set),
       .o_decide_idx   (decide_idx),

@@ -18,7 +18,7 @@ module mly_ctxm_cache
     input logic i_clk,
     input logic i_rst_n,
 
-    // Tag read in stage 0, compare in stage 3 (the p1 names are of the compare stage)
+    // Tag read in stage 1, compare in stage 4 (the p1 names are of the compare stage)
     input  logic                  i_lk_valid,
     input  logic      [SET_W-1:0] i_lk_set,
     input  flow_key_t             i_p1_key,
@@ -70,7 +70,8 @@ module mly_ctxm_cache
 
   logic [WAYS-1:0][SETS-1:0] valid_r;
   logic [SETS-1:0][WAY_W_C-1:0] victim_r;
-  logic [1:0][SET_W-1:0] set_r;
+  logic [SET_W-1:0] set_r;
+  logic [WAYS-1:0] valid_bits_r;
   logic [WAYS-1:0][TAG_W-1:0] tag_rd;
   logic [WAYS-1:0] fill_free;
   logic [WAY_W_C-1:0] fill_way;
@@ -84,9 +85,9 @@ module mly_ctxm_cache
 
   // Valid bits and victim pointers. Each reader and writer has a registered copy of its set for
   // every slice of SLICE_SETS sets, so no set bit drives more than a slice. Takes and fills reach
-  // the flops one cycle after they are decided. A lookup then reads the state two cycles old, which
-  // the same-flow interlock covers, and a fill waits when a take or fill of its set was decided in
-  // the cycle before.
+  // the flops one cycle after they are decided. A lookup reads them in stage 3, so it misses the
+  // takes of the two cycles before its decision, which the same-flow interlock covers. A fill waits
+  // when a take or fill of its set was decided in the cycle before.
   localparam int unsigned SLICE_SETS = (SETS < 32) ? SETS : 32;
   localparam int unsigned SLICES = SETS / SLICE_SETS;
 
@@ -149,22 +150,29 @@ module mly_ctxm_cache
 
     tag_t tag_p1;
     assign tag_p1 = tag_t'(tag_rd[w]);
-    assign o_p1_valid[w] = |(look_select & valid_r[w]);
-    assign o_p1_hit[w] = o_p1_valid[w] && (tag_p1.key == i_p1_key);
+    assign o_p1_valid[w] = valid_bits_r[w];
+    assign o_p1_hit[w] = valid_bits_r[w] && (tag_p1.key == i_p1_key);
     assign o_p1_loc[w] = tag_p1.loc;
   end
 
 
-  // Set of stages 1 and 2
+  // Set of stage 2
   always_ff @(posedge i_clk) begin
-    set_r <= {set_r[0], i_lk_set};
+    set_r <= i_lk_set;
   end
 
   // Copies of the set of stage 3, then stage 4, of the next fill and of a walk read
   (* keep *)
   always_ff @(posedge i_clk) begin
-    look_copy_r   <= {SLICES{set_r[1]}};
+    look_copy_r   <= {SLICES{set_r}};
     decide_copy_r <= look_copy_r;
+  end
+
+  // Valid bits read in stage 3 for the compare of stage 4
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < WAYS; w++) begin
+      valid_bits_r[w] <= |(look_select & valid_r[w]);
+    end
   end
 
   (* keep *)
@@ -234,26 +242,36 @@ module mly_ctxm_cache
   end
 
   // Both are packed, so that synthesis sees registers and not a memory with a write port per reset
-  // element
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r  <= '0;
-      victim_r <= '0;
-      evict_r  <= '0;
-    end else begin
-      for (int set = 0; set < SETS; set++) begin
+  // element. One block per set keeps each loop short.
+  for (genvar set = 0; set < SETS; set++) begin : g_set
+    localparam int unsigned SLICE = set / SLICE_SETS;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
         for (int w = 0; w < WAYS; w++) begin
-          if (take_hit[set] && (32'(take_way_r[set/SLICE_SETS]) == w)) begin
+          valid_r[w][set] <= 1'b0;
+        end
+        victim_r[set] <= '0;
+      end else begin
+        for (int w = 0; w < WAYS; w++) begin
+          if (take_hit[set] && (32'(take_way_r[SLICE]) == w)) begin
             valid_r[w][set] <= 1'b0;
           end
-          if (fill_hit[set] && (32'(fill_way_r[set/SLICE_SETS]) == w)) begin
+          if (fill_hit[set] && (32'(fill_way_r[SLICE]) == w)) begin
             valid_r[w][set] <= 1'b1;
           end
         end
-        if (fill_hit[set] && fill_evicts_r[set/SLICE_SETS]) begin
+        if (fill_hit[set] && fill_evicts_r[SLICE]) begin
           victim_r[set] <= victim_r[set] + 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evict_r <= '0;
+    end else begin
       evict_r <= {evict_r[1:0], fill_evicts};
     end
   end

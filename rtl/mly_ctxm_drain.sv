@@ -50,9 +50,9 @@ module mly_ctxm_drain
     output logic [IFT_W-1:0] o_idx,
     input  logic             i_parked,
 
-    // Lookups in stages 0 to 4, and cycles where the cache cannot take a fill
-    input logic [4:0]            i_busy_valid,
-    input logic [4:0][SET_W-1:0] i_busy_set,
+    // Lookups in stages 1 to 4, and cycles where the cache cannot take a fill
+    input logic [3:0]            i_busy_valid,
+    input logic [3:0][SET_W-1:0] i_busy_set,
     input logic                  i_fill_block,
 
     // Cache set of the drain entering D1
@@ -250,7 +250,7 @@ module mly_ctxm_drain
 
   always_comb begin
     set_busy = 1'b0;
-    for (int s = 0; s < 5; s++) begin
+    for (int s = 0; s < 4; s++) begin
       if (i_busy_valid[s] && (i_busy_set[s] == o_fill_set)) begin
         set_busy = 1'b1;
       end

@@ -1,8 +1,8 @@
 // Lookup stages of the context manager. Stage 0 admits a full-bucket or write-error answer, a
-// descriptor waiting after a signature collision or a new descriptor, and reads the cache tags, which
-// arrive in stage 3. Stage 2 searches the in-flight signatures, stage 3 encodes the match and compares
-// the tags, and stage 4 acts on the entry state as it stands: join a live context, park behind a
-// loading or walked one, move a cached record to an engine, or park and ask mly_ftab. Stage 7
+// descriptor waiting after a signature collision or a new descriptor. Stage 1 reads the cache tags,
+// which arrive in stage 4, stage 2 searches the in-flight signatures and stage 3 encodes the match.
+// Stage 4 compares the tags and acts on the entry state as it stands: join a live context, park behind
+// a loading or walked one, move a cached record to an engine, or park and ask mly_ftab. Stage 7
 // dispatches what stage 4 decided, once a cached record has come out of its RAM.
 module mly_ctxm_lk
   import mly_pkg::*;
@@ -50,24 +50,24 @@ module mly_ctxm_lk
     output logic      o_op_pop,
     input  flow_rec_t i_werr_rec,
 
-    // Tag read of stage 0 and search of stage 2, both answered in stage 3. The search key is given in
-    // stage 1.
-    output logic                                  o_adm_valid,
-    output logic      [     SET_W-1:0]            o_adm_set,
+    // Tag read of stage 1, answered in stage 4, and search of stage 2, answered in stage 3. The search
+    // key is given in stage 1.
+    output logic                                  o_tag_valid,
+    output logic      [     SET_W-1:0]            o_tag_set,
     output logic                                  o_search_valid,
     output sig_t                                  o_search_sig,
     output bucket_t                               o_search_bucket,
     input  logic      [   ENTRIES-1:0]            i_ift_match,
     input  logic      [  TAB_WAYS-1:0]            i_ift_way_live,
     input  logic      [   ENTRIES-1:0]            i_ift_loading,
-    output flow_key_t                             o_p3_key,
+    output flow_key_t                             o_p4_key,
     output logic                                  o_p3_valid,
     output logic      [     IDX_W-1:0]            o_p3_idx,
     input  logic      [CACHE_WAYS-1:0]            i_cache_hit,
     input  logic      [CACHE_WAYS-1:0]            i_cache_valid,
     input  loc_t      [CACHE_WAYS-1:0]            i_cache_loc,
-    output logic      [           4:0]            o_busy_valid,
-    output logic      [           4:0][SET_W-1:0] o_busy_set,
+    output logic      [           3:0]            o_busy_valid,
+    output logic      [           3:0][SET_W-1:0] o_busy_set,
 
     // Entry and records read in stage 4
     output logic       [IDX_W-1:0] o_decide_idx,
@@ -152,6 +152,7 @@ module mly_ctxm_lk
   localparam int unsigned START_GROUP = 16;
   localparam int unsigned START_COPIES = (ENTRIES + START_GROUP - 1) / START_GROUP;
 
+  logic adm_valid;
   lk_t adm;
   logic [ENTRIES-1:0] start_mask;
   logic room_ok;
@@ -185,9 +186,6 @@ module mly_ctxm_lk
   lk_t p3_q;
   logic p4_r;
   lk_t p4_q;
-  logic [CACHE_WAYS-1:0] p4_cache_hit_r;
-  loc_t [CACHE_WAYS-1:0] p4_cache_loc_r;
-  logic [CACHE_WAYS-1:0] p4_cache_valid_r;
   logic p4_match_r;
   logic [IDX_W-1:0] p4_match_idx_r;
   logic [TAB_WAYS-1:0] p4_bucket_way_live_r;
@@ -333,10 +331,10 @@ module mly_ctxm_lk
 
   // A drain that waits holds back descriptors but not answers, because a failed write-back returns
   // its credit only when it leaves the stages, and an evicting fill may wait for that credit
-  assign o_adm_valid = init_done && (i_op_valid ? room_op :
+  assign adm_valid = init_done && (i_op_valid ? room_op :
       (!i_hold_adm && (replay_go ? room_ok : (room_desc && i_desc_valid))));
   assign adm = i_op_valid ? op_head : (replay_go ? replay_lk : desc_lk);
-  assign o_op_pop = o_adm_valid && i_op_valid;
+  assign o_op_pop = adm_valid && i_op_valid;
   assign o_desc_ready = init_done && !i_hold_adm && room_desc && !i_op_valid && !replay_go;
 
   // Stages 1 and 2: wait for the tags
@@ -347,14 +345,14 @@ module mly_ctxm_lk
       p2_r <= 1'b0;
       p3_r <= 1'b0;
     end else begin
-      p1_r <= o_adm_valid;
+      p1_r <= adm_valid;
       p2_r <= p1_r;
       p3_r <= p2_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_adm_valid) begin
+    if (adm_valid) begin
       p1_q <= adm;
       p1_start_r <= (!i_op_valid && replay_go) ? retry_start : '0;
     end
@@ -418,9 +416,6 @@ module mly_ctxm_lk
   always_ff @(posedge i_clk) begin
     if (p3_r) begin
       p4_q <= p3_q;
-      p4_cache_hit_r <= i_cache_hit;
-      p4_cache_valid_r <= i_cache_valid;
-      p4_cache_loc_r <= i_cache_loc;
       p4_match_r <= p3_match;
       p4_match_idx_r <= p3_match_idx;
       p4_bucket_way_live_r <= i_ift_way_live;
@@ -462,17 +457,17 @@ module mly_ctxm_lk
   end
 
   assign entry_hit = (fwd1 || fwd2 || cam_ok) && (i_ift_state != IFT_FREE);
-  assign cache_hit = |p4_cache_hit_r;
+  assign cache_hit = |i_cache_hit;
   assign hold_hit  = i_hold_valid && (i_hold_rec.body.key == p4_q.desc.key);
 
   always_comb begin
     o_take_way = '0;
     for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
-      if (p4_cache_hit_r[w]) begin
+      if (i_cache_hit[w]) begin
         o_take_way = $clog2(CACHE_WAYS)'(w);
       end
     end
-    o_alloc_loc = (hold_hit && !cache_hit) ? i_hold_id : p4_cache_loc_r[o_take_way].flow_id;
+    o_alloc_loc = (hold_hit && !cache_hit) ? i_hold_id : i_cache_loc[o_take_way].flow_id;
   end
 
   wire p4_desc = p4_r && (p4_q.lop == LOP_DESC);
@@ -550,8 +545,8 @@ module mly_ctxm_lk
       .i_way(p4_q.way),
       .i_victim_order(p4_q.victim_order),
       .i_way_valid(p4_q.way_valid),
-      .i_cache_valid(p4_cache_valid_r),
-      .i_cache_loc(p4_cache_loc_r),
+      .i_cache_valid(i_cache_valid),
+      .i_cache_loc(i_cache_loc),
       .i_way_live(p4_bucket_way_live_r),
       .i_bucket_loading(p4_bucket_loading_r),
       .i_hold_valid(i_hold_valid),
@@ -646,13 +641,14 @@ module mly_ctxm_lk
 
 
   // Search and cache ports
-  assign o_adm_set = adm.set;
+  assign o_tag_valid = p1_r;
+  assign o_tag_set = p1_q.set;
   assign o_search_valid = p1_r;
   assign o_search_sig = signature(p1_q.desc.h1[31:16], p1_q.desc.h2[31:16]);
   assign o_search_bucket = p1_q.bucket;
-  assign o_p3_key = p3_q.desc.key;
-  assign o_busy_valid = {o_adm_valid, p1_r, p2_r, p3_r, p4_r};
-  assign o_busy_set = {adm.set, p1_q.set, p2_q.set, p3_q.set, p4_q.set};
+  assign o_p4_key = p4_q.desc.key;
+  assign o_busy_valid = {p1_r, p2_r, p3_r, p4_r};
+  assign o_busy_set = {p1_q.set, p2_q.set, p3_q.set, p4_q.set};
   assign o_take_set = p4_q.set;
   assign o_hold_take = d_alloc && !cache_hit && hold_hit;
   assign o_alloc_sig = signature(p4_q.desc.h1[31:16], p4_q.desc.h2[31:16]);
