@@ -83,10 +83,10 @@ which draining entry, if any, mly_reasm answers. Inside the cycle the retire is 
 the drain answer and the table answer, stage 7 into the engine queue, the stage 4 decision, the
 releaser (R1 into the engine queue when stage 7 left it free, then R0 reads the next descriptor of
 its job and takes the next job when its list is empty), one drain, and the shift of the stages with
-the signature search of stage 2 and admission into stage 0. Release jobs wait in one queue in the
-order they were made.
+the tag read of stage 1, the signature search of stage 2 and admission into stage 0. Release jobs
+wait in one queue in the order they were made.
 
-A descriptor reads the cache tags in stage 0 and the signature CAM in stage 2, and keeps what it
+A descriptor reads the cache tags in stage 1 and the signature CAM in stage 2, and keeps what it
 read. In stage 4 it acts on the entry state as it is then, with the match taken from the same-flow
 interlock when an older descriptor of its flow was in stage 3 or 4 at its search. A decision takes
 its reference at once, and its dispatch reaches the engine queue from stage 7, as in the RTL, where
@@ -97,21 +97,23 @@ counts, at most one release job per entry, and no deadlock.
 A run has five descriptors. The releaser in two stages and the drain answer made the state space
 larger. With six descriptors the run passed 2,000,000 states and was still proving liveness after
 four minutes on a loaded machine, so we cut it to five. With the old releaser it ran six. The two
-tag stages and the three dispatch stages took it from 459,487 to 645,115 states. Left out: the
+added lookup stages and the three dispatch stages took it from 459,487 to 635,965 states.
+A drain's write-back takes room in the model's table queue, so a drain leaves room for a
+descriptor admitted in the same cycle (in the RTL write-backs have a queue of their own). Left out: the
 engines and the out-of-order path (a finish is one cycle), commands, memory errors, replacement, and
 the key confirm of a signature match (flows have distinct signatures).
 
 To check that the model depends on the new stages, we ran it twice with one of them taken out. With
-the drain waiting only for stages 0 and 1, a lookup missed a flow whose record the drain had just
-put in the cache ("miss on a flow held on chip"). With the interlock at the search taken only
-against stage 4, a flow took two entries.
+the drain not waiting for stage 1, a lookup missed a flow whose record the drain had just put in
+the cache ("miss on a flow held on chip"). With the interlock at the search taken only against
+stage 4, a flow took two entries.
 
 Results
 -------
 
 The figures below are from ``make model`` (rumur 2025.02.02, gcc -O2 -mcx16, eight threads) on a
-build machine that was shared with other builds and ran at a load of about 20, so the times are
-upper bounds.
+build machine that was shared with other builds and syntheses and ran at a load of 10 to 20, so the
+times are upper bounds.
 
 .. list-table::
    :header-rows: 1
@@ -124,12 +126,12 @@ upper bounds.
    * - mly_ctx_msg
      - 2,748,589
      - 7,655,500
-     - 191 s
+     - 169 s
      - no error
    * - mly_ctx_pipe
-     - 645,115
-     - 2,653,957
-     - 175 s
+     - 635,965
+     - 2,626,945
+     - 167 s
      - no error
 
 Counterexamples
@@ -307,8 +309,10 @@ the tests named. For P6 and P7 the RTL builds were run only on ``+test=rel_orpha
 ``+test=rel_rate``, ``+test=release_join``, ``+test=drain_park``, ``+test=random +seed=2`` and
 ``+test=burst``. These builds were of the RTL before the cache RAMs took three cycles, and they were
 not repeated after that change. For T15 the check was taken out of the replacement filter only (a
-failed write-back still looks at the hold register), and ``+test=hold_replace`` failed on each of
-seeds 1 to 6 and passes on all of them with the check.
+failed write-back still looks at the hold register), and ``+test=hold_replace`` (write-backs
+answered 400 cycles late) failed on each of seeds 1 to 30 and passes on all of them with the check.
+With answers 200 cycles late, seed 1 of the final RTL made only one such decision and passed without
+the check.
 
 Rules
 -----
@@ -383,7 +387,7 @@ Lookup stages
 13. An entry drains only when its reference count is zero and its parked list is empty. A live
     entry never has a parked list (rule 12), and only a live entry drains.
 14. A drain writes the cache, deletes the record or reloads it only when no lookup of the same cache
-    set is in stages 0 to 4. If it has waited two cycles, admission of descriptors stops until it
+    set is in stages 1 to 4, the stages that have read the tags and not yet decided. If it has waited two cycles, admission of descriptors stops until it
     is done. Full-bucket and write-error answers are still admitted, because a failed write-back
     frees its credit only when it leaves the stages, and an evicting fill may wait for that credit.
     A lookup admitted after an evicting fill decides at least four cycles later, when the victim's

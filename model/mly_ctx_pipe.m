@@ -29,7 +29,7 @@ type
     valid: boolean;
     d: desc_t;
     cam: entx_t;            -- signature match taken in stage 2
-    tag_hit: boolean;       -- cache tags read in stage 0
+    tag_hit: boolean;       -- cache tags read in stage 1
     ahead: entx_t;          -- entry forwarded from an older same-flow descriptor
     fwd: boolean;
   end;
@@ -164,7 +164,7 @@ end;
 function set_busy(): boolean;
 begin
   -- every flow shares the one set, so any lookup in the stages blocks a fill
-  return s0.valid | s1.valid | s2.valid | s3.valid | s4.valid;
+  return s1.valid | s2.valid | s3.valid | s4.valid;
 end;
 
 function parked_total(): 0..NENT*NSLOT;
@@ -449,7 +449,7 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean; dans: entx_t d
     drained := false;
     for x: ent_t do
       if !drained & ent[x].st = DRAINING & !ent[x].dwait & !s3.valid & !s2.valid & !s1.valid
-         & !s0.valid & fqn < FQD
+         & fqn + (s0.valid ? 1 : 0) < FQD
          & (!line_valid | !line_dirty | !wb_valid) then
         if line_valid & line_dirty then
           wb_valid := true;
@@ -497,7 +497,11 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean; dans: entx_t d
     s2 := s1;
     s1 := s0;
 
-    -- stage 2 searches the signatures, interlocked against the two older stages
+    -- stage 1 reads the cache tags, stage 2 searches the signatures, interlocked against the two
+    -- older stages
+    if s1.valid then
+      s1.tag_hit := line_valid & line_flow = s1.d.flow;
+    end;
     if s2.valid then
       s2.cam := entry_of(s2.d.flow);
       s2.fwd := s3.valid & s3.d.flow = s2.d.flow | s4.valid & s4.d.flow = s2.d.flow;
@@ -513,7 +517,7 @@ ruleset inflow: 0..NF; resp: boolean; ret: boolean; eng: boolean; dans: entx_t d
       s0.d.flow := inflow;
       s0.d.seq := nextseq[inflow];
       undefine s0.cam;
-      s0.tag_hit := line_valid & line_flow = inflow;
+      s0.tag_hit := false;
       s0.fwd := false;
       undefine s0.ahead;
     else

@@ -1040,7 +1040,7 @@ module tb_ctxm
         burst_pct = 0;
         stall_pct = 70;
         cmd_pct   = 0;
-        wr_lat    = 200;
+        wr_lat    = 400;
       end
       // Back-to-back descriptors with no stalls, to measure the sustained rate
       "rate": begin
