@@ -78,7 +78,7 @@ unit:
 # before it comes back to the first goal, and the long top-level runs would then start last. The
 # makes share the job slots of JOBS. Testbenches go longest first by CPU time, and within one the
 # runs of SLOW_RUNS go first.
-SLOW_RUNS := top.72 top.39 top.78 top.59 top.77 top.29 top.58 top.57 top.45 top.23 top.75 top_small.1 \
+SLOW_RUNS := top.72 top.39 top.91 top.78 top.59 top.77 top.29 top.58 top.57 top.45 top.23 top.75 top_small.1 \
   top_small.2
 UNIT_ORDER := top top_small reasm ftab out tcpt ctxm sbuf embr parse ctxm_sig age
 test_order = $(filter $(UNITS),$(UNIT_ORDER)) $(filter-out $(UNIT_ORDER),$(UNITS))

@@ -260,3 +260,75 @@ who got only the requirements and the changed plan. The rows are numbered L1 to 
      - None needed: the filter excludes a way whose record is in the hold register, and a replace
        waits until a queued write of its bucket has left. No unit run fails without the hold check.
      - ``make unit U=ctxm`` run ``victim_hold``
+
+Review of the out-of-order rebuild
+----------------------------------
+
+The rebuild of the out-of-order path on slot RAMs with per-flow waits was reviewed before its RTL by
+a reviewer who got only the requirements and the changed plan. The rows are numbered O14 to O19,
+after the findings of the plan they continue. Where a fix is not built yet, the row says so, and its
+run is a listed known failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 32 27
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - O14
+     - Flow F at 10 Gb/s goes to queue 5, whose host drains 1 Gb/s. F closes an eight-segment hole,
+       and its 11.7 KB release, paced by queue 5's fill mark, takes about 94 us. F stays busy, its
+       later segments park with 24 packet-store cells each, and after about 36 frames the store is
+       full and every input is held off.
+     - high
+     - A release never waits on its queue. Its records are judged together at the first one: all are
+       queued when the queue is under its mark, or all become the direction's pending gap with their
+       blocks freed. mly_reasm marks the first record. The engine and output side is not landed,
+       because with it a release took its queue past the mark and the records behind it were skipped
+       (see the README's known issues).
+     - ``make unit U=top`` run ``slow_queue`` (a known failure until the rule is landed)
+   * - O15
+     - Overlapping retransmissions at line rate on 200 flows need about 1.1 compare read beats per
+       cycle against 1.0, and every such flow keeps its in-flight entry and a waiting frame. Small
+       segments into the holes of many flows that are not live hold an entry for a load each, and
+       lookups are left too few of the 256 entries.
+     - high
+     - Compares get one read beat in two (``CNT_CMP_SKIP`` when none is left). Segments waiting in
+       the out-of-order path are counted against ``OOO_SHARE`` (``OOO_HELD``), and past it the
+       engine drops the data segment (``CNT_OOO_SHARE_DROP``). The engine's drop is not landed.
+     - ``make unit U=reasm`` runs ``share`` and ``cmp_burst``; ``make unit U=top`` runs
+       ``overlap_attack``, ``hole_crowd`` and ``ooo_share`` (known failures)
+   * - O16
+     - A legitimate flow at quota gets its delayed segment at ``rcv_nxt``. A shortcut that drops
+       every data segment of a direction at quota drops the filler, and the hole becomes a gap.
+     - high
+     - The shortcut applies only to segments at or above the lowest buffered range.
+     - ``make unit U=top`` run ``quota_filler``; ``make unit U=reasm`` run ``quota_fill``
+   * - O17
+     - ``rcv_nxt`` is 1,000, the tap loses ``[1,000, 2,460)``, and ``[2,460, 3,920)`` comes after
+       ``[3,920, 6,840)``. An acknowledgment of 2,460 abandoned the whole hole, and the late segment
+       was then trimmed as old.
+     - high
+     - The gap runs only to the acknowledgment, ``rcv_nxt`` moves there, and the rest of the hole
+       stays open until an acknowledgment passes its end, the hole timeout or an eviction.
+     - ``make unit U=top`` run ``ack_in_hole``; ``make unit U=reasm`` run ``ack_hole``; ``make
+       formal`` task ``reasm_range.rules``
+   * - O18
+     - Flow F has a hole in direction 0 and in-order data in direction 1. F drains, its entry stays
+       busy until the reassembly write is answered, and a direction-1 cache hit comes out after
+       about 214 cycles against 64.
+     - high
+     - A drain is answered once the record and the changed index lines are in a write-back buffer,
+       and a later load waits in mly_sbuf's table of pending writes. Not built.
+     - ``make unit U=top`` run ``writeback_hit`` (a known failure)
+   * - O19
+     - A failed record read leaves the blocks that only that record names allocated for good.
+     - medium
+     - A background sweep frees the blocks of that flow. Not built: mly_sbuf keeps an owner only
+       per reassembly record, so the sweep needs a tag for every block in segment memory (about
+       4 MiB at full size) and a write at every allocation and free.
+     - ``make unit U=top`` run ``load_errors`` (a known failure); ``make unit U=reasm`` runs
+       ``park_load +loadfail=100`` and ``drain +loadfail=20``

@@ -32,11 +32,11 @@ the registers through `include/mly_regs.h`.
 | Canonical flow key, two keyed hashes, merge of both directions and commands (mly_key) | built, unit tested |
 | 65,536-entry half-open table with SYN-flood eviction rules and shrinking timeout, its RAM fed through registered copies of its inputs (mly_embr) | built, unit tested |
 | Packet store of 1,024 linked 64-byte cells with two readers (mly_pstore) | built, unit tested |
-| Flow table with hint array, four ways on two ports, serialized buckets (a request for a busy bucket parks behind it without holding others), bad places per bucket with a full-table filter, two lanes that take a request and a write-back in the same cycle with 256 tracking entries each, the entries' wide fields in register files, and insert records stamped with the inserting packet's time (mly_ftab) | built, unit tested, at the top level |
-| Context manager with in-flight table, transaction memory, context cache, retry of signature collisions, write-backs on their own channel with 192 credits, a two-stage releaser at one job per cycle, the drain handshake with mly_reasm, table victims ended in the replacing entry's cell and the `IFT_USED` count (mly_ctxm) | built, unit tested, at the top level |
+| Flow table with hint array, four ways on two ports, serialized buckets (a request for a busy bucket parks behind it without holding others), bad places per bucket with a full-table filter, two lanes that take a request and a write-back in the same cycle with 256 tracking entries each, the entries' wide fields in register files, insert records stamped with the inserting packet's time, a lookup beside a write-back of its bucket served in one round trip, and the hint array behind registered copies per bank of 16 tiles (mly_ftab) | built, unit tested, at the top level |
+| Context manager with in-flight table, transaction memory, context cache, retry of signature collisions, write-backs on their own channel with 192 credits, a two-stage releaser at one job per cycle, the drain handshake with mly_reasm, table victims ended in the replacing entry's cell, the `IFT_USED` count, and the cache's RAMs, valid bits and victim pointers behind registered copies (mly_ctxm) | built, unit tested, at the top level |
 | Four TCP/UDP engines in four pipeline stages, with in-order path, window checks, actions, commands, eviction items, anomaly events, queue-overflow reports, free-only descriptors for skipped segment records, released records paced by their queue and the out-of-order count taken from mly_reasm's summaries (mly_tcpt) | built, unit tested |
-| Out-of-order reassembly (mly_reasm) | built in part: buffered bytes in segment-memory data blocks through mly_sbuf; the ranges and index of a flow are loaded from its reassembly record and index blocks on the first item of a live period and written back when the flow drains, so no flow stays live because of its holes; up to eight ranges per direction; both overlap policies with a byte compare, conflict events and flags; the at-quota drop of data from the lowest range on; eviction. The working buffers of live flows are flip-flops and compares and loads still hold their engine's channel (see known issues); unit tested, at the top level |
-| Segment buffer with write ordering, free-block stack, quotas, eviction commands, failed-write marks and memory-error events of the segment port (mly_sbuf) | built, unit tested, at the top level (data, record and index blocks of mly_reasm, block return by mly_out, eviction) |
+| Out-of-order reassembly (mly_reasm): 256 slots, one per in-flight entry, in RAMs; items of a flow that waits for a record load, a compare, an allocation or a copy parked in per-slot lists, so other flows of the engine pass; ranges and index loaded from the reassembly record on the first item of a live period and written back at the drain; up to eight ranges per direction; both overlap policies with a byte compare under a read-beat share (`CNT_CMP_SKIP`), conflict events and flags; an acknowledgment inside a hole gives up only the bytes below it; the out-of-order share counted in `OOO_HELD`; the first record of each release marked; eviction | built, unit tested, at the top level. The engines do not yet drop segments for the share, and waits still sit in their units (see known issues) |
+| Segment buffer with write ordering (writes of one line back to back on one AXI ID, reads held behind them), free-block stack, quotas, eviction commands, failed-write marks and memory-error events of the segment port (mly_sbuf) | built, unit tested, at the top level (data, record and index blocks of mly_reasm, block return by mly_out, eviction) |
 | Age walk of the flow table and the context cache, idle and closed timeouts, hole-timeout commands, flush paced under traffic with its completion after its flow ends (mly_age) | built, unit tested, at the top level |
 | Output with 16 queues, credits, fill marks, cell limits, queue-overflow events, segment-block records with block return, free-only descriptors, read errors sent as gaps, pacing flags for released records and the configuration through a register (mly_out) | built, unit tested |
 | Registers with atomic 64-bit counters (mly_csr) | built, unit tested |
@@ -161,8 +161,10 @@ otherwise.
 
 ### Formal proofs
 
-Each property except those of mly_ftab_inq and mly_ctxm_cells is also written as concurrent SVA in
-the unit and runs in its Verilator testbench. The times are of one `make formal` with two jobs.
+Each property except those of mly_ftab_inq, mly_ctxm_cells and mly_reasm_range is also written as
+concurrent SVA in the unit and runs in its Verilator testbench. Those of mly_reasm_range are written
+as concurrent SVA in the proof's wrapper, which no testbench runs; mly_reasm's own assertions check
+that the records of each result join from the item's `rcv_nxt` to the new one in every run. The times are of one `make formal` with two jobs.
 
 | property | unit | engine | depth | time |
 |---|---|---|---|---|
@@ -173,6 +175,7 @@ the unit and runs in its Verilator testbench. The times are of one `make formal`
 | The same, and the head is never empty two cycles running while entries are held (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 1 s, 3 s |
 | An operation leaves a two-place queue of the flow table in order with its request and with its count of older operations of the other channel, less one for each that got its entry and never below zero. Its bucket shows in the place it holds, and place flags and ready follow pushes and pops | mly_ftab_inq | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 8 s |
 | An allocation takes a free cell of an engine with the most free cells, and free and allocated cells add up to every cell, assuming that no two cells come back in one cycle (four engines of two cells; four cells per engine, task `cells4`, passed in 335 s outside `PROOFS`) | mly_ctxm_cells | abc pdr | unbounded | 2 s |
+| The records of one range decision of the out-of-order path start at `rcv_nxt`, follow each other without hole or overlap and end at the advance, with none when it is zero, so every position below the advance is covered exactly once. Every buffered byte and every byte of a kept piece is either delivered (buffered bytes from their blocks) or kept in a new range moved down by the advance, never both. Gaps cover only holes, and nothing is invented. New ranges are sorted, disjoint, never adjacent, above the new `rcv_nxt` and at most eight. Acknowledgment (also inside a hole), age, abandon and filler advances follow the hole rules. Positions up to 255, `rcv_nxt` and its offset at zero or 128 below their wrap | mly_reasm_range | smtbmc bitwuzla | every input (combinational, depth 1), seven tasks | 13 s to 202 s |
 
 ### Synthesis
 
@@ -186,47 +189,46 @@ holds inside the block. The landing column names the landing whose RTL was synth
 
 | unit | cells | area (um2) | worst slack (ps) | register to register (ps) | landing | make target |
 |---|---|---|---|---|---|---|
-| mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | four before | `make synth UNIT=mly_parse` |
-| mly_key | 58,312 | 10,173 | +107 | +1,470 | three before | `make synth UNIT=mly_key` |
-| mly_out | 159,905 | 35,355 | +50 | +130 | two before | `make synth UNIT=mly_out` |
-| mly_tcpt (one engine) | 190,594 | 37,499 | -139 | +561 | this | `make synth UNIT=mly_tcpt` |
-| mly_age | 18,490 | 3,929 | +830 | +1,838 | two before | `make synth UNIT=mly_age` |
-| mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | four before | `make synth UNIT=mly_sbuf` |
-| mly_ftab | 359,923 | 555,258 | -3,396 | -3,396 | this (the flow table did not change since the previous landing) | `make synth UNIT=mly_ftab ABC_AREA=1` |
-| mly_ctxm (before its register files) | 716,486 | 410,302 | -53,409 | -53,409 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
-| mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | five before | `make synth UNIT=mly_ctxm_ift` |
-| mly_csr | 41,473 | 5,719 | +344 | +1,998 | four before | `make synth UNIT=mly_csr` |
-| mly_pstore | 11,073 | 28,233 | +953 | +1,744 | three before | `make synth UNIT=mly_pstore` |
-| mly_embr | 137,522 | 450,560 | +492 | +1,058 | three before | `make synth UNIT=mly_embr` |
-| mly_host | 14,400 | 3,240 | +113 | +1,667 | four before | `make synth UNIT=mly_host` |
+| mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | five before | `make synth UNIT=mly_parse` |
+| mly_key | 58,312 | 10,173 | +107 | +1,470 | four before | `make synth UNIT=mly_key` |
+| mly_out | 159,905 | 35,355 | +50 | +130 | three before | `make synth UNIT=mly_out` |
+| mly_tcpt (one engine) | 190,594 | 37,499 | -139 | +561 | previous | `make synth UNIT=mly_tcpt` |
+| mly_age | 18,490 | 3,929 | +830 | +1,838 | three before | `make synth UNIT=mly_age` |
+| mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | five before | `make synth UNIT=mly_sbuf` |
+| mly_ftab | 398,906 | 561,455 | -1,913 | -1,913 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
+| mly_ctxm | 620,905 | 408,711 | -970 | -970 | this | `make synth UNIT=mly_ctxm ABC_AREA=1` |
+| mly_ctxm, RTL of the previous landing | 617,842 | 403,015 | -64,954 | -64,954 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
+| mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | six before | `make synth UNIT=mly_ctxm_ift` |
+| mly_csr | 41,473 | 5,719 | +344 | +1,998 | five before | `make synth UNIT=mly_csr` |
+| mly_pstore | 11,073 | 28,233 | +953 | +1,744 | four before | `make synth UNIT=mly_pstore` |
+| mly_embr | 137,522 | 450,560 | +492 | +1,058 | four before | `make synth UNIT=mly_embr` |
+| mly_host | 14,400 | 3,240 | +113 | +1,667 | five before | `make synth UNIT=mly_host` |
 
 mly_ftab and mly_ctxm were mapped with the flow's area script for ABC (`ABC_AREA=1`), because with
 the default speed script ABC had not finished after 2 h 25 min and 2 h in earlier runs. With the
-area script each synthesis took about 70 minutes. Every other row used the speed script.
-mly_tcpt's worst path ran from the port `i_queue_full` to the port `o_disp_ready`. That path is gone
-since the end slots ask for a flush on the full flags of the cycle before, a change made after this
-synthesis. mly_host's row was synthesized with
-four event sources, and `syn/config.mk` now gives it the eight that mly_top gives it.
+area script each synthesis took 25 to 70 minutes. Every other row used the speed script. The rows
+of mly_sbuf and mly_csr are of RTL older than this landing's (writes of one line on one ID, two new
+registers), and were not run again. mly_host's row was synthesized with four event sources, and
+`syn/config.mk` now gives it the eight that mly_top gives it.
 
-Neither mly_ftab nor mly_ctxm meets 360 MHz, and in both the worst paths are nets of very high
-fanout, not deep logic. In mly_ftab, 5,584 of the 16,819 failing endpoints are pins of the hint RAM
-(`u_issue.u_hint`), whose address, enable and write data go from one gate to all 128 of its
-2048 x 39 tiles (4.1 ns on that net alone). The next paths end at the tracking-entry state (-1,773
-ps, a net of 83 loads), the completion's register files (-1,510 ps, 108 loads from the count of the
-completion queue) and the tile address of a port's first-beat register file (-1,215 ps). Resizing
-the netlist with OpenROAD's `repair_design` at a fanout limit of 16 (no placement, so no buffers
-are added) only brings the worst path to -1,367 ps, still the hint RAM's address. The hint RAM
-needs registered copies of its inputs for each group of 16 tiles, as the half-open table's RAM has,
-which adds read latency in the issue stage, and this is not done. In mly_ctxm the worst path runs
-from the drain's location register file to the read address of the cache data RAM (544 tiles of
-128 x 64): six gates, but one NAND2 drives 807 loads (25.6 ns) and two later nets 547 and 544. That
-run was of the previous landing's context manager, before its parked lists and reference counts
-moved to register files.
+Neither mly_ftab nor mly_ctxm meets 360 MHz yet. In both, the nets of very high fanout that the
+previous runs showed are gone. The hint RAM's 128 tiles take their inputs from registered copies
+per bank of 16 tiles, the completion addresses its reads from registered copies in a stage of its
+own, and neither is on a failing path. The worst paths of mly_ftab (-1,913 ps, 10,657 endpoints,
+almost all in the tracking entries and the bucket matches of the issue and write-back lanes) pass
+the decoded number of the entry being taken, behind the 256:1 read multiplexer of the free-entry
+queue, where one gate drives 89 loads. Keeping the next free entry of each table in registers with
+copies per group of about 32 entries is the next step; a stage on the lookup path would break the
+12-cycle pair-miss figure of the latency run. In mly_ctxm the cache's data and tag RAMs now use
+`READ_LATENCY` 3, tags are read in stage 1 and compared in stage 4, dispatch is in stage 7, and the
+valid bits and victim pointers are read and written through registered set copies. Its previous
+worst path (one gate driving the set index into 807 loads, 25.6 ns) is gone. The worst paths left
+are the stage-4 decision feeding the releaser and the engine queue's write pointer in one cycle
+(-970 ps, one net of 44 loads), the retire port into the reference counts (-512 ps) and into the
+drain record RAM's address (-410 ps), and the cell counts into the job queue count (-373 ps).
 
-mly_reasm has no figure. Its latest synthesis, on the previous landing's RTL with the area script,
-was stopped by the kernel for lack of memory in ABC after 1 h 9 min at 19.3 GB, and earlier runs
-with the speed script were still in ABC after an hour. Its 32 working buffers of flip-flops (about
-90,000, read through wide multiplexers) are the likely cause. A first synthesis of mly_tcpt with the end
+mly_reasm's row is described below the table when its run has finished; its 32 flip-flop working
+buffers, which took ABC past 19.3 GB before, are gone. A first synthesis of mly_tcpt with the end
 slots was stopped for lack of memory at 12.8 GB in Yosys's memory pass, because the slots were then
 an array of structures written field by field, which Yosys took for a memory with 32 write ports.
 The slots are now one packed vector, and the row above is of that RTL.
@@ -246,49 +248,39 @@ Every array over 4,096 bits maps to the kit's macros through the RAM wrappers un
 Each line is a failing test, a missed target, a feature not built or a weakness found by a test or
 a reading of the code, with its reason.
 
-- **Out-of-order working buffers.** While a flow is live, the ranges and index of each buffering
-  direction are worked on in on-chip buffers of flip-flops, 32 in mly_top (`LIMIT` 28 and four
-  spares, about 90,000 flip-flops), not in 256 RAM slots as the architecture plans. Past 28 live
-  buffering directions a new hole is abandoned at once and a record load waits. A record load reads
-  the record and every index block of the flow whole, and a write-back writes them all, so a visit
-  costs up to 4 + 4 lines per direction to load and 3 + 1 + 4 to write, above the architecture's
-  4 + 4. The timing of the write-back encode and the one-cycle load fill (wide multiplexers over
-  every buffer) is not known, because mly_reasm has no synthesis figure.
-- **Out-of-order throughput.** An overlap compare, a block allocation and a record load hold their
-  engine's return channel, so an attacker that sends overlapping retransmissions on many flows slows
-  the other flows of the same engines (`top.78`, `overlap_attack`: every legitimate flow is delivered
-  byte-exact, but the input is held off 3,858 beats and 2,560 frames take 287,917 cycles against
-  19,380 at line rate). Displaced segments at line rate are slowed in the same way (`top.29`). A load
-  waiting for a buffer holds its engine's channel, and if every channel were held by loads whose
-  buffers belong to flows stuck behind them nothing would move; no run has shown it. Only four
-  write-backs wait at once, and later drains queue behind one that waits. Both directions of a flow
-  are taken at least five cycles apart. The unit run `reasm.37` (`overtake`) shows the fault for a
-  compare: a flow whose compare answers 400 cycles late holds up another flow of the same engine, and
-  it is listed in `dv/known_failures`. A wait queue per flow for compares was built and passed
-  `reasm.37` and top runs 1 to 10, 26, 28, 46, 50 to 52, 63, 73, 76 and 77, but it broke the unit run
-  `reasm.32` (a buffered FIN lost after a drain and reload, not traced), so it was not kept. With it,
-  `top.29` still held the input off 1,141 beats and `top.78` 2,312 beats, and in `top.78` more live
-  flows ran out of the 28 working buffers, so finding the bound takes the 256 RAM slots first. In
-  `top.29` 2,359 records are skipped at a full queue and released records wait for queue pacing,
-  which is the likely bound there; not traced. mly_reasm's request multiplexer to mly_sbuf holds one
-  source until mly_sbuf takes it, so a write that mly_sbuf cannot take holds up the allocations
-  behind it.
-- **Long releases.** A released record waits while its queue is near its fill mark and the host
-  returns credits (`o_queue_pace` of mly_out), so a long release is no longer skipped, but it holds
-  up every later return item of its engine for as long as the stream takes. `top.49`
-  (`long_release`) delivers every released byte (143 records, no skip, no gap) but holds the input
-  off 1,130 beats, because the packet store fills. About two thirds of that time is the intake of
-  the buffered segments before the release: mly_reasm takes them at about one per memory round trip,
-  because each 1,400-byte segment shares a 64-byte line with the one before it, and a second write
-  to a line waits for the answer to the first. The rest is the release itself, read at eight slices
-  per round trip, because mly_out keeps eight segment reads open (mly_sbuf's limit), about 14 bytes
-  a cycle at 400 ns against the 35 a cycle that the input brings. With 32 reads open (a 128-beat
-  segment buffer and a 32-record FIFO in mly_out, 32 open reads in mly_sbuf) the run held the input
-  off 544 beats, but `top.29` then showed five record mismatches and one out-of-order count too
-  many, which were not traced, so that change was not kept. A stopped consumer holds up an engine
-  for 64 cycles each time it stops. Released records can still be skipped at a cell limit or when
-  several engines release into one queue at once, because the eight-record margin covers about one
-  engine.
+- **Out-of-order waits.** mly_reasm works on 256 slots in RAMs, one per in-flight entry, and an
+  item of a flow that waits for a record load, a compare, an allocation, a copy or a record write is
+  taken off its engine's queue into a park memory of 320 entries (per-slot lists) and replays in
+  order once the flow is free, so other flows of the engine pass (`reasm.37` passes). An engine item
+  that meets its own flow in the pipeline is parked too. The waiting items themselves still sit in
+  their units (four record loads, allocations one at a time, eight compares) rather than in a wait
+  memory of 256 entries, so a full unit still stops acceptance for every flow. Parking an item that
+  finds its unit full was tried: it cut `top.78`'s hold-off from 3,380 to 1,750 beats but left
+  in-flight entries in use after the bursts of `top.77`, which was not traced, so it was not kept. A
+  direction also waits until its copies are answered, so one flow takes its buffered segments at
+  about one per memory round trip. The park memory's links and free list are flip-flops (320 of 9
+  bits), and each result carries its direction's whole index through the result queue.
+- **Out-of-order share.** mly_reasm counts the flows with a waiting item and the packet-store cells
+  of waiting and parked frames (`OOO_HELD`) and raises its share flag at `OOO_SHARE`, but no engine
+  reads the flag yet, so no segment is dropped for the share and `CNT_OOO_SHARE_DROP` stays zero
+  (`top.94`). The engine side was built and unit tested, but with it the scaled target 4 run
+  (`top.59`) delivered 0 of 40 legitimate flows: with copies counted as waits, about 11 parked
+  full-size frames use up the 256 cells of the default share, and legitimate out-of-order segments
+  are dropped. It waits for the copy wait to go. The park memory is sized for the share, and an
+  assertion (`a_park_room`) checks that it never overflows; it has not fired in any run.
+- **Releases.** The rule that a release is judged whole at its first record and never waits for
+  credits (*Queue overflow*) is specified, and mly_reasm marks the first record of each release, but
+  the engines still pace released records by their queue as before (`top.90`, `top.49`). The new
+  rule was built in mly_tcpt and mly_out and unit tested, but it was not landed: with it the scaled
+  target 4 run dropped to 14 of 40 legitimate flows, because a release of many records takes its
+  queue past the mark of 16 and every record behind it, in-order data included, is then skipped
+  until the queue drains. A rule that does not count admitted release records against the mark is
+  the likely fix; not built. `top.49` (`long_release`) holds the input off 1,026 beats, about two
+  thirds of it the release read at eight slices per round trip while pacing holds the engine.
+- **Drains.** A drain of a flow that holds buffered data waits for the write of its record and index
+  lines, so a cache hit of the other direction during that write takes up to 206 cycles
+  (`top.92`). The write-back buffer that answers the drain at once is not built, and a load reads
+  the record and every index line of a buffering direction whole.
 - **Lost reassembly records.** After a failed write-back of a reassembly record at a drain, the
   flow's out-of-order summary is cleared and `rcv_nxt` kept, so the lost bytes become a gap only once
   a later segment opens a hole and an acknowledgment, the hole timeout or an eviction passes it, not
@@ -563,8 +555,13 @@ a reading of the code, with its reason.
   engine-cell lists are proved. mly_ctxm_cells drops the second of two cells freed in one cycle, and
   the proof assumes that this never happens, which was not checked in mly_ctxm. Its own assertions
   cover double allocation and double frees in simulation. The choice of the least loaded engine and
-  the count of free cells are checked by the proof alone. No proof covers mly_reasm or the output
-  offsets yet.
+  the count of free cells are checked by the proof alone. Of mly_reasm only the range decision is
+  proved, at positions up to 255. Its outputs `o_fin`, `o_insert`, `o_new_bytes`, `o_released`,
+  `o_in_path` and `o_trimmed`, conflict marks and timestamps are not covered. The proof also found
+  that a piece whose FIN sits one offset below a buffered range takes the FIN and leaves the range
+  at the new `rcv_nxt`, where an acknowledgment releases such a range; the design document does not
+  settle which is right. Across units, the stream checker of the top-level testbench checks in every
+  top run that the records of each stream follow each other without hole or overlap.
 - **Coverage.** `make coverage` was last run on the sources of the third landing before this one,
   so its figures are not of this RTL. `make coverage-ci` ran on this landing's sources. It leaves out six long top-level runs and the
   known failures, which write no database anyway, and every unit still reaches 90 % without them.
