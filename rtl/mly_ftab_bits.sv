@@ -42,16 +42,6 @@ module mly_ftab_bits
   logic [HINT_LATENCY-1:0] late_stage_r;
   logic upd_take;
 
-  function automatic logic [1:0] updated(logic [1:0] bits, bucket_t bucket, logic take,
-                                         hint_upd_t upd);
-    logic [1:0] result;
-    result = bits;
-    if (take && upd.bucket == bucket) begin
-      result = (bits & ~upd.mask) | (upd.value & upd.mask);
-    end
-    return result;
-  endfunction
-
   // A woken lookup reads once, ahead of new requests, which are not taken in that cycle
   logic late_sent_r;
   logic late_have_r;
@@ -98,7 +88,7 @@ module mly_ftab_bits
 
   assign early_take = i_i2_fire && i_i2_early;
   assign early_push = early_stage_r[HINT_LATENCY-1] && !(early_take && !early_valid_r[0]);
-  assign arrival = updated(rd_bits, rd_bucket, upd_take, i_upd);
+  assign arrival = hint_patched(rd_bits, rd_bucket, upd_take, i_upd);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,7 +113,7 @@ module mly_ftab_bits
     bucket = early_bucket_r;
     count  = 0;
     for (int k = 0; k < EARLY_DEPTH; k++) begin
-      bits[k] = updated(early_bits_r[k], early_bucket_r[k], upd_take, i_upd);
+      bits[k] = hint_patched(early_bits_r[k], early_bucket_r[k], upd_take, i_upd);
       count += 32'(early_valid_r[k]);
     end
     if (early_take && early_valid_r[0]) begin
@@ -165,11 +155,11 @@ module mly_ftab_bits
   end
 
   always_ff @(posedge i_clk) begin
-    late_wait_r <= updated(late_now, i_late_bucket, upd_take, i_upd);
+    late_wait_r <= hint_patched(late_now, i_late_bucket, upd_take, i_upd);
     if (i_go) begin
-      i2_late_bits_r <= updated(late_now, i_late_bucket, upd_take, i_upd);
+      i2_late_bits_r <= hint_patched(late_now, i_late_bucket, upd_take, i_upd);
     end else begin
-      i2_late_bits_r <= updated(i2_late_bits_r, i_i2_bucket, upd_take, i_upd);
+      i2_late_bits_r <= hint_patched(i2_late_bits_r, i_i2_bucket, upd_take, i_upd);
     end
   end
 

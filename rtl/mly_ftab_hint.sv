@@ -45,16 +45,6 @@ module mly_ftab_hint
   endfunction
 
   // Bits of a bucket after an update, when the update is of that bucket
-  function automatic logic [1:0] patched(logic [1:0] bits, bucket_t bucket, logic valid,
-                                         hint_upd_t upd);
-    logic [1:0] result;
-    result = bits;
-    if (valid && upd.bucket == bucket) begin
-      result = (bits & ~upd.mask) | (upd.value & upd.mask);
-    end
-    return result;
-  endfunction
-
   // Updates: one waits, one is in its read-modify-write or was written last, and the one before
   logic upd_pend_r;
   hint_upd_t upd_pend_data_r;
@@ -177,9 +167,9 @@ module mly_ftab_hint
     logic [1:0] bits;
     bucket = rd_bucket_r[HINT_LATENCY-1];
     bits = rd_word_r[2*bucket[HINT_GROUP_W-1:0]+:2];
-    bits = patched(bits, bucket, upd_seen_r[1], upd_old_r);
-    bits = patched(bits, bucket, upd_seen_r[0], upd_r);
-    o_rd_bits = patched(bits, bucket, upd_pend_r, upd_pend_data_r);
+    bits = hint_patched(bits, bucket, upd_seen_r[1], upd_old_r);
+    bits = hint_patched(bits, bucket, upd_seen_r[0], upd_r);
+    o_rd_bits = hint_patched(bits, bucket, upd_pend_r, upd_pend_data_r);
   end
 
   assign o_rd_bucket = rd_bucket_r[HINT_LATENCY-1];

@@ -309,4 +309,15 @@ package mly_ftab_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Hint bits of a bucket with an update applied when it is taken and names that bucket
+  function automatic logic [1:0] hint_patched(logic [1:0] bits, bucket_t bucket, logic valid,
+                                              hint_upd_t upd);
+    logic [1:0] result;
+    result = bits;
+    if (valid && upd.bucket == bucket) begin
+      result = (bits & ~upd.mask) | (upd.value & upd.mask);
+    end
+    return result;
+  endfunction
+
 endpackage
