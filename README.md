@@ -133,26 +133,28 @@ otherwise.
 | Target 1, scaled: 1,024 flows, 20,000 frames of 64 bytes over both inputs, in order, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.827 frames per cycle, input never held off; the cache holds these flows, so this is not target 1 | `make unit U=top` (`+test=throughput`) |
 | Target 1, scaled: 16,384 flows in a table of 2^14 buckets, 20,000 frames of 64 bytes over both inputs, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 95.1 lookups in flight on average (117 at most); with the walk 0.8266, never held off, 101.2 (133 at most). Every record and event agrees with the reference model in both runs | `make unit U=top` (`+test=target1`, `+test=target1 +walk=64`) |
 | Target 1 as stated: 1,000,000 flows in 4 Mi buckets, both inputs at 64-byte frames, 2 % of segments displaced by up to four positions, 400 ns memory, 200,000 packets | 0.827 frames per cycle, input held off at most 16 beats | met: 0.8267 frames per cycle of 0.8267 offered, input never held off, 122.4 lookups in flight on average (141 at most), all 381,346 records agree with the reference model; with the walk at 64 cycles 0.8267, never held off, 130.9 (161 at most), all records agree. Each run took 16 minutes (10 CPU-minutes) beside other work | `make targets` (runs 1 and 2) |
-| Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 48 cycles | `make unit U=top` (`+test=latency`) |
-| Target 2: cache hit whose reverse direction has a hole | 64 cycles | 48 cycles | `make unit U=top` (`+test=hole_latency`) |
-| Target 2: cache hit of direction 1 while direction 0's reassembly record is written back | 64 cycles | not met: 206 cycles, 7 of 48 rounds above 64 | `make unit U=top` (`+test=writeback_hit`) |
+| Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 52 cycles (48 in the previous landing; the context manager's lookup now takes four more stages) | `make unit U=top` (`+test=latency`) |
+| Target 2: cache hit whose reverse direction has a hole | 64 cycles | 52 cycles | `make unit U=top` (`+test=hole_latency`) |
+| Target 2: cache hit of direction 1 while direction 0's reassembly record is written back | 64 cycles | not met: up to 216 cycles in the rounds that meet a write-back | `make unit U=top` (`+test=writeback_hit`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 205 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 200 cycles | `make unit U=top` (`+test=latency`) |
 | Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 1,999 of 2,000; the miss is connection 1868 (172.16.7.76:38628 to 198.51.100.1:80), of which no byte of either side is delivered, and the run's records agree with the reference model, which loses it too | `make unit U=top` (`+test=syn_flood`) |
 | Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000, input never held off | `make long` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
 | Target 3 with drawn delays, scaled to 200 connections | 99 % delivered byte-exact | 200 of 200, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200`) |
 | Input hold-off during target 3 | at most 16 beats | 0 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
-| Target 4, scaled: 300 attacker directions, each holding a hole at its quota of 40 blocks (checked through `FREE_BLOCKS`), 40 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.205 beats per cycle over the legitimate traffic; the attackers reach their quota in 271,055 cycles, their 3,300 frames taken at 0.20 beats per cycle with the input held off up to 1,035 beats | `make unit U=top` (`+test=target4`) |
-| Target 4, scaled on the small build (256 cache lines, 16,383 blocks): 1,000 attackers, each holding a hole with 12 blocks at a quota of 40, and the 40 legitimate flows of the scaled run | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.217 beats per cycle over the legitimate traffic; the attackers' 12,000 blocks are held after 345,179 cycles, their 4,000 frames taken with the input held off up to 3,802 beats | `make unit U=top_small` (run 1) |
-| Target 4 as stated: 20,000 attacker flows at their quota of 40 blocks in a table of 2^20 buckets, 200 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | not met: 27 of 200 (13.5 %). Every attacker reached its quota (800,000 blocks held). Of the 173 misses, 154 streams carry one to four gap records and 19 end one to three 900-byte segments short with no gap. 16,538,292 cycles in 79 CPU-minutes, run by hand with the arguments of run 3 on the previous landing's RTL, in a build without the bucket check, which was run on its own (at most three flows in a bucket) | `make targets` (run 3) |
-| 1,000 flows each holding a hole, in bursts of 100 with 10 new flows each | in-flight entries back to the live level between bursts, every new flow delivered | `IFT_USED` back to 0 between bursts (45 at most during them), every stream byte-exact | `make unit U=top` (`+test=hole_hold`) |
-| 200 attackers sending overlapping retransmissions at line rate beside 40 legitimate flows reordered eight deep | every legitimate flow byte-exact, input held off at most 16 beats | every stream byte-exact; not met: input held off 3,858 beats (see known issues) | `make unit U=top` (`+test=overlap_attack`) |
+| Target 4, scaled: 300 attacker directions, each holding a hole at its quota of 40 blocks (checked through `FREE_BLOCKS`), 40 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.184 beats per cycle over the legitimate traffic; the attackers' frames are taken in 241,645 cycles with the input held off up to 472 beats | `make unit U=top` (`+test=target4`) |
+| Target 4, scaled on the small build (256 cache lines, 16,383 blocks): 1,000 attackers, each holding a hole with 12 blocks at a quota of 40, and the 40 legitimate flows of the scaled run | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.184 beats per cycle over the legitimate traffic; the attackers' frames are taken in 322,392 cycles with the input held off up to 1,070 beats | `make unit U=top_small` (run 1) |
+| Target 4 as stated: 20,000 attacker flows at their quota of 40 blocks in a table of 2^20 buckets, 200 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | not met: 27 of 200 (13.5 %). Every attacker reached its quota (800,000 blocks held). Of the 173 misses, 154 streams carry one to four gap records and 19 end one to three 900-byte segments short with no gap. 16,538,292 cycles in 79 CPU-minutes, run by hand with the arguments of run 3 on the RTL of two landings before, not run again in this landing, in a build without the bucket check, which was run on its own (at most three flows in a bucket) | `make targets` (run 3) |
+| 1,000 flows each holding a hole, in bursts of 100 with 10 new flows each | in-flight entries back to the live level between bursts, every new flow delivered | `IFT_USED` back to 0 between bursts (48 at most during them), every stream byte-exact | `make unit U=top` (`+test=hole_hold`) |
+| 200 attackers sending overlapping retransmissions at line rate beside 40 legitimate flows reordered eight deep | every legitimate flow byte-exact, input held off at most 16 beats | every stream byte-exact; not met: input held off 3,909 beats, 2,560 frames in 257,471 cycles (see known issues) | `make unit U=top` (`+test=overlap_attack`) |
 | Flow-table lookups at full size: 1,000,000 flows in 4 Mi buckets, 0.83 offered per cycle, 144-cycle memory | 0.827 per cycle, 119 in flight | 0.829 per cycle, 131.7 in flight on average (161 at most), 2.151 beats per lookup | `make unit U=ftab` (`+test=full_size`) |
 | The same with one write-back per lookup (1.64 table requests per cycle) | 0.827 lookups per cycle | 0.818 lookups per cycle, 130.0 lookups (161 at most) and 126.2 write-backs (142 at most) in flight | `make unit U=ftab` (`+test=full_size +wb`) |
 | Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
+| Flow-table lookup beside a write-back of another way of its bucket | memory latency + 24 | 12 to 13 cycles over the latency, one round trip (a second such hit on a port whose hold register is taken is read again) | `make unit U=ftab` (`+test=beside`) |
+| Copies of 40 consecutive 1,400-byte segments into blocks, writes answered 144 cycles late | | 74.5 to 74.9 cycles per segment (186 before writes of one line went out back to back) | `make unit U=sbuf` |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
-| Unit and top-level test runs | all pass | 322 passed, 4 failed: the 4 known failures listed below (3 of the 88 top-level runs and the unit run `reasm.37`), every other run passes | `make test` |
+| Unit and top-level test runs | all pass | 338 passed, 9 failed: the 9 known failures listed below, all top-level runs; every other run passes | `make test` (in this landing's `.ci/run`) |
 | Deliberate test bugs | every row killed or waived | 37 rows: 35 killed, 2 waived | `make mutants` |
 | Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (in-flight entries and table answers as scalarsets, 2,748,589 states) no error in 166 s, cycle model no error in 130 s, at a machine load of about 25; run on the context manager's branch, whose protocol is the landed one | `make model` |
 | Formal proofs at small sizes (table below) | every proof passes | 9 of 9 (the packet-store check bounded at 8 cycles), 49 s for the longest proof | `make formal` |
@@ -275,17 +277,20 @@ a reading of the code, with its reason.
   target 4 run dropped to 14 of 40 legitimate flows, because a release of many records takes its
   queue past the mark of 16 and every record behind it, in-order data included, is then skipped
   until the queue drains. A rule that does not count admitted release records against the mark is
-  the likely fix; not built. `top.49` (`long_release`) holds the input off 1,026 beats, about two
-  thirds of it the release read at eight slices per round trip while pacing holds the engine.
+  the likely fix, not built. `top.49` (`long_release`) holds the input off 1,084 beats (1,130 in
+  the previous landing), with the release paced by its queue and read at eight slices per round
+  trip. How the time splits between the intake and the release was not measured again.
 - **Drains.** A drain of a flow that holds buffered data waits for the write of its record and index
-  lines, so a cache hit of the other direction during that write takes up to 206 cycles
+  lines, so a cache hit of the other direction during that write takes up to 216 cycles
   (`top.92`). The write-back buffer that answers the drain at once is not built, and a load reads
   the record and every index line of a buffering direction whole.
 - **Lost reassembly records.** After a failed write-back of a reassembly record at a drain, the
   flow's out-of-order summary is cleared and `rcv_nxt` kept, so the lost bytes become a gap only once
   a later segment opens a hole and an acknowledgment, the hole timeout or an eviction passes it, not
   on an acknowledgment alone. Blocks named only by a record that cannot be read stay allocated until
-  reset. A failed index-block read is tested by no run, only failed record reads.
+  reset (`top.95`), because mly_sbuf keeps an owner only per reassembly record and the background
+  sweep of the plan is not built. A sweep needs a tag for every block in segment memory, about 4 MiB
+  at full size, and a write at every allocation and free.
 - **Eviction overshoots.** In `top.67` 13 flows are evicted where 8 would bring `FREE_BLOCKS` back to
   `LOW_WATER`, because data blocks return only after mly_out has read them while eviction commands go
   on every 256 cycles. The run checks a lower bound only, because the specification sets only a lower
@@ -306,35 +311,29 @@ a reading of the code, with its reason.
   cycles for credit, at a cell limit, or when several engines release into one queue at once. No
   top-level run reaches the free-only path or the two-item port reuse; unit runs do.
 - **Known failing top-level runs** (listed in `dv/known_failures`, so they do not fail `make test`):
-  - `top.29` (throughput with displaced segments): the offered frames take 65,221 cycles against
-    24,194 at line rate and the input is held off 1,040 beats (out-of-order throughput, above). Since
-    a retire takes effect one cycle later, one gap record also comes one packet late: the
-    acknowledgment that passes a hole of flow `00311701` leaves the hole in place, and the next one
-    sends the gap (timestamp 156,888 against 154,478). Not traced. It looks like the engine judging
-    on an out-of-date summary while a buffered segment is still inside mly_reasm, as in `top.74`.
-  - `top.49` (`long_release`): input held off 1,130 beats, above.
-  - `top.50` (`wrap_hole`): an acknowledgment of 300 inside the hole `[0, 400)` now gives up only
-    `[0, 300)` and leaves the rest of the hole open, as *Out-of-order segments* specifies. The block
-    still abandons the whole hole and delivers the range above it.
-  - `top.78` (`overlap_attack`): input hold-off, above.
-  - `top.89` (`ack_in_hole`): with `rcv_nxt` at 1,000, `[1,000, 2,460)` lost and `[3,920, 6,840)`
-    buffered, an acknowledgment of 2,460 makes the block send the gap `[1,000, 3,920)` and deliver
-    the range, so the late segment `[2,460, 3,920)` is trimmed. The specification now gives up only
-    `[1,000, 2,460)`.
-  - `top.90` (`slow_queue`): the input is held off 1,224 beats, because released records still wait
-    for their queue's credits, and no record of the slow queue is skipped.
+  - `top.29` (throughput with displaced segments): it stops after 200 record mismatches, gap records
+    that come later than the model has them. Parked items hold an engine's four notice slots longer,
+    and an acknowledgment that finds every slot taken is not sent to mly_reasm, as the engine
+    document states, so the hole it would pass stays open until a later acknowledgment. With 32
+    notice slots the run had no mismatch, at 0.354 frames per cycle of 0.827 and 819 beats of
+    hold-off, but the tcpt unit run `acknotice` and its model are written for four slots, so this was
+    not kept.
+  - `top.49` (`long_release`): input held off 1,084 beats, above.
+  - `top.78` (`overlap_attack`): every stream is byte-exact, but 2,560 frames take 257,471 cycles
+    against 19,380 at line rate and the input is held off 3,909 beats. A compare waits in one of
+    eight compare places, and a full compare unit stops acceptance (out-of-order waits, above). The
+    compare share does not bind here (0.221 segment-port beats per cycle).
+  - `top.90` (`slow_queue`): the input is held off 592 beats, because released records still wait
+    for their queue's credits (releases, above).
   - `top.91` (`hole_crowd`): small segments into the holes of 2,000 drained flows hold the input off
-    1,508 beats at line rate. Every legitimate flow comes out byte-exact and as the model has it.
+    2,811 beats at line rate. Every legitimate flow comes out byte-exact and as the model has it.
   - `top.92` (`writeback_hit`): a cache hit of direction 1 that arrives while direction 0's
-    reassembly record is written back takes up to 206 cycles (7 of 48 rounds above 64, all during a
-    write-back), against target 2's 64.
-  - `top.94` (`ooo_share`): the share is not built (`OOO_HELD` reads zero, nothing counts in
-    `CNT_OOO_SHARE_DROP`), and the input is held off 5,838 beats behind the slow compares.
+    reassembly record is written back takes up to 216 cycles, against target 2's 64 (drains, above).
+  - `top.94` (`ooo_share`): `OOO_HELD` rises past the share set in `OOO_SHARE` (4 entries and 56
+    cells against 4 and 32), because no engine drops segments for the share yet.
   - `top.95` (`load_errors`): after a failed record load and a failed index-block load, 10 blocks
     stay allocated where the specification keeps the 8 that only the unreadable blocks named. The
     two extra are likely the unreadable record and index block, which nothing names afterwards.
-  - `reasm.37` (`overtake`): a flow waiting for its compare holds up another flow of its engine,
-    above.
   - `top.96` (`quota_tail`): bytes refused at a quota above the last buffered range never become a
     gap (refused tail bytes, below).
 - **Flow ends at the ports.** Records of a flow can leave the output after its flow-end event has
@@ -361,7 +360,7 @@ a reading of the code, with its reason.
   then the FINs of both sides, the second acknowledging 3,601. The stream ends at 2,700 with no gap
   record and no gap is counted, where a gap `[2700, 3600)` is expected. The reference model does
   the same, so the scoreboard passes and only the check against the bytes sent fails.
-- **Target 4 as stated.** Missed: in the full-size run, on the previous landing's RTL, only 27 of the
+- **Target 4 as stated.** Missed: in the full-size run, on the RTL of two landings before (not run again), only 27 of the
   200 legitimate flows come out byte-exact, although every attacker holds its quota (see the results table). With 3,000 attackers,
   fewer flows than the 4,096 lines of the context cache, the same 200 legitimate flows all come out
   byte-exact, and so do the 40 of the scaled run. One cause found is the prefix quota, not the
