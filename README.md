@@ -276,8 +276,13 @@ a reading of the code, with its reason.
   rule was built in mly_tcpt and mly_out and unit tested, but it was not landed: with it the scaled
   target 4 run dropped to 14 of 40 legitimate flows, because a release of many records takes its
   queue past the mark of 16 and every record behind it, in-order data included, is then skipped
-  until the queue drains. A rule that does not count admitted release records against the mark is
-  the likely fix, not built. `top.49` (`long_release`) holds the input off 1,084 beats (1,130 in
+  until the queue drains. A second version, in which engines mark the records of an admitted
+  release, mly_out counts them apart from its fill mark and a release is admitted only while at most
+  162 released records are held, brought the scaled target 4 run back to 40 of 40 and `top.49` to no
+  skip (1,082 beats of hold-off), but it was not landed: an output unit run with four producers
+  fails on a second overflow event within 16 cycles, the queue memory grows to 16 regions of 874
+  records, and mly_out, already at -284 ps with the first version's registered memory inputs, was
+  not synthesized again. `top.49` (`long_release`) holds the input off 1,084 beats (1,130 in
   the previous landing), with the release paced by its queue and read at eight slices per round
   trip. How the time splits between the intake and the release was not measured again.
 - **Drains.** A drain of a flow that holds buffered data waits for the write of its record and index
