@@ -2405,6 +2405,12 @@ module tb_reasm;
       begin
         while (to_send != 0 || directed_q.size() != 0) begin
           @(posedge clk);
+          if (cycle - last_progress > WATCHDOG) begin
+            $error("tb_reasm: no return item for %0d cycles while sending, %0d of %0d retired",
+                   WATCHDOG, returned, sent_items);
+            errors++;
+            break;
+          end
         end
         repeat (200) @(posedge clk);
         // Abandon what is still buffered, so every frame and retire comes back
