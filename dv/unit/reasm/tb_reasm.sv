@@ -2576,4 +2576,12 @@ module tb_reasm;
     $finish;
   end
 
+  // Cycle watchdog for every test, directed ones included, whose waits have none of their own
+  always @(posedge clk) begin
+    if (rst_n && sent_items != returned && cycle - last_progress > 20 * WATCHDOG) begin
+      $fatal(1, "tb_reasm: watchdog: no return item for %0d cycles, %0d of %0d retired",
+             20 * WATCHDOG, returned, sent_items);
+    end
+  end
+
 endmodule

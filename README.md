@@ -123,6 +123,12 @@ The small top-level build (`top_small`) came later and adds one testbench build 
 minutes and two runs of 1.7 and 2.9 CPU minutes (`top_small.1` and `top_small.2`, measured beside
 other work). Both runs are in `SLOW_RUNS`, so they start as soon as their build is done.
 
+This landing's `.ci/run`, in a fresh clone with an empty HOME on the 8-core machine beside one
+synthesis and other simulations, took 51 minutes: lint, elab and test, then `make coverage-ci`,
+`make mutants` (45 rows) and `make formal` (16 proofs, the range decision's longest task 157 s).
+The new top runs add about 7 CPU minutes, `hole_crowd` (`top.91`) 4.4 of them. The two-core time
+was not measured.
+
 ## Measured results
 
 Every figure below was printed by the named make target in this landing, unless the row says
@@ -155,10 +161,10 @@ otherwise.
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
 | Unit and top-level test runs | all pass | 338 passed, 9 failed: the 9 known failures listed below, all top-level runs; every other run passes | `make test` (in this landing's `.ci/run`) |
-| Deliberate test bugs | every row killed or waived | 37 rows: 35 killed, 2 waived | `make mutants` |
-| Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (in-flight entries and table answers as scalarsets, 2,748,589 states) no error in 166 s, cycle model no error in 130 s, at a machine load of about 25; run on the context manager's branch, whose protocol is the landed one | `make model` |
-| Formal proofs at small sizes (table below) | every proof passes | 9 of 9 (the packet-store check bounded at 8 cycles), 49 s for the longest proof | `make formal` |
-| Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (316 databases) | 90 % in every unit | 99.6 % of lines (7,085 of 7,113) and 98.6 % of branches (2,288 of 2,320), every unit at 95.3 % or more (mly_sbuf's branches are the lowest) | `make coverage-ci` |
+| Deliberate test bugs | every row killed or waived | 45 rows: 40 killed, 2 waived in this landing's `.ci/run`; the 3 rows left (M042, M046, M047, drawn in this landing) were then killed on their own: M046 and M047 by the drain run `reasm.6`, which their row now names, and M042 by the out-of-order testbench's cycle watchdog, added after `.ci/run` showed that its directed runs waited without one | `make mutants` |
+| Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (2,748,589 states) no error in 169 s, cycle model (with the tag read in stage 1 and dispatch in stage 7, 635,965 states) no error in 167 s; run on the context manager's branch, whose RTL is the landed one | `make model` |
+| Formal proofs at small sizes (table below) | every proof passes | 16 of 16 (the packet-store check bounded at 8 cycles), 157 s for the longest proof | `make formal` |
+| Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (328 databases) | 90 % in every unit | 99.6 % of lines (7,490 of 7,520) and 98.7 % of branches (2,414 of 2,446), every unit at 96.6 % or more (mly_sbuf's branches are the lowest) | `make coverage-ci` |
 | Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources of the third landing before this one (see known issues); 139 minutes with three jobs | `make coverage` |
 
 ### Formal proofs
@@ -229,8 +235,10 @@ are the stage-4 decision feeding the releaser and the engine queue's write point
 (-970 ps, one net of 44 loads), the retire port into the reference counts (-512 ps) and into the
 drain record RAM's address (-410 ps), and the cell counts into the job queue count (-373 ps).
 
-mly_reasm's row is described below the table when its run has finished; its 32 flip-flop working
-buffers, which took ABC past 19.3 GB before, are gone. A first synthesis of mly_tcpt with the end
+mly_reasm has no figure. Its 32 flip-flop working buffers, which took ABC past 19.3 GB before, are
+gone, and a synthesis of this landing's RTL with the speed script had been in ABC for about 30
+minutes (65 minutes in all) when the landing was cut, so the register-to-register slack of the
+rebuilt path is not known. A first synthesis of mly_tcpt with the end
 slots was stopped for lack of memory at 12.8 GB in Yosys's memory pass, because the slots were then
 an array of structures written field by field, which Yosys took for a memory with 32 write ports.
 The slots are now one packed vector, and the row above is of that RTL.
