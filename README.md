@@ -187,9 +187,11 @@ that the records of each result join from the item's `rcv_nxt` to the new one in
 
 ### Synthesis
 
-A synthesis of the whole block (`make synth`) was not run in this landing, because the last one, four
+A synthesis of the whole block (`make synth`) was not run in this landing. The last one, five
 landings ago, was stopped after 56 minutes at 11.6 GB of memory, still in Yosys's check after
-flattening. Units are synthesized one at a time at full size with `syn/config.mk` and
+flattening, and the unit rows below add up to 2,567,326 cells without mly_reasm (two parsers and
+four engines counted), which a flat run on these machines' 24 GB is not expected to hold. The
+block is therefore synthesized unit by unit, as the requirements allow past 40,000 cells. Units are synthesized one at a time at full size with `syn/config.mk` and
 `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate maximum and minimum delays of
 1,111 ps and 20 ps on every port), and the netlist is timed at the slow corner before placement.
 Port-to-port paths of a unit run get only 506 ps, so the register-to-register column is the one that
