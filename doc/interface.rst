@@ -34,6 +34,9 @@ accepted and counted in ``CNT_RX_DISABLED``, and nothing else happens to them. S
 ``TABLE_LOG2``, starts table initialization with ``CTRL.INIT_START``, waits for ``STATUS.INIT_DONE``
 and then sets ``CTRL.DP_ENABLE``.
 
+After reset the half-open table clears its sets for 16,384 cycles and holds descriptors meanwhile.
+Frames received then wait in the packet store, and the inputs are held off once it is full.
+
 Ports
 -----
 
@@ -164,8 +167,8 @@ occupy the low 32 bits with the upper 96 zero, and ``ipv6`` tells the families a
 outer VLAN ID, or 0 for an untagged frame. A packet's ``dir`` is 1 when its sender is the ``hi``
 endpoint.
 
-Two keyed hashes of the key, H1 and H2, are defined in *Key and hashes* (unit document of
-mly_key), with the keys ``H1_KEY`` and ``H2_KEY``. H1 selects the table bucket and H2 the home way,
+Two keyed hashes of the key, H1 and H2, are defined in *Flow key and direction merge*, section
+*Hash* (unit document of mly_key), with the keys ``H1_KEY`` and ``H2_KEY``. H1 selects the table bucket and H2 the home way,
 the half-open set and the output queue. Both are symmetric because the key is canonical.
 
 The flow ID is 32 bits, ``{bucket[21:0], way[1:0], gen[7:0]}``: the flow's place in the table and
@@ -221,7 +224,8 @@ order is that of the updates as the block applies them, not of their record time
 equal. A SYN that finds its set full evicts the oldest entry that has seen only its SYN (``CNT_HO_EVICT_SYN``). An entry that has
 seen its SYN-ACK is evicted only when the set holds nothing else (``CNT_HO_EVICT_SYNACK``). An entry
 expires when it is older than the effective timeout: ``HO_TIMEOUT`` shifted right by the shift of the
-highest step of ``HO_STEP0..3`` whose threshold the occupancy has reached, and never less than
+highest step of ``HO_STEP0..3`` whose threshold the occupancy has reached when the set is judged
+(so the expiries of one sweep lower the step as they go), and never less than
 ``HO_SYNACK_FLOOR`` for an entry that has seen its SYN-ACK (``CNT_HO_EXPIRED``). Time is the frame
 timestamp shifted right by ``TIME_SHIFT``. An effective timeout of 2^31 units or more acts as
 2^31 - 1, because ages compare in serial-number order.
@@ -251,7 +255,7 @@ whose table copy is still its insert record ranks by the time it started. When e
 live or cached, the insert fails (``CNT_TAB_INSERT_FAIL``) and the packet is untracked.
 
 Ending a flow
-~~~~~~~~~~~~
+~~~~~~~~~~~~~
 
 A flow ends on an accepted RST, on the age walk (idle or closed timeout), on a host delete or flush,
 when it is replaced, on a reused handshake, or on a write error. Every end emits one flow-end event
@@ -270,6 +274,10 @@ queue: ``CNT_END_FIN``, ``CNT_END_RST``, ``CNT_END_IDLE`` (idle timeout), ``CNT_
 flush), ``CNT_END_REPLACED`` and ``CNT_END_WRITE_ERR``. A closed flow ended by its closed timeout
 reports ``END_FIN``. An end by a reused handshake (``END_REUSED``) is counted in
 ``CNT_REUSED_PORTS`` only.
+
+A packet that reaches a flow's context after the flow ended, by an RST or any other end, while that
+context is still held on chip, is handled as untracked (``CNT_UNTRACKED``), as after a flush. Later
+packets may start the flow anew.
 
 Aging
 ~~~~~
@@ -353,7 +361,9 @@ the walk over every bucket of the configured size, from bucket 0, and sends a fl
 valid way it reads, whatever the flow's age. A flush command ends its flow with ``END_HOST`` (or the
 kept reason of an ending flow), after the flow's packets that entered the merge before it. The
 periodic walk pauses meanwhile and goes on from where it stopped. A bucket whose read fails is left
-as it is by that pass (``CNT_MEM_RD_ERR``).
+as it is by that pass (``CNT_MEM_RD_ERR``). A flow whose table write failed and that is still on
+chip is not ended by a flush, because its place reads as empty. It ends on a later pass, once its
+write-back has restored the place.
 
 While the block has had a lookup or write-back for the flow table in the last 32 cycles, the pass
 reads one bucket every 32 cycles, which takes 0.25 of the 2.0 table beats per cycle. On a quiet table
@@ -392,7 +402,8 @@ In-order segments
 A segment with payload ``[seq, seq + len)`` whose direction holds no buffered data is handled at once:
 
 * ``seq + len`` at or before ``rcv_nxt``: every byte was delivered already. The segment is dropped
-  and counted in ``CNT_RETRANS_TRIM``.
+  and counted in ``CNT_RETRANS_TRIM``, unless it carries a FIN at ``rcv_nxt``. Such a segment is not
+  trimmed, and its FIN is accepted.
 * ``seq`` at or before ``rcv_nxt`` and ``seq + len`` after it: the bytes from ``rcv_nxt`` on are
   delivered as one data record at the offset of ``rcv_nxt``, and ``rcv_nxt`` moves to ``seq + len``.
   Bytes before ``rcv_nxt`` are never delivered again, whatever their content (first wins against
@@ -545,7 +556,7 @@ RST and FIN window
 ~~~~~~~~~~~~~~~~~~
 
 The receive window of a direction is ``[rcv_nxt, rcv_nxt + W)``, where ``W`` is the last window
-advertised by the other side in a segment that reached the flow, shifted by that side's window
+advertised by the other side in a segment that was accepted, shifted by that side's window
 scale. Until the other side has sent such a segment, ``W`` is 65,535 shifted by that scale, because
 the windows of the SYN and the SYN-ACK are not kept. A segment with payload whose ``seq`` lies ``W``
 or more ahead of ``rcv_nxt`` is outside the window, so with ``W = 0`` even payload at ``rcv_nxt``
@@ -578,7 +589,9 @@ Per-flow actions
    * - headers only (1)
      - one header record per segment with the frame's bytes up to the start of the L4 payload
    * - bypass after N bytes (2)
-     - data records until each direction has delivered ``N`` bytes, then none; the flow stays tracked
+     - data records until each direction has delivered ``N`` bytes, then none; the flow stays tracked.
+       ``N`` counts the direction's stream offset, bytes not delivered under an earlier action
+       included, and the record that crosses ``N`` is cut at ``N``
    * - drop (3)
      - no records (``CNT_ACTION_DROP`` per segment)
 
@@ -617,10 +630,12 @@ Every record has a header ``out_hdr_t`` in ``o_out_tuser``:
    * - ``flags``
      - 8
      - ``fin``, ``rst``, ``udp``, ``pickup``, ``flow_start``, ``flow_end``, ``conflict``,
-       ``untracked`` (most significant first)
+       ``untracked`` (most significant first); ``udp`` is set on every record of a UDP flow,
+       flow-start and gap records included
    * - ``err``
      - 5
-     - error class of an exception record, zero otherwise
+     - error class of an exception record, 1 to 16 in the order of the counters under Errors (1 FCS
+       error to 16 other protocol); zero on every other record, an untracked packet's included
 
 A data record carries ``len`` payload bytes in ``ceil(len / 64)`` beats. A gap record has one beat with
 ``tkeep`` zero. A header record carries the frame from byte 0 up to the L4 payload. An exception
@@ -629,8 +644,11 @@ record carries the first ``min(frame length, 128)`` bytes of the frame.
 A new flow first sends an empty data record (``len`` 0, offset 0, ``flags.flow_start``) in the
 direction of the packet that created it, ahead of that packet's own records. It tells the host the
 flow ID before any data. A flow with the drop action sends none. When a flow ends it sends its pending
-gaps, the last of them with ``flags.flow_end`` (and ``flags.rst`` when an RST ended it), before its
-flow-end event.
+gaps before its flow-end event. In each direction that has a gap pending, the last gap carries
+``flags.flow_end`` (and ``flags.rst`` when an RST ended the flow). A flow ended through the
+out-of-order path carries these flags instead on the last record that the path returns for it, in
+whichever direction that record lies. A direction with nothing pending gets no record with
+``flags.flow_end``.
 
 The queue of a flow's records is ``(H2[15:0] * QUEUE_COUNT) >> 16``. An exception record's ``dir`` is
 its input port (0 for ``rx0``). Exception records of malformed frames go to queue 0, because such a
@@ -709,7 +727,9 @@ flow's packets that entered before it. Query produces a query event (status 1 wh
 found) and every other command a completion event. A delete of a live flow sends the flow-end event
 first. A command with another opcode or another number of beats is rejected with completion status
 4 and does nothing else. The command stream is held off while eight commands wait for their
-responses, and a flush is held off while an earlier host flush has not yet started its pass.
+responses, and a flush is held off while an earlier host flush has not yet started its pass. A
+command waits for its response until its completion or query event enters the event queue, so with
+the event stream held up to 32 commands are taken.
 
 Events
 ------
@@ -739,6 +759,50 @@ first.
    * - 7 memory error
      - flow ID and ``status`` as in Memory-error events
 
+The fields of ``event_t`` sit at these bits of the 384-bit event. Bits above 291 are zero, and a
+field that an event type does not use is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``etype``
+     - [291:288]
+     - event type, as above
+   * - ``tag``
+     - [287:280]
+     - command tag (query and command done)
+   * - ``status``
+     - [279:276]
+     - status of a query, command done or memory-error event
+   * - ``reason``
+     - [275:273]
+     - end reason of a flow-end event: 1 FIN, 2 RST, 3 idle, 4 host, 5 replaced, 6 write error,
+       7 reused ports
+   * - ``dir``
+     - [272]
+     - direction (conflict)
+   * - ``flow_id``
+     - [271:240]
+     - flow ID
+   * - ``anomalies``
+     - [239:232]
+     - anomaly flags
+   * - ``offset``
+     - [231:168]
+     - stream offset (conflict), queue number (queue overflow)
+   * - ``len``
+     - [167:136]
+     - byte count (conflict, queue overflow)
+   * - ``pkts0``, ``pkts1``
+     - [135:104], [103:72]
+     - segments of direction 0 and 1
+   * - ``bytes0``, ``bytes1``
+     - [71:36], [35:0]
+     - payload bytes of direction 0 and 1
+
 A flow's anomaly flags are kept in its record and reported in its flow-end event. An anomaly event
 (type 3) is sent when a flag is raised for the first time.
 
@@ -758,7 +822,8 @@ A flow's anomaly flags are kept in its record and reported in its flow-end event
    * - 4
      - a segment was dropped at the flow's quota
    * - 5
-     - a gap record was sent for the flow
+     - a gap record was sent for the flow (not raised by the gap that replaces a record whose
+       segment-memory read failed)
    * - 6
      - the flow's write-back failed; set only in the flow-end event with ``END_WRITE_ERR``
    * - 7
@@ -1335,7 +1400,9 @@ access phase on. *Register block* gives the exact timing.
    * - 35
      - 0x518
      - ``CNT_OOO_DROP``
-     - segments the out-of-order path dropped
+     - segments the out-of-order path dropped: as a ninth range, for lack of blocks or beyond the
+       window, and a reused port's first segment that finds no room beside the old flow's end item;
+       not those settled at the flow's quota
    * - 36
      - 0x520
      - ``CNT_QUOTA_DROP``
@@ -1403,7 +1470,7 @@ access phase on. *Register block* gives the exact timing.
    * - 52
      - 0x5A0
      - ``CNT_END_FIN``
-     - flows ended by FIN in both directions
+     - flows ended by FIN in both directions, at their closed timeout
    * - 53
      - 0x5A8
      - ``CNT_END_RST``
@@ -1411,7 +1478,7 @@ access phase on. *Register block* gives the exact timing.
    * - 54
      - 0x5B0
      - ``CNT_END_IDLE``
-     - flows ended by the idle or closed timeout
+     - flows ended by the idle timeout
    * - 55
      - 0x5B8
      - ``CNT_END_HOST``
@@ -1702,8 +1769,9 @@ direction.
 ``pad`` (bit 1023) is the table's displaced mark, set while the flow sits outside its home way. Only
 the table writes it, and a write-back leaves it as it is.
 
-``end_reason`` holds the reason (``end_reason_e``) of a flow whose state is ``FST_ENDING`` and is
-zero otherwise. ``dirs[d].started`` is set once direction ``d`` has a sequence base: from the
+``state`` is 0 open, 1 half closed (a FIN accepted in one direction), 2 closed (FINs accepted in
+both directions), 3 reset (an RST accepted) or 4 ending (see Ending a flow). ``end_reason`` holds the
+reason (``end_reason_e``) of a flow whose state is ``FST_ENDING`` and is zero otherwise. ``dirs[d].started`` is set once direction ``d`` has a sequence base: from the
 handshake, from the segment that created or picked up the flow, or from the first segment the
 direction sends. A direction that has not started carries ``wscale`` 14, the scale its window
 checks assume. ``wrap`` counts the times the low 32 bits of the stream offset have wrapped, so

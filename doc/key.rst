@@ -132,8 +132,9 @@ One round, split into the two halves that are registered separately:
 Each lane uses its own rotation of the key words, so two lanes cannot be made to cancel by moving
 the same block between them without knowing the key. The construction is not a published PRF and
 has far fewer rounds than Chaskey itself, so it is meant to spread flows an attacker cannot aim,
-not to authenticate anything. With the all-zero key left by reset the hashes are unkeyed, and
-software must write random keys before it enables the datapath. A key must change only while the
+not to authenticate anything. Reset loads the fixed constants of *Hash keys* in the interface
+specification, which anyone can read, so software must write random keys before it enables the
+datapath. A key must change only while the
 datapath is disabled, because descriptors already in the pipeline would mix the old and the new
 key.
 

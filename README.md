@@ -138,7 +138,7 @@ otherwise.
 |---|---|---|---|
 | Target 1, scaled: 1,024 flows, 20,000 frames of 64 bytes over both inputs, in order, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.827 frames per cycle, input never held off; the cache holds these flows, so this is not target 1 | `make unit U=top` (`+test=throughput`) |
 | Target 1, scaled: 16,384 flows in a table of 2^14 buckets, 20,000 frames of 64 bytes over both inputs, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 95.1 lookups in flight on average (117 at most); with the walk 0.8266, never held off, 101.2 (133 at most). Every record and event agrees with the reference model in both runs | `make unit U=top` (`+test=target1`, `+test=target1 +walk=64`) |
-| Target 1 as stated: 1,000,000 flows in 4 Mi buckets, both inputs at 64-byte frames, 2 % of segments displaced by up to four positions, 400 ns memory, 200,000 packets | 0.827 frames per cycle, input held off at most 16 beats | met: 0.8267 frames per cycle of 0.8267 offered, input never held off, 122.4 lookups in flight on average (141 at most), all 381,346 records agree with the reference model; with the walk at 64 cycles 0.8267, never held off, 130.9 (161 at most), all records agree. Each run took 16 minutes (10 CPU-minutes) beside other work | `make targets` (runs 1 and 2) |
+| Target 1 as stated: 1,000,000 flows in 4 Mi buckets, both inputs at 64-byte frames, 2 % of segments displaced (each chosen segment moved one to four places later in the input stream), 400 ns memory, 200,000 packets | 0.827 frames per cycle, input held off at most 16 beats | met: 0.8267 frames per cycle of 0.8267 offered, input never held off, 122.4 lookups in flight on average (141 at most), all 381,346 records agree with the reference model; with the walk at 64 cycles 0.8267, never held off, 130.9 (161 at most), all records agree. Each run took 16 minutes (10 CPU-minutes) beside other work | `make targets` (runs 1 and 2) |
 | Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 52 cycles (48 in the previous landing; the context manager's lookup now takes four more stages) | `make unit U=top` (`+test=latency`) |
 | Target 2: cache hit whose reverse direction has a hole | 64 cycles | 52 cycles | `make unit U=top` (`+test=hole_latency`) |
 | Target 2: cache hit of direction 1 while direction 0's reassembly record is written back | 64 cycles | not met: up to 216 cycles in the rounds that meet a write-back | `make unit U=top` (`+test=writeback_hit`) |
