@@ -167,10 +167,15 @@ an item in the pipeline is dropped from the offer, and its slot is queued again 
 A new candidate is read in the cycle the previous one ends. A two-part item keeps its place at the
 head of its list until its second part is taken.
 
-The park memory is sized for the default share. Every parked frame holds at least one
-packet-store cell, so the share's 256 cells bound the parked frames, and the other 64 entries
-cover the items already in the engine queues when the share fills and commands, which hold no
-cell. An assertion checks that an item that must be parked always finds a free entry.
+The 320 entries were chosen for the default share. Every parked frame holds at least one
+packet-store cell, so the share's 256 cells would bound the parked frames once the engines drop
+segments for the share, and the other 64 entries would cover the items already in the engine
+queues when the share fills and commands, which hold no cell. No engine drops for the share yet,
+so nothing bounds the parked items, and heavy reordering at line rate fills the park memory. An
+engine item that must be parked while every entry is taken stays at the head of its engine queue,
+and so does every item behind it, until an entry comes free. Nothing else waits for that engine
+queue, so the parked items still leave as their flows' waits end. The assertions check only that
+no item is written into a full park memory.
 
 For example, flows A and B are both on engine 0, and a segment of A overlaps a buffered range
 whose compare is answered 400 cycles late. A's hole filler arrives next and is parked, and B's
@@ -610,9 +615,13 @@ payload + 4) / 64)`` as the engine model builds the frame length.
      - twenty flows with a range of 2,000 bytes each get a segment of 1,460 bytes inside it at
        once; compares must be skipped, and the compare lines asked for never exceed 64 plus one in
        two cycles since reset (checked in every run)
+   * - ``park_full +readdelay=2000``
+     - four flows, one per engine, buffer a range and drain, then each gets 100 segments while its
+       record load waits 2,000 cycles; more items are parked than the park memory holds, engine
+       items must wait for an entry, and every item is delivered
 
 Commands are 2 % of the items in the other runs. With assertions on (``make unit U=reasm``), all
-44 runs pass.
+45 runs pass.
 
 Limitations
 -----------
@@ -625,9 +634,9 @@ Limitations
   another of its flow within five cycles is parked and replayed.
 * A parked slot is offered one item per pass through stage 4, so a flow whose items arrive faster
   than one in six cycles keeps its list until they slow down.
-* The park memory is sized for the default share. A larger share set in ``OOO_SHARE``, or many
-  commands while the share is full, can fill it, which the assertion reports, and engine items
-  that must be parked then wait at their engine.
+* Nothing bounds the parked items until the engines drop segments for the share. When the park
+  memory is full, an engine item that must be parked holds up its whole engine queue, including
+  items of flows that do not wait.
 * The heads and tails of the park lists, the queued and part-done bits of each slot and the links
   are flip-flops (about 5,000), as are the held buffering bits (512).
 * A result carries the whole index of its direction (1,344 bits) through a return queue of four

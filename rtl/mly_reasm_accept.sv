@@ -4,7 +4,7 @@
 // compare. An engine item whose flow waits for one of the units behind the pipeline, has an item
 // in the pipeline or has items parked goes to the park memory instead, so the items of other flows
 // behind it go on. An item also waits while a unit it may need or its engine's result queue has no
-// room.
+// room, and an item that must be parked waits at its engine while the park memory is full.
 module mly_reasm_accept
   import mly_pkg::*;
   import mly_reasm_pkg::*;
@@ -398,9 +398,11 @@ module mly_reasm_accept
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && grant_index <= REQ_W'(REQ_PARK) |-> !locked[grant_index])
   else $error("mly_reasm_accept: engine item taken while its flow waits");
+  // Nothing bounds the parked items, so the park memory fills under heavy reordering. An item
+  // then stays on its engine queue, and only a push into the full memory is an error.
   a_park_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_need != '0 |-> i_park_room)
-  else $error("mly_reasm_accept: park memory full");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_park_push |-> i_park_room)
+  else $error("mly_reasm_accept: item parked while the park memory is full");
   a_second_part_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_park_push && o_park_part_done |-> !i_parked[park_slot])

@@ -170,6 +170,7 @@ module tb_reasm;
   int unsigned share_entries = 64;
   int unsigned share_cells = 256;
   int unsigned parked_items = 0;
+  int unsigned park_full_waits = 0;
   longint unsigned phase_done[2];
   longint unsigned gap_bytes[FLOWS];
   longint unsigned done_at[FLOWS];
@@ -2025,6 +2026,9 @@ module tb_reasm;
     if (rst_n && u_dut.park_push) begin
       parked_items++;
     end
+    if (rst_n && u_dut.u_accept.park_need != '0 && !u_dut.park_room) begin
+      park_full_waits++;
+    end
   end
 
   // A flow buffers a range and drains, so its next segment loads the record. A later segment of
@@ -2047,6 +2051,33 @@ module tb_reasm;
     phase_done[1] = done_at[4];
     $display("tb_reasm: flow 0 done at cycle %0d, flow 4 at %0d, %0d items parked", phase_done[0],
              phase_done[1], parked_items);
+    paused = 1'b0;
+  endtask
+
+  // More items wait than the park memory holds. Four flows, one per engine, load their records
+  // slowly, and 100 segments of each arrive behind the load. The park memory fills, the rest wait
+  // at their engines and are parked as entries come free, and every item is delivered.
+  task automatic park_full();
+    paused = 1'b1;
+    for (int flow = 0; flow < NUM_ENGINES; flow++) begin
+      push_directed(flow, 300, 100, 0, 0);
+    end
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    for (int flow = 0; flow < NUM_ENGINES; flow++) begin
+      drain_flow(flow, 1'b0);
+    end
+    for (int i = 0; i < 100; i++) begin
+      for (int flow = 0; flow < NUM_ENGINES; flow++) begin
+        push_directed(flow, 600 + 20 * i, 20, 0, 0);
+      end
+    end
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    $display("tb_reasm: %0d items parked, %0d cycles with an item waiting for a park entry",
+             parked_items, park_full_waits);
     paused = 1'b0;
   endtask
 
@@ -2317,7 +2348,8 @@ module tb_reasm;
       count = 0;
     end
     // A flow that waits for its compare must not hold up another flow of the same engine
-    if (test == "park_load" || test == "share" || test == "ack_hole" || test == "cmp_burst") begin
+    if (test == "park_load" || test == "park_full" || test == "share" || test == "ack_hole" ||
+        test == "cmp_burst") begin
       count = 0;
     end
     if (test == "overtake") begin
@@ -2376,6 +2408,9 @@ module tb_reasm;
     end
     if (test == "park_load") begin
       park_load();
+    end
+    if (test == "park_full") begin
+      park_full();
     end
     if (test == "share") begin
       share_fill();
@@ -2455,6 +2490,11 @@ module tb_reasm;
                                 sb_reads == 0)) begin
       $error("tb_reasm: flow 4 done at cycle %0d, flow 0 at %0d, %0d items parked, %0d reads",
              phase_done[1], phase_done[0], parked_items, sb_reads);
+    end
+    if (test == "park_full" && (parked_items <= u_dut.PARK_DEPTH || park_full_waits == 0)) begin
+      $error("tb_reasm: the park memory never filled (%0d items parked, %0d cycles waiting)",
+             parked_items, park_full_waits);
+      errors++;
     end
     if (test == "overtake" && done_at[4] >= done_at[0]) begin
       $error("tb_reasm: flow 4 was done at cycle %0d, after flow 0 at %0d", done_at[4], done_at[0]);

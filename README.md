@@ -278,8 +278,11 @@ a reading of the code, with its reason.
   (`top.94`). The engine side was built and unit tested, but with it the scaled target 4 run
   (`top.59`) delivered 0 of 40 legitimate flows: with copies counted as waits, about 11 parked
   full-size frames use up the 256 cells of the default share, and legitimate out-of-order segments
-  are dropped. It waits for the copy wait to go. The park memory is sized for the share, and an
-  assertion (`a_park_room`) checks that it never overflows; it has not fired in any run.
+  are dropped. It waits for the copy wait to go. Because nothing bounds the parked items, the park
+  memory of 320 entries fills under heavy reordering at line rate (2 % of 20,000 segments swapped
+  with their successor over 1,024 flows). An engine item that finds no free entry then waits at the
+  head of its engine queue, with the items behind it, until one comes free. The assertion
+  `a_park_room` checks only that no item is parked into a full memory (`reasm.45`).
 - **Releases.** The rule that a release is judged whole at its first record and never waits for
   credits (*Queue overflow*) is specified, and mly_reasm marks the first record of each release, but
   the engines still pace released records by their queue as before (`top.90`, `top.49`). The new
