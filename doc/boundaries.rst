@@ -51,6 +51,14 @@ malformed ones, whose ``err`` is the highest-priority class found (lowest enum v
 parser did not reach are zero. ``pl_offset`` and ``pl_len`` give the L4 payload inside the stored
 frame. The L4 checksum class is raised only while ``cfg.csum_enforce`` is set.
 
+``mode`` (``frame_mode_t``) holds the modes that later units apply to the frame: ``default_action``,
+``default_byte_limit``, ``overlap_last_wins``, ``pickup_en``, ``exc_malformed_en`` and
+``exc_other_en``. The parser copies them from ``cfg`` when the frame's first beat is offered, as it
+does ``dp_enable`` and ``csum_enforce``, and every unit behind it reads them from the descriptor. A
+register write therefore applies to frames whose first beat is offered after it. A command's
+descriptor carries zeros in ``mode``, because no mode applies to a command (an insert names its own
+action).
+
 Key to half-open table (mly_key to mly_embr)
 --------------------------------------------
 
@@ -68,8 +76,8 @@ Half-open table to context manager (mly_embr to mly_ctxm)
 The same ``kdesc_t`` stream, one per cycle, with ``ho`` filled in for TCP packets and ``may_insert``
 set. SYN and SYN-ACK segments leave with ``no_lookup = 1``, so they never reach the flow table and
 only free their frame. ``may_insert`` is set for a UDP packet, for a TCP packet whose ``ho.state`` is
-``HO_DONE`` (the ACK that completes a handshake seen by mly_embr), and, while ``cfg.pickup_en`` is
-set, for any TCP packet without SYN or RST. Commands pass through unchanged.
+``HO_DONE`` (the ACK that completes a handshake seen by mly_embr), and, when ``pkt.mode.pickup_en``
+is set, for any TCP packet without SYN or RST. Commands pass through unchanged.
 
 Context manager to flow table (mly_ctxm to mly_ftab)
 ----------------------------------------------------
@@ -213,15 +221,13 @@ entry, ``{engine, ecell}``.
      - the packet's ``dir`` and its record direction ``d``
    * - ``desc``
      - the descriptor, with ``pl_len`` zero and FIN clear for a pure ACK or notice, and FIN set only
-       when it is in the window
+       when it is in the window. mly_reasm trims overlaps by its ``pkt.mode.overlap_last_wins``.
    * - ``rcv_nxt``, ``wrap``, ``isn``
      - direction ``d`` after the engine's decision
    * - ``reverse``
      - ``rcv_nxt``, ``wrap`` and ``isn`` of direction ``!d``
    * - ``fresh``
      - the segment set ``ooo_active`` of direction ``d``, which was clear before it
-   * - ``overlap_last_wins``
-     - the mode at the engine's decision
    * - ``rrec_valid``, ``rrec_block``
      - the flow record's pointer to its reassembly record
    * - ``no_retire``

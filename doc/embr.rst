@@ -27,7 +27,7 @@ Ports
      - clock and synchronous active-low reset
    * - ``i_cfg``
      - in
-     - ``ho_timeout``, ``ho_synack_floor``, ``ho_steps``, ``time_shift`` and ``pickup_en`` are used
+     - ``ho_timeout``, ``ho_synack_floor``, ``ho_steps`` and ``time_shift`` are used
    * - ``i_kdesc_valid``, ``o_kdesc_ready``, ``i_kdesc``
      - in
      - keyed descriptors from mly_key
@@ -137,8 +137,9 @@ from the entry as it stands after the update (for ``HO_DONE``, before it is free
 SYN-ACK advances the entry again, which refreshes its stamp.
 
 On the way out a TCP descriptor gets ``no_lookup = 1`` when SYN is set, and ``may_insert = 1`` when
-SYN is clear and either ``ho.state == HO_DONE`` or ``pickup_en`` is set and RST is clear (the pickup
-mode is sampled when the descriptor enters). A UDP packet gets ``may_insert = 1`` and ``ho`` zero.
+SYN is clear and either ``ho.state == HO_DONE`` or ``pkt.mode.pickup_en`` is set and RST is clear.
+The pickup mode is the one the frame entered the block under, which mly_parse put into the
+descriptor. A UDP packet gets ``may_insert = 1`` and ``ho`` zero.
 Commands and exception descriptors pass unchanged.
 
 Eviction
@@ -283,6 +284,9 @@ order in which the sweep reaches the sets cannot change the outcome.
        (seed 3)
    * - ``+test=random +seed=4 +resets=3000``
      - reset in mid-traffic, and a descriptor held over each reset and initialization
+   * - ``+test=random +seed=12 +modeflip``
+     - ``cfg.pickup_en`` inverted after every descriptor was made, so ``may_insert`` must follow
+       each descriptor's own ``pkt.mode.pickup_en``
    * - ``+test=flood +seed=5``, ``+seed=6``
      - SYN flood into four sets with legitimate handshakes in between, with pickup on. Every
        handshake that reached SYN-ACK must complete, and every later segment of an evicted one must

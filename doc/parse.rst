@@ -24,7 +24,8 @@ Ports
      - use
    * - ``i_cfg``
      - ``cfg_t``
-     - ``dp_enable`` and ``csum_enforce`` are read, both when a frame's first beat is offered
+     - ``dp_enable``, ``csum_enforce`` and the modes copied into the descriptor's ``mode`` are read,
+       all when a frame's first beat is offered
    * - ``i_rx_tvalid``, ``o_rx_tready``, ``i_rx_tdata``, ``i_rx_tkeep``, ``i_rx_tlast``
      - 1, 1, 512, 64, 1
      - MAC stream, with byte ``i`` of a beat in ``tdata[8i+7:8i]``
@@ -55,7 +56,7 @@ The descriptor queue holds 16 descriptors. We count every frame whose last beat 
 whose descriptor is not yet in the queue, and hold the input off when that count and the queue
 together reach 16. A queue that is drained at one descriptor per cycle therefore never holds the
 input, and a full queue can never overflow. The queue is one ``mly_fifo`` of 16 descriptors of
-635 bits. That is past the 4,096 bits that synthesis takes in flops, so the FIFO keeps it in a
+665 bits. That is past the 4,096 bits that synthesis takes in flops, so the FIFO keeps it in a
 register-file macro behind its RAM wrapper.
 
 The store gets each beat as it came, but the window and the checksum see bytes outside
@@ -199,6 +200,9 @@ Fields
      - content
    * - ``port``, ``ts``, ``store_cell``
      - ``PORT``, timestamp of the first beat, cell of the first beat
+   * - ``mode``
+     - ``DEFAULT_ACTION``, ``DEFAULT_BYTE_LIMIT``, ``OVERLAP_LAST_WINS``, ``PICKUP_EN``,
+       ``EXC_MALFORMED_EN`` and ``EXC_OTHER_EN`` as they were when the first beat was offered
    * - ``arrival``
      - the parser's 16-bit cycle count when the descriptor is made, a fixed number of cycles after
        the last beat
@@ -382,8 +386,8 @@ lost to reset in the reset run), and it has a cycle watchdog. The runs below are
      - 1,908
      - 1,862
    * - ``disable``
-     - ``dp_enable`` random per frame, with both modes changing on every other beat and while a first
-       beat is held off
+     - ``dp_enable`` random per frame, with both modes and the descriptor's ``mode`` fields changing
+       on every other beat and while a first beat is held off
      - 971
      - 501
 

@@ -408,6 +408,10 @@ When any piece answers ``SBS_ERR``, the segment counts as not compared. The mark
 range through merges, and every record of a marked range carries ``flags.conflict``, as do the frame
 records of a hole filler that reaches it.
 
+Each segment is handled by the policy in its descriptor (``desc.pkt.mode.overlap_last_wins``),
+which is the one in force when its frame entered the block. Segments of one flow can therefore
+carry different policies after a ``MODE`` write, and each is trimmed by its own.
+
 Under last-wins, a segment above ``rcv_nxt`` writes over the buffered bytes with its copy job, which
 then skips no range, so a segment that buffers nothing new gets a copy and an async retire as well.
 A hole filler delivers its buffered part from the blocks, so ``mly_reasm_cmp`` writes its

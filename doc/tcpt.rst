@@ -47,9 +47,8 @@ Ports
      - meaning
    * - ``i_cfg``
      - in
-     - uses ``queue_count``, ``default_action``, ``default_byte_limit``, ``time_shift``,
-       ``idle_timeout``, ``closed_timeout``, ``exc_malformed_en``, ``exc_other_en``,
-       ``overlap_last_wins``
+     - uses ``queue_count``, ``time_shift``, ``idle_timeout``, ``closed_timeout`` and
+       ``h2_key``. The modes of a packet come from its descriptor (``desc.pkt.mode``)
    * - ``i_disp_valid``, ``o_disp_ready``, ``i_disp`` (``dispatch_t``)
      - in, out, in
      - dispatch from mly_ctxm
@@ -204,8 +203,10 @@ has sequence number ``0xffffff01`` and offset 0, and sequence number ``0x0000000
 256.
 
 A new record (``LOAD_NEW``, or a port reuse) is started as follows. Every new record gets
-``state = FST_OPEN``, ``action = cfg.default_action``, ``byte_limit = cfg.default_byte_limit``,
-``first_seen = last_seen`` = the record time, and both windows at ``0xffff``.
+``state = FST_OPEN``, ``action = pkt.mode.default_action``, ``byte_limit =
+pkt.mode.default_byte_limit``, ``first_seen = last_seen`` = the record time, and both windows at
+``0xffff``. The modes are those the frame entered the block under, so a ``MODE`` write that falls
+between the frame's first beat and its dispatch does not change them.
 
 .. list-table::
    :header-rows: 1
@@ -839,3 +840,8 @@ hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 c
    * - ``reusekeep``
      - after a port reuse, the old flow's gap finds its queue full, is kept and goes out ahead of
        the old flow's next record, and the old flow's flow-end event waits for its end item
+   * - ``modeentry``
+     - a segment into a hole, a new flow and an untracked packet made under last-wins, bypass after
+       300 bytes and ``exc_other_en``, with ``cfg`` written back before the engine takes them: the
+       segment item carries last-wins, the flow takes the bypass action and the packet leaves as an
+       exception record

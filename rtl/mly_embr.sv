@@ -15,7 +15,7 @@ module mly_embr
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the half-open fields, the time shift and pickup are used here
+    // Only the half-open fields and the time shift are used here
     input  cfg_t                    i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    i_kdesc_valid,
@@ -165,7 +165,7 @@ module mly_embr
     if (take) begin
       in_op.desc = 1'b1;
       in_op.lookup = take_lookup;
-      in_op.pickup = i_cfg.pickup_en;
+      in_op.pickup = i_kdesc.pkt.mode.pickup_en;
       in_op.set = i_kdesc.h2[SET_W+1:2];
       in_op.now = in_now;
       in_op.ack_minus1 = i_kdesc.pkt.ack - 32'd1;

@@ -10,7 +10,7 @@ module mly_parse
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The parser reads only dp_enable and csum_enforce
+    // The parser reads dp_enable, csum_enforce and the modes a frame carries
     input  cfg_t                     i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     i_rx_tvalid,
@@ -55,6 +55,7 @@ module mly_parse
     logic fcs_err;
     logic trunc;
     logic csum_en;
+    frame_mode_t mode;
   } meta_t;
 
   // Input side
@@ -62,12 +63,14 @@ module mly_parse
   logic [BEAT_IDX_W-1:0] beat_r;
   logic store_r;
   logic csum_en_r;
+  frame_mode_t mode_r;
   logic [TS_W-1:0] ts_r;
   logic [PS_CELL_W-1:0] cell_r;
   logic [IP_END_W-1:0] ip_end_r;
   logic wait_r;
   logic wait_en_r;
   logic wait_csum_r;
+  frame_mode_t wait_mode_r;
   logic [COUNT_W-1:0] inflight_r;
   logic [COUNT_W-1:0] fifo_count;
   logic desc_push;
@@ -76,6 +79,8 @@ module mly_parse
   logic first;
   logic enable_first;
   logic csum_first;
+  frame_mode_t mode_now;
+  frame_mode_t mode_first;
   logic store_frame;
   logic store_beat;
   logic room;
@@ -89,6 +94,16 @@ module mly_parse
   // A first beat held off keeps the modes it was first offered with
   assign enable_first = wait_r ? wait_en_r : i_cfg.dp_enable;
   assign csum_first = wait_r ? wait_csum_r : i_cfg.csum_enforce;
+  assign mode_first = wait_r ? wait_mode_r : mode_now;
+
+  always_comb begin
+    mode_now.default_action = i_cfg.default_action;
+    mode_now.default_byte_limit = i_cfg.default_byte_limit;
+    mode_now.overlap_last_wins = i_cfg.overlap_last_wins;
+    mode_now.pickup_en = i_cfg.pickup_en;
+    mode_now.exc_malformed_en = i_cfg.exc_malformed_en;
+    mode_now.exc_other_en = i_cfg.exc_other_en;
+  end
   assign store_frame = first ? enable_first : store_r;
   assign store_beat = store_frame && beat_r < BEAT_IDX_W'(STORE_BEATS);
   assign room = 32'(fifo_count) + 32'(inflight_r) < DESC_DEPTH;
@@ -155,11 +170,13 @@ module mly_parse
       wait_r <= 1'b0;
       wait_en_r <= 1'b0;
       wait_csum_r <= 1'b0;
+      wait_mode_r <= '0;
       inflight_r <= '0;
     end else begin
       wait_r <= first && i_rx_tvalid && !o_rx_tready;
       wait_en_r <= enable_first;
       wait_csum_r <= csum_first;
+      wait_mode_r <= mode_first;
       if (accept) begin
         in_frame_r <= !i_rx_tlast;
         if (i_rx_tlast) begin
@@ -178,6 +195,7 @@ module mly_parse
       if (first) begin
         store_r <= enable_first;
         csum_en_r <= csum_first;
+        mode_r <= mode_first;
         ts_r <= i_rx_tuser[RX_USER_W-1:2];
         cell_r <= i_ps_cell;
       end
@@ -287,6 +305,7 @@ module mly_parse
     meta.fcs_err = i_rx_tuser[0];
     meta.trunc = i_rx_tuser[1];
     meta.csum_en = first ? csum_first : csum_en_r;
+    meta.mode = first ? mode_first : mode_r;
   end
 
   // The frame length is counted from the last beat's TKEEP one cycle later
@@ -362,6 +381,7 @@ module mly_parse
     desc_in.store_cell = meta_last.store_cell;
     desc_in.frame_len = (32'(meta_last.bytes) > MAX_FRAME) ? FLEN_W'(MAX_FRAME) : meta_last.bytes;
     desc_in.err = err;
+    desc_in.mode = meta_last.mode;
   end
 
   assign desc_push = meta_valid_r[META_STAGES] && meta_last.want;
@@ -375,7 +395,7 @@ module mly_parse
     end
   end
 
-  // Descriptor queue. At 16 x 635 bits it is past the flop limit, so mly_fifo keeps it in a RAM.
+  // Descriptor queue. At 16 x 665 bits it is past the flop limit, so mly_fifo keeps it in a RAM.
   /* verilator lint_off UNUSEDSIGNAL */
   // Room is taken from the count and the frames in flight, the ready only feeds an assertion
   logic desc_fifo_ready;

@@ -158,11 +158,30 @@ package mly_pkg;
     logic [31:0] tsecr;
   } tcp_opts_t;
 
+  typedef enum logic [1:0] {
+    ACT_REASSEMBLE = 2'd0,
+    ACT_HEADERS = 2'd1,
+    ACT_BYPASS = 2'd2,
+    ACT_DROP = 2'd3
+  } action_e;
+
+  // Modes that the frame entered under, taken with its first beat. A MODE or DEFAULT_BYTE_LIMIT
+  // write then leaves the frames already inside the block alone.
+  typedef struct packed {
+    action_e default_action;
+    logic [23:0] default_byte_limit;
+    logic overlap_last_wins;
+    logic pickup_en;
+    logic exc_malformed_en;
+    logic exc_other_en;
+  } frame_mode_t;
+
   // Parser descriptor, one per frame at its last beat
   localparam int unsigned ARRIVAL_W = 16;
 
   typedef struct packed {
     logic port;
+    frame_mode_t mode;
     logic [ARRIVAL_W-1:0] arrival;
     logic [TS_W-1:0] ts;
     logic [PS_CELL_W-1:0] store_cell;
@@ -199,13 +218,6 @@ package mly_pkg;
     CMD_VICTIM = 4'd8,
     CMD_WERR_END = 4'd9
   } cmd_op_e;
-
-  typedef enum logic [1:0] {
-    ACT_REASSEMBLE = 2'd0,
-    ACT_HEADERS = 2'd1,
-    ACT_BYPASS = 2'd2,
-    ACT_DROP = 2'd3
-  } action_e;
 
   typedef enum logic [1:0] {
     CSRC_HOST = 2'd0,
@@ -480,7 +492,6 @@ package mly_pkg;
     logic [31:0] rcv_nxt;
     logic [15:0] wrap;
     logic [31:0] isn;
-    logic overlap_last_wins;
     rop_e op;
     logic fresh;
     rpos_t reverse;

@@ -347,7 +347,7 @@ package mly_reasm_pkg;
     item.rrec_block = seg.rrec_block;
     item.loaded = 1'b0;
     item.src_hi = seg.desc.dir;
-    item.last_wins = seg.overlap_last_wins;
+    item.last_wins = seg.desc.pkt.mode.overlap_last_wins;
     item.ack_path = 1'b0;
     item.retire = !first && !(seg.op == ROP_END && seg.no_retire);
     item.fresh = seg.op == ROP_SEGMENT && seg.fresh && data && !first;

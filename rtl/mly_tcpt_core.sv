@@ -16,7 +16,6 @@ module mly_tcpt_core
     input  logic      i_valid,
     // Whole records and descriptors go in, and each step reads a few fields of them
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t      i_cfg,
     input  titem_t    i_item,
     input  flow_rec_t i_rec,
     input  flow_rec_t i_rec_new,
@@ -129,7 +128,7 @@ module mly_tcpt_core
   always_comb begin
     start_rec = i_rec;
     start_rec.body.dirs[read_dir] = start_direction(i_rec.body.dirs[read_dir], i_item);
-    new_rec = init_flow(i_rec, i_item, i_cfg);
+    new_rec = init_flow(i_rec, i_item);
   end
 
   assign check_read  = check_segment(i_rec, i_item);
@@ -144,7 +143,7 @@ module mly_tcpt_core
   end
 
   // Packet of a tracked flow
-  function automatic tstate_t do_packet(input tstate_t st, input titem_t item, input cfg_t cfg,
+  function automatic tstate_t do_packet(input tstate_t st, input titem_t item,
                                         input logic notice_room);
     flow_id_t id;
     logic new_flow;
@@ -153,7 +152,7 @@ module mly_tcpt_core
     id = make_flow_id(item.bucket, item.way, st.rec.body.gen);
 
     if (item.disp.load == LOAD_NEW) begin
-      st.rec = init_flow(st.rec, item, cfg);
+      st.rec = init_flow(st.rec, item);
       st.anom_told = '0;
       new_flow = 1'b1;
     end
@@ -161,7 +160,7 @@ module mly_tcpt_core
     // Packets behind the end of their flow count as untracked
     st.res.ret.end_flow = !st.rec.body.valid;
     if (!st.rec.body.valid || st.rec.body.state == FST_ENDING) begin
-      st = untracked_packet(st, item, cfg);
+      st = untracked_packet(st, item);
     end else if (st.pre.reuse && item.queue_full &&
                  (st.rec.body.dirs[0].rsum.gap_pending || st.rec.body.dirs[1].rsum.gap_pending ||
                   st.rec.body.rrec_valid || st.rec.body.dirs[0].rsum.ooo_active ||
@@ -171,15 +170,15 @@ module mly_tcpt_core
       // waits for the retry.
       st.rec.body.state = FST_ENDING;
       st.rec.body.end_reason = END_REUSED;
-      st = untracked_packet(st, item, cfg);
+      st = untracked_packet(st, item);
     end else begin
-      st = do_segment(st, item, cfg, new_flow, id, notice_room);
+      st = do_segment(st, item, new_flow, id, notice_room);
     end
     return st;
   endfunction
 
   // Segment of a live flow
-  function automatic tstate_t do_segment(input tstate_t st, input titem_t item, input cfg_t cfg,
+  function automatic tstate_t do_segment(input tstate_t st, input titem_t item,
                                          input logic new_flow_in, input flow_id_t id_in,
                                          input logic notice_room);
     kdesc_t desc;
@@ -231,12 +230,12 @@ module mly_tcpt_core
       // packet's own
       if (has_reasm(st.rec)) begin
         st.res.rseg_valid = 1'b1;
-        st.res.rseg = make_rseg(ROP_END, st.rec, item, id, 1'b0, cfg);
+        st.res.rseg = make_rseg(ROP_END, st.rec, item, id, 1'b0);
         st.res.ret_valid = 1'b0;
       end
 
       st.rec.body.gen = st.rec.body.gen + 1'b1;
-      st.rec = init_flow(st.rec, item, cfg);
+      st.rec = init_flow(st.rec, item);
       st.rec.body.rrec_valid = 1'b0;
       st.rec.body.rrec_block = '0;
       st.rec.body.anomalies[ANOM_REUSED] = 1'b1;
@@ -362,7 +361,7 @@ module mly_tcpt_core
         st.res.cnt[CNT_OOW_FIN] = 1'b1;
         st.rec.body.anomalies[ANOM_OOW_FIN] = 1'b1;
       end
-      st = do_accept(st, item, cfg, disp, dir, prior, reverse, id, check, new_flow, notice_room);
+      st = do_accept(st, item, disp, dir, prior, reverse, id, check, new_flow, notice_room);
     end
 
     // A skipped flow-start record counts in this cycle unless the data skip already does
@@ -379,9 +378,9 @@ module mly_tcpt_core
 
   // Accepted segment: window, in-order advance and output by action
   function automatic tstate_t do_accept(
-      input tstate_t st, input titem_t item, input cfg_t cfg, input disposition_e disp,
-      input logic dir, input dir_state_t prior, input dir_state_t reverse, input flow_id_t id,
-      input tcheck_t check, input logic new_flow, input logic notice_room);
+      input tstate_t st, input titem_t item, input disposition_e disp, input logic dir,
+      input dir_state_t prior, input dir_state_t reverse, input flow_id_t id, input tcheck_t check,
+      input logic new_flow, input logic notice_room);
     flow_rec_t prior_rec;
     kdesc_t desc;
     pdesc_t pkt;
@@ -517,7 +516,7 @@ module mly_tcpt_core
             st.rec.body.dirs[!dir].rsum.sent_count = reverse.rsum.sent_count + 1'b1;
           end
           st.res.rseg_valid = 1'b1;
-          st.res.rseg = make_rseg(ROP_SEGMENT, st.rec, item, id, dir, cfg);
+          st.res.rseg = make_rseg(ROP_SEGMENT, st.rec, item, id, dir);
           st.res.rseg.desc.pkt.flags.fin = fin;
           st.res.rseg.fresh = (disp == DISP_OOO) && !prior.rsum.ooo_active;
           st.res.ret_valid = 1'b0;
@@ -532,7 +531,7 @@ module mly_tcpt_core
           // It leaves as a pure ACK, so its retire returns from mly_reasm and holds the flow
           st.rec.body.dirs[!dir].rsum.sent_count = reverse.rsum.sent_count + 1'b1;
           st.res.rseg_valid = 1'b1;
-          st.res.rseg = make_rseg(ROP_SEGMENT, st.rec, item, id, dir, cfg);
+          st.res.rseg = make_rseg(ROP_SEGMENT, st.rec, item, id, dir);
           st.res.rseg.desc.pkt.pl_len = '0;
           st.res.rseg.desc.pkt.flags.fin = 1'b0;
           st.notice_keep = !st.res.ret.free_frame;
@@ -543,7 +542,7 @@ module mly_tcpt_core
 
     if (disp == DISP_RST) begin
       st = end_flow(st, END_RST, 8'd0, id, queue_full, pkt.ts, item.h2_low, item);
-      st = end_reassembly(st, prior_rec, item, id, cfg);
+      st = end_reassembly(st, prior_rec, item, id);
     end
     return st;
   endfunction
@@ -565,7 +564,7 @@ module mly_tcpt_core
       end
     end
 
-    st = do_packet(st, i_item, i_cfg, i_notice_room);
+    st = do_packet(st, i_item, i_notice_room);
 
     // The retire of an end item frees nothing, so a frame that this retire would have freed is
     // owed to it

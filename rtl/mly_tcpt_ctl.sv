@@ -37,7 +37,7 @@ module mly_tcpt_ctl
 );
 
   // Command on a tracked flow
-  function automatic tstate_t do_command(input tstate_t st, input titem_t item, input cfg_t cfg,
+  function automatic tstate_t do_command(input tstate_t st, input titem_t item,
                                          input logic end_room);
     icmd_t cmd;
     flow_id_t id;
@@ -48,7 +48,7 @@ module mly_tcpt_ctl
     st.res.ret.free_frame = 1'b0;
     st.res.ret.store_cell = '0;
     if (item.disp.load == LOAD_NEW) begin
-      st.rec = init_flow(st.rec, item, cfg);
+      st.rec = init_flow(st.rec, item);
     end
     id = make_flow_id(item.bucket, item.way, st.rec.body.gen);
 
@@ -67,23 +67,22 @@ module mly_tcpt_ctl
       end
     end else begin
       start_rec = st.rec;
-      st = apply_command(st, item, cfg, id, end_room);
-      st = end_reassembly(st, start_rec, item, id, cfg);
+      st = apply_command(st, item, id, end_room);
+      st = end_reassembly(st, start_rec, item, id);
 
       // A live flow with holes hears of age checks and evictions, and mly_reasm retires the item
       if (!st.res.rseg_valid && st.rec.body.valid &&
           ((cmd.op == CMD_AGE && (st.rec.body.dirs[0].rsum.ooo_active ||
                                   st.rec.body.dirs[1].rsum.ooo_active)) || cmd.op == CMD_EVICT)) begin
         st.res.rseg_valid = 1'b1;
-        st.res.rseg =
-            make_rseg((cmd.op == CMD_AGE) ? ROP_AGE : ROP_EVICT, st.rec, item, id, 1'b0, cfg);
+        st.res.rseg = make_rseg((cmd.op == CMD_AGE) ? ROP_AGE : ROP_EVICT, st.rec, item, id, 1'b0);
         st.res.ret_valid = 1'b0;
       end
     end
     return st;
   endfunction
 
-  function automatic tstate_t apply_command(input tstate_t st, input titem_t item, input cfg_t cfg,
+  function automatic tstate_t apply_command(input tstate_t st, input titem_t item,
                                             input flow_id_t id, input logic end_room);
     icmd_t cmd;
     cmd = item.disp.desc.cmd;
@@ -200,7 +199,7 @@ module mly_tcpt_ctl
   endfunction
 
   // Descriptor without a flow context
-  function automatic tstate_t do_untracked(input tstate_t st, input titem_t item, input cfg_t cfg,
+  function automatic tstate_t do_untracked(input tstate_t st, input titem_t item,
                                            input logic end_room);
     kdesc_t desc;
     desc = item.disp.desc;
@@ -223,7 +222,7 @@ module mly_tcpt_ctl
         st.res.ev_count = 1;
       end
     end else begin
-      st = untracked_packet(st, item, cfg);
+      st = untracked_packet(st, item);
     end
     return st;
   endfunction
@@ -437,10 +436,10 @@ module mly_tcpt_ctl
       st = do_return(st, i_item, i_notice_hit, i_owed_hit, i_free_room, i_extra_hit);
     end else if (i_item.disp.desc.kind == KIND_EXC || i_item.disp.load == LOAD_UNTRACKED) begin
       o_rec_we = 1'b0;
-      st = do_untracked(st, i_item, i_cfg, i_end_room);
+      st = do_untracked(st, i_item, i_end_room);
       st.rec = i_item.disp.rec;
     end else begin
-      st = do_command(st, i_item, i_cfg, i_end_room);
+      st = do_command(st, i_item, i_end_room);
     end
 
     if (BUILD && st.res.rseg_valid) begin

@@ -314,7 +314,7 @@ package mly_tcpt_pkg;
 
   // Item for the out-of-order path, positions taken from the record after the decision
   function automatic rseg_t make_rseg(input rop_e op, input flow_rec_t rec, input titem_t item,
-                                      input flow_id_t id, input logic rdir, input cfg_t cfg);
+                                      input flow_id_t id, input logic rdir);
     rseg_t seg;
     rpos_t other;
     seg = '0;
@@ -332,7 +332,6 @@ package mly_tcpt_pkg;
     other.wrap = rec.body.dirs[!rdir].wrap;
     other.isn = rec.body.dirs[!rdir].isn;
     seg.reverse = other;
-    seg.overlap_last_wins = cfg.overlap_last_wins;
     seg.rrec_valid = rec.body.rrec_valid;
     seg.rrec_block = rec.body.rrec_block;
     return seg;
@@ -421,13 +420,12 @@ package mly_tcpt_pkg;
 
   // A flow that ends with reassembly state tells mly_reasm, whose retire then stands for the item's
   function automatic tstate_t end_reassembly(input tstate_t st, input flow_rec_t start_rec,
-                                             input titem_t item, input flow_id_t id,
-                                             input cfg_t cfg);
+                                             input titem_t item, input flow_id_t id);
     if (st.res.ret.end_flow && start_rec.body.valid && !st.res.rseg_valid && has_reasm(
             start_rec
         )) begin
       st.res.rseg_valid = 1'b1;
-      st.res.rseg = make_rseg(ROP_END, st.rec, item, id, 1'b0, cfg);
+      st.res.rseg = make_rseg(ROP_END, st.rec, item, id, 1'b0);
       st.res.ret_valid = 1'b0;
     end
     return st;
@@ -553,7 +551,7 @@ package mly_tcpt_pkg;
   endfunction
 
   // Fresh flow state from the first packet, the handshake note or an insert
-  function automatic flow_rec_t init_flow(flow_rec_t base, titem_t item, cfg_t cfg);
+  function automatic flow_rec_t init_flow(flow_rec_t base, titem_t item);
     flow_rec_t rec;
     logic is_cmd;
     kdesc_t desc;
@@ -567,8 +565,8 @@ package mly_tcpt_pkg;
     rec.body.rrec_valid = base.body.rrec_valid;
     rec.body.rrec_block = base.body.rrec_block;
     rec.body.state = FST_OPEN;
-    rec.body.action = cfg.default_action;
-    rec.body.byte_limit = cfg.default_byte_limit;
+    rec.body.action = desc.pkt.mode.default_action;
+    rec.body.byte_limit = desc.pkt.mode.default_byte_limit;
     rec.body.first_seen = now;
     rec.body.last_seen = now;
     rec.body.end_reason = END_NONE;
@@ -620,8 +618,7 @@ package mly_tcpt_pkg;
   endfunction
 
   // Packet without a flow to join: counted, and reported when enabled
-  function automatic tstate_t untracked_packet(input tstate_t st, input titem_t item,
-                                               input cfg_t cfg);
+  function automatic tstate_t untracked_packet(input tstate_t st, input titem_t item);
     kdesc_t desc;
     logic enable;
     logic malformed;
@@ -633,13 +630,13 @@ package mly_tcpt_pkg;
     flags = '0;
     malformed = (desc.kind == KIND_EXC) && (desc.pkt.err != PERR_NONE) && (desc.pkt.err != PERR_PROTO);
     if (desc.kind == KIND_EXC) begin
-      enable = malformed ? cfg.exc_malformed_en : cfg.exc_other_en;
+      enable = malformed ? desc.pkt.mode.exc_malformed_en : desc.pkt.mode.exc_other_en;
     end else if (desc.pkt.flags.syn && desc.pkt.proto == PROTO_TCP) begin
       enable = 1'b0;
     end else begin
       st.res.cnt[CNT_UNTRACKED] = 1'b1;
       flags.untracked = 1'b1;
-      enable = cfg.exc_other_en;
+      enable = desc.pkt.mode.exc_other_en;
     end
 
     if (enable && item.queue_full) begin

@@ -238,7 +238,7 @@ module tb_embr;
       end
     end
     r.no_lookup  = f.syn;
-    r.may_insert = !f.syn && (r.ho.state == HO_DONE || (cfg.pickup_en && !f.rst));
+    r.may_insert = !f.syn && (r.ho.state == HO_DONE || (d.pkt.mode.pickup_en && !f.rst));
     return r;
   endfunction
 
@@ -257,6 +257,7 @@ module tb_embr;
     d.key.port_lo = 16'($urandom);
     d.pkt.proto = PROTO_TCP;
     d.pkt.ts = ts;
+    d.pkt.mode.pickup_en = cfg.pickup_en;
     d.pkt.flags = flags;
     d.pkt.seq = seq;
     d.pkt.ack = ack;
@@ -699,6 +700,8 @@ module tb_embr;
       end
       default: gen_random(count, 4);
     endcase
+    // PICKUP_EN written after every frame entered, which must not change their handling
+    if ($test$plusargs("modeflip")) cfg.pickup_en = !cfg.pickup_en;
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;

@@ -12,6 +12,7 @@ module tb_parse;
     int trunc;
     int dp_en;
     int csum_en;
+    frame_mode_t mode;
     int len;
     byte unsigned data[];
     logic [TS_W-1:0] ts;
@@ -283,10 +284,26 @@ module tb_parse;
         if (test_name == "directed") f.csum_en = int'(p == 0);
         else f.csum_en = int'($urandom_range(1, 0));
         if (dp_toggle != 0) f.dp_en = int'($urandom_range(1, 0));
-        f.ts = {$urandom(), $urandom()};
+        f.ts   = {$urandom(), $urandom()};
+        f.mode = random_mode();
         frames.push_back(f);
       end
     end
+  endtask
+
+  function automatic frame_mode_t random_mode();
+    frame_mode_t m;
+    m = $bits(frame_mode_t)'($urandom());
+    return m;
+  endfunction
+
+  task automatic set_mode(frame_mode_t m);
+    cfg.default_action <= m.default_action;
+    cfg.default_byte_limit <= m.default_byte_limit;
+    cfg.overlap_last_wins <= m.overlap_last_wins;
+    cfg.pickup_en <= m.pickup_en;
+    cfg.exc_malformed_en <= m.exc_malformed_en;
+    cfg.exc_other_en <= m.exc_other_en;
   endtask
 
   // Driver, with the reset control in the same block so a frame can start right after reset
@@ -337,9 +354,11 @@ module tb_parse;
     if (b == 0 || cfg_noise == 0) begin
       cfg.dp_enable <= 1'(f.dp_en);
       cfg.csum_enforce <= 1'(f.csum_en);
+      set_mode(f.mode);
     end else begin
       cfg.dp_enable <= 1'($urandom());
       cfg.csum_enforce <= 1'($urandom());
+      set_mode(random_mode());
     end
   endtask
 
@@ -391,6 +410,7 @@ module tb_parse;
         if (cfg_noise != 0) begin
           cfg.dp_enable <= 1'($urandom());
           cfg.csum_enforce <= 1'($urandom());
+          set_mode(random_mode());
         end
       end else if (drive_index < frames.size() && $urandom_range(99, 0) >= idle_pct) begin
         put_beat(frames[drive_index], drive_beat);
@@ -487,6 +507,7 @@ module tb_parse;
             fail($sformatf("latency %0d", cycle - f.last_cycle));
           if (desc.port != 1'(PORT)) fail("port");
           if (desc.ts != f.ts) fail("ts");
+          if (desc.mode != f.mode) fail($sformatf("modes %h, entered with %h", desc.mode, f.mode));
           if (desc.store_cell != f.store_cell) fail("store_cell");
           if (desc.frame_len != f.frame_len)
             fail($sformatf("frame_len %0d/%0d", desc.frame_len, f.frame_len));

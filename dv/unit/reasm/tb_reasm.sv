@@ -1073,7 +1073,7 @@ module tb_reasm;
     item.desc.dir = d;
     item.desc.key.addr_lo = 128'(flow);
     item.desc.key.addr_hi = 128'(flow + 1000);
-    item.overlap_last_wins = last_wins;
+    item.desc.pkt.mode.overlap_last_wins = last_wins;
     item.fresh = no_fresh ? 1'b0 : fresh;
     item.desc.kind = KIND_PKT;
     item.desc.h2 = 32'(flow * 977);

@@ -501,6 +501,19 @@ module tb_tcpt;
   end
 
   // Stimulus helpers
+
+  // A frame carries the modes in force when it entered, as mly_parse takes them
+  function automatic frame_mode_t entry_mode();
+    frame_mode_t m;
+    m.default_action = cfg.default_action;
+    m.default_byte_limit = cfg.default_byte_limit;
+    m.overlap_last_wins = cfg.overlap_last_wins;
+    m.pickup_en = cfg.pickup_en;
+    m.exc_malformed_en = cfg.exc_malformed_en;
+    m.exc_other_en = cfg.exc_other_en;
+    return m;
+  endfunction
+
   function automatic tflow_t mk_flow(int cell_no, bit udp, int index);
     tflow_t f;
     f.slot = cell_no;
@@ -539,6 +552,7 @@ module tb_tcpt;
     dp.desc.h1 = 32'(f.bucket);
     dp.desc.h2 = f.h2;
     dp.desc.pkt.ts = ts;
+    dp.desc.pkt.mode = entry_mode();
     dp.desc.pkt.store_cell = PS_CELL_W'(next_store_cell);
     next_store_cell = (next_store_cell + 1) % PS_CELLS;
     dp.desc.pkt.proto = f.key.proto;

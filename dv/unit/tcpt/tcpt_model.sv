@@ -336,8 +336,8 @@ package tcpt_model_pkg;
       r.body.state = FST_OPEN;
       r.body.first_seen = now;
       r.body.last_seen = now;
-      r.body.action = cfg.default_action;
-      r.body.byte_limit = cfg.default_byte_limit;
+      r.body.action = k.pkt.mode.default_action;
+      r.body.byte_limit = k.pkt.mode.default_byte_limit;
       if (k.kind == KIND_CMD && k.cmd.op == CMD_INSERT) begin
         r.body.action = k.cmd.action;
         r.body.byte_limit = k.cmd.byte_limit;
@@ -405,7 +405,6 @@ package tcpt_model_pkg;
       s.reverse.rcv_nxt = r.body.dirs[1-d].rcv_nxt;
       s.reverse.wrap = r.body.dirs[1-d].wrap;
       s.reverse.isn = r.body.dirs[1-d].isn;
-      s.overlap_last_wins = cfg.overlap_last_wins;
       s.rrec_valid = r.body.rrec_valid;
       s.rrec_block = r.body.rrec_block;
       return s;
@@ -620,13 +619,13 @@ package tcpt_model_pkg;
       f = '0;
       bad = (k.kind == KIND_EXC) && (k.pkt.err != PERR_NONE) && (k.pkt.err != PERR_PROTO);
       if (k.kind == KIND_EXC) begin
-        want = bad ? cfg.exc_malformed_en : cfg.exc_other_en;
+        want = bad ? k.pkt.mode.exc_malformed_en : k.pkt.mode.exc_other_en;
       end else if (k.pkt.proto == PROTO_TCP && k.pkt.flags.syn) begin
         want = 0;
       end else begin
         item_cnt[CNT_UNTRACKED] = 1;
         f.untracked = 1;
-        want = cfg.exc_other_en;
+        want = k.pkt.mode.exc_other_en;
       end
       if (want) begin
         if (full) begin

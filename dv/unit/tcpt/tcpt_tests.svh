@@ -2369,6 +2369,57 @@ task automatic test_reusekeep();
   want_end[END_REUSED] = 1;
 endtask
 
+// MODE and DEFAULT_BYTE_LIMIT written between a frame's entry and its handling: the frames
+// already inside keep the modes they entered under
+task automatic test_modeentry();
+  tflow_t a;
+  tflow_t n;
+  tflow_t u;
+  logic [63:0] ts;
+  dispatch_t entered[$];
+  dispatch_t dp;
+  bit exc_seen;
+  ts = 64'd170000;
+  a  = mk_flow(56, 0, 240);
+  n  = mk_flow(57, 0, 241);
+  u  = mk_flow(58, 0, 242);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1001, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  // Hole [1101, 1201) under first-wins
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1201, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+
+  // Entered under last-wins, bypass after 300 bytes and exception records for untracked packets
+  cfg.overlap_last_wins = 1'b1;
+  cfg.default_action = ACT_BYPASS;
+  cfg.default_byte_limit = 24'd300;
+  cfg.exc_other_en = 1'b1;
+  entered.push_back(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1251, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  entered.push_back(mk_pkt(n, LOAD_NEW, 1'b0, 32'd501, 32'd901, F_PSH_ACK, 100, 16'd20000, ts));
+  entered[$].desc.ho = done_note(1'b0, 32'd500, 32'd900, 1'b0, 4'd0, 4'd0);
+  entered.push_back(mk_pkt(u, LOAD_UNTRACKED, 1'b0, 32'd1, 32'd2, F_PSH_ACK, 10, 16'd0, ts));
+
+  // Written back before the engine takes any of them
+  cfg.overlap_last_wins = 1'b0;
+  cfg.default_action = ACT_REASSEMBLE;
+  cfg.default_byte_limit = 24'd1000;
+  cfg.exc_other_en = 1'b0;
+  model.cfg = cfg;
+  foreach (entered[i]) send(entered[i]);
+  drain();
+
+  if (got_rseg.size() != 2 || !got_rseg[1].desc.pkt.mode.overlap_last_wins)
+    fail("the segment that entered under last-wins did not reach the out-of-order path with it");
+  foreach (seen_rets[i])
+  if (int'(seen_rets[i].ecell) == n.slot &&
+      (seen_rets[i].rec.body.action != ACT_BYPASS || seen_rets[i].rec.body.byte_limit != 24'd300))
+    fail("the new flow did not take the action it entered under");
+  exc_seen = 0;
+  foreach (seen_ods[i]) if (seen_ods[i].hdr.rtype == REC_EXCEPTION) exc_seen = 1;
+  if (!exc_seen) fail("no exception record for the untracked packet that entered with it enabled");
+  retire_sent();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "inorder": fork test_inorder(); join
@@ -2413,6 +2464,7 @@ task automatic run_test(string name);
     "reusekeep": fork test_reusekeep(); join
     "reusetwo": fork test_reusetwo(); join
     "evictitem": fork test_evictitem(); join
+    "modeentry": fork test_modeentry(); join
     "reset": fork test_reset(); join
     "latency": fork test_latency(); join
     default: $fatal(1, "unknown test %s", name);

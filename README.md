@@ -536,6 +536,14 @@ a reading of the code, with its reason.
   to check merge order and command fairness.
 - **Merge order.** The merge orders the two inputs by 16-bit cycle stamps, which is exact only while
   neither descriptor has waited 32,768 cycles.
+- **Configuration in flight.** The modes of `MODE` and `DEFAULT_BYTE_LIMIT` travel with each frame
+  from its first beat, so a write leaves frames already inside the block alone. Other registers are
+  read when a unit uses them. `TIME_SHIFT` is read by mly_embr, mly_ctxm, mly_tcpt and mly_reasm as
+  each handles a frame, so a write while frames are inside gives those frames record times in two
+  scales. It sets the scale of every stored time and of the age walk's clock, which a write changes
+  for records already in the table as well, so it is not carried per frame. The timeouts, quotas,
+  `OOO_SHARE` and the output limits are judged when they are applied, against the state of that
+  moment, and `QUEUE_COUNT` and the hash keys map flows rather than frames.
 - **Hash.** H1 and H2 are keyed ARX mixes with fewer rounds than a published PRF; after reset the
   keys are fixed constants until software writes them.
 - **Half-open table.** It spends 16,384 cycles clearing its sets after reset, during which it holds
