@@ -519,7 +519,8 @@ write failed. A write or free of a block while a compare of it is open fails the
 overlap tests send segments whose frames carry other bytes than the stream over a span that the test
 names. The model keeps every delivered byte that differs from the stream, predicts each conflict
 event by flow, and block records must hold those bytes. With ``+lastwins`` every segment carries the
-last-wins policy, and with ``+cmpfail`` every compare fails. In the ``quota`` run the engine model
+last-wins policy, with ``+mixwins`` each segment carries a policy drawn at random, which the model
+applies to that segment alone, and with ``+cmpfail`` every compare fails. In the ``quota`` run the engine model
 offers nothing while an item is in the pipeline or waits for its compare, as it did when the
 model counted working buffers in the order items were sent.
 
@@ -589,7 +590,10 @@ payload + 4) / 64)`` as the engine model builds the frame length.
    * - ``conflict_span``, with and without ``+lastwins``, and with ``+cmpfail``
      - on two flows at once, two ranges and a segment over both and the hole, whose bytes differ
        over part of each overlap on one flow and over all of it on the other
-   * - ``conflict_lead``, with and without ``+lastwins``, and with both and ``+cmpfail``
+   * - ``random +mixwins``
+     - the random traffic with the policy drawn per segment, so items of one flow differ
+   * - ``conflict_lead``, with and without ``+lastwins``, with both and ``+cmpfail``, and with
+       ``+mixwins``
      - a filler that differs inside the range it reaches, and on another flow a segment that
        overlaps the front of a range with other bytes, then a filler that only touches the marked
        range
@@ -625,7 +629,7 @@ payload + 4) / 64)`` as the engine model builds the frame length.
        items must wait for an entry, and every item is delivered
 
 Commands are 2 % of the items in the other runs. With assertions on (``make unit U=reasm``), all
-45 runs pass.
+47 runs pass.
 
 Limitations
 -----------

@@ -93,6 +93,9 @@ module tb_reasm;
   int unsigned errors = 0;
   bit verbose = 0;
   bit last_wins = 0;
+  // Policy of the item being sent, drawn per segment with +mixwins
+  bit mix_wins = 0;
+  bit item_wins = 0;
   bit cmp_fail = 0;
   int want_conflicts = -1;
 
@@ -682,7 +685,7 @@ module tb_reasm;
           for (int i = 0; i < n; i++) begin
             held = held || (st[i] <= x && x < sp[i]);
           end
-          if (!held || last_wins) begin
+          if (!held || item_wins) begin
             set_content(flow, cdir, off + x, frame_byte(frame, off + x));
           end
         end
@@ -892,7 +895,7 @@ module tb_reasm;
       end
     end
     // A segment copied into blocks retires when its copy is answered, at an order of its own
-    if (retire && commit && (new_bytes || last_wins)) begin
+    if (retire && commit && (new_bytes || item_wins)) begin
       async_retire[frame] = 1'b1;
     end else if (retire) begin
       item = exp_item(RRET_RETIRE, flow, cdir);
@@ -920,6 +923,7 @@ module tb_reasm;
     rpos_t other;
 
     item = '0;
+    item_wins = last_wins;
     if ((!flush && !directed_now && $urandom_range(0, 99) < cmd_pct) ||
         (directed_now && directed_item.evict)) begin
       // Age, eviction or end of the flow: one part per direction, the retire with the second
@@ -1073,7 +1077,8 @@ module tb_reasm;
     item.desc.dir = d;
     item.desc.key.addr_lo = 128'(flow);
     item.desc.key.addr_hi = 128'(flow + 1000);
-    item.desc.pkt.mode.overlap_last_wins = last_wins;
+    if (mix_wins) item_wins = 1'($urandom_range(0, 1));
+    item.desc.pkt.mode.overlap_last_wins = item_wins;
     item.fresh = no_fresh ? 1'b0 : fresh;
     item.desc.kind = KIND_PKT;
     item.desc.h2 = 32'(flow * 977);
@@ -2265,6 +2270,7 @@ module tb_reasm;
     void'($value$plusargs("share=%d", share_entries));
     void'($value$plusargs("sharecells=%d", share_cells));
     last_wins = $test$plusargs("lastwins");
+    mix_wins = $test$plusargs("mixwins");
     cmp_fail = $test$plusargs("cmpfail");
     cfg = '0;
     cfg.quota_flow = 16'(quota_flow);
