@@ -93,6 +93,9 @@ module tb_reasm;
   int unsigned errors = 0;
   bit verbose = 0;
   bit last_wins = 0;
+  // Policy of the item being sent, drawn per segment with +mixwins
+  bit mix_wins = 0;
+  bit item_wins = 0;
   bit cmp_fail = 0;
   int want_conflicts = -1;
 
@@ -170,6 +173,7 @@ module tb_reasm;
   int unsigned share_entries = 64;
   int unsigned share_cells = 256;
   int unsigned parked_items = 0;
+  int unsigned park_full_waits = 0;
   longint unsigned phase_done[2];
   longint unsigned gap_bytes[FLOWS];
   longint unsigned done_at[FLOWS];
@@ -681,7 +685,7 @@ module tb_reasm;
           for (int i = 0; i < n; i++) begin
             held = held || (st[i] <= x && x < sp[i]);
           end
-          if (!held || last_wins) begin
+          if (!held || item_wins) begin
             set_content(flow, cdir, off + x, frame_byte(frame, off + x));
           end
         end
@@ -891,7 +895,7 @@ module tb_reasm;
       end
     end
     // A segment copied into blocks retires when its copy is answered, at an order of its own
-    if (retire && commit && (new_bytes || last_wins)) begin
+    if (retire && commit && (new_bytes || item_wins)) begin
       async_retire[frame] = 1'b1;
     end else if (retire) begin
       item = exp_item(RRET_RETIRE, flow, cdir);
@@ -919,6 +923,7 @@ module tb_reasm;
     rpos_t other;
 
     item = '0;
+    item_wins = last_wins;
     if ((!flush && !directed_now && $urandom_range(0, 99) < cmd_pct) ||
         (directed_now && directed_item.evict)) begin
       // Age, eviction or end of the flow: one part per direction, the retire with the second
@@ -1072,7 +1077,8 @@ module tb_reasm;
     item.desc.dir = d;
     item.desc.key.addr_lo = 128'(flow);
     item.desc.key.addr_hi = 128'(flow + 1000);
-    item.overlap_last_wins = last_wins;
+    if (mix_wins) item_wins = 1'($urandom_range(0, 1));
+    item.desc.pkt.mode.overlap_last_wins = item_wins;
     item.fresh = no_fresh ? 1'b0 : fresh;
     item.desc.kind = KIND_PKT;
     item.desc.h2 = 32'(flow * 977);
@@ -2025,6 +2031,9 @@ module tb_reasm;
     if (rst_n && u_dut.park_push) begin
       parked_items++;
     end
+    if (rst_n && u_dut.u_accept.park_need != '0 && !u_dut.park_room) begin
+      park_full_waits++;
+    end
   end
 
   // A flow buffers a range and drains, so its next segment loads the record. A later segment of
@@ -2047,6 +2056,33 @@ module tb_reasm;
     phase_done[1] = done_at[4];
     $display("tb_reasm: flow 0 done at cycle %0d, flow 4 at %0d, %0d items parked", phase_done[0],
              phase_done[1], parked_items);
+    paused = 1'b0;
+  endtask
+
+  // More items wait than the park memory holds. Four flows, one per engine, load their records
+  // slowly, and 100 segments of each arrive behind the load. The park memory fills, the rest wait
+  // at their engines and are parked as entries come free, and every item is delivered.
+  task automatic park_full();
+    paused = 1'b1;
+    for (int flow = 0; flow < NUM_ENGINES; flow++) begin
+      push_directed(flow, 300, 100, 0, 0);
+    end
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    for (int flow = 0; flow < NUM_ENGINES; flow++) begin
+      drain_flow(flow, 1'b0);
+    end
+    for (int i = 0; i < 100; i++) begin
+      for (int flow = 0; flow < NUM_ENGINES; flow++) begin
+        push_directed(flow, 600 + 20 * i, 20, 0, 0);
+      end
+    end
+    while (directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) begin
+      @(posedge clk);
+    end
+    $display("tb_reasm: %0d items parked, %0d cycles with an item waiting for a park entry",
+             parked_items, park_full_waits);
     paused = 1'b0;
   endtask
 
@@ -2234,6 +2270,7 @@ module tb_reasm;
     void'($value$plusargs("share=%d", share_entries));
     void'($value$plusargs("sharecells=%d", share_cells));
     last_wins = $test$plusargs("lastwins");
+    mix_wins = $test$plusargs("mixwins");
     cmp_fail = $test$plusargs("cmpfail");
     cfg = '0;
     cfg.quota_flow = 16'(quota_flow);
@@ -2317,7 +2354,8 @@ module tb_reasm;
       count = 0;
     end
     // A flow that waits for its compare must not hold up another flow of the same engine
-    if (test == "park_load" || test == "share" || test == "ack_hole" || test == "cmp_burst") begin
+    if (test == "park_load" || test == "park_full" || test == "share" || test == "ack_hole" ||
+        test == "cmp_burst") begin
       count = 0;
     end
     if (test == "overtake") begin
@@ -2376,6 +2414,9 @@ module tb_reasm;
     end
     if (test == "park_load") begin
       park_load();
+    end
+    if (test == "park_full") begin
+      park_full();
     end
     if (test == "share") begin
       share_fill();
@@ -2455,6 +2496,11 @@ module tb_reasm;
                                 sb_reads == 0)) begin
       $error("tb_reasm: flow 4 done at cycle %0d, flow 0 at %0d, %0d items parked, %0d reads",
              phase_done[1], phase_done[0], parked_items, sb_reads);
+    end
+    if (test == "park_full" && (parked_items <= u_dut.PARK_DEPTH || park_full_waits == 0)) begin
+      $error("tb_reasm: the park memory never filled (%0d items parked, %0d cycles waiting)",
+             parked_items, park_full_waits);
+      errors++;
     end
     if (test == "overtake" && done_at[4] >= done_at[0]) begin
       $error("tb_reasm: flow 4 was done at cycle %0d, after flow 0 at %0d", done_at[4], done_at[0]);
