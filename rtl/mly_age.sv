@@ -2,15 +2,17 @@
 // through the cache's spare read port, keeps a decision per cached flow of that bucket, and then reads
 // the bucket itself on its own port of mly_ftab. mly_age_check turns each flow that may have timed out
 // into an age command for the merge, decided on the cached copy where there is one. A flush first lets
-// the periodic walk's reads finish, then reads every bucket, sends a flush command per valid way, and
+// the periodic walk's reads finish, then reads every bucket and sends a flush command per valid way,
+// each only while the event queue of mly_host has a place for every flow end still on its way. It
 // reports the end of its pass once every one of those commands has left its engine.
 module mly_age
   import mly_pkg::*;
 #(
-    parameter int unsigned MAX_WALKS = 32,
-    parameter int unsigned CMD_DEPTH = MAX_WALKS * TAB_WAYS,
+    parameter int unsigned MAX_WALKS  = 32,
+    parameter int unsigned CMD_DEPTH  = MAX_WALKS * TAB_WAYS,
     // Cycles between two flush reads while mly_ctxm uses the table
-    parameter int unsigned FLUSH_GAP = 32
+    parameter int unsigned FLUSH_GAP  = 32,
+    parameter int unsigned EVT_ROOM_W = 6
 ) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
@@ -59,6 +61,8 @@ module mly_age
     input  logic      [NUM_ENGINES-1:0]              i_fence_ret_valid,
     input  logic      [NUM_ENGINES-1:0][ECELL_W-1:0] i_fence_ret_cell,
     input  logic                                     i_fence_lost,
+    // Places left in the event queue of mly_host
+    input  logic      [ EVT_ROOM_W-1:0]              i_evt_room,
     // Commands toward the merge
     output logic                                     o_cmd_valid,
     input  logic                                     i_cmd_ready,
@@ -71,6 +75,8 @@ module mly_age
   localparam int unsigned SLOT_W = $clog2(MAX_WALKS);
   localparam int unsigned GAP_W = $clog2(FLUSH_GAP + 1);
   localparam int unsigned LINE_COUNT_W = $clog2(TAB_WAYS + 1);
+  localparam int unsigned FENCE_MAX = 1023;
+  localparam int unsigned PENDING_W = $clog2(FENCE_MAX + NUM_ENGINES * CELLS_PER_ENGINE + 1);
 
   typedef enum logic [2:0] {
     WALK_AGE,
@@ -146,6 +152,9 @@ module mly_age
   logic flush_paced;
   logic req_free;
   logic fence_clear;
+  logic [PENDING_W-1:0] fence_pending;
+  logic flush_sent;
+  logic flush_room_r;
 
   // Block time: the largest frame timestamp seen at the merge
   always_ff @(posedge i_clk) begin
@@ -453,7 +462,21 @@ module mly_age
 
   assign o_host_done_valid = (state_r == WALK_DONE);
   assign o_host_done_tag = serving_tag_r;
-  assign o_flush_busy = (state_r != WALK_AGE) || flush_pending;
+  // A host flush shows as busy while mly_host offers it, the cycle after its last beat
+  assign o_flush_busy = (state_r != WALK_AGE) || flush_pending || i_host_flush_valid;
+
+  // Flush commands against the event queue. Every command that may still end a flow holds one place
+  // from the merge until its retire, which comes after its event was queued. The check includes this
+  // cycle's command, because the fence counts it only from the next cycle.
+  assign flush_sent = o_cmd_valid && i_cmd_ready && (o_cmd.op == CMD_FLUSH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_room_r <= 1'b0;
+    end else begin
+      flush_room_r <= (32'(fence_pending) + 32'(flush_sent) < 32'(i_evt_room));
+    end
+  end
 
   // Answers
   mly_age_check #(
@@ -466,6 +489,7 @@ module mly_age
       .i_flush      (state_r == WALK_FLUSH || state_r == WALK_FLUSH_END),
       .i_cached     (rsp_probed && look_cached),
       .i_cached_send(look_send),
+      .i_flush_room (flush_room_r),
       .i_now_ts     (now_ts_r),
       .i_now_rtime  (now_rtime_r),
       .i_min_timeout(min_timeout_r),
@@ -477,17 +501,20 @@ module mly_age
   );
 
   // End of the flush commands
-  mly_age_fence u_fence (
+  mly_age_fence #(
+      .MAX_COUNT(FENCE_MAX)
+  ) u_fence (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_sent      (o_cmd_valid && i_cmd_ready && (o_cmd.op == CMD_FLUSH)),
+      .i_sent      (flush_sent),
       .i_disp_valid(i_fence_disp_valid),
       .i_disp_mark (i_fence_disp_mark),
       .i_disp_cell (i_fence_disp_cell),
       .i_ret_valid (i_fence_ret_valid),
       .i_ret_cell  (i_fence_ret_cell),
       .i_lost      (i_fence_lost),
-      .o_clear     (fence_clear)
+      .o_clear     (fence_clear),
+      .o_pending   (fence_pending)
   );
 
 `ifndef SYNTHESIS

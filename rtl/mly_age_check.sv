@@ -23,7 +23,8 @@ module mly_age_check
     input  logic      [   TS_W-1:0] i_now_ts,
     input  logic      [RTIME_W-1:0] i_now_rtime,
     input  logic      [RTIME_W-1:0] i_min_timeout,
-    // Commands
+    // Commands; a flush command is first offered only with i_flush_room
+    input  logic                    i_flush_room,
     output logic                    o_cmd_valid,
     input  logic                    i_cmd_ready,
     output icmd_t                   o_cmd,
@@ -89,7 +90,7 @@ module mly_age_check
       .o_ready(fifo_ready),
       .i_data (cand_r),
       .o_valid(fifo_valid),
-      .i_ready(i_cmd_ready),
+      .i_ready(o_cmd_valid && i_cmd_ready),
       .o_data (fifo_out),
       .o_count(fifo_count)
   );
@@ -108,7 +109,18 @@ module mly_age_check
     end
   end
 
-  assign o_cmd_valid = fifo_valid;
+  // Once offered, a command stays offered until it is taken
+  logic offered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offered_r <= 1'b0;
+    end else begin
+      offered_r <= o_cmd_valid && !i_cmd_ready;
+    end
+  end
+
+  assign o_cmd_valid = fifo_valid && (offered_r || !fifo_out.flush || i_flush_room);
 
   always_comb begin
     o_cmd = '0;

@@ -155,6 +155,7 @@ module mly_csr
   cfg_t cfg_r;
   logic init_start_r;
   logic flush_start_r;
+  logic ctrl_setup;
   logic counter_clear;
   logic [31:0] counter_low;
   logic [31:0] counter_high_word;
@@ -354,14 +355,17 @@ module mly_csr
 
   assign o_cfg = cfg_r;
 
-  // Control pulses
+  // Control pulses. They are registered from the setup phase, so they fall in the access phase and
+  // the units' busy flags are already set for a STATUS read whose setup phase comes next.
+  assign ctrl_setup = capture && i_pwrite && in_page0 && (i_paddr[7:0] == ADDR_CTRL);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_start_r  <= 1'b0;
       flush_start_r <= 1'b0;
     end else begin
-      init_start_r  <= write_commit && (wr_addr_r == ADDR_CTRL) && wdata_r[CTRL_INIT_START];
-      flush_start_r <= write_commit && (wr_addr_r == ADDR_CTRL) && wdata_r[CTRL_FLUSH_START];
+      init_start_r  <= ctrl_setup && i_pwdata[CTRL_INIT_START];
+      flush_start_r <= ctrl_setup && i_pwdata[CTRL_FLUSH_START];
     end
   end
 
@@ -388,6 +392,9 @@ module mly_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init_start |=> !o_init_start);
   a_flush_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush_start |=> !o_flush_start);
+  a_pulse_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_init_start || o_flush_start |-> write_commit && (wr_addr_r == ADDR_CTRL));
   a_table_log2_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(cfg_r.table_log2) >= TAB_LOG2_MIN && 32'(cfg_r.table_log2) <= TAB_LOG2_MAX);

@@ -10,7 +10,8 @@ module mly_host
     parameter int unsigned NUM_SRC = 5,
     parameter int unsigned EVT_DEPTH = 32,
     parameter int unsigned MAX_OUTSTANDING = 8,
-    parameter int unsigned NUM_INT_CMD = 1
+    parameter int unsigned NUM_INT_CMD = 1,
+    localparam int unsigned EVT_CNT_W = $clog2(EVT_DEPTH + 1)
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -44,6 +45,8 @@ module mly_host
     input  logic                       i_evt_tready,
     output logic     [     HOST_W-1:0] o_evt_tdata,
     output logic                       o_evt_tlast,
+    // Places left in the event FIFO for events other than responses
+    output logic     [  EVT_CNT_W-1:0] o_evt_room,
     output cnt_inc_t                   o_cnt_inc
 );
 
@@ -51,7 +54,6 @@ module mly_host
   localparam int unsigned HDR_W = 38;
   localparam int unsigned KEY_TOP_W = KEY_W - 2 * HOST_W;
   localparam int unsigned OUT_W = $clog2(MAX_OUTSTANDING + 1);
-  localparam int unsigned EVT_CNT_W = $clog2(EVT_DEPTH + 1);
   localparam int unsigned BEAT_W = $clog2(EVENT_BEATS);
 
   // Header fields of command beat 0
@@ -211,11 +213,15 @@ module mly_host
   end
 
   // Outstanding commands, released when their response enters the event FIFO
+  logic [OUT_W-1:0] outstanding_nxt;
+
+  assign outstanding_nxt = outstanding_r + OUT_W'(cmd_accept && i_cmd_tlast) - OUT_W'(response_done);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outstanding_r <= '0;
     end else begin
-      outstanding_r <= outstanding_r + OUT_W'(cmd_accept && i_cmd_tlast) - OUT_W'(response_done);
+      outstanding_r <= outstanding_nxt;
     end
   end
 
@@ -310,6 +316,28 @@ module mly_host
       .o_count(fifo_count)
   );
 
+  // Room for other events, as it stands in the next cycle. Responses still to come are counted as
+  // if queued already, so mly_age can pace its flush by this figure alone.
+  localparam int unsigned OTHER_PLACES = EVT_DEPTH - MAX_OUTSTANDING;
+
+  logic [EVT_CNT_W-1:0] evt_room_r;
+  logic [  EVT_CNT_W:0] evt_used_nxt;
+
+  assign evt_used_nxt = (EVT_CNT_W + 1)'(fifo_count) + (EVT_CNT_W + 1)'(push) -
+      (EVT_CNT_W + 1)'(fifo_out_valid && fifo_out_ready) + (EVT_CNT_W + 1)'(outstanding_nxt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_room_r <= EVT_CNT_W'(OTHER_PLACES);
+    end else if (32'(evt_used_nxt) >= OTHER_PLACES) begin
+      evt_room_r <= '0;
+    end else begin
+      evt_room_r <= EVT_CNT_W'(OTHER_PLACES - 32'(evt_used_nxt));
+    end
+  end
+
+  assign o_evt_room = evt_room_r;
+
   // Three beats per event, least significant first
   assign o_evt_tvalid = fifo_out_valid;
   assign o_evt_tdata = fifo_out[32'(evt_beat_r)*HOST_W+:HOST_W];
@@ -380,6 +408,10 @@ module mly_host
   a_response_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(fifo_count) + 32'(outstanding_r)) <= EVT_DEPTH);
+  a_room_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(o_evt_room) == ((32'(fifo_count) + 32'(outstanding_r) >= OTHER_PLACES) ? 0 :
+        OTHER_PLACES - 32'(fifo_count) - 32'(outstanding_r)));
   a_response_never_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (drop & is_response) == '0);
   a_drop_count_bounded :

@@ -166,6 +166,8 @@ module mly_top
   localparam int unsigned PS_RD_OUT = 0;
   localparam int unsigned PS_RD_SBUF = 1;
   localparam int unsigned NUM_EVT = NUM_ENGINES + 4;
+  localparam int unsigned EVT_DEPTH = 32;
+  localparam int unsigned EVT_ROOM_W = $clog2(EVT_DEPTH + 1);
   localparam int unsigned EVT_OUT = NUM_ENGINES;
   localparam int unsigned EVT_TAB = NUM_ENGINES + 1;
   localparam int unsigned EVT_REASM = NUM_ENGINES + 2;
@@ -314,9 +316,11 @@ module mly_top
   logic host_done_ready;
   logic [7:0] host_done_tag;
   logic [TS_W-1:0] now_ts;
+  logic [EVT_ROOM_W-1:0] evt_room;
 
   mly_host #(
       .NUM_SRC    (NUM_EVT),
+      .EVT_DEPTH  (EVT_DEPTH),
       .NUM_INT_CMD(2)
   ) u_host (
       .i_clk             (i_clk),
@@ -345,6 +349,7 @@ module mly_top
       .i_evt_tready      (i_evt_tready),
       .o_evt_tdata       (o_evt_tdata),
       .o_evt_tlast       (o_evt_tlast),
+      .o_evt_room        (evt_room),
       .o_cnt_inc         (cnt_inc[CNT_SRC_HOST])
   );
 
@@ -519,7 +524,9 @@ module mly_top
     end
   end
 
-  mly_age u_age (
+  mly_age #(
+      .EVT_ROOM_W(EVT_ROOM_W)
+  ) u_age (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_cfg             (cfg),
@@ -556,6 +563,7 @@ module mly_top
       .i_fence_ret_valid (fence_ret_valid),
       .i_fence_ret_cell  (fence_ret_cell),
       .i_fence_lost      (ctxm_rd_err),
+      .i_evt_room        (evt_room),
       .o_cmd_valid       (age_cmd_valid),
       .i_cmd_ready       (age_cmd_ready),
       .o_cmd             (age_cmd)

@@ -1,5 +1,5 @@
 // Age walk and flush against a table model, a cache model, a walk responder, an independent command
-// model and a model of flush commands on their way through the engines
+// model, a model of flush commands on their way through the engines and a model of the event queue
 module tb_age;
   import mly_pkg::*;
 
@@ -11,6 +11,9 @@ module tb_age;
   localparam int unsigned QUIET = 8;
   localparam int unsigned FLUSH_GAP = 32;
   localparam int unsigned CELLS = 8;
+  // Event queue of mly_host at its default size
+  localparam int unsigned EVT_DEPTH = 32;
+  localparam int unsigned EVT_RESERVED = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -52,6 +55,7 @@ module tb_age;
   logic [NUM_ENGINES-1:0][ECELL_W-1:0] fence_disp_cell;
   logic [NUM_ENGINES-1:0] fence_ret_valid;
   logic [NUM_ENGINES-1:0][ECELL_W-1:0] fence_ret_cell;
+  logic [5:0] evt_room;
 
   mly_age #(
       .MAX_WALKS(MAX_WALKS),
@@ -93,6 +97,7 @@ module tb_age;
       .i_fence_ret_valid (fence_ret_valid),
       .i_fence_ret_cell  (fence_ret_cell),
       .i_fence_lost      (1'b0),
+      .i_evt_room        (evt_room),
       .o_cmd_valid       (cmd_valid),
       .i_cmd_ready       (cmd_ready),
       .o_cmd             (cmd)
@@ -199,12 +204,26 @@ module tb_age;
     longint at;
     int engine;
     int ecell;
+    bit ends;
   } trip_t_tb;
 
   trip_t_tb to_dispatch[$];
   trip_t_tb to_retire[$];
   bit cell_held[NUM_ENGINES][CELLS];
   int flush_trips = 0;
+
+  // Event queue: flow ends of flush commands enter as their cell retires, and leave as three beats
+  // on a port that is ready in every cycle with +evt_ready
+  bit evt_ready_all = 0;
+  bit quick = 0;
+  int evt_count = 0;
+  int evt_beat = 0;
+  bit evt_pop = 0;
+  int flush_events = 0;
+  int flush_event_drops = 0;
+  longint first_pass_start = -1;
+  longint first_pass_end = -1;
+  int first_pass_cmds = 0;
 
   // Flush pacing
   bit busy_phase = 0;
@@ -413,6 +432,8 @@ module tb_age;
     to_dispatch.delete();
     to_retire.delete();
     foreach (cell_held[e, c]) cell_held[e][c] = 0;
+    evt_count = 0;
+    evt_beat = 0;
     probe_lines = 0;
     probe_bucket = -1;
     cache_answer = 0;
@@ -462,6 +483,8 @@ module tb_age;
     do_flush = $test$plusargs("flush");
     reset_mid = $test$plusargs("reset_mid");
     stall = $test$plusargs("stall");
+    evt_ready_all = $test$plusargs("evt_ready");
+    quick = $test$plusargs("quick");
     void'($urandom(seed));
 
     cfg = '0;
@@ -495,6 +518,7 @@ module tb_age;
     fence_disp_cell = '0;
     fence_ret_valid = '0;
     fence_ret_cell = '0;
+    evt_room = 6'(EVT_DEPTH - EVT_RESERVED);
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1;
@@ -579,7 +603,7 @@ module tb_age;
       end
       if (host_flush_valid && !host_flush_ready) host_flush_valid = 0;
 
-      walk_ready = pacing ? 1'b1 : 1'($urandom % 5 != 0);
+      walk_ready = (pacing || quick) ? 1'b1 : 1'($urandom % 5 != 0);
 
       // Table traffic of mly_ctxm in long phases, busy nearly every cycle or quiet
       if (cycle % 3000 == 0) begin
@@ -612,6 +636,16 @@ module tb_age;
       cache_answer = 0;
       cache_ready = (cycle - last_time_change > QUIET) && (pacing || $urandom % 3 != 0);
 
+      // Event port: a beat leaves when the queue held an event at the start of the cycle
+      evt_pop = 0;
+      if (evt_count != 0 && (evt_ready_all || $urandom % 4 != 0)) begin
+        evt_beat++;
+        if (evt_beat == 3) begin
+          evt_beat = 0;
+          evt_pop  = 1;
+        end
+      end
+
       // Flush commands reach their engine cell, and later retire from it; other cells retire too
       fence_disp_valid = '0;
       fence_ret_valid = '0;
@@ -630,6 +664,8 @@ module tb_age;
           t.at = cycle + 1 + longint'($urandom % 60);
           t.engine = e;
           t.ecell = c;
+          // Now and then a tracked command finds nothing left to end
+          t.ends = ($urandom % 16 != 0);
           fence_disp_valid[e] = 1;
           fence_disp_cell[e] = ECELL_W'(c);
           // A command for a flow that is gone is dispatched untracked and has nothing to wait for
@@ -640,6 +676,8 @@ module tb_age;
           end
         end
       end
+      // The flow-end event of a retiring command enters the event queue in the cycle of the retire,
+      // the latest the engines allow, unless the queue is past the point where mly_host drops
       foreach (to_retire[i]) begin
         int e;
         e = to_retire[i].engine;
@@ -647,11 +685,19 @@ module tb_age;
           fence_ret_valid[e] = 1;
           fence_ret_cell[e] = ECELL_W'(to_retire[i].ecell);
           cell_held[e][to_retire[i].ecell] = 0;
+          if (to_retire[i].ends && rst_n) begin
+            flush_events++;
+            if (evt_count + int'(EVT_RESERVED) < int'(EVT_DEPTH)) evt_count++;
+            else begin
+              flush_event_drops++;
+              fail($sformatf("flow-end event of a flush dropped with %0d events queued", evt_count));
+            end
+          end
           to_retire.delete(i);
           break;
         end
       end
-      cmd_ready  = pacing ? 1'b1 : (stall ? 1'($urandom % 8 == 0) : 1'($urandom % 3 != 0));
+      cmd_ready = (pacing || quick) ? 1'b1 : (stall ? 1'($urandom % 8 == 0) : 1'($urandom % 3 != 0));
       done_ready = 1'($urandom % 3 == 0);
 
       // Responder: one answer per cycle, none while a new frame time settles
@@ -793,8 +839,10 @@ module tb_age;
       end
       if (rst_n && cycle > 1 && (tb_pending || in_pass) && !flush_busy && !flush_start && !host_taken)
         fail("flush busy low during a flush");
-      if (rst_n && !tb_pending && !in_pass && flush_busy && cycle > 1)
+      if (rst_n && !tb_pending && !in_pass && flush_busy && !host_flush_valid && cycle > 1)
         fail("flush busy without a flush");
+      // STATUS is sampled in a read's setup phase, which can be the cycle a host flush is offered
+      if (rst_n && host_flush_valid && !flush_busy) fail("flush busy low while a host flush is offered");
       if (first_after_reset && do_flush && !host_flush_ready)
         fail("host flush not taken in the first cycle after reset");
       first_after_reset = 0;
@@ -802,6 +850,10 @@ module tb_age;
         in_pass = 0;
         passes_done++;
       end
+      if (!in_pass && tb_pending && first_pass_start < 0) first_pass_start = cycle;
+      if (first_pass_start >= 0 && first_pass_end < 0 && cmd_taken && cmd.op == CMD_FLUSH)
+        first_pass_cmds++;
+      if (first_pass_start >= 0 && first_pass_end < 0 && done_valid) first_pass_end = cycle;
       cmd_wait = (cmd_valid && !cmd_ready) ? cmd_wait + 1 : 0;
       prev_walk_valid = walk_valid;
       prev_walk_taken = walk_taken;
@@ -809,6 +861,9 @@ module tb_age;
 
       @(posedge clk);
       #0.1;
+      if (evt_pop) evt_count--;
+      evt_room = (evt_count >= int'(EVT_DEPTH - EVT_RESERVED)) ? '0 :
+          6'(int'(EVT_DEPTH - EVT_RESERVED) - evt_count);
     end
 
     // Drain what is left
@@ -829,6 +884,11 @@ module tb_age;
       fail("the walk did nothing or sent everything");
     if (cached_ways == 0) fail("no way was decided on its cached copy");
     if (do_flush && (passes_done == 0 || flush_cmds == 0)) fail("no flush pass completed");
+    $display("flush flow ends %0d, dropped %0d", flush_events, flush_event_drops);
+    if (first_pass_end > 0)
+      $display("first flush pass: %0d commands in %0d cycles, %.3f per cycle", first_pass_cmds,
+               first_pass_end - first_pass_start,
+               real'(first_pass_cmds) / real'(first_pass_end - first_pass_start));
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;

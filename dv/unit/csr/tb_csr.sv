@@ -109,6 +109,7 @@ module tb_csr;
   } reg_desc_t;
 
   localparam logic [15:0] A_CTRL = 16'h008;
+  localparam logic [15:0] A_STATUS = 16'h00C;
   localparam logic [15:0] A_TABLE_LOG2 = 16'h010;
   localparam logic [15:0] A_QUEUE_COUNT = 16'h014;
   localparam logic [15:0] A_COUNTERS = 16'h400;
@@ -275,6 +276,31 @@ module tb_csr;
   longint unsigned init_expect[$];
   longint unsigned flush_expect[$];
 
+  // Status flags as the table and the age walk drive them: registered from the start pulse, so set
+  // from the cycle after it, and held for a while
+  localparam int unsigned UNIT_BUSY_CYCLES = 40;
+  bit units_on = 1'b0;
+  int unsigned flush_left = 0;
+  int unsigned init_left = 0;
+  int unsigned busy_reads = 0;
+
+  always @(posedge clk) begin
+    if (units_on) begin
+      if (!rst_n) begin
+        flush_left = 0;
+        init_left  = 0;
+      end else begin
+        if (flush_start) flush_left = UNIT_BUSY_CYCLES;
+        else if (flush_left != 0) flush_left--;
+        if (init_start) init_left = UNIT_BUSY_CYCLES;
+        else if (init_left != 0) init_left--;
+      end
+      flush_busy <= (flush_left != 0);
+      init_busy  <= (init_left != 0);
+      init_done  <= rst_n && (init_left == 0);
+    end
+  end
+
   always @(posedge clk) begin
     cycle = cycle + 1;
     // A reset or clear also drops increments still in the pipeline, so every older snapshot reads
@@ -293,7 +319,7 @@ module tb_csr;
     snaps[32'(cycle%64'(SNAP_DEPTH))] = counts;
   end
 
-  // Control pulses, one cycle each, right after the access phase of the CTRL write
+  // Control pulses, one cycle each, in the access phase of the CTRL write
   always @(negedge clk) begin
     if (rst_n) begin
       if (init_start) begin
@@ -369,7 +395,8 @@ module tb_csr;
     OP_RESET,
     OP_RESET_ACCESS,
     OP_CHECK_CFG,
-    OP_CHECK_PULSES
+    OP_CHECK_PULSES,
+    OP_UNITS
   } op_kind_e;
 
   typedef struct {
@@ -483,6 +510,7 @@ module tb_csr;
       end else if (!expect_error) begin
         expect_data = model_read(addr);
       end
+      if (addr == A_STATUS && rdata[2:1] != '0) busy_reads++;
       check(rdata == expect_data, $sformatf(
             "read 0x%h: 0x%h, expected 0x%h", addr, rdata, expect_data));
     end
@@ -504,6 +532,10 @@ module tb_csr;
     paddr = addr;
     pwdata = write ? data : $urandom();
     setup_edge = cycle + 1;
+    if (write && addr == A_CTRL) begin
+      if (data[1]) init_expect.push_back(setup_edge);
+      if (data[2]) flush_expect.push_back(setup_edge);
+    end
     @(negedge clk);
     penable = 1'b1;
     #0.5;
@@ -515,13 +547,9 @@ module tb_csr;
     end
     rdata = prdata;
     error = pslverr;
-    if (write && addr == A_CTRL) begin
-      if (data[1]) init_expect.push_back(cycle + 1);
-      if (data[2]) flush_expect.push_back(cycle + 1);
-      if (data[3]) begin
-        clear_edge = cycle + 1;
-        hold_valid = 1'b0;
-      end
+    if (write && addr == A_CTRL && data[3]) begin
+      clear_edge = cycle + 1;
+      hold_valid = 1'b0;
     end
     @(negedge clk);
     psel = 1'b0;
@@ -658,6 +686,11 @@ module tb_csr;
         OP_CHECK_CFG: check(cfg == model_cfg(), "o_cfg differs from the model");
         OP_CHECK_PULSES:
         check(init_expect.size() == 0 && flush_expect.size() == 0, "control pulses missing");
+        OP_UNITS: begin
+          to_negedge();
+          units_on = op.data[0];
+          released_at = $realtime;
+        end
         default: $fatal(1, "unknown step");
       endcase
     end
@@ -904,6 +937,35 @@ module tb_csr;
     for (int c = 0; c < NUM_COUNTERS; c++) push_pair(c);
   endfunction
 
+  // STATUS read in the cycle after each start, with the flags driven from the start pulses
+  function automatic void test_starts();
+    push(OP_UNITS, '0, 32'h1);
+    push_wait(4);
+    push_write(A_CTRL, 32'h2);
+    push_read(A_STATUS);
+    push_wait(UNIT_BUSY_CYCLES + 4);
+    push_read(A_STATUS);
+    push_write(A_CTRL, 32'h0);
+    push_write(A_CTRL, 32'h2);
+    push_read(A_STATUS);
+    push_wait(UNIT_BUSY_CYCLES + 4);
+    push_write(A_CTRL, 32'h5);
+    push_read(A_STATUS);
+    push_wait(UNIT_BUSY_CYCLES + 4);
+    push_read(A_STATUS);
+    push_write(A_CTRL, 32'h0);
+    for (int round = 0; round < 40; round++) begin
+      push_write(A_CTRL, ($urandom() & 32'h7) | 32'h2);
+      if (round % 3 == 0) push_write(A_CTRL, $urandom() & 32'h7);
+      push_read(A_STATUS);
+      if ($urandom_range(0, 3) == 0) push_read(A_STATUS);
+      push_wait(UNIT_BUSY_CYCLES + $urandom_range(0, 4));
+      push_read(A_STATUS);
+    end
+    push_write(A_CTRL, 32'h0);
+    push(OP_UNITS, '0, 32'h0);
+  endfunction
+
   function automatic void test_reset();
     // Reset alone and in mid-traffic
     push_mode(INC_RANDOM);
@@ -980,6 +1042,7 @@ module tb_csr;
       end
       "counters": test_counters();
       "reset": test_reset();
+      "starts": test_starts();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     push_wait(4);
@@ -991,6 +1054,10 @@ module tb_csr;
     released_at = $realtime;
     run_ops();
 
+    if (test_name == "starts") begin
+      $display("STATUS reads with a busy flag: %0d", busy_reads);
+      check(busy_reads >= 40, "too few STATUS reads found a start busy");
+    end
     if (errors != 0) begin
       $fatal(1, "TEST FAILED with %0d errors", errors);
     end

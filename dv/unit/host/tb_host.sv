@@ -39,6 +39,7 @@ module tb_host;
   logic [HOST_W-1:0] evt_tdata;
   logic evt_tlast;
   cnt_inc_t cnt_inc;
+  logic [$clog2(EVT_DEPTH+1)-1:0] evt_room;
 
   mly_host #(
       .NUM_SRC(NUM_SRC),
@@ -72,6 +73,7 @@ module tb_host;
       .i_evt_tready      (evt_tready),
       .o_evt_tdata       (evt_tdata),
       .o_evt_tlast       (evt_tlast),
+      .o_evt_room        (evt_room),
       .o_cnt_inc         (cnt_inc)
   );
 
@@ -119,6 +121,13 @@ module tb_host;
   int unsigned delivered_resp = 0;
   int unsigned commands_sent = 0;
   logic [3*HOST_W-1:0] out_event;
+
+  // Places promised in the event queue: commands from their last beat until their response leaves,
+  // and other events from their entry until they leave
+  int promised = 0;
+  int promised_nxt = 0;
+  int room_checks = 0;
+  int room_full = 0;
   int unsigned out_beat = 0;
 
   function automatic flow_key_t random_key();
@@ -273,6 +282,7 @@ module tb_host;
         cmd_tvalid = 0;
         outstanding = 0;
         out_beat = 0;
+        promised = 0;
         repeat (2) @(posedge clk);
         #0.1;
         rst_n = 1;
@@ -385,6 +395,13 @@ module tb_host;
             end
           end
         end
+        // The queue's room for other events, as the design reports it, follows these promises
+        promised_nxt = promised + int'(cmd_tvalid && cmd_tready && cmd_tlast) -
+            int'(evt_tvalid && evt_tready && evt_tlast);
+        for (int s = 0; s < NUM_SRC; s++) begin
+          if (evt_valid[s] && evt_ready[s] && evt[s].body.etype != EVT_CMD_DONE && !dut.drop[s])
+            promised_nxt++;
+        end
         if (evt_tvalid && evt_tready) begin
           out_event[out_beat*HOST_W+:HOST_W] = evt_tdata;
           if (evt_tlast !== (out_beat == 2)) begin
@@ -402,8 +419,21 @@ module tb_host;
       int_taken = int_valid & int_ready;
       done_taken = done_valid && done_ready;
       if (cmd_taken_good) expect_ts_min.push_back(now_ts);
+      if (!rst_n) promised_nxt = 0;
       @(posedge clk);
       #0.1;
+      promised = promised_nxt;
+      if (rst_n) begin
+        int expect_room;
+        expect_room = int'(EVT_DEPTH - MAX_OUTSTANDING) - promised;
+        if (expect_room < 0) expect_room = 0;
+        room_checks++;
+        if (expect_room == 0) room_full++;
+        if (int'(evt_room) != expect_room) begin
+          $error("event room %0d, expected %0d", evt_room, expect_room);
+          errors++;
+        end
+      end
       if (cmd_taken) cmd_tvalid = 0;
       evt_valid = evt_valid & ~evt_taken;
       int_valid = int_valid & ~int_taken;
@@ -453,6 +483,7 @@ module tb_host;
     $display("commands %0d, events delivered %0d, dropped %0d, rejections %0d", commands_sent,
              delivered_other, dropped, delivered_resp);
     if (long_commands) $display("long commands %0d", long_sent);
+    $display("event room checked in %0d cycles, zero in %0d", room_checks, room_full);
     $display("flushes completed %0d, internal commands %0d, flow ends by reason %p",
              flush_done_seen, int_sent, ends_expected);
     // Everything offered was delivered or counted as dropped
