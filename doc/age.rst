@@ -11,7 +11,8 @@ one pass over every bucket and a flush command for every valid way.
 
 The unit has four files. mly_age holds the block time, the pacing, the cache probe with its kept
 decisions and the flush sequence. mly_age_check turns walk answers into
-commands and queues them. mly_age_fence tells when the flush commands have left their engines.
+commands and queues them. mly_age_fence tells when the flush commands have left their engines and
+counts those that may still bring a flow-end event.
 mly_age_tab puts the walk's reads on the request port of mly_ftab beside mly_ctxm and steers the
 answers back.
 
@@ -143,7 +144,10 @@ Flush
 Requests from ``CTRL.FLUSH_START`` and from the host set pending bits. Leaving ``WALK_DRAIN`` moves
 them to the pass being started, so one pass serves every request made before it, and a request that
 comes during a pass waits for the next one. mly_host hands over a host flush only while no host
-flush is pending here. ``o_flush_busy`` is high outside ``WALK_AGE`` and while a request is pending.
+flush is pending here. ``o_flush_busy`` is high outside ``WALK_AGE``, while a request is pending,
+and while mly_host offers a host flush. A CSR start pulse comes in the CTRL write's access phase and
+a host flush is offered in the cycle after its last beat, so a STATUS read whose setup phase follows
+either start sees the bit set.
 The periodic walk goes on afterwards from the bucket where it stopped.
 
 A flush reads as fast as the check queue and the merge allow while the table is quiet. While
@@ -151,7 +155,28 @@ mly_ctxm has offered a request to mly_ftab in the last ``FLUSH_GAP`` (32) cycles
 per 32 cycles. That is 0.25 beats per cycle, inside the 0.26 that target 1's lookups leave over on
 the two table ports. For example, a pass over 4 Mi buckets under traffic takes 134 million cycles
 (0.37 s). On a quiet table, 32 reads per 144-cycle round trip pass over 4,096 buckets in about 18,000
-cycles.
+cycles when few ways are valid.
+
+Flush commands are also paced by the event queue of mly_host, so that their flow-end events are
+never dropped while the host takes every event beat at once. mly_host reports ``i_evt_room``, the
+places left for events other than responses (24 at most), with the responses it still owes counted
+as queued. mly_age_fence reports ``o_pending``, the flush commands between the merge and either
+their untracked dispatch or the retire of their marked cell. An engine lets that retire go only
+after the command's flow-end event was taken, so each command holds one place until its event is
+queued or the command turns out to end nothing. mly_age registers whether ``o_pending``, plus a
+flush command taken in that cycle, is below ``i_evt_room``, and mly_age_check first offers a flush
+command only while that bit is set. A command once offered stays offered until mly_host takes it.
+Age commands are not paced this way, because an age command that leaves its flow open retires like
+the flow's packets, and its credit could not be returned. A periodic walk sends at most four commands
+per bucket start, well below the port's rate at the reset interval of 64 cycles. Below an interval of
+12 cycles, a walk over a table of flows that are all due can outrun the port.
+
+As a result a pass ends at most about one flow per three cycles, the rate of the event port, and
+fewer when 24 commands do not cover the trip from the merge to the retire. For example, in age run 11
+the trips take 2 to 140 cycles, and a pass over 64 buckets ends 177 flows in 840 cycles (0.21 per
+cycle, the drain of the last commands included). Other events that enter the queue
+during a pass, and flush commands still on their way after a lookup read error, are not counted, so
+they can still make the queue drop.
 
 Flush end
 ---------
@@ -220,12 +245,17 @@ Tests
 lines hold their own copies of table flows (some of an older generation), a walk responder with
 random latency, answer order and read errors, and a command model that applies the rule above on its
 own. A model of the path to the engines dispatches every flush command to a free cell after a random
-delay and retires it later, among retires of unmarked cells. Runs cover exact pacing without stalls,
+delay and retires it later, among retires of unmarked cells. The flow-end event of a retiring command
+enters a model of the event queue of mly_host in the cycle of the retire, and the queue sends three
+beats per event on a port that is ready in every cycle with ``+evt_ready`` and in 3 of 4 cycles
+otherwise. Runs cover exact pacing without stalls,
 each timeout being the smallest, timeouts of 2**31 and more, flush passes from the register and from
 the host with requests during a pass, flush pacing in long phases with and without table traffic,
 datapath disable and enable, back-pressure on commands, reads and cache reads, reset twice in
 mid-walk, and a frame time and a host flush in the first cycle after each reset. The testbench fails
 when the table copy decides a cached flow, when a flush completes or drops its busy bit before its
-commands have retired, and when flush reads under traffic come closer than 32 cycles. A lookup read
+commands have retired, when ``o_flush_busy`` is low while a host flush is offered, when a flush
+event finds the queue model past the drop point of mly_host, and when flush reads under traffic come
+closer than 32 cycles. A lookup read
 error during a flush is not exercised there. The merge, the flush handover, the
 completion event and the flow-end counters are tested in ``make unit U=host``.

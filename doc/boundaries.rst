@@ -575,7 +575,7 @@ Age and flush control (mly_csr and mly_host to mly_age)
      - meaning
    * - ``i_flush_start``
      - csr to age
-     - one-cycle pulse of ``CTRL.FLUSH_START``
+     - one-cycle pulse of ``CTRL.FLUSH_START``, in the write's access phase
    * - ``o_flush_busy``
      - age to csr
      - ``STATUS.FLUSH_BUSY``
@@ -591,9 +591,24 @@ Age and flush control (mly_csr and mly_host to mly_age)
    * - ``o_now_ts``
      - age to host
      - the block's time, stamped on host commands
+   * - ``i_evt_room`` (6 bits)
+     - host to age
+     - places left in the event queue for events other than responses, registered
 
 mly_host counts the host flush as a command waiting for its response from the last beat on, so the
 completion event always has its reserved place in the event queue.
+
+``i_evt_room`` is the number of events other than responses that the queue would still take one
+after the other before it drops, 24 minus the queued events and the responses still owed, and never
+below 0. It is registered and exact for the cycle it is seen in. mly_age offers a flush command only
+while the flush commands that may still bring a flow-end event, the one being sent included, number
+fewer than that room. A command stops counting when it is dispatched untracked or when its marked
+engine cell retires, which is after its flow-end event was taken (see *Flush end* in *Age walk and
+flush*). With only flush events arriving, the queue then never reaches the drop point, whatever the
+host's pace.
+
+``o_flush_busy`` is high in the cycle after an ``i_flush_start`` pulse and in every cycle that
+mly_host offers a host flush, so a STATUS read whose setup phase follows the start sees it.
 
 Age commands in the engines and mly_reasm
 -----------------------------------------

@@ -28,10 +28,10 @@ Ports
      - configuration, registered
    * - ``o_init_start``, ``o_flush_start``
      - 1
-     - one-cycle start pulses to mly_age
+     - one-cycle start pulses to mly_ftab and mly_age, in the access phase
    * - ``i_init_busy``, ``i_init_done``, ``i_flush_busy``
      - 1
-     - status from mly_age
+     - status from mly_ftab (initialization) and mly_age (flush)
    * - ``i_tab_bad_full``
      - 1
      - the bad-place table of mly_ftab is full, read in ``STATUS[4]``
@@ -63,7 +63,10 @@ its access phase takes one wait state while we capture it again. A transfer whos
 the first cycle after reset has no wait state.
 
 Writes of ``CTRL`` with INIT_START or FLUSH_START set give a pulse on ``o_init_start`` or
-``o_flush_start`` in the cycle after the access phase. Two writes need at least two cycles each, so
+``o_flush_start`` in the access phase. We register the pulse from the decode of the setup phase, so
+it leaves a flop and lines up with the cycle the write commits (an assertion checks this). mly_ftab
+and mly_age register their busy flags from the pulse, so the flags are set in the next cycle, which
+is the earliest setup phase of a following STATUS read. Two writes need at least two cycles each, so
 two pulses are never adjacent.
 
 Counters
@@ -151,7 +154,9 @@ accesses between the two words, and checks that a clear or a reset drops the lat
 also clears the counters under traffic, asserts reset in the setup and in the access phase of reads
 and writes, and makes an access in the first cycle after reset. The register addresses and counter
 indices of the register header are compared with the map and with ``cnt_e``
-over DPI. A cycle watchdog ends a hung run.
+over DPI. The ``starts`` test drives the status flags from the start pulses one cycle late, as
+mly_ftab and mly_age do, and reads STATUS right after each INIT_START and FLUSH_START write, also
+after a finished initialization. A cycle watchdog ends a hung run.
 
 .. list-table::
    :header-rows: 1
@@ -165,3 +170,6 @@ over DPI. A cycle watchdog ends a hung run.
    * - ``csr.2``
      - ``+test=counters +seed=7 +cycles=60000``
      - the counter part with another seed and 60,000 cycles of random traffic
+   * - ``csr.3``
+     - ``+test=starts +seed=3``
+     - STATUS read in the setup phase right after each start, 40 random rounds

@@ -360,8 +360,15 @@ reads one bucket every 32 cycles, which takes 0.25 of the 2.0 table beats per cy
 it reads as fast as the merge takes its commands, with up to 32 reads in flight. The cache is not read
 by a flush.
 
-``STATUS.FLUSH_BUSY`` is set from the cycle after the start (the ``CTRL`` write, or the command's last
-beat) until the pass has read its last bucket and every one of its flush commands has been applied
+A flush command is sent only while the event queue has room for the flow-end event of every flush
+command still on its way to its flow, so no flow-end event of a flush is dropped while the host takes
+every event beat at once, and while no other unit fills the queue. A pass then ends at most one flow
+per three cycles, the rate of the event port, and in the unit testbench of the age walk, whose flush
+commands take 2 to 140 cycles to reach and leave their engine, a pass ended 177 flows in 840 cycles.
+
+``STATUS.FLUSH_BUSY`` is set from the cycle after the start (the access phase of the ``CTRL`` write,
+or the command's last beat), so a ``STATUS`` read whose setup phase follows the start reads it set,
+until the pass has read its last bucket and every one of its flush commands has been applied
 to its flow. A host flush then sends its completion event (status 0), which follows the flow-end
 event of every flow that the pass ended. There are two exceptions. A flow that was already ending
 (see Ending a flow) when its flush command reached it may report its end after the completion event.
@@ -874,7 +881,9 @@ Identification and control
        table full, cleared when table initialization starts)
 
 Writing 1 to INIT_START starts table initialization and writing 1 to FLUSH_START starts a flush. Each
-gives one start pulse to the age walk, in the cycle after the write's access phase. CNT_CLEAR sets
+gives one start pulse, in the write's access phase. From the next cycle on, ``STATUS`` shows
+INIT_BUSY set and INIT_DONE clear, or FLUSH_BUSY set, so a read whose setup phase follows the write
+sees the start. CNT_CLEAR sets
 every counter to zero (see Counters). The bits of one ``CTRL`` write act together, so a single write
 can, for example, clear the counters and enable the datapath.
 
