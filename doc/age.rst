@@ -147,8 +147,7 @@ comes during a pass waits for the next one. mly_host hands over a host flush onl
 flush is pending here. ``o_flush_busy`` is high outside ``WALK_AGE``, while a request is pending,
 and while mly_host offers a host flush. A CSR start pulse comes in the CTRL write's access phase and
 a host flush is offered in the cycle after its last beat, so a STATUS read whose setup phase follows
-either start sees the bit set.
-The periodic walk goes on afterwards from the bucket where it stopped.
+either start sees the bit set. The periodic walk goes on afterwards from the bucket where it stopped.
 
 A flush reads as fast as the check queue and the merge allow while the table is quiet. While
 mly_ctxm has offered a request to mly_ftab in the last ``FLUSH_GAP`` (32) cycles, it reads one bucket
@@ -167,16 +166,17 @@ queued or the command turns out to end nothing. mly_age registers whether ``o_pe
 flush command taken in that cycle, is below ``i_evt_room``, and mly_age_check first offers a flush
 command only while that bit is set. A command once offered stays offered until mly_host takes it.
 Age commands are not paced this way, because an age command that leaves its flow open retires like
-the flow's packets, and its credit could not be returned. A periodic walk sends at most four commands
+the flow's packets, and its place could not be given back. A periodic walk sends at most four commands
 per bucket start, well below the port's rate at the reset interval of 64 cycles. Below an interval of
 12 cycles, a walk over a table of flows that are all due can outrun the port.
 
 As a result a pass ends at most about one flow per three cycles, the rate of the event port, and
 fewer when 24 commands do not cover the trip from the merge to the retire. For example, in age run 11
 the trips take 2 to 140 cycles, and a pass over 64 buckets ends 177 flows in 840 cycles (0.21 per
-cycle, the drain of the last commands included). Other events that enter the queue
-during a pass, and flush commands still on their way after a lookup read error, are not counted, so
-they can still make the queue drop.
+cycle, the drain of the last commands included). Other events that enter the queue during a pass,
+flush commands still on their way after a lookup read error, and a command whose mark an earlier
+descriptor of an ending flow clears (see Flush end) are not counted, so they can still make the queue
+drop.
 
 Flush end
 ---------
