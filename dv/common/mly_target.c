@@ -144,6 +144,27 @@ int mly_t1_setup(int flows, int seed, int packets, int displace_pct) {
   return touched;
 }
 
+/* Swaps a share of the packets, given in parts per 10,000, with the next packet of their flow and
+   direction. The later packet is sent first and the earlier one right behind it on the same input. */
+int mly_t1_swap(int per_10k) {
+  int i;
+  int j;
+  int swapped = 0;
+  for (i = 0; i + 1 < tpkt_count; i++) {
+    tpkt_t later;
+    if ((int)(trand() % 10000) >= per_10k) continue;
+    for (j = i + 1; j < tpkt_count; j++)
+      if (tpkts[j].flow == tpkts[i].flow && tpkts[j].dir == tpkts[i].dir) break;
+    if (j == tpkt_count) continue;
+    later = tpkts[j];
+    memmove(&tpkts[i + 1], &tpkts[i], (size_t)(j - i) * sizeof(tpkt_t));
+    tpkts[i] = later;
+    swapped++;
+    i++;
+  }
+  return swapped;
+}
+
 int mly_t1_touched(int flow) { return flow < tflow_count && tflows[flow].touched; }
 
 static void copy_frame(const svOpenArrayHandle bytes, int len) {
@@ -160,6 +181,16 @@ int mly_t1_handshake(int flow, int step, const svOpenArrayHandle bytes, int *por
   else len = tframe_of(f, 0, f->isn[0] + 1, f->isn[1] + 1, 0x10, 0);
   copy_frame(bytes, len);
   *port = step == 1;
+  return len;
+}
+
+/* Pickup segment of a flow: six bytes of direction 0 just below the first drawn packet, with the
+   acknowledgment at the start of direction 1, so both directions start where the packets do */
+int mly_t1_pickup(int flow, const svOpenArrayHandle bytes, int *port) {
+  const tflow_t *f = &tflows[flow];
+  int len = tframe_of(f, 0, f->isn[0] + 1 - PAYLOAD, f->isn[1] + 1, 0x18, PAYLOAD);
+  copy_frame(bytes, len);
+  *port = 0;
   return len;
 }
 

@@ -1595,6 +1595,26 @@ int mly_model_buffer_lost(const mly_key_t *key, unsigned dirs) {
   return 1;
 }
 
+/* Eviction command of the flow under LOW_WATER, made at time ts. Every hole of both directions is
+   abandoned as a gap and the ranges above it leave, and the flow stays. A flow that buffers nothing
+   is left alone. Returns 1 when the flow gave up buffered data. */
+int mly_model_evict(const mly_key_t *key, uint64_t ts) {
+  uint32_t h1;
+  uint32_t h2;
+  fref_t fr;
+  int rdir;
+  mly_model_hash(key, &h1, &h2);
+  if (!lookup(key, h1, &fr)) return 0;
+  if (!fr.f->dirs[0].nranges && !fr.f->dirs[1].nranges) return 0;
+  m.counters[MLY_CNT_SEG_EVICT]++;
+  m.releasing++;
+  for (rdir = 0; rdir < 2; rdir++) flush_ranges(&fr, rdir, ts);
+  m.releasing--;
+  sync_blocks(fr.f);
+  group_commit();
+  return 1;
+}
+
 /* One frame through the whole block */
 static void frame_body(int port, uint64_t ts, unsigned status, const uint8_t *bytes, int len);
 

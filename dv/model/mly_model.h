@@ -217,6 +217,7 @@ void mly_model_write_fault(unsigned ports);
 uint32_t mly_model_flow_of(const mly_key_t *key);
 uint32_t mly_model_write_error(const mly_key_t *key);
 int mly_model_buffer_lost(const mly_key_t *key, unsigned dirs);
+int mly_model_evict(const mly_key_t *key, uint64_t ts);
 void mly_model_cache_forget(void);
 
 /* Expected results */

@@ -196,6 +196,12 @@ int mly_dpi_buffer_lost(const svOpenArrayHandle bytes, int len, int dirs) {
   return key_of_frame(bytes, len, &key) ? mly_model_buffer_lost(&key, (unsigned)dirs) : 0;
 }
 
+/* Eviction command of the frame's flow at time ts; returns 1 when the flow gave up buffered data */
+int mly_dpi_evict(const svOpenArrayHandle bytes, int len, unsigned long long ts) {
+  mly_key_t key;
+  return key_of_frame(bytes, len, &key) ? mly_model_evict(&key, ts) : 0;
+}
+
 int mly_dpi_release_inside(unsigned flow_id, int dir, unsigned long long offset) {
   return mly_model_release_inside(flow_id, (unsigned)dir, offset);
 }

@@ -22,6 +22,51 @@ import "DPI-C" function int mly_t1_frame(
 
 localparam int unsigned HANDSHAKE_BATCH = 4096;
 
+// The frames of mly_t1_frame at line rate over both inputs. With check_rate the inputs must take
+// them on time and never hold a beat off longer than HOLD_LIMIT.
+task automatic offer_line_rate(string label, int packets, int flows, bit check_rate);
+  int sent = 0;
+  longint unsigned start;
+  longint unsigned stop;
+  longint unsigned offered_end;
+  real rate;
+  real offered;
+  int held;
+  serial_ports = 1'b0;
+  mac[0].clear_stats();
+  mac[1].clear_stats();
+  start = cycle;
+  reads_sampling = 1'b1;
+  for (int n = 0; n < packets; n++) begin
+    int port;
+    int flow;
+    int len;
+    while (real'(cycle - start) < real'(n) / LINE_RATE) @(negedge clk);
+    len = mly_t1_frame(n, frame_buf, port, flow);
+    if (len == 0) break;
+    send_frame(port, -1, len, 0);
+    sent++;
+  end
+  offered_end = cycle;
+  wait_inputs_idle();
+  stop = cycle;
+  reads_sampling = 1'b0;
+  held = mac[0].longest_hold > mac[1].longest_hold ? mac[0].longest_hold : mac[1].longest_hold;
+  rate = real'(mac[0].frames_sent + mac[1].frames_sent) / real'(stop - start);
+  offered = real'(sent) / (real'(sent) / LINE_RATE);
+  $display(
+      "%s packets_per_cycle=%.4f offered=%.4f longest_hold=%0d beats frames=%0d flows=%0d lookups_in_flight avg=%.1f max=%0d",
+      label, rate, offered, held, sent, flows, real'(reads_sum) / real'(reads_samples), reads_max);
+  if (!check_rate) return;
+  if (offered_end - start > longint'(real'(sent) / LINE_RATE) + HOLD_LIMIT)
+    fail($sformatf("the offered frames took %0d cycles, %0d at line rate", offered_end - start,
+                   longint'(real'(sent) / LINE_RATE)));
+  if (stop - offered_end > 2 * HOLD_LIMIT)
+    fail($sformatf("the inputs took the last frames %0d cycles after they were offered",
+                   stop - offered_end));
+  if (held > int'(HOLD_LIMIT)) fail($sformatf("input held off %0d beats", held));
+endtask
+
 // Target 1: established flows drawn uniformly, both directions at 64-byte frames, 400 ns memory.
 // Only the flows that get packets are set up, by handshakes in batches that the half-open table
 // holds, and the block places them in the table itself.
@@ -31,13 +76,6 @@ task automatic test_target1(int seed);
   int displace = 2;
   int walk = 0;
   int touched;
-  int sent = 0;
-  longint unsigned start;
-  longint unsigned stop;
-  longint unsigned offered_end;
-  real rate;
-  real offered;
-  int held;
   void'($value$plusargs("flows=%d", flows));
   void'($value$plusargs("packets=%d", packets));
   void'($value$plusargs("displace=%d", displace));
@@ -73,39 +111,7 @@ task automatic test_target1(int seed);
   $display("target1: %0d flows drawn in %0d buckets, %0d of them get packets, walk interval %0d",
            flows, 1 << table_log2, touched, walk);
 
-  // Frames offered at line rate over both inputs
-  serial_ports = 1'b0;
-  mac[0].clear_stats();
-  mac[1].clear_stats();
-  start = cycle;
-  reads_sampling = 1'b1;
-  for (int n = 0; n < packets; n++) begin
-    int port;
-    int flow;
-    int len;
-    while (real'(cycle - start) < real'(n) / LINE_RATE) @(negedge clk);
-    len = mly_t1_frame(n, frame_buf, port, flow);
-    if (len == 0) break;
-    send_frame(port, -1, len, 0);
-    sent++;
-  end
-  offered_end = cycle;
-  wait_inputs_idle();
-  stop = cycle;
-  reads_sampling = 1'b0;
-  held = mac[0].longest_hold > mac[1].longest_hold ? mac[0].longest_hold : mac[1].longest_hold;
-  rate = real'(mac[0].frames_sent + mac[1].frames_sent) / real'(stop - start);
-  offered = real'(sent) / (real'(sent) / LINE_RATE);
-  $display(
-      "TARGET1 packets_per_cycle=%.4f offered=%.4f longest_hold=%0d beats frames=%0d flows=%0d lookups_in_flight avg=%.1f max=%0d",
-      rate, offered, held, sent, flows, real'(reads_sum) / real'(reads_samples), reads_max);
-  if (offered_end - start > longint'(real'(sent) / LINE_RATE) + HOLD_LIMIT)
-    fail($sformatf("the offered frames took %0d cycles, %0d at line rate", offered_end - start,
-                   longint'(real'(sent) / LINE_RATE)));
-  if (stop - offered_end > 2 * HOLD_LIMIT)
-    fail($sformatf("the inputs took the last frames %0d cycles after they were offered",
-                   stop - offered_end));
-  if (held > int'(HOLD_LIMIT)) fail($sformatf("input held off %0d beats", held));
+  offer_line_rate("TARGET1", packets, flows, 1'b1);
 endtask
 
 function automatic bit [31:0] attacker_client(int a);

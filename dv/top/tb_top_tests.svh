@@ -984,6 +984,10 @@ task automatic run_test(string name, int seed);
     "flush_traffic": fork test_flush_traffic(seed); join
     "target1": fork test_target1(seed); join
     "target4": fork test_target4(); join
+    "random_filler": fork test_random_filler(); join
+    "random_evict": fork test_random_evict(); join
+    "line_rate_full": fork test_line_rate_full(seed); join
+    "park_reorder": fork test_park_reorder(seed); join
     "tshark": fork test_tshark(); join
     "seg_pressure": fork test_seg_pressure(); join
     "seg_quota": fork test_seg_quota(); join
