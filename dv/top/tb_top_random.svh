@@ -60,8 +60,8 @@ task automatic random_setup(output int unsigned total);
   $display("%s: %0d free blocks after reset", test_name, total);
 endtask
 
-// Handshake, [0, 100) in order and [300, 500) behind a hole. The flow then sits idle long enough
-// for its in-flight entry to drain before the filler [100, 300) comes.
+// Handshake, [0, 100) in order and [300, 500) behind a hole. The flow then sits idle until its
+// in-flight entry has drained, and the filler [100, 300) comes.
 task automatic test_random_filler();
   int unsigned total;
   int idle = 300;
@@ -73,6 +73,7 @@ task automatic test_random_filler();
   seg_acked(1, 0, 100);
   seg_send(1, 0, 300, 200);
   repeat (idle) @(negedge clk);
+  ift_settle("before the filler");
   seg_send(1, 0, 100, 200);
   seg_acked(1, 0, 500);
   settle_expected("after the filler");
