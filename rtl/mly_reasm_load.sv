@@ -173,6 +173,7 @@ module mly_reasm_load
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       used_r <= '0;
+      open_r <= '0;
       head_r <= '0;
       tail_r <= '0;
       count_r <= '0;
@@ -187,7 +188,6 @@ module mly_reasm_load
         want_r[tail_r] <= '0;
         asked_r[tail_r] <= '0;
         lost_r[tail_r] <= '0;
-        open_r[tail_r] <= '0;
         tail_r <= tail_r + 1'b1;
       end
 
@@ -199,8 +199,12 @@ module mly_reasm_load
         end
       end
       for (int j = 0; j < DEPTH; j++) begin
-        open_r[j] <= open_r[j] + 3'(fire && ask_job == JOB_W'(j)) -
-            3'(answer && i_rs.last && answer_to.job == JOB_W'(j));
+        if (i_job_valid && tail_r == JOB_W'(j)) begin
+          open_r[j] <= '0;
+        end else begin
+          open_r[j] <= open_r[j] + 3'(fire && ask_job == JOB_W'(j)) -
+              3'(answer && i_rs.last && answer_to.job == JOB_W'(j));
+        end
       end
 
       // Answers in request order, LINES of them per read

@@ -276,6 +276,7 @@ module mly_reasm_wb
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
       wait_valid_r <= '0;
+      wait_open_r <= '0;
       done_r <= '0;
       free_step_r <= '0;
       read_sent_r <= 1'b0;
@@ -308,6 +309,7 @@ module mly_reasm_wb
             wait_index_r <= free_wait;
             wait_valid_r[free_wait] <= 1'b1;
             wait_slot_r[free_wait] <= head_slot;
+            wait_open_r[free_wait] <= '0;
             wait_sent_r[free_wait] <= 1'b0;
             wait_err_r[free_wait] <= 1'b0;
           end else if (finish_good) begin
