@@ -42,10 +42,12 @@ module mly_fifo_ram #(
   // Room in the output stage after this cycle's pop, counting a read in flight
   assign out_fill = 2'(out_valid_r[0]) + 2'(out_valid_r[1]) + 2'(ram_rd_pending_r) - 2'(out_pop);
 
-  // Data goes to the RAM whenever the RAM holds or is reading older data, or the output stage is full
-  assign ram_push = i_valid && o_ready &&
+  // Data goes to the RAM whenever the RAM holds or is reading older data, or the output stage is
+  // full. The RAM is left alone in reset, where the count and pointers are not yet defined at the
+  // first edge.
+  assign ram_push = i_rst_n && i_valid && o_ready &&
       ((ram_count_r != '0) || ram_rd_pending_r || (out_fill == 2'd2));
-  assign ram_pop = (ram_count_r != '0) && (out_fill < 2'd2);
+  assign ram_pop = i_rst_n && (ram_count_r != '0) && (out_fill < 2'd2);
 
   mly_ram_1r1w #(
       .WIDTH(WIDTH),

@@ -303,12 +303,13 @@ module mly_ram_1r1w #(
 `endif
 
 `ifndef SYNTHESIS
+  // The wrapper sees no reset, so only an access with a known enable and address is judged
   always_ff @(posedge i_clk) begin
-    if (i_we) begin
+    if (i_we === 1'b1 && !$isunknown(i_waddr)) begin
       assert (32'(i_waddr) < DEPTH)
       else $error("mly_ram_1r1w: write address out of range");
     end
-    if (i_re) begin
+    if (i_re === 1'b1 && !$isunknown(i_raddr)) begin
       assert (32'(i_raddr) < DEPTH)
       else $error("mly_ram_1r1w: read address out of range");
     end

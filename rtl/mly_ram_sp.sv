@@ -142,8 +142,9 @@ module mly_ram_sp #(
 `endif
 
 `ifndef SYNTHESIS
+  // The wrapper sees no reset, so only an access with a known enable and address is judged
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
+    if (i_en === 1'b1 && !$isunknown(i_addr)) begin
       assert (32'(i_addr) < DEPTH)
       else $error("mly_ram_sp: address out of range");
     end
