@@ -5,9 +5,10 @@ TOP := mly_top
 BUILD := build
 VERILATOR ?= verilator
 JOBS ?= 2
-# Verilation only; the C++ is compiled by a sub-make so that it shares the job slots of make -j
+# Verilation only; the C++ is compiled by a sub-make so that it shares the job slots of make -j.
+# Every variable without an initializer and every X the RTL assigns gets a value chosen at run time.
 VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Irtl --output-split 5000 \
-  --output-split-cfuncs 500 -CFLAGS -Wno-unused
+  --output-split-cfuncs 500 -CFLAGS -Wno-unused --x-initial unique --x-assign unique
 OPT_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # Coverage builds (COVERAGE=1) count line and branch points of the RTL, and each run writes its own
 # database
@@ -122,11 +123,15 @@ compile = big=$$(cd $(BUILD)/unit/$(1) && { find . -maxdepth 1 -name '*.cpp' -si
   --eval="$$big: VK_PCH_I_FAST = \$$(VK_PCH_I_SLOW)" --eval="$$big: Vtb_$(1)__pch.h.slow.gch"); \
   $(MAKE) -C $(BUILD)/unit/$(1) -f Vtb_$(1).mk $(OPT_FLAGS) $(OWN_JOBS) "$${slow[@]}" default
 
+# Every run starts from random initial state: flip-flops, RAMs and testbench variables take values
+# drawn from a seed that is the run number, so a run that fails repeats with the same state. A run
+# stopped at RUN_TIMEOUT says so in its log.
+RAND_ARGS = +verilator+rand+reset+2 +verilator+seed+$$number
 run-%: build-$$(basename $$*) FORCE
 	@unit=$(basename $*); number=$(subst .,,$(suffix $*)); dir=$(BUILD)/unit/$$unit; start=$$(date +%s); \
 	args=$$(grep -v '^#' $(call runs_file,$(basename $*)) 2>/dev/null | sed -n "$${number}p"); TIMEFORMAT='%U %S'; \
 	if [ ! -x $$dir/sim ]; then echo "FAIL $* (not built)" | tee $(BUILD)/results/$*.fail; \
-	elif usage=$$( { time (cd $$dir && timeout $(RUN_TIMEOUT) ./sim $$args +cases=$(CURDIR)/dv/tests/cases \
+	elif usage=$$( { time (cd $$dir && timeout --verbose $(RUN_TIMEOUT) ./sim $(RAND_ARGS) $$args +cases=$(CURDIR)/dv/tests/cases \
 	    $(if $(COVERAGE),+verilator+coverage+file+coverage$$number.dat) > run$$number.log 2>&1); } 2>&1 ) && \
 	    grep -q "TEST PASSED" $$dir/run$$number.log; then \
 	  echo "PASS $* ($$(( $$(date +%s) - start )) s, $(call cpu_seconds) s CPU) $$args" | tee $(BUILD)/results/$*.pass; \

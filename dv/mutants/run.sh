@@ -39,31 +39,31 @@ prepare() {
 # Build and run one make-unit run; prints pass, fail, "does not build" or timeout
 run_test() {
   local dir=$1 test=$2
-  local unit=${test%.*} number=${test##*.} args=""
+  local unit=${test%.*} number=${test##*.}
   local unit_dir=dv/unit/$unit
   if [ -f "$dir/$unit_dir/runs" ]; then
     [ "$(grep -vc '^#' "$dir/$unit_dir/runs")" -ge "$number" ] || { echo "no run $test"; return; }
-    args=$(grep -v '^#' "$dir/$unit_dir/runs" | sed -n "${number}p")
   elif [ "$number" != 1 ]; then
     echo "no run $test"
     return
   fi
-  # Built by the copy's own Makefile, so every path resolves inside the copy
-  local obj=build/unit/$unit
-  # One job a row, because the rows themselves run in parallel
-  make -C "$dir" --no-print-directory "build-$unit" BUILD=build JOBS=1 > "$dir/build.log" 2>&1
-  [ -x "$dir/$obj/sim" ] || { echo "does not build"; return; }
-  # shellcheck disable=SC2086
-  (cd "$dir/$obj" && timeout "$limit" ./sim $args +cases="$dir/dv/tests/cases" > "$dir/run.log" 2>&1)
-  local status=$?
-  rm -rf "${dir:?}/build"
-  if [ $status -eq 124 ]; then
-    echo timeout
-  elif [ $status -eq 0 ] && grep -q "TEST PASSED" "$dir/run.log"; then
-    echo pass
+  # The copy's own Makefile builds and runs it, so every path resolves inside the copy and the run
+  # starts from the same random state as in make test. One job a row, because the rows themselves
+  # run in parallel.
+  make -C "$dir" --no-print-directory "run-$test" BUILD=build JOBS=1 RUN_TIMEOUT="$limit" \
+    > "$dir/build.log" 2>&1
+  local obj=$dir/build/unit/$unit result
+  if [ ! -x "$obj/sim" ]; then
+    result="does not build"
+  elif [ -e "$dir/build/results/$test.pass" ]; then
+    result=pass
+  elif grep -q "^timeout: sending signal" "$obj/run$number.log" 2>/dev/null; then
+    result=timeout
   else
-    echo fail
+    result=fail
   fi
+  rm -rf "${dir:?}/build"
+  echo "$result"
 }
 
 run_row() {

@@ -57,7 +57,7 @@ make formal JOBS=$(nproc)
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build; waivers with reasons in `rtl/mly.vlt` |
 | `make elab` | Yosys reads the design and fails on latches, combinational loops, undriven or multiply driven nets |
-| `make test` | every unit testbench in `dv/unit/`, the top-level testbench in `dv/top/` and its small build in `dv/top_small/`, on fixed seeds, built and run in parallel within `JOBS` |
+| `make test` | every unit testbench in `dv/unit/`, the top-level testbench in `dv/top/` and its small build in `dv/top_small/`, on fixed seeds, built and run in parallel within `JOBS`. Every run starts from random initial state (flip-flops, RAMs and testbench variables), drawn from a seed equal to its run number, and so do the runs of the coverage and mutant targets |
 | `make unit U=<unit>` | one testbench (`RUNS=<file>` takes another list of runs), failing when any of its runs fails, known failures included |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the RTL |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` at small sizes; an undecided or timed-out proof fails |
