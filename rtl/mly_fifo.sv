@@ -47,7 +47,7 @@ module mly_fifo #(
     logic pop;
 
     assign o_ready = (count_r != CNT_W'(DEPTH));
-    assign o_valid = (count_r != '0);
+    assign o_valid = i_rst_n && (count_r != '0);
     assign o_data = mem[rd_ptr_r];
     assign o_count = count_r;
     assign push = i_valid && o_ready;

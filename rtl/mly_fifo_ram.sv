@@ -34,7 +34,7 @@ module mly_fifo_ram #(
   logic [CNT_W-1:0] total_r;
 
   assign out_pop = o_valid && i_ready;
-  assign o_valid = out_valid_r[0];
+  assign o_valid = i_rst_n && out_valid_r[0];
   assign o_data = out_data_r[0];
   assign o_ready = (32'(total_r) < DEPTH);
   assign o_count = total_r;
