@@ -1919,6 +1919,7 @@ module tb_reasm;
 
   task automatic drain_flow(int unsigned flow, bit new_flow);
     bit buffered;
+    longint unsigned sent_at;
     drain_busy[flow] = 1'b1;
     repeat (4) @(posedge clk);
     if (outstanding[flow] != 0 || (rseg_valid[engine_of(flow)] &&
@@ -1932,9 +1933,17 @@ module tb_reasm;
     end
     drain_slot  <= {ENGINE_W'(engine_of(flow)), cell_of(flow)};
     drain_valid <= 1'b1;
+    sent_at = cycle;
     do @(posedge clk); while (!drain_ready);
     drain_valid <= 1'b0;
-    do @(posedge clk); while (!(drain_done_valid && drain_done_ready));
+    do @(posedge clk);
+    while (!(drain_done_valid && drain_done_ready) && cycle - sent_at < WATCHDOG);
+    if (!(drain_done_valid && drain_done_ready)) begin
+      $error("tb_reasm: drain of flow %0d not answered in %0d cycles", flow, WATCHDOG);
+      errors++;
+      drain_busy[flow] = 1'b0;
+      return;
+    end
     if (drain_done_slot != {ENGINE_W'(engine_of(flow)), cell_of(flow)} ||
         (drain_done_lost && (!buffered || sb_wb_err_pct == 0))) begin
       $error("tb_reasm: drain answer for slot %0d lost %0d", drain_done_slot, drain_done_lost);
@@ -2047,6 +2056,33 @@ module tb_reasm;
     phase_done[1] = done_at[4];
     $display("tb_reasm: flow 0 done at cycle %0d, flow 4 at %0d, %0d items parked", phase_done[0],
              phase_done[1], parked_items);
+    paused = 1'b0;
+  endtask
+
+  // A flow buffers a range, its slot drains so the record is written back, and the filler of the
+  // hole loads the record again and releases both pieces
+  task automatic drain_fill();
+    longint unsigned start;
+    paused = 1'b1;
+    start = mod_off[0][0];
+    push_directed(0, 300, 200, 0, 0);
+    while ((directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) &&
+           cycle - last_progress < WATCHDOG) begin
+      @(posedge clk);
+    end
+    drain_flow(0, 1'b0);
+    push_directed(0, 0, 300, 0, 0);
+    while ((directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) &&
+           cycle - last_progress < WATCHDOG) begin
+      @(posedge clk);
+    end
+    $display("tb_reasm: %0d drains, records reached offset %0d of %0d", drains,
+             covered[0][0] - start, 500);
+    if (drains != 1 || covered[0][0] != start + 500 || mod_ranges[0][0].size() != 0) begin
+      $error("tb_reasm: after the drain the filler reached offset %0d, %0d ranges left",
+             covered[0][0] - start, mod_ranges[0][0].size());
+      errors++;
+    end
     paused = 1'b0;
   endtask
 
@@ -2317,7 +2353,8 @@ module tb_reasm;
       count = 0;
     end
     // A flow that waits for its compare must not hold up another flow of the same engine
-    if (test == "park_load" || test == "share" || test == "ack_hole" || test == "cmp_burst") begin
+    if (test == "park_load" || test == "share" || test == "ack_hole" || test == "cmp_burst" ||
+        test == "drain_fill") begin
       count = 0;
     end
     if (test == "overtake") begin
@@ -2385,6 +2422,9 @@ module tb_reasm;
     end
     if (test == "cmp_burst") begin
       cmp_burst();
+    end
+    if (test == "drain_fill") begin
+      drain_fill();
     end
 
     fork
