@@ -221,6 +221,11 @@ package mly_host_bfm_pkg;
     virtual mly_apb_if vif;
     int slverr_count;
 
+    // With back_to_back set, an access that is called in the cycle in which the previous one ended
+    // puts its setup phase right after that access phase, with no idle cycle between them
+    bit back_to_back;
+    realtime last_end = -1.0;
+
     function new(virtual mly_apb_if apb);
       vif = apb;
     endfunction
@@ -234,7 +239,7 @@ package mly_host_bfm_pkg;
     endtask
 
     task access (bit write, int address, bit [31:0] wdata, output bit [31:0] rdata);
-      @(negedge vif.clk);
+      if (!back_to_back || $realtime != last_end) @(negedge vif.clk);
       vif.psel = 1'b1;
       vif.penable = 1'b0;
       vif.pwrite = write;
@@ -251,6 +256,7 @@ package mly_host_bfm_pkg;
       @(negedge vif.clk);
       vif.psel = 1'b0;
       vif.penable = 1'b0;
+      last_end = $realtime;
     endtask
 
     task write(int address, bit [31:0] data);

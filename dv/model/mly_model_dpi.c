@@ -316,6 +316,8 @@ unsigned mly_dpi_field(const char *name) {
   if (!strcmp(name, "CNT_CLEAR")) return MLY_CTRL_CNT_CLEAR;
   if (!strcmp(name, "INIT_DONE")) return MLY_STATUS_INIT_DONE;
   if (!strcmp(name, "INIT_BUSY")) return MLY_STATUS_INIT_BUSY;
+  if (!strcmp(name, "FLUSH_BUSY")) return MLY_STATUS_FLUSH_BUSY;
+  if (!strcmp(name, "DP_ENABLED")) return MLY_STATUS_DP_ENABLED;
   if (!strcmp(name, "TAB_BAD_FULL")) return MLY_STATUS_TAB_BAD_FULL;
   if (!strcmp(name, "OVERLAP_LAST_WINS")) return MLY_MODE_OVERLAP_LAST_WINS;
   if (!strcmp(name, "PICKUP_EN")) return MLY_MODE_PICKUP_EN;

@@ -1164,6 +1164,7 @@ module tb_top
 
   `include "tb_top_tests.svh"
   `include "tb_top_ooo2.svh"
+  `include "tb_top_rules.svh"
 
   // Protocol checks at the ports
 `ifndef SYNTHESIS

@@ -1005,6 +1005,11 @@ task automatic run_test(string name, int seed);
     "load_errors": fork test_load_errors(); join
     "seg_alloc_fail": fork test_seg_alloc_fail(); join
     "quota_tail": fork test_quota_tail(); join
+    "flush_no_drop": fork test_flush_no_drop(); join
+    "status_start": fork test_status_start(); join
+    "policy_entry": fork test_policy_entry(); join
+    "replace_time": fork test_replace_time(); join
+    "insert_latency": fork test_insert_latency(); join
     default: $fatal(1, "unknown test %s", name);
   endcase
   finish_test();

@@ -1,0 +1,343 @@
+// Event room during a flush, status after a start, policy at entry, insert records and insert latency
+
+// A flush of a small table full of datagram flows while the host takes every event beat at once
+task automatic test_flush_no_drop();
+  int flows = 100;
+  void'($value$plusargs("flows=%d", flows));
+  table_log2 = 4;
+  configure();
+  grant_credits(4096);
+  host.evt_ready_pct = 100;
+
+  for (int c = 0; c < flows; c++) begin
+    conn_new(c, 1'b1, c % 2, 32'h0a70_0000 | 32'(c), 16'(30000 + c), OOO_SERVER, 16'd53);
+    conn_send(c, STEP_DATA, 0, 64);
+  end
+  wait_inputs_idle();
+  if (mly_dpi_counter(mly_dpi_counter_index("TAB_INSERT_FAIL")) == 0)
+    fail("stimulus: every flow found room, so no bucket is full");
+
+  repeat (2000) @(negedge clk);
+  host.push_command(make_command(5, 1, 0, 0, '0));
+  $display("flush_no_drop: %0d flows in the table",
+           mly_dpi_counter(mly_dpi_counter_index("TAB_INSERT")));
+endtask
+
+// STATUS read in the first setup phase after a start
+function automatic void expect_status(string when, bit [31:0] value, string field, bit want);
+  bit seen = (value & mly_dpi_field(field)) != 0;
+  if (seen != want)
+    fail($sformatf("%s: STATUS %08h has %s = %0d, expected %0d", when, value, field, seen, want));
+  else $display("%s: STATUS %08h", when, value);
+endfunction
+
+task automatic await_status_clear(string field);
+  bit [31:0] value;
+  int polls = 0;
+  do begin
+    repeat (64) @(negedge clk);
+    reg_read("STATUS", value);
+    polls++;
+  end while ((value & mly_dpi_field(field)) != 0 && polls < 2000);
+  if ((value & mly_dpi_field(field)) != 0) fail($sformatf("STATUS.%s never cleared", field));
+endtask
+
+// The last beat of a command, signalled in the cycle it is taken so that an APB access started
+// from it has its setup phase in the next cycle
+event command_last_taken;
+
+always @(posedge clk) if (rst_n && cmd_if.tvalid && cmd_if.tready && cmd_if.tlast) ->command_last_taken;
+
+task automatic test_status_start();
+  bit [31:0] value;
+  bit taken = 1'b0;
+  configure();
+  grant_credits(256);
+
+  // Flush started by CTRL, which keeps the datapath enabled
+  apb.back_to_back = 1'b1;
+  reg_write("CTRL", mly_dpi_field("DP_ENABLE") | mly_dpi_field("FLUSH_START"));
+  reg_read("STATUS", value);
+  apb.back_to_back = 1'b0;
+  expect_status("read after the CTRL flush start", value, "FLUSH_BUSY", 1'b1);
+  await_status_clear("FLUSH_BUSY");
+
+  // Flush command, with the read's setup phase in the cycle after its last beat is taken
+  host.push_command(make_command(5, 7, 0, 0, '0));
+  fork
+    begin
+      @(command_last_taken);
+      taken = 1'b1;
+    end
+    repeat (10000) @(negedge clk);
+  join_any
+  disable fork;
+  if (!taken) fail("the flush command was never taken");
+  reg_read("STATUS", value);
+  expect_status("read after the flush command", value, "FLUSH_BUSY", 1'b1);
+  await_status_clear("FLUSH_BUSY");
+
+  // Second table initialization
+  reg_write("CTRL", 32'h0);
+  void'(mly_dpi_set("DP_ENABLE", 0));
+  apb.back_to_back = 1'b1;
+  reg_write("CTRL", mly_dpi_field("INIT_START"));
+  reg_read("STATUS", value);
+  apb.back_to_back = 1'b0;
+  expect_status("read after the second INIT_START", value, "INIT_BUSY", 1'b1);
+  expect_status("read after the second INIT_START", value, "INIT_DONE", 1'b0);
+  await_status_clear("INIT_BUSY");
+  reg_read("STATUS", value);
+  expect_status("read after the second initialization", value, "INIT_DONE", 1'b1);
+  mly_dpi_table_init();
+endtask
+
+// A segment sent under last-wins whose MODE write back to first-wins follows its last beat by five
+// cycles keeps last-wins, and the bytes the filler releases come from the model
+task automatic test_policy_entry();
+  byte unsigned bytes[$];
+  longint unsigned ts;
+  int port;
+  mode_pickup = 1;
+  mode_csum = 1;
+  mode_exc_malformed = 0;
+  mode_exc_other = 0;
+  mode_last_wins = 0;
+  configure();
+  grant_credits(2048);
+  ooo_setup();
+  conn_new(1, 1'b0, 0, 32'h0a71_0001, 16'd50101, OOO_SERVER, 16'd80);
+  conn_open(1);
+  seg_send(1, 0, 0, 100);
+  seg_acked(1, 0, 100);
+  seg_send(1, 0, 300, 100);
+
+  mode_last_wins = 1;
+  write_mode();
+  port = conn_at(1, 0, 350, 100, 8'h18, 8'h5a, bytes);
+  push_spaced(port, bytes, ts);
+
+  // push_spaced returns on the falling edge after the last beat, so the access phase falls five
+  // cycles after the last beat
+  repeat (2) @(negedge clk);
+  mode_last_wins = 0;
+  write_mode();
+  expect_model_count("CONFLICT", 1);
+
+  seg_send(1, 0, 380, 40, 8'h18, 8'ha5);
+  seg_send(1, 0, 90, 230);
+  seg_acked(1, 0, 450);
+  seg_send(1, 0, 450, 50);
+  seg_acked(1, 0, 500);
+  drain();
+endtask
+
+// Table writes on tab0 and tab1, matched with their addresses. The first write of beat 1 of a way
+// that carries a valid record of a new generation is the flow's insert record.
+typedef struct {
+  longint unsigned addr;
+  int beats;
+} table_burst_t;
+
+typedef struct {
+  longint unsigned bucket;
+  int way;
+  int gen;
+  bit [KEY_W-1:0] key;
+  bit [31:0] first_seen;
+  bit [31:0] last_seen;
+  longint unsigned cycle;
+} insert_record_t;
+
+bit table_watch_on = 1'b0;
+table_burst_t table_bursts[2][$];
+logic [575:0] table_beats[2][$];
+int table_beat_index[2];
+int way_gen[longint unsigned];
+insert_record_t insert_records[$];
+int partial_writes = 0;
+
+function automatic void table_beat_written(int port, longint unsigned addr, logic [511:0] data,
+                                           logic [63:0] strb);
+  insert_record_t r;
+  longint unsigned place;
+  if (addr[6] != 1'b1 || !data[510]) return;
+  if (strb[63:11] != '1) begin
+    partial_writes++;
+    return;
+  end
+  r.bucket = addr >> 8;
+  r.way = port * 2 + int'(addr[7]);
+  r.gen = int'(data[509:502]);
+  r.key = data[495:187];
+  r.first_seen = data[158:127];
+  r.last_seen = data[126:95];
+  r.cycle = cycle;
+  place = r.bucket * 4 + longint'(r.way);
+  if (way_gen.exists(place) && way_gen[place] == r.gen) return;
+  way_gen[place] = r.gen;
+  insert_records.push_back(r);
+endfunction
+
+function automatic void table_channel(int port, bit aw_taken, longint unsigned awaddr, int awlen,
+                                      bit w_taken, logic [511:0] wdata, logic [63:0] wstrb);
+  if (aw_taken) begin
+    table_burst_t b;
+    b.addr = awaddr;
+    b.beats = awlen + 1;
+    table_bursts[port].push_back(b);
+  end
+  if (w_taken) table_beats[port].push_back({wstrb, wdata});
+
+  // Data beats follow the order of the write addresses and may come ahead of their address
+  while (table_bursts[port].size() > 0 && table_beats[port].size() > 0) begin
+    logic [575:0] beat = table_beats[port].pop_front();
+    longint unsigned addr = table_bursts[port][0].addr + 64'(table_beat_index[port] * 64);
+    table_beat_written(port, addr, beat[511:0], beat[575:512]);
+    table_beat_index[port]++;
+    if (table_beat_index[port] == table_bursts[port][0].beats) begin
+      void'(table_bursts[port].pop_front());
+      table_beat_index[port] = 0;
+    end
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && table_watch_on) begin
+    table_channel(0, tab0_if.awvalid && tab0_if.awready, 64'(tab0_if.awaddr), int'(tab0_if.awlen),
+                  tab0_if.wvalid && tab0_if.wready, tab0_if.wdata, tab0_if.wstrb);
+    table_channel(1, tab1_if.awvalid && tab1_if.awready, 64'(tab1_if.awaddr), int'(tab1_if.awlen),
+                  tab1_if.wvalid && tab1_if.wready, tab1_if.wdata, tab1_if.wstrb);
+  end
+end
+
+// Datagram flows, more than a small cache holds, so that full buckets replace flows that have left
+// the cache. Every insert record must carry its packet's record time in both time fields. The
+// scoreboard is off, because which flow a full bucket replaces depends on when the fills of its
+// cache set land, and the model cannot know that.
+task automatic test_replace_time();
+  int flows = 360;
+  int spacing = 100;
+  longint unsigned record_time[string];
+  longint unsigned next_push;
+  int replacing = 0;
+  int checked = 0;
+  longint unsigned inserts;
+  longint unsigned replaced;
+  void'($value$plusargs("flows=%d", flows));
+  table_log2 = 7;
+  time_shift = 10;
+  configure();
+  grant_credits(4096);
+  scoreboard_on = 1'b0;
+  table_watch_on = 1'b1;
+
+  next_push = cycle + 100;
+  for (int c = 0; c < flows; c++) begin
+    byte unsigned bytes[$];
+    mly_frame frame = new();
+    bit [KEY_W-1:0] key;
+    int unsigned h1;
+    int unsigned h2;
+    int port;
+    conn_new(c, 1'b1, 0, 32'h0a72_0000 | 32'(c), 16'(40000 + c), OOO_SERVER, 16'd53);
+    port = conn_frame(c, STEP_DATA, 0, 40, bytes);
+    foreach (bytes[i]) frame_buf[i] = bytes[i];
+    void'(mly_dpi_frame_key(frame_buf, bytes.size(), key, h1, h2));
+    frame.bytes = bytes;
+    while (cycle < next_push) @(negedge clk);
+    mac[port].push(frame);
+    while (frame.last_cycle == 0) @(negedge clk);
+    record_time[$sformatf("%h", key)] = longint'(32'(frame.ts >> time_shift));
+    next_push += 64'(spacing);
+  end
+  wait_inputs_idle();
+  repeat (5000) @(negedge clk);
+  table_watch_on = 1'b0;
+  counter_read(mly_dpi_counter_index("TAB_INSERT"), inserts);
+  counter_read(mly_dpi_counter_index("TAB_REPLACED"), replaced);
+
+  foreach (insert_records[i]) begin
+    insert_record_t r = insert_records[i];
+    string name = $sformatf("%h", r.key);
+    if (!record_time.exists(name)) begin
+      fail($sformatf("insert record of bucket %0d way %0d gen %0d holds a key that no flow sent",
+                     r.bucket, r.way, r.gen));
+      continue;
+    end
+    if (r.gen > 1) replacing++;
+    checked++;
+    if (r.first_seen != 32'(record_time[name]) || r.last_seen != 32'(record_time[name]))
+      fail($sformatf(
+           "insert record of bucket %0d way %0d gen %0d at cycle %0d: first_seen %0d last_seen %0d, packet time %0d",
+           r.bucket, r.way, r.gen, r.cycle, r.first_seen, r.last_seen, record_time[name]));
+  end
+  $display(
+      "replace_time: %0d insert records checked, %0d in a victim's place, %0d partial writes; the block counts %0d inserts and %0d replaced",
+      checked, replacing, partial_writes, inserts, replaced);
+  if (checked == 0) fail("no insert record was written");
+  if (replacing == 0 || replaced == 0) fail("stimulus: no insert took a victim's place");
+  if (host.protocol_errors != 0) fail($sformatf("%0d output protocol errors", host.protocol_errors));
+  if (errors != 0) $fatal(1, "replace_time: %0d errors", errors);
+  $display("TEST PASSED");
+  $finish;
+endtask
+
+// Target 2 for the first segment of a new flow, with a table that already holds flows and every
+// memory answering 144 cycles late
+task automatic rules_first_latency(int c, output int unsigned latency);
+  byte unsigned bytes[$];
+  mly_frame frame = new();
+  int port = conn_frame(c, STEP_DATA, 0, 6, bytes);
+  frame.bytes = bytes;
+  wait_inputs_idle();
+  mac[port].push(frame);
+  while (frame.last_cycle == 0) @(negedge clk);
+  repeat (3000) begin
+    if (latency_of.exists(frame.ts)) break;
+    @(negedge clk);
+  end
+  latency = latency_of.exists(frame.ts) ? int'(latency_of[frame.ts]) : 0;
+  if (!latency_of.exists(frame.ts)) fail($sformatf("no record for the segment of connection %0d", c));
+endtask
+
+task automatic test_insert_latency();
+  int pickups = 16;
+  int datagrams = 300;
+  int fresh = 24;
+  int unsigned limit = HIT_LIMIT + MEM_LATENCY + MISS_EXTRA;
+  int unsigned worst = 0;
+  int late = 0;
+  void'($value$plusargs("fresh=%d", fresh));
+  mode_pickup = 1;
+  table_log2 = 10;
+  u_tab0_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
+  u_tab1_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
+  u_seg_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
+  configure();
+  grant_credits(4096);
+
+  // Flows already in the table
+  for (int c = 0; c < pickups + datagrams; c++) begin
+    bit udp = c >= pickups;
+    conn_new(c, udp, c % 2, 32'h0a73_0000 | 32'(c), 16'(20000 + c), OOO_SERVER, udp ? 16'd53 : 16'd443);
+    conn_send(c, STEP_DATA, 0, 100);
+  end
+  drain();
+
+  for (int i = 0; i < fresh; i++) begin
+    int c = 1000 + i;
+    int unsigned latency;
+    conn_new(c, 1'b0, i % 2, 32'h0a74_0000 | 32'(i), 16'(21000 + i), OOO_SERVER, 16'd443);
+    repeat (600) @(negedge clk);
+    rules_first_latency(c, latency);
+    if (latency > worst) worst = latency;
+    if (latency > limit) begin
+      late++;
+      $display("connection %0d: first record %0d cycles after the last beat", c, latency);
+    end
+  end
+  $display("TARGET2 first record of a new flow: largest %0d cycles over %0d flows, limit %0d", worst,
+           fresh, limit);
+  if (late > 0) fail($sformatf("%0d of %0d first records came later than %0d cycles", late, fresh, limit));
+endtask
