@@ -19,8 +19,8 @@ task automatic test_flush_no_drop();
 
   repeat (2000) @(negedge clk);
   host.push_command(make_command(5, 1, 0, 0, '0));
-  $display("flush_no_drop: %0d flows in the table",
-           mly_dpi_counter(mly_dpi_counter_index("TAB_INSERT")));
+  $display("flush_no_drop: %0d flows in the table", mly_dpi_counter(mly_dpi_counter_index(
+                                                                    "TAB_INSERT")));
 endtask
 
 // STATUS read in the first setup phase after a start
@@ -38,7 +38,9 @@ task automatic await_status_clear(string field);
     repeat (64) @(negedge clk);
     reg_read("STATUS", value);
     polls++;
-  end while ((value & mly_dpi_field(field)) != 0 && polls < 2000);
+  end while ((value & mly_dpi_field(
+      field
+  )) != 0 && polls < 2000);
   if ((value & mly_dpi_field(field)) != 0) fail($sformatf("STATUS.%s never cleared", field));
 endtask
 
@@ -46,7 +48,9 @@ endtask
 // from it has its setup phase in the next cycle
 event command_last_taken;
 
-always @(posedge clk) if (rst_n && cmd_if.tvalid && cmd_if.tready && cmd_if.tlast) ->command_last_taken;
+always @(posedge clk)
+  if (rst_n && cmd_if.tvalid && cmd_if.tready && cmd_if.tlast)
+    ->command_last_taken;
 
 task automatic test_status_start();
   bit [31:0] value;
@@ -159,7 +163,7 @@ int partial_writes = 0;
 
 function automatic void table_beat_written(int port, longint unsigned addr, logic [511:0] data,
                                            logic [63:0] strb);
-  insert_record_t r;
+  insert_record_t  r;
   longint unsigned place;
   if (addr[6] != 1'b1 || !data[510]) return;
   if (strb[63:11] != '1) begin
@@ -183,7 +187,7 @@ function automatic void table_channel(int port, bit aw_taken, longint unsigned a
                                       bit w_taken, logic [511:0] wdata, logic [63:0] wstrb);
   if (aw_taken) begin
     table_burst_t b;
-    b.addr = awaddr;
+    b.addr  = awaddr;
     b.beats = awlen + 1;
     table_bursts[port].push_back(b);
   end
@@ -261,8 +265,12 @@ task automatic test_replace_time();
     insert_record_t r = insert_records[i];
     string name = $sformatf("%h", r.key);
     if (!record_time.exists(name)) begin
-      fail($sformatf("insert record of bucket %0d way %0d gen %0d holds a key that no flow sent",
-                     r.bucket, r.way, r.gen));
+      fail($sformatf(
+           "insert record of bucket %0d way %0d gen %0d holds a key that no flow sent",
+           r.bucket,
+           r.way,
+           r.gen
+           ));
       continue;
     end
     if (r.gen > 1) replacing++;
@@ -270,14 +278,22 @@ task automatic test_replace_time();
     if (r.first_seen != 32'(record_time[name]) || r.last_seen != 32'(record_time[name]))
       fail($sformatf(
            "insert record of bucket %0d way %0d gen %0d at cycle %0d: first_seen %0d last_seen %0d, packet time %0d",
-           r.bucket, r.way, r.gen, r.cycle, r.first_seen, r.last_seen, record_time[name]));
+           r.bucket,
+           r.way,
+           r.gen,
+           r.cycle,
+           r.first_seen,
+           r.last_seen,
+           record_time[name]
+           ));
   end
   $display(
       "replace_time: %0d insert records checked, %0d in a victim's place, %0d partial writes; the block counts %0d inserts and %0d replaced",
       checked, replacing, partial_writes, inserts, replaced);
   if (checked == 0) fail("no insert record was written");
   if (replacing == 0 || replaced == 0) fail("stimulus: no insert took a victim's place");
-  if (host.protocol_errors != 0) fail($sformatf("%0d output protocol errors", host.protocol_errors));
+  if (host.protocol_errors != 0)
+    fail($sformatf("%0d output protocol errors", host.protocol_errors));
   if (errors != 0) $fatal(1, "replace_time: %0d errors", errors);
   $display("TEST PASSED");
   $finish;
@@ -298,7 +314,8 @@ task automatic rules_first_latency(int c, output int unsigned latency);
     @(negedge clk);
   end
   latency = latency_of.exists(frame.ts) ? int'(latency_of[frame.ts]) : 0;
-  if (!latency_of.exists(frame.ts)) fail($sformatf("no record for the segment of connection %0d", c));
+  if (!latency_of.exists(frame.ts))
+    fail($sformatf("no record for the segment of connection %0d", c));
 endtask
 
 task automatic test_insert_latency();
@@ -310,7 +327,7 @@ task automatic test_insert_latency();
   int late = 0;
   void'($value$plusargs("fresh=%d", fresh));
   mode_pickup = 1;
-  table_log2 = 10;
+  table_log2  = 10;
   u_tab0_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
   u_tab1_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
   u_seg_mem.set_latency(MEM_LATENCY, MEM_LATENCY);
@@ -320,7 +337,8 @@ task automatic test_insert_latency();
   // Flows already in the table
   for (int c = 0; c < pickups + datagrams; c++) begin
     bit udp = c >= pickups;
-    conn_new(c, udp, c % 2, 32'h0a73_0000 | 32'(c), 16'(20000 + c), OOO_SERVER, udp ? 16'd53 : 16'd443);
+    conn_new(c, udp, c % 2, 32'h0a73_0000 | 32'(c), 16'(20000 + c), OOO_SERVER,
+             udp ? 16'd53 : 16'd443);
     conn_send(c, STEP_DATA, 0, 100);
   end
   drain();
@@ -337,7 +355,8 @@ task automatic test_insert_latency();
       $display("connection %0d: first record %0d cycles after the last beat", c, latency);
     end
   end
-  $display("TARGET2 first record of a new flow: largest %0d cycles over %0d flows, limit %0d", worst,
-           fresh, limit);
-  if (late > 0) fail($sformatf("%0d of %0d first records came later than %0d cycles", late, fresh, limit));
+  $display("TARGET2 first record of a new flow: largest %0d cycles over %0d flows, limit %0d",
+           worst, fresh, limit);
+  if (late > 0)
+    fail($sformatf("%0d of %0d first records came later than %0d cycles", late, fresh, limit));
 endtask
