@@ -35,8 +35,8 @@ SUBMAKE = $(MAKE) --no-print-directory --output-sync=target $(OWN_JOBS)
 # A make started on its own takes JOBS job slots. Under a parent make -j it shares the parent's.
 OWN_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
-.PHONY: all lint elab test unit targets long model mutants coverage coverage-ci formal synth pnr clean \
-  FORCE
+.PHONY: all lint elab test unit targets long model mutants coverage coverage-ci formal synth pnr gates \
+  clean FORCE
 
 all: lint elab test
 
@@ -114,13 +114,13 @@ cpu_seconds = $$(echo $$usage | awk '{printf "%.1f", $$1 + $$2}')
 # into one coroutine per test with fork ... join, because their code runs rarely next to the
 # design's. A large file of design code alone is optimized, because gcc takes well under a minute
 # for it and the runs of its testbench depend on it.
-compile = big=$$(cd $(BUILD)/unit/$(1) && { find . -maxdepth 1 -name '*.cpp' -size +4M -printf '%f\n' | \
+compile = big=$$(cd $(or $(2),$(BUILD)/unit/$(1)) && { find . -maxdepth 1 -name '*.cpp' -size +4M -printf '%f\n' | \
   xargs -r grep -l '^VlCoroutine .*___eval_initial.*) {$$'; \
   grep -l '^VlCoroutine .*___eval_initial' *.cpp | xargs -r grep -L '^void .*) {$$'; } | \
   sed 's/^\.\///; s/\.cpp$$/.o/' | sort -u | tr '\n' ' '); \
   slow=(); [ -z "$$big" ] || slow=(--eval="$$big: override OPT_FAST = \$$(OPT_SLOW)" \
   --eval="$$big: VK_PCH_I_FAST = \$$(VK_PCH_I_SLOW)" --eval="$$big: Vtb_$(1)__pch.h.slow.gch"); \
-  $(MAKE) -C $(BUILD)/unit/$(1) -f Vtb_$(1).mk $(OPT_FLAGS) $(OWN_JOBS) "$${slow[@]}" default
+  $(MAKE) -C $(or $(2),$(BUILD)/unit/$(1)) -f Vtb_$(1).mk $(OPT_FLAGS) $(OWN_JOBS) "$${slow[@]}" default
 
 run-%: build-$$(basename $$*) FORCE
 	@unit=$(basename $*); number=$(subst .,,$(suffix $*)); dir=$(BUILD)/unit/$$unit; start=$$(date +%s); \
@@ -216,19 +216,56 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
-# Synthesis with the OpenROAD flow, outside CI: the whole block, or one unit at full size with the
-# same configuration and constraints. The synthesized netlist is timed at the slow corner.
+# Synthesis and layout with the OpenROAD flow, outside CI: the whole block, or one unit at full size
+# with the same configuration and constraints. Both targets fail on a missing report or a report
+# line that syn/report.sh does not understand.
+# make synth fails on negative setup slack at either corner (WC, BC), reset ports left out. Hold is
+# printed but not judged, because the clock is still ideal and the flow adds hold buffers only
+# after clock tree synthesis.
+# make pnr times the routed design with its extracted parasitics and fails on negative setup or
+# hold slack at either corner, on any router DRC violation and on any unrouted net.
 UNIT ?= $(TOP)
-FLOW_RUN = $(MAKE) -C $(BUILD)/flow/$(UNIT) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  PROJECT=$(CURDIR) UNIT=$(UNIT) WORK_HOME=$(CURDIR)/$(BUILD)/flow/$(UNIT)
+FLOW_DIR = $(BUILD)/flow/$(UNIT)
+FLOW_RUN = $(MAKE) -C $(FLOW_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  PROJECT=$(CURDIR) UNIT=$(UNIT) WORK_HOME=$(CURDIR)/$(FLOW_DIR)
 synth:
-	mkdir -p $(BUILD)/flow/$(UNIT)
+	mkdir -p $(FLOW_DIR)
 	$(FLOW_RUN) synth
 	$(FLOW_RUN) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing > /dev/null
-	syn/report.sh $(BUILD)/flow/$(UNIT)
+	syn/report.sh $(FLOW_DIR)
 
 pnr:
-	mkdir -p $(BUILD)/flow/$(UNIT)
+	mkdir -p $(FLOW_DIR)
 	$(FLOW_RUN) finish
-	$(FLOW_RUN) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing > /dev/null
-	syn/report.sh --layout $(BUILD)/flow/$(UNIT)
+	MLY_TIMING=layout $(FLOW_RUN) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=6_signoff \
+	  > /dev/null
+	syn/report.sh --layout $(FLOW_DIR)
+
+# Gate-level checks of one unit, outside CI, on its routed netlist where make pnr has run and on its
+# synthesized one otherwise. Icarus starts the netlist from X and checks that every control output
+# is known once reset is released. Verilator then runs one top-level test with the netlist in place
+# of the unit's RTL. The netlist has no parameters left, so the ones mly_top passes are dropped with
+# a warning. syn/config.mk synthesizes each unit with the values mly_top gives it.
+GATE_TEST ?= +test=config
+GATE_DIR = $(BUILD)/gates/$(UNIT)
+GATE_NETLIST = $(firstword $(wildcard $(FLOW_DIR)/results/asap7/$(UNIT)/base/6_final.v) \
+  $(FLOW_DIR)/results/asap7/$(UNIT)/base/1_2_yosys.v)
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+gates:
+	@test -s $(GATE_NETLIST) || { echo "no netlist of $(UNIT), run make synth UNIT=$(UNIT) first"; exit 1; }
+	mkdir -p $(GATE_DIR)
+	syn/gate_tb.sh $(GATE_NETLIST) $(UNIT) > $(GATE_DIR)/tb_gates.sv
+	iverilog -g2012 -DMLY_ASAP7_MACROS -s tb_gates -o $(GATE_DIR)/reset.vvp $(GATE_DIR)/tb_gates.sv \
+	  $(GATE_NETLIST) $(CELL_MODELS) syn/macro_models.sv 2> $(GATE_DIR)/reset_build.log
+	vvp -n $(GATE_DIR)/reset.vvp | tee $(GATE_DIR)/reset.log
+	grep -q "^GATES PASSED" $(GATE_DIR)/reset.log
+	{ grep -vx "rtl/$(UNIT).sv" rtl/mly.f; grep -vx -- "-f rtl/mly.f" dv/top/files.f; \
+	  printf '%s\n' $(GATE_NETLIST) $(CELL_MODELS) syn/gate_macros.sv; } > $(GATE_DIR)/files.f
+	$(VERILATOR) $(VFLAGS) -Isyn -Wno-PINNOTFOUND -Mdir $(GATE_DIR)/top -f $(GATE_DIR)/files.f \
+	  $$(sed 's|\.\./\.\./\.\./|$(CURDIR)/|g' dv/top/args) dv/top/tb_top.sv --top-module tb_top -o sim \
+	  > $(GATE_DIR)/top_build.log 2>&1 || { tail -20 $(GATE_DIR)/top_build.log; exit 1; }
+	{ $(call compile,top,$(GATE_DIR)/top); } >> $(GATE_DIR)/top_build.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/top_build.log; exit 1; }
+	cd $(GATE_DIR)/top && ./sim $(GATE_TEST) +cases=$(CURDIR)/dv/tests/cases > run.log 2>&1; \
+	  tail -5 run.log; grep -q "TEST PASSED" run.log

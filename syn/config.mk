@@ -10,8 +10,8 @@ export SDC_FILE = $(PROJECT)/syn/constraint.sdc
 export ADDER_MAP_FILE :=
 
 # Units synthesized alone get the parameters that mly_top gives them
-UNIT_PARAMS_mly_pstore = NUM_FREE 2
-UNIT_PARAMS_mly_host = NUM_SRC 8
+UNIT_PARAMS_mly_pstore = NUM_FREE 2 NUM_RD 2
+UNIT_PARAMS_mly_host = NUM_SRC 8 NUM_INT_CMD 2
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(UNIT))
 
 # RAM macros used by the RAM wrappers
@@ -26,6 +26,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
-export CORE_UTILIZATION = 40
+# mly_host's 4,817 pins need a longer edge than a core at 40 % gives it
+UNIT_UTILIZATION_mly_host = 25
+export CORE_UTILIZATION = $(or $(UNIT_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY = 0.6
 export SKIP_LAST_GASP = 1
