@@ -66,8 +66,9 @@ make formal JOBS=$(nproc)
 | `make long` | the whole top-level runs of `dv/top/runs_long`, which CI runs scaled (outside CI) |
 | `make targets` | the full-size target runs of `dv/top/runs_targets` (outside CI) |
 | `make model` | the Murphi models of the context protocol (outside CI) |
-| `make synth [UNIT=<module>]` | the OpenROAD flow's synthesis of `mly_top` or one unit at full size, then slow-corner timing of the netlist (outside CI) |
-| `make pnr UNIT=<module>` | layout of one unit (outside CI) |
+| `make synth [UNIT=<module>]` | the OpenROAD flow's synthesis of `mly_top` or one unit at full size, timed at both corners, failing on negative setup slack (outside CI) |
+| `make pnr UNIT=<module>` | layout of one unit, with the routed design timed at both corners, failing on negative setup or hold slack, a router DRC violation or an unrouted net (outside CI) |
+| `make gates UNIT=<module>` | the unit's netlist in Icarus from X through reset, failing on an unknown control output, then one top-level test (`GATE_TEST`, default `+test=config`) with the netlist in place of the unit's RTL (outside CI) |
 
 One top-level run takes too long for CI. It keeps its place in `dv/top/runs` with scaled
 arguments, so no run number moves, and runs whole under `make long`.
@@ -193,7 +194,9 @@ flattening, and the unit rows below add up to 2,567,326 cells without mly_reasm 
 four engines counted), which a flat run on these machines' 24 GB is not expected to hold. The
 block is therefore synthesized unit by unit, as the requirements allow past 40,000 cells. Units are synthesized one at a time at full size with `syn/config.mk` and
 `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate maximum and minimum delays of
-1,111 ps and 20 ps on every port), and the netlist is timed at the slow corner before placement.
+1,111 ps and 20 ps on every port), and the netlist is timed at both corners before placement. The
+worst slack column is setup at the slow corner (WC), and every row with a negative figure fails
+`make synth`.
 Port-to-port paths of a unit run get only 506 ps, so the register-to-register column is the one that
 holds inside the block. The landing column names the landing whose RTL was synthesized.
 
@@ -212,14 +215,14 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_csr | 41,473 | 5,719 | +344 | +1,998 | five before | `make synth UNIT=mly_csr` |
 | mly_pstore | 11,073 | 28,233 | +953 | +1,744 | four before | `make synth UNIT=mly_pstore` |
 | mly_embr | 137,522 | 450,560 | +492 | +1,058 | four before | `make synth UNIT=mly_embr` |
-| mly_host | 14,400 | 3,240 | +113 | +1,667 | five before | `make synth UNIT=mly_host` |
+| mly_host | 19,109 | 3,669 | +34 | +1,155 | this | `make synth UNIT=mly_host` |
 
 mly_ftab and mly_ctxm were mapped with the flow's area script for ABC (`ABC_AREA=1`), because with
 the default speed script ABC had not finished after 2 h 25 min and 2 h in earlier runs. With the
 area script each synthesis took 25 to 70 minutes. Every other row used the speed script. The rows
 of mly_sbuf and mly_csr are of RTL older than this landing's (writes of one line on one ID, two new
-registers), and were not run again. mly_host's row was synthesized with four event sources, and
-`syn/config.mk` now gives it the eight that mly_top gives it.
+registers), and were not run again. mly_pstore's row was synthesized with one read port, and
+`syn/config.mk` now gives it the two that mly_top gives it.
 
 Neither mly_ftab nor mly_ctxm meets 360 MHz yet. In both, the nets of very high fanout that the
 previous runs showed are gone. The hint RAM's 128 tiles take their inputs from registered copies
@@ -254,6 +257,41 @@ worst path is `i_cmd_valid` to `o_cmd_ready` (port to port).
 
 Every array over 4,096 bits maps to the kit's macros through the RAM wrappers under
 `MLY_ASAP7_MACROS`, checked against a reference memory by `make unit U=ram`.
+
+### Layout and gate-level checks
+
+`make pnr` is the release gate. It runs the flow to its final step and then times the routed design
+(`6_final.odb` with the parasitics that OpenRCX extracted, clocks propagated) at the slow (WC) and
+fast (BC) corners. It fails on negative setup or hold slack or negative total slack at either corner,
+on any violation that the detailed router leaves and on an unrouted net. `make synth` fails on
+negative setup slack at either corner. It prints hold slack too but does not judge it, because
+before clock tree synthesis the clock is ideal and the flow has not yet placed its hold buffers.
+Both targets also fail when a report is missing or has a line that `syn/report.sh` does not read.
+
+Only mly_host was taken through `make pnr`, and the run had not finished when this landing was cut.
+Its core utilization is 25 % rather than 40 %, because pin placement needs that perimeter for its
+4,817 pins. Setup holds after clock tree synthesis, but hold does not. The flow found 2,504
+endpoints failing hold and its repair stopped at -160 ps worst and -173,813 ps total. Nearly every
+failing path starts at an input port (`i_int_cmd`, `i_evt`) and ends at a flip-flop of the merge
+queue or a register-file macro of the event FIFO. The port's minimum delay of 20 ps is measured
+from the ideal clock edge, while at the fast corner the capture clock arrives about 257 ps later
+behind the clock tree. A hold buffer adds about 12 ps there, so the repair would need about 25
+buffers on each input bit. The routed design has no figures yet.
+
+| mly_host | worst setup slack (ps) | worst hold slack (ps) | total hold slack (ps) |
+|---|---|---|---|
+| synthesized, WC | +34 | -17 | -1,859 |
+| synthesized, BC | +282 | -46 | -21,557 |
+| after clock tree synthesis and hold repair, worse corner | +0.4 | -160 | -173,813 |
+
+`make gates UNIT=mly_host` passes on the synthesized netlist. Icarus runs the netlist with the kit's
+RVT cell models and `syn/macro_models.sv` from unknown state through 16 reset cycles with every
+input at 0, and no output whose name holds `valid`, `ready` or `irq` or ends in `_inc` is unknown
+in the 32 cycles after reset. Released at time 0 instead, the same netlist shows 160 unknown values,
+so the check can fail. Verilator then builds the top-level testbench with the netlist in place of
+`rtl/mly_host.sv` (the cell models, UDPs included, are read as they are), and `+test=config` passes
+with 32 records checked. That build takes about 22 minutes at `JOBS=2`. The target uses the routed
+netlist (`6_final.v`) once `make pnr` has written it.
 
 ## Known issues
 
@@ -453,6 +491,15 @@ a reading of the code, with its reason.
   which need registered copies per group of tiles. mly_reasm has no synthesis figure (ABC ran out of
   memory). mly_out applies a new queue count one cycle late, which is safe only
   because the configuration changes while the unit is idle.
+- **Sign-off.** `make pnr` is not met for any unit. mly_host, the only unit laid out, fails hold
+  after the flow's repair (-160 ps, -173,813 ps total, input ports into the merge queue and the
+  event FIFO's macros, see *Layout and gate-level checks*), and its routed slack and router DRC
+  count are not known because the run had not finished. The flow's own hold settings
+  (`HOLD_SLACK_MARGIN`, a second `repair_timing`) were not tried for lack of time. No other unit and
+  not the whole block has been laid out. On the figures of the synthesis table, `make synth` fails
+  for mly_tcpt (-139 ps), mly_ftab (-1,913 ps), mly_ctxm (-970 ps) and mly_ctxm_ift (-209 ps), which
+  were not run again with the new check, and mly_reasm has no figure. The gate-level checks ran on
+  mly_host's synthesized netlist only.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
   bytes per queue, not one by one, because the block decides when to send them. The walk's
