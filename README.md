@@ -271,18 +271,21 @@ Both targets also fail when a report is missing or has a line that `syn/report.s
 Only mly_host was taken through `make pnr`, and the run had not finished when this landing was cut.
 Its core utilization is 25 % rather than 40 %, because pin placement needs that perimeter for its
 4,817 pins. Setup holds after clock tree synthesis, but hold does not. The flow found 2,504
-endpoints failing hold and its repair stopped at -160 ps worst and -173,813 ps total. Nearly every
+endpoints failing hold, and after its repair the worst hold slack is -156 ps at the fast corner. Nearly every
 failing path starts at an input port (`i_int_cmd`, `i_evt`) and ends at a flip-flop of the merge
 queue or a register-file macro of the event FIFO. The port's minimum delay of 20 ps is measured
 from the ideal clock edge, while at the fast corner the capture clock arrives about 257 ps later
 behind the clock tree. A hold buffer adds about 12 ps there, so the repair would need about 25
-buffers on each input bit. The routed design has no figures yet.
+buffers on each input bit. The routed design has no figures yet. The rows after clock tree
+synthesis below come from the flow's `4_1_cts.odb`, timed with the checks of `syn/timing.tcl` and placement
+parasitics.
 
 | mly_host | worst setup slack (ps) | worst hold slack (ps) | total hold slack (ps) |
 |---|---|---|---|
 | synthesized, WC | +34 | -17 | -1,859 |
 | synthesized, BC | +282 | -46 | -21,557 |
-| after clock tree synthesis and hold repair, worse corner | +0.4 | -160 | -173,813 |
+| after clock tree synthesis and hold repair, WC | 0 | -145 | -93,064 |
+| after clock tree synthesis and hold repair, BC | +263 | -156 | -162,249 |
 
 `make gates UNIT=mly_host` passes on the synthesized netlist. Icarus runs the netlist with the kit's
 RVT cell models and `syn/macro_models.sv` from unknown state through 16 reset cycles with every
@@ -492,7 +495,7 @@ a reading of the code, with its reason.
   memory). mly_out applies a new queue count one cycle late, which is safe only
   because the configuration changes while the unit is idle.
 - **Sign-off.** `make pnr` is not met for any unit. mly_host, the only unit laid out, fails hold
-  after the flow's repair (-160 ps, -173,813 ps total, input ports into the merge queue and the
+  after the flow's repair (-156 ps, -162,249 ps total at the fast corner, input ports into the merge queue and the
   event FIFO's macros, see *Layout and gate-level checks*), and its routed slack and router DRC
   count are not known because the run had not finished. The flow's own hold settings
   (`HOLD_SLACK_MARGIN`, a second `repair_timing`) were not tried for lack of time. No other unit and
