@@ -277,8 +277,8 @@ queue or a register-file macro of the event FIFO. The port's minimum delay of 20
 from the ideal clock edge, while at the fast corner the capture clock arrives about 257 ps later
 behind the clock tree. A hold buffer adds about 12 ps there, so the repair would need about 25
 buffers on each input bit. The routed design has no figures yet. The rows after clock tree
-synthesis below come from the flow's `4_1_cts.odb`, timed with the checks of `syn/timing.tcl` and placement
-parasitics.
+synthesis below come from the flow's `4_1_cts.odb`, timed with the checks of `syn/timing.tcl`
+and placement parasitics.
 
 | mly_host | worst setup slack (ps) | worst hold slack (ps) | total hold slack (ps) |
 |---|---|---|---|
