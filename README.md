@@ -268,17 +268,19 @@ negative setup slack at either corner. It prints hold slack too but does not jud
 before clock tree synthesis the clock is ideal and the flow has not yet placed its hold buffers.
 Both targets also fail when a report is missing or has a line that `syn/report.sh` does not read.
 
-Only mly_host was taken through `make pnr`, and the run had not finished when this landing was cut.
-Its core utilization is 25 % rather than 40 %, because pin placement needs that perimeter for its
-4,817 pins. Setup holds after clock tree synthesis, but hold does not. The flow found 2,504
-endpoints failing hold, and after its repair the worst hold slack is -156 ps at the fast corner. Nearly every
-failing path starts at an input port (`i_int_cmd`, `i_evt`) and ends at a flip-flop of the merge
-queue or a register-file macro of the event FIFO. The port's minimum delay of 20 ps is measured
-from the ideal clock edge, while at the fast corner the capture clock arrives about 257 ps later
-behind the clock tree. A hold buffer adds about 12 ps there, so the repair would need about 25
-buffers on each input bit. The routed design has no figures yet. The rows after clock tree
-synthesis below come from the flow's `4_1_cts.odb`, timed with the checks of `syn/timing.tcl`
-and placement parasitics.
+Only mly_host was taken through `make pnr`, and the target fails. Its core utilization is 25 %
+rather than 40 %, because pin placement needs that perimeter for its 4,817 pins. Setup holds after
+clock tree synthesis, but hold does not. The flow found 2,504 endpoints failing hold, and after its
+repair the worst hold slack is -156 ps at the fast corner. Nearly every failing path starts at an
+input port (`i_int_cmd`, `i_evt`) and ends at a flip-flop of the merge queue or a register-file
+macro of the event FIFO. The port's minimum delay of 20 ps is measured from the ideal clock edge,
+while at the fast corner the capture clock arrives about 257 ps later behind the clock tree. A hold
+buffer adds about 12 ps there, so the repair would need about 25 buffers on each input bit. Global
+routing then stopped with congestion (GRT-0116, 340 overflowing edges, usage 28 % over all layers),
+so the design was never routed and has neither routed slack nor a router DRC count. The overflowing
+edges lie among the 3,072 nets of `i_evt` and the read data of the event FIFO's macros. The rows
+after clock tree synthesis below come from the flow's `4_1_cts.odb`, timed with the checks of
+`syn/timing.tcl` and placement parasitics.
 
 | mly_host | worst setup slack (ps) | worst hold slack (ps) | total hold slack (ps) |
 |---|---|---|---|
@@ -495,14 +497,15 @@ a reading of the code, with its reason.
   memory). mly_out applies a new queue count one cycle late, which is safe only
   because the configuration changes while the unit is idle.
 - **Sign-off.** `make pnr` is not met for any unit. mly_host, the only unit laid out, fails hold
-  after the flow's repair (-156 ps, -162,249 ps total at the fast corner, input ports into the merge queue and the
-  event FIFO's macros, see *Layout and gate-level checks*), and its routed slack and router DRC
-  count are not known because the run had not finished. The flow's own hold settings
-  (`HOLD_SLACK_MARGIN`, a second `repair_timing`) were not tried for lack of time. No other unit and
-  not the whole block has been laid out. On the figures of the synthesis table, `make synth` fails
-  for mly_tcpt (-139 ps), mly_ftab (-1,913 ps), mly_ctxm (-970 ps) and mly_ctxm_ift (-209 ps), which
-  were not run again with the new check, and mly_reasm has no figure. The gate-level checks ran on
-  mly_host's synthesized netlist only.
+  after the flow's repair (-156 ps and -162,249 ps in total at the fast corner, from input ports
+  into the merge queue and the event FIFO's macros, see *Layout and gate-level checks*), and its
+  global routing stopped with congestion (GRT-0116, 340 overflowing edges among the nets of
+  `i_evt`), so its routed slack and router DRC count are not known. The flow's own hold settings
+  (`HOLD_SLACK_MARGIN`, a second `repair_timing`) and a wider floorplan were not tried for lack of
+  time. No other unit and not the whole block has been laid out. On the figures of the synthesis
+  table, `make synth` fails for mly_tcpt (-139 ps), mly_ftab (-1,913 ps), mly_ctxm (-970 ps) and
+  mly_ctxm_ift (-209 ps), which were not run again with the new check, and mly_reasm has no figure.
+  The gate-level checks ran on mly_host's synthesized netlist only.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
   bytes per queue, not one by one, because the block decides when to send them. The walk's
