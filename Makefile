@@ -246,7 +246,7 @@ pnr:
 # is known once reset is released. Verilator then runs one top-level test with the netlist in place
 # of the unit's RTL. The netlist has no parameters left, so the ones mly_top passes are dropped with
 # a warning. syn/config.mk synthesizes each unit with the values mly_top gives it.
-GATE_TEST ?= +test=config
+GATE_TEST ?= +test=commands
 GATE_DIR = $(BUILD)/gates/$(UNIT)
 GATE_NETLIST = $(firstword $(wildcard $(FLOW_DIR)/results/asap7/$(UNIT)/base/6_final.v) \
   $(FLOW_DIR)/results/asap7/$(UNIT)/base/1_2_yosys.v)

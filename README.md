@@ -68,7 +68,7 @@ make formal JOBS=$(nproc)
 | `make model` | the Murphi models of the context protocol (outside CI) |
 | `make synth [UNIT=<module>]` | the OpenROAD flow's synthesis of `mly_top` or one unit at full size, timed at both corners, failing on negative setup slack (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit, with the routed design timed at both corners, failing on negative setup or hold slack, a router DRC violation or an unrouted net (outside CI) |
-| `make gates UNIT=<module>` | the unit's netlist in Icarus from X through reset, failing on an unknown control output, then one top-level test (`GATE_TEST`, default `+test=config`) with the netlist in place of the unit's RTL (outside CI) |
+| `make gates UNIT=<module>` | the unit's netlist in Icarus from X through reset, failing on an unknown control output, then one top-level test (`GATE_TEST`, default `+test=commands`) with the netlist in place of the unit's RTL (outside CI) |
 
 One top-level run takes too long for CI. It keeps its place in `dv/top/runs` with scaled
 arguments, so no run number moves, and runs whole under `make long`.
@@ -291,12 +291,14 @@ after clock tree synthesis below come from the flow's `4_1_cts.odb`, timed with 
 
 `make gates UNIT=mly_host` passes on the synthesized netlist. Icarus runs the netlist with the kit's
 RVT cell models and `syn/macro_models.sv` from unknown state through 16 reset cycles with every
-input at 0, and no output whose name holds `valid`, `ready` or `irq` or ends in `_inc` is unknown
-in the 32 cycles after reset. Released at time 0 instead, the same netlist shows 160 unknown values,
-so the check can fail. Verilator then builds the top-level testbench with the netlist in place of
-`rtl/mly_host.sv` (the cell models, UDPs included, are read as they are), and `+test=config` passes
-with 32 records checked. That build takes about 22 minutes at `JOBS=2`. The target uses the routed
-netlist (`6_final.v`) once `make pnr` has written it.
+input at 0, and no output whose name holds `valid`, `ready` or `irq` or ends in `_inc` is unknown in
+the 32 cycles after reset. Released at time 0 instead, the same netlist shows 160 unknown values, so
+the check can fail. Verilator then builds the top-level testbench with the netlist in place of
+`rtl/mly_host.sv` (the cell models, UDPs included, are read as they are). The target's test,
+`+test=commands`, passes with 36 records and 13 events checked, so the unit's command and event
+streams are both in use. `+test=config` (32 records) and `+test=inorder` (2,086 records) pass on the
+same build. The build takes about 22 minutes at `JOBS=2`. The target uses the routed netlist
+(`6_final.v`) once `make pnr` has written it.
 
 ## Known issues
 
