@@ -297,8 +297,9 @@ the check can fail. Verilator then builds the top-level testbench with the netli
 `rtl/mly_host.sv` (the cell models, UDPs included, are read as they are). The target's test,
 `+test=commands`, passes with 36 records and 13 events checked, so the unit's command and event
 streams are both in use. `+test=config` (32 records) and `+test=inorder` (2,086 records) pass on the
-same build. The build takes about 22 minutes at `JOBS=2`. The target uses the routed netlist
-(`6_final.v`) once `make pnr` has written it.
+same build. With the netlist's `o_evt_tvalid` held at 0, `+test=commands` fails with 13 errors, so
+the netlist is the one in use. The build takes about 22 minutes at `JOBS=2`. The target uses the
+routed netlist (`6_final.v`) once `make pnr` has written it.
 
 ## Known issues
 
