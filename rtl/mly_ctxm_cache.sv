@@ -1,10 +1,10 @@
 // Write-back context cache, set-associative on the bucket index. A hit moves the record out of the
 // cache (the line is invalidated when the lookup decides), so a record is either here or in an engine.
-// A fill takes a free way or the set's round-robin victim; the victim's record is read in the cycle the
-// new one is written and comes out on the evict port three cycles later. Every line is written back on
-// eviction, because almost every live period changes the record. Tags and records sit in RAMs fed
-// from registered copies of their inputs, so every read returns three cycles after it is issued. The
-// valid bits and victim pointers are flops, read and written through registered copies of the set.
+// A fill takes a free way or the set's round-robin victim, whose record is read in the cycle the new
+// one is written and comes out on the evict port three cycles later. Each way has its own record RAM,
+// so a take and an evicting fill read in the same cycle, and a fill whose victim way is being taken
+// elsewhere evicts the next way instead. Tags and records sit in RAMs fed from registered copies of
+// their inputs, so every read returns three cycles after it is issued.
 module mly_ctxm_cache
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
@@ -77,9 +77,11 @@ module mly_ctxm_cache
   logic [WAY_W_C-1:0] fill_way;
   logic fill_evicts;
   logic [2:0] evict_r;
-  logic [DATA_W_C-1:0] data_rd;
-  logic data_re;
-  logic [SET_W+WAY_W_C-1:0] data_raddr;
+  logic [WAYS-1:0][DATA_W_C-1:0] data_rd;
+  logic [WAYS-1:0] data_re;
+  logic [WAYS-1:0][SET_W-1:0] data_raddr;
+  logic [WAY_W_C-1:0] victim_way;
+  logic victim_taken;
   tag_t fill_tag;
   logic walk_read;
 
@@ -189,16 +191,20 @@ module mly_ctxm_cache
     end
   end
 
-  assign look_select = select(look_copy_r);
-  assign fill_select = select(fill_copy_r);
-  assign walk_select = select(walk_copy_r);
+  assign look_select  = select(look_copy_r);
+  assign fill_select  = select(fill_copy_r);
+  assign walk_select  = select(walk_copy_r);
 
-  // Way for a fill
+  // Way for a fill. A full set gives up its victim's neighbour when a take reads the victim's way
+  // in the same cycle, because each way's record RAM has one read port.
+  assign victim_way   = pick_victim(fill_select, victim_r);
+  assign victim_taken = i_take_valid && (i_take_way == victim_way);
+
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       fill_valid_bits[w] = |(fill_select & valid_r[w]);
     end
-    fill_way = pick_victim(fill_select, victim_r);
+    fill_way = victim_taken ? victim_way + 1'b1 : victim_way;
     for (int w = WAYS - 1; w >= 0; w--) begin
       fill_free[w] = !fill_valid_bits[w];
       if (fill_free[w]) begin
@@ -262,7 +268,7 @@ module mly_ctxm_cache
           end
         end
         if (fill_hit[set] && fill_evicts_r[SLICE]) begin
-          victim_r[set] <= victim_r[set] + 1'b1;
+          victim_r[set] <= fill_way_r[SLICE] + 1'b1;
         end
       end
     end
@@ -276,24 +282,32 @@ module mly_ctxm_cache
     end
   end
 
-  // Records. The age walk reads only in a cycle that neither a take nor an evicting fill uses, and
-  // each reader takes its record exactly three cycles after the read.
+  // Records. A take and an evicting fill read different ways. The age walk reads only when neither
+  // reads its way, and each reader takes its record exactly three cycles after the read.
   logic [2:0] walk_rsp_r;
   logic [2:1] walk_live_r;
   logic [WAY_W_C-1:0] walk_way_r;
   logic [WAYS-1:0] walk_live_ways;
+  logic [2:0][WAY_W_C-1:0] take_way_d;
+  logic [2:0][WAY_W_C-1:0] evict_way_d;
+  logic [DATA_W_C-1:0] evict_data;
 
-  assign o_walk_ready = i_rst_n && !i_take_valid && !fill_evicts;
+  assign o_walk_ready = i_rst_n && !fill_evicts && !(i_take_valid && (i_take_way == i_walk_way));
   assign walk_read = i_walk_valid && o_walk_ready;
-  assign data_re = i_take_valid || fill_evicts || walk_read;
 
   always_comb begin
-    if (i_take_valid) begin
-      data_raddr = {i_take_set, i_take_way};
-    end else if (fill_evicts) begin
-      data_raddr = {i_fill_set, fill_way};
-    end else begin
-      data_raddr = {i_walk_set, i_walk_way};
+    for (int w = 0; w < WAYS; w++) begin
+      data_re[w] = 1'b0;
+      data_raddr[w] = i_walk_set;
+      if (i_take_valid && (32'(i_take_way) == w)) begin
+        data_re[w] = 1'b1;
+        data_raddr[w] = i_take_set;
+      end else if (fill_evicts && (32'(fill_way) == w)) begin
+        data_re[w] = 1'b1;
+        data_raddr[w] = i_fill_set;
+      end else if (walk_read && (32'(i_walk_way) == w)) begin
+        data_re[w] = 1'b1;
+      end
     end
   end
 
@@ -328,30 +342,47 @@ module mly_ctxm_cache
   assign o_walk_id = o_evict_loc.flow_id;
   assign o_walk_rec = o_evict_rec;
 
-  mly_ram_1r1w #(
-      .WIDTH       (DATA_W_C),
-      .DEPTH       (SETS * WAYS),
-      .READ_LATENCY(3)
-  ) u_data (
-      .i_clk  (i_clk),
-      .i_we   (i_fill_valid),
-      .i_waddr({i_fill_set, fill_way}),
-      .i_wdata({i_fill_loc, i_fill_rec}),
-      .i_re   (data_re),
-      .i_raddr(data_raddr),
-      .o_rdata(data_rd)
-  );
+  for (genvar w = 0; w < WAYS; w++) begin : g_data
+    mly_ram_1r1w #(
+        .WIDTH       (DATA_W_C),
+        .DEPTH       (SETS),
+        .READ_LATENCY(3)
+    ) u_data (
+        .i_clk  (i_clk),
+        .i_we   (i_fill_valid && (32'(fill_way) == w)),
+        .i_waddr(i_fill_set),
+        .i_wdata({i_fill_loc, i_fill_rec}),
+        .i_re   (data_re[w]),
+        .i_raddr(data_raddr[w]),
+        .o_rdata(data_rd[w])
+    );
+  end
 
-  assign o_take_rec = flow_rec_t'(data_rd[REC_W-1:0]);
+  // Ways of the reads in flight. The walk shares the evict port, which is idle when it returns.
+  always_ff @(posedge i_clk) begin
+    take_way_d  <= {take_way_d[1:0], i_take_way};
+    evict_way_d <= {evict_way_d[1:0], fill_evicts ? fill_way : i_walk_way};
+  end
+
+  assign evict_data = data_rd[evict_way_d[2]];
+  assign o_take_rec = flow_rec_t'(data_rd[take_way_d[2]][REC_W-1:0]);
   assign o_evict_valid = evict_r[2];
   assign o_evict_pending = 2'(evict_r[0]) + 2'(evict_r[1]) + 2'(evict_r[2]);
-  assign o_evict_rec = flow_rec_t'(data_rd[REC_W-1:0]);
-  assign o_evict_loc = loc_t'(data_rd[DATA_W_C-1:REC_W]);
+  assign o_evict_rec = flow_rec_t'(evict_data[REC_W-1:0]);
+  assign o_evict_loc = loc_t'(evict_data[DATA_W_C-1:REC_W]);
 
 `ifndef SYNTHESIS
-  // The read port serves one user per cycle
+  // Each way's read port serves one user per cycle
   a_one_reader :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_take_valid && fill_evicts));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_take_valid && fill_evicts && (i_take_way == fill_way)));
+  a_walk_own_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_read |-> !(i_take_valid && (i_take_way == i_walk_way)) && !fill_evicts);
+  // A dodged victim is still a valid line of a full set
+  a_victim_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_evicts |-> fill_valid_bits[fill_way]);
   a_walk_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(walk_rsp_r[2] && evict_r[2]));
   a_take_valid_line :

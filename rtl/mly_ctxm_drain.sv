@@ -50,9 +50,11 @@ module mly_ctxm_drain
     output logic [IFT_W-1:0] o_idx,
     input  logic             i_parked,
 
-    // Lookups in stages 1 to 4, and cycles where the cache cannot take a fill
+    // Lookups in stages 1 to 4, a take or fill of the drain's set a cycle ago, and no room for an
+    // evicted record
     input logic [3:0]            i_busy_valid,
     input logic [3:0][SET_W-1:0] i_busy_set,
+    input logic                  i_fill_hold,
     input logic                  i_fill_block,
 
     // Cache set of the drain entering D1
@@ -76,7 +78,8 @@ module mly_ctxm_drain
     output logic       [IFT_W-1:0] o_drn_idx,
     output ift_state_e             o_drn_state,
     output logic                   o_free,
-    output logic                   o_hold_adm
+    output logic                   o_hold_adm,
+    output logic                   o_hold_set_valid
 );
 
   flow_id_t loc;
@@ -96,6 +99,8 @@ module mly_ctxm_drain
   logic step_r;
   logic [1:0] wait_r;
   logic set_busy;
+  logic set_wait;
+  logic set_wait_r;
 
   // Records of draining entries
   mly_ram_1r1w #(
@@ -246,7 +251,16 @@ module mly_ctxm_drain
   assign o_fill_loc.flow_id = loc_r;
   assign o_fill_loc.home_way = home_r;
   assign o_fill_rec = d1_rec.rec;
-  assign o_hold_adm = (wait_r == 2'(HOLD_LIMIT));
+  // A drain that waited for lookups of its set holds back only descriptors of that set. Any other
+  // wait holds back every descriptor, because they take the table queue and job queue room it needs.
+  // The reason is taken from the cycle before, so admission sees registers only.
+  assign set_wait = set_busy || i_fill_hold;
+  assign o_hold_adm = (wait_r == 2'(HOLD_LIMIT)) && !set_wait_r;
+  assign o_hold_set_valid = (wait_r == 2'(HOLD_LIMIT)) && set_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    set_wait_r <= set_wait;
+  end
 
   always_comb begin
     set_busy = 1'b0;
@@ -289,7 +303,7 @@ module mly_ctxm_drain
         o_job_push = i_job_ready;
         d1_done = i_job_ready;
         o_drn_state = IFT_RELEASING;
-      end else if (!i_fill_block) begin
+      end else if (!i_fill_hold && !i_fill_block) begin
         o_fill_valid = 1'b1;
         d1_done = 1'b1;
         o_free = 1'b1;

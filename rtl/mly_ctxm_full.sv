@@ -11,8 +11,7 @@ module mly_ctxm_full
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic [5:0] i_time_shift,
-    input logic [63:0] i_ts,
+    input logic [RTIME_W-1:0] i_rtime,
 
     // Stage 4 item
     input logic                                i_p4_valid,
@@ -36,6 +35,7 @@ module mly_ctxm_full
     input way_t                       i_hold_way,
     input flow_key_t                  i_entry_key,
     input logic      [     WAY_W-1:0] i_entry_home,
+    input logic      [   RTIME_W-1:0] i_entry_rtime,
     input flow_rec_t                  i_werr_rec,
 
     // Decision of a descriptor
@@ -132,16 +132,17 @@ module mly_ctxm_full
     if (i_alloc && !i_alloc_live) begin
       o_fq_push = 1'b1;
       o_fq_req.op = i_insert ? FOP_LOOKUP_INSERT : FOP_LOOKUP;
-      o_fq_req.rec.body.last_seen = RTIME_W'(i_ts >> i_time_shift);
+      o_fq_req.rec.body.last_seen = i_rtime;
     end else if (i_p4_valid && (i_lop == LOP_FULL) && !full_fail) begin
       o_fq_push = 1'b1;
       o_fq_req.op = FOP_REPLACE;
       o_fq_req.tag = TM_W'(i_tag);
       o_fq_req.way = cand_way;
       o_fq_req.key = i_entry_key;
-      // An operation carries no descriptor, so the new flow's home way comes from its entry. The
-      // table sets the displaced bit and the hint from it.
+      // An operation carries no descriptor, so the new flow's home way and record time come from
+      // its entry. The table sets the displaced bit and the hint from the home way.
       o_fq_req.home_way = i_entry_home;
+      o_fq_req.rec.body.last_seen = i_entry_rtime;
     end else if (werr_victim) begin
       // A flow ended after a failed write gives up its place, which also clears the bad mark
       o_fq_push = 1'b1;

@@ -24,13 +24,15 @@ module mly_ctxm_lk
     localparam int unsigned SET_W       = $clog2(SETS),
     localparam int unsigned CW          = $clog2(CACHE_WAYS)
 ) (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  logic [4:0] i_table_log2,
-    input  logic [5:0] i_time_shift,
-    input  logic       i_ift_ready,
-    output logic       o_init_done,
-    input  logic       i_hold_adm,
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [      4:0] i_table_log2,
+    input  logic [      5:0] i_time_shift,
+    input  logic             i_ift_ready,
+    output logic             o_init_done,
+    input  logic             i_hold_adm,
+    input  logic             i_hold_set_valid,
+    input  logic [SET_W-1:0] i_hold_set,
 
     // Descriptors
     input  logic   i_desc_valid,
@@ -162,6 +164,8 @@ module mly_ctxm_lk
   logic desc_plain;
   logic room_retry;
   logic replay_go;
+  logic hold_desc;
+  logic hold_replay;
   lk_t replay_lk;
   logic retry_valid;
   kdesc_t retry_desc;
@@ -258,21 +262,23 @@ module mly_ctxm_lk
   // Keys and home ways of the entries
   flow_key_t key_rd;
   logic [WAY_W-1:0] home_rd;
+  logic [RTIME_W-1:0] rtime_rd;
+  logic [RTIME_W-1:0] p4_rtime;
   logic [IDX_W-1:0] p3_key_addr;
   logic [IDX_W-1:0] p3_match_idx;
   logic p3_match;
 
   mly_ram_1r1w #(
-      .WIDTH(WAY_W + KEY_W),
+      .WIDTH(RTIME_W + WAY_W + KEY_W),
       .DEPTH(ENTRIES)
   ) u_key (
       .i_clk  (i_clk),
       .i_we   (o_alloc_valid),
       .i_waddr(o_alloc_idx),
-      .i_wdata({o_alloc_home, p4_q.desc.key}),
+      .i_wdata({p4_rtime, o_alloc_home, p4_q.desc.key}),
       .i_re   (p3_r),
       .i_raddr(p3_key_addr),
-      .o_rdata({home_rd, key_rd})
+      .o_rdata({rtime_rd, home_rd, key_rd})
   );
 
   // Admission
@@ -331,11 +337,13 @@ module mly_ctxm_lk
 
   // A drain that waits holds back descriptors but not answers, because a failed write-back returns
   // its credit only when it leaves the stages, and an evicting fill may wait for that credit
+  assign hold_desc = i_hold_adm || (i_hold_set_valid && (desc_lk.set == i_hold_set));
+  assign hold_replay = i_hold_adm || (i_hold_set_valid && (replay_lk.set == i_hold_set));
   assign adm_valid = init_done && (i_op_valid ? room_op :
-      (!i_hold_adm && (replay_go ? room_ok : (room_desc && i_desc_valid))));
+      (replay_go ? (!hold_replay && room_ok) : (!hold_desc && room_desc && i_desc_valid)));
   assign adm = i_op_valid ? op_head : (replay_go ? replay_lk : desc_lk);
   assign o_op_pop = adm_valid && i_op_valid;
-  assign o_desc_ready = init_done && !i_hold_adm && room_desc && !i_op_valid && !replay_go;
+  assign o_desc_ready = init_done && !hold_desc && room_desc && !i_op_valid && !replay_go;
 
   // Stages 1 and 2: wait for the tags
 
@@ -527,13 +535,16 @@ module mly_ctxm_lk
   // dispatch stage has no walk to take it, so it gets a walk of its own
   assign orphan = d_park && (i_ift_state == IFT_LIVE);
 
+  // Record time of the descriptor, kept with the entry it allocates for a later replace
+  assign p4_rtime = RTIME_W'(((p4_q.desc.kind == KIND_CMD) ? 64'(p4_q.desc.cmd.ts)
+      : 64'(p4_q.desc.pkt.ts)) >> i_time_shift);
+
   mly_ctxm_full #(
       .IDX_W(IDX_W)
   ) u_full (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_time_shift(i_time_shift),
-      .i_ts((p4_q.desc.kind == KIND_CMD) ? 64'(p4_q.desc.cmd.ts) : 64'(p4_q.desc.pkt.ts)),
+      .i_rtime(p4_rtime),
       .i_p4_valid(p4_r),
       .i_lop(p4_q.lop),
       .i_key(p4_q.desc.key),
@@ -554,6 +565,7 @@ module mly_ctxm_lk
       .i_hold_way(i_hold_id.way),
       .i_entry_key(key_rd),
       .i_entry_home(home_rd),
+      .i_entry_rtime(rtime_rd),
       .i_werr_rec(i_werr_rec),
       .i_alloc(d_alloc),
       .i_alloc_live(o_alloc_live),

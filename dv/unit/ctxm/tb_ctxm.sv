@@ -6,14 +6,16 @@ module tb_ctxm
     // Signature bits per hash half; fewer than 16 makes flows share signatures
     parameter int unsigned SIG_KEEP   = 16,
     // Few write-back credits make bursts of failed writes outrun them
-    parameter int unsigned WB_CREDITS = 4
+    parameter int unsigned WB_CREDITS = 4,
+    // Cache sets, table buckets and flows. The defaults are small, so that buckets fill and lines
+    // collide.
+    parameter int unsigned SETS       = 2,
+    parameter int unsigned BUCKETS    = 4,
+    parameter int unsigned MAX_FLOWS  = 32,
+    parameter int unsigned CELLS      = 4,
+    parameter int unsigned SLOTS      = 16
 );
 
-  localparam int unsigned CELLS = 4;
-  localparam int unsigned SLOTS = 16;
-  localparam int unsigned SETS = 2;
-  localparam int unsigned MAX_FLOWS = 32;
-  localparam int unsigned BUCKETS = 4;
   localparam int unsigned WATCHDOG = 200000;
 
   logic clk = 1'b0;
@@ -136,6 +138,8 @@ module tb_ctxm
   int unsigned drain_lat;
   int unsigned lost_pct;
   int unsigned drain_stall_pct;
+  int unsigned ret_lat;
+  int unsigned time_shift;
 
   // Flows
   flow_key_t flow_key[MAX_FLOWS];
@@ -168,6 +172,18 @@ module tb_ctxm
   int unsigned walk_parks = 0;
   int unsigned orphan_parks = 0;
   int unsigned hold_full = 0;
+  int unsigned takes = 0;
+  int unsigned evicting_fills = 0;
+  int unsigned max_drain_wait = 0;
+  int unsigned max_hold_run = 0;
+  int unsigned hold_cycles = 0;
+  int unsigned input_held = 0;
+  int unsigned max_input_held = 0;
+  int unsigned fill_waits = 0;
+  int unsigned replace_times = 0;
+  bit sent_rtime[MAX_FLOWS][int unsigned];
+  logic [RTIME_W-1:0] insert_rtime[NUM_ENGINES*CELLS];
+  flow_key_t insert_key[NUM_ENGINES*CELLS];
   bit exp_rrec[MAX_FLOWS];
   rsum_t exp_rsum[MAX_FLOWS][2];
 
@@ -269,6 +285,35 @@ module tb_ctxm
     table_ways[b][w].seen = seen_clock++;
   endtask
 
+  // An insert carries the record time of one of its flow's descriptors, and a replace the time of
+  // the insert whose bucket was full
+  task automatic check_rtime(input ftab_req_t q);
+    int f;
+    f = flow_of(q.key);
+    if (q.op == FOP_LOOKUP_INSERT) begin
+      if (f >= 0 && !sent_rtime[f].exists(int'(q.rec.body.last_seen)))
+        fail($sformatf(
+             "insert of flow %0d carries time %0d, which none of its descriptors had",
+             f,
+             q.rec.body.last_seen
+             ));
+      insert_rtime[int'(q.tag)] = q.rec.body.last_seen;
+      insert_key[int'(q.tag)]   = q.key;
+    end
+    if (q.op == FOP_REPLACE) begin
+      replace_times++;
+      if (insert_key[int'(q.tag)] != q.key)
+        fail($sformatf("replace of entry %0d names another flow than its insert", q.tag));
+      else if (q.rec.body.last_seen != insert_rtime[int'(q.tag)])
+        fail($sformatf(
+             "replace of flow %0d carries time %0d, its insert %0d",
+             f,
+             q.rec.body.last_seen,
+             insert_rtime[int'(q.tag)]
+             ));
+    end
+  endtask
+
   task automatic ftab_serve(input ftab_req_t q);
     ftab_rsp_t r;
     int b;
@@ -278,6 +323,7 @@ module tb_ctxm
     r.tag = q.tag;
     b = int'(q.bucket);
     r.bucket = q.bucket;
+    check_rtime(q);
     case (q.op)
       FOP_LOOKUP, FOP_LOOKUP_INSERT: begin
         w = find_way(b, q.key);
@@ -622,7 +668,7 @@ module tb_ctxm
       r.free_frame = 1'b0;
       ret_q[e].push_back(r);
       ret_victim[e].push_back(1'b1);
-      ret_due[e].push_back(cycle + $urandom_range(1, 12));
+      ret_due[e].push_back(cycle + $urandom_range(1, ret_lat));
       return;
     end
     if (d.load == LOAD_UNTRACKED) begin
@@ -712,7 +758,7 @@ module tb_ctxm
     end
     ret_q[e].push_back(r);
     ret_victim[e].push_back(1'b0);
-    ret_due[e].push_back(cycle + $urandom_range(1, 12));
+    ret_due[e].push_back(cycle + $urandom_range(1, ret_lat));
   endtask
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
@@ -849,6 +895,32 @@ module tb_ctxm
     end
   end
 
+  // Cache takes and evicting fills, the longest wait of a drain in its last stage, the longest run
+  // of cycles in which a waiting drain holds every descriptor back, and the longest input hold.
+  // A drain into the cache waits only for lookups of its set in stages 1 to 4, for a take or fill
+  // of its set a cycle before, or for room for the record it evicts.
+  int unsigned drain_wait = 0;
+  int unsigned hold_run = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.take_valid) takes++;
+      if (u_dut.u_cache.fill_evicts) evicting_fills++;
+      drain_wait = (u_dut.u_drain.d1_r && !u_dut.u_drain.d1_done) ? drain_wait + 1 : 0;
+      if (drain_wait > max_drain_wait) max_drain_wait = drain_wait;
+      hold_run = u_dut.hold_adm ? hold_run + 1 : 0;
+      if (hold_run > max_hold_run) max_hold_run = hold_run;
+      if (hold_run != 0) hold_cycles++;
+      input_held = (desc_valid && !desc_ready) ? input_held + 1 : 0;
+      if (input_held > max_input_held) max_input_held = input_held;
+      if (u_dut.u_drain.d1_r && !u_dut.u_drain.d1_done && !u_dut.u_drain.d1_rec.end_flow
+          && !u_dut.u_drain.i_parked && !u_dut.u_drain.set_busy && !u_dut.fill_hold
+          && (u_dut.evict_room || !u_dut.fill_set_full)) begin
+        if (fill_waits == 0) fail("a drain into the cache waits with its set free");
+        fill_waits++;
+      end
+    end
+  end
+
   // Releaser: jobs taken, and cycles where a job of one waiting descriptor waits for the releaser
   always @(posedge clk) begin
     if (rst_n) begin
@@ -871,6 +943,9 @@ module tb_ctxm
   task automatic make_desc(input int f, input bit is_cmd, input cmd_op_e op);
     desc = '0;
     desc.key = flow_key[f];
+    desc.pkt.ts = TS_W'(cycle);
+    desc.cmd.ts = TS_W'(cycle);
+    sent_rtime[f][int'(RTIME_W'(cycle>>time_shift))] = 1'b1;
     desc.h1 = flow_h1[f];
     desc.h2 = flow_h2[f];
     desc.may_insert = 1'b1;
@@ -989,6 +1064,8 @@ module tb_ctxm
     sweep = 1'b0;
     drain_lat = 6;
     lost_pct = 0;
+    ret_lat = 12;
+    time_shift = 2;
     case (test_name)
       "random": ;
       "errors": begin
@@ -1004,6 +1081,23 @@ module tb_ctxm
         num_flows = 12;
         cmd_pct   = 0;
         burst_pct = 0;
+      end
+      // Full buckets and a coarser record time, with commands among the packets
+      "replace_time": begin
+        num_flows  = 12;
+        burst_pct  = 0;
+        time_shift = 4;
+      end
+      // Most lookups hit full cache sets while drains fill and evict
+      "fill_share": begin
+        if (!$value$plusargs("flows=%d", num_flows)) num_flows = 10;
+        burst_pct = 0;
+        stall_pct = 0;
+        cmd_pct   = 0;
+        no_gaps   = 1'b1;
+        ftab_lat  = 2;
+        drain_lat = 0;
+        ret_lat   = 2;
       end
       "few": begin
         num_flows = 3;
@@ -1140,6 +1234,7 @@ module tb_ctxm
     drain_stall_pct = stall_pct;
     void'($value$plusargs("drain_stall=%d", drain_stall_pct));
     void'($value$plusargs("drain_lat=%d", drain_lat));
+    void'($value$plusargs("ret_lat=%d", ret_lat));
     void'($value$plusargs("lost=%d", lost_pct));
     void'($value$plusargs("rd_err=%d", rd_err_pct));
     void'($value$plusargs("wr_err=%d", wr_err_pct));
@@ -1152,7 +1247,7 @@ module tb_ctxm
     ins_err_pct = 0;
     void'($value$plusargs("ins_err=%d", ins_err_pct));
 
-    // Flow keys: four buckets on two cache sets, so buckets fill and lines collide
+    // Flow keys, spread over the buckets unless the test groups them
     for (int f = 0; f < MAX_FLOWS; f++) begin
       flow_key[f] = '0;
       flow_key[f].addr_lo = 128'(32'h0a000000 + f);
@@ -1163,9 +1258,12 @@ module tb_ctxm
       if (test_name == "full_burst") bucket_of[f] = (f < 7) ? 0 : 2;
       else if (one_bucket) bucket_of[f] = (f < 6) ? 0 : 2;
       else if (same_set) bucket_of[f] = 2 * (f % 2);
-      else if (test_name == "full_bucket") bucket_of[f] = (f < 7) ? 0 : (f % 4);
+      // The other flows share cache set 0 with bucket 0, so flows of bucket 0 are evicted and
+      // become candidates for a replace
+      else if (test_name == "full_bucket" || test_name == "replace_time")
+        bucket_of[f] = (f < 7) ? 0 : 2 * (f % 2);
       else bucket_of[f] = f % BUCKETS;
-      flow_h1[f] = {16'(16'h1234 + f * 16'h0101), 14'd0, 2'(bucket_of[f])};
+      flow_h1[f] = {16'(16'h1234 + f * 16'h0101), 16'(bucket_of[f])};
       flow_h2[f] = {16'(16'h8765 + f * 16'h0301), 14'd0, 2'(f % 4)};
       sent_seq[f] = 0;
       last_applied[f] = 0;
@@ -1183,7 +1281,9 @@ module tb_ctxm
 
     cfg = '0;
     cfg.dp_enable = 1'b1;
-    cfg.table_log2 = 5'd2;
+    cfg.table_log2 = 5'($clog2(BUCKETS));
+    void'($value$plusargs("time_shift=%d", time_shift));
+    cfg.time_shift = 6'(time_shift);
     desc_valid = 1'b0;
     desc = '0;
     rst_n = 1'b0;
@@ -1229,6 +1329,24 @@ module tb_ctxm
              job_takes, job_stalls, walk_parks);
     $display("parks behind a descriptor in the dispatch stage of the releaser %0d", orphan_parks);
     $display("full-bucket decisions with a flow of the bucket in the hold register %0d", hold_full);
+    $display("cache takes %0d, evicting fills %0d, longest drain wait %0d", takes, evicting_fills,
+             max_drain_wait);
+    $display("cycles a drain held every descriptor %0d, longest run %0d", hold_cycles,
+             max_hold_run);
+    $display("cycles a drain into the cache waited with its set free %0d, longest input hold %0d",
+             fill_waits, max_input_held);
+    $display("replaces with their time checked %0d", replace_times);
+    if (test_name == "replace_time" && replace_times == 0) fail("no replace was sent");
+    // The input may be held off 16 cycles at most, and a drain that waits for its set holds back
+    // only descriptors of that set
+    if (test_name == "fill_share" && (2 * takes < count || evicting_fills == 0))
+      fail("fewer cache takes than half the descriptors, or no evicting fill");
+    if (test_name == "fill_share" && (max_input_held > 16 || hold_cycles != 0))
+      fail($sformatf(
+           "input held off %0d cycles, every descriptor held for %0d cycles",
+           max_input_held,
+           hold_cycles
+           ));
     if (test_name == "hold_replace" && hold_full == 0)
       fail("no full-bucket decision while the hold register held a flow of its bucket");
     if (test_name == "wb_pair" && both_cycles == 0)

@@ -1,0 +1,2 @@
+-f dv/unit/ctxm/files.f
+dv/unit/ctxm/tb_ctxm.sv
