@@ -105,7 +105,7 @@ stays bad until a write-back succeeds, and a failed delete is not retried.
      - bucket, home_way, key
      - ``FST_HIT`` with way and record, or ``FST_MISS``
    * - ``FOP_LOOKUP_INSERT``
-     - bucket, home_way, key
+     - bucket, home_way, key, rec.last_seen
      - ``FST_HIT``, or ``FST_INSERTED`` with the way and a new record (followed by ``FST_WR_ERR``
        with the same way and record if its write fails), or ``FST_FULL`` with ``victim_order`` and
        ``way_valid``
@@ -116,7 +116,7 @@ stays bad until a write-back succeeds, and a failed delete is not retried.
      - bucket, way
      - ``FST_DONE``, or ``FST_WR_ERR`` with the way and the cleared record
    * - ``FOP_REPLACE``
-     - bucket, home_way, way, key
+     - bucket, home_way, way, key, rec.last_seen
      - the old record first as an ``FST_DONE`` response with ``op = FOP_REPLACE`` when the way
        holds a flow, then ``FST_INSERTED`` with the way and the new record, or ``FST_WR_ERR``;
        ``FST_FULL`` when the way is bad
@@ -126,9 +126,11 @@ stays bad until a write-back succeeds, and a failed delete is not retried.
        read failed
 
 A read error answers ``FST_RD_ERR``. ``bucket`` is the low ``cfg.table_log2`` bits of ``h1``, and
-``home_way`` is ``h2[1:0]``. A new record written by an insert has ``valid``, ``key``, ``gen`` (the
-way's previous generation plus one), ``state = FST_OPEN`` and every other field zero. The engine fills
-in the rest on ``LOAD_NEW``. ``victim_order`` lists the four ways in replacement preference: closed
+``home_way`` is ``h2[1:0]``. A new record written by an insert or a replace has ``valid``, ``key``,
+``gen`` (the way's previous generation plus one), ``state = FST_OPEN``, ``first_seen`` and
+``last_seen`` set to the request's ``rec.last_seen`` (the record time of the inserting descriptor)
+and every other field zero. The record in the answer has both times zero, and the engine fills in
+the rest on ``LOAD_NEW``. ``victim_order`` lists the four ways in replacement preference: closed
 flows first, then by ``last_seen``, oldest first. mly_ctxm removes the ways that are live or cached,
 ends the first remaining one with a ``CMD_VICTIM`` descriptor and then sends ``FOP_REPLACE`` for that
 way. When no way remains, the insert fails (``CNT_TAB_INSERT_FAIL``) and the packet is untracked.

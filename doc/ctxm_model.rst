@@ -302,6 +302,14 @@ RTL and repeat the model's hazards at a level the model leaves out.
      - Rule 8.
      - ``+test=hold_replace``, which counts the full-bucket decisions made while the hold register
        holds a flow of their bucket and fails if there is none.
+   * - T16
+     - Found at the top level. Most lookups hit full cache sets, so a take is decided in almost
+       every cycle. With one record read port for takes and evicting fills, an evicting fill waits,
+       the drains behind it wait, entries stay draining and admission runs out of cells.
+     - Rule 14, a record RAM per way and the victim moved off a taken way. A drain that waits for
+       its set holds back only descriptors of that set.
+     - ``make unit U=ctxm_sets`` runs ``fill_share``, and every run checks that a drain into the
+       cache never waits while its set is free and the write-back has room.
 
 The tests named for the rows marked "removed" and for T1, T2 and T4 were checked by building the RTL
 with that mechanism taken out and running every test in ``dv/unit/ctxm/runs``. Each such build failed
@@ -312,7 +320,8 @@ not repeated after that change. For T15 the check was taken out of the replaceme
 failed write-back still looks at the hold register), and ``+test=hold_replace`` (write-backs
 answered 400 cycles late) failed on each of seeds 1 to 30 and passes on all of them with the check.
 With answers 200 cycles late, seed 1 of the final RTL made only one such decision and passed without
-the check.
+the check. For T16 the RTL with one record RAM, whose fills waited for
+every take, failed each ``fill_share`` run of ``dv/unit/ctxm_sets/runs``.
 
 Rules
 -----
@@ -346,7 +355,9 @@ Replacement and errors
 5. A flow end that finds its output queue over the mark leaves the record marked ending and retires
    as usual. The engine never waits on the output queue. The age walk retries the end, and a marked
    flow is never replaced.
-6. The victim of a full bucket is ended from the record that ``FOP_REPLACE`` returns, dispatched as
+6. ``FOP_REPLACE`` carries the record time of the descriptor that allocated the replacing entry,
+   kept beside the entry's key, so mly_ftab stamps the new record as it stamps an insert.
+   The victim of a full bucket is ended from the record that ``FOP_REPLACE`` returns, dispatched as
    ``CMD_VICTIM`` into the cell of the entry that replaced it, which holds a reference for it. It
    takes no entry and no slot of its own. A flow ended after a write error (rule 9) leaves as an
    untracked ``CMD_WERR_END``.
@@ -387,13 +398,20 @@ Lookup stages
 13. An entry drains only when its reference count is zero and its parked list is empty. A live
     entry never has a parked list (rule 12), and only a live entry drains.
 14. A drain writes the cache, deletes the record or reloads it only when no lookup of the same cache
-    set is in stages 1 to 4, the stages that have read the tags and not yet decided. If it has waited two cycles, admission of descriptors stops until it
-    is done. Full-bucket and write-error answers are still admitted, because a failed write-back
-    frees its credit only when it leaves the stages, and an evicting fill may wait for that credit.
-    A lookup admitted after an evicting fill decides at least four cycles later, when the victim's
-    record has left the cache RAM for the hold register or the write-back queue. The cache's valid
-    bits and victim pointers take each take and fill one cycle after it is decided, so a fill also
-    waits when a take or a fill of its set was decided in the cycle before.
+    set is in stages 1 to 4, the stages that have read the tags and not yet decided. The cache's
+    valid bits and victim pointers take each take and fill one cycle after it is decided, so a fill
+    also waits when a take or a fill of its set was decided in the cycle before. A drain that has
+    waited two cycles for its set holds back the descriptors of that set until it is done, and the
+    others are still admitted. A drain that has waited two cycles for anything else (room in the
+    table queue, the job queue or the write-back queue) holds back every descriptor. The reason is
+    taken from the cycle before, so admission sees only registers. Full-bucket and write-error
+    answers are always admitted, because a failed write-back frees its credit only when it leaves
+    the stages, and an evicting fill may wait for that credit. The cycle model has one cache set,
+    so there every descriptor is held. A lookup admitted after an evicting fill decides at least
+    four cycles later, when the victim's record has left the cache RAM for the hold register or the
+    write-back queue. Each cache way has its own record RAM, so a take and an evicting fill read in
+    the same cycle and a take never holds back a drain. When a take reads the way that a fill of a
+    full set would evict, the fill evicts the next way of its set instead.
 15. Admission reserves an entry, a slot, room in the table queue and room in every engine queue for
     each descriptor in the stages. A full-bucket answer or a write error needs only room in the table
     queue and the release queue, so parked descriptors can never hold back the answer that frees

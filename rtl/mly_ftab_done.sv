@@ -435,7 +435,8 @@ module mly_ftab_done
           end else begin
             disp = (home != way);
             gen = sum[way].gen + 1'b1;
-            act = write_record(act, idx, bucket, way, new_record(key_rdata, gen, disp));
+            act = write_record(act, idx, bucket, way,
+                               seen_record(new_record(key_rdata, gen, disp), seen_rdata));
             act.wr_gen = gen;
             act.wr_disp = disp;
             if (partner_ok) begin
