@@ -364,8 +364,7 @@ a reading of the code, with its reason.
   table copy was still its insert record as the oldest (last seen at 0) while its engine's copy was in
   the cache, and if that line left the cache before the decision, the block ended that flow instead of
   the oldest one. A flow whose table copy is older than a cached copy that was evicted between the
-  table read and the decision is still ranked by the older time; no run has shown it. A replace
-  writes its new record without the packet's time.
+  table read and the decision is still ranked by the older time; no run has shown it.
 - **Refused tail bytes.** A data segment refused at a quota (`CNT_QUOTA_DROP`) whose bytes lie
   above every buffered range of its direction leaves no trace once the hole below is filled. Nothing
   is buffered then, so an acknowledgment past those bytes, a FIN of the other side included, finds
