@@ -74,6 +74,9 @@ module tb_common;
   logic [RAM_W-1:0] sp_rdata;
   logic [RAM_W-1:0] ram_model[RAM_D];
   logic [RAM_W-1:0] sp_model[RAM_D];
+  // Written places, kept apart from the data because X values are randomized in these builds
+  bit ram_known[RAM_D];
+  bit sp_known[RAM_D];
   logic [RAM_W-1:0] ram_expect;
   logic [RAM_W-1:0] sp_expect;
   logic ram_check;
@@ -136,6 +139,8 @@ module tb_common;
     for (int i = 0; i < RAM_D; i++) begin
       ram_model[i] = 'x;
       sp_model[i]  = 'x;
+      ram_known[i] = 1'b0;
+      sp_known[i]  = 1'b0;
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -167,12 +172,18 @@ module tb_common;
         $error("ram_sp: data %h expected %h", sp_rdata, sp_expect);
         errors++;
       end
-      ram_check  = ram_re && !$isunknown(ram_model[ram_raddr]);
+      ram_check  = ram_re && ram_known[ram_raddr];
       ram_expect = ram_model[ram_raddr];
-      if (ram_we) ram_model[ram_waddr] = ram_wdata;
-      sp_check  = sp_en && !sp_we && !$isunknown(sp_model[ram_waddr]);
+      if (ram_we) begin
+        ram_model[ram_waddr] = ram_wdata;
+        ram_known[ram_waddr] = 1'b1;
+      end
+      sp_check  = sp_en && !sp_we && sp_known[ram_waddr];
       sp_expect = sp_model[ram_waddr];
-      if (sp_en && sp_we) sp_model[ram_waddr] = ram_wdata;
+      if (sp_en && sp_we) begin
+        sp_model[ram_waddr] = ram_wdata;
+        sp_known[ram_waddr] = 1'b1;
+      end
 
       if (!rst_n) begin
         fifo_model.delete();

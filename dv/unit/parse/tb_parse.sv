@@ -439,9 +439,11 @@ module tb_parse;
   int queue_stalls = 0;
   int store_stalls = 0;
 
+  // A pulse is counted when it was registered outside reset. Before the first reset the counter
+  // register holds its random initial value.
   always @(posedge clk) begin
     for (int i = 0; i < int'(NUM_COUNTERS); i++) begin
-      if (cnt_inc[i]) cnt_seen[i]++;
+      if ((rst_n || rst_prev) && cnt_inc[i]) cnt_seen[i]++;
     end
     rst_prev <= rst_n;
     if (!rst_n) begin
