@@ -240,10 +240,10 @@ are the stage-4 decision feeding the releaser and the engine queue's write point
 (-970 ps, one net of 44 loads), the retire port into the reference counts (-512 ps) and into the
 drain record RAM's address (-410 ps), and the cell counts into the job queue count (-373 ps).
 
-mly_reasm has no figure. Its 32 flip-flop working buffers, which took ABC past 19.3 GB before, are
-gone, and a synthesis of this landing's RTL with the speed script had been in ABC for about 30
-minutes (65 minutes in all) when the landing was cut, so the register-to-register slack of the
-rebuilt path is not known. A first synthesis of mly_tcpt with the end
+mly_reasm has no figure. A synthesis of the landed RTL of the previous landing with the area script
+(`make synth UNIT=mly_reasm ABC_AREA=1`) reached ABC after 15 minutes, and ABC had grown to 13.7 GB
+after another 35 minutes when it was stopped to leave memory for the other work on the machine. A
+run that synthesizes its submodules apart (`SYNTH_HIERARCHICAL`) was not tried. A first synthesis of mly_tcpt with the end
 slots was stopped for lack of memory at 12.8 GB in Yosys's memory pass, because the slots were then
 an array of structures written field by field, which Yosys took for a memory with 32 write ports.
 The slots are now one packed vector, and the row above is of that RTL.
@@ -495,11 +495,8 @@ a reading of the code, with its reason.
   which halves its states without changing its rules, sizes or invariants.
 - **Timing.** See the synthesis table. The half-open table's RAM and the packet store's data RAM take
   their inputs from registered copies of at most 16 tiles each; those copies still drive up to about
-  128 flip-flop inputs, and synthesis keeps them apart only through a keep attribute. mly_ftab
-  misses 360 MHz by 3,396 ps and the previous landing's mly_ctxm by 53,409 ps, both on nets of very
-  high fanout (the hint RAM's inputs to 128 tiles, the cache data RAM's read address to 544 tiles),
-  which need registered copies per group of tiles. mly_reasm has no synthesis figure (ABC ran out of
-  memory). mly_out applies a new queue count one cycle late, which is safe only
+  128 flip-flop inputs, and synthesis keeps them apart only through a keep attribute. mly_reasm has
+  no synthesis figure (see *Synthesis*). mly_out applies a new queue count one cycle late, which is safe only
   because the configuration changes while the unit is idle.
 - **Sign-off.** `make pnr` is not met for any unit. mly_host, the only unit laid out, fails hold
   after the flow's repair (-156 ps and -162,249 ps in total at the fast corner, from input ports
@@ -550,7 +547,17 @@ a reading of the code, with its reason.
   before the flow-end event of a flow that an earlier packet or command left ending at a full queue.
   After a table read error on a lookup during a flush, flush commands still on their way may be
   applied after the completion event; this case is not simulated. A walk interval below 8 cycles
-  acts as 8.
+  acts as 8. A flush sends a command only while mly_host's event queue has a place for it beside
+  every flush command still on its way to a flow end, so flush events are not dropped while the
+  host takes the event stream (`top.108`). Age commands are not paced that way, because one that
+  leaves its flow open retires like a packet and gives no place back. With `WALK_INTERVAL` below
+  about 12 cycles a walk over a table of flows that are all due could outrun the event port and drop
+  events; at the reset interval of 64 it stays far below it. The pacing does not count events of
+  other units or of host commands taken during a pass, flush commands still on their way after a
+  lookup read error (the count restarts then), nor a mark cleared early by an earlier descriptor of
+  an ending flow, and each of these can still lead to a dropped event. With 24 places and table
+  misses of 144 cycles a pass is limited to about 0.12 flows per cycle, an estimate from the places
+  and the round trip that no run measured.
 - **Segment buffer.** With more than 16 blocks holding failed writes, every segment read fails (gaps,
   no wrong bytes) until all those blocks are free, because the table of failed writes has no overflow
   path, and a mark clears only when its block is freed. A read that meets an unanswered write of its
