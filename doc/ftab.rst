@@ -214,7 +214,10 @@ request to the entry it waits for. I2 turns the hint bits into one read command 
 way of 2 beats or a pair of 4 beats) or into write jobs. I2 leaves a port to a read or write that
 the completion stage holds, whether or not that one is sent in this cycle, so I2 never waits for
 the completion's answer to be taken. A free entry comes from a counter after reset and then from a
-queue of released entries, one of each per table.
+queue of released entries, one of each per table (``mly_ftab_free``). The next free entry of each
+table waits in a register, together with a decoded copy of 256 bits, so I1 and W1 take their entry
+from flops and the flags of the new entry are set through the decoded copy. A released entry can be
+taken two cycles after it is freed.
 
 Write-backs enter their own two-entry queue. W0 compares the bucket like I0, and W1 takes a
 write-back entry, stores the write data and reads the bad places of the bucket on a second query

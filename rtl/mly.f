@@ -29,6 +29,7 @@ rtl/mly_tcpt_ends.sv
 rtl/mly_tcpt_queue.sv
 rtl/mly_tcpt.sv
 rtl/mly_ftab_rf.sv
+rtl/mly_ftab_free.sv
 rtl/mly_ftab_desc.sv
 rtl/mly_ftab_bad.sv
 rtl/mly_ftab_hint.sv

@@ -69,7 +69,7 @@ module mly_ftab
 
   // Request lane
   bucket_t bucket_mask;
-  ft_idx_t alloc_idx;
+  logic [TABLE_ENTRIES-1:0] alloc_onehot;
   ft_idx_t attach_idx;
   logic i1_alloc;
   logic i1_defer;
@@ -158,6 +158,7 @@ module mly_ftab
   // Write-back lane
   logic wb_alloc;
   ft_idx_t wb_alloc_idx;
+  logic [TABLE_ENTRIES-1:0] wb_alloc_onehot;
   logic wb_alloc_park;
   ft_idx_t wb_alloc_tail;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -239,7 +240,8 @@ module mly_ftab
       .i_wb_place_bucket(wb_place_bucket),
       .i_freeing(freeing),
       .i_wb_alloc(wb_alloc),
-      .i_wb_alloc_idx(wb_alloc_idx),
+      .i_wb_alloc_idx(wb_alloc_idx[TABLE_IDX_W-1:0]),
+      .i_wb_alloc_onehot(wb_alloc_onehot),
       .i_wb_alloc_desc(wb_alloc_desc),
       .i_wb_alloc_park(wb_alloc_park),
       .i_wb_alloc_tail(wb_alloc_tail),
@@ -258,7 +260,7 @@ module mly_ftab
       .i_done_job_held(done_job_held),
       .i_start_ready(ev_start_ready),
       .o_bucket_mask(bucket_mask),
-      .o_alloc_idx(alloc_idx),
+      .o_alloc_onehot(alloc_onehot),
       .o_attach_idx(attach_idx),
       .o_i1_alloc(i1_alloc),
       .o_i1_defer(i1_defer),
@@ -527,7 +529,7 @@ module mly_ftab
       .i_wb              (i_wb),
       .i_freeing         (freeing),
       .i_req_alloc       (i1_go && i1_alloc),
-      .i_req_alloc_idx   (alloc_idx),
+      .i_req_alloc_onehot(alloc_onehot),
       .i_req_alloc_bucket(i1_op_r.req.bucket),
       .i_older           (wb_older),
       .i_req_left        (req_left),
@@ -538,6 +540,7 @@ module mly_ftab
       .o_place_bucket    (wb_place_bucket),
       .o_alloc           (wb_alloc),
       .o_alloc_idx       (wb_alloc_idx),
+      .o_alloc_onehot    (wb_alloc_onehot),
       .o_alloc_park      (wb_alloc_park),
       .o_alloc_tail      (wb_alloc_tail),
       .o_alloc_req       (wb_alloc_req),
@@ -603,7 +606,7 @@ module mly_ftab
       .o_state(state),
       .i_i1_go(i1_go),
       .i_i1_alloc(i1_alloc),
-      .i_alloc_idx(alloc_idx),
+      .i_alloc_onehot(alloc_onehot),
       .i_i1_op_r(i1_op_r),
       .i_i1_defer(i1_defer),
       .i_attach_idx(attach_idx),
@@ -617,7 +620,7 @@ module mly_ftab
       .i_i2_ar_need(i2_ar_need),
       .i_i2_job_need(i2_job_need),
       .i_wb_alloc(wb_alloc),
-      .i_wb_alloc_idx(wb_alloc_idx),
+      .i_wb_alloc_onehot(wb_alloc_onehot),
       .i_wb_alloc_park(wb_alloc_park),
       .i_wb_alloc_tail(wb_alloc_tail),
       .i_wb_alloc_bucket(wb_alloc_req.bucket),

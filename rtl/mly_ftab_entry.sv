@@ -7,68 +7,68 @@ module mly_ftab_entry
   import mly_pkg::*;
   import mly_ftab_pkg::*;
 (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // Request lane: allocation in I1, a woken entry going on, commands in I2
-    input  logic             i_i1_go,
-    input  logic             i_i1_alloc,
-    input  ft_idx_t          i_alloc_idx,
+    input  logic                           i_i1_go,
+    input  logic                           i_i1_alloc,
+    input  logic       [TABLE_ENTRIES-1:0] i_alloc_onehot,
     /* verilator lint_off UNUSEDSIGNAL */
     // The key and record of the request are kept in the entry RAMs
-    input  ft_op_t           i_i1_op_r,
+    input  ft_op_t                         i_i1_op_r,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             i_i1_defer,
-    input  ft_idx_t          i_attach_idx,
-    input  logic             i_i1_park,
-    input  ft_idx_t          i_tail_idx,
-    input  logic             i_i1_resume_r,
-    input  ft_idx_t          i_i1_idx_r,
-    input  ft_idx_t          i_i1_idx,
-    input  logic             i_i2_fire,
-    input  ft_idx_t          i_i2_idx_r,
-    input  logic       [1:0] i_i2_ar_need,
-    input  logic       [1:0] i_i2_job_need,
+    input  logic                           i_i1_defer,
+    input  ft_idx_t                        i_attach_idx,
+    input  logic                           i_i1_park,
+    input  ft_idx_t                        i_tail_idx,
+    input  logic                           i_i1_resume_r,
+    input  ft_idx_t                        i_i1_idx_r,
+    input  ft_idx_t                        i_i1_idx,
+    input  logic                           i_i2_fire,
+    input  ft_idx_t                        i_i2_idx_r,
+    input  logic       [              1:0] i_i2_ar_need,
+    input  logic       [              1:0] i_i2_job_need,
     // Write-back lane
-    input  logic             i_wb_alloc,
-    input  ft_idx_t          i_wb_alloc_idx,
-    input  logic             i_wb_alloc_park,
-    input  ft_idx_t          i_wb_alloc_tail,
-    input  bucket_t          i_wb_alloc_bucket,
-    input  logic             i_wb_alloc_place_bad,
-    input  logic       [1:0] i_wb_job_take,
-    input  ft_idx_t    [1:0] i_wb_job_id,
-    input  logic             i_wb_free,
-    input  ft_idx_t          i_wb_free_idx,
+    input  logic                           i_wb_alloc,
+    input  logic       [TABLE_ENTRIES-1:0] i_wb_alloc_onehot,
+    input  logic                           i_wb_alloc_park,
+    input  ft_idx_t                        i_wb_alloc_tail,
+    input  bucket_t                        i_wb_alloc_bucket,
+    input  logic                           i_wb_alloc_place_bad,
+    input  logic       [              1:0] i_wb_job_take,
+    input  ft_idx_t    [              1:0] i_wb_job_id,
+    input  logic                           i_wb_free,
+    input  ft_idx_t                        i_wb_free_idx,
     // Main completion
-    input  logic             i_done_free,
-    input  ft_idx_t          i_done_free_idx,
-    input  logic             i_done_rd_set,
-    input  ft_idx_t          i_done_rd_idx,
-    input  logic       [1:0] i_done_rd_pend,
-    input  logic             i_done_rd_round2,
-    input  logic             i_done_wr_set,
-    input  ft_idx_t          i_done_wr_idx,
-    input  logic       [1:0] i_done_wr_pend,
-    input  logic             i_done_wr_place_bad,
-    input  logic             i_done_dep_resolve,
-    input  table_idx_t       i_done_dep_idx,
-    input  logic             i_done_dep_hit,
-    input  logic             i_done_wait,
-    input  ft_idx_t          i_done_wait_idx,
+    input  logic                           i_done_free,
+    input  ft_idx_t                        i_done_free_idx,
+    input  logic                           i_done_rd_set,
+    input  ft_idx_t                        i_done_rd_idx,
+    input  logic       [              1:0] i_done_rd_pend,
+    input  logic                           i_done_rd_round2,
+    input  logic                           i_done_wr_set,
+    input  ft_idx_t                        i_done_wr_idx,
+    input  logic       [              1:0] i_done_wr_pend,
+    input  logic                           i_done_wr_place_bad,
+    input  logic                           i_done_dep_resolve,
+    input  table_idx_t                     i_done_dep_idx,
+    input  logic                           i_done_dep_hit,
+    input  logic                           i_done_wait,
+    input  ft_idx_t                        i_done_wait_idx,
     // Port returns
-    input  logic       [1:0] i_rd_last,
-    input  ft_idx_t    [1:0] i_rd_idx,
-    input  logic       [1:0] i_rd_hit,
-    input  logic       [1:0] i_rd_rehit,
-    input  logic       [1:0] i_rd_err,
-    input  logic       [1:0] i_b_take,
+    input  logic       [              1:0] i_rd_last,
+    input  ft_idx_t    [              1:0] i_rd_idx,
+    input  logic       [              1:0] i_rd_hit,
+    input  logic       [              1:0] i_rd_rehit,
+    input  logic       [              1:0] i_rd_err,
+    input  logic       [              1:0] i_b_take,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the ID and the response code are used
-    input  axi_b_t     [1:0] i_b,
+    input  axi_b_t     [              1:0] i_b,
     /* verilator lint_on UNUSEDSIGNAL */
     // Entry state,
     // Entry state
-    output ft_state_t        o_state
+    output ft_state_t                      o_state
 );
 
   logic [FT_ENTRIES-1:0] busy_r;
@@ -108,24 +108,32 @@ module mly_ftab_entry
     end else begin
       // Allocation
       if (i_i1_go && i_i1_alloc) begin
-        busy_r[i_alloc_idx] <= 1'b1;
-        wr_class_r[i_alloc_idx] <= 1'b0;
-        wb_wait_r[i_alloc_idx] <= 1'b0;
-        dep_valid_r[i_alloc_idx] <= 1'b0;
-        lk_wait_r[i_alloc_idx] <= i_i1_defer;
-        rdone_r[i_alloc_idx] <= 1'b0;
-        park_r[i_alloc_idx] <= i_i1_park;
-        next_valid_r[i_alloc_idx] <= 1'b0;
+        for (int e = 0; e < TABLE_ENTRIES; e++) begin
+          if (i_alloc_onehot[e]) begin
+            busy_r[e] <= 1'b1;
+            wr_class_r[e] <= 1'b0;
+            wb_wait_r[e] <= 1'b0;
+            dep_valid_r[e] <= 1'b0;
+            lk_wait_r[e] <= i_i1_defer;
+            rdone_r[e] <= 1'b0;
+            park_r[e] <= i_i1_park;
+            next_valid_r[e] <= 1'b0;
+          end
+        end
       end
       if (i_wb_alloc) begin
-        busy_r[i_wb_alloc_idx] <= 1'b1;
-        wr_class_r[i_wb_alloc_idx] <= 1'b1;
-        wb_wait_r[i_wb_alloc_idx] <= !i_wb_alloc_park;
-        dep_valid_r[i_wb_alloc_idx] <= 1'b0;
-        lk_wait_r[i_wb_alloc_idx] <= 1'b0;
-        rdone_r[i_wb_alloc_idx] <= 1'b0;
-        park_r[i_wb_alloc_idx] <= i_wb_alloc_park;
-        next_valid_r[i_wb_alloc_idx] <= 1'b0;
+        for (int e = 0; e < TABLE_ENTRIES; e++) begin
+          if (i_wb_alloc_onehot[e]) begin
+            busy_r[TABLE_ENTRIES+e] <= 1'b1;
+            wr_class_r[TABLE_ENTRIES+e] <= 1'b1;
+            wb_wait_r[TABLE_ENTRIES+e] <= !i_wb_alloc_park;
+            dep_valid_r[TABLE_ENTRIES+e] <= 1'b0;
+            lk_wait_r[TABLE_ENTRIES+e] <= 1'b0;
+            rdone_r[TABLE_ENTRIES+e] <= 1'b0;
+            park_r[TABLE_ENTRIES+e] <= i_wb_alloc_park;
+            next_valid_r[TABLE_ENTRIES+e] <= 1'b0;
+          end
+        end
         if (i_wb_alloc_park) begin
           next_valid_r[i_wb_alloc_tail] <= 1'b1;
         end
@@ -215,13 +223,21 @@ module mly_ftab_entry
   always_ff @(posedge i_clk) begin
     // Allocation and links
     if (i_wb_alloc) begin
-      bucket_r[i_wb_alloc_idx] <= i_wb_alloc_bucket;
+      for (int e = 0; e < TABLE_ENTRIES; e++) begin
+        if (i_wb_alloc_onehot[e]) begin
+          bucket_r[TABLE_ENTRIES+e] <= i_wb_alloc_bucket;
+        end
+      end
       if (i_wb_alloc_park) begin
         next_wb_r[i_wb_alloc_tail] <= 1'b1;
       end
     end
     if (i_i1_go && i_i1_alloc) begin
-      bucket_r[i_alloc_idx] <= i_i1_op_r.req.bucket;
+      for (int e = 0; e < TABLE_ENTRIES; e++) begin
+        if (i_alloc_onehot[e]) begin
+          bucket_r[e] <= i_i1_op_r.req.bucket;
+        end
+      end
       if (i_i1_park) begin
         next_wb_r[i_tail_idx] <= 1'b0;
       end
@@ -239,14 +255,18 @@ module mly_ftab_entry
           (i_i1_op_r.init || (!i_i1_resume_r && i_i1_op_r.req.op == FOP_WRITE));
     end
     if (i_wb_alloc) begin
-      hit_r[i_wb_alloc_idx] <= 1'b0;
-      rehit_r[i_wb_alloc_idx] <= 1'b0;
-      rd_err_r[i_wb_alloc_idx] <= 1'b0;
-      wr_err_r[i_wb_alloc_idx] <= 1'b0;
-      err_port_r[i_wb_alloc_idx] <= '0;
-      round2_r[i_wb_alloc_idx] <= 1'b0;
-      wphase_r[i_wb_alloc_idx] <= !i_wb_alloc_park;
-      place_bad_r[i_wb_alloc_idx] <= i_wb_alloc_place_bad;
+      for (int e = 0; e < TABLE_ENTRIES; e++) begin
+        if (i_wb_alloc_onehot[e]) begin
+          hit_r[TABLE_ENTRIES+e] <= 1'b0;
+          rehit_r[TABLE_ENTRIES+e] <= 1'b0;
+          rd_err_r[TABLE_ENTRIES+e] <= 1'b0;
+          wr_err_r[TABLE_ENTRIES+e] <= 1'b0;
+          err_port_r[TABLE_ENTRIES+e] <= '0;
+          round2_r[TABLE_ENTRIES+e] <= 1'b0;
+          wphase_r[TABLE_ENTRIES+e] <= !i_wb_alloc_park;
+          place_bad_r[TABLE_ENTRIES+e] <= i_wb_alloc_place_bad;
+        end
+      end
     end
 
     if (i_done_rd_set) begin

@@ -36,7 +36,8 @@ module mly_ftab_issue
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [FT_ENTRIES-1:0] i_freeing,
     input logic i_wb_alloc,
-    input ft_idx_t i_wb_alloc_idx,
+    input table_idx_t i_wb_alloc_idx,
+    input logic [TABLE_ENTRIES-1:0] i_wb_alloc_onehot,
     input ft_desc_t i_wb_alloc_desc,
     input logic i_wb_alloc_park,
     input ft_idx_t i_wb_alloc_tail,
@@ -56,7 +57,7 @@ module mly_ftab_issue
     input logic i_start_ready,
     // Decisions and commands
     output bucket_t o_bucket_mask,
-    output ft_idx_t o_alloc_idx,
+    output logic [TABLE_ENTRIES-1:0] o_alloc_onehot,
     output ft_idx_t o_attach_idx,
     output logic o_i1_alloc,
     output logic o_i1_defer,
@@ -98,7 +99,6 @@ module mly_ftab_issue
 );
 
   localparam int unsigned INIT_CNT_W = LOG2_MAX + 1;
-  localparam int unsigned FRESH_W = TABLE_IDX_W + 1;
   localparam int unsigned FREE_CNT_W = TABLE_IDX_W + 2;
   localparam int unsigned WAKE_WAIT_MAX = 12;
 
@@ -247,20 +247,15 @@ module mly_ftab_issue
   logic [1:0] hint_bits;
 
 
-  // Free entries: fresh ones after reset, then returned ones
-  logic [FRESH_W-1:0] fresh_r;
-  logic fresh_avail;
-  logic free_fifo_valid;
-  table_idx_t free_fifo_head;
+  // Free entries
+  ft_idx_t alloc_idx;
   logic free_avail;
-  logic [TABLE_IDX_W:0] free_fifo_count;
+  table_idx_t free_next;
   logic [FREE_CNT_W-1:0] free_count;
 
   // I0 source: a woken entry first, then initialization while it runs, then a new request. A new
   // operation enters I1 only when an entry is certain to be free for it, so that it never holds
   // I1 against the woken entries whose completion frees the entries it waits for.
-  assign free_count = (fresh_avail ? FREE_CNT_W'(TABLE_ENTRIES - 32'(fresh_r)) : '0) +
-      FREE_CNT_W'(free_fifo_count);
   assign i0_new_ok = free_count > FREE_CNT_W'(o_i1_go && o_i1_alloc);
   assign i0_resume = wake_valid;
 
@@ -315,10 +310,11 @@ module mly_ftab_issue
     end
     // The entries taken in this cycle are not in the table yet
     if (o_i1_go && o_i1_alloc && o_i1_op.req.bucket == i0_op.req.bucket) begin
-      i0_match[o_alloc_idx] = 1'b1;
+      i0_match[TABLE_ENTRIES-1:0] = i0_match[TABLE_ENTRIES-1:0] | o_alloc_onehot;
     end
     if (i_wb_alloc && i_wb_alloc_desc.bucket == i0_op.req.bucket) begin
-      i0_match[i_wb_alloc_idx] = 1'b1;
+      i0_match[FT_ENTRIES-1:TABLE_ENTRIES] = i0_match[FT_ENTRIES-1:TABLE_ENTRIES] |
+          i_wb_alloc_onehot;
     end
   end
 
@@ -353,7 +349,7 @@ module mly_ftab_issue
       .i_req_idx (o_desc_idx),
       .i_req_desc(o_desc),
       .i_wb_we   (i_wb_alloc),
-      .i_wb_idx  (i_wb_alloc_idx[TABLE_IDX_W-1:0]),
+      .i_wb_idx  (i_wb_alloc_idx),
       .i_wb_desc (i_wb_alloc_desc),
       .i_raddr   (i1_resume_next),
       .o_desc    (i1_desc)
@@ -377,7 +373,7 @@ module mly_ftab_issue
   assign i1_late = o_i1_resume && i1_hint;
   assign o_i1_go = i1_valid_r && (o_i1_resume || free_avail) &&
       (!i1_late || hint_late_ready) && i2_load;
-  assign o_i1_idx = o_i1_resume ? o_i1_resume_idx : o_alloc_idx;
+  assign o_i1_idx = o_i1_resume ? o_i1_resume_idx : alloc_idx;
 
   always_comb begin
     o_attach_idx = '0;
@@ -392,50 +388,37 @@ module mly_ftab_issue
     end
   end
 
-  assign fresh_avail = !fresh_r[TABLE_IDX_W];
-  assign free_avail = fresh_avail || free_fifo_valid;
-  assign o_alloc_idx = {1'b0, fresh_avail ? fresh_r[TABLE_IDX_W-1:0] : free_fifo_head};
+  assign alloc_idx = {1'b0, free_next};
   assign o_i1_waiting = i1_valid_r && !o_i1_resume && !o_i1_op.init;
   assign o_req_left = o_i1_waiting && o_i1_go;
   assign init_alloc = o_i1_go && o_i1_alloc && o_i1_op.init;
   assign init_retire = i_done_free && i_done_free_init;
   assign o_desc_we = o_i1_go && o_i1_alloc;
-  assign o_desc_idx = o_alloc_idx[TABLE_IDX_W-1:0];
+  assign o_desc_idx = alloc_idx[TABLE_IDX_W-1:0];
   assign o_desc = desc_of(o_i1_op);
 
   // Keys go to the read ports under the new entry, and to the completion under the write-back
   // that a lookup reads beside, which compares it with the write data
   assign o_key_we = o_i1_go && !o_i1_resume && !o_i1_op.init && (o_i1_op.req.op == FOP_LOOKUP ||
       o_i1_op.req.op == FOP_LOOKUP_INSERT || o_i1_op.req.op == FOP_REPLACE);
-  assign o_key_idx = o_alloc_idx[TABLE_IDX_W-1:0];
-  assign o_done_key_idx = o_i1_defer ? o_attach_idx : o_alloc_idx;
+  assign o_key_idx = alloc_idx[TABLE_IDX_W-1:0];
+  assign o_done_key_idx = o_i1_defer ? o_attach_idx : alloc_idx;
   assign o_key = o_i1_op.req.key;
   assign o_seen = o_i1_op.req.rec.body.last_seen;
   assign o_dep_we = o_i1_go && o_i1_defer;
   assign o_dep_idx = o_attach_idx[TABLE_IDX_W-1:0];
-  assign o_dep = '{idx: o_alloc_idx[TABLE_IDX_W-1:0], tag: o_i1_op.req.tag};
+  assign o_dep = '{idx: alloc_idx[TABLE_IDX_W-1:0], tag: o_i1_op.req.tag};
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fresh_r <= '0;
-    end else if (o_i1_go && o_i1_alloc && fresh_avail) begin
-      fresh_r <= fresh_r + 1'b1;
-    end
-  end
-
-  mly_fifo #(
-      .WIDTH(TABLE_IDX_W),
-      .DEPTH(TABLE_ENTRIES)
-  ) u_free (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_done_free && !i_done_free_wb),
-      .o_ready(),
-      .i_data (i_done_free_idx[TABLE_IDX_W-1:0]),
-      .o_valid(free_fifo_valid),
-      .i_ready(o_i1_go && o_i1_alloc && !fresh_avail),
-      .o_data (free_fifo_head),
-      .o_count(free_fifo_count)
+  mly_ftab_free u_free (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_valid   (free_avail),
+      .o_idx     (free_next),
+      .o_onehot  (o_alloc_onehot),
+      .i_take    (o_i1_go && o_i1_alloc),
+      .i_free    (i_done_free && !i_done_free_wb),
+      .i_free_idx(i_done_free_idx[TABLE_IDX_W-1:0]),
+      .o_count   (free_count)
   );
 
   // Hint bits: a new lookup reads when it is taken, a woken lookup from I1
@@ -498,7 +481,7 @@ module mly_ftab_issue
   ) u_wb_way (
       .i_clk  (i_clk),
       .i_we   (i_wb_alloc),
-      .i_waddr(i_wb_alloc_idx[TABLE_IDX_W-1:0]),
+      .i_waddr(i_wb_alloc_idx),
       .i_wdata(i_wb_alloc_desc.way),
       .i_raddr(o_i1_go ? o_attach_idx[TABLE_IDX_W-1:0] : i2_attach_r),
       .o_rdata(wb_way)
@@ -617,7 +600,7 @@ module mly_ftab_issue
         .i_clk  (i_clk),
         .i_we   (o_i1_go && o_i1_park),
         .i_waddr(o_tail_idx),
-        .i_wdata(o_alloc_idx[TABLE_IDX_W-1:0]),
+        .i_wdata(alloc_idx[TABLE_IDX_W-1:0]),
         .i_raddr(free_idx[k]),
         .o_rdata(link_req[k])
     );
@@ -629,7 +612,7 @@ module mly_ftab_issue
         .i_clk  (i_clk),
         .i_we   (i_wb_alloc && i_wb_alloc_park),
         .i_waddr(i_wb_alloc_tail),
-        .i_wdata(i_wb_alloc_idx[TABLE_IDX_W-1:0]),
+        .i_wdata(i_wb_alloc_idx),
         .i_raddr(free_idx[k]),
         .o_rdata(link_wb[k])
     );
@@ -658,7 +641,7 @@ module mly_ftab_issue
 `ifndef SYNTHESIS
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_i1_go && o_i1_alloc |-> !i_state.busy[o_alloc_idx]);
+    o_i1_go && o_i1_alloc |-> !i_state.busy[alloc_idx]);
   a_link_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!(o_i1_go && o_i1_park) || !i_state.next_valid[o_tail_idx]) &&
@@ -670,7 +653,7 @@ module mly_ftab_issue
       i_wb_alloc_desc.bucket != o_i1_op.req.bucket);
   a_req_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_i1_go && o_i1_alloc |-> !o_alloc_idx[TABLE_IDX_W]);
+    o_i1_go && o_i1_alloc |-> !alloc_idx[TABLE_IDX_W]);
   // Parked entries: each is linked behind a busy entry of its bucket, waits in a wake queue or
   // sits in I1, so none is lost, and a woken one reaches I2 within a few free I2 cycles
   logic [1:0][3:0] wake_wait_r;

@@ -10,67 +10,67 @@ module mly_ftab_wb
   import mly_pkg::*;
   import mly_ftab_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  bucket_t                    i_bucket_mask,
-    input  logic                       i_init_busy,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  bucket_t                       i_bucket_mask,
+    input  logic                          i_init_busy,
     // Write-back channel
-    input  logic                       i_wb_valid,
-    output logic                       o_wb_ready,
-    input  ftab_req_t                  i_wb,
+    input  logic                          i_wb_valid,
+    output logic                          o_wb_ready,
+    input  ftab_req_t                     i_wb,
     // Tracking entries
     /* verilator lint_off UNUSEDSIGNAL */
     // Each reader looks at some of the entry flags
-    input  ft_state_t                  i_state,
+    input  ft_state_t                     i_state,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [FT_ENTRIES-1:0] i_freeing,
+    input  logic      [   FT_ENTRIES-1:0] i_freeing,
     // The request lane: its allocation in this cycle, and the requests taken that wait for one
-    input  logic                       i_req_alloc,
-    input  ft_idx_t                    i_req_alloc_idx,
-    input  bucket_t                    i_req_alloc_bucket,
-    input  older_t                     i_older,
-    input  logic                       i_req_left,
-    input  logic      [           2:0] i_req_wait_valid,
-    input  bucket_t   [           2:0] i_req_wait_bucket,
+    input  logic                          i_req_alloc,
+    input  logic      [TABLE_ENTRIES-1:0] i_req_alloc_onehot,
+    input  bucket_t                       i_req_alloc_bucket,
+    input  older_t                        i_older,
+    input  logic                          i_req_left,
+    input  logic      [              2:0] i_req_wait_valid,
+    input  bucket_t   [              2:0] i_req_wait_bucket,
     // Write-backs taken that wait for an entry, oldest first
-    output logic                       o_left,
-    output logic      [           1:0] o_place_valid,
-    output bucket_t   [           1:0] o_place_bucket,
+    output logic                          o_left,
+    output logic      [              1:0] o_place_valid,
+    output bucket_t   [              1:0] o_place_bucket,
     // Allocation, every cycle W1 holds a write-back
-    output logic                       o_alloc,
-    output ft_idx_t                    o_alloc_idx,
-    output logic                       o_alloc_park,
-    output ft_idx_t                    o_alloc_tail,
-    output ftab_req_t                  o_alloc_req,
-    output ft_desc_t                   o_alloc_desc,
-    output logic                       o_alloc_place_bad,
-    output bucket_t                    o_bad_query,
-    input  logic      [  TAB_WAYS-1:0] i_bad_query,
+    output logic                          o_alloc,
+    output ft_idx_t                       o_alloc_idx,
+    output logic      [TABLE_ENTRIES-1:0] o_alloc_onehot,
+    output logic                          o_alloc_park,
+    output ft_idx_t                       o_alloc_tail,
+    output ftab_req_t                     o_alloc_req,
+    output ft_desc_t                      o_alloc_desc,
+    output logic                          o_alloc_place_bad,
+    output bucket_t                       o_bad_query,
+    input  logic      [     TAB_WAYS-1:0] i_bad_query,
     // Record writes, per port
-    output logic      [           1:0] o_job_valid,
-    input  logic      [           1:0] i_job_ready,
-    output wr_job_t   [           1:0] o_job,
+    output logic      [              1:0] o_job_valid,
+    input  logic      [              1:0] i_job_ready,
+    output wr_job_t   [              1:0] o_job,
     // Write responses of write-back entries
-    input  logic      [           1:0] i_b_take,
-    input  ft_idx_t   [           1:0] i_b_id,
-    output logic      [           1:0] o_b_room,
+    input  logic      [              1:0] i_b_take,
+    input  ft_idx_t   [              1:0] i_b_id,
+    output logic      [              1:0] o_b_room,
     // Answers, and entries handed to the main completion
-    output logic                       o_rsp_valid,
-    input  logic                       i_rsp_ready,
-    output ftab_rsp_t                  o_rsp,
-    output logic                       o_handoff_valid,
-    input  logic                       i_handoff_ready,
-    output ft_idx_t                    o_handoff_idx,
+    output logic                          o_rsp_valid,
+    input  logic                          i_rsp_ready,
+    output ftab_rsp_t                     o_rsp,
+    output logic                          o_handoff_valid,
+    input  logic                          i_handoff_ready,
+    output ft_idx_t                       o_handoff_idx,
     // Frees: the main completion's write-back frees come first
-    input  logic                       i_main_free,
-    input  ft_idx_t                    i_main_free_idx,
-    output logic                       o_free,
-    output ft_idx_t                    o_free_idx
+    input  logic                          i_main_free,
+    input  ft_idx_t                       i_main_free_idx,
+    output logic                          o_free,
+    output ft_idx_t                       o_free_idx
 );
 
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned JOB_CNT_W = $clog2(JOB_DEPTH + 1);
-  localparam int unsigned FRESH_W = TABLE_IDX_W + 1;
   localparam int unsigned FREE_CNT_W = TABLE_IDX_W + 2;
   localparam int unsigned B_DEPTH = 4;
 
@@ -105,41 +105,23 @@ module mly_ftab_wb
 
   assign o_wb_ready = i_rst_n && queue_ready && !i_init_busy;
 
-  // Free write-back entries: fresh ones after reset, then returned ones
-  logic [FRESH_W-1:0] fresh_r;
-  logic fresh_avail;
-  logic free_fifo_valid;
-  table_idx_t free_fifo_head;
-  logic [TABLE_IDX_W:0] free_fifo_count;
+  // Free write-back entries
+  logic free_avail;
+  table_idx_t free_next;
   logic [FREE_CNT_W-1:0] free_count;
   logic free_push;
   table_idx_t free_push_idx;
 
-  assign fresh_avail = !fresh_r[TABLE_IDX_W];
-  assign free_count = (fresh_avail ? FREE_CNT_W'(TABLE_ENTRIES - 32'(fresh_r)) : '0) +
-      FREE_CNT_W'(free_fifo_count);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fresh_r <= '0;
-    end else if (o_alloc && fresh_avail) begin
-      fresh_r <= fresh_r + 1'b1;
-    end
-  end
-
-  mly_fifo #(
-      .WIDTH(TABLE_IDX_W),
-      .DEPTH(TABLE_ENTRIES)
-  ) u_free (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(free_push),
-      .o_ready(),
-      .i_data (free_push_idx),
-      .o_valid(free_fifo_valid),
-      .i_ready(o_alloc && !fresh_avail),
-      .o_data (free_fifo_head),
-      .o_count(free_fifo_count)
+  mly_ftab_free u_free (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .o_valid   (free_avail),
+      .o_idx     (free_next),
+      .o_onehot  (o_alloc_onehot),
+      .i_take    (o_alloc),
+      .i_free    (free_push),
+      .i_free_idx(free_push_idx),
+      .o_count   (free_count)
   );
 
   // W0: compare with every entry in flight and with both lanes' allocations in this cycle
@@ -158,10 +140,10 @@ module mly_ftab_wb
       w0_match[e] = i_state.busy[e] && (i_state.bucket[e] == w0_bucket);
     end
     if (i_req_alloc && i_req_alloc_bucket == w0_bucket) begin
-      w0_match[i_req_alloc_idx] = 1'b1;
+      w0_match[TABLE_ENTRIES-1:0] = w0_match[TABLE_ENTRIES-1:0] | i_req_alloc_onehot;
     end
     if (o_alloc && o_alloc_req.bucket == w0_bucket) begin
-      w0_match[o_alloc_idx] = 1'b1;
+      w0_match[FT_ENTRIES-1:TABLE_ENTRIES] = w0_match[FT_ENTRIES-1:TABLE_ENTRIES] | o_alloc_onehot;
     end
   end
 
@@ -225,7 +207,7 @@ module mly_ftab_wb
   end
 
   assign o_alloc = w1_valid_r;
-  assign o_alloc_idx = {1'b1, fresh_avail ? fresh_r[TABLE_IDX_W-1:0] : free_fifo_head};
+  assign o_alloc_idx = {1'b1, free_next};
   assign o_alloc_park = (w1_live != '0);
   assign o_alloc_tail = tail_idx;
   assign o_alloc_req = w1_req_r;
@@ -374,8 +356,7 @@ module mly_ftab_wb
 
 `ifndef SYNTHESIS
   a_alloc_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_alloc |-> fresh_avail || free_fifo_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc |-> free_avail);
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc |-> !i_state.busy[o_alloc_idx]);
   a_job_room :

@@ -5,6 +5,7 @@ rtl/mly_fifo.sv
 rtl/mly_rr_arb.sv
 rtl/mly_ftab_pkg.sv
 rtl/mly_ftab_rf.sv
+rtl/mly_ftab_free.sv
 rtl/mly_ftab_desc.sv
 rtl/mly_ftab_bad.sv
 rtl/mly_ftab_hint.sv
