@@ -33,7 +33,7 @@ the registers through `include/mly_regs.h`.
 | 65,536-entry half-open table with SYN-flood eviction rules and shrinking timeout, its RAM fed through registered copies of its inputs (mly_embr) | built, unit tested |
 | Packet store of 1,024 linked 64-byte cells with two readers (mly_pstore) | built, unit tested |
 | Flow table with hint array, four ways on two ports, serialized buckets (a request for a busy bucket parks behind it without holding others), bad places per bucket with a full-table filter, two lanes that take a request and a write-back in the same cycle with 256 tracking entries each, the entries' wide fields in register files, insert records stamped with the inserting packet's time, a lookup beside a write-back of its bucket served in one round trip, and the hint array behind registered copies per bank of 16 tiles (mly_ftab) | built, unit tested, at the top level |
-| Context manager with in-flight table, transaction memory, context cache, retry of signature collisions, write-backs on their own channel with 192 credits, a two-stage releaser at one job per cycle, the drain handshake with mly_reasm, table victims ended in the replacing entry's cell, the `IFT_USED` count, and the cache's RAMs, valid bits and victim pointers behind registered copies (mly_ctxm) | built, unit tested, at the top level |
+| Context manager with in-flight table, transaction memory, context cache, retry of signature collisions, write-backs on their own channel with 192 credits, a two-stage releaser at one job per cycle, the drain handshake with mly_reasm, table victims ended in the replacing entry's cell, the `IFT_USED` count, the cache's RAMs, valid bits and victim pointers behind registered copies, and one record RAM per cache way, so that a take and an evicting fill read in the same cycle (mly_ctxm) | built, unit tested, at the top level |
 | Four TCP/UDP engines in four pipeline stages, with in-order path, window checks, actions, commands, eviction items, anomaly events, queue-overflow reports, free-only descriptors for skipped segment records, released records paced by their queue and the out-of-order count taken from mly_reasm's summaries (mly_tcpt) | built, unit tested |
 | Out-of-order reassembly (mly_reasm): 256 slots, one per in-flight entry, in RAMs; items of a flow that waits for a record load, a compare, an allocation or a copy parked in per-slot lists, so other flows of the engine pass; ranges and index loaded from the reassembly record on the first item of a live period and written back at the drain; up to eight ranges per direction; both overlap policies with a byte compare under a read-beat share (`CNT_CMP_SKIP`), conflict events and flags; an acknowledgment inside a hole gives up only the bytes below it; the out-of-order share counted in `OOO_HELD`; the first record of each release marked; eviction | built, unit tested, at the top level. The engines do not yet drop segments for the share, and waits still sit in their units (see known issues) |
 | Segment buffer with write ordering (writes of one line back to back on one AXI ID, reads held behind them), free-block stack, quotas, eviction commands, failed-write marks and memory-error events of the segment port (mly_sbuf) | built, unit tested, at the top level (data, record and index blocks of mly_reasm, block return by mly_out, eviction) |
@@ -140,11 +140,13 @@ otherwise.
 | Target 1, scaled: 1,024 flows, 20,000 frames of 64 bytes over both inputs, in order, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.827 frames per cycle, input never held off; the cache holds these flows, so this is not target 1 | `make unit U=top` (`+test=throughput`) |
 | Target 1, scaled: 16,384 flows in a table of 2^14 buckets, 20,000 frames of 64 bytes over both inputs, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 95.1 lookups in flight on average (117 at most); with the walk 0.8266, never held off, 101.2 (133 at most). Every record and event agrees with the reference model in both runs | `make unit U=top` (`+test=target1`, `+test=target1 +walk=64`) |
 | Target 1 as stated: 1,000,000 flows in 4 Mi buckets, both inputs at 64-byte frames, 2 % of segments displaced (each chosen segment moved one to four places later in the input stream), 400 ns memory, 200,000 packets | 0.827 frames per cycle, input held off at most 16 beats | met: 0.8267 frames per cycle of 0.8267 offered, input never held off, 122.4 lookups in flight on average (141 at most), all 381,346 records agree with the reference model; with the walk at 64 cycles 0.8267, never held off, 130.9 (161 at most), all records agree. Each run took 16 minutes (10 CPU-minutes) beside other work | `make targets` (runs 1 and 2) |
+| Line rate with a full context cache: 4,096 flows picked up in a table of 2^14 buckets, 12,000 frames of 60 bytes of uniformly drawn flows and directions over both inputs, in order, 144-cycle memory, walk interval 64 | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 27.5 lookups in flight on average (41 at most); every record agrees with the reference model | `make unit U=top` (`+test=line_rate_full`) |
 | Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 52 cycles (48 in the previous landing; the context manager's lookup now takes four more stages) | `make unit U=top` (`+test=latency`) |
 | Target 2: cache hit whose reverse direction has a hole | 64 cycles | 52 cycles | `make unit U=top` (`+test=hole_latency`) |
 | Target 2: cache hit of direction 1 while direction 0's reassembly record is written back | 64 cycles | not met: up to 216 cycles in the rounds that meet a write-back | `make unit U=top` (`+test=writeback_hit`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 205 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 200 cycles | `make unit U=top` (`+test=latency`) |
+| Target 2: first segments of 24 new flows in a table of 1,024 buckets holding 316 flows, 144-cycle memory | 64 + 144 + 24 = 232 cycles | not met: 352 cycles at most, for the new flows whose home way was taken (see known issues) | `make unit U=top` (`+test=insert_latency`) |
 | Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 1,999 of 2,000; the miss is connection 1868 (172.16.7.76:38628 to 198.51.100.1:80), of which no byte of either side is delivered, and the run's records agree with the reference model, which loses it too | `make unit U=top` (`+test=syn_flood`) |
 | Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000, input never held off | `make long` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
 | Target 3 with drawn delays, scaled to 200 connections | 99 % delivered byte-exact | 200 of 200, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200`) |
@@ -400,6 +402,8 @@ a reading of the code, with its reason.
     two extra are likely the unreadable record and index block, which nothing names afterwards.
   - `top.96` (`quota_tail`): bytes refused at a quota above the last buffered range never become a
     gap (refused tail bytes, below).
+  - `top.111` (`insert_latency`): the first record of a new flow whose home way is taken leaves 352
+    cycles after its last beat, against 232 (inserts in two round trips, below).
 - **Flow ends at the ports.** Records of a flow can leave the output after its flow-end event has
   left the event stream. In `top.19` (a host that returns credits slowly) the final gaps follow the
   event by a cycle, and in `top.53` a victim's buffered range, read from segment memory, follows it
@@ -472,6 +476,17 @@ a reading of the code, with its reason.
   With one write-back per lookup the full-size rate drops from 0.829 to 0.818 lookups per cycle, not
   traced. A failed place that finds the bad-place table full takes its bucket and every bucket equal
   to it modulo 1,024 out of use until table initialization.
+- **Inserts in two round trips.** A new flow whose home way is taken by another flow, and whose
+  partner way a lookup does not read, needs a second table read, so its first record leaves 352
+  cycles after its last beat against target 2's 232 (`top.111`, `insert_latency`, 2 of 24 new flows
+  in a table of 1,024 buckets holding 316 flows). The insert cannot skip that read, because the new
+  record's generation is one more than the one stored in the free way, and only that way's record
+  holds it. A version that read the whole home pair for every lookup that may insert, with a full
+  bit per pair in the hint array, met target 2 (205 cycles) but was not landed. With pickup enabled,
+  as it is at reset, every cache miss of an established TCP flow may insert, and such lookups then
+  took 4.457 beats each and ran at 0.447 per cycle at full size, against the one 128-byte read per
+  lookup that target 1's table bandwidth allows (`make unit U=ftab` with `+test=full_size +insert`,
+  on that version).
 - **Context manager.** The full-bucket answer is decided two table reads after the packet, and a
   loading entry of the same bucket still refuses an insert, because its way is not known yet. The
   request head waits for any queued write-back of its bucket, not only one of its own record. No test
@@ -657,6 +672,16 @@ a reading of the code, with its reason.
   continuous assigns are not measured, and runs that stop on `$fatal` or a time-out (the known
   failures, and `syn_flood` in that run) write no database. The unit run `host.4` sends commands of
   five to sixteen beats, and with it mly_host's lines and branches are all reached (78 and 18).
+- **Random initial state.** Every run starts from random state (`make test`), and so do the
+  top-level runs 97 to 104 with seeds of their own, which leave a flow's in-flight entry to drain
+  with buffered data and then fill or evict it. The search for control state that decides progress
+  and is not reset was made by a script over every `always_ff` and by reading, not by a proof. It
+  found the two answer counters of the out-of-order write-back and record load, and FIFOs that
+  showed a valid entry in reset. Two-state testbench variables (`int`, `bit`) start at zero. On the
+  RTL before the fix, `random_filler` stops at the first edge on a RAM wrapper's address check, and
+  in nine seeds with that check let through it passed, so the hang itself is shown by
+  `random_evict` and by the out-of-order unit run `drain_fill`. `park_reorder +swap=50` (0.5 % of
+  the segments swapped) passed before the park-memory change as well.
 - **Testbench.** A top-level run stops after 200 errors (`+max_errors=N`). The credit returned in the
   first cycle after reset is checked only as offered, and no top-level run resets during an APB
   transfer. `overlap_attack` lets the block drop conflict events, which are checked against
