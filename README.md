@@ -124,11 +124,10 @@ The small top-level build (`top_small`) came later and adds one testbench build 
 minutes and two runs of 1.7 and 2.9 CPU minutes (`top_small.1` and `top_small.2`, measured beside
 other work). Both runs are in `SLOW_RUNS`, so they start as soon as their build is done.
 
-This landing's `.ci/run`, in a fresh clone with an empty HOME on the 8-core machine beside one
-synthesis and other simulations, took 51 minutes: lint, elab and test, then `make coverage-ci`,
-`make mutants` (45 rows) and `make formal` (16 proofs, the range decision's longest task 157 s).
-The new top runs add about 7 CPU minutes, `hole_crowd` (`top.91`) 4.4 of them. The two-core time
-was not measured.
+This landing's `.ci/run`, in a fresh clone with an empty HOME on the 8-core machine beside two
+syntheses, took 48 minutes: lint, elab and test (every run from random initial state), then
+`make coverage-ci`, `make mutants` (46 rows) and `make formal` (16 proofs, the range decision's
+longest task 281 s). The two-core time was not measured.
 
 ## Measured results
 
@@ -163,11 +162,11 @@ otherwise.
 | Copies of 40 consecutive 1,400-byte segments into blocks, writes answered 144 cycles late | | 74.5 to 74.9 cycles per segment (186 before writes of one line went out back to back) | `make unit U=sbuf` |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
-| Unit and top-level test runs | all pass | 338 passed, 9 failed: the 9 known failures listed below, all top-level runs; every other run passes | `make test` (in this landing's `.ci/run`) |
-| Deliberate test bugs | every row killed or waived | 45 rows: 40 killed, 2 waived in this landing's `.ci/run`; the 3 rows left (M042, M046, M047, drawn in this landing) were then killed on their own: M046 and M047 by the drain run `reasm.6`, which their row now names, and M042 by the out-of-order testbench's cycle watchdog, added after `.ci/run` showed that its directed runs waited without one | `make mutants` |
-| Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (2,748,589 states) no error in 169 s, cycle model (with the tag read in stage 1 and dispatch in stage 7, 635,965 states) no error in 167 s; run on the context manager's branch, whose RTL is the landed one | `make model` |
-| Formal proofs at small sizes (table below) | every proof passes | 16 of 16 (the packet-store check bounded at 8 cycles), 157 s for the longest proof | `make formal` |
-| Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (328 databases) | 90 % in every unit | 99.6 % of lines (7,490 of 7,520) and 98.7 % of branches (2,414 of 2,446), every unit at 96.6 % or more (mly_sbuf's branches are the lowest) | `make coverage-ci` |
+| Unit and top-level test runs, every run from random initial state | all pass | 371 passed, 10 failed: the 10 known failures listed below, all top-level runs; every other run passes | `make test` (in this landing's `.ci/run`) |
+| Deliberate test bugs | every row killed or waived | 46 rows: 44 killed, 2 waived | `make mutants` (in this landing's `.ci/run`) |
+| Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (2,748,589 states) no error in 169 s, cycle model (with the tag read in stage 1 and dispatch in stage 7, 635,965 states) no error in 167 s; run in the previous landing on its RTL, and not run again after this landing's change of the cache read ports and the drain's hold, which the models do not describe | `make model` |
+| Formal proofs at small sizes (table below) | every proof passes | 16 of 16 (the packet-store check bounded at 8 cycles), 281 s for the longest proof | `make formal` (in this landing's `.ci/run`) |
+| Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (362 databases) | 90 % in every unit | 99.8 % of lines (7,650 of 7,665) and 99.3 % of branches (2,462 of 2,480), every unit at 96.9 % or more (mly_pstore's branches are the lowest) | `make coverage-ci` |
 | Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources of the third landing before this one (see known issues); 139 minutes with three jobs | `make coverage` |
 
 ### Formal proofs
@@ -204,19 +203,19 @@ holds inside the block. The landing column names the landing whose RTL was synth
 
 | unit | cells | area (um2) | worst slack (ps) | register to register (ps) | landing | make target |
 |---|---|---|---|---|---|---|
-| mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | five before | `make synth UNIT=mly_parse` |
-| mly_key | 58,312 | 10,173 | +107 | +1,470 | four before | `make synth UNIT=mly_key` |
-| mly_out | 159,905 | 35,355 | +50 | +130 | three before | `make synth UNIT=mly_out` |
-| mly_tcpt (one engine) | 190,594 | 37,499 | -139 | +561 | previous | `make synth UNIT=mly_tcpt` |
-| mly_age | 18,490 | 3,929 | +830 | +1,838 | three before | `make synth UNIT=mly_age` |
-| mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | five before | `make synth UNIT=mly_sbuf` |
-| mly_ftab | 398,906 | 561,455 | -1,913 | -1,913 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
-| mly_ctxm | 620,905 | 408,711 | -970 | -970 | this | `make synth UNIT=mly_ctxm ABC_AREA=1` |
-| mly_ctxm, RTL of the previous landing | 617,842 | 403,015 | -64,954 | -64,954 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
-| mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | six before | `make synth UNIT=mly_ctxm_ift` |
-| mly_csr | 41,473 | 5,719 | +344 | +1,998 | five before | `make synth UNIT=mly_csr` |
-| mly_pstore | 11,073 | 28,233 | +953 | +1,744 | four before | `make synth UNIT=mly_pstore` |
-| mly_embr | 137,522 | 450,560 | +492 | +1,058 | four before | `make synth UNIT=mly_embr` |
+| mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | six before | `make synth UNIT=mly_parse` |
+| mly_key | 58,312 | 10,173 | +107 | +1,470 | five before | `make synth UNIT=mly_key` |
+| mly_out | 159,905 | 35,355 | +50 | +130 | four before | `make synth UNIT=mly_out` |
+| mly_tcpt (one engine) | 190,594 | 37,499 | -139 | +561 | two before | `make synth UNIT=mly_tcpt` |
+| mly_age | 18,490 | 3,929 | +830 | +1,838 | four before | `make synth UNIT=mly_age` |
+| mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | six before | `make synth UNIT=mly_sbuf` |
+| mly_ftab | 398,906 | 561,455 | -1,913 | -1,913 | previous | `make synth UNIT=mly_ftab ABC_AREA=1` |
+| mly_ctxm | 620,905 | 408,711 | -970 | -970 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
+| mly_ctxm, older RTL | 617,842 | 403,015 | -64,954 | -64,954 | two before | `make synth UNIT=mly_ctxm ABC_AREA=1` |
+| mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | seven before | `make synth UNIT=mly_ctxm_ift` |
+| mly_csr | 41,473 | 5,719 | +344 | +1,998 | six before | `make synth UNIT=mly_csr` |
+| mly_pstore | 11,073 | 28,233 | +953 | +1,744 | five before | `make synth UNIT=mly_pstore` |
+| mly_embr | 137,522 | 450,560 | +492 | +1,058 | five before | `make synth UNIT=mly_embr` |
 | mly_host | 19,109 | 3,669 | +34 | +1,155 | this | `make synth UNIT=mly_host` |
 
 mly_ftab and mly_ctxm were mapped with the flow's area script for ABC (`ABC_AREA=1`), because with
@@ -226,7 +225,15 @@ of mly_sbuf and mly_csr are of RTL older than this landing's (writes of one line
 registers), and were not run again. mly_pstore's row was synthesized with one read port, and
 `syn/config.mk` now gives it the two that mly_top gives it.
 
-Neither mly_ftab nor mly_ctxm meets 360 MHz yet. In both, the nets of very high fanout that the
+Neither mly_ftab nor mly_ctxm meets 360 MHz yet on the figures of the table, which are of the
+previous landing's RTL. In this landing the next free entry of each of mly_ftab's tracking tables
+moved into a register with a decoded copy (mly_ftab_free), and mly_ctxm's cache record RAM was
+split into one RAM per way. A synthesis of the first change, together with a change of the hint
+array that was not landed (a full bit per pair, which doubles the array), gave 405,820 cells, a
+worst slack of -77 ps on the port `o_wb_ready` and +174 ps register to register. Syntheses of the
+landed RTL of both units (`make synth UNIT=mly_ftab ABC_AREA=1` and `UNIT=mly_ctxm`) were still in
+ABC after 70 minutes when the landing was cut, so their figures are not known. The rest of this
+paragraph is of the previous landing's runs. In both, the nets of very high fanout that the
 previous runs showed are gone. The hint RAM's 128 tiles take their inputs from registered copies
 per bank of 16 tiles, the completion addresses its reads from registered copies in a stage of its
 own, and neither is on a failing path. The worst paths of mly_ftab (-1,913 ps, 10,657 endpoints,
