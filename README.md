@@ -485,15 +485,27 @@ a reading of the code, with its reason.
   to it modulo 1,024 out of use until table initialization.
 - **Inserts in two round trips.** A new flow whose home way is taken by another flow, and whose
   partner way a lookup does not read, needs a second table read, so its first record leaves 352
-  cycles after its last beat against target 2's 232 (`top.111`, `insert_latency`, 2 of 24 new flows
-  in a table of 1,024 buckets holding 316 flows). The insert cannot skip that read, because the new
-  record's generation is one more than the one stored in the free way, and only that way's record
-  holds it. A version that read the whole home pair for every lookup that may insert, with a full
-  bit per pair in the hint array, met target 2 (205 cycles) but was not landed. With pickup enabled,
-  as it is at reset, every cache miss of an established TCP flow may insert, and such lookups then
-  took 4.457 beats each and ran at 0.447 per cycle at full size, against the one 128-byte read per
-  lookup that target 1's table bandwidth allows (`make unit U=ftab` with `+test=full_size +insert`,
-  on that version).
+  cycles after its last beat against target 2's 232 (`top.111`, `insert_latency`, 2 to 5 of 24 new
+  flows in a table of 1,024 buckets holding 316 flows). The insert cannot skip that read, because
+  the new record's generation is one more than the one stored in the free way, and only that way's
+  record holds it. Two designs were built and measured, and neither was landed, so target 2 is not
+  met for these inserts:
+  - Reading the whole home pair for every lookup that may insert, with a full bit per pair in the
+    hint array, met target 2 (205 cycles). With pickup enabled, as it is at reset, every cache miss
+    of an established TCP flow may insert, and such lookups then took 4.457 beats each and ran at
+    0.447 per cycle at full size, against the one 128-byte read per lookup that target 1's table
+    bandwidth allows (`make unit U=ftab` with `+test=full_size +insert`, on that version).
+  - Keeping in each way a copy of its partner's valid bit and generation (two record bytes, taken
+    from the packet counts, which became 24 bits), written by a four-beat burst over the pair with
+    every insert, replace and delete, let an insert into a free partner that was not read take one
+    round trip (154 cycles in the flow-table unit's `latency` run, 10 over the memory latency).
+    `top.111` then had 1 of 24 first records late, still at 352 cycles, because a new flow whose
+    home pair is full and whose other pair was not read still needs the second read, and a record
+    holds no copy of the other pair. The bursts double the write beats of an insert, and the
+    flow-table unit run `wake` failed: behind an insert storm on one port, a woken request was sent
+    18 and 29 cycles after the write response it waited for, against 16 (11 and 13 before).
+  Copies of all three other ways would need 16 more record bits and a second write burst, on the
+  other port, for every insert and delete.
 - **Context manager.** The full-bucket answer is decided two table reads after the packet, and a
   loading entry of the same bucket still refuses an insert, because its way is not known yet. The
   request head waits for any queued write-back of its bucket, not only one of its own record. No test
