@@ -26,9 +26,11 @@ for dir in "$@"; do
   declare -A slack=() tns=()
   other=""
 
-  cells=$(awk '$3 == "cells" { print $1; exit }' "$reports/synth_stat.txt" 2>/dev/null)
-  area=$(sed -n "s/.*Chip area for module .*: \([0-9.]*\).*/\1/p" "$reports/synth_stat.txt" 2>/dev/null |
-    head -1)
+  # A hierarchical run lists each module, then the whole design under its hierarchy heading
+  cells=$(awk '/=== design hierarchy ===/ { whole = 1 } $3 == "cells" { n = $1; if (whole) exit }
+    END { print n }' "$reports/synth_stat.txt" 2>/dev/null)
+  area=$(sed -n "s/.*Chip area for \(top \)\{0,1\}module .*: \([0-9.]*\).*/\2/p" \
+    "$reports/synth_stat.txt" 2>/dev/null | tail -1)
   [ -n "$cells" ] && [ -n "$area" ] || misses+=("no synthesis report")
 
   if [ $layout -eq 1 ]; then
