@@ -1384,7 +1384,7 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
 
   f->last_seen = rtime(ts);
   d->pkts++;
-  d->bytes += len;
+  d->bytes = (d->bytes + len) & MLY_REC_BYTES_MASK;
   if (!d->started) start_dir(d, desc->seq);
   flow_start(fr, rdir, ts);
 
@@ -1498,7 +1498,7 @@ static void udp_datagram(fref_t *fr, int cdir, const mly_desc_t *desc, const uin
   uint32_t len = (uint32_t)desc->pl_len;
   f->last_seen = rtime(ts);
   d->pkts++;
-  d->bytes += len;
+  d->bytes = (d->bytes + len) & MLY_REC_BYTES_MASK;
   flow_start(fr, rdir, ts);
   if (f->action == MLY_ACT_HEADERS)
     emit_flow(fr, MLY_REC_HEADER, rdir, 0, (uint32_t)desc->pl_offset, ts, 0, frame, (uint32_t)desc->pl_offset);
