@@ -458,7 +458,7 @@ tied high.
      - one, within a fixed number of cycles and never waiting for memory: ``SBS_OK`` with ``block``
        and ``prefix``, or ``SBS_FLOW_QUOTA``, ``SBS_PREFIX_QUOTA``, ``SBS_NO_BLOCK``
    * - ``SB_FREE``
-     - ``block``, ``src_ipv6``, ``src_addr``, ``handoff``
+     - ``block``, ``src_ipv6``, ``src_addr``, ``handoff``, ``keep_charge``
      - none
    * - ``SB_READ``
      - ``tag``, ``block``, ``line``, ``count``
@@ -482,7 +482,9 @@ its ``owner`` (key and flow ID) enters the eviction list. An allocation with ``c
 to the same set as the allocation before it, and its refusal is not counted when an earlier
 allocation of the set was refused. mly_reasm sets it on every allocation of a segment but the
 first. ``SB_FREE`` must carry the same source as
-its allocation, and gives the quota back at once. With ``handoff`` clear the block returns to the pool after
+its allocation, and gives the quota back at once. With ``keep_charge`` set it gives nothing back and
+the source is not used. mly_reasm sets it only for a reassembly record that it could not read,
+because only the record names the sender charged for it. With ``handoff`` clear the block returns to the pool after
 every write to it that was accepted earlier has been answered. With ``handoff`` set the block has
 gone to mly_out in a released record, and mly_out frees it after its last read.
 

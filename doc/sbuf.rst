@@ -59,6 +59,11 @@ For example, with ``QUOTA_PREFIX = 5`` and five blocks held by senders in 10.1.2
 allocation for 10.1.2.9 is answered ``SBS_PREFIX_QUOTA`` 13 cycles after it entered, and the first
 free of one of those blocks lets the allocation after it through.
 
+A free with ``keep_charge`` set runs through the same stages and returns its block, but leaves the
+counter as it was. mly_reasm sends it for a reassembly record that it could not read, because
+only that record names the sender that was charged for it. The charge then stays until reset,
+like the charges of the blocks that only the unreadable record named.
+
 Free pool
 ---------
 
@@ -199,7 +204,8 @@ per block. Run 8 of the unit testbench checks it.
 Assertions
 ----------
 
-``a_count_kept`` (mly_sbuf_pool) checks that the free count equals the numbers in the cache, the
+``a_free_counted`` (mly_sbuf_quota) checks that every free without ``keep_charge`` finds its counter
+above zero. ``a_count_kept`` (mly_sbuf_pool) checks that the free count equals the numbers in the cache, the
 buffer, the stack and the fresh counter, and ``a_none_lost`` that the free count and the allocated
 blocks add up to the pool, so no block is leaked. ``a_take_free_block`` and ``a_free_allocated``
 keep a shadow bit per block and check that an allocation takes a block that is not allocated and that
@@ -222,7 +228,8 @@ holds for any mapping of senders to counters. It follows one counter that the so
 proves, unbounded, that the count the last stage reads, forwarded or from the RAM, equals that
 counter's grants less its frees, that a grant never takes the counter past ``QUOTA_PREFIX`` and
 that a granted allocation's ``held`` is below ``QUOTA_FLOW``. Frees are assumed to find their
-counter above zero, as they do when every block is freed with the source of its allocation.
+counter above zero, as they do when every block is freed with the source of its allocation, and a
+free with ``keep_charge`` may name any sender and counts nothing.
 
 Tests
 -----

@@ -624,8 +624,10 @@ package mly_pkg;
     sb_owner_t owner;
     // Follows the allocation before it in one set, whose first refusal alone is counted
     logic chained;
-    // SB_FREE
+    // SB_FREE. A free with keep_charge leaves the prefix counters as they are, for a block whose
+    // charged sender is not known.
     logic handoff;
+    logic keep_charge;
     // SB_READ and SB_WRITE
     logic [LINE_W-1:0] line;
     logic [LINE_W-1:0] count;

@@ -245,6 +245,7 @@ module mly_reasm_ret
     o_free.owner = '0;
     o_free.chained = 1'b0;
     o_free.handoff = free_handoff_r;
+    o_free.keep_charge = 1'b0;
     o_free.line = '0;
     o_free.count = '0;
     o_free.last = 1'b0;

@@ -56,6 +56,7 @@ module mly_sbuf_quota
     logic [BLOCK_W-1:0] block;
     logic [PREFIX_W-1:0] prefix;
     logic handoff;
+    logic keep_charge;
   } op_t;
 
   logic accept;
@@ -91,6 +92,7 @@ module mly_sbuf_quota
     op_in.held = i_req.held;
     op_in.block = i_req.block;
     op_in.handoff = i_req.handoff;
+    op_in.keep_charge = i_req.keep_charge;
   end
 
   // Source prefix
@@ -192,7 +194,7 @@ module mly_sbuf_quota
   assign prefix_over = count >= i_cfg.quota_prefix;
   assign granted = valid_r[LAST] && op.alloc && !flow_over && !prefix_over && i_avail;
   assign o_take = granted;
-  assign wr_en = granted || (valid_r[LAST] && !op.alloc);
+  assign wr_en = granted || (valid_r[LAST] && !op.alloc && !op.keep_charge);
   assign wr_value = op.alloc ? count + 1'b1 : ((count == '0) ? '0 : count - 1'b1);
 
   // Answers, owners and frees
@@ -302,7 +304,7 @@ module mly_sbuf_quota
   assert property (@(posedge i_clk) disable iff (!i_rst_n) record_out |-> owner_held);
   a_free_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[LAST] && !op.alloc |-> count != '0);
+    valid_r[LAST] && !op.alloc && !op.keep_charge |-> count != '0);
 
   // Blocks held per counter, from grants and frees, against the counter the last stage reads
   logic [15:0] held_per_prefix[PREFIX_ENTRIES];
@@ -311,7 +313,7 @@ module mly_sbuf_quota
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int n = 0; n < PREFIX_ENTRIES; n++) held_per_prefix[n] <= '0;
-    end else if (valid_r[LAST] && (granted || !op.alloc)) begin
+    end else if (wr_en) begin
       held_per_prefix[op.prefix] <= op.alloc ? prefix_held + 1'b1 : prefix_held - 1'b1;
     end
   end

@@ -79,20 +79,23 @@ module fv_sbuf_quota
   end
 
   // Requests are allocations and frees. A free names a block of its own sender, so it finds its
-  // prefix holding blocks when it reaches the last stage.
+  // prefix holding blocks when it reaches the last stage. A free with keep_charge may name any
+  // sender and counts nothing.
   logic last_valid;
   logic last_alloc;
   logic last_ours;
+  logic last_charged;
 
   assign last_valid = dut.valid_r[LAST];
   assign last_alloc = dut.op.alloc;
-  assign last_ours  = last_valid && dut.op.prefix == i_prefix;
+  assign last_ours = last_valid && dut.op.prefix == i_prefix;
+  assign last_charged = last_alloc || !dut.op.keep_charge;
 
   logic [15:0] held_r;
 
   always_comb begin
     if (i_valid) assume (i_req.op == SB_ALLOC || i_req.op == SB_FREE);
-    if (i_rst_n && last_ours && !last_alloc) assume (held_r != '0);
+    if (i_rst_n && last_ours && !last_alloc && last_charged) assume (held_r != '0);
   end
 
   // Blocks the followed prefix holds, counted from grants and frees
@@ -100,7 +103,7 @@ module fv_sbuf_quota
     if (!i_rst_n) begin
       held_r <= '0;
     end else if (last_ours) begin
-      if (!last_alloc) held_r <= held_r - 1'b1;
+      if (!last_alloc && last_charged) held_r <= held_r - 1'b1;
       else if (take) held_r <= held_r + 1'b1;
     end
   end

@@ -230,6 +230,8 @@ module tb_sbuf;
     logic [128:0] source;
     int unsigned held;
     bit record;
+    // A free that gives no charge back
+    bit keep;
   } qop_t;
   qop_t qops[$];
   int unsigned prefix_count[PREFIX_ENTRIES];
@@ -331,11 +333,11 @@ module tb_sbuf;
     flow_busy[flow] = 1;
     allocs_open++;
     qops.push_back('{alloc: 1, flow : flow, source: source_of(flow), held: flow_held[flow],
-                   record: record});
+                   record: record, keep: 0});
     rq_q.push_back(q);
   endtask
 
-  task automatic free_block(int unsigned block, bit handoff);
+  task automatic free_block(int unsigned block, bit handoff, bit keep = 0);
     sb_req_t q;
     int flow = flow_of[block];
     q = '0;
@@ -344,7 +346,9 @@ module tb_sbuf;
     q.src_ipv6 = flow_v6[flow];
     q.src_addr = flow_src[flow];
     q.handoff = handoff;
-    qops.push_back('{alloc: 0, flow : flow, source: source_of(flow), held: 0, record: 0});
+    q.keep_charge = keep;
+    qops.push_back('{alloc: 0, flow : flow, source: source_of(flow), held: 0, record: 0,
+                   keep: keep});
     owned[block] = 0;
     owned_count--;
     flow_held[flow]--;
@@ -650,6 +654,7 @@ module tb_sbuf;
   task automatic apply_frees();
     while (qops.size() != 0 && !qops[0].alloc) begin
       qop_t f = qops.pop_front();
+      if (f.keep) continue;
       if (!prefix_index_of.exists(f.source)) fail("free of a prefix never allocated");
       else if (prefix_count[prefix_index_of[f.source]] == 0) fail("prefix count below zero");
       else prefix_count[prefix_index_of[f.source]]--;
@@ -1204,6 +1209,7 @@ module tb_sbuf;
   endtask
 
   task automatic case_quota();
+    int unsigned refused_before;
     cfg.quota_flow   = 3;
     cfg.quota_prefix = 5;
     // Flow quota
@@ -1223,10 +1229,15 @@ module tb_sbuf;
     end
     if (seen_prefix_quota == 0) fail("prefix quota never refused");
     if (flow_held[7] != 2) fail("flow of another prefix was refused");
-    // A free gives the prefix one block back
+    // A free gives the prefix one block back, and a free with keep_charge gives nothing back
     if (pick_flow_block(1) > 0) free_block(pick_flow_block(1), 0);
     alloc(2, 0);
     wait_idle();
+    if (pick_flow_block(3) > 0) free_block(pick_flow_block(3), 0, 1);
+    refused_before = seen_prefix_quota;
+    alloc(4, 0);
+    wait_idle();
+    if (seen_prefix_quota != refused_before + 1) fail("a free with keep_charge gave its prefix a block back");
     free_all();
     wait_idle();
     cfg.quota_flow   = 16'hffff;
