@@ -90,7 +90,8 @@ direction. The part that carries the retire always goes last.
      - stages 2 and 3: rebasing, window and quota settling, the range decision and the blocks a
        segment still needs
    * - ``mly_reasm_load``
-     - record loads: reads of the record and the index blocks, held for the item's next pass
+     - record loads: reads of the record and the index blocks, held for the item's next pass, and
+       the frees of what a failed read leaves unused
    * - ``mly_reasm_wb``
      - drains: write-back of the record and the index blocks, and the drain answers
    * - ``mly_reasm_range``
@@ -374,10 +375,30 @@ for each direction's blocks, the copy-failed mark of each slice, and the timesta
 mark of each range, spread over bits ``[29:20]`` of the 64 index entries.
 
 A failed read makes the load give up the directions it covers: a failed record read loses both,
-and a failed index read loses its direction. Those directions go on with nothing buffered, their
-bytes become part of a hole that the next acknowledgment or age check abandons once the direction
-buffers again, and the blocks that only the unreadable block named stay allocated until reset. A
-failed write-back reads the slot's rows again and frees every block of the flow, the data blocks named by the index, the index
+and a failed index read loses its direction. Those directions go on with nothing buffered, and
+their bytes become part of a hole that the next acknowledgment or age check abandons once the
+direction buffers again. Once every read is answered and before the item is offered, the load frees
+the unreadable block, and the record as well when no direction is left. Only the blocks that the
+unreadable block alone named stay allocated until reset: the index and data blocks of an unreadable
+record, or the data blocks of an unreadable index block.
+
+The frees of a readable record and of an index block carry the sender that the record names for
+them. An unreadable record is freed with ``keep_charge`` set, because only the record itself says
+which sender was charged for it, so mly_sbuf leaves the prefix counters alone and that sender stays
+charged for one block until reset. The pass of an item whose load left no direction always sends a
+summary, with ``rrec_valid`` clear, even when the item would send none otherwise (an age check,
+an eviction, a pure acknowledgment or the acknowledgment part of a data segment). The flow record
+then never names a record that went back to the pool, so no later load reads a block that another
+flow may hold.
+
+For example, a flow buffers ``[300, 700)`` in direction 0 and ``[500, 600)`` in direction 1 and
+drains, and its next item loads the record. If the record read fails, the record goes back to the
+pool and both index blocks and every data block stay allocated. If only the index read of
+direction 0 fails, that index block goes back, the data blocks of direction 0 stay allocated, and
+direction 1 goes on from the record as after any load. When direction 1 empties later, its index
+block and the record are freed as usual.
+
+A failed write-back reads the slot's rows again and frees every block of the flow, the data blocks named by the index, the index
 blocks and the record, before the drain is answered with ``o_drain_done_lost``. mly_ctxm then
 clears ``rrec_valid``, and the flow's directions go on as after a failed load.
 
@@ -496,9 +517,10 @@ must be freed exactly once and never written after they went to mly_out, every i
 retired once, and the counters must match. A record or index write (``SB_WRITE``) must be one line
 into a held block that never took segment bytes, and no copy may go into a block that took such a
 write. Each run ends by acknowledging past every hole, so every direction empties and every block,
-records and index blocks included, must be back in the pool, except the blocks of records whose
-load the run made fail. The model keeps the lines of record and index writes as they are answered,
-and a read (``SB_READ``) returns them, answered 2 to 60 cycles late (with ``+readdelay``, that many
+records and index blocks included, must be back in the pool, except the blocks that only an
+unreadable record or index block named. A free must set ``keep_charge`` exactly when it returns a
+held record block that the run made unreadable. The model keeps the lines of record and index
+writes as they are answered, and a read (``SB_READ``) returns them, answered 2 to 60 cycles late (with ``+readdelay``, that many
 cycles late) after every write accepted before it, in order among reads. A read of a block that is
 not a held record or index block fails the run.
 
@@ -510,8 +532,9 @@ other without a hole or an overlap, each gap ending where its record starts, and
 ``rcv_nxt``. A drain of a flow with buffered data
 must be answered without ``lost`` unless the run fails write-backs (``+wberr``), and a lost drain
 drops the flow's ranges in the model. With ``+loadfail`` the first item after a drain makes the
-record read fail for that share of the loads, every later read of that record fails too, and the
-model drops the flow's ranges before that item.
+record read fail for that share of the loads, every read of that block fails until it is freed,
+and the model drops the flow's ranges before that item. When a load leaves no direction, the
+model expects a summary with ``rrec_valid`` clear from the item that made the load.
 
 Compares are answered 2 to 60 cycles late (with ``+cmpdelay``, that many cycles late) from the block
 bytes at that time, each after every write accepted before it, and fail when they cover a line whose
@@ -627,9 +650,19 @@ payload + 4) / 64)`` as the engine model builds the frame length.
      - four flows, one per engine, buffer a range and drain, then each gets 100 segments while its
        record load waits 2,000 cycles; more items are parked than the park memory holds, engine
        items must wait for an entry, and every item is delivered
+   * - ``drain_fill``
+     - a flow buffers a range and drains, and the filler of its hole loads the record and releases
+       both pieces
+   * - ``load_lost``
+     - four flows buffer and drain, then their loads fail: flow 0 on its record, flow 1 on the
+       index block of direction 0 while direction 1 buffers on, flow 2 on the index block of its
+       only buffering direction, flow 3 on both index blocks. A data segment, a hole filler, a pure
+       acknowledgment and an eviction make the loads. At the end exactly the blocks that the
+       unreadable blocks alone named, as read from segment memory, are still allocated, and only
+       flow 0's record was freed with ``keep_charge``
 
 Commands are 2 % of the items in the other runs. With assertions on (``make unit U=reasm``), all
-47 runs pass.
+49 runs pass.
 
 Limitations
 -----------

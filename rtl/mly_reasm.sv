@@ -489,6 +489,7 @@ module mly_reasm
       .i_addr              (addr_r[4]),
       .i_untracked         (s4_untracked_r),
       .i_load              (s4_load_r),
+      .i_fill              (fill_pass_r[4]),
       .i_known             (s4_known_r),
       .i_rcv               (s4_rcv_r),
       .i_off               (s4_off_r),

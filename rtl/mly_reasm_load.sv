@@ -1,8 +1,9 @@
 // Record loads of the out-of-order path. An item whose flow has a reassembly record in segment
 // memory that is not on chip waits here while its flow is locked. The record is read, then the index
 // block of every direction that buffers, and the item goes through the pipeline again with the rows
-// of its slot, which its last stage writes. A failed read leaves the direction empty. Loads are
-// offered in order, one at a time in the pipeline.
+// of its slot, which its last stage writes. A failed read leaves the direction empty, and the
+// unreadable block goes back to the pool before the item is offered, with the record too when no
+// direction is left. Loads are offered in order, one at a time in the pipeline.
 module mly_reasm_load
   import mly_pkg::*;
   import mly_reasm_pkg::*;
@@ -46,6 +47,7 @@ module mly_reasm_load
     ST_RECORD_WAIT,
     ST_INDEX,
     ST_INDEX_WAIT,
+    ST_FREE,
     ST_OFFER,
     ST_FLIGHT
   } state_e;
@@ -66,6 +68,9 @@ module mly_reasm_load
   logic [DEPTH-1:0][1:0] want_r;
   logic [DEPTH-1:0][1:0] asked_r;
   logic [DEPTH-1:0][1:0] lost_r;
+  logic [DEPTH-1:0] record_lost_r;
+  // Blocks to free after the reads: the record, then the index block of each direction
+  logic [DEPTH-1:0][2:0] drop_r;
   logic [DEPTH-1:0][2:0] open_r;
   logic [JOB_W-1:0] head_r;
   logic [JOB_W-1:0] tail_r;
@@ -82,9 +87,12 @@ module mly_reasm_load
   logic [JOB_W-1:0] hold_job_r;
   logic hold_index_r;
   logic hold_dir_r;
+  logic hold_free_r;
   logic ask_valid;
   logic ask_index;
   logic ask_dir;
+  logic ask_free;
+  logic [2:0] drop_pick;
   logic fire;
   logic answer;
   expect_t answer_to;
@@ -98,13 +106,14 @@ module mly_reasm_load
     end
   end
 
-  // Oldest job with a read still to ask for: its record first, then its index blocks. A request
-  // that waits keeps its choice.
+  // Oldest job with a request still to make: its record read, its index reads, then its frees.
+  // A request that waits keeps its choice.
   always_comb begin
     ask_valid = 1'b0;
     ask_job   = '0;
     ask_index = 1'b0;
     ask_dir   = 1'b0;
+    ask_free  = 1'b0;
     for (int k = DEPTH - 1; k >= 0; k--) begin
       logic [JOB_W-1:0] j;
       j = head_r + JOB_W'(k);
@@ -112,11 +121,19 @@ module mly_reasm_load
         ask_valid = 1'b1;
         ask_job   = j;
         ask_index = 1'b0;
+        ask_free  = 1'b0;
       end else if (used_r[j] && state_r[j] == ST_INDEX && (want_r[j] & ~asked_r[j]) != '0) begin
         ask_valid = 1'b1;
         ask_job   = j;
         ask_index = 1'b1;
         ask_dir   = !(want_r[j][0] && !asked_r[j][0]);
+        ask_free  = 1'b0;
+      end else if (used_r[j] && state_r[j] == ST_FREE && drop_r[j] != '0) begin
+        ask_valid = 1'b1;
+        ask_job   = j;
+        ask_index = !drop_r[j][0];
+        ask_dir   = !drop_r[j][0] && !drop_r[j][1];
+        ask_free  = 1'b1;
       end
     end
     if (hold_r) begin
@@ -124,6 +141,7 @@ module mly_reasm_load
       ask_job   = hold_job_r;
       ask_index = hold_index_r;
       ask_dir   = hold_dir_r;
+      ask_free  = hold_free_r;
     end
   end
 
@@ -139,20 +157,34 @@ module mly_reasm_load
     hold_job_r   <= ask_job;
     hold_index_r <= ask_index;
     hold_dir_r   <= ask_dir;
+    hold_free_r  <= ask_free;
   end
 
+  assign drop_pick = !ask_index ? 3'b001 : (ask_dir ? 3'b100 : 3'b010);
+
+  // A free goes to the sender charged for the block, as the readable record names it. Nothing
+  // names the sender of an unreadable record, so its free leaves the prefix counters alone.
   always_comb begin
+    logic src_hi;
+    src_hi = ask_index ? record_r[ask_job][REC_SRC_BIT+1+32'(ask_dir)] :
+        record_r[ask_job][REC_SRC_BIT];
     o_rq = '0;
-    o_rq.op = SB_READ;
+    o_rq.op = ask_free ? SB_FREE : SB_READ;
     o_rq.tag = {TAG_META, (SB_TAG_W - 2)'(0)};
     o_rq.block = ask_index ? record_r[ask_job].body.dirs[ask_dir].index_block :
         item_r[ask_job].rrec_block;
-    o_rq.line = '0;
-    o_rq.count = LINE_W'(LINES - 1);
+    if (ask_free) begin
+      o_rq.src_ipv6 = item_r[ask_job].key.ipv6;
+      o_rq.src_addr = src_hi ? item_r[ask_job].key.addr_hi : item_r[ask_job].key.addr_lo;
+      o_rq.keep_charge = !ask_index && record_lost_r[ask_job];
+    end else begin
+      o_rq.line  = '0;
+      o_rq.count = LINE_W'(LINES - 1);
+    end
   end
 
   // A read is asked for only while its answers have a place in the list of expected answers
-  assign o_rq_valid = i_rst_n && ask_valid && 32'(exp_count_r) < EXPECT;
+  assign o_rq_valid = i_rst_n && ask_valid && (ask_free || 32'(exp_count_r) < EXPECT);
   assign fire = o_rq_valid && i_rq_ready;
   assign answer = i_rs_valid;
   assign answer_to = expect_r[exp_head_r];
@@ -188,11 +220,15 @@ module mly_reasm_load
         want_r[tail_r] <= '0;
         asked_r[tail_r] <= '0;
         lost_r[tail_r] <= '0;
+        record_lost_r[tail_r] <= 1'b0;
+        drop_r[tail_r] <= '0;
         tail_r <= tail_r + 1'b1;
       end
 
       if (fire) begin
-        if (!ask_index) begin
+        if (ask_free) begin
+          drop_r[ask_job] <= drop_r[ask_job] & ~drop_pick;
+        end else if (!ask_index) begin
           state_r[ask_job] <= ST_RECORD_WAIT;
         end else begin
           asked_r[ask_job][ask_dir] <= 1'b1;
@@ -202,7 +238,7 @@ module mly_reasm_load
         if (i_job_valid && tail_r == JOB_W'(j)) begin
           open_r[j] <= '0;
         end else begin
-          open_r[j] <= open_r[j] + 3'(fire && ask_job == JOB_W'(j)) -
+          open_r[j] <= open_r[j] + 3'(fire && !ask_free && ask_job == JOB_W'(j)) -
               3'(answer && i_rs.last && answer_to.job == JOB_W'(j));
         end
       end
@@ -214,6 +250,7 @@ module mly_reasm_load
           record_r[answer_to.job][32'(line_r)*DATA_W+:DATA_W] <= i_rs.data;
           if (i_rs.status != SBS_OK) begin
             lost_r[answer_to.job] <= 2'b11;
+            record_lost_r[answer_to.job] <= 1'b1;
           end
         end else begin
           index_r[answer_to.job][answer_to.dir][32'(line_r)*DATA_W+:DATA_W] <= i_rs.data;
@@ -235,7 +272,15 @@ module mly_reasm_load
         if (used_r[j] && state_r[j] == ST_INDEX && asked_r[j] == want_r[j]) begin
           state_r[j] <= ST_INDEX_WAIT;
         end
+        // Frees of the unreadable blocks, and of the record once no direction is left
         if (used_r[j] && state_r[j] == ST_INDEX_WAIT && open_r[j] == '0) begin
+          drop_r[j][0] <= record_lost_r[j] || (want_r[j] & ~lost_r[j]) == '0;
+          for (int d = 0; d < 2; d++) begin
+            drop_r[j][1+d] <= !record_lost_r[j] && want_r[j][d] && lost_r[j][d];
+          end
+          state_r[j] <= ST_FREE;
+        end
+        if (used_r[j] && state_r[j] == ST_FREE && drop_r[j] == '0) begin
           state_r[j] <= ST_OFFER;
         end
       end
@@ -249,14 +294,14 @@ module mly_reasm_load
       end
       count_r <= count_r + CNT_W'(i_job_valid) - CNT_W'(i_done);
 
-      if (fire) begin
+      if (fire && !ask_free) begin
         expect_r[exp_tail_r] <= '{job: ask_job, index: ask_index, dir: ask_dir};
         exp_tail_r <= (32'(exp_tail_r) == EXPECT - 1) ? '0 : exp_tail_r + 1'b1;
       end
       if (answer && i_rs.last) begin
         exp_head_r <= (32'(exp_head_r) == EXPECT - 1) ? '0 : exp_head_r + 1'b1;
       end
-      exp_count_r <= exp_count_r + EXP_W'(fire) - EXP_W'(answer && i_rs.last);
+      exp_count_r <= exp_count_r + EXP_W'(fire && !ask_free) - EXP_W'(answer && i_rs.last);
     end
   end
 
@@ -281,6 +326,10 @@ module mly_reasm_load
       o_rq
   ))
   else $error("mly_reasm_load: request changed while waiting");
+  a_free_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rq_valid && ask_free |-> state_r[ask_job] == ST_FREE && open_r[ask_job] == '0)
+  else $error("mly_reasm_load: block freed while a read of its job is open");
   a_done_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_done |-> used_r[head_r] && state_r[head_r] == ST_FLIGHT)

@@ -18,6 +18,7 @@ module mly_reasm_result
     // Range decision
     input  logic                                      i_untracked,
     input  logic                                      i_load,
+    input  logic                                      i_fill,
     input  logic                                      i_known,
     input  logic      [            31:0]              i_rcv,
     input  logic      [    OFFSET_W-1:0]              i_off,
@@ -173,6 +174,11 @@ module mly_reasm_result
     end
     if (!result.rrec_valid) begin
       result.rrec_block = '0;
+    end
+    // A load that leaves no direction has freed the record, so the flow record must stop naming it
+    // even when this item would send no summary
+    if (i_fill && !i_job && !result.rrec_valid) begin
+      result.status_valid = 1'b1;
     end
     // A segment copied into blocks retires once its copies are answered
     if (i_item.kind == KIND_COPIED) begin

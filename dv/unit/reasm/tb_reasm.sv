@@ -227,6 +227,10 @@ module tb_reasm;
   int unsigned drains_lost = 0;
   // The next item of the flow loads its record, and the run makes that load fail
   bit load_due[FLOWS];
+  // Directions whose index block the load_lost test made unreadable, and flows whose last load
+  // left no direction, so the item that loaded sends a summary without the record
+  bit [1:0] index_fail[FLOWS];
+  bit load_dropped[FLOWS];
   int unsigned load_fail_pct = 0;
   int unsigned blocks_lost = 0;
   int unsigned peak_buffered = 0;
@@ -415,21 +419,37 @@ module tb_reasm;
     return blocks == 0 ? 0 : blocks + 1;
   endfunction
 
-  // The first item after a drain loads the flow's record, and the run may make that load fail:
-  // the flow's buffered bytes are lost and its blocks stay allocated
+  // The first item after a drain loads the flow's record, and the run may make that load fail. A
+  // failed record read loses both directions, and the blocks that only the record named stay
+  // allocated while the record itself is freed. A failed index read loses its direction, and only
+  // that direction's data blocks stay allocated. A load that leaves no direction frees the record.
   function automatic void apply_load(int unsigned flow);
+    bit [1:0] lose;
+    bit slices[longint];
     if (!load_due[flow]) begin
       return;
     end
     load_due[flow] = 1'b0;
+    lose = '0;
     if (sb_unreadable.exists(eng_rrec_block[flow]) ||
         (load_fail_pct != 0 && $urandom_range(0, 99) < load_fail_pct)) begin
-      if (!sb_unreadable.exists(eng_rrec_block[flow])) begin
-        blocks_lost += flow_blocks(flow);
-        loads_lost++;
-      end
+      blocks_lost += flow_blocks(flow) - 1;
+      loads_lost++;
       sb_unreadable[eng_rrec_block[flow]] = 1'b1;
+      lose = 2'b11;
+    end else begin
       for (int d = 0; d < 2; d++) begin
+        if (index_fail[flow][d] && mod_ranges[flow][d].size() != 0) begin
+          held_slices(flow, d[0], slices);
+          blocks_lost += slices.size();
+          loads_lost++;
+          lose[d] = 1'b1;
+        end
+      end
+    end
+    index_fail[flow] = '0;
+    for (int d = 0; d < 2; d++) begin
+      if (lose[d]) begin
         if (mod_ranges[flow][d].size() != 0) begin
           bufs_used--;
         end
@@ -437,6 +457,8 @@ module tb_reasm;
         mod_known[flow][d] = 1'b0;
       end
     end
+    load_dropped[flow] = lose != '0 && mod_ranges[flow][0].size() == 0 &&
+        mod_ranges[flow][1].size() == 0;
   endfunction
 
   function automatic void mark_live(int unsigned flow);
@@ -526,6 +548,15 @@ module tb_reasm;
       end
     end
     if (!known) begin
+      // The item whose load left no direction tells the engine that the record is gone
+      if (load_dropped[flow]) begin
+        item = exp_item(RRET_SUMMARY, flow, cdir);
+        item.rcv_nxt = mod_rcv[flow][cdir];
+        item.wrap = mod_off[flow][cdir][47:32];
+        item.processed = proc;
+        exp_q[flow].push_back(item);
+      end
+      load_dropped[flow] = 1'b0;
       if (retire) begin
         item = exp_item(RRET_RETIRE, flow, cdir);
         item.odesc.free_frame = counted;
@@ -535,6 +566,7 @@ module tb_reasm;
       return;
     end
 
+    load_dropped[flow] = 1'b0;
     r = mod_rcv[flow][cdir];
     off = mod_off[flow][cdir];
     n = mod_ranges[flow][cdir].size();
@@ -1200,8 +1232,11 @@ module tb_reasm;
   bit sb_meta_block[int unsigned];
   int unsigned sb_meta_writes = 0;
   int unsigned sb_record_allocs = 0;
-  // Blocks ever granted as a reassembly record
+  // Blocks ever granted as a reassembly record, and those held as one now
   bit sb_record_of[int unsigned];
+  bit sb_record_now[int unsigned];
+  // Frees that left the prefix counters alone
+  bit sb_kept_charge[int unsigned];
   // Block bytes by block * 256 + position
   byte unsigned sb_mem[longint unsigned];
   sb_answer_t sb_alloc_q[$];
@@ -1215,7 +1250,7 @@ module tb_reasm;
   int unsigned sb_all_writes = 0;
   int unsigned sb_all_done = 0;
   int unsigned sb_read_errors = 0;
-  // Record blocks whose every read fails
+  // Record and index blocks whose every read fails until they are freed
   bit sb_unreadable[int unsigned];
   int unsigned sb_wb_err_pct = 0;
   int unsigned sb_wb_errors = 0;
@@ -1265,6 +1300,8 @@ module tb_reasm;
     sb_read_last.delete();
     sb_data_block.delete();
     sb_meta_block.delete();
+    sb_record_now.delete();
+    sb_unreadable.delete();
     sb_alloc_q.delete();
     sb_write_q.delete();
     sb_cmp_q.delete();
@@ -1290,6 +1327,8 @@ module tb_reasm;
     sb_read_last.delete(block);
     sb_data_block.delete(block);
     sb_meta_block.delete(block);
+    sb_record_now.delete(block);
+    sb_unreadable.delete(block);
     sb_pool.push_back(block);
   endfunction
 
@@ -1320,6 +1359,7 @@ module tb_reasm;
           sb_record_allocs += rq.record;
           if (rq.record) begin
             sb_record_of[answer.rsp.block] = 1'b1;
+            sb_record_now[answer.rsp.block] = 1'b1;
           end
         end
         sb_alloc_due = (sb_alloc_due >= cycle + 13) ? sb_alloc_due + 1 : cycle + 13;
@@ -1330,6 +1370,15 @@ module tb_reasm;
         if (sb_cmp_open.exists(rq.block)) begin
           $error("tb_reasm: free of block %0d while a compare reads it", rq.block);
           errors++;
+        end
+        // Only the record block names its charged sender, so only an unreadable record is freed
+        // without giving its charge back
+        if (rq.keep_charge != (sb_unreadable.exists(rq.block) && sb_record_now.exists(rq.block))) begin
+          $error("tb_reasm: free of block %0d with keep_charge %0d", rq.block, rq.keep_charge);
+          errors++;
+        end
+        if (rq.keep_charge) begin
+          sb_kept_charge[rq.block] = 1'b1;
         end
         if (!sb_taken.exists(rq.block) || sb_handed.exists(rq.block)) begin
           $error("tb_reasm: free of block %0d, which is not held", rq.block);
@@ -2095,6 +2144,107 @@ module tb_reasm;
     paused = 1'b0;
   endtask
 
+  // Blocks that a record or an index block names, read from the lines as segment memory holds
+  // them: dirs[d].index_valid and dirs[d].index_block of the record (bits 85 and 84:65, 725 and
+  // 724:705), and bit 31 and bits [19:0] of each index entry
+  function automatic int unsigned index_of(int unsigned record, bit d);
+    logic [DATA_W-1:0] data;
+    longint unsigned place;
+    place = 64'(record) * 4 + 64'(d);
+    data  = sb_line.exists(place) ? sb_line[place] : '0;
+    if (d == 1'b0) return data[85] ? int'(data[84:65]) : 0;
+    return data[213] ? int'(data[212:193]) : 0;
+  endfunction
+
+  function automatic void named_by_index(int unsigned index, ref bit blocks[int unsigned]);
+    for (int line = 0; line < 4; line++) begin
+      logic [DATA_W-1:0] data;
+      longint unsigned place;
+      place = 64'(index) * 4 + 64'(line);
+      data  = sb_line.exists(place) ? sb_line[place] : '0;
+      for (int e = 0; e < 16; e++) begin
+        if (data[32*e+31]) blocks[int'(data[32*e+:20])] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Blocks that must stay allocated after the failed loads of load_lost, and the record freed
+  // without its charge
+  bit lost_left[int unsigned];
+  bit lost_uncharged[int unsigned];
+
+  function automatic void push_item(int unsigned flow, bit d, int rel, int unsigned len, bit evict);
+    directed_q.push_back('{flow: flow, d: d, rel: rel, len: len, evict: evict});
+    tamper_q.push_back('{lo: 0, hi: 0});
+  endfunction
+
+  task automatic wait_idle();
+    while ((directed_q.size() != 0 || rseg_valid != '0 || sent_items != returned) &&
+           cycle - last_progress < WATCHDOG) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Four flows buffer and drain, and each next load fails: flow 0 on its record, flow 1 on the
+  // index block of direction 0 while direction 1 stays, flow 2 on the index block of its only
+  // buffering direction, flow 3 on both index blocks. A data segment, a hole filler, a pure
+  // acknowledgment and an eviction make the loads.
+  task automatic load_lost();
+    int unsigned record;
+    int unsigned index[2];
+    paused = 1'b1;
+    for (int flow = 0; flow < 4; flow++) begin
+      push_item(flow, 1'b0, 300, 400, 1'b0);
+      if (flow != 2) push_item(flow, 1'b1, 500, 100, 1'b0);
+    end
+    wait_idle();
+    for (int flow = 0; flow < 4; flow++) begin
+      drain_flow(flow, 1'b0);
+    end
+    for (int flow = 0; flow < 4; flow++) begin
+      record = eng_rrec_block[flow];
+      for (int d = 0; d < 2; d++) index[d] = eng_rrec_valid[flow] ? index_of(record, d[0]) : 0;
+      if (!eng_rrec_valid[flow] || index[0] == 0 || (index[1] == 0) != (flow == 2)) begin
+        $error("tb_reasm: flow %0d drained with record %0d (valid %0d), index blocks %0d and %0d",
+               flow, record, eng_rrec_valid[flow], index[0], index[1]);
+        errors++;
+        continue;
+      end
+      case (flow)
+        0: begin
+          sb_unreadable[record] = 1'b1;
+          lost_uncharged[record] = 1'b1;
+          for (int d = 0; d < 2; d++) begin
+            lost_left[index[d]] = 1'b1;
+            named_by_index(index[d], lost_left);
+          end
+        end
+        1, 2: begin
+          sb_unreadable[index[0]] = 1'b1;
+          index_fail[flow] = 2'b01;
+          named_by_index(index[0], lost_left);
+        end
+        default: begin
+          for (int d = 0; d < 2; d++) begin
+            sb_unreadable[index[d]] = 1'b1;
+            named_by_index(index[d], lost_left);
+          end
+          index_fail[flow] = 2'b11;
+        end
+      endcase
+      $display("tb_reasm: flow %0d record %0d index blocks %0d and %0d", flow, record, index[0],
+               index[1]);
+    end
+    push_item(0, 1'b0, 2000, 100, 1'b0);
+    push_item(1, 1'b1, 0, 500, 1'b0);
+    push_item(2, 1'b1, 50, 0, 1'b0);
+    push_item(3, 1'b0, 0, 0, 1'b1);
+    wait_idle();
+    $display("tb_reasm: %0d loads lost, %0d blocks must stay allocated", loads_lost,
+             lost_left.size());
+    paused = 1'b0;
+  endtask
+
   // A flow buffers a range, its slot drains so the record is written back, and the filler of the
   // hole loads the record again and releases both pieces
   task automatic drain_fill();
@@ -2275,6 +2425,8 @@ module tb_reasm;
     for (int flow = 0; flow < FLOWS; flow++) begin
       live[flow] = 1'b0;
       load_due[flow] = 1'b0;
+      index_fail[flow] = '0;
+      load_dropped[flow] = 1'b0;
     end
     live_count = 0;
     resets++;
@@ -2342,6 +2494,8 @@ module tb_reasm;
       drain_busy[flow] = 1'b0;
       live[flow] = 1'b0;
       load_due[flow] = 1'b0;
+      index_fail[flow] = '0;
+      load_dropped[flow] = 1'b0;
       start_flow(flow, test == "wrap");
     end
     // Eight ranges and a ninth that is dropped, a segment that joins two ranges so the ninth fits,
@@ -2391,7 +2545,7 @@ module tb_reasm;
     end
     // A flow that waits for its compare must not hold up another flow of the same engine
     if (test == "park_load" || test == "park_full" || test == "share" || test == "ack_hole" ||
-        test == "cmp_burst" || test == "drain_fill") begin
+        test == "cmp_burst" || test == "drain_fill" || test == "load_lost") begin
       count = 0;
     end
     if (test == "overtake") begin
@@ -2465,6 +2619,9 @@ module tb_reasm;
     end
     if (test == "drain_fill") begin
       drain_fill();
+    end
+    if (test == "load_lost") begin
+      load_lost();
     end
 
     fork
@@ -2562,6 +2719,24 @@ module tb_reasm;
     if ((test == "many" || test == "many_live") && peak_buffered < 300) begin
       $error("tb_reasm: at most %0d directions buffered at once, not 300", peak_buffered);
       errors++;
+    end
+    // The blocks that only an unreadable block named stay allocated, every other block is back,
+    // and only the unreadable record left its charge
+    if (test == "load_lost") begin
+      bit left_wrong;
+      left_wrong = loads_lost != 5 || sb_taken.size() != lost_left.size() ||
+          sb_kept_charge.size() != lost_uncharged.size();
+      foreach (lost_left[b]) left_wrong = left_wrong || !sb_taken.exists(b);
+      foreach (lost_uncharged[b]) left_wrong = left_wrong || !sb_kept_charge.exists(b);
+      if (left_wrong) begin
+        $error("tb_reasm: %0d loads lost, %0d blocks allocated and %0d freed without charge, want 5, %0d and %0d",
+               loads_lost, sb_taken.size(), sb_kept_charge.size(), lost_left.size(),
+               lost_uncharged.size());
+        foreach (sb_taken[b]) begin
+          if (!lost_left.exists(b)) $display("tb_reasm: block %0d still allocated", b);
+        end
+        errors++;
+      end
     end
     if (load_fail_pct != 0 && loads_lost == 0) begin
       $error("tb_reasm: no record load failed");
