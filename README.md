@@ -360,10 +360,14 @@ a reading of the code, with its reason.
 - **Lost reassembly records.** After a failed write-back of a reassembly record at a drain, the
   flow's out-of-order summary is cleared and `rcv_nxt` kept, so the lost bytes become a gap only once
   a later segment opens a hole and an acknowledgment, the hole timeout or an eviction passes it, not
-  on an acknowledgment alone. Blocks named only by a record that cannot be read stay allocated until
-  reset (`top.95`), because mly_sbuf keeps an owner only per reassembly record and the background
-  sweep of the plan is not built. A sweep needs a tag for every block in segment memory, about 4 MiB
-  at full size, and a write at every allocation and free.
+  on an acknowledgment alone. When a load cannot read a reassembly record or an index block, that
+  block goes back to the pool, and so does the record once no direction is left, but the blocks
+  that only the unreadable block named stay allocated until reset (`top.95`, `reasm.49`), because
+  mly_sbuf keeps an owner only per reassembly record and the background sweep of the plan is not
+  built. A sweep needs a tag for every block in segment memory, about 4 MiB at full size, and a
+  write at every allocation and free. An unreadable record is freed with `keep_charge`, which leaves
+  the prefix counters alone, because only the record names the sender charged for it. That sender's
+  counter then stays one block high until reset, as it does for each block left allocated.
 - **Eviction overshoots.** In `top.67` 13 flows are evicted where 8 would bring `FREE_BLOCKS` back to
   `LOW_WATER`, because data blocks return only after mly_out has read them while eviction commands go
   on every 256 cycles. The run checks a lower bound only, because the specification sets only a lower
@@ -404,9 +408,6 @@ a reading of the code, with its reason.
     reassembly record is written back takes up to 216 cycles, against target 2's 64 (drains, above).
   - `top.94` (`ooo_share`): `OOO_HELD` rises past the share set in `OOO_SHARE` (4 entries and 56
     cells against 4 and 32), because no engine drops segments for the share yet.
-  - `top.95` (`load_errors`): after a failed record load and a failed index-block load, 10 blocks
-    stay allocated where the specification keeps the 8 that only the unreadable blocks named. The
-    two extra are likely the unreadable record and index block, which nothing names afterwards.
   - `top.96` (`quota_tail`): bytes refused at a quota above the last buffered range never become a
     gap (refused tail bytes, below).
   - `top.111` (`insert_latency`): the first record of a new flow whose home way is taken leaves 352
