@@ -292,7 +292,8 @@ directed cases are:
   fail while a read of another line of the block succeeds;
 - forty consecutive 1,400-byte segments of one stream copied into their blocks with every write
   answered 144 cycles late, which must take fewer than 144 cycles per segment (below);
-- flow quota, prefix quota for IPv4 /24 and IPv6 /48, and a free that lets a refused prefix through;
+- flow quota, prefix quota for IPv4 /24 and IPv6 /48, a free that lets a refused prefix through,
+  and a free with ``keep_charge`` after which the prefix is still refused;
 - every block allocated, a refusal when none is free, a free of the only free block behind a slow
   write while allocations keep asking, 300 frees past the cache into the stack, and every block
   allocated again through refills, then a check that no block is missing;
