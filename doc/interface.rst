@@ -550,7 +550,10 @@ A failed segment-memory access never delivers wrong bytes:
        index block). Such a direction goes on with nothing buffered, so its lost bytes fall into
        the hole that the next acknowledgment or age check abandons as a gap once the direction
        buffers again. The summary that follows clears ``rrec_valid`` when no direction is left.
-       Blocks that only the unreadable block named stay allocated until reset.
+       The unreadable block itself is freed, and so is the record when no direction is left.
+       Blocks that only the unreadable block named stay allocated until reset. An unreadable
+       record's block stays charged to its sender's prefix counter until reset, because nothing
+       readable names that sender
    * - write-back of a reassembly record or an index block at a drain
      - the drain is answered with ``lost`` and every block of the flow is freed. The flow record is
        written with ``rrec_valid`` clear and with ``ooo_active``, ``sent_count``, ``range_count``,
