@@ -404,7 +404,10 @@ Lookup stages
     waited two cycles for its set holds back the descriptors of that set until it is done, and the
     others are still admitted. A drain that has waited two cycles for anything else (room in the
     table queue, the job queue or the write-back queue) holds back every descriptor. The reason is
-    taken from the cycle before, so admission sees only registers. Full-bucket and write-error
+    taken from the cycle before, so admission sees only registers. A drain's table request (a
+    delete, or the lookup again for descriptors parked on a deleted flow) enters the table queue
+    only in a cycle when stage 4 holds no lookup and no operation, because stage 4 may push into
+    the same queue and the drain must not wait on that decision. Full-bucket and write-error
     answers are always admitted, because a failed write-back frees its credit only when it leaves
     the stages, and an evicting fill may wait for that credit. The cycle model has one cache set,
     so there every descriptor is held. A lookup admitted after an evicting fill decides at least
@@ -471,7 +474,9 @@ Table channels and drains
     Drains and their answers each wait in a queue with one place per entry, so a retire never waits
     for mly_reasm and every answer is taken when offered. A drain that waits for its answer does not
     stop admission.
-24. A retire takes effect one cycle after it arrives, because the reference counts are read from
-    register files. Every tracked retire writes its record into the drain RAM as it arrives, and
-    the last one before the drain is the one read. The cycle model has no such register, which is
-    the same as an engine that finishes each descriptor one cycle later.
+24. A retire first waits in a queue of two places per engine, so the engine ports see only
+    registers, and is taken from there at the earliest one cycle after it arrives. It takes effect
+    one cycle after it is taken, because the reference counts are read from register files. Every
+    tracked retire writes its record into the drain RAM as it is taken, and the last one before the
+    drain is the one read. The cycle model has neither the queue nor the register, which is the
+    same as an engine that finishes each descriptor two cycles later.

@@ -145,6 +145,7 @@ module mly_ctxm
   logic [SET_W-1:0] take_set;
   logic p4_fq_push;
   ftab_req_t p4_fq_req;
+  logic p4_busy;
   logic p4_job_push;
   job_t p4_job;
   flow_rec_t werr_rec;
@@ -182,6 +183,7 @@ module mly_ctxm
   logic [IDX_W-1:0] victim_idx;
   logic park_valid;
   logic [IDX_W-1:0] park_idx;
+  logic park_walked;
   logic [SLOT_W-1:0] park_slot;
   logic fill_valid;
   logic fill_loc_valid;
@@ -283,6 +285,7 @@ module mly_ctxm
       .o_p1_hit        (c_p4_hit),
       .o_p1_valid      (c_p4_valid),
       .o_p1_loc        (c_p4_loc),
+      .i_take_maybe    (p4_busy),
       .i_take_valid    (take_valid),
       .i_take_set      (take_set),
       .i_take_way      (take_way),
@@ -403,9 +406,11 @@ module mly_ctxm
       .o_join_idx      (join_idx),
       .o_park_valid    (park_valid),
       .o_park_idx      (park_idx),
+      .o_park_walked   (park_walked),
       .o_werr_pop      (werr_pop),
       .o_fq_push       (p4_fq_push),
       .o_fq_req        (p4_fq_req),
+      .o_p4_busy       (p4_busy),
       .o_job_push      (p4_job_push),
       .o_job           (p4_job),
       .o_p7_valid      (p7_r),
@@ -435,6 +440,7 @@ module mly_ctxm
       .i_rst_n          (i_rst_n),
       .i_p4_req_push    (p4_fq_push),
       .i_p4_req         (p4_fq_req),
+      .i_p4_busy        (p4_busy),
       .o_req_count      (fq_count),
       .i_p4_job_push    (p4_job_push),
       .i_p4_job         (p4_job),
@@ -503,7 +509,7 @@ module mly_ctxm
       .i_job_rec       (job_head.rec),
       .i_job_flow_id   (job_head.flow_id),
       .i_job_engine    (best_engine),
-      .i_park_same     (park_valid && (park_idx == rel_idx)),
+      .i_park_same     (park_walked),
       .o_ift_load      (rel_load),
       .o_ift_load_valid(rel_load_valid),
       .o_ift_load_idx  (rel_load_idx),
@@ -517,7 +523,6 @@ module mly_ctxm
       .o_rel_tracked   (rel_tracked),
       .o_tm_slot       (),
       .i_tm_desc       (tm_rel_desc),
-      .i_loc_ok        (!(alloc_valid && alloc_live)),
       .o_loc_we        (rel_loc_we),
       .o_loc_idx       (rel_loc_idx),
       .o_loc           (rel_loc),

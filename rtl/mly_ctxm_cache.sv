@@ -26,7 +26,9 @@ module mly_ctxm_cache
     output logic      [ WAYS-1:0] o_p1_valid,
     output loc_t      [ WAYS-1:0] o_p1_loc,
 
-    // Take a line out in stage 4, record three cycles later
+    // Take a line out in stage 4, record three cycles later. Stage 4 may take only when it holds a
+    // lookup.
+    input  logic                    i_take_maybe,
     input  logic                    i_take_valid,
     input  logic      [  SET_W-1:0] i_take_set,
     input  logic      [WAY_W_C-1:0] i_take_way,
@@ -292,7 +294,8 @@ module mly_ctxm_cache
   logic [2:0][WAY_W_C-1:0] evict_way_d;
   logic [DATA_W_C-1:0] evict_data;
 
-  assign o_walk_ready = i_rst_n && !fill_evicts && !(i_take_valid && (i_take_way == i_walk_way));
+  // A walk read keeps off every way that stage 4 could take, so the port never waits on the decision
+  assign o_walk_ready = i_rst_n && !fill_evicts && !(i_take_maybe && valid_bits_r[i_walk_way]);
   assign walk_read = i_walk_valid && o_walk_ready;
 
   always_comb begin
@@ -373,6 +376,9 @@ module mly_ctxm_cache
 
 `ifndef SYNTHESIS
   // Each way's read port serves one user per cycle
+  a_take_foreseen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take_valid |-> i_take_maybe && valid_bits_r[i_take_way]);
   a_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_take_valid && fill_evicts && (i_take_way == fill_way)));

@@ -1,5 +1,7 @@
 // Free engine cells of the context manager, one free list per engine, filled once after reset. An
-// allocation takes a cell of the engine with the most free cells.
+// allocation takes a cell of the engine with the most free cells. That engine and the total are
+// kept in registers, worked out from the counts of the next cycle for both outcomes of an
+// allocation, so the lookup stages see no compare of counts.
 module mly_ctxm_cells
   import mly_pkg::*;
 #(
@@ -33,6 +35,8 @@ module mly_ctxm_cells
   logic [NUM_ENGINES-1:0][CELL_W-1:0] cell_push_data;
   logic [CELL_W-1:0] init_r;
   logic init_busy_r;
+  logic [ENGINE_W-1:0] best_r;
+  logic [CELL_W+2:0] total_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -48,19 +52,45 @@ module mly_ctxm_cells
 
   assign o_init_done = !init_busy_r;
 
-  // Least loaded engine
-  always_comb begin
-    o_best_engine = '0;
-    o_total_free  = '0;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      o_total_free = o_total_free + (CELL_W + 3)'(cells_free[e]);
-      if (cells_free[e] > cells_free[o_best_engine]) begin
-        o_best_engine = ENGINE_W'(e);
+  // Least loaded engine of the next cycle, without and with this cycle's allocation. Ties go to the
+  // lowest engine.
+  function automatic logic [ENGINE_W-1:0] most_free(input logic [NUM_ENGINES-1:0][CELL_W:0] counts);
+    logic [ENGINE_W-1:0] best;
+    best = '0;
+    for (int e = 1; e < NUM_ENGINES; e++) begin
+      if (counts[e] > counts[best]) begin
+        best = ENGINE_W'(e);
       end
+    end
+    return best;
+  endfunction
+
+  logic [NUM_ENGINES-1:0][CELL_W:0] kept_count;
+  logic [NUM_ENGINES-1:0][CELL_W:0] taken_count;
+  logic [CELL_W+2:0] kept_total;
+
+  always_comb begin
+    kept_total = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      kept_count[e] = cells_free[e] + (CELL_W + 1)'(cell_push[e]);
+      taken_count[e] = kept_count[e] - (CELL_W + 1)'(32'(best_r) == e);
+      kept_total = kept_total + (CELL_W + 3)'(kept_count[e]);
     end
   end
 
-  assign o_alloc_idx = {o_best_engine, cell_head[o_best_engine]};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      best_r  <= '0;
+      total_r <= '0;
+    end else begin
+      best_r  <= i_alloc ? most_free(taken_count) : most_free(kept_count);
+      total_r <= kept_total - (CELL_W + 3)'(i_alloc);
+    end
+  end
+
+  assign o_best_engine = best_r;
+  assign o_total_free  = total_r;
+  assign o_alloc_idx   = {best_r, cell_head[best_r]};
 
   always_comb begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -117,6 +147,22 @@ module mly_ctxm_cells
   a_alloc_has_cell :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc |-> !init_busy_r && cells_free[o_best_engine] != '0);
+  // The registers follow the counts
+  logic [CELL_W+2:0] count_total;
+  always_comb begin
+    count_total = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      count_total = count_total + (CELL_W + 3)'(cells_free[e]);
+    end
+  end
+  a_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_total_free == count_total);
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_best_sva
+    a_best :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cells_free[e] <= cells_free[o_best_engine])
+      && ((cells_free[e] != cells_free[o_best_engine]) || (32'(o_best_engine) <= e)));
+  end
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_sva
     a_cell_not_doubled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

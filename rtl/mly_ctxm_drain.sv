@@ -151,20 +151,61 @@ module mly_ctxm_drain
       .o_count()
   );
 
-  // Stage D0
+  // Stage D0. Locations written by the lookup stages and by the releaser go to RAMs of their own,
+  // so that neither writer waits for the other, and a flag per entry names the last writer.
+  flow_id_t alloc_loc_rd;
+  flow_id_t rel_loc_rd;
+  logic [ENTRIES-1:0] loc_rel_r;
+  logic loc_rel;
+
   assign d0_take = head_valid && (!da_r || da_move);
+
   mly_ram_1r1w #(
       .WIDTH(FLOW_ID_W),
       .DEPTH(ENTRIES)
-  ) u_loc (
+  ) u_alloc_loc (
       .i_clk  (i_clk),
-      .i_we   (i_alloc_we || i_rel_we),
-      .i_waddr(IDX_W'(i_alloc_we ? i_alloc_idx : i_rel_idx)),
-      .i_wdata(i_alloc_we ? i_alloc_loc : i_rel_loc),
+      .i_we   (i_alloc_we),
+      .i_waddr(IDX_W'(i_alloc_idx)),
+      .i_wdata(i_alloc_loc),
       .i_re   (d0_take),
       .i_raddr(IDX_W'(head.idx)),
-      .o_rdata(loc)
+      .o_rdata(alloc_loc_rd)
   );
+
+  mly_ram_1r1w #(
+      .WIDTH(FLOW_ID_W),
+      .DEPTH(ENTRIES)
+  ) u_rel_loc (
+      .i_clk  (i_clk),
+      .i_we   (i_rel_we),
+      .i_waddr(IDX_W'(i_rel_idx)),
+      .i_wdata(i_rel_loc),
+      .i_re   (d0_take),
+      .i_raddr(IDX_W'(head.idx)),
+      .o_rdata(rel_loc_rd)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loc_rel_r <= '0;
+    end else begin
+      if (i_alloc_we) begin
+        loc_rel_r[IDX_W'(i_alloc_idx)] <= 1'b0;
+      end
+      if (i_rel_we) begin
+        loc_rel_r[IDX_W'(i_rel_idx)] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d0_take) begin
+      loc_rel <= loc_rel_r[IDX_W'(head.idx)];
+    end
+  end
+
+  assign loc = loc_rel ? rel_loc_rd : alloc_loc_rd;
 
   logic [WAY_W-1:0] home;
   logic [WAY_W-1:0] home_r;
@@ -323,6 +364,9 @@ module mly_ctxm_drain
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> o_done_ready);
   a_drain_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> o_ready);
+  a_loc_writers_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_alloc_we && i_rel_we && (i_alloc_idx == i_rel_idx)));
 
   // One drain per entry at a time, and an answer only for a drain that was sent
   logic [ENTRIES-1:0] sent_r;

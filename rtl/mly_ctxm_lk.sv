@@ -119,9 +119,11 @@ module mly_ctxm_lk
     output logic      [IDX_W-1:0] o_join_idx,
     output logic                  o_park_valid,
     output logic      [IDX_W-1:0] o_park_idx,
+    output logic                  o_park_walked,
     output logic                  o_werr_pop,
     output logic                  o_fq_push,
     output ftab_req_t             o_fq_req,
+    output logic                  o_p4_busy,
     output logic                  o_job_push,
     output job_t                  o_job,
 
@@ -194,6 +196,9 @@ module mly_ctxm_lk
   logic [IDX_W-1:0] p4_match_idx_r;
   logic [TAB_WAYS-1:0] p4_bucket_way_live_r;
   logic p4_bucket_loading_r;
+  logic p4_busy_r;
+  logic p4_same1_r;
+  logic p4_same2_r;
 
   // Decision history for the same-flow interlock
   logic h1_r;
@@ -202,6 +207,7 @@ module mly_ctxm_lk
   logic h2_r;
   flow_key_t h2_key_r;
   logic [IDX_W-1:0] h2_idx_r;
+  logic walked;
   logic walker_on;
   logic orphan;
 
@@ -413,12 +419,27 @@ module mly_ctxm_lk
   assign o_p3_valid = p3_r;
   assign o_p3_idx = p3_match_idx;
 
+  // Stage 4 may ask the table unless it is empty or holds an untracked descriptor
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p4_r <= 1'b0;
+      p4_busy_r <= 1'b0;
     end else begin
       p4_r <= p3_r;
+      p4_busy_r <= p3_r && ((p3_q.lop != LOP_DESC) || !(p3_q.desc.no_lookup
+          || (p3_q.desc.kind == KIND_EXC)));
     end
+  end
+
+  // Keys for the interlock, compared a stage early: the one entering stage 4 against the one
+  // leaving it and the one before
+  flow_key_t p4_key_next;
+
+  assign p4_key_next = p3_r ? p3_q.desc.key : p4_q.desc.key;
+
+  always_ff @(posedge i_clk) begin
+    p4_same1_r <= p3_r && (p3_q.desc.key == p4_q.desc.key);
+    p4_same2_r <= (p4_key_next == h1_key_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -448,8 +469,8 @@ module mly_ctxm_lk
   logic d_alloc;
   logic d_untracked;
 
-  assign fwd1 = h1_r && (h1_key_r == p4_q.desc.key);
-  assign fwd2 = h2_r && (h2_key_r == p4_q.desc.key);
+  assign fwd1 = h1_r && p4_same1_r;
+  assign fwd2 = h2_r && p4_same2_r;
   assign cam_ok = p4_match_r && (key_rd == p4_q.desc.key);
   assign collision = p4_match_r && !cam_ok && !fwd1 && !fwd2;
   assign untracked = p4_q.desc.no_lookup || (p4_q.desc.kind == KIND_EXC);
@@ -513,7 +534,8 @@ module mly_ctxm_lk
   assign d_untracked = p4_desc && untracked;
   // A live entry whose parked descriptors are still leaving through the releaser takes a new
   // descriptor into its list, so it cannot overtake them on the way to the engine
-  assign walker_on = (i_rel_active && (i_rel_idx == o_decide_idx)) || (i_r1_active && (i_r1_idx == o_decide_idx));
+  assign walked = i_rel_active && (i_rel_idx == o_decide_idx);
+  assign walker_on = walked || (i_r1_active && (i_r1_idx == o_decide_idx));
   assign d_join = p4_desc && !untracked && !retry_now && entry_hit && (i_ift_state == IFT_LIVE)
       && !walker_on;
   assign d_park = p4_desc && !untracked && !retry_now && entry_hit
@@ -529,6 +551,8 @@ module mly_ctxm_lk
   assign o_join_idx = o_decide_idx;
   assign o_park_valid = d_park || (d_alloc && !o_alloc_live);
   assign o_park_idx = d_alloc ? o_alloc_idx : o_decide_idx;
+  // A new entry is never the one being walked, so only a park onto a found entry can be
+  assign o_park_walked = d_park && walked;
 
 
   // A descriptor that parks onto a live entry whose last descriptor is still in the releaser's
@@ -660,6 +684,7 @@ module mly_ctxm_lk
   assign o_search_bucket = p1_q.bucket;
   assign o_p4_key = p4_q.desc.key;
   assign o_busy_valid = {p1_r, p2_r, p3_r, p4_r};
+  assign o_p4_busy = p4_busy_r;
   assign o_busy_set = {p1_q.set, p2_q.set, p3_q.set, p4_q.set};
   assign o_take_set = p4_q.set;
   assign o_hold_take = d_alloc && !cache_hit && hold_hit;
@@ -670,9 +695,16 @@ module mly_ctxm_lk
 `ifndef SYNTHESIS
   a_take_new_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take_valid |-> o_alloc_valid);
+  a_same_keys :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p4_r |-> (fwd1 == (h1_r && (h1_key_r == p4_q.desc.key)))
+      && (fwd2 == (h2_r && (h2_key_r == p4_q.desc.key))));
   a_retry_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retry_push |-> !(retry_valid && p4_q.replay));
+  a_park_walked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rel_active |-> (o_park_walked == (o_park_valid && (o_park_idx == i_rel_idx))));
   a_decide_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {d_join, d_park && !d_alloc, d_alloc, d_untracked}

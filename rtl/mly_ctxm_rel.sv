@@ -47,7 +47,6 @@ module mly_ctxm_rel
     input  kdesc_t              i_tm_desc,
 
     // Record location of a newly loaded entry
-    input  logic                 i_loc_ok,
     output logic                 o_loc_we,
     output logic     [IDX_W-1:0] o_loc_idx,
     output flow_id_t             o_loc,
@@ -129,8 +128,7 @@ module mly_ctxm_rel
   assign r1_done = r1_r && (r1_free ? i_free_ok : i_disp_ok) && (!r1_cell_r || i_cell_ok);
 
   // R0
-  assign can_issue = job_r && !victim && (i_ift_count != '0)
-      && (!r1_r || r1_done) && (started_r || !fill_r || i_loc_ok);
+  assign can_issue = job_r && !victim && (i_ift_count != '0) && (!r1_r || r1_done);
   // The job ends with the read of its entry's last descriptor, unless one parks onto it meanwhile
   assign last_issue = can_issue && (i_ift_count == CNT_W'(1)) && !i_park_same;
   // Every job is made for a non-empty list, so this only guards against a lost job

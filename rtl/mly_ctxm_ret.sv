@@ -1,6 +1,7 @@
 // Engine side of the context manager. Each engine has a dispatch queue fed by stage 7 and by the
-// releaser, with stage 7 first in a shared cycle. Retires are taken one per cycle round-robin, and
-// the frames that retires and dropped descriptors free go out through one queue to mly_pstore.
+// releaser, with stage 7 first in a shared cycle. Retires wait in a small queue per engine and are
+// taken one per cycle round-robin, and the frames that retires and dropped descriptors free go out
+// through one queue to mly_pstore.
 module mly_ctxm_ret
   import mly_pkg::*;
 #(
@@ -85,20 +86,40 @@ module mly_ctxm_ret
     );
   end
 
-  // Retires
+  // Retires. Each port goes into a queue of two, so the ports see only flops and a retire can
+  // arrive every cycle.
   logic [NUM_ENGINES-1:0] ret_grant;
+  logic [NUM_ENGINES-1:0] ret_queued;
+  retire_t [NUM_ENGINES-1:0] ret_head;
   logic [ENGINE_W-1:0] ret_engine;
   logic ret_any;
   logic ret_accept;
   logic free_fifo_ready;
   logic ret_free_push;
 
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_ret
+    mly_fifo #(
+        .WIDTH($bits(retire_t)),
+        .DEPTH(2)
+    ) u_ret (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_ret_valid[e]),
+        .o_ready(o_ret_ready[e]),
+        .i_data (i_ret[e]),
+        .o_valid(ret_queued[e]),
+        .i_ready(ret_grant[e] && ret_accept),
+        .o_data (ret_head[e]),
+        .o_count()
+    );
+  end
+
   mly_rr_arb #(
       .N(NUM_ENGINES)
   ) u_ret_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (i_ret_valid),
+      .i_req    (ret_queued),
       .i_advance(ret_accept),
       .o_grant  (ret_grant),
       .o_index  (ret_engine),
@@ -107,11 +128,10 @@ module mly_ctxm_ret
 
   retire_t ret;
 
-  assign ret = i_ret[ret_engine];
+  assign ret = ret_head[ret_engine];
   assign o_ret_end_flow = ret.end_flow;
   assign o_ret_rec = ret.rec;
   assign ret_accept = ret_any && i_drain_ready && free_fifo_ready;
-  assign o_ret_ready = ret_grant & {NUM_ENGINES{i_drain_ready && free_fifo_ready}};
   assign o_ret_valid = ret_accept && !ret.untracked;
   assign o_ret_idx = {ret_engine, ret.ecell[CELL_W-1:0]};
   assign ret_free_push = ret_accept && ret.free_frame;

@@ -130,17 +130,19 @@ module mly_ctxm_rsp
     endcase
   end
 
-  assign o_rsp_ready = takes_op ? full_ready : (takes_job ? ready[0] : 1'b1);
-  assign op_push = i_rsp_valid && takes_op && full_ready;
+  // Both queues have a place for every answer that can be outstanding, so ready never depends on
+  // the answer itself and is taken from registers only
+  assign o_rsp_ready = full_ready && ready[0];
+  assign op_push = i_rsp_valid && takes_op && o_rsp_ready;
   assign o_rd_err = i_rsp_valid && o_rsp_ready && (i_rsp.status == FST_RD_ERR);
   assign o_wr_err = (i_rsp_valid && o_rsp_ready && (i_rsp.status == FST_WR_ERR))
       || (i_wb_rsp_valid && o_wb_rsp_ready && is_werr);
 
   // Write-back answers
   assign is_werr = (i_wb_rsp.status == FST_WR_ERR);
-  assign werr_push = i_wb_rsp_valid && is_werr && werr_op_ready && werr_ready;
-  assign o_wb_rsp_ready = !is_werr || (werr_op_ready && werr_ready);
-  assign o_wb_done = i_wb_rsp_valid && !is_werr;
+  assign werr_push = i_wb_rsp_valid && is_werr && o_wb_rsp_ready;
+  assign o_wb_rsp_ready = werr_op_ready && werr_ready;
+  assign o_wb_done = i_wb_rsp_valid && o_wb_rsp_ready && !is_werr;
 
   // Operations
   always_comb begin
@@ -206,7 +208,7 @@ module mly_ctxm_rsp
   );
 
   // Job queues. The table's queue has a place for every answer that can be outstanding.
-  assign push   = {i_drain_push, i_p4_push, i_rsp_valid && takes_job && ready[0]};
+  assign push   = {i_drain_push, i_p4_push, i_rsp_valid && takes_job && o_rsp_ready};
   assign job_in = {i_drain_job, i_p4_job, rsp_job};
 
   mly_fifo_ram #(

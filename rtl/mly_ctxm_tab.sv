@@ -18,6 +18,7 @@ module mly_ctxm_tab
     // Lookup stages
     input  logic                      i_p4_req_push,
     input  ftab_req_t                 i_p4_req,
+    input  logic                      i_p4_busy,
     output logic      [ FQ_CNT_W-1:0] o_req_count,
     input  logic                      i_p4_job_push,
     input  job_t                      i_p4_job,
@@ -86,6 +87,7 @@ module mly_ctxm_tab
       .i_rst_n        (i_rst_n),
       .i_p4_push      (i_p4_req_push),
       .i_p4_req       (i_p4_req),
+      .i_p4_busy      (i_p4_busy),
       .i_evict_valid  (i_evict_valid),
       .i_evict_rec    (i_evict_rec),
       .i_evict_loc    (i_evict_loc),

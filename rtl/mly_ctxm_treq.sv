@@ -18,9 +18,10 @@ module mly_ctxm_treq
     input logic i_clk,
     input logic i_rst_n,
 
-    // Stage 4 decision, always taken
+    // Stage 4 decision, always taken, and a stage 4 that may make one
     input logic      i_p4_push,
     input ftab_req_t i_p4_req,
+    input logic      i_p4_busy,
 
     // Hold register
     input  logic            i_evict_valid,
@@ -37,7 +38,7 @@ module mly_ctxm_treq
     input  logic            i_wr_done,
     output logic [WR_W-1:0] o_wr_out,
 
-    // Drain, taken in a cycle without a decision
+    // Drain, taken in a cycle when stage 4 is not busy
     input  logic      i_drain_push,
     input  ftab_req_t i_drain_req,
     output logic      o_drain_acc,
@@ -90,8 +91,9 @@ module mly_ctxm_treq
   assign hold_req = write_req(hold_rec_r, hold_loc_r);
   assign evict_req = write_req(i_evict_rec, i_evict_loc);
 
-  // Request queue, the decision first
-  assign o_drain_acc = i_drain_push && req_ready && !i_p4_push;
+  // Request queue. A drain goes in only when stage 4 holds nothing that may ask the table, so the
+  // drain never waits on the decision itself.
+  assign o_drain_acc = i_drain_push && req_ready && !i_p4_busy;
   assign req_push = i_p4_push || o_drain_acc;
 
   mly_fifo #(
@@ -236,6 +238,8 @@ module mly_ctxm_treq
   // Admission reserved room for every decision
   a_p4_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p4_push |-> req_ready);
+  a_p4_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p4_push |-> i_p4_busy);
   a_hold_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_evict_valid && hold_r |-> hold_push || i_hold_take);

@@ -1352,7 +1352,7 @@ module tb_ctxm
     if (test_name == "wb_pair" && both_cycles == 0)
       fail("no lookup and write-back were taken in the same cycle");
     // One job per cycle: a job of one descriptor waits only for the dispatch stage to yield to
-    // stage 7 or for the location write port
+    // stage 7
     if (test_name == "rel_rate" && (job_stalls * 20 > job_takes || walk_parks == 0))
       fail("releaser slower than one job per cycle, or no park onto a walked entry");
     if (test_name == "rel_orphan" && orphan_parks == 0)

@@ -520,14 +520,15 @@ a reading of the code, with its reason.
   victim pointers (6,144 flip-flops) are still read by index, because a fill reads them in the cycle
   it decides and its set comes from the location RAM only in that cycle. Moving them needs a drain
   stage ahead of D1, and with register files of at most 128 words the copies that their three
-  readers need would take more area than the flip-flops. A retire takes effect one cycle after it
-  arrives (rule 24 of "Context manager models"), which the cycle model does not have. Which flows
+  readers need would take more area than the flip-flops. A retire waits in a queue of two per
+  engine and takes effect one cycle after it leaves it (rule 24 of "Context manager models"), which
+  the cycle model does not have. Which flows
   count as cached at a full-bucket decision depends on timing that the specification does not fix.
   No unit run checks a victim's timestamp.
 - **Murphi models.** The cycle model runs five descriptors. It leaves out the releaser's three
-  round-robin job queues, the first stage's wait for the location write port and victim jobs. The
-  message model takes the in-flight entries and the places of the table's answers as scalarsets,
-  which halves its states without changing its rules, sizes or invariants.
+  round-robin job queues, the drain's wait for a stage 4 that cannot push a table request, and
+  victim jobs. The message model takes the in-flight entries and the places of the table's answers
+  as scalarsets, which halves its states without changing its rules, sizes or invariants.
 - **Timing.** See the synthesis table. The half-open table's RAM and the packet store's data RAM take
   their inputs from registered copies of at most 16 tiles each; those copies still drive up to about
   128 flip-flop inputs, and synthesis keeps them apart only through a keep attribute. mly_reasm has
