@@ -157,12 +157,8 @@ module mly_ctxm_cells
   end
   a_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_total_free == count_total);
-  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_best_sva
-    a_best :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cells_free[e] <= cells_free[o_best_engine])
-      && ((cells_free[e] != cells_free[o_best_engine]) || (32'(o_best_engine) <= e)));
-  end
+  a_best :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_best_engine == most_free(cells_free));
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_sva
     a_cell_not_doubled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
