@@ -170,7 +170,6 @@ module mly_ctxm_ift
 
   // Parked lists
   logic park_walked;
-  logic park_alloc;
   logic [CNT_W-1:0] park_count;
   logic [SLOT_W-1:0] park_tail;
   logic [CNT_W-1:0] park_count_next;
@@ -200,30 +199,52 @@ module mly_ctxm_ift
 
   // The count and tail of a park come from the park one or two cycles back when it named the same
   // entry, else from the read that stage 3 made for its matched entry. Any other entry reached
-  // through the stage 4 forwarding was joined, not parked, so it has no list.
-  assign park_walked = walk_valid_r && (i_park_idx == i_rel_idx);
-  assign park_alloc  = i_alloc_valid && (i_alloc_idx == i_park_idx);
+  // through the stage 4 forwarding was joined, not parked, so it has no list. A park is onto the
+  // decided entry, or onto a new entry when stage 4 allocates. Both are worked out from indices
+  // known early in the cycle, and the allocation picks one at the end.
+  logic found_walked;
+  logic new_walked;
+  logic [CNT_W-1:0] found_count;
+  logic [SLOT_W-1:0] found_tail;
+  logic [CNT_W-1:0] new_count;
+  logic [CNT_W-1:0] found_count_next;
+  logic [CNT_W-1:0] new_count_next;
+  logic found_head;
+  logic new_head;
+
+  assign found_walked = walk_valid_r && (i_rd_idx == i_rel_idx);
+  assign new_walked   = walk_valid_r && (i_alloc_idx == i_rel_idx);
 
   always_comb begin
-    if (write_valid_r[0] && (write_idx_r[0] == i_park_idx)) begin
-      park_count = write_count_r[0];
-      park_tail  = write_slot_r[0];
-    end else if (write_valid_r[1] && (write_idx_r[1] == i_park_idx)) begin
-      park_count = write_count_r[1];
-      park_tail  = write_slot_r[1];
+    if (write_valid_r[0] && (write_idx_r[0] == i_rd_idx)) begin
+      found_count = write_count_r[0];
+      found_tail  = write_slot_r[0];
+    end else if (write_valid_r[1] && (write_idx_r[1] == i_rd_idx)) begin
+      found_count = write_count_r[1];
+      found_tail  = write_slot_r[1];
     end else begin
-      park_count = lk_count_rd;
-      park_tail  = lk_tail_rd;
+      found_count = lk_count_rd;
+      found_tail  = lk_tail_rd;
     end
-    if (park_walked) begin
-      park_count = walk_count;
-    end else if (park_alloc || !counted[i_park_idx]) begin
-      park_count = '0;
+    if (found_walked) begin
+      found_count = walk_count;
+    end else if (!counted[i_rd_idx]) begin
+      found_count = '0;
     end
   end
 
-  assign park_count_next = park_count + CNT_W'(1) - CNT_W'(park_walked && i_rel_valid);
-  assign park_head = (park_count == '0) || (park_walked && i_rel_valid && (park_count == CNT_W'(1)));
+  assign new_count = new_walked ? walk_count : '0;
+  assign found_count_next = found_count + CNT_W'(1) - CNT_W'(found_walked && i_rel_valid);
+  assign new_count_next = new_count + CNT_W'(1) - CNT_W'(new_walked && i_rel_valid);
+  assign found_head = (found_count == '0)
+      || (found_walked && i_rel_valid && (found_count == CNT_W'(1)));
+  assign new_head = (new_count == '0) || (new_walked && i_rel_valid && (new_count == CNT_W'(1)));
+
+  assign park_walked = i_alloc_valid ? new_walked : found_walked;
+  assign park_count = i_alloc_valid ? new_count : found_count;
+  assign park_tail = found_tail;
+  assign park_count_next = i_alloc_valid ? new_count_next : found_count_next;
+  assign park_head = i_alloc_valid ? new_head : found_head;
   assign o_park_tail = park_tail;
   assign o_park_count = park_count;
 
@@ -284,9 +305,11 @@ module mly_ctxm_ift
   // Releaser's entry. Its count and head are read from the register files in the cycle after a
   // new job is taken, and kept here from then on, so the lists in the register files fall behind
   // only for this entry.
-  assign walk_new  = i_rel_load && !(walk_valid_r && (i_rel_load_idx == i_rel_idx));
-  assign load_park = i_park_valid && (i_park_idx == i_rel_load_idx);
-  assign walk_park = i_park_valid && (i_park_idx == i_rel_idx);
+  assign walk_new = i_rel_load && !(walk_valid_r && (i_rel_load_idx == i_rel_idx));
+  assign load_park = i_park_valid
+      && (i_alloc_valid ? (i_alloc_idx == i_rel_load_idx) : (i_rd_idx == i_rel_load_idx));
+  assign walk_park = i_park_valid
+      && (i_alloc_valid ? (i_alloc_idx == i_rel_idx) : (i_rd_idx == i_rel_idx));
 
   always_comb begin
     walk_count = walk_count_r;
@@ -377,7 +400,8 @@ module mly_ctxm_ift
         ift_state_e state_next;
 
         alloc = i_alloc_valid && (32'(i_alloc_idx) == i);
-        park = i_park_valid && (32'(i_park_idx) == i);
+        // A park onto a new entry changes no state, so only the decided entry is decoded
+        park = i_park_valid && !i_alloc_valid && (32'(i_rd_idx) == i);
         fill = i_fill_valid && (32'(i_fill_idx) == i);
         leave = i_rel_valid && (32'(i_rel_idx) == i);
         drain = i_drn_valid && (32'(i_drn_idx) == i);
@@ -510,7 +534,8 @@ module mly_ctxm_ift
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_park_valid && (count_ref_r[i_park_idx] != '0) && !park_alloc) begin
+    if (i_park_valid && (count_ref_r[i_park_idx] != '0)
+        && !(i_alloc_valid && (i_alloc_idx == i_park_idx))) begin
       next_ref_r[tail_ref_r[i_park_idx]] <= i_park_slot;
     end
   end
@@ -581,6 +606,9 @@ module mly_ctxm_ift
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_r) == ENTRIES - 32'($countones(
       used_shadow
   )));
+  a_park_idx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_park_valid |-> i_park_idx == (i_alloc_valid ? i_alloc_idx : i_rd_idx));
   a_park_not_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_park_valid && !(i_alloc_valid && i_alloc_idx == i_park_idx)
