@@ -169,7 +169,6 @@ module mly_ctxm_ift
   assign o_drn_parked = drain_parked[i_drn_rd_idx];
 
   // Parked lists
-  logic park_walked;
   logic [CNT_W-1:0] park_count;
   logic [SLOT_W-1:0] park_tail;
   logic [CNT_W-1:0] park_count_next;
@@ -240,7 +239,6 @@ module mly_ctxm_ift
       || (found_walked && i_rel_valid && (found_count == CNT_W'(1)));
   assign new_head = (new_count == '0) || (new_walked && i_rel_valid && (new_count == CNT_W'(1)));
 
-  assign park_walked = i_alloc_valid ? new_walked : found_walked;
   assign park_count = i_alloc_valid ? new_count : found_count;
   assign park_tail = found_tail;
   assign park_count_next = i_alloc_valid ? new_count_next : found_count_next;
