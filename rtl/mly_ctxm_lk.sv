@@ -239,7 +239,7 @@ module mly_ctxm_lk
       .o_free_count(tm_free),
       .i_park_valid(o_park_valid),
       .i_park_desc (p4_q.desc),
-      .i_link_valid(i_park_count != '0 && !(o_alloc_valid && o_alloc_idx == o_park_idx)),
+      .i_link_valid(!o_alloc_valid && (i_park_count != '0)),
       .i_link_tail (i_park_tail),
       .o_park_slot (o_park_slot),
       .i_rel_valid (i_rel_valid),
