@@ -348,7 +348,8 @@ module mly_ctxm_lk
   assign adm_valid = init_done && (i_op_valid ? room_op :
       (replay_go ? (!hold_replay && room_ok) : (!hold_desc && room_desc && i_desc_valid)));
   assign adm = i_op_valid ? op_head : (replay_go ? replay_lk : desc_lk);
-  assign o_op_pop = adm_valid && i_op_valid;
+  // Written out so that the pop does not wait on the descriptor port
+  assign o_op_pop = init_done && i_op_valid && room_op;
   assign o_desc_ready = init_done && !hold_desc && room_desc && !i_op_valid && !replay_go;
 
   // Stages 1 and 2: wait for the tags
