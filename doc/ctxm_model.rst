@@ -390,9 +390,13 @@ Lookup stages
     ends when R0 reads its entry's last descriptor, so the next job starts one cycle later. A
     descriptor of an entry that R0 walks or whose descriptor R1 holds parks instead of joining, so
     nothing overtakes a released descriptor on its way to the engine queue. A park onto R0's entry
-    is walked by the same job. A park onto an entry that only R1 holds (it went live when R0 read
-    its last descriptor) sets the entry back to releasing and gets a job of its own, which walks
-    the list as joins, and later descriptors park behind it. Only a walk of the entry's own list
+    is walked by the same job, except in the cycle R0 reads the entry's last descriptor. The job
+    ends then all the same, so its end never waits on the decision, and the entry stays releasing
+    with the new descriptor parked. That park gets a continuation job in the walk's mode (joins
+    after a tracked walk), and an untracked walk keeps its cell for it. A park onto an entry that
+    only R1 holds (it went live when R0 read its last descriptor) sets the entry back to releasing
+    and gets a job of its own, which walks the list as joins, and later descriptors park behind
+    it. Only a walk of the entry's own list
     holds back joins. A victim job walks no list. Its index is the tag of the answer that started
     it, the replacing entry, which is still loading and takes no joins.
 13. An entry drains only when its reference count is zero and its parked list is empty. A live
@@ -406,8 +410,8 @@ Lookup stages
     table queue, the job queue or the write-back queue) holds back every descriptor. The reason is
     taken from the cycle before, so admission sees only registers. A drain's table request (a
     delete, or the lookup again for descriptors parked on a deleted flow) enters the table queue
-    only in a cycle when stage 4 holds no lookup and no operation, because stage 4 may push into
-    the same queue and the drain must not wait on that decision. Full-bucket and write-error
+    only in a cycle when stage 4 holds no lookup and no operation and no request of stage 4 waits
+    in front of the queue, because the drain must not wait on the decision. Full-bucket and write-error
     answers are always admitted, because a failed write-back frees its credit only when it leaves
     the stages, and an evicting fill may wait for that credit. The cycle model has one cache set,
     so there every descriptor is held. A lookup admitted after an evicting fill decides at least
@@ -429,7 +433,8 @@ Lookup stages
     write-back finds a place. There are 192 credits: one write-back per cycle over a 400 ns round
     trip (144 cycles) and about 40 cycles in mly_ftab and the queues keeps 184 in flight. Target 1
     needs 0.827 per cycle, about 150. A continuation job of rule 12 goes to the stage 4 job queue,
-    whose room admission reserves like that of a failed insert. A descriptor that never looks up (a
+    whose room admission reserves like that of a failed insert. Stage 4's table requests and jobs
+    wait one cycle in a register in front of their queues, and count as queued from then on. A descriptor that never looks up (a
     SYN of the half-open table or an exception) needs only room in the engine queues.
 16. Retires, drains and releases never wait for the lookup stages, except for rule 14. A release
     yields the engine queue to stage 7 in the same cycle.

@@ -97,6 +97,8 @@ module mly_ctxm
 
   // Decision and drain signals used across sections
   logic rel_active;
+  logic rel_ending;
+  rel_mode_e rel_cont_mode;
   logic rel_r1_active;
   logic [IDX_W-1:0] rel_r1_idx;
   logic [IDX_W-1:0] d1_idx;
@@ -392,6 +394,8 @@ module mly_ctxm
       .o_rel_desc      (tm_rel_desc),
       .i_rel_active    (rel_active),
       .i_rel_idx       (rel_idx),
+      .i_rel_ending    (rel_ending),
+      .i_cont_mode     (rel_cont_mode),
       .i_r1_active     (rel_r1_active),
       .i_r1_idx        (rel_r1_idx),
       .o_alloc_valid   (alloc_valid),
@@ -541,6 +545,8 @@ module mly_ctxm
       .o_victim_ref    (victim_ref),
       .o_victim_idx    (victim_idx),
       .o_job_active    (rel_active),
+      .o_job_ending    (rel_ending),
+      .o_cont_mode     (rel_cont_mode),
       .o_r1_active     (rel_r1_active),
       .o_r1_idx        (rel_r1_idx)
   );

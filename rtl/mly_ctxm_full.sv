@@ -2,7 +2,7 @@
 // for its record, a full-bucket answer picks the way to replace (skipping ways whose flow is live,
 // loading, cached or in the hold register), and a failed write-back gives up its place when nothing
 // on chip holds that place. Failed inserts, flows ended after a write error and descriptors that
-// park behind a finished walk become release jobs.
+// park behind a finished walk or onto a walk as it ends become release jobs.
 module mly_ctxm_full
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
@@ -39,12 +39,13 @@ module mly_ctxm_full
     input flow_rec_t                  i_werr_rec,
 
     // Decision of a descriptor
-    input logic             i_alloc,
-    input logic             i_alloc_live,
-    input logic [WAY_W-1:0] i_alloc_way,
-    input logic [IDX_W-1:0] i_park_idx,
-    input logic             i_orphan,
-    input logic [IDX_W-1:0] i_decide_idx,
+    input logic                  i_alloc,
+    input logic                  i_alloc_live,
+    input logic      [WAY_W-1:0] i_alloc_way,
+    input logic      [IDX_W-1:0] i_park_idx,
+    input logic                  i_orphan,
+    input rel_mode_e             i_orphan_mode,
+    input logic      [IDX_W-1:0] i_decide_idx,
 
     output logic      o_werr_pop,
     output logic      o_fq_push,
@@ -155,7 +156,7 @@ module mly_ctxm_full
   always_comb begin
     o_job_push = full_fail || werr_victim || i_orphan;
     o_job = '0;
-    o_job.mode = i_orphan ? REL_JOIN : (full_fail ? REL_INSERT_FAIL : REL_WERR_END);
+    o_job.mode = i_orphan ? i_orphan_mode : (full_fail ? REL_INSERT_FAIL : REL_WERR_END);
     o_job.idx = i_orphan ? IFT_W'(i_decide_idx) : IFT_W'(i_tag);
     o_job.fill = full_fail;
     o_job.rec = i_werr_rec;

@@ -101,10 +101,12 @@ module mly_ctxm_lk
     output kdesc_t              o_rel_desc,
 
     // Entries the releaser walks
-    input logic             i_rel_active,
-    input logic [IDX_W-1:0] i_rel_idx,
-    input logic             i_r1_active,
-    input logic [IDX_W-1:0] i_r1_idx,
+    input logic                  i_rel_active,
+    input logic      [IDX_W-1:0] i_rel_idx,
+    input logic                  i_rel_ending,
+    input rel_mode_e             i_cont_mode,
+    input logic                  i_r1_active,
+    input logic      [IDX_W-1:0] i_r1_idx,
 
     // Decision
     output logic                  o_alloc_valid,
@@ -210,14 +212,17 @@ module mly_ctxm_lk
   logic walked;
   logic walker_on;
   logic orphan;
+  logic continued;
 
   // Stages 5 to 7
   logic [1:0] wait_valid_r;
   logic [1:0][ENGINE_W-1:0] wait_engine_r;
   dispatch_t [1:0] wait_disp_r;
   logic [1:0] wait_from_cache_r;
+  logic [1:0] wait_from_hold_r;
   dispatch_t p7_disp_r;
   logic p7_from_cache_r;
+  logic p7_from_hold_r;
 
   // Transaction memory and free cells
   logic init_done;
@@ -557,8 +562,10 @@ module mly_ctxm_lk
 
 
   // A descriptor that parks onto a live entry whose last descriptor is still in the releaser's
-  // dispatch stage has no walk to take it, so it gets a walk of its own
+  // dispatch stage has no walk to take it, so it gets a walk of its own. So does one that parks
+  // onto the walked entry in the cycle the walk reads its last descriptor, in the walk's mode.
   assign orphan = d_park && (i_ift_state == IFT_LIVE);
+  assign continued = o_park_walked && i_rel_ending;
 
   // Record time of the descriptor, kept with the entry it allocates for a later replace
   assign p4_rtime = RTIME_W'(((p4_q.desc.kind == KIND_CMD) ? 64'(p4_q.desc.cmd.ts)
@@ -596,7 +603,8 @@ module mly_ctxm_lk
       .i_alloc_live(o_alloc_live),
       .i_alloc_way(o_alloc_way),
       .i_park_idx(o_park_idx),
-      .i_orphan(orphan),
+      .i_orphan(orphan || continued),
+      .i_orphan_mode(continued ? i_cont_mode : REL_JOIN),
       .i_decide_idx(o_decide_idx),
       .o_werr_pop(o_werr_pop),
       .o_fq_push(o_fq_push),
@@ -640,21 +648,27 @@ module mly_ctxm_lk
     wait_disp_r[0].ecell <= d_join ? o_decide_idx[CELL_W-1:0] : o_alloc_idx[CELL_W-1:0];
     wait_disp_r[0].load <= d_join ? LOAD_JOIN : (d_untracked ? LOAD_UNTRACKED : LOAD_RECORD);
     wait_disp_r[0].flow_id <= o_alloc_loc;
-    wait_disp_r[0].rec <= (d_alloc && !cache_hit && hold_hit) ? i_hold_rec : '0;
+    // The held record is taken whatever the decision, and its flag picks it in stage 7
+    wait_disp_r[0].rec <= i_hold_rec;
     wait_engine_r[0] <= d_join ? o_decide_idx[IDX_W-1:CELL_W] : o_best_engine;
     wait_from_cache_r[0] <= d_alloc && cache_hit;
+    wait_from_hold_r[0] <= d_alloc && !cache_hit && hold_hit;
     wait_disp_r[1] <= wait_disp_r[0];
     wait_engine_r[1] <= wait_engine_r[0];
     wait_from_cache_r[1] <= wait_from_cache_r[0];
+    wait_from_hold_r[1] <= wait_from_hold_r[0];
     p7_disp_r <= wait_disp_r[1];
     o_p7_engine <= wait_engine_r[1];
     p7_from_cache_r <= wait_from_cache_r[1];
+    p7_from_hold_r <= wait_from_hold_r[1];
   end
 
   always_comb begin
     o_p7_disp = p7_disp_r;
     if (p7_from_cache_r) begin
       o_p7_disp.rec = i_take_rec;
+    end else if (!p7_from_hold_r) begin
+      o_p7_disp.rec = '0;
     end
   end
 

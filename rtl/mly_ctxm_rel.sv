@@ -2,8 +2,9 @@
 // failed, a read failed, a victim record came back, a drain found descriptors parked, or a flow ends
 // after a failed write) walks its entry's parked list in stage R0, one descriptor per cycle, and stage
 // R1 dispatches each one with everything it needs, so the next job starts in the cycle after the last
-// descriptor of a job is read. A descriptor that parks onto an entry that only R1 still holds gets a
-// continuation job from stage 4, so a flow's descriptors leave in arrival order.
+// descriptor of a job is read. A descriptor that parks onto an entry that only R1 still holds, or
+// onto the walked entry in the cycle R0 reads its last descriptor, gets a continuation job from
+// stage 4, so a flow's descriptors leave in arrival order and no job waits on the decision.
 module mly_ctxm_rel
   import mly_pkg::*;
   import mly_ctxm_pkg::*;
@@ -28,7 +29,7 @@ module mly_ctxm_rel
     input  flow_id_t                 i_job_flow_id,
     input  logic      [ENGINE_W-1:0] i_job_engine,
 
-    // In-flight table; a park onto the walked entry keeps the walk going
+    // In-flight table; a park onto the walked entry as the job ends keeps the cell
     input  logic              i_park_same,
     output logic              o_ift_load,
     output logic              o_ift_load_valid,
@@ -74,10 +75,13 @@ module mly_ctxm_rel
     output logic             o_victim_ref,
     output logic [IDX_W-1:0] o_victim_idx,
 
-    // Entries being walked: R0's job, and R1's tracked descriptor
-    output logic             o_job_active,
-    output logic             o_r1_active,
-    output logic [IDX_W-1:0] o_r1_idx
+    // Entries being walked: R0's job, and R1's tracked descriptor. A job ending in this cycle
+    // names the mode of a continuation for a park onto its entry.
+    output logic                  o_job_active,
+    output logic                  o_job_ending,
+    output rel_mode_e             o_cont_mode,
+    output logic                  o_r1_active,
+    output logic      [IDX_W-1:0] o_r1_idx
 );
 
   // Job in R0
@@ -129,10 +133,10 @@ module mly_ctxm_rel
 
   // R0
   assign can_issue = job_r && !victim && (i_ift_count != '0) && (!r1_r || r1_done);
-  // The job ends with the read of its entry's last descriptor, unless one parks onto it meanwhile
-  assign last_issue = can_issue && (i_ift_count == CNT_W'(1)) && !i_park_same;
+  // The job ends with the read of its entry's last descriptor
+  assign last_issue = can_issue && (i_ift_count == CNT_W'(1));
   // Every job is made for a non-empty list, so this only guards against a lost job
-  assign empty_job = job_r && !victim && (i_ift_count == '0) && !i_park_same;
+  assign empty_job = job_r && !victim && (i_ift_count == '0);
   assign victim_issue = job_r && victim && (!r1_r || r1_done);
   assign r1_in_cell = r1_victim_r && (r1_mode_r == REL_VICTIM);
   assign job_done = last_issue || victim_issue || empty_job;
@@ -153,6 +157,8 @@ module mly_ctxm_rel
   // A victim job names no entry of its own (its index is the answering request's tag), so only a
   // walk holds back the joins of its entry
   assign o_job_active = job_r && !victim;
+  assign o_job_ending = last_issue || empty_job;
+  assign o_cont_mode = tracked ? REL_JOIN : mode_r;
   assign o_r1_active = r1_r && !r1_victim_r && is_tracked(r1_mode_r);
   assign o_r1_idx = r1_idx_r;
 
@@ -197,7 +203,8 @@ module mly_ctxm_rel
     if (r1_load) begin
       r1_first_r <= !started_r;
       r1_victim_r <= victim_issue;
-      r1_cell_r <= last_issue && !tracked;
+      // An untracked walk keeps its cell when a descriptor parks as it ends, for the continuation
+      r1_cell_r <= last_issue && !tracked && !i_park_same;
       r1_mode_r <= mode_r;
       r1_idx_r <= idx_r;
       r1_rec_r <= rec_r;

@@ -207,9 +207,28 @@ module mly_ctxm_rsp
       .o_count()
   );
 
-  // Job queues. The table's queue has a place for every answer that can be outstanding.
-  assign push   = {i_drain_push, i_p4_push, i_rsp_valid && takes_job && o_rsp_ready};
-  assign job_in = {i_drain_job, i_p4_job, rsp_job};
+  // Job queues. The table's queue has a place for every answer that can be outstanding. A stage 4
+  // job is registered before its queue, because it is known only late in the cycle, and it counts
+  // as queued from then on.
+  logic p4_push_r;
+  job_t p4_job_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p4_push_r <= 1'b0;
+    end else begin
+      p4_push_r <= i_p4_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_p4_push) begin
+      p4_job_r <= i_p4_job;
+    end
+  end
+
+  assign push   = {i_drain_push, p4_push_r, i_rsp_valid && takes_job && o_rsp_ready};
+  assign job_in = {i_drain_job, p4_job_r, rsp_job};
 
   mly_fifo_ram #(
       .WIDTH($bits(job_t)),
@@ -258,7 +277,7 @@ module mly_ctxm_rsp
 
   assign o_job_valid = any;
   assign o_job = head[index];
-  assign o_p4_count = count[1];
+  assign o_p4_count = count[1] + CNT_W'(p4_push_r);
   assign o_drain_ready = ready[2];
 
 `ifndef SYNTHESIS
@@ -274,7 +293,9 @@ module mly_ctxm_rsp
   a_no_write_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> i_rsp.op != FOP_WRITE);
   a_p4_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p4_push |-> ready[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p4_push_r |-> ready[1]);
+  a_p4_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_p4_count) <= DEPTH);
   a_drain_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_push |-> ready[2]);
 `endif

@@ -88,13 +88,33 @@ module mly_ctxm_treq
     return req;
   endfunction
 
-  assign hold_req = write_req(hold_rec_r, hold_loc_r);
+  assign hold_req  = write_req(hold_rec_r, hold_loc_r);
   assign evict_req = write_req(i_evict_rec, i_evict_loc);
 
-  // Request queue. A drain goes in only when stage 4 holds nothing that may ask the table, so the
-  // drain never waits on the decision itself.
-  assign o_drain_acc = i_drain_push && req_ready && !i_p4_busy;
-  assign req_push = i_p4_push || o_drain_acc;
+  // Request queue. A stage 4 request is registered before the queue, because it is known only late
+  // in the cycle, and counts as queued from then on. A drain goes in only when neither stage 4 nor
+  // that register holds anything that may ask the table, so the drain never waits on the decision.
+  logic p4_push_r;
+  ftab_req_t p4_req_r;
+  logic [CNT_W-1:0] queued;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p4_push_r <= 1'b0;
+    end else begin
+      p4_push_r <= i_p4_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_p4_push) begin
+      p4_req_r <= i_p4_req;
+    end
+  end
+
+  assign o_drain_acc = i_drain_push && req_ready && !i_p4_busy && !p4_push_r;
+  assign req_push = p4_push_r || o_drain_acc;
+  assign o_count = queued + CNT_W'(p4_push_r);
 
   mly_fifo #(
       .WIDTH($bits(ftab_req_t)),
@@ -104,11 +124,11 @@ module mly_ctxm_treq
       .i_rst_n(i_rst_n),
       .i_valid(req_push),
       .o_ready(req_ready),
-      .i_data (i_p4_push ? i_p4_req : i_drain_req),
+      .i_data (p4_push_r ? p4_req_r : i_drain_req),
       .o_valid(req_head_valid),
       .i_ready(i_req_ready && !req_blocked),
       .o_data (o_req),
-      .o_count(o_count)
+      .o_count(queued)
   );
 
   // Write-back queue and its credits
@@ -237,7 +257,9 @@ module mly_ctxm_treq
 `ifndef SYNTHESIS
   // Admission reserved room for every decision
   a_p4_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p4_push |-> req_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p4_push_r |-> req_ready);
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_count) <= DEPTH);
   a_p4_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_p4_push |-> i_p4_busy);
   a_hold_free :
