@@ -175,6 +175,7 @@ module mly_ctxm
   logic [SLOT_W-1:0] ift_park_tail;
   logic [CNT_W-1:0] ift_park_count;
 
+  logic claim;
   logic alloc_valid;
   logic [IDX_W-1:0] alloc_idx;
   logic alloc_live;
@@ -222,6 +223,7 @@ module mly_ctxm
       .i_rel_idx        (rel_idx),
       .o_rel_head       (ift_rel_head),
       .o_rel_count      (ift_rel_count),
+      .i_claim          (claim),
       .i_alloc_valid    (alloc_valid),
       .i_alloc_idx      (alloc_idx),
       .i_alloc_sig      (alloc_sig),
@@ -398,6 +400,7 @@ module mly_ctxm
       .i_cont_mode     (rel_cont_mode),
       .i_r1_active     (rel_r1_active),
       .i_r1_idx        (rel_r1_idx),
+      .o_claim         (claim),
       .o_alloc_valid   (alloc_valid),
       .o_alloc_idx     (alloc_idx),
       .o_alloc_sig     (alloc_sig),

@@ -37,7 +37,9 @@ module mly_ctxm_ift
     output logic [SLOT_W-1:0] o_rel_head,
     output logic [ CNT_W-1:0] o_rel_count,
 
-    // Allocation, live at once on a cache hit
+    // Allocation, live at once on a cache hit. The next free entry takes the lookup's signature,
+    // bucket and way whenever stage 4 may allocate, so only its state waits for the decision.
+    input logic                i_claim,
     input logic                i_alloc_valid,
     input logic    [IDX_W-1:0] i_alloc_idx,
     input sig_t                i_alloc_sig,
@@ -406,12 +408,14 @@ module mly_ctxm_ift
 
         state_next = state_r[i];
 
-        // Allocation
-        if (alloc) begin
+        // Allocation. A free entry's fields are never compared, so they are written early.
+        if (i_claim && (32'(i_alloc_idx) == i)) begin
           sig_hi_r[i] <= i_alloc_sig.hi;
           sig_lo_r[i] <= i_alloc_sig.lo;
           bucket_r[i] <= i_alloc_bucket;
           way_r[i] <= i_alloc_way;
+        end
+        if (alloc) begin
           loc_r[i] <= i_alloc_live;
           state_next = i_alloc_live ? IFT_LIVE : IFT_LOADING;
         end
@@ -575,6 +579,11 @@ module mly_ctxm_ift
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_valid |-> state_r[i_alloc_idx] == IFT_FREE);
+  a_claim_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_claim |-> state_r[i_alloc_idx] == IFT_FREE);
+  a_alloc_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> i_claim);
   a_ref_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ret_valid |-> ref_ref_r[ret_idx] != '0 || (i_join_valid && i_join_idx == ret_idx))

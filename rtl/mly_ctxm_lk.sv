@@ -109,6 +109,7 @@ module mly_ctxm_lk
     input logic      [IDX_W-1:0] i_r1_idx,
 
     // Decision
+    output logic                  o_claim,
     output logic                  o_alloc_valid,
     output logic      [IDX_W-1:0] o_alloc_idx,
     output sig_t                  o_alloc_sig,
@@ -548,6 +549,8 @@ module mly_ctxm_lk
       && ((i_ift_state != IFT_LIVE) || walker_on);
   assign d_alloc = p4_desc && !untracked && !retry_now && !entry_hit;
 
+  // Stage 4 holds a lookup and a cell is free, so the free entry may be taken
+  assign o_claim = p4_busy_r && (total_free != '0);
   assign o_alloc_valid = d_alloc;
   assign o_alloc_idx = cell_idx;
   assign o_alloc_live = cache_hit || hold_hit;
