@@ -160,7 +160,9 @@ module mly_ctxm
 
   // Submodules
 
-  logic [ENTRIES-1:0] ift_match;
+  logic [ENTRIES-1:0] search_mask;
+  logic ift_match_any;
+  logic [IDX_W-1:0] ift_match_idx;
   logic [TAB_WAYS-1:0] ift_bucket_way_live;
   logic [ENTRIES-1:0] ift_bucket_loading;
   ift_state_e ift_rd_state;
@@ -212,7 +214,9 @@ module mly_ctxm
       .i_search_valid   (search_valid),
       .i_search_sig     (search_sig),
       .i_search_bucket  (search_bucket),
-      .o_match          (ift_match),
+      .i_search_mask    (search_mask),
+      .o_match_any      (ift_match_any),
+      .o_match_idx      (ift_match_idx),
       .o_bucket_way_live(ift_bucket_way_live),
       .o_bucket_loading (ift_bucket_loading),
       .i_rd_idx         (decide_idx),
@@ -360,7 +364,9 @@ module mly_ctxm
       .o_search_valid  (search_valid),
       .o_search_sig    (search_sig),
       .o_search_bucket (search_bucket),
-      .i_ift_match     (ift_match),
+      .o_search_mask   (search_mask),
+      .i_ift_match_any (ift_match_any),
+      .i_ift_match_idx (ift_match_idx),
       .i_ift_way_live  (ift_bucket_way_live),
       .i_ift_loading   (ift_bucket_loading),
       .o_p4_key        (p4_key),

@@ -17,11 +17,15 @@ module mly_ctxm_ift
     input logic i_clk,
     input logic i_rst_n,
 
-    // Signature and bucket search, compared in the next cycle and answered in the one after
+    // Signature and bucket search, compared in the next cycle and answered in the one after. The
+    // mask of the entries a lookup searches comes with the compare, and the answer is the lowest
+    // matching entry.
     input  logic                   i_search_valid,
     input  sig_t                   i_search_sig,
     input  bucket_t                i_search_bucket,
-    output logic    [ ENTRIES-1:0] o_match,
+    input  logic    [ ENTRIES-1:0] i_search_mask,
+    output logic                   o_match_any,
+    output logic    [   IDX_W-1:0] o_match_idx,
     output logic    [TAB_WAYS-1:0] o_bucket_way_live,
     output logic    [ ENTRIES-1:0] o_bucket_loading,
 
@@ -141,16 +145,66 @@ module mly_ctxm_ift
     end
   end
 
+  // Matches are encoded within each group as they are compared, and across the groups in the next
+  // cycle, so neither cycle holds a priority encoder of every entry
+  localparam int unsigned GROUP_W = $clog2(SEARCH_GROUP);
+
+  logic [ENTRIES-1:0] match;
+  logic [GROUPS-1:0] group_any_r;
+  logic [GROUPS-1:0][GROUP_W-1:0] group_idx_r;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      match[i] = i_search_mask[i] && (state_r[i] != IFT_FREE)
+          && (sig_hi_r[i] == search_sig_r[i/SEARCH_GROUP].hi)
+          && (sig_lo_r[i] == search_sig_r[i/SEARCH_GROUP].lo);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_match <= '0;
+      group_any_r <= '0;
+    end else if (search_valid_r) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        group_any_r[g] <= 1'b0;
+        for (int k = 0; k < SEARCH_GROUP; k++) begin
+          if ((g * SEARCH_GROUP + k < ENTRIES) && match[g*SEARCH_GROUP+k]) begin
+            group_any_r[g] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (search_valid_r) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        group_idx_r[g] <= '0;
+        for (int k = SEARCH_GROUP - 1; k >= 0; k--) begin
+          if ((g * SEARCH_GROUP + k < ENTRIES) && match[g*SEARCH_GROUP+k]) begin
+            group_idx_r[g] <= GROUP_W'(k);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_match_any = |group_any_r;
+    o_match_idx = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_any_r[g]) begin
+        o_match_idx = IDX_W'(g * SEARCH_GROUP) + IDX_W'(group_idx_r[g]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       o_bucket_way_live <= '0;
-      o_bucket_loading <= '0;
+      o_bucket_loading  <= '0;
     end else if (search_valid_r) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        o_match[i] <= (state_r[i] != IFT_FREE)
-            && (sig_hi_r[i] == search_sig_r[i/SEARCH_GROUP].hi)
-            && (sig_lo_r[i] == search_sig_r[i/SEARCH_GROUP].lo);
         o_bucket_loading[i] <= (state_r[i] != IFT_FREE) && !loc_r[i]
             && (bucket_r[i] == search_bucket_r[i/SEARCH_GROUP]);
       end

@@ -59,7 +59,9 @@ module mly_ctxm_lk
     output logic                                  o_search_valid,
     output sig_t                                  o_search_sig,
     output bucket_t                               o_search_bucket,
-    input  logic      [   ENTRIES-1:0]            i_ift_match,
+    output logic      [   ENTRIES-1:0]            o_search_mask,
+    input  logic                                  i_ift_match_any,
+    input  logic      [     IDX_W-1:0]            i_ift_match_idx,
     input  logic      [  TAB_WAYS-1:0]            i_ift_way_live,
     input  logic      [   ENTRIES-1:0]            i_ift_loading,
     output flow_key_t                             o_p4_key,
@@ -183,7 +185,6 @@ module mly_ctxm_lk
   logic retry_cmp_hit;
   logic p3_behind;
   logic p4_behind_r;
-  logic [ENTRIES-1:0] p3_start_mask_r;
 
   logic p1_r;
   lk_t p1_q;
@@ -382,7 +383,6 @@ module mly_ctxm_lk
     end
     if (p2_r) begin
       p3_q <= p2_q;
-      p3_start_mask_r <= start_mask;
     end
   end
 
@@ -403,20 +403,11 @@ module mly_ctxm_lk
 
   // Stage 3: encode the match, compare the cache
 
-  // A lookup again after a collision skips the entries it has already compared
-  logic [ENTRIES-1:0] p3_search;
-
-  assign p3_search = i_ift_match & p3_start_mask_r;
-
-  always_comb begin
-    p3_match = |p3_search;
-    p3_match_idx = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (p3_search[i]) begin
-        p3_match_idx = IDX_W'(i);
-      end
-    end
-  end
+  // A lookup again after a collision skips the entries it has already compared, so the search
+  // takes its start mask
+  assign o_search_mask = start_mask;
+  assign p3_match = i_ift_match_any;
+  assign p3_match_idx = i_ift_match_idx;
 
   // A descriptor goes behind an older one of its flow that waits to look up again
   assign p3_behind = (p3_q.lop == LOP_DESC) && !p3_q.replay
