@@ -171,6 +171,7 @@ module tb_ctxm
   int unsigned job_stalls = 0;
   int unsigned walk_parks = 0;
   int unsigned orphan_parks = 0;
+  int unsigned walk_end_parks = 0;
   int unsigned hold_full = 0;
   int unsigned takes = 0;
   int unsigned evicting_fills = 0;
@@ -930,6 +931,7 @@ module tb_ctxm
         job_stalls++;
       if (u_dut.u_rel.o_job_active && u_dut.u_rel.i_park_same) walk_parks++;
       if (u_dut.u_lk.orphan) orphan_parks++;
+      if (u_dut.u_lk.continued) walk_end_parks++;
       if (u_dut.u_lk.u_full.i_p4_valid && (u_dut.u_lk.u_full.i_lop == mly_ctxm_pkg::LOP_FULL)
           && u_dut.u_lk.u_full.i_hold_valid
           && (u_dut.u_lk.u_full.i_hold_bucket == u_dut.u_lk.u_full.i_bucket))
@@ -1328,6 +1330,7 @@ module tb_ctxm
     $display("release jobs %0d, cycles a one-descriptor job waited %0d, parks onto the walk %0d",
              job_takes, job_stalls, walk_parks);
     $display("parks behind a descriptor in the dispatch stage of the releaser %0d", orphan_parks);
+    $display("parks onto a walk in the cycle it read its last descriptor %0d", walk_end_parks);
     $display("full-bucket decisions with a flow of the bucket in the hold register %0d", hold_full);
     $display("cache takes %0d, evicting fills %0d, longest drain wait %0d", takes, evicting_fills,
              max_drain_wait);
