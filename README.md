@@ -677,8 +677,9 @@ a reading of the code, with its reason.
   simulation only through the flow-table testbench's bucket-order checks. Of mly_ctxm only the
   engine-cell lists are proved. mly_ctxm_cells drops the second of two cells freed in one cycle, and
   the proof assumes that this never happens, which was not checked in mly_ctxm. Its own assertions
-  cover double allocation and double frees in simulation. The choice of the least loaded engine and
-  the count of free cells are checked by the proof alone. Of mly_reasm only the range decision is
+  cover double allocation and double frees in simulation. The least loaded engine and the count of
+  free cells are registers worked out a cycle ahead, and assertions compare them with the counts in
+  every run as well as in the proof. Of mly_reasm only the range decision is
   proved, at positions up to 255. Its outputs `o_fin`, `o_insert`, `o_new_bytes`, `o_released`,
   `o_in_path` and `o_trimmed`, conflict marks and timestamps are not covered. The proof also found
   that a piece whose FIN sits one offset below a buffered range takes the FIN and leaves the range
