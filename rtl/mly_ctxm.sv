@@ -99,6 +99,8 @@ module mly_ctxm
   logic rel_active;
   logic rel_ending;
   rel_mode_e rel_cont_mode;
+  flow_rec_t rel_cont_rec;
+  flow_id_t rel_cont_flow_id;
   logic rel_r1_active;
   logic [IDX_W-1:0] rel_r1_idx;
   logic [IDX_W-1:0] d1_idx;
@@ -404,6 +406,8 @@ module mly_ctxm
       .i_rel_idx       (rel_idx),
       .i_rel_ending    (rel_ending),
       .i_cont_mode     (rel_cont_mode),
+      .i_cont_rec      (rel_cont_rec),
+      .i_cont_flow_id  (rel_cont_flow_id),
       .i_r1_active     (rel_r1_active),
       .i_r1_idx        (rel_r1_idx),
       .o_claim         (claim),
@@ -556,6 +560,8 @@ module mly_ctxm
       .o_job_active    (rel_active),
       .o_job_ending    (rel_ending),
       .o_cont_mode     (rel_cont_mode),
+      .o_cont_rec      (rel_cont_rec),
+      .o_cont_flow_id  (rel_cont_flow_id),
       .o_r1_active     (rel_r1_active),
       .o_r1_idx        (rel_r1_idx)
   );

@@ -45,6 +45,10 @@ module mly_ctxm_full
     input logic      [IDX_W-1:0] i_park_idx,
     input logic                  i_orphan,
     input rel_mode_e             i_orphan_mode,
+    // Record and place of the walk a continuation follows, taken for every job of a descriptor
+    input logic                  i_from_desc,
+    input flow_rec_t             i_cont_rec,
+    input flow_id_t              i_cont_flow_id,
     input logic      [IDX_W-1:0] i_decide_idx,
 
     output logic      o_werr_pop,
@@ -163,6 +167,12 @@ module mly_ctxm_full
     o_job.flow_id.bucket = i_bucket;
     o_job.flow_id.way = i_way;
     o_job.flow_id.gen = i_werr_rec.body.gen;
+    // A continuation dispatches with the record and place of the walk it follows, and a join
+    // ignores both
+    if (i_from_desc) begin
+      o_job.rec = i_cont_rec;
+      o_job.flow_id = i_cont_flow_id;
+    end
   end
 
 `ifndef SYNTHESIS

@@ -107,6 +107,8 @@ module mly_ctxm_lk
     input logic      [IDX_W-1:0] i_rel_idx,
     input logic                  i_rel_ending,
     input rel_mode_e             i_cont_mode,
+    input flow_rec_t             i_cont_rec,
+    input flow_id_t              i_cont_flow_id,
     input logic                  i_r1_active,
     input logic      [IDX_W-1:0] i_r1_idx,
 
@@ -599,6 +601,9 @@ module mly_ctxm_lk
       .i_park_idx(o_park_idx),
       .i_orphan(orphan || continued),
       .i_orphan_mode(continued ? i_cont_mode : REL_JOIN),
+      .i_from_desc(p4_q.lop == LOP_DESC),
+      .i_cont_rec(i_cont_rec),
+      .i_cont_flow_id(i_cont_flow_id),
       .i_decide_idx(o_decide_idx),
       .o_werr_pop(o_werr_pop),
       .o_fq_push(o_fq_push),

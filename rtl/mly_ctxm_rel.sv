@@ -80,6 +80,8 @@ module mly_ctxm_rel
     output logic                  o_job_active,
     output logic                  o_job_ending,
     output rel_mode_e             o_cont_mode,
+    output flow_rec_t             o_cont_rec,
+    output flow_id_t              o_cont_flow_id,
     output logic                  o_r1_active,
     output logic      [IDX_W-1:0] o_r1_idx
 );
@@ -159,6 +161,8 @@ module mly_ctxm_rel
   assign o_job_active = job_r && !victim;
   assign o_job_ending = last_issue || empty_job;
   assign o_cont_mode = tracked ? REL_JOIN : mode_r;
+  assign o_cont_rec = rec_r;
+  assign o_cont_flow_id = flow_id_r;
   assign o_r1_active = r1_r && !r1_victim_r && is_tracked(r1_mode_r);
   assign o_r1_idx = r1_idx_r;
 
