@@ -21,7 +21,7 @@ mly_reasm, whose output comes back through the engine on one ordered channel.
      - job
    * - ``mly_tcpt``
      - input arbitration, cell RAM and side state, forwarding, counts of items out at mly_reasm,
-       notice slots, owed frames and forced records
+       notice counts, owed frames and forced records
    * - ``mly_tcpt_ends``
      - end slots of flows that ended with their stream incomplete, and their flush requests (see
        End slots)
@@ -409,13 +409,28 @@ stays live until the notice has been processed. As for pure ACKs, nothing is sen
 RST or SYN segments, for ``ACT_HEADERS`` and ``ACT_DROP``, or for ``ACT_BYPASS`` past the limit.
 
 The retire of a pure ACK frees its frame, but the frame of a notice may be held by the data record
-that the engine queued for it, which mly_out frees. The engine keeps the cell and frame of up to
-four such notices (``NOTICE_SLOTS``) and clears ``free_frame`` on the first ``RRET_RETIRE`` with
-``free_frame`` set that matches both. A retire that frees nothing never takes a notice's slot. Items of one flow return in the order they were sent, so the first match is always the
-notice. A notice whose frame the retire frees (trimmed, dropped for quota, skipped for a full
-queue, or without payload) needs no slot. While all four slots are taken, a segment whose record
-holds its frame sends no notice and retires at once, and mly_reasm sees that direction's progress
-with the next pure ACK or notice.
+that the engine queued for it, which mly_out frees. The engine counts such notices per frame, in two
+bits for each packet-store cell (``NOTICE_W``). An ``RRET_RETIRE`` with ``free_frame`` set whose
+frame has a count above zero leaves with ``free_frame`` clear and takes one off the count. A retire
+that frees nothing never takes a count. A notice whose frame the retire frees (trimmed, dropped for
+quota, skipped for a full queue, or without payload) is not counted.
+
+The count goes by frame alone, whatever the cell. mly_out can free a notice's frame while the
+notice is still out, and the packet store can then hand the frame to a later packet, whose retire
+from mly_reasm may come back before the notice's. That retire frees nothing, and the notice's
+retire, which comes later, frees the frame in its place. A frame is thus freed once per use and
+never before its last user is done. For example, a notice of flow A and a pure ACK of flow B both
+name frame 900. B's retire comes back first and leaves with ``free_frame`` clear, and A's retire
+then frees frame 900.
+
+A count stops at three (``NOTICE_MAX``). While a frame has three notices out, dispatches wait at
+the input and the return channel takes every cycle, so the dispatch in the decide stage always
+finds room for its notice. The dispatch taken in the same cycle as the one that tops a frame can
+top a second frame, so at most two are at the top. Every settled segment whose ACK passes a hole
+therefore sends its notice, and mly_reasm abandons the hole with the same timestamp as for a
+segment that went there for its bytes. A frame reaches three only when the packet store hands it
+out twice more, through its whole free list each time, while the first notice is still in
+mly_reasm.
 
 .. list-table::
    :header-rows: 1
@@ -695,8 +710,6 @@ Known limitations
 * The hole timeout of ``ROP_AGE`` is checked by mly_reasm after the engine has taken its own
   idle and closed decision on the same command, not before.
 * The decide stage makes the segment compares three times side by side, which costs area.
-* With four notices outstanding whose records hold their frames, the ACK of a further settled
-  segment is not passed on.
 * A segment record skipped for a full queue after the engine has sent ``FORCED_LIMIT``
   free-only descriptors to that queue does not free its block, which stays allocated.
 * A returned record that waits for its queue's pacing holds up every later return item of the
@@ -761,8 +774,12 @@ hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 c
    * - ``werr``
      - ends after a failed write-back beside a victim, live traffic, a full queue and a cell in use
    * - ``acknotice``
-     - notices from in-order, trimmed and FIN segments, the frame kept by the first, all slots
-       taken, full queue, data and ACK in one segment, hand-back counting the notices
+     - notices from in-order, trimmed and FIN segments, the frame kept by the first, six notices
+       out at once, full queue, data and ACK in one segment, hand-back counting the notices
+   * - ``noticeframe``
+     - a pure ACK of another flow in a later use of a notice's frame retires first and frees
+       nothing, then the notice's retire frees the frame. Two notices of one frame hold nothing
+       up, a third holds the next dispatch until one of them retires
    * - ``b2b_kinds``
      - same-cell items in consecutive cycles: in-order, hole, notice, trim, out-of-window, RST,
        FIN, bypass cut, commands, direction start, UDP, return items, port reuse, delete and

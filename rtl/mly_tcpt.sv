@@ -58,7 +58,6 @@ module mly_tcpt
   flow_rec_t s2_rec_r;
   flow_rec_t s2_rec_new_r;
   logic s2_is_segment_r;
-  logic s2_notice_room_r;
   logic s2_notice_hit_r;
   logic s2_two_r;
   logic s2_two_room_r;
@@ -75,10 +74,9 @@ module mly_tcpt
   way_t side_way_r[CELLS_PER_ENGINE];
   logic [15:0] side_h2_r[CELLS_PER_ENGINE];
 
-  // Notices whose frame is held by an engine record
-  logic [NOTICE_SLOTS-1:0] notice_valid_r;
-  logic [ECELL_W-1:0] notice_cell_r[NOTICE_SLOTS];
-  logic [PS_CELL_W-1:0] notice_frame_r[NOTICE_SLOTS];
+  // Notices out at mly_reasm whose frame a record holds, counted by first cell of the frame
+  logic [PS_CELLS-1:0][NOTICE_W-1:0] notice_held_r;
+  logic [1:0] notice_tops_r;
 
   // Frames owed a free by the next retire from mly_reasm that names them, by first cell
   logic [PS_CELLS-1:0] owed_frame_r;
@@ -146,9 +144,7 @@ module mly_tcpt
   logic notice_room;
   logic segment_notice;
   logic notice_hit;
-  logic [NOTICE_SLOTS-1:0] notice_match;
-  logic [NOTICE_SLOTS-1:0] notice_clear;
-  logic [NOTICE_SLOTS-1:0] notice_set;
+  logic notice_take;
   logic skipped_take;
   logic end_take;
   logic owed_hit;
@@ -239,8 +235,9 @@ module mly_tcpt
   // Input arbitration: the return channel wins every other contended cycle, and the rare flush of
   // an end slot goes ahead of both
   assign rret_grant = !flush_valid && i_rret_valid && rret_go &&
-      (!i_disp_valid || rret_prio_r || !rseg_room || !slot_room);
-  assign o_disp_ready = i_rst_n && s1_free && !flush_valid && !rret_grant && rseg_room && slot_room;
+      (!i_disp_valid || rret_prio_r || !rseg_room || !slot_room || !notice_room);
+  assign o_disp_ready = i_rst_n && s1_free && !flush_valid && !rret_grant && rseg_room &&
+      slot_room && notice_room;
   assign o_rret_ready = i_rst_n && s1_free && rret_grant;
   assign flush_take = i_rst_n && s1_free && flush_valid;
   assign s0_take = (i_disp_valid && o_disp_ready) || (i_rret_valid && o_rret_ready) || flush_take;
@@ -504,7 +501,6 @@ module mly_tcpt
       .i_item       (s1_item),
       .i_rec        (s1_rec),
       .i_rec_new    ('0),
-      .i_notice_room(notice_room),
       .i_two_room   (two_room),
       .i_quiet      (quiet),
       .i_pre        ('0),
@@ -555,48 +551,44 @@ module mly_tcpt
   assign s1_free = !s1_valid_r || s1_adv;
   assign cell_we = s1_adv && core_we;
 
-  // Notice slots: taken when such a notice is decided, released by its retire from mly_reasm
-  always_comb begin
-    notice_match = '0;
-    for (int slot = 0; slot < NOTICE_SLOTS; slot++) begin
-      notice_match[slot] = notice_valid_r[slot] && notice_cell_r[slot] == s1_item_r.rret.ecell &&
-          notice_frame_r[slot] == s1_item_r.rret.odesc.store_cell;
-    end
-    // A retire that frees nothing is never the notice's own
-    if (!s1_item_r.is_rret || s1_item_r.rret.kind != RRET_RETIRE ||
-        !s1_item_r.rret.odesc.free_frame) begin
-      notice_match = '0;
-    end
-  end
-
-  assign notice_hit = notice_match != '0;
-  assign notice_room = !(&notice_valid_r);
-  assign notice_clear = notice_match & ~(notice_match - 1'b1);
-  assign notice_set = (s1_is_segment && segment_notice) ?
-      (~notice_valid_r & (notice_valid_r + 1'b1)) : '0;
+  // Notice counts. A notice's retire would free its frame like a pure ACK's, but the frame belongs
+  // to the record queued for the segment, so we count such notices per frame and clear free_frame
+  // on as many retires that name the frame. The frame can be freed and used again while a notice
+  // is out, and a retire of the new use may then arrive first. That one frees nothing and the
+  // notice's retire frees the frame instead, which is later but never early.
+  assign return_frame = s1_item_r.rret.odesc.store_cell;
+  assign dispatch_frame = s1_item_r.disp.desc.pkt.store_cell;
+  assign notice_take = s1_is_segment && segment_notice;
+  assign notice_hit = s1_item_r.is_rret && s1_item_r.rret.kind == RRET_RETIRE &&
+      s1_item_r.rret.odesc.free_frame && notice_held_r[return_frame] != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      notice_valid_r <= '0;
-    end else if (s1_adv) begin
-      notice_valid_r <= (notice_valid_r | notice_set) & ~notice_clear;
+      notice_held_r <= '0;
+    end else if (s1_adv && notice_take) begin
+      notice_held_r[dispatch_frame] <= notice_held_r[dispatch_frame] + 1'b1;
+    end else if (s1_adv && notice_hit) begin
+      notice_held_r[return_frame] <= notice_held_r[return_frame] - 1'b1;
     end
   end
 
+  // Dispatches wait while a frame's count is at its top. The dispatch taken beside the one that
+  // tops a frame can top a second, so at most two are there.
   always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < NOTICE_SLOTS; slot++) begin
-      if (s1_adv && notice_set[slot]) begin
-        notice_cell_r[slot]  <= s1_cell;
-        notice_frame_r[slot] <= s1_item_r.disp.desc.pkt.store_cell;
-      end
+    if (!i_rst_n) begin
+      notice_tops_r <= '0;
+    end else if (s1_adv && notice_take && notice_held_r[dispatch_frame] == NOTICE_MAX - 1'b1) begin
+      notice_tops_r <= notice_tops_r + 1'b1;
+    end else if (s1_adv && notice_hit && notice_held_r[return_frame] == NOTICE_MAX) begin
+      notice_tops_r <= notice_tops_r - 1'b1;
     end
   end
+
+  assign notice_room = notice_tops_r == '0;
 
   // Owed frames. The frame of a returned record skipped for a full queue, and that of a packet
   // whose retire is replaced by an end item, would never be freed, because mly_reasm's retire that
   // follows frees nothing. One bit per packet-store cell keeps every such frame.
-  assign return_frame = s1_item_r.rret.odesc.store_cell;
-  assign dispatch_frame = s1_item_r.disp.desc.pkt.store_cell;
   assign skipped_take = s1_item_r.is_rret && s1_item_r.rret.kind == RRET_OUTPUT &&
       s1_item.queue_full && s1_item_r.rret.odesc.free_frame &&
       s1_item_r.rret.odesc.src == OSRC_STORE;
@@ -684,7 +676,6 @@ module mly_tcpt
       s2_rec_r <= s1_rec;
       s2_rec_new_r <= core_rec;
       s2_is_segment_r <= s1_is_segment;
-      s2_notice_room_r <= notice_room;
       s2_notice_hit_r <= notice_hit;
       s2_owed_hit_r <= owed_hit;
       s2_free_room_r <= free_room;
@@ -710,7 +701,6 @@ module mly_tcpt
       .i_item       (s2_item_r),
       .i_rec        (s2_rec_r),
       .i_rec_new    (s2_rec_new_r),
-      .i_notice_room(s2_notice_room_r),
       .i_two_room   (s2_two_room_r),
       .i_quiet      (s2_quiet_r),
       .i_pre        (s2_pre_r),
@@ -828,7 +818,8 @@ module mly_tcpt
     s2_valid_r && s2_is_segment_r |-> build_notice == s2_notice_keep_r);
   a_notice_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_valid_r && s1_is_segment && segment_notice |-> notice_room);
+    s1_valid_r && notice_take |-> notice_held_r[dispatch_frame] != NOTICE_MAX)
+  else $error("mly_tcpt %0d: frame %0d has too many notices out", ENGINE, dispatch_frame);
   a_owed_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_adv && skipped_take |-> !owed_frame_r[return_frame])
@@ -847,12 +838,8 @@ module mly_tcpt
         ENGINE,
         i_disp.desc.pkt.store_cell
     );
-  a_notice_one_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      notice_set
-  ) && $onehot0(
-      notice_clear
-  ));
+  a_notice_tops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) notice_tops_r <= 2'd2);
   a_forced_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_adv && s1_item.queue_full |-> 32'(forced_r[s1_item_r.out_queue]) <= FORCED_LIMIT);

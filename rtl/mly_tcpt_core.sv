@@ -19,7 +19,6 @@ module mly_tcpt_core
     input  titem_t    i_item,
     input  flow_rec_t i_rec,
     input  flow_rec_t i_rec_new,
-    input  logic      i_notice_room,
     input  logic      i_two_room,
     input  logic      i_quiet,
     input  tpre_t     i_pre,
@@ -143,8 +142,7 @@ module mly_tcpt_core
   end
 
   // Packet of a tracked flow
-  function automatic tstate_t do_packet(input tstate_t st, input titem_t item,
-                                        input logic notice_room);
+  function automatic tstate_t do_packet(input tstate_t st, input titem_t item);
     flow_id_t id;
     logic new_flow;
 
@@ -172,15 +170,14 @@ module mly_tcpt_core
       st.rec.body.end_reason = END_REUSED;
       st = untracked_packet(st, item);
     end else begin
-      st = do_segment(st, item, new_flow, id, notice_room);
+      st = do_segment(st, item, new_flow, id);
     end
     return st;
   endfunction
 
   // Segment of a live flow
   function automatic tstate_t do_segment(input tstate_t st, input titem_t item,
-                                         input logic new_flow_in, input flow_id_t id_in,
-                                         input logic notice_room);
+                                         input logic new_flow_in, input flow_id_t id_in);
     kdesc_t desc;
     pdesc_t pkt;
     flow_id_t id;
@@ -361,7 +358,7 @@ module mly_tcpt_core
         st.res.cnt[CNT_OOW_FIN] = 1'b1;
         st.rec.body.anomalies[ANOM_OOW_FIN] = 1'b1;
       end
-      st = do_accept(st, item, disp, dir, prior, reverse, id, check, new_flow, notice_room);
+      st = do_accept(st, item, disp, dir, prior, reverse, id, check, new_flow);
     end
 
     // A skipped flow-start record counts in this cycle unless the data skip already does
@@ -380,7 +377,7 @@ module mly_tcpt_core
   function automatic tstate_t do_accept(
       input tstate_t st, input titem_t item, input disposition_e disp, input logic dir,
       input dir_state_t prior, input dir_state_t reverse, input flow_id_t id, input tcheck_t check,
-      input logic new_flow, input logic notice_room);
+      input logic new_flow);
     flow_rec_t prior_rec;
     kdesc_t desc;
     pdesc_t pkt;
@@ -526,9 +523,8 @@ module mly_tcpt_core
         notice = check.ack_pass && !bypass_done && !st.res.rseg_valid &&
             (disp == DISP_INORDER || disp == DISP_TRIM || disp == DISP_QUOTA);
 
-        // A notice whose frame a record holds needs a slot, or the segment retires here instead
-        if (notice && (st.res.ret.free_frame || notice_room)) begin
-          // It leaves as a pure ACK, so its retire returns from mly_reasm and holds the flow
+        // It leaves as a pure ACK, so its retire returns from mly_reasm and holds the flow
+        if (notice) begin
           st.rec.body.dirs[!dir].rsum.sent_count = reverse.rsum.sent_count + 1'b1;
           st.res.rseg_valid = 1'b1;
           st.res.rseg = make_rseg(ROP_SEGMENT, st.rec, item, id, dir);
@@ -564,7 +560,7 @@ module mly_tcpt_core
       end
     end
 
-    st = do_packet(st, i_item, i_notice_room);
+    st = do_packet(st, i_item);
 
     // The retire of an end item frees nothing, so a frame that this retire would have freed is
     // owed to it

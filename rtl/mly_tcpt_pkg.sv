@@ -12,7 +12,9 @@ package mly_tcpt_pkg;
   localparam int unsigned OD_IDX_W = $clog2(MAX_OD);
   localparam int unsigned EV_IDX_W = $clog2(MAX_EV);
   localparam int unsigned MARK_W = 8;
-  localparam int unsigned NOTICE_SLOTS = 4;
+  // Notices out per frame, see the notice counts of mly_tcpt
+  localparam int unsigned NOTICE_W = 2;
+  localparam logic [NOTICE_W-1:0] NOTICE_MAX = '1;
   localparam int unsigned END_SLOTS = 4;
   localparam int unsigned END_SLOT_W = $clog2(END_SLOTS);
   // Items of a cell's flow inside mly_reasm, kept beside the cell record

@@ -29,14 +29,12 @@ package tcpt_model_pkg;
     longint cnt[NUM_COUNTERS];
     bit [NUM_COUNTERS-1:0] item_cnt;
     bit verbose;
-    // Notices out at mly_reasm whose frame a record holds: cell and frame
-    int keep_cell[$];
+    // Notices out at mly_reasm whose frame a record holds, by frame
     int keep_frame[$];
     // Frames owed a free by the next retire from mly_reasm that names them: returned records
     // skipped for a full queue, and packets whose retire an end item replaced
     int skip_cell[$];
     int skip_frame[$];
-    localparam int NOTICE_LIMIT = 4;
     // Skip reports: queue and payload bytes of each data record skipped for a full queue
     int exp_skip_queue[$];
     int exp_skip_bytes[$];
@@ -84,7 +82,6 @@ package tcpt_model_pkg;
       ret_need_ev.delete();
       n_od = 0;
       n_ev = 0;
-      keep_cell.delete();
       keep_frame.delete();
       skip_cell.delete();
       skip_frame.delete();
@@ -1024,20 +1021,16 @@ package tcpt_model_pkg;
               cells[dp.ecell] = r;
               return;
             end
-            // A segment settled here passes its ACK on as a pure ACK, unless no notice slot is free
+            // A segment settled here passes its ACK on as a pure ACK
             if (acked && !old_end && (what == "inorder" || what == "trim" || what == "quota") &&
-                !(r.body.action == ACT_BYPASS && off >= lim) &&
-                (rt.free_frame || keep_cell.size() < NOTICE_LIMIT)) begin
+                !(r.body.action == ACT_BYPASS && off >= lim)) begin
               rseg_t s;
               r.body.dirs[e].rsum.sent_count++;
               s = mk_rseg(ROP_SEGMENT, r, dp, id, d, p.ts);
               s.desc.pkt.pl_len = 0;
               s.desc.pkt.flags.fin = 0;
               send(s);
-              if (!rt.free_frame) begin
-                keep_cell.push_back(dp.ecell);
-                keep_frame.push_back(int'(p.store_cell));
-              end
+              if (!rt.free_frame) keep_frame.push_back(int'(p.store_cell));
               tell(r, id);
               cells[dp.ecell] = r;
               return;
@@ -1197,11 +1190,10 @@ package tcpt_model_pkg;
           extra_retire[rr.ecell] = 0;
           rt.free_frame = rr.odesc.free_frame;
           rt.store_cell = rr.odesc.store_cell;
-          foreach (keep_cell[i]) begin
-            if (rr.odesc.free_frame && keep_cell[i] == int'(rr.ecell) &&
-                keep_frame[i] == int'(rr.odesc.store_cell)) begin
+          // Any retire that frees a frame with a notice out frees nothing, whichever cell it is of
+          foreach (keep_frame[i]) begin
+            if (rr.odesc.free_frame && keep_frame[i] == int'(rr.odesc.store_cell)) begin
               rt.free_frame = 0;
-              keep_cell.delete(i);
               keep_frame.delete(i);
               break;
             end

@@ -1119,20 +1119,20 @@ task automatic test_acknotice();
     fail("retires of the notices free the wrong frames");
   got_rseg.delete();
 
-  // Five in-order notices without returns: the fifth finds no slot and retires at once
-  for (int i = 0; i < 5; i++) begin
+  // Six in-order notices without returns all go out, each frame held by its record
+  for (int i = 0; i < 6; i++) begin
     send(mk_pkt(a, LOAD_JOIN, 1'b1, s1, 32'd1180 + 32'(i), F_PSH_ACK, 20, 16'd20000, ts));
     s1 += 20;
   end
   drain();
-  if (got_rseg.size() != 4) fail($sformatf("%0d notices out, expected 4", got_rseg.size()));
+  if (got_rseg.size() != 6) fail($sformatf("%0d notices out, expected 6", got_rseg.size()));
   // With a full queue the record is skipped, so the frame goes with the retire and needs no slot
   queue_full = '1;
   send(mk_pkt(a, LOAD_JOIN, 1'b1, s1, 32'd1190, F_PSH_ACK, 20, 16'd20000, ts));
   s1 += 20;
   drain();
   queue_full = '0;
-  if (got_rseg.size() != 5) fail($sformatf("%0d notices out, expected 5", got_rseg.size()));
+  if (got_rseg.size() != 7) fail($sformatf("%0d notices out, expected 7", got_rseg.size()));
   for (int i = 0; i < got_rseg.size(); i++) give(retire_of(got_rseg[i]));
   got_rseg.delete();
   drain();
@@ -1160,6 +1160,86 @@ task automatic test_acknotice();
   drain();
   if (got_rseg.size() != 0) fail("segment sent to mly_reasm after the hand-back");
   want_cnt[CNT_OOO_SEGMENTS] = 0;
+endtask
+
+// Notices counted by frame: a retire of another flow that names a frame with a notice out, and
+// dispatches held while one frame has three notices out
+task automatic test_noticeframe();
+  tflow_t a;
+  tflow_t b;
+  logic [63:0] ts;
+  logic [31:0] sa;
+  logic [31:0] sb;
+  dispatch_t dp;
+  ts = 64'd52000;
+  a  = mk_flow(45, 0, 160);
+  b  = mk_flow(46, 0, 161);
+  open_flow(a, 32'd1000, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  open_flow(b, 32'd5000, 32'd7000, 1'b0, 4'd0, 16'd20000, ts);
+  // Holes in direction 0 of both flows
+  send(mk_pkt(a, LOAD_JOIN, 1'b0, 32'd1101, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  send(mk_pkt(b, LOAD_JOIN, 1'b0, 32'd5101, 32'd7001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  retire_sent();
+  sa = 32'd3001;
+  sb = 32'd7001;
+
+  // Notice of a with frame 900, then a pure ACK of b in a later use of the same frame
+  dp = mk_pkt(a, LOAD_JOIN, 1'b1, sa, 32'd1050, F_PSH_ACK, 20, 16'd20000, ts);
+  dp.desc.pkt.store_cell = PS_CELL_W'(900);
+  send(dp);
+  sa += 20;
+  dp = mk_pkt(b, LOAD_JOIN, 1'b1, sb, 32'd5050, F_ACK, 0, 16'd20000, ts);
+  dp.desc.pkt.store_cell = PS_CELL_W'(900);
+  send(dp);
+  drain();
+  if (got_rseg.size() != 2) fail($sformatf("%0d items out, expected 2", got_rseg.size()));
+  // The pure ACK's retire comes first and frees nothing, the notice's then frees the frame
+  seen_rets.delete();
+  give(retire_of(got_rseg[1]));
+  drain();
+  give(retire_of(got_rseg[0]));
+  drain();
+  if (seen_rets.size() != 2 || seen_rets[0].free_frame || !seen_rets[1].free_frame ||
+      seen_rets[1].store_cell != PS_CELL_W'(900))
+    fail("frame 900 not freed exactly once, by the later retire");
+  got_rseg.delete();
+
+  // Two notices of frame 901 hold nothing up
+  for (int i = 0; i < 2; i++) begin
+    dp = mk_pkt(a, LOAD_JOIN, 1'b1, sa, 32'd1060, F_PSH_ACK, 20, 16'd20000, ts);
+    dp.desc.pkt.store_cell = PS_CELL_W'(901);
+    send(dp);
+    sa += 20;
+  end
+  send(mk_pkt(b, LOAD_JOIN, 1'b1, sb, 32'd5001, F_PSH_ACK, 20, 16'd20000, ts));
+  sb += 20;
+  drain();
+  if (got_rseg.size() != 2) fail($sformatf("%0d notices out, expected 2", got_rseg.size()));
+
+  // A third one tops the frame: the next dispatch waits for a retire of the frame, which the
+  // return channel still takes
+  dp = mk_pkt(a, LOAD_JOIN, 1'b1, sa, 32'd1070, F_PSH_ACK, 20, 16'd20000, ts);
+  dp.desc.pkt.store_cell = PS_CELL_W'(901);
+  send(dp);
+  sa += 20;
+  drain();
+  if (got_rseg.size() != 3) fail($sformatf("%0d notices out, expected 3", got_rseg.size()));
+  send(mk_pkt(b, LOAD_JOIN, 1'b1, sb, 32'd5001, F_PSH_ACK, 20, 16'd20000, ts));
+  sb += 20;
+  repeat (100) @(posedge clk);
+  if (!disp_valid) fail("dispatch taken while a frame had three notices out");
+  seen_rets.delete();
+  give(retire_of(got_rseg[0]));
+  drain();
+  if (disp_valid) fail("dispatch still held after a notice of the frame retired");
+  for (int i = 1; i < 3; i++) give(retire_of(got_rseg[i]));
+  drain();
+  if (seen_rets.size() != 4) fail($sformatf("%0d retires, expected 4", seen_rets.size()));
+  foreach (seen_rets[i])
+  if (seen_rets[i].store_cell == PS_CELL_W'(901) && seen_rets[i].free_frame)
+    fail("a notice's retire freed the frame its record holds");
+  got_rseg.delete();
 endtask
 
 // Back-to-back items of one cell, of every kind the decide stage takes from the last write
@@ -2438,6 +2518,7 @@ task automatic run_test(string name);
     "finwin": fork test_finwin(); join
     "werr": fork test_werr(); join
     "acknotice": fork test_acknotice(); join
+    "noticeframe": fork test_noticeframe(); join
     "ooocount": fork test_ooocount(); join
     "pace": fork test_pace(); join
     "b2b_kinds": fork test_b2b_kinds(); join
