@@ -409,7 +409,7 @@ stays live until the notice has been processed. As for pure ACKs, nothing is sen
 RST or SYN segments, for ``ACT_HEADERS`` and ``ACT_DROP``, or for ``ACT_BYPASS`` past the limit.
 
 The retire of a pure ACK frees its frame, but the frame of a notice may be held by the data record
-that the engine queued for it, which mly_out frees. The engine counts such notices per frame, in two
+that the engine queued for it, which mly_out frees. The engine counts such notices per frame, in three
 bits for each packet-store cell (``NOTICE_W``). An ``RRET_RETIRE`` with ``free_frame`` set whose
 frame has a count above zero leaves with ``free_frame`` clear and takes one off the count. A retire
 that frees nothing never takes a count. A notice whose frame the retire frees (trimmed, dropped for
@@ -423,14 +423,15 @@ never before its last user is done. For example, a notice of flow A and a pure A
 name frame 900. B's retire comes back first and leaves with ``free_frame`` clear, and A's retire
 then frees frame 900.
 
-A count stops at three (``NOTICE_MAX``). While a frame has three notices out, dispatches wait at
+A count stops at seven (``NOTICE_MAX``). While a frame has seven notices out, dispatches wait at
 the input and the return channel takes every cycle, so the dispatch in the decide stage always
 finds room for its notice. The dispatch taken in the same cycle as the one that tops a frame can
 top a second frame, so at most two are at the top. Every settled segment whose ACK passes a hole
 therefore sends its notice, and mly_reasm abandons the hole with the same timestamp as for a
-segment that went there for its bytes. A frame reaches three only when the packet store hands it
-out twice more, through its whole free list each time, while the first notice is still in
-mly_reasm.
+segment that went there for its bytes. A frame reaches seven only when the packet store hands it
+out six more times, through its whole free list each time, while the first notice is still in
+mly_reasm. Notices can wait there for thousands of cycles while its park memory is full, which is
+why the count has three bits rather than two.
 
 .. list-table::
    :header-rows: 1
@@ -778,8 +779,8 @@ hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 c
        out at once, full queue, data and ACK in one segment, hand-back counting the notices
    * - ``noticeframe``
      - a pure ACK of another flow in a later use of a notice's frame retires first and frees
-       nothing, then the notice's retire frees the frame. Two notices of one frame hold nothing
-       up, a third holds the next dispatch until one of them retires
+       nothing, then the notice's retire frees the frame. ``NOTICE_MAX - 1`` notices of one frame
+       hold nothing up, one more holds the next dispatch until one of them retires
    * - ``b2b_kinds``
      - same-cell items in consecutive cycles: in-order, hole, notice, trim, out-of-window, RST,
        FIN, bypass cut, commands, direction start, UDP, return items, port reuse, delete and

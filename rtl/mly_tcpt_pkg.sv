@@ -13,7 +13,7 @@ package mly_tcpt_pkg;
   localparam int unsigned EV_IDX_W = $clog2(MAX_EV);
   localparam int unsigned MARK_W = 8;
   // Notices out per frame, see the notice counts of mly_tcpt
-  localparam int unsigned NOTICE_W = 2;
+  localparam int unsigned NOTICE_W = 3;
   localparam logic [NOTICE_W-1:0] NOTICE_MAX = '1;
   localparam int unsigned END_SLOTS = 4;
   localparam int unsigned END_SLOT_W = $clog2(END_SLOTS);

@@ -1163,7 +1163,7 @@ task automatic test_acknotice();
 endtask
 
 // Notices counted by frame: a retire of another flow that names a frame with a notice out, and
-// dispatches held while one frame has three notices out
+// dispatches held while one frame's count is at its top
 task automatic test_noticeframe();
   tflow_t a;
   tflow_t b;
@@ -1205,8 +1205,8 @@ task automatic test_noticeframe();
     fail("frame 900 not freed exactly once, by the later retire");
   got_rseg.delete();
 
-  // Two notices of frame 901 hold nothing up
-  for (int i = 0; i < 2; i++) begin
+  // One notice short of the top of frame 901 holds nothing up
+  for (int i = 0; i < int'(mly_tcpt_pkg::NOTICE_MAX) - 1; i++) begin
     dp = mk_pkt(a, LOAD_JOIN, 1'b1, sa, 32'd1060, F_PSH_ACK, 20, 16'd20000, ts);
     dp.desc.pkt.store_cell = PS_CELL_W'(901);
     send(dp);
@@ -1215,27 +1215,30 @@ task automatic test_noticeframe();
   send(mk_pkt(b, LOAD_JOIN, 1'b1, sb, 32'd5001, F_PSH_ACK, 20, 16'd20000, ts));
   sb += 20;
   drain();
-  if (got_rseg.size() != 2) fail($sformatf("%0d notices out, expected 2", got_rseg.size()));
+  if (got_rseg.size() != int'(mly_tcpt_pkg::NOTICE_MAX) - 1)
+    fail($sformatf("%0d notices out, expected %0d", got_rseg.size(), mly_tcpt_pkg::NOTICE_MAX - 1));
 
-  // A third one tops the frame: the next dispatch waits for a retire of the frame, which the
+  // The next one tops the frame: the dispatch after it waits for a retire of the frame, which the
   // return channel still takes
   dp = mk_pkt(a, LOAD_JOIN, 1'b1, sa, 32'd1070, F_PSH_ACK, 20, 16'd20000, ts);
   dp.desc.pkt.store_cell = PS_CELL_W'(901);
   send(dp);
   sa += 20;
   drain();
-  if (got_rseg.size() != 3) fail($sformatf("%0d notices out, expected 3", got_rseg.size()));
+  if (got_rseg.size() != int'(mly_tcpt_pkg::NOTICE_MAX))
+    fail($sformatf("%0d notices out, expected %0d", got_rseg.size(), mly_tcpt_pkg::NOTICE_MAX));
   send(mk_pkt(b, LOAD_JOIN, 1'b1, sb, 32'd5001, F_PSH_ACK, 20, 16'd20000, ts));
   sb += 20;
   repeat (100) @(posedge clk);
-  if (!disp_valid) fail("dispatch taken while a frame had three notices out");
+  if (!disp_valid) fail("dispatch taken while a frame's notice count was at its top");
   seen_rets.delete();
   give(retire_of(got_rseg[0]));
   drain();
   if (disp_valid) fail("dispatch still held after a notice of the frame retired");
-  for (int i = 1; i < 3; i++) give(retire_of(got_rseg[i]));
+  for (int i = 1; i < got_rseg.size(); i++) give(retire_of(got_rseg[i]));
   drain();
-  if (seen_rets.size() != 4) fail($sformatf("%0d retires, expected 4", seen_rets.size()));
+  if (seen_rets.size() != got_rseg.size() + 1)
+    fail($sformatf("%0d retires, expected %0d", seen_rets.size(), got_rseg.size() + 1));
   foreach (seen_rets[i])
   if (seen_rets[i].store_cell == PS_CELL_W'(901) && seen_rets[i].free_frame)
     fail("a notice's retire freed the frame its record holds");
