@@ -388,13 +388,12 @@ a reading of the code, with its reason.
   cycles for credit, at a cell limit, or when several engines release into one queue at once. No
   top-level run reaches the free-only path or the two-item port reuse; unit runs do.
 - **Known failing top-level runs** (listed in `dv/known_failures`, so they do not fail `make test`):
-  - `top.29` (throughput with displaced segments): it stops after 200 record mismatches, gap records
-    that come later than the model has them. Parked items hold an engine's four notice slots longer,
-    and an acknowledgment that finds every slot taken is not sent to mly_reasm, as the engine
-    document states, so the hole it would pass stays open until a later acknowledgment. With 32
-    notice slots the run had no mismatch, at 0.354 frames per cycle of 0.827 and 819 beats of
-    hold-off, but the tcpt unit run `acknotice` and its model are written for four slots, so this was
-    not kept.
+  - `top.29` (throughput with displaced segments): every record and counter agrees with the model,
+    but the input takes 0.344 frames per cycle of 0.827 and is held off 927 beats. A probe in the
+    testbench, not kept, found mly_reasm's park memory full in about half of the measured cycles,
+    so the engines' segment queues stop and dispatches wait for them (out-of-order share, above),
+    and each engine's returned records waiting for their queue's pacing in about a fifth of the
+    cycles (releases, above).
   - `top.49` (`long_release`): input held off 1,084 beats, above.
   - `top.78` (`overlap_attack`): every stream is byte-exact, but 2,560 frames take 257,471 cycles
     against 19,380 at line rate and the input is held off 3,909 beats. A compare waits in one of
