@@ -685,8 +685,8 @@ The engine has 137,642 cells (29,466 um2). Over every path, ports included, the 
 each period outside the block. These figures were taken before the end item of a port reuse, the
 frames owed to end items and the generation compare of return items were added, and before the
 in-order record state stopped waiting for the bypass cut, and before the hash of ended flows and
-the free-only descriptors went in, and before the item counts and end slots. The engine has not
-been synthesized again since.
+the free-only descriptors went in, and before the item counts, the end slots and the notice
+counts. The engine has not been synthesized again since.
 
 Known limitations
 -----------------
