@@ -235,17 +235,28 @@ below. The main completion stage has priority on ``o_wb_rsp`` and on the free li
 entries, and the lane waits a cycle when both want them. At the target rate each completion sees
 about 0.83 entries per cycle.
 
-Each port has its command queues (``mly_ftab_cmd``) and a read return path. Beat 0 of a way is
-taken into a register and written from there into a RAM of its position in the burst (beat 0 or
-2), indexed by entry. These RAMs are read every cycle at the ID on the port, and beat 1 takes beat 0
-from the RAM, or from the register when it comes in the very next cycle, before the write. On beat
-1 the record is complete, the way it came from follows from the shape of the read command (a pair,
-or the lower or upper way alone), which was stored by entry when the command was queued, its key is
-compared with the entry's key, and the way's summary (valid, generation, state, ``last_seen``,
-displaced bit, read status) is written for the completion stage. A lookup hit, a valid way of a
-walk and the old record of a replace are answered from here at once. When the last beat of an
-entry's reads arrives on a port and the other port has nothing outstanding for it, the entry joins
-a completion queue. Write responses do the same.
+Each port has its command queues (``mly_ftab_cmd``) and a read return path. The read channel ends in
+a beat register, where every beat spends one cycle, with a skid register behind it. A beat that
+arrives while beat 1 of a way waits in the beat register for its answer goes into the skid register,
+and ``o_r_ready`` is low while that one is full, so ``o_r_ready`` comes from a register. The inputs
+of the channel arrive 1,111 ps into the cycle, too late for the per-ID state that must be looked up
+by their ID, so the port drives only registers and, through a multiplexer, the read addresses of the
+RAMs and entry files of the return path. These are read at the ID of the beat that the beat register
+will hold in the next cycle, so their data arrive together with the beat and the registers add no
+cycle to a lookup.
+
+Beats of one ID arrive in order, beat 0 and beat 1 of each way in turn, so a phase bit per read ID,
+looked up at the ID in the beat register, tells them apart. Beat 0 is written from the beat register
+into a RAM indexed by entry, and a copy of the last beat 0 written stays in a register. Beat 1 takes
+beat 0 from the RAM, or from that copy when it follows in the very next cycle, because it then read
+the RAM in the cycle of the write. One place per entry is enough, because beat 1 has taken beat 0
+before beat 2 of a pair read is written. On beat 1 the record is complete, the way it came from
+follows from the shape of the read command (a pair, or the lower or upper way alone), which was
+stored by entry when the command was queued, its key is compared with the entry's key, and the way's
+summary (valid, generation, state, ``last_seen``, displaced bit, read status) is written for the
+completion stage. A lookup hit, a valid way of a walk and the old record of a replace are answered
+from here at once. When the last beat of an entry's reads arrives on a port and the other port has
+nothing outstanding for it, the entry joins a completion queue. Write responses do the same.
 
 The completion stage takes an entry from the completion queue into C0, reads its way summaries,
 key, write state and write data (``mly_ftab_fetch``), decides (C1) and acts (C2): it answers and
@@ -271,8 +282,11 @@ entry and keeps them while it waits. One entry completes per cycle.
    * - key store
      - 3 copies of 256 keys (one per read port, one for completion)
      - ``mly_ram_1r1w``
+   * - read channel
+     - a beat register and a skid register per port
+     - registers
    * - parked beat 0
-     - 256 beats per port and position, and the last beat 0 of each port
+     - 256 beats per port, and the last beat 0 of each port
      - ``mly_ram_1r1w``, registers
    * - hit beside a write-back
      - one answer per port
@@ -360,8 +374,8 @@ write-back entry keeps a one-bit flag saying that its write went to a bad place.
 
 Some state stays in registers, one or two bits per entry (``ft_state_t``): busy, parked, the chain
 and wait flags, the commands in flight per port, the hit, error and phase flags that returns set,
-and the beat count of each read ID, which reset must clear. The bucket is kept in registers as well
-as in the descriptors, because I0, W0 and W1 compare it for every entry at once.
+and the phase of each read ID, which reset must clear. The bucket is kept in registers as well as in
+the descriptors, because I0, W0 and W1 compare it for every entry at once.
 
 Ordering
 --------
@@ -584,7 +598,7 @@ Ports
      - read address
    * - ``i_r_valid[p]``, ``o_r_ready[p]``, ``i_r[p]`` (``axi_r_t``)
      - in
-     - read data; beats of one burst arrive in order, and since the beat count is kept per ID,
+     - read data; beats of one burst arrive in order, and since the phase is kept per ID,
        bursts of different IDs may be interleaved (the testbench model does not interleave them)
    * - ``i_init_start``, ``o_init_busy``, ``o_init_done``
      - in, out, out
@@ -805,15 +819,16 @@ hold their payload while stalled. For parking they check that the parked entries
 from busy entries plus the wake queue plus the successors being read at a free and a woken entry in
 I1, so none is lost, that a request links to exactly one youngest entry of its bucket, that a parked
 entry is never freed, that a new request in I1 always has a free entry, that I1 waits only for a
-woken lookup's hint bits when I2 has room, and that the head of each wake queue leaves it within
-12 cycles in which I2 has room. For the two lanes they check that a write-back never takes
-its entry while an earlier request of its bucket waits in I1, that a link is never written twice,
-and that only one answer a cycle enters the write-back answer queue. The submodules check their own
+woken lookup's hint bits when I2 has room, and that the head of each wake queue leaves it within 12
+cycles in which I2 has room. For the two lanes they check that a write-back never takes its entry
+while an earlier request of its bucket waits in I1, that a link is never written twice, and that
+only one answer a cycle enters the write-back answer queue. The submodules check their own
 handshakes, the last-beat flag against the expected burst length, that only request entries read,
-the hint array's port sharing and one update at a time in its read-modify-write, that a new
-lookup's hint bits are in by the time it reaches I2 and never overflow their queue, that a port's
-command queues get one read address and one write job a cycle, and that a place is held at most
-once in the bad-location table.
+that a read port's skid register fills only behind a waiting beat 1 and that the copy of beat 0 is
+passed on only to a beat 1, the hint array's port sharing and one update at a time in its
+read-modify-write, that a new lookup's hint bits are in by the time it reaches I2 and never overflow
+their queue, that a port's command queues get one read address and one write job a cycle, and that a
+place is held at most once in the bad-location table.
 
 Limitations
 -----------

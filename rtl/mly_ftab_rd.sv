@@ -1,6 +1,8 @@
 // Flow table read return for one port. Every way read arrives as two beats in order; beat 0 is
 // parked in a small RAM and beat 1 completes the record, which is compared with the entry's key.
 // Hits of lookups, valid ways of walks and the old record of a replace are answered from here.
+// The channel ends in a beat register, with a skid register behind it, so the port sees only
+// registers, and the entry RAMs are read at the ID of each beat as it is taken in.
 module mly_ftab_rd
   import mly_pkg::*;
   import mly_ftab_pkg::*;
@@ -49,22 +51,28 @@ module mly_ftab_rd
     logic [DATA_W-1:0] data;
   } beat_t;
 
-  // Only request entries read, and beat counts are cleared by reset
-  logic [TABLE_ENTRIES-1:0][1:0] beat_cnt_r;
+  // Only request entries read, and the phase of each is cleared by reset
+  logic [TABLE_ENTRIES-1:0] phase_r;
 
-  // Second-beat stage
-  logic s_valid_r;
-  ft_idx_t s_idx_r;
-  logic s_pos_r;
-  logic s_last_r;
-  logic s_err_r;
-  logic [DATA_W-1:0] s_data_r;
-
+  // Beat and skid registers
+  logic beat_valid_r;
+  axi_r_t beat_r;
+  logic skid_valid_r;
+  axi_r_t skid_r;
   logic accept;
-  table_idx_t r_idx;
-  logic [1:0] r_cnt;
-  logic r_second;
-  logic r_last;
+  logic beat_free;
+  table_idx_t next_idx;
+
+  // Beat in the beat register
+  table_idx_t b_idx;
+  logic b_second;
+  logic b_first;
+  beat_t b_beat;
+
+  // Second-beat stage, the beat register holding beat 1 of a way
+  logic s_valid;
+  ft_idx_t s_idx;
+  logic s_last;
 
   flow_key_t key_rdata;
 
@@ -79,90 +87,100 @@ module mly_ftab_rd
   logic s_fire;
   logic s_half;
 
-  // Beat position inside the entry's read. Which way a one-way read returns is known only in the
-  // second-beat stage, so beat 0 is parked by its position in the burst.
-  assign r_idx = i_r.id[TABLE_IDX_W-1:0];
-  assign r_cnt = beat_cnt_r[r_idx];
-  assign r_second = r_cnt[0];
-  assign r_last = i_r.last;
-
-  assign o_r_ready = i_rst_n && (!s_valid_r || s_fire);
+  // The port drives registers only. A beat that comes while the beat register stalls waits in the
+  // skid register, and the port is not ready while one waits there.
+  assign o_r_ready = i_rst_n && !skid_valid_r;
   assign accept = i_r_valid && o_r_ready;
+  assign beat_free = !beat_valid_r || !b_second || s_fire;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int e = 0; e < TABLE_ENTRIES; e++) begin
-        beat_cnt_r[e] <= '0;
+      beat_valid_r <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
+      if (beat_free) begin
+        beat_valid_r <= skid_valid_r || accept;
       end
-    end else if (accept) begin
-      beat_cnt_r[r_idx] <= r_last ? 2'd0 : r_cnt + 2'd1;
+      skid_valid_r <= !beat_free && (skid_valid_r || accept);
     end
   end
 
-  // First beats. The last one taken waits in a register and is written from there, so the RAM's
-  // write port comes from registers. A second beat that comes in the very next cycle reads before
-  // that write and takes its first beat from the register. The RAM of each position is read every
-  // cycle at the ID on the port, and the second-beat stage keeps the first beat it got while it
-  // stalls.
-  logic first_r;
+  always_ff @(posedge i_clk) begin
+    if (!skid_valid_r) begin
+      skid_r <= i_r;
+    end
+    if (beat_free) begin
+      beat_r <= skid_valid_r ? skid_r : i_r;
+    end
+  end
+
+  // The entry RAMs and files are read at the entry that the beat register holds in the next cycle
+  always_comb begin
+    if (!beat_free) begin
+      next_idx = b_idx;
+    end else if (skid_valid_r) begin
+      next_idx = skid_r.id[TABLE_IDX_W-1:0];
+    end else begin
+      next_idx = i_r.id[TABLE_IDX_W-1:0];
+    end
+  end
+
+  // Beats of one ID arrive in order, beat 0 and beat 1 of each way in turn, so one phase bit per
+  // ID tells them apart. Beat 1 of a pair read is the lower way unless it is the last beat.
+  assign b_idx = beat_r.id[TABLE_IDX_W-1:0];
+  assign b_second = phase_r[b_idx];
+  assign b_first = beat_valid_r && !b_second;
+  assign b_beat.err = (beat_r.resp != AXI_OKAY);
+  assign b_beat.data = beat_r.data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+    end else if (beat_valid_r && beat_free) begin
+      phase_r[b_idx] <= !b_second;
+    end
+  end
+
+  // Beat 0 goes from the beat register into a RAM by entry, where beat 1 of its way takes it
+  // before beat 2 of a pair read can come. A beat 1 that follows in the very next cycle read the
+  // RAM in the cycle of the write, so it takes beat 0 from a copy of the last one written.
   logic first_new_r;
   table_idx_t first_idx_r;
-  logic first_pos_r;
   beat_t first_beat_r;
-  beat_t [1:0] first_rdata;
-  logic s_new_r;
-  logic s_forward_r;
-  beat_t s_first_hold_r;
+  beat_t first_rdata;
+  logic s_forward;
   beat_t s_first;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      first_r <= 1'b0;
-    end else if (accept && !r_second) begin
-      first_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (accept && !r_second) begin
-      first_idx_r <= r_idx;
-      first_pos_r <= r_cnt[1];
-      first_beat_r.err <= (i_r.resp != AXI_OKAY);
-      first_beat_r.data <= i_r.data;
-    end
-  end
-
-  for (genvar pos = 0; pos < 2; pos++) begin : g_first
-    mly_ram_1r1w #(
-        .WIDTH($bits(beat_t)),
-        .DEPTH(TABLE_ENTRIES)
-    ) u_first (
-        .i_clk  (i_clk),
-        .i_we   (first_r && (first_pos_r == pos[0])),
-        .i_waddr(first_idx_r),
-        .i_wdata(first_beat_r),
-        .i_re   (1'b1),
-        .i_raddr(r_idx),
-        .o_rdata(first_rdata[pos])
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    first_new_r <= accept && !r_second;
-    s_new_r <= accept && r_second;
-    s_forward_r <= first_new_r && (first_idx_r == r_idx) && (first_pos_r == r_cnt[1]);
-    s_first_hold_r <= s_first;
-  end
-
-  always_comb begin
-    if (!s_new_r) begin
-      s_first = s_first_hold_r;
-    end else if (s_forward_r) begin
-      s_first = first_beat_r;
+      first_new_r <= 1'b0;
     end else begin
-      s_first = first_rdata[s_pos_r];
+      first_new_r <= b_first;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (b_first) begin
+      first_idx_r  <= b_idx;
+      first_beat_r <= b_beat;
+    end
+  end
+
+  mly_ram_1r1w #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(TABLE_ENTRIES)
+  ) u_first (
+      .i_clk  (i_clk),
+      .i_we   (b_first),
+      .i_waddr(b_idx),
+      .i_wdata(b_beat),
+      .i_re   (1'b1),
+      .i_raddr(next_idx),
+      .o_rdata(first_rdata)
+  );
+
+  assign s_forward = first_new_r && (first_idx_r == b_idx);
+  assign s_first   = s_forward ? first_beat_r : first_rdata;
 
   mly_ram_1r1w #(
       .WIDTH(KEY_W),
@@ -172,28 +190,21 @@ module mly_ftab_rd
       .i_we   (i_key_we),
       .i_waddr(i_key_idx),
       .i_wdata(i_key),
-      .i_re   (accept && r_second),
-      .i_raddr(r_idx),
+      .i_re   (1'b1),
+      .i_raddr(next_idx),
       .o_rdata(key_rdata)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s_valid_r <= 1'b0;
-    end else if (o_r_ready) begin
-      s_valid_r <= accept && r_second;
-    end
-  end
+  assign s_valid = beat_valid_r && b_second;
+  assign s_idx   = {1'b0, b_idx};
+  assign s_last  = beat_r.last;
 
   // Fields of the entry in the second-beat stage
-  ft_idx_t s_idx_next;
   /* verilator lint_off UNUSEDSIGNAL */
   // The home way is not needed on return
   ft_desc_t s_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TAB_WAYS-1:0] s_bad;
-
-  assign s_idx_next = (accept && r_second) ? {1'b0, r_idx} : s_idx_r;
 
   // Shape of the entry's read on this port, taken from its read command
   typedef struct packed {
@@ -215,7 +226,7 @@ module mly_ftab_rd
       .i_we   (i_ar_we),
       .i_waddr(i_ar.id[TABLE_IDX_W-1:0]),
       .i_wdata(ar_shape),
-      .i_raddr(s_idx_next[TABLE_IDX_W-1:0]),
+      .i_raddr(next_idx),
       .o_rdata(s_shape)
   );
 
@@ -229,7 +240,7 @@ module mly_ftab_rd
       .i_wb_we   (1'b0),
       .i_wb_idx  ('0),
       .i_wb_desc ('0),
-      .i_raddr   (s_idx_next),
+      .i_raddr   ({1'b0, next_idx}),
       .o_desc    (s_desc)
   );
 
@@ -241,24 +252,14 @@ module mly_ftab_rd
       .i_we   (i_bad_we),
       .i_waddr(i_bad_idx),
       .i_wdata(i_bad),
-      .i_raddr(s_idx_next[TABLE_IDX_W-1:0]),
+      .i_raddr(next_idx),
       .o_rdata(s_bad)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (accept && r_second) begin
-      s_idx_r  <= {1'b0, r_idx};
-      s_pos_r  <= r_cnt[1];
-      s_last_r <= r_last;
-      s_err_r  <= (i_r.resp != AXI_OKAY);
-      s_data_r <= i_r.data;
-    end
-  end
-
   // Compare
-  assign rec = {s_data_r, s_first.data};
-  assign way_ok = !s_err_r && !s_first.err;
-  assign s_half = s_shape.pair ? s_pos_r : s_shape.upper;
+  assign rec = {beat_r.data, s_first.data};
+  assign way_ok = !b_beat.err && !s_first.err;
+  assign s_half = s_shape.pair ? s_last : s_shape.upper;
   assign s_way = {PORT, s_half};
   assign s_op = s_desc.op;
   // A way whose last write failed reads as empty
@@ -308,7 +309,7 @@ module mly_ftab_rd
   logic s_hit;
 
   assign s_hit = match && (s_op == FOP_LOOKUP || s_op == FOP_LOOKUP_INSERT);
-  assign s_beside = s_hit && i_lk_wait[s_idx_r[TABLE_IDX_W-1:0]];
+  assign s_beside = s_hit && i_lk_wait[b_idx];
   assign hold_offer = hold_r && (hold_go_r || !i_lk_wait[hold_idx_r]);
 
   always_ff @(posedge i_clk) begin
@@ -327,20 +328,20 @@ module mly_ftab_rd
 
   always_ff @(posedge i_clk) begin
     if (s_fire && s_beside && !hold_r) begin
-      hold_idx_r <= s_idx_r[TABLE_IDX_W-1:0];
+      hold_idx_r <= b_idx;
       hold_rsp_r <= s_rsp;
     end
   end
 
   assign o_rsp = hold_offer ? hold_rsp_r : s_rsp;
-  assign o_rsp_valid = hold_offer || (s_valid_r && need_rsp && !s_beside && (!s_last_r || i_last_ready));
-  assign s_fire = s_valid_r && (!need_rsp || s_beside || (i_rsp_ready && !hold_offer)) &&
-      (!s_last_r || i_last_ready);
+  assign o_rsp_valid = hold_offer || (s_valid && need_rsp && !s_beside && (!s_last || i_last_ready));
+  assign s_fire = s_valid && (!need_rsp || s_beside || (i_rsp_ready && !hold_offer)) &&
+      (!s_last || i_last_ready);
 
   // Entry updates
   assign o_fire = s_fire;
-  assign o_idx = s_idx_r;
-  assign o_last = s_fire && s_last_r;
+  assign o_idx = s_idx;
+  assign o_last = s_fire && s_last;
   assign o_hit = s_fire && s_hit && !(s_beside && hold_r);
   assign o_rehit = s_fire && s_beside && hold_r;
   assign o_err = s_fire && !way_ok;
@@ -348,18 +349,34 @@ module mly_ftab_rd
   assign o_sum = summarize(rec, way_ok);
 
 `ifndef SYNTHESIS
+  // Beat count of each ID, to check the last flag against the read command
+  logic [TABLE_ENTRIES-1:0][1:0] beat_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_cnt_r <= '0;
+    end else if (beat_valid_r && beat_free) begin
+      beat_cnt_r[b_idx] <= beat_r.last ? 2'd0 : beat_cnt_r[b_idx] + 2'd1;
+    end
+  end
+
   a_r_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!accept || !i_r.id[TABLE_IDX_W]) && (!i_ar_we || !i_ar.id[TABLE_IDX_W]));
   // The last flag must end the burst that the read command asked for
   a_r_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!accept || r_second || !i_r.last) &&
-    (!s_valid_r || s_last_r == (!s_shape.pair || s_pos_r)));
+    !beat_valid_r || ((b_second == beat_cnt_r[b_idx][0]) &&
+    (s_last == (b_second && (!s_shape.pair || beat_cnt_r[b_idx] == 2'd3)))));
+  // Only a stalled beat 1 fills the skid register
+  a_skid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> s_valid);
+  a_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r && s_forward |-> b_second);
   a_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rsp_valid && !hold_offer && !i_rsp_ready |=> s_valid_r && $stable(
-      s_idx_r
+    o_rsp_valid && !hold_offer && !i_rsp_ready |=> s_valid && $stable(
+      s_idx
   ));
 `endif
 
