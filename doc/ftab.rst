@@ -219,13 +219,15 @@ table waits in a register, together with a decoded copy of 256 bits, so I1 and W
 from flops and the flags of the new entry are set through the decoded copy. A released entry can be
 taken two cycles after it is freed.
 
-Write-backs enter their own two-entry queue. W0 compares the bucket like I0, and W1 takes a
-write-back entry, stores the write data and reads the bad places of the bucket on a second query
-port. When nothing on the bucket is in flight, W1 puts the record write into a four-job queue of
-its port, and otherwise it parks the write-back like any other request. W1 never waits, because
-W0 moves only when a write-back entry and a job place are certain. A new write-back uses neither
-I1, I2, the hint port nor the completion stage. The write jobs of a port go out behind those of
-the completion stage and I2.
+Write-backs enter their own two-entry queue, which is ready only while it has a free place, so
+``o_wb_ready`` comes from registers. Unlike the request queue, a full write-back queue takes nothing
+in the cycle its head leaves, so a write-back that finds it full waits one cycle more. W0 compares
+the bucket like I0, and W1 takes a write-back entry, stores the write data and reads the bad places
+of the bucket on a second query port. When nothing on the bucket is in flight, W1 puts the record
+write into a four-job queue of its port, and otherwise it parks the write-back like any other
+request. W1 never waits, because W0 moves only when a write-back entry and a job place are certain.
+A new write-back uses neither I1, I2, the hint port nor the completion stage. The write jobs of a
+port go out behind those of the completion stage and I2.
 
 A write response of a write-back entry goes to the write-back lane's own completion, which
 answers ``FST_DONE`` on ``o_wb_rsp``, frees the entry and wakes the entry parked behind it. A

@@ -3,7 +3,10 @@
 module mly_ftab_inq
   import mly_pkg::*;
   import mly_ftab_pkg::*;
-(
+#(
+    // Ready only with a free place, so that ready comes from a register
+    parameter bit REGISTERED_READY = 1'b1
+) (
     input  logic            i_clk,
     input  logic            i_rst_n,
     input  logic            i_valid,
@@ -28,7 +31,7 @@ module mly_ftab_inq
   logic push;
   logic pop;
 
-  assign o_ready = !valid_r[1] || i_pop;
+  assign o_ready = !valid_r[1] || (!REGISTERED_READY && i_pop);
   assign push = i_valid && o_ready;
   assign pop = i_pop && valid_r[0];
 

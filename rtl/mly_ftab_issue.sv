@@ -145,7 +145,10 @@ module mly_ftab_issue
     req_in.bucket = i_req.bucket & o_bucket_mask;
   end
 
-  mly_ftab_inq u_req (
+  // Requests may enter a full queue as the head leaves it
+  mly_ftab_inq #(
+      .REGISTERED_READY(1'b0)
+  ) u_req (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_valid       (i_req_valid && o_req_ready),

@@ -1,3 +1,7 @@
+[tasks]
+registered
+pop
+
 [options]
 mode prove
 depth 4
@@ -6,7 +10,8 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top fv_ftab_inq mly_pkg.sv mly_ftab_pkg.sv mly_ftab_inq.sv fv_ftab_inq.sv
+registered: read_slang -D SYNTHESIS --top fv_ftab_inq mly_pkg.sv mly_ftab_pkg.sv mly_ftab_inq.sv fv_ftab_inq.sv
+pop: read_slang -D SYNTHESIS -G REGISTERED_READY=0 --top fv_ftab_inq mly_pkg.sv mly_ftab_pkg.sv mly_ftab_inq.sv fv_ftab_inq.sv
 prep -top fv_ftab_inq
 
 [files]

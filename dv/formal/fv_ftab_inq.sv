@@ -2,7 +2,9 @@
 module fv_ftab_inq
   import mly_pkg::*;
   import mly_ftab_pkg::*;
-(
+#(
+    parameter bit REGISTERED_READY = 1'b1
+) (
     input logic      i_clk,
     input logic      i_rst_n,
     input logic      i_valid,
@@ -20,7 +22,9 @@ module fv_ftab_inq
   logic [1:0] place_valid;
   bucket_t [1:0] place_bucket;
 
-  mly_ftab_inq dut (
+  mly_ftab_inq #(
+      .REGISTERED_READY(REGISTERED_READY)
+  ) dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_valid       (i_valid),
@@ -94,7 +98,7 @@ module fv_ftab_inq
       a_held : assert (held_r <= 2'd2);
       a_places : assert (place_valid == (held_r == 2'd0 ? 2'b00 : held_r == 2'd1 ? 2'b01 : 2'b11));
       a_valid : assert (valid == (held_r != '0));
-      a_ready : assert (ready == (held_r != 2'd2 || i_pop));
+      a_ready : assert (ready == (held_r != 2'd2 || (!REGISTERED_READY && i_pop)));
       a_watched_inside : assert (!watch_r || 2'(ahead_r) < held_r);
       a_watched_order : assert (!(watch_r && !ahead_r) || req == watch_req_r);
       a_watched_older : assert (!(watch_r && !ahead_r) || older == watch_older_r);
