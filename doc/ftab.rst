@@ -427,7 +427,7 @@ Each read port has one hold register. A second such hit on a port while the regi
 dropped, and that lookup reads again once the write-back is answered, leaving out the written way.
 A later request of the bucket parks behind the lookup. For example, flow A sits in way 0 and flow B
 in way 1 of bucket 20. A write-back of A and a lookup of B are taken together. The lookup reads
-way 1 while the write goes to way 0, finds B, and its ``FST_HIT`` leaves 12 cycles after the memory
+way 1 while the write goes to way 0, finds B, and its ``FST_HIT`` leaves 13 cycles after the memory
 latency, just behind the write-back's ``FST_DONE``.
 
 An insert that has been answered and still waits for its write response counts as an operation in
@@ -649,14 +649,14 @@ cycles (400 ns) from the read address to the first data beat, we measured:
      - 306 cycles
      - 18 over two round trips
    * - lookup beside a write-back of another way, hit on the same port (2 beats)
-     - 156 cycles
-     - 12
+     - 157 cycles
+     - 13
    * - the same, hit on the other port
      - 157 cycles
      - 13
    * - lookup beside a write-back of its own flow (no read)
-     - 156 cycles
-     - 12
+     - 157 cycles
+     - 13
    * - miss beside a write-back (2 beats)
      - 157 cycles
      - 13
@@ -669,28 +669,28 @@ cycles (400 ns) from the read address to the first data beat, we measured:
      - lookups in flight (mean, peak)
      - beats per lookup
    * - back to back, 2,000 flows in 64 Ki buckets
-     - 0.984
-     - 220.5, 256
-     - 2.012
+     - 0.985
+     - 219.1, 256
+     - 2.013
    * - 0.83 per cycle offered, 2,000 flows in 64 Ki buckets
      - 0.822
-     - 127.4, 148
+     - 127.3, 148
      - 2.014
    * - 0.83 per cycle offered, 2,000 flows in 8 Ki buckets
      - 0.823
-     - 130.1, 149
-     - 2.157
+     - 130.3, 150
+     - 2.156
    * - back to back, 2,000 flows in 2 Ki buckets
-     - 0.697
-     - 243.1, 256
-     - 2.846
+     - 0.692
+     - 241.8, 256
+     - 2.851
    * - 0.83 per cycle offered, 1 M flows in 4 Mi buckets
      - 0.829
      - 131.7, 161
      - 2.151
    * - the same with one write-back per lookup
-     - 0.818
-     - 130.0, 161 (write-backs 126.2, 142)
+     - 0.813
+     - 129.3, 161 (write-backs 125.4, 142)
      - 2.151
 
 The throughput runs insert 2,000 flows into a 64 Ki-bucket table, spread over the number of
