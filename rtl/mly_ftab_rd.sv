@@ -142,7 +142,7 @@ module mly_ftab_rd
   end
 
   // Beat 0 goes from the beat register into a RAM by entry, where beat 1 of its way takes it
-  // before beat 2 of a pair read can come. A beat 1 that follows in the very next cycle read the
+  // before beat 2 of a pair read is written. A beat 1 that follows in the very next cycle read the
   // RAM in the cycle of the write, so it takes beat 0 from a copy of the last one written.
   logic first_new_r;
   table_idx_t first_idx_r;
