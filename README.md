@@ -137,16 +137,16 @@ otherwise.
 | figure | requirement | measured | make target (run) |
 |---|---|---|---|
 | Target 1, scaled: 1,024 flows, 20,000 frames of 64 bytes over both inputs, in order, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.827 frames per cycle, input never held off; the cache holds these flows, so this is not target 1 | `make unit U=top` (`+test=throughput`) |
-| Target 1, scaled: 16,384 flows in a table of 2^14 buckets, 20,000 frames of 64 bytes over both inputs, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 95.1 lookups in flight on average (117 at most); with the walk 0.8266, never held off, 101.2 (133 at most). Every record and event agrees with the reference model in both runs | `make unit U=top` (`+test=target1`, `+test=target1 +walk=64`) |
+| Target 1, scaled: 16,384 flows in a table of 2^14 buckets, 20,000 frames of 64 bytes over both inputs, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 95.5 lookups in flight on average (120 at most); with the walk 0.8266, never held off, 100.5 (125 at most). Every record and event agrees with the reference model in both runs | `make unit U=top` (`+test=target1`, `+test=target1 +walk=64`) |
 | Target 1 as stated: 1,000,000 flows in 4 Mi buckets, both inputs at 64-byte frames, 2 % of segments displaced (each chosen segment moved one to four places later in the input stream), 400 ns memory, 200,000 packets | 0.827 frames per cycle, input held off at most 16 beats | met: 0.8267 frames per cycle of 0.8267 offered, input never held off, 122.4 lookups in flight on average (141 at most), all 381,346 records agree with the reference model; with the walk at 64 cycles 0.8267, never held off, 130.9 (161 at most), all records agree. Each run took 16 minutes (10 CPU-minutes) beside other work | `make targets` (runs 1 and 2) |
-| Line rate with a full context cache: 4,096 flows picked up in a table of 2^14 buckets, 12,000 frames of 60 bytes of uniformly drawn flows and directions over both inputs, in order, 144-cycle memory, walk interval 64 | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 27.5 lookups in flight on average (41 at most); every record agrees with the reference model | `make unit U=top` (`+test=line_rate_full`) |
+| Line rate with a full context cache: 4,096 flows picked up in a table of 2^14 buckets, 12,000 frames of 60 bytes of uniformly drawn flows and directions over both inputs, in order, 144-cycle memory, walk interval 64 | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 27.2 lookups in flight on average (41 at most); every record agrees with the reference model | `make unit U=top` (`+test=line_rate_full`) |
 | Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 52 cycles (48 in the previous landing; the context manager's lookup now takes four more stages) | `make unit U=top` (`+test=latency`) |
 | Target 2: cache hit whose reverse direction has a hole | 64 cycles | 52 cycles | `make unit U=top` (`+test=hole_latency`) |
 | Target 2: cache hit of direction 1 while direction 0's reassembly record is written back | 64 cycles | not met: up to 216 cycles in the rounds that meet a write-back | `make unit U=top` (`+test=writeback_hit`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 205 cycles | `make unit U=top` (`+test=latency`) |
-| Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 200 cycles | `make unit U=top` (`+test=latency`) |
-| Target 2: first segments of 24 new flows in a table of 1,024 buckets holding 316 flows, 144-cycle memory | 64 + 144 + 24 = 232 cycles | not met: 352 cycles at most, for the new flows whose home way was taken (see known issues) | `make unit U=top` (`+test=insert_latency`) |
-| Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 1,999 of 2,000; the miss is connection 1868 (172.16.7.76:38628 to 198.51.100.1:80), of which no byte of either side is delivered, and the run's records agree with the reference model, which loses it too | `make unit U=top` (`+test=syn_flood`) |
+| Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 201 cycles | `make unit U=top` (`+test=latency`) |
+| Target 2: first segments of 24 new flows in a table of 1,024 buckets holding 316 flows, 144-cycle memory | 64 + 144 + 24 = 232 cycles | not met: 353 cycles at most, for the new flows whose home way was taken (see known issues) | `make unit U=top` (`+test=insert_latency`) |
+| Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 2,000 of 2,000, and the run's records agree with the reference model. The previous landing delivered 1,999 (connection 1868 was lost by the block and the model alike); which change of this landing brought it back was not traced | `make unit U=top` (`+test=syn_flood`) |
 | Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000, input never held off | `make long` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
 | Target 3 with drawn delays, scaled to 200 connections | 99 % delivered byte-exact | 200 of 200, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200`) |
 | Input hold-off during target 3 | at most 16 beats | 0 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
@@ -156,9 +156,9 @@ otherwise.
 | 1,000 flows each holding a hole, in bursts of 100 with 10 new flows each | in-flight entries back to the live level between bursts, every new flow delivered | `IFT_USED` back to 0 between bursts (48 at most during them), every stream byte-exact | `make unit U=top` (`+test=hole_hold`) |
 | 200 attackers sending overlapping retransmissions at line rate beside 40 legitimate flows reordered eight deep | every legitimate flow byte-exact, input held off at most 16 beats | every stream byte-exact; not met: input held off 3,909 beats, 2,560 frames in 257,471 cycles (see known issues) | `make unit U=top` (`+test=overlap_attack`) |
 | Flow-table lookups at full size: 1,000,000 flows in 4 Mi buckets, 0.83 offered per cycle, 144-cycle memory | 0.827 per cycle, 119 in flight | 0.829 per cycle, 131.7 in flight on average (161 at most), 2.151 beats per lookup | `make unit U=ftab` (`+test=full_size`) |
-| The same with one write-back per lookup (1.64 table requests per cycle) | 0.827 lookups per cycle | 0.818 lookups per cycle, 130.0 lookups (161 at most) and 126.2 write-backs (142 at most) in flight | `make unit U=ftab` (`+test=full_size +wb`) |
+| The same with one write-back per lookup (1.64 table requests per cycle) | 0.827 lookups per cycle | not met: 0.813 lookups per cycle (0.818 in the previous landing, before the write-back queue's ready came from a register), 129.3 lookups (161 at most) and 125.4 write-backs (142 at most) in flight | `make unit U=ftab` (`+test=full_size +wb`) |
 | Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
-| Flow-table lookup beside a write-back of another way of its bucket | memory latency + 24 | 12 to 13 cycles over the latency, one round trip (a second such hit on a port whose hold register is taken is read again) | `make unit U=ftab` (`+test=beside`) |
+| Flow-table lookup beside a write-back of another way of its bucket | memory latency + 24 | 13 cycles over the latency, one round trip (a second such hit on a port whose hold register is taken is read again) | `make unit U=ftab` (`+test=beside`) |
 | Copies of 40 consecutive 1,400-byte segments into blocks, writes answered 144 cycles late | | 74.5 to 74.9 cycles per segment (186 before writes of one line went out back to back) | `make unit U=sbuf` |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
@@ -183,7 +183,7 @@ that the records of each result join from the item's `rcv_nxt` to the new one in
 | An allocation takes a free cell, a free walk returns an allocated cell, free and allocated cells add up to 512 per bank (full size) | mly_pstore | abc bmc3 | 8 cycles from reset | 50 s |
 | A followed entry leaves in order with its data, count and ready follow pushes and pops (depths 2 and 5) | mly_fifo | abc pdr | unbounded | 0 s, 4 s |
 | The same, and the head is never empty two cycles running while entries are held (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 1 s, 3 s |
-| An operation leaves a two-place queue of the flow table in order with its request and with its count of older operations of the other channel, less one for each that got its entry and never below zero. Its bucket shows in the place it holds, and place flags and ready follow pushes and pops | mly_ftab_inq | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 8 s |
+| An operation leaves a two-place queue of the flow table in order with its request and with its count of older operations of the other channel, less one for each that got its entry and never below zero. Its bucket shows in the place it holds, and place flags and ready follow pushes and pops, with ready taken from registers (the write-back queue) and with ready following the pop (the request queue), two tasks | mly_ftab_inq | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 8 s (earlier landing, one task; this landing's times are in `make formal`'s output) |
 | An allocation takes a free cell of an engine with the most free cells, and free and allocated cells add up to every cell, assuming that no two cells come back in one cycle (four engines of two cells; four cells per engine, task `cells4`, passed in 335 s outside `PROOFS`) | mly_ctxm_cells | abc pdr | unbounded | 2 s |
 | The records of one range decision of the out-of-order path start at `rcv_nxt`, follow each other without hole or overlap and end at the advance, with none when it is zero, so every position below the advance is covered exactly once. Every buffered byte and every byte of a kept piece is either delivered (buffered bytes from their blocks) or kept in a new range moved down by the advance, never both. Gaps cover only holes, and nothing is invented. New ranges are sorted, disjoint, never adjacent, above the new `rcv_nxt` and at most eight. Acknowledgment (also inside a hole), age, abandon and filler advances follow the hole rules. Positions up to 255, `rcv_nxt` and its offset at zero or 128 below their wrap | mly_reasm_range | smtbmc bitwuzla | every input (combinational, depth 1), seven tasks | 13 s to 202 s |
 
@@ -191,8 +191,9 @@ that the records of each result join from the item's `rcv_nxt` to the new one in
 
 A synthesis of the whole block (`make synth`) was not run in this landing. The last one, five
 landings ago, was stopped after 56 minutes at 11.6 GB of memory, still in Yosys's check after
-flattening, and the unit rows below add up to 2,567,326 cells without mly_reasm (two parsers and
-four engines counted), which a flat run on these machines' 24 GB is not expected to hold. The
+flattening, and the unit rows below add up to 3,763,878 cells (two parsers and four engines
+counted, mly_ctxm_ift inside mly_ctxm), which a flat run on these machines' 24 GB is not expected
+to hold. The
 block is therefore synthesized unit by unit, as the requirements allow past 40,000 cells. Units are synthesized one at a time at full size with `syn/config.mk` and
 `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate maximum and minimum delays of
 1,111 ps and 20 ps on every port), and the netlist is timed at both corners before placement. The
@@ -206,53 +207,44 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | six before | `make synth UNIT=mly_parse` |
 | mly_key | 58,312 | 10,173 | +107 | +1,470 | five before | `make synth UNIT=mly_key` |
 | mly_out | 159,905 | 35,355 | +50 | +130 | four before | `make synth UNIT=mly_out` |
-| mly_tcpt (one engine) | 190,594 | 37,499 | -139 | +561 | two before | `make synth UNIT=mly_tcpt` |
+| mly_tcpt (one engine) | 217,160 | 41,248 | +74 | +213 | this, but with 24-bit packet counts | `make synth UNIT=mly_tcpt` |
 | mly_age | 18,490 | 3,929 | +830 | +1,838 | four before | `make synth UNIT=mly_age` |
 | mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | six before | `make synth UNIT=mly_sbuf` |
-| mly_ftab | 398,906 | 561,455 | -1,913 | -1,913 | previous | `make synth UNIT=mly_ftab ABC_AREA=1` |
-| mly_ctxm | 620,905 | 408,711 | -970 | -970 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
-| mly_ctxm, older RTL | 617,842 | 403,015 | -64,954 | -64,954 | two before | `make synth UNIT=mly_ctxm ABC_AREA=1` |
+| mly_ftab | 397,042 | 561,570 | -114 | +204 | previous | `make synth UNIT=mly_ftab ABC_AREA=1` |
+| mly_ctxm | 645,202 | 414,386 | -1,065 | -1,065 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
+| mly_reasm (hierarchical) | 1,063,146 | 277,860 | -3,843 | -3,843 | previous | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
 | mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | seven before | `make synth UNIT=mly_ctxm_ift` |
 | mly_csr | 41,473 | 5,719 | +344 | +1,998 | six before | `make synth UNIT=mly_csr` |
 | mly_pstore | 11,073 | 28,233 | +953 | +1,744 | five before | `make synth UNIT=mly_pstore` |
 | mly_embr | 137,522 | 450,560 | +492 | +1,058 | five before | `make synth UNIT=mly_embr` |
 | mly_host | 19,109 | 3,669 | +34 | +1,155 | this | `make synth UNIT=mly_host` |
 
-mly_ftab and mly_ctxm were mapped with the flow's area script for ABC (`ABC_AREA=1`), because with
+mly_ftab, mly_ctxm and mly_reasm were mapped with the flow's area script for ABC (`ABC_AREA=1`), because with
 the default speed script ABC had not finished after 2 h 25 min and 2 h in earlier runs. With the
 area script each synthesis took 25 to 70 minutes. Every other row used the speed script. The rows
 of mly_sbuf and mly_csr are of RTL older than this landing's (writes of one line on one ID, two new
 registers), and were not run again. mly_pstore's row was synthesized with one read port, and
 `syn/config.mk` now gives it the two that mly_top gives it.
 
-Neither mly_ftab nor mly_ctxm meets 360 MHz yet on the figures of the table, which are of the
-previous landing's RTL. In this landing the next free entry of each of mly_ftab's tracking tables
-moved into a register with a decoded copy (mly_ftab_free), and mly_ctxm's cache record RAM was
-split into one RAM per way. A synthesis of the first change, together with a change of the hint
-array that was not landed (a full bit per pair, which doubles the array), gave 405,820 cells, a
-worst slack of -77 ps on the port `o_wb_ready` and +174 ps register to register. Syntheses of the
-landed RTL of both units (`make synth UNIT=mly_ftab ABC_AREA=1` and `UNIT=mly_ctxm`) were still in
-ABC after 70 minutes when the landing was cut, so their figures are not known. The rest of this
-paragraph is of the previous landing's runs. In both, the nets of very high fanout that the
-previous runs showed are gone. The hint RAM's 128 tiles take their inputs from registered copies
-per bank of 16 tiles, the completion addresses its reads from registered copies in a stage of its
-own, and neither is on a failing path. The worst paths of mly_ftab (-1,913 ps, 10,657 endpoints,
-almost all in the tracking entries and the bucket matches of the issue and write-back lanes) pass
-the decoded number of the entry being taken, behind the 256:1 read multiplexer of the free-entry
-queue, where one gate drives 89 loads. Keeping the next free entry of each table in registers with
-copies per group of about 32 entries is the next step; a stage on the lookup path would break the
-12-cycle pair-miss figure of the latency run. In mly_ctxm the cache's data and tag RAMs now use
-`READ_LATENCY` 3, tags are read in stage 1 and compared in stage 4, dispatch is in stage 7, and the
-valid bits and victim pointers are read and written through registered set copies. Its previous
-worst path (one gate driving the set index into 807 loads, 25.6 ns) is gone. The worst paths left
-are the stage-4 decision feeding the releaser and the engine queue's write pointer in one cycle
-(-970 ps, one net of 44 loads), the retire port into the reference counts (-512 ps) and into the
-drain record RAM's address (-410 ps), and the cell counts into the job queue count (-373 ps).
+Neither mly_ftab nor mly_ctxm meets 360 MHz on the figures of the table, which are of the
+previous landing's RTL. Every failing endpoint of mly_ftab (-114 ps) lay on a path from the read
+data port `i_r` through the read-address and bypass selection of a read port's register files, with
+one inverter driving 24 loads. In this landing each read port takes the read channel into
+registers first, and `o_wb_ready` comes from a register. mly_ctxm's worst paths (-1,065 ps, 200
+endpoints listed) ran from the stage-4 decision into the job queue of the table answers. In this
+landing retires wait in a queue of two per engine, a drain enters the request queue only while
+stage 4 holds nothing that may ask the table, the interlock's key compares move to stage 3, the
+park lists of the in-flight table are worked out from indices known early in the cycle, and the
+engine with the most free cells is kept in a register. SYNTHESIS_OF_THIS_LANDING
 
-mly_reasm has no figure. A synthesis of the landed RTL of the previous landing with the area script
-(`make synth UNIT=mly_reasm ABC_AREA=1`) reached ABC after 15 minutes, and ABC had grown to 13.7 GB
-after another 35 minutes when it was stopped to leave memory for the other work on the machine. A
-run that synthesizes its submodules apart (`SYNTH_HIERARCHICAL`) was not tried. A first synthesis of mly_tcpt with the end
+mly_reasm was synthesized with its submodules apart (`SYNTH_HIERARCHICAL=1`), because a flat run
+with the area script had grown to 13.7 GB in ABC. It is the largest unit, at 1,063,146 cells, and
+misses 360 MHz by 3,843 ps. Its worst paths start at the acceptance stage's registered slot address
+(`addr_r`, one flip-flop driving 219 loads through 1,631 ps before any buffering) and run through
+the acceptance logic into the read addresses of the slot RAMs. Buffering that net and registering
+the slot RAM addresses are the first steps; no change was made for it in this landing. The
+hierarchical run keeps each submodule's netlist apart, so no logic crosses a module boundary.
+A first synthesis of mly_tcpt with the end
 slots was stopped for lack of memory at 12.8 GB in Yosys's memory pass, because the slots were then
 an array of structures written field by field, which Yosys took for a memory with 32 write ports.
 The slots are now one packed vector, and the row above is of that RTL.
@@ -399,17 +391,20 @@ a reading of the code, with its reason.
     against 19,380 at line rate and the input is held off 3,909 beats. A compare waits in one of
     eight compare places, and a full compare unit stops acceptance (out-of-order waits, above). The
     compare share does not bind here (0.221 segment-port beats per cycle).
-  - `top.90` (`slow_queue`): the input is held off 592 beats, because released records still wait
-    for their queue's credits (releases, above).
+  - `top.90` (`slow_queue`): the input is held off 593 beats, because released records still wait
+    for their queue's credits (releases, above). The run also reports that its slow queue never
+    passed the fill mark, so the stimulus does not reach the case it was written for; this shows on
+    the engine before this landing's notice change too.
   - `top.91` (`hole_crowd`): small segments into the holes of 2,000 drained flows hold the input off
-    2,811 beats at line rate. Every legitimate flow comes out byte-exact and as the model has it.
+    2,250 beats at line rate. Every legitimate flow comes out
+    byte-exact and as the model has it.
   - `top.92` (`writeback_hit`): a cache hit of direction 1 that arrives while direction 0's
     reassembly record is written back takes up to 216 cycles, against target 2's 64 (drains, above).
   - `top.94` (`ooo_share`): `OOO_HELD` rises past the share set in `OOO_SHARE` (4 entries and 56
     cells against 4 and 32), because no engine drops segments for the share yet.
   - `top.96` (`quota_tail`): bytes refused at a quota above the last buffered range never become a
     gap (refused tail bytes, below).
-  - `top.111` (`insert_latency`): the first record of a new flow whose home way is taken leaves 352
+  - `top.111` (`insert_latency`): the first record of a new flow whose home way is taken leaves 353
     cycles after its last beat, against 232 (inserts in two round trips, below).
 - **Flow ends at the ports.** Records of a flow can leave the output after its flow-end event has
   left the event stream. In `top.19` (a host that returns credits slowly) the final gaps follow the
@@ -480,7 +475,7 @@ a reading of the code, with its reason.
   another way in flight waits for that write and takes two round trips (about 3 lookups in 100,000 at
   1,000,000 flows), above target 2's miss bound. If write-back answers were not taken at once, a
   port's write-response queue would hold those of request entries too; mly_ctxm always takes them.
-  With one write-back per lookup the full-size rate drops from 0.829 to 0.818 lookups per cycle, not
+  With one write-back per lookup the full-size rate drops from 0.829 to 0.813 lookups per cycle, not
   traced. A failed place that finds the bad-place table full takes its bucket and every bucket equal
   to it modulo 1,024 out of use until table initialization.
 - **Inserts in two round trips.** A new flow whose home way is taken by another flow, and whose
