@@ -140,11 +140,11 @@ otherwise.
 | Target 1, scaled: 16,384 flows in a table of 2^14 buckets, 20,000 frames of 64 bytes over both inputs, 400 ns memory | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 95.5 lookups in flight on average (120 at most); with the walk 0.8266, never held off, 100.5 (125 at most). Every record and event agrees with the reference model in both runs | `make unit U=top` (`+test=target1`, `+test=target1 +walk=64`) |
 | Target 1 as stated: 1,000,000 flows in 4 Mi buckets, both inputs at 64-byte frames, 2 % of segments displaced (each chosen segment moved one to four places later in the input stream), 400 ns memory, 200,000 packets | 0.827 frames per cycle, input held off at most 16 beats | met: 0.8267 frames per cycle of 0.8267 offered, input never held off, 122.4 lookups in flight on average (141 at most), all 381,346 records agree with the reference model; with the walk at 64 cycles 0.8267, never held off, 130.9 (161 at most), all records agree. Each run took 16 minutes (10 CPU-minutes) beside other work | `make targets` (runs 1 and 2) |
 | Line rate with a full context cache: 4,096 flows picked up in a table of 2^14 buckets, 12,000 frames of 60 bytes of uniformly drawn flows and directions over both inputs, in order, 144-cycle memory, walk interval 64 | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 27.2 lookups in flight on average (41 at most); every record agrees with the reference model | `make unit U=top` (`+test=line_rate_full`) |
-| Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 52 cycles (48 in the previous landing; the context manager's lookup now takes four more stages) | `make unit U=top` (`+test=latency`) |
+| Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 52 cycles, as in the previous landing (the context manager's lookup still decides in stage 4 and dispatches from stage 7) | `make unit U=top` (`+test=latency`) |
 | Target 2: cache hit whose reverse direction has a hole | 64 cycles | 52 cycles | `make unit U=top` (`+test=hole_latency`) |
 | Target 2: cache hit of direction 1 while direction 0's reassembly record is written back | 64 cycles | not met: up to 216 cycles in the rounds that meet a write-back | `make unit U=top` (`+test=writeback_hit`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 205 cycles | `make unit U=top` (`+test=latency`) |
-| Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 201 cycles | `make unit U=top` (`+test=latency`) |
+| Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 201 cycles (200 in the previous landing; a table request of the context manager now waits a cycle in a register in front of its queue) | `make unit U=top` (`+test=latency`) |
 | Target 2: first segments of 24 new flows in a table of 1,024 buckets holding 316 flows, 144-cycle memory | 64 + 144 + 24 = 232 cycles | not met: 353 cycles at most, for the new flows whose home way was taken (see known issues) | `make unit U=top` (`+test=insert_latency`) |
 | Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 2,000 of 2,000, and the run's records agree with the reference model. The previous landing delivered 1,999 (connection 1868 was lost by the block and the model alike); which change of this landing brought it back was not traced | `make unit U=top` (`+test=syn_flood`) |
 | Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000, input never held off | `make long` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
