@@ -226,16 +226,45 @@ of mly_sbuf and mly_csr are of RTL older than this landing's (writes of one line
 registers), and were not run again. mly_pstore's row was synthesized with one read port, and
 `syn/config.mk` now gives it the two that mly_top gives it.
 
-Neither mly_ftab nor mly_ctxm meets 360 MHz on the figures of the table, which are of the
-previous landing's RTL. Every failing endpoint of mly_ftab (-114 ps) lay on a path from the read
-data port `i_r` through the read-address and bypass selection of a read port's register files, with
-one inverter driving 24 loads. In this landing each read port takes the read channel into
-registers first, and `o_wb_ready` comes from a register. mly_ctxm's worst paths (-1,065 ps, 200
-endpoints listed) ran from the stage-4 decision into the job queue of the table answers. In this
-landing retires wait in a queue of two per engine, a drain enters the request queue only while
-stage 4 holds nothing that may ask the table, the interlock's key compares move to stage 3, the
-park lists of the in-flight table are worked out from indices known early in the cycle, and the
-engine with the most free cells is kept in a register. SYNTHESIS_OF_THIS_LANDING
+mly_ftab does not meet 360 MHz on the figures of the table, which are of the previous landing's
+RTL. Every failing endpoint (-114 ps) lay on a path from the read data port `i_r` through the
+read-address and bypass selection of a read port's register files, with one inverter driving 24
+loads. In this landing each read port takes the read channel into registers first (a beat register
+with a skid register behind it, the register-file reads addressed from the beat that enters next,
+so a lookup takes no extra cycle), and `o_wb_ready` comes from a register. SYNTH_FTAB
+
+mly_ctxm reads its cache tags in stage 1 and compares them in stage 4, and dispatches in stage 7.
+Its tag and record RAMs use `READ_LATENCY` 3, with one record RAM per way, and the valid bits and
+victim pointers are read and written through registered set copies. The previous landing's RTL,
+synthesized at the start of this landing, failed by 1,065 ps, all of it register to register
+(+212 ps at BC). Nearly every failing path started at the engines' free-cell counts or at the key
+in stage 4. The worst ran from the counts through the choice of the least loaded engine and the
+stage 4 decision into the releaser, whose job handshake pops the job queues' 1,056-bit output
+stages (-1,065 ps, one inverter driving 21 loads in 485 ps). Others ran from the decision through a
+drain's table request and the cell it frees into the releaser and the engine queues (-346 ps, one
+gate driving 47 loads in 721 ps), from the retire ports into the reference counts and the drain
+record RAM's address (-530 ps), and from the retry start mask through the match encoder into the
+key RAM's address (-235 ps). The changes of this landing cut these paths:
+
+- The least loaded engine and the count of free cells are registers, worked out for both outcomes
+  of each cycle's allocation.
+- Each retire port feeds a queue of two, and the queues' heads are arbitrated.
+- A drain's table request waits for a cycle when stage 4 holds nothing that may ask the table, and
+  the lookup stages and the releaser write record locations into RAMs of their own.
+- The interlock's key compares are made in stage 3, and a park onto the walked entry is known from
+  the decided entry alone.
+- A releaser job ends when it reads its entry's last descriptor, whatever stage 4 decides, and a
+  descriptor that parks onto it in that cycle gets a continuation job (rule 12 of "Context manager
+  models").
+- Stage 4's table requests and release jobs wait a cycle in a register in front of their queues,
+  and the held record reaches stage 7 through a registered flag.
+- The next free in-flight entry takes a lookup's signature, bucket and way whenever stage 4 may
+  allocate, and a park's list is worked out for the decided and the new entry apart.
+- The signature match is encoded per group of 16 entries as it is compared.
+- The age walk's cache reads keep off every way that stage 4 could take, and the answer ports'
+  ready signals come from registers.
+
+SYNTH_CTXM
 
 mly_reasm was synthesized with its submodules apart (`SYNTH_HIERARCHICAL=1`), because a flat run
 with the area script had grown to 13.7 GB in ABC. It is the largest unit, at 1,063,146 cells, and
@@ -516,9 +545,12 @@ a reading of the code, with its reason.
   stage ahead of D1, and with register files of at most 128 words the copies that their three
   readers need would take more area than the flip-flops. A retire waits in a queue of two per
   engine and takes effect one cycle after it leaves it (rule 24 of "Context manager models"), which
-  the cycle model does not have. Which flows
-  count as cached at a full-bucket decision depends on timing that the specification does not fix.
-  No unit run checks a victim's timestamp.
+  the cycle model does not have. Which flows count as cached at a full-bucket decision depends on
+  timing that the specification does not fix. No unit run checks a victim's timestamp. Some unit
+  runs check that their stimulus reached a path, and whether it does depends on the interleaving:
+  `ctxm.19` (a write-error burst longer than the queue of failed writes) and `ctxm.20` (a read error
+  that drops a packet) each failed that check on an RTL between two changes of this landing, though
+  every other check passed, and pass on the final RTL.
 - **Murphi models.** The cycle model runs five descriptors. It leaves out the releaser's three
   round-robin job queues, the drain's wait for a stage 4 that cannot push a table request, and
   victim jobs. The message model takes the in-flight entries and the places of the table's answers
@@ -535,9 +567,10 @@ a reading of the code, with its reason.
   `i_evt`), so its routed slack and router DRC count are not known. The flow's own hold settings
   (`HOLD_SLACK_MARGIN`, a second `repair_timing`) and a wider floorplan were not tried for lack of
   time. No other unit and not the whole block has been laid out. On the figures of the synthesis
-  table, `make synth` fails for mly_tcpt (-139 ps), mly_ftab (-1,913 ps), mly_ctxm (-970 ps) and
-  mly_ctxm_ift (-209 ps), which were not run again with the new check, and mly_reasm has no figure.
-  The gate-level checks ran on mly_host's synthesized netlist only.
+  table, `make synth` fails for mly_tcpt (-139 ps), mly_ftab (-1,913 ps), mly_ctxm (-1,065 ps on
+  the previous landing's RTL, this landing's RTL has no figure) and mly_ctxm_ift (-209 ps), which
+  were not run again with the new check, and mly_reasm has no figure. The gate-level checks ran on
+  mly_host's synthesized netlist only.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
   bytes per queue, not one by one, because the block decides when to send them. The walk's
