@@ -70,8 +70,8 @@ The context cache is set-associative on the low ten bits of the bucket, so all c
 bucket sit in one set of four lines. mly_age reads those four lines one after the other through
 the walk port of mly_ctxm_cache. That port shares the cache's record RAM and is served only in cycles
 when no evicting fill uses the RAM and the lookup in the context manager's deciding stage, if any,
-cannot take a line of the way read, so lookups never wait for the walk. A read is answered
-one cycle later with the line's valid bit, its flow ID and its record.
+cannot take a line of the way read, so lookups never wait for the walk. A read is answered one cycle
+later with the line's valid bit, its flow ID and its record.
 
 A valid line whose flow ID names the bucket being probed is decided at once, by the rule of the next
 section on the cached record. The decision, the line's way and its generation are stored in the

@@ -395,10 +395,10 @@ Lookup stages
     with the new descriptor parked. That park gets a continuation job in the walk's mode (joins
     after a tracked walk), and an untracked walk keeps its cell for it. A park onto an entry that
     only R1 holds (it went live when R0 read its last descriptor) sets the entry back to releasing
-    and gets a job of its own, which walks the list as joins, and later descriptors park behind
-    it. Only a walk of the entry's own list
-    holds back joins. A victim job walks no list. Its index is the tag of the answer that started
-    it, the replacing entry, which is still loading and takes no joins.
+    and gets a job of its own, which walks the list as joins, and later descriptors park behind it.
+    Only a walk of the entry's own list holds back joins. A victim job walks no list. Its index is
+    the tag of the answer that started it, the replacing entry, which is still loading and takes no
+    joins.
 13. An entry drains only when its reference count is zero and its parked list is empty. A live
     entry never has a parked list (rule 12), and only a live entry drains.
 14. A drain writes the cache, deletes the record or reloads it only when no lookup of the same cache
@@ -410,32 +410,33 @@ Lookup stages
     table queue, the job queue or the write-back queue) holds back every descriptor. The reason is
     taken from the cycle before, so admission sees only registers. A drain's table request (a
     delete, or the lookup again for descriptors parked on a deleted flow) enters the table queue
-    only in a cycle when stage 4 holds no lookup and no operation and no request of stage 4 waits
-    in front of the queue, because the drain must not wait on the decision. Full-bucket and write-error
+    only in a cycle when stage 4 holds no lookup and no operation and no request of stage 4 waits in
+    front of the queue, because the drain must not wait on the decision. Full-bucket and write-error
     answers are always admitted, because a failed write-back frees its credit only when it leaves
-    the stages, and an evicting fill may wait for that credit. The cycle model has one cache set,
-    so there every descriptor is held. A lookup admitted after an evicting fill decides at least
-    four cycles later, when the victim's record has left the cache RAM for the hold register or the
+    the stages, and an evicting fill may wait for that credit. The cycle model has one cache set, so
+    there every descriptor is held. A lookup admitted after an evicting fill decides at least four
+    cycles later, when the victim's record has left the cache RAM for the hold register or the
     write-back queue. Each cache way has its own record RAM, so a take and an evicting fill read in
     the same cycle and a take never holds back a drain. When a take reads the way that a fill of a
     full set would evict, the fill evicts the next way of its set instead.
 15. Admission reserves an entry, a slot, room in the table queue and room in every engine queue for
-    each descriptor in the stages. A full-bucket answer or a write error needs only room in the table
-    queue and the release queue, so parked descriptors can never hold back the answer that frees
-    them. Every answer of mly_ftab is taken in the cycle it is offered, because an answer that waits
-    would hold the answers behind it, among them those of write-backs, whose credits the drains
-    need. Record, insert and victim answers go to a release queue with two places per entry, which
-    cannot fill because an entry has at most one lookup, insert or replace outstanding and a
-    replace answers twice. Every full-bucket answer goes to a queue with one place per entry.
-    Failed write-backs go to the stages ahead of full-bucket answers and wait in a queue with one
-    place per write-back credit. A write-back is sent only while it can take a credit, and the
-    credit comes back when the write is answered or its failure leaves that queue, so every failed
-    write-back finds a place. There are 192 credits: one write-back per cycle over a 400 ns round
-    trip (144 cycles) and about 40 cycles in mly_ftab and the queues keeps 184 in flight. Target 1
-    needs 0.827 per cycle, about 150. A continuation job of rule 12 goes to the stage 4 job queue,
-    whose room admission reserves like that of a failed insert. Stage 4's table requests and jobs
-    wait one cycle in a register in front of their queues, and count as queued from then on. A descriptor that never looks up (a
-    SYN of the half-open table or an exception) needs only room in the engine queues.
+    each descriptor in the stages. A full-bucket answer or a write error needs only room in the
+    table queue and the release queue, so parked descriptors can never hold back the answer that
+    frees them. Every answer of mly_ftab is taken in the cycle it is offered, because an answer that
+    waits would hold the answers behind it, among them those of write-backs, whose credits the
+    drains need. Record, insert and victim answers go to a release queue with two places per entry,
+    which cannot fill because an entry has at most one lookup, insert or replace outstanding and a
+    replace answers twice. Every full-bucket answer goes to a queue with one place per entry. Failed
+    write-backs go to the stages ahead of full-bucket answers and wait in a queue with one place per
+    write-back credit. A write-back is sent only while it can take a credit, and the credit comes
+    back when the write is answered or its failure leaves that queue, so every failed write-back
+    finds a place. There are 192 credits: one write-back per cycle over a 400 ns round trip (144
+    cycles) and about 40 cycles in mly_ftab and the queues keeps 184 in flight. Target 1 needs 0.827
+    per cycle, about 150. A continuation job of rule 12 goes to the stage 4 job queue, whose room
+    admission reserves like that of a failed insert. Stage 4's table requests and jobs wait one
+    cycle in a register in front of their queues, and count as queued from then on. A descriptor
+    that never looks up (a SYN of the half-open table or an exception) needs only room in the engine
+    queues.
 16. Retires, drains and releases never wait for the lookup stages, except for rule 14. A release
     yields the engine queue to stage 7 in the same cycle.
 

@@ -164,7 +164,7 @@ otherwise.
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
 | Unit and top-level test runs, every run from random initial state | all pass | 371 passed, 10 failed: the 10 known failures listed below, all top-level runs; every other run passes | `make test` (in this landing's `.ci/run`) |
 | Deliberate test bugs | every row killed or waived | 46 rows: 44 killed, 2 waived | `make mutants` (in this landing's `.ci/run`) |
-| Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (2,748,589 states) no error in 169 s, cycle model (with the tag read in stage 1 and dispatch in stage 7, 635,965 states) no error in 167 s; run in the previous landing on its RTL, and not run again after this landing's change of the cache read ports and the drain's hold, which the models do not describe | `make model` |
+| Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (2,748,589 states) no error in 169 s, cycle model (with the tag read in stage 1 and dispatch in stage 7, 635,965 states) no error in 167 s; run two landings before on that RTL, and not run again since. The models describe neither the previous landing's change of the cache read ports and the drain's hold nor this landing's retire queues, the drain's wait for an idle stage 4 and the continuation job of a park onto a walk as it ends | `make model` |
 | Formal proofs at small sizes (table below) | every proof passes | 16 of 16 (the packet-store check bounded at 8 cycles), 281 s for the longest proof | `make formal` (in this landing's `.ci/run`) |
 | Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (362 databases) | 90 % in every unit | 99.8 % of lines (7,650 of 7,665) and 99.3 % of branches (2,462 of 2,480), every unit at 96.9 % or more (mly_pstore's branches are the lowest) | `make coverage-ci` |
 | Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources of the third landing before this one (see known issues); 139 minutes with three jobs | `make coverage` |
