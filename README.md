@@ -567,10 +567,9 @@ a reading of the code, with its reason.
   `i_evt`), so its routed slack and router DRC count are not known. The flow's own hold settings
   (`HOLD_SLACK_MARGIN`, a second `repair_timing`) and a wider floorplan were not tried for lack of
   time. No other unit and not the whole block has been laid out. On the figures of the synthesis
-  table, `make synth` fails for mly_tcpt (-139 ps), mly_ftab (-1,913 ps), mly_ctxm (-1,065 ps on
-  the previous landing's RTL, this landing's RTL has no figure) and mly_ctxm_ift (-209 ps), which
-  were not run again with the new check, and mly_reasm has no figure. The gate-level checks ran on
-  mly_host's synthesized netlist only.
+  table, `make synth` fails for mly_ftab (-114 ps), mly_ctxm (-1,065 ps) and mly_reasm (-3,843 ps),
+  all on the previous landing's RTL, and for mly_ctxm_ift (-209 ps, seven landings before). The
+  gate-level checks ran on mly_host's synthesized netlist only.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
   bytes per queue, not one by one, because the block decides when to send them. The walk's
