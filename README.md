@@ -125,9 +125,11 @@ minutes and two runs of 1.7 and 2.9 CPU minutes (`top_small.1` and `top_small.2`
 other work). Both runs are in `SLOW_RUNS`, so they start as soon as their build is done.
 
 This landing's `.ci/run`, in a fresh clone with an empty HOME on the 8-core machine beside two
-syntheses, took 48 minutes: lint, elab and test (every run from random initial state), then
-`make coverage-ci`, `make mutants` (46 rows) and `make formal` (16 proofs, the range decision's
-longest task 281 s). The two-core time was not measured.
+syntheses, took 68 minutes: lint, elab and test (every run from random initial state), then
+`make coverage-ci`, `make mutants` and `make formal` (17 proofs, the range decision's longest task
+347 s). It failed in `make mutants` alone, because row M028 named a line that this landing's
+context manager changes had moved into another module; the row was moved with it, and
+`make mutants` was run again on its own in the same clone: 46 rows, 44 killed, 2 waived. The two-core time was not measured.
 
 ## Measured results
 
@@ -142,7 +144,7 @@ otherwise.
 | Line rate with a full context cache: 4,096 flows picked up in a table of 2^14 buckets, 12,000 frames of 60 bytes of uniformly drawn flows and directions over both inputs, in order, 144-cycle memory, walk interval 64 | 0.827 frames per cycle, input held off at most 16 beats | 0.8266 frames per cycle of 0.8267 offered, input never held off, 27.2 lookups in flight on average (41 at most); every record agrees with the reference model | `make unit U=top` (`+test=line_rate_full`) |
 | Target 2: last beat in to first beat out, in-order segment, cache hit | 64 cycles | 52 cycles, as in the previous landing (the context manager's lookup still decides in stage 4 and dispatches from stage 7) | `make unit U=top` (`+test=latency`) |
 | Target 2: cache hit whose reverse direction has a hole | 64 cycles | 52 cycles | `make unit U=top` (`+test=hole_latency`) |
-| Target 2: cache hit of direction 1 while direction 0's reassembly record is written back | 64 cycles | not met: up to 216 cycles in the rounds that meet a write-back | `make unit U=top` (`+test=writeback_hit`) |
+| Target 2: cache hit of direction 1 while direction 0's reassembly record is written back | 64 cycles | not met: up to 218 cycles in the rounds that meet a write-back | `make unit U=top` (`+test=writeback_hit`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 205 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 201 cycles (200 in the previous landing; a table request of the context manager now waits a cycle in a register in front of its queue) | `make unit U=top` (`+test=latency`) |
 | Target 2: first segments of 24 new flows in a table of 1,024 buckets holding 316 flows, 144-cycle memory | 64 + 144 + 24 = 232 cycles | not met: 353 cycles at most, for the new flows whose home way was taken (see known issues) | `make unit U=top` (`+test=insert_latency`) |
@@ -154,7 +156,7 @@ otherwise.
 | Target 4, scaled on the small build (256 cache lines, 16,383 blocks): 1,000 attackers, each holding a hole with 12 blocks at a quota of 40, and the 40 legitimate flows of the scaled run | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.184 beats per cycle over the legitimate traffic; the attackers' frames are taken in 322,392 cycles with the input held off up to 1,070 beats | `make unit U=top_small` (run 1) |
 | Target 4 as stated: 20,000 attacker flows at their quota of 40 blocks in a table of 2^20 buckets, 200 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | not met: 27 of 200 (13.5 %). Every attacker reached its quota (800,000 blocks held). Of the 173 misses, 154 streams carry one to four gap records and 19 end one to three 900-byte segments short with no gap. 16,538,292 cycles in 79 CPU-minutes, run by hand with the arguments of run 3 on the RTL of two landings before, not run again in this landing, in a build without the bucket check, which was run on its own (at most three flows in a bucket) | `make targets` (run 3) |
 | 1,000 flows each holding a hole, in bursts of 100 with 10 new flows each | in-flight entries back to the live level between bursts, every new flow delivered | `IFT_USED` back to 0 between bursts (48 at most during them), every stream byte-exact | `make unit U=top` (`+test=hole_hold`) |
-| 200 attackers sending overlapping retransmissions at line rate beside 40 legitimate flows reordered eight deep | every legitimate flow byte-exact, input held off at most 16 beats | every stream byte-exact; not met: input held off 3,909 beats, 2,560 frames in 257,471 cycles (see known issues) | `make unit U=top` (`+test=overlap_attack`) |
+| 200 attackers sending overlapping retransmissions at line rate beside 40 legitimate flows reordered eight deep | every legitimate flow byte-exact, input held off at most 16 beats | every stream byte-exact; not met: input held off 3,642 beats, 2,560 frames in 257,111 cycles (see known issues) | `make unit U=top` (`+test=overlap_attack`) |
 | Flow-table lookups at full size: 1,000,000 flows in 4 Mi buckets, 0.83 offered per cycle, 144-cycle memory | 0.827 per cycle, 119 in flight | 0.829 per cycle, 131.7 in flight on average (161 at most), 2.151 beats per lookup | `make unit U=ftab` (`+test=full_size`) |
 | The same with one write-back per lookup (1.64 table requests per cycle) | 0.827 lookups per cycle | not met: 0.813 lookups per cycle (0.818 in the previous landing, before the write-back queue's ready came from a register), 129.3 lookups (161 at most) and 125.4 write-backs (142 at most) in flight | `make unit U=ftab` (`+test=full_size +wb`) |
 | Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
@@ -162,11 +164,11 @@ otherwise.
 | Copies of 40 consecutive 1,400-byte segments into blocks, writes answered 144 cycles late | | 74.5 to 74.9 cycles per segment (186 before writes of one line went out back to back) | `make unit U=sbuf` |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
-| Unit and top-level test runs, every run from random initial state | all pass | 371 passed, 10 failed: the 10 known failures listed below, all top-level runs; every other run passes | `make test` (in this landing's `.ci/run`) |
-| Deliberate test bugs | every row killed or waived | 46 rows: 44 killed, 2 waived | `make mutants` (in this landing's `.ci/run`) |
+| Unit and top-level test runs, every run from random initial state | all pass | 374 passed, 9 failed: the 9 known failures listed below, all top-level runs; every other run passes | `make test` (in this landing's `.ci/run`) |
+| Deliberate test bugs | every row killed or waived | 46 rows: 44 killed, 2 waived | `make mutants` (run again on its own after this landing's `.ci/run`, see CI time) |
 | Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (2,748,589 states) no error in 169 s, cycle model (with the tag read in stage 1 and dispatch in stage 7, 635,965 states) no error in 167 s; run two landings before on that RTL, and not run again since. The models describe neither the previous landing's change of the cache read ports and the drain's hold nor this landing's retire queues, the drain's wait for an idle stage 4 and the continuation job of a park onto a walk as it ends | `make model` |
-| Formal proofs at small sizes (table below) | every proof passes | 16 of 16 (the packet-store check bounded at 8 cycles), 281 s for the longest proof | `make formal` (in this landing's `.ci/run`) |
-| Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (362 databases) | 90 % in every unit | 99.8 % of lines (7,650 of 7,665) and 99.3 % of branches (2,462 of 2,480), every unit at 96.9 % or more (mly_pstore's branches are the lowest) | `make coverage-ci` |
+| Formal proofs at small sizes (table below) | every proof passes | 17 of 17 (the packet-store check bounded at 8 cycles), 347 s for the longest proof | `make formal` (in this landing's `.ci/run`) |
+| Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (365 databases) | 90 % in every unit | 99.8 % of lines (7,759 of 7,772) and 99.3 % of branches (2,521 of 2,538), every unit at 96.6 % or more (mly_sbuf's branches are the lowest) | `make coverage-ci` |
 | Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources of the third landing before this one (see known issues); 139 minutes with three jobs | `make coverage` |
 
 ### Formal proofs
@@ -210,6 +212,7 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_tcpt (one engine) | 217,160 | 41,248 | +74 | +213 | this, but with 24-bit packet counts | `make synth UNIT=mly_tcpt` |
 | mly_age | 18,490 | 3,929 | +830 | +1,838 | four before | `make synth UNIT=mly_age` |
 | mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | six before | `make synth UNIT=mly_sbuf` |
+| mly_ftab | 392,790 | 551,118 | -86 | -86 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ftab | 397,042 | 561,570 | -114 | +204 | previous | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ctxm | 645,202 | 414,386 | -1,065 | -1,065 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_reasm (hierarchical) | 1,063,146 | 277,860 | -3,843 | -3,843 | previous | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
@@ -226,12 +229,16 @@ of mly_sbuf and mly_csr are of RTL older than this landing's (writes of one line
 registers), and were not run again. mly_pstore's row was synthesized with one read port, and
 `syn/config.mk` now gives it the two that mly_top gives it.
 
-mly_ftab does not meet 360 MHz on the figures of the table, which are of the previous landing's
-RTL. Every failing endpoint (-114 ps) lay on a path from the read data port `i_r` through the
+mly_ftab does not meet 360 MHz yet. In the previous landing's RTL every failing endpoint (-114 ps) lay on a path from the read data port `i_r` through the
 read-address and bypass selection of a read port's register files, with one inverter driving 24
 loads. In this landing each read port takes the read channel into registers first (a beat register
 with a skid register behind it, the register-file reads addressed from the beat that enters next,
-so a lookup takes no extra cycle), and `o_wb_ready` comes from a register. SYNTH_FTAB
+so a lookup takes no extra cycle), and `o_wb_ready` comes from a register. The synthesis of this landing's RTL
+gives 392,790 cells, 551,118 um2 and -86 ps, now register to register with every port path met: the
+entry number that a read port registers (`o_idx`) reaches the bypass compare of the bad-bits and
+descriptor register files through one inverter driving 37 loads (1,111 ps), which synthesis leaves
+unbuffered (`make synth UNIT=mly_ftab ABC_AREA=1`, this landing's RTL). Registered copies of that
+number per register file are the next step.
 
 mly_ctxm reads its cache tags in stage 1 and compares them in stage 4, and dispatches in stage 7.
 Its tag and record RAMs use `READ_LATENCY` 3, with one record RAM per way, and the valid bits and
@@ -264,7 +271,9 @@ key RAM's address (-235 ps). The changes of this landing cut these paths:
 - The age walk's cache reads keep off every way that stage 4 could take, and the answer ports'
   ready signals come from registers.
 
-SYNTH_CTXM
+A synthesis of this landing's RTL (`make synth UNIT=mly_ctxm ABC_AREA=1`) was still in ABC after 95
+minutes, on a machine shared with two other syntheses and a CI run, when the landing was cut.
+Whether mly_ctxm now meets 360 MHz is therefore not known.
 
 mly_reasm was synthesized with its submodules apart (`SYNTH_HIERARCHICAL=1`), because a flat run
 with the area script had grown to 13.7 GB in ABC. It is the largest unit, at 1,063,146 cells, and
@@ -375,7 +384,7 @@ a reading of the code, with its reason.
   the previous landing), with the release paced by its queue and read at eight slices per round
   trip. How the time splits between the intake and the release was not measured again.
 - **Drains.** A drain of a flow that holds buffered data waits for the write of its record and index
-  lines, so a cache hit of the other direction during that write takes up to 216 cycles
+  lines, so a cache hit of the other direction during that write takes up to 218 cycles
   (`top.92`). The write-back buffer that answers the drain at once is not built, and a load reads
   the record and every index line of a buffering direction whole.
 - **Lost reassembly records.** After a failed write-back of a reassembly record at a drain, the
@@ -416,8 +425,8 @@ a reading of the code, with its reason.
     and each engine's returned records waiting for their queue's pacing in about a fifth of the
     cycles (releases, above).
   - `top.49` (`long_release`): input held off 1,084 beats, above.
-  - `top.78` (`overlap_attack`): every stream is byte-exact, but 2,560 frames take 257,471 cycles
-    against 19,380 at line rate and the input is held off 3,909 beats. A compare waits in one of
+  - `top.78` (`overlap_attack`): every stream is byte-exact, but 2,560 frames take 257,111 cycles
+    against 19,391 at line rate and the input is held off 3,642 beats. A compare waits in one of
     eight compare places, and a full compare unit stops acceptance (out-of-order waits, above). The
     compare share does not bind here (0.221 segment-port beats per cycle).
   - `top.90` (`slow_queue`): the input is held off 593 beats, because released records still wait
@@ -428,7 +437,7 @@ a reading of the code, with its reason.
     2,250 beats at line rate. Every legitimate flow comes out
     byte-exact and as the model has it.
   - `top.92` (`writeback_hit`): a cache hit of direction 1 that arrives while direction 0's
-    reassembly record is written back takes up to 216 cycles, against target 2's 64 (drains, above).
+    reassembly record is written back takes up to 218 cycles, against target 2's 64 (drains, above).
   - `top.94` (`ooo_share`): `OOO_HELD` rises past the share set in `OOO_SHARE` (4 entries and 56
     cells against 4 and 32), because no engine drops segments for the share yet.
   - `top.96` (`quota_tail`): bytes refused at a quota above the last buffered range never become a
@@ -567,8 +576,9 @@ a reading of the code, with its reason.
   `i_evt`), so its routed slack and router DRC count are not known. The flow's own hold settings
   (`HOLD_SLACK_MARGIN`, a second `repair_timing`) and a wider floorplan were not tried for lack of
   time. No other unit and not the whole block has been laid out. On the figures of the synthesis
-  table, `make synth` fails for mly_ftab (-114 ps), mly_ctxm (-1,065 ps) and mly_reasm (-3,843 ps),
-  all on the previous landing's RTL, and for mly_ctxm_ift (-209 ps, seven landings before). The
+  table, `make synth` fails for mly_ftab (-86 ps on this landing's RTL), mly_ctxm (-1,065 ps) and
+  mly_reasm (-3,843 ps) on the previous landing's RTL, and mly_ctxm_ift (-209 ps, seven landings
+  before). The
   gate-level checks ran on mly_host's synthesized netlist only.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
