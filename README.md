@@ -214,6 +214,7 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | six before | `make synth UNIT=mly_sbuf` |
 | mly_ftab | 392,790 | 551,118 | -86 | -86 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ftab | 397,042 | 561,570 | -114 | +204 | previous | `make synth UNIT=mly_ftab ABC_AREA=1` |
+| mly_ctxm | 701,545 | 422,549 | -213 | -213 | this, before its last change | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_ctxm | 645,202 | 414,386 | -1,065 | -1,065 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_reasm (hierarchical) | 1,063,146 | 277,860 | -3,843 | -3,843 | previous | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
 | mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | seven before | `make synth UNIT=mly_ctxm_ift` |
@@ -271,9 +272,12 @@ key RAM's address (-235 ps). The changes of this landing cut these paths:
 - The age walk's cache reads keep off every way that stage 4 could take, and the answer ports'
   ready signals come from registers.
 
-A synthesis of this landing's RTL (`make synth UNIT=mly_ctxm ABC_AREA=1`) was still in ABC after 95
-minutes, on a machine shared with two other syntheses and a CI run, when the landing was cut.
-Whether mly_ctxm now meets 360 MHz is therefore not known.
+A synthesis of this landing's RTL, before its last change (the continuation job of a park onto a
+walk as it ends), gives 701,545 cells, 422,549 um2 and -213 ps, all of it register to register
+(+382 ps at BC, negative sum -54,827 ps against -12,192,524 before). Its worst paths end in the
+releaser's walk head in the in-flight table (-213 ps) and in the output stage of the engine
+dispatch queues (193 endpoints), and were not traced further (`make synth UNIT=mly_ctxm
+ABC_AREA=1`).
 
 mly_reasm was synthesized with its submodules apart (`SYNTH_HIERARCHICAL=1`), because a flat run
 with the area script had grown to 13.7 GB in ABC. It is the largest unit, at 1,063,146 cells, and
@@ -576,7 +580,7 @@ a reading of the code, with its reason.
   `i_evt`), so its routed slack and router DRC count are not known. The flow's own hold settings
   (`HOLD_SLACK_MARGIN`, a second `repair_timing`) and a wider floorplan were not tried for lack of
   time. No other unit and not the whole block has been laid out. On the figures of the synthesis
-  table, `make synth` fails for mly_ftab (-86 ps on this landing's RTL), mly_ctxm (-1,065 ps) and
+  table, `make synth` fails for mly_ftab (-86 ps) and mly_ctxm (-213 ps) on this landing's RTL,
   mly_reasm (-3,843 ps) on the previous landing's RTL, and mly_ctxm_ift (-209 ps, seven landings
   before). The
   gate-level checks ran on mly_host's synthesized netlist only.
