@@ -74,6 +74,7 @@ module mly_out_queue
   logic [NUM_QUEUES-1:0][QCELLS_W-1:0] cells_r;
   logic [NUM_QUEUES-1:0][ACC_SUM_W-1:0] cells_pending_r;
   logic [QCELLS_W-1:0] total_cells_r;
+  logic [ACC_SUM_W-1:0] total_pending_r;
   logic [NUM_QUEUES-1:0][CREDIT_W-1:0] credit_r;
   logic [NUM_QUEUES-1:0] eligible;
   logic [NUM_QUEUES-1:0] mask_r;
@@ -253,9 +254,9 @@ module mly_out_queue
   // Fill state, charged at acceptance. A read is taken off the count one cycle after its grant, so
   // the arbiter and the credit compare stay off the path into the flags. The flag may stay high one
   // cycle longer, which only errs on the full side. The charges come late from the inputs, so they
-  // wait a cycle in pending registers before they are added to a queue's counts, and each flag
-  // compares them with the room that the counts and the pending charges leave below the limit.
-  // The flags are the same as if the charges were added at once.
+  // wait a cycle in pending registers before they are added to the counts of a queue and to the
+  // total, and each flag compares them with the room that the counts and the pending charges leave
+  // below the limit. The flags are the same as if the charges were added at once.
   assign mark = (32'(i_cfg.queue_mark) > MARK_MAX) ? COUNT_W'(MARK_MAX) : COUNT_W'(i_cfg.queue_mark);
 
   always_ff @(posedge i_clk) begin
@@ -265,6 +266,7 @@ module mly_out_queue
       cells_r <= '0;
       cells_pending_r <= '0;
       total_cells_r <= '0;
+      total_pending_r <= '0;
       o_queue_full <= '0;
       grant_r <= '0;
     end else begin
@@ -283,9 +285,9 @@ module mly_out_queue
         end
       end
       total_free = i_free_valid ? QCELLS_W'(i_free_cells) : '0;
-      total_nxt = total_cells_r + QCELLS_W'(total_add) - total_free;
-      total_room = ROOM_W'(QCELLS_W'(i_cfg.total_cell_limit)) - ROOM_W'(total_cells_r) +
-          ROOM_W'(total_free);
+      total_nxt = total_cells_r + QCELLS_W'(total_pending_r) - total_free;
+      total_room = ROOM_W'(QCELLS_W'(i_cfg.total_cell_limit)) - ROOM_W'(total_cells_r) -
+          ROOM_W'(total_pending_r) + ROOM_W'(total_free);
       total_charge = ROOM_W'(total_add);
 
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -323,6 +325,7 @@ module mly_out_queue
       queued_r <= queued_nxt;
       cells_r <= cells_nxt;
       total_cells_r <= total_nxt;
+      total_pending_r <= total_add;
     end
   end
 
