@@ -686,9 +686,9 @@ each period outside the block. These figures were taken before the end item of a
 frames owed to end items and the generation compare of return items were added, and before the
 in-order record state stopped waiting for the bypass cut, and before the hash of ended flows and
 the free-only descriptors went in, and before the item counts, the end slots and the notice
-counts. A synthesis of the engine with all of them gives 217,160 cells (41,248 um2), +213 ps
-register to register and +74 ps over every path, from ``i_rret`` into the accept register. Its
-slack per stage was not read out.
+counts. A synthesis of the engine with all of them (``make synth UNIT=mly_tcpt``) gives 220,667
+cells (41,599 um2), +656 ps register to register and +30 ps over every path, from
+``i_queue_full`` into the end slots' registered copy of it. Its slack per stage was not read out.
 
 Known limitations
 -----------------

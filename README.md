@@ -206,29 +206,26 @@ holds inside the block. The landing column names the landing whose RTL was synth
 
 | unit | cells | area (um2) | worst slack (ps) | register to register (ps) | landing | make target |
 |---|---|---|---|---|---|---|
-| mly_parse (one instance) | 102,134 | 16,649 | +184 | +554 | six before | `make synth UNIT=mly_parse` |
-| mly_key | 58,312 | 10,173 | +107 | +1,470 | five before | `make synth UNIT=mly_key` |
-| mly_out | 159,905 | 35,355 | +50 | +130 | four before | `make synth UNIT=mly_out` |
-| mly_tcpt (one engine) | 217,160 | 41,248 | +74 | +213 | this, but with 24-bit packet counts | `make synth UNIT=mly_tcpt` |
-| mly_age | 18,490 | 3,929 | +830 | +1,838 | four before | `make synth UNIT=mly_age` |
-| mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | six before | `make synth UNIT=mly_sbuf` |
+| mly_parse (one instance) | 102,401 | 17,028 | +212 | +722 | this | `make synth UNIT=mly_parse` |
+| mly_key | 58,312 | 10,299 | +130 | +1,523 | this | `make synth UNIT=mly_key` |
+| mly_out | 161,108 | 35,545 | +68 | +139 | this | `make synth UNIT=mly_out` |
+| mly_tcpt (one engine) | 220,667 | 41,599 | +30 | +656 | this | `make synth UNIT=mly_tcpt` |
+| mly_age | 19,833 | 4,052 | +477 | +1,624 | this | `make synth UNIT=mly_age` |
+| mly_sbuf | 139,597 | 36,057 | +163 | +1,301 | this | `make synth UNIT=mly_sbuf` |
 | mly_ftab | 392,790 | 551,118 | -86 | -86 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ftab | 397,042 | 561,570 | -114 | +204 | previous | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ctxm | 701,545 | 422,549 | -213 | -213 | this, before its last change | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_ctxm | 645,202 | 414,386 | -1,065 | -1,065 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_reasm (hierarchical) | 1,063,146 | 277,860 | -3,843 | -3,843 | previous | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
-| mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | seven before | `make synth UNIT=mly_ctxm_ift` |
-| mly_csr | 41,473 | 5,719 | +344 | +1,998 | six before | `make synth UNIT=mly_csr` |
-| mly_pstore | 11,073 | 28,233 | +953 | +1,744 | five before | `make synth UNIT=mly_pstore` |
-| mly_embr | 137,522 | 450,560 | +492 | +1,058 | five before | `make synth UNIT=mly_embr` |
+| mly_csr | 42,613 | 5,888 | +355 | +1,989 | this | `make synth UNIT=mly_csr` |
+| mly_pstore | 11,539 | 28,292 | +950 | +1,832 | this | `make synth UNIT=mly_pstore` |
+| mly_embr | 139,513 | 450,828 | +414 | +901 | this | `make synth UNIT=mly_embr` |
 | mly_host | 19,109 | 3,669 | +34 | +1,155 | this | `make synth UNIT=mly_host` |
 
 mly_ftab, mly_ctxm and mly_reasm were mapped with the flow's area script for ABC (`ABC_AREA=1`), because with
 the default speed script ABC had not finished after 2 h 25 min and 2 h in earlier runs. With the
 area script each synthesis took 25 to 70 minutes. Every other row used the speed script. The rows
-of mly_sbuf and mly_csr are of RTL older than this landing's (writes of one line on one ID, two new
-registers), and were not run again. mly_pstore's row was synthesized with one read port, and
-`syn/config.mk` now gives it the two that mly_top gives it.
+whose landing column says "this" were synthesized from this landing's RTL.
 
 mly_ftab does not meet 360 MHz yet. In the previous landing's RTL every failing endpoint (-114 ps) lay on a path from the read data port `i_r` through the
 read-address and bypass selection of a read port's register files, with one inverter driving 24
@@ -286,17 +283,11 @@ misses 360 MHz by 3,843 ps. Its worst paths start at the acceptance stage's regi
 the acceptance logic into the read addresses of the slot RAMs. Buffering that net and registering
 the slot RAM addresses are the first steps; no change was made for it in this landing. The
 hierarchical run keeps each submodule's netlist apart, so no logic crosses a module boundary.
-A first synthesis of mly_tcpt with the end
-slots was stopped for lack of memory at 12.8 GB in Yosys's memory pass, because the slots were then
-an array of structures written field by field, which Yosys took for a memory with 32 write ports.
-The slots are now one packed vector, and the row above is of that RTL.
-A coarse Yosys pass of mly_ctxm_ift alone (`synth -run :fine`, then `stat`) gives it 22,829 cells
-before its parked lists and reference counts moved to register files and 18,131 after, or 162,116
-and 74,620 single-bit cells after `techmap` (no ABC).
 
 The half-open table's RAM and the packet store's data RAM take address, data and enables from
 registered copies that drive at most 16 tiles each (`READ_LATENCY` 3 of the RAM wrapper). mly_key's
-worst path is `i_cmd_valid` to `o_cmd_ready` (port to port).
+worst path runs from the command input `i_cmd` into a write of its ring's macros (port to
+register), and mly_tcpt's from `i_queue_full` into the end slots' registered copy of it.
 
 Every array over 4,096 bits maps to the kit's macros through the RAM wrappers under
 `MLY_ASAP7_MACROS`, checked against a reference memory by `make unit U=ram`.
