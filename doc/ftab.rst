@@ -244,8 +244,11 @@ and ``o_r_ready`` is low while that one is full, so ``o_r_ready`` comes from a r
 of the channel arrive 1,111 ps into the cycle, too late for the per-ID state that must be looked up
 by their ID, so the port drives only registers and, through a multiplexer, the read addresses of the
 RAMs and entry files of the return path. These are read at the ID of the beat that the beat register
-will hold in the next cycle, so their data arrive together with the beat and the registers add no
-cycle to a lookup.
+takes next (the skid register's, or the port's when the skid register is empty), so their data
+arrive together with the beat and the registers add no cycle to a lookup. While beat 1 of a way
+waits in the beat register, the RAMs and files skip their reads and keep the data read for it. The
+read enable is thus the only signal that waits for the beat's answer, and the read addresses, which
+drive many macro pins, come from registers and the port alone.
 
 Beats of one ID arrive in order, beat 0 and beat 1 of each way in turn, so a phase bit per read ID,
 looked up at the ID in the beat register, tells them apart. Beat 0 is written from the beat register
@@ -329,7 +332,8 @@ The wide fields of an entry, which stages read by entry number, sit in 1R1W regi
 copies are written together. The read address is the entry number that the reading stage will
 hold in the next cycle, and a write to that entry in the same cycle is passed on with the read
 data. The stage therefore sees the same values as it would from registers indexed in its own
-cycle. The completion stage reads its files and RAMs at the entry number in C0, and C1 keeps what
+cycle. A cycle without a read keeps the last data read, and a write to the entry it holds is
+passed on in the same way. The completion stage reads its files and RAMs at the entry number in C0, and C1 keeps what
 it read, because no file or RAM is written for an entry while it waits in C1. The completions
 learn which entry they free only in the cycle they free it. They read its link then, so the parked
 successor joins its wake queue one cycle later. A descriptor file is split into the request half
@@ -826,8 +830,8 @@ cycles in which I2 has room. For the two lanes they check that a write-back neve
 while an earlier request of its bucket waits in I1, that a link is never written twice, and that
 only one answer a cycle enters the write-back answer queue. The submodules check their own
 handshakes, the last-beat flag against the expected burst length, that only request entries read,
-that a read port's skid register fills only behind a waiting beat 1 and that the copy of beat 0 is
-passed on only to a beat 1, the hint array's port sharing and one update at a time in its
+that a read port's skid register fills only behind a waiting beat 1, that the copy of beat 0 is
+passed on only to a beat 1 and that no key is written under a waiting beat 1, the hint array's port sharing and one update at a time in its
 read-modify-write, that a new lookup's hint bits are in by the time it reaches I2 and never overflow
 their queue, that a port's command queues get one read address and one write job a cycle, and that a
 place is held at most once in the bad-location table.

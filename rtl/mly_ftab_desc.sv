@@ -15,7 +15,8 @@ module mly_ftab_desc
     input  logic       i_wb_we,
     input  table_idx_t i_wb_idx,
     input  ft_desc_t   i_wb_desc,
-    // Entry to read, its fields valid in the next cycle
+    // Entry to read, its fields valid in the next cycle, or the last read kept
+    input  logic       i_re,
     input  ft_idx_t    i_raddr,
     /* verilator lint_on UNUSEDSIGNAL */
     output ft_desc_t   o_desc
@@ -34,6 +35,7 @@ module mly_ftab_desc
         .i_we   (i_req_we),
         .i_waddr(i_req_idx),
         .i_wdata(i_req_desc),
+        .i_re   (i_re),
         .i_raddr(i_raddr[TABLE_IDX_W-1:0]),
         .o_rdata(req_rdata)
     );
@@ -50,6 +52,7 @@ module mly_ftab_desc
         .i_we   (i_wb_we),
         .i_waddr(i_wb_idx),
         .i_wdata(i_wb_desc),
+        .i_re   (i_re),
         .i_raddr(i_raddr[TABLE_IDX_W-1:0]),
         .o_rdata(wb_rdata)
     );
@@ -58,7 +61,9 @@ module mly_ftab_desc
   end
 
   always_ff @(posedge i_clk) begin
-    table_r <= i_raddr[TABLE_IDX_W];
+    if (i_re) begin
+      table_r <= i_raddr[TABLE_IDX_W];
+    end
   end
 
   assign o_desc = (WB && (table_r || !REQ)) ? wb_rdata : req_rdata;

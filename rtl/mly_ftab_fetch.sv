@@ -138,6 +138,7 @@ module mly_ftab_fetch
       .i_wb_we   (i_wr.wb_desc_we),
       .i_wb_idx  (i_wr.wb_desc_idx),
       .i_wb_desc (i_wr.wb_desc),
+      .i_re      (1'b1),
       .i_raddr   (idx_r[FILE_COPY]),
       .o_desc    (live.desc)
   );
@@ -150,6 +151,7 @@ module mly_ftab_fetch
       .i_we   (i_wr.bad_we),
       .i_waddr(i_wr.bad_idx),
       .i_wdata(i_wr.bad),
+      .i_re   (1'b1),
       .i_raddr(idx_r[FILE_COPY][TABLE_IDX_W-1:0]),
       .o_rdata(live.bad)
   );
@@ -162,6 +164,7 @@ module mly_ftab_fetch
       .i_we   (i_wr.mask_we),
       .i_waddr(i_wr.mask_idx),
       .i_wdata(i_wr.mask),
+      .i_re   (1'b1),
       .i_raddr(idx_r[FILE_COPY][TABLE_IDX_W-1:0]),
       .o_rdata(live.mask)
   );
@@ -174,6 +177,7 @@ module mly_ftab_fetch
       .i_we   (i_wr.dep_we),
       .i_waddr(i_wr.dep_idx),
       .i_wdata(i_wr.dep),
+      .i_re   (1'b1),
       .i_raddr(idx_r[FILE_COPY][TABLE_IDX_W-1:0]),
       .o_rdata(live.dep)
   );

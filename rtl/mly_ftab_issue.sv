@@ -354,6 +354,7 @@ module mly_ftab_issue
       .i_wb_we   (i_wb_alloc),
       .i_wb_idx  (i_wb_alloc_idx),
       .i_wb_desc (i_wb_alloc_desc),
+      .i_re      (1'b1),
       .i_raddr   (i1_resume_next),
       .o_desc    (i1_desc)
   );
@@ -486,6 +487,7 @@ module mly_ftab_issue
       .i_we   (i_wb_alloc),
       .i_waddr(i_wb_alloc_idx),
       .i_wdata(i_wb_alloc_desc.way),
+      .i_re   (1'b1),
       .i_raddr(o_i1_go ? o_attach_idx[TABLE_IDX_W-1:0] : i2_attach_r),
       .o_rdata(wb_way)
   );
@@ -604,6 +606,7 @@ module mly_ftab_issue
         .i_we   (o_i1_go && o_i1_park),
         .i_waddr(o_tail_idx),
         .i_wdata(alloc_idx[TABLE_IDX_W-1:0]),
+        .i_re   (1'b1),
         .i_raddr(free_idx[k]),
         .o_rdata(link_req[k])
     );
@@ -616,6 +619,7 @@ module mly_ftab_issue
         .i_we   (i_wb_alloc && i_wb_alloc_park),
         .i_waddr(i_wb_alloc_tail),
         .i_wdata(i_wb_alloc_idx),
+        .i_re   (1'b1),
         .i_raddr(free_idx[k]),
         .o_rdata(link_wb[k])
     );

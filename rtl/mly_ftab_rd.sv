@@ -2,7 +2,8 @@
 // parked in a small RAM and beat 1 completes the record, which is compared with the entry's key.
 // Hits of lookups, valid ways of walks and the old record of a replace are answered from here.
 // The channel ends in a beat register, with a skid register behind it, so the port sees only
-// registers, and the entry RAMs are read at the ID of each beat as it is taken in.
+// registers, and the entry RAMs are read at the ID of each beat as it is taken in. A beat 1 that
+// waits for its answer keeps the data read for it, because the RAMs skip the reads meanwhile.
 module mly_ftab_rd
   import mly_pkg::*;
   import mly_ftab_pkg::*;
@@ -61,7 +62,7 @@ module mly_ftab_rd
   axi_r_t skid_r;
   logic accept;
   logic beat_free;
-  table_idx_t next_idx;
+  table_idx_t read_idx;
 
   // Beat in the beat register
   table_idx_t b_idx;
@@ -114,16 +115,10 @@ module mly_ftab_rd
     end
   end
 
-  // The entry RAMs and files are read at the entry that the beat register holds in the next cycle
-  always_comb begin
-    if (!beat_free) begin
-      next_idx = b_idx;
-    end else if (skid_valid_r) begin
-      next_idx = skid_r.id[TABLE_IDX_W-1:0];
-    end else begin
-      next_idx = i_r.id[TABLE_IDX_W-1:0];
-    end
-  end
+  // The entry RAMs and files are read at the entry that the beat register takes next. The address
+  // comes from registers and the port alone, and only the read enable waits for the answer of the
+  // beat in the beat register, to keep that late signal off the macros' address pins.
+  assign read_idx = skid_valid_r ? skid_r.id[TABLE_IDX_W-1:0] : i_r.id[TABLE_IDX_W-1:0];
 
   // Beats of one ID arrive in order, beat 0 and beat 1 of each way in turn, so one phase bit per
   // ID tells them apart. Beat 1 of a pair read is the lower way unless it is the last beat.
@@ -143,7 +138,8 @@ module mly_ftab_rd
 
   // Beat 0 goes from the beat register into a RAM by entry, where beat 1 of its way takes it
   // before beat 2 of a pair read is written. A beat 1 that follows in the very next cycle read the
-  // RAM in the cycle of the write, so it takes beat 0 from a copy of the last one written.
+  // RAM in the cycle of the write, so it takes beat 0 from a copy of the last one written, for as
+  // long as it waits.
   logic first_new_r;
   table_idx_t first_idx_r;
   beat_t first_beat_r;
@@ -154,7 +150,7 @@ module mly_ftab_rd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       first_new_r <= 1'b0;
-    end else begin
+    end else if (beat_free) begin
       first_new_r <= b_first;
     end
   end
@@ -174,8 +170,8 @@ module mly_ftab_rd
       .i_we   (b_first),
       .i_waddr(b_idx),
       .i_wdata(b_beat),
-      .i_re   (1'b1),
-      .i_raddr(next_idx),
+      .i_re   (beat_free),
+      .i_raddr(read_idx),
       .o_rdata(first_rdata)
   );
 
@@ -190,8 +186,8 @@ module mly_ftab_rd
       .i_we   (i_key_we),
       .i_waddr(i_key_idx),
       .i_wdata(i_key),
-      .i_re   (1'b1),
-      .i_raddr(next_idx),
+      .i_re   (beat_free),
+      .i_raddr(read_idx),
       .o_rdata(key_rdata)
   );
 
@@ -226,7 +222,8 @@ module mly_ftab_rd
       .i_we   (i_ar_we),
       .i_waddr(i_ar.id[TABLE_IDX_W-1:0]),
       .i_wdata(ar_shape),
-      .i_raddr(next_idx),
+      .i_re   (beat_free),
+      .i_raddr(read_idx),
       .o_rdata(s_shape)
   );
 
@@ -240,7 +237,8 @@ module mly_ftab_rd
       .i_wb_we   (1'b0),
       .i_wb_idx  ('0),
       .i_wb_desc ('0),
-      .i_raddr   ({1'b0, next_idx}),
+      .i_re      (beat_free),
+      .i_raddr   ({1'b0, read_idx}),
       .o_desc    (s_desc)
   );
 
@@ -252,7 +250,8 @@ module mly_ftab_rd
       .i_we   (i_bad_we),
       .i_waddr(i_bad_idx),
       .i_wdata(i_bad),
-      .i_raddr(next_idx),
+      .i_re   (beat_free),
+      .i_raddr(read_idx),
       .o_rdata(s_bad)
   );
 
@@ -371,6 +370,10 @@ module mly_ftab_rd
   // Only a stalled beat 1 fills the skid register
   a_skid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> s_valid);
+  // The key RAM gets no bypass, so a key must not change under a read that waits
+  a_key_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(beat_valid_r && !beat_free && i_key_we && i_key_idx == b_idx));
   a_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r && s_forward |-> b_second);
   a_rsp_stable :

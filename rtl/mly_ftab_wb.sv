@@ -329,6 +329,7 @@ module mly_ftab_wb
       .i_wb_we   (o_alloc),
       .i_wb_idx  (o_alloc_idx[TABLE_IDX_W-1:0]),
       .i_wb_desc (o_alloc_desc),
+      .i_re      (1'b1),
       .i_raddr   (f1_idx_next),
       .o_desc    (f1_desc)
   );
