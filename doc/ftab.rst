@@ -272,6 +272,12 @@ the queue's arbitration. An event that finds its queue empty goes straight into 
 still reaches C1 two cycles after its last beat. C1 gets the fields in the cycle it takes the
 entry and keeps them while it waits. One entry completes per cycle.
 
+The answers of C2 and of both read ports share one answer queue. C2 goes first, and the read
+ports take turns for what is left. We give C2 the priority because its grant decides whether it
+frees an entry in that cycle, which I1 and W1 look at, and a grant that also waited for the read
+ports' key compares made that path too long for the clock. A read port that loses waits with its
+beat 1 in the beat register.
+
 .. list-table::
    :header-rows: 1
 
@@ -375,7 +381,9 @@ and the write-back half, because the two lanes allocate in the same cycle.
 The way that an insert chooses is kept with the rest of the write state, so the descriptor never
 changes after allocation. The key of a lookup that reads beside a write-back is written under the
 write-back's entry in the completion's key store, where the completion reads it with the write
-data. A woken write-back carries the bad bit of its place through the completion queue, and every
+data. I1 decides that entry late in its cycle, so the key store takes its writes one cycle later
+from registers and passes a write on to a read in that cycle, which leaves the keys read
+unchanged. A woken write-back carries the bad bit of its place through the completion queue, and every
 write-back entry keeps a one-bit flag saying that its write went to a bad place.
 
 Some state stays in registers, one or two bits per entry (``ft_state_t``): busy, parked, the chain

@@ -88,16 +88,29 @@ module mly_ftab_fetch
     );
   end
 
+  // A key write comes late in I1, and its address would drive every tile of the key RAM. It
+  // waits a cycle in registers, and the file's bypass passes it on to a read in that cycle, so
+  // reads see the same keys as without the wait.
+  logic key_we_r;
+  ft_idx_t key_idx_r;
+  logic [RTIME_W+KEY_W-1:0] key_data_r;
+
+  always_ff @(posedge i_clk) begin
+    key_we_r   <= i_wr.key_we;
+    key_idx_r  <= i_wr.key_idx;
+    key_data_r <= {i_wr.seen, i_wr.key};
+  end
+
   // The inserting packet's time goes with the key, so that an insert record never ranks as the
   // oldest flow of its bucket while its engine's copy is still in the cache
-  mly_ram_1r1w #(
+  mly_ftab_rf #(
       .WIDTH(RTIME_W + KEY_W),
       .DEPTH(FT_ENTRIES)
   ) u_key (
       .i_clk  (i_clk),
-      .i_we   (i_wr.key_we),
-      .i_waddr(i_wr.key_idx),
-      .i_wdata({i_wr.seen, i_wr.key}),
+      .i_we   (key_we_r),
+      .i_waddr(key_idx_r),
+      .i_wdata(key_data_r),
       .i_re   (1'b1),
       .i_raddr(idx_r[KEY_COPY]),
       .o_rdata({live.seen, live.key})

@@ -43,15 +43,16 @@ module mly_ftab_out
   logic done_to_wb;
   logic wb_fifo_ready;
   logic wb_push;
-  logic [2:0] rsp_req;
-  logic [2:0] rsp_grant;
+  logic done_req;
+  logic [1:0] rd_req;
+  logic [1:0] rd_grant;
   logic rsp_fifo_ready;
   logic rsp_push;
   ftab_rsp_t rsp_push_data;
 
   // Write-back answers: the completion stage first, then the write-back lane
   assign done_to_wb = (i_done.op == FOP_WRITE);
-  assign o_done_grant = done_to_wb ? wb_fifo_ready : rsp_grant[0];
+  assign o_done_grant = done_to_wb ? wb_fifo_ready : rsp_fifo_ready;
   assign o_wb_ready = wb_fifo_ready && !(i_done_valid && done_to_wb);
   assign wb_push = (i_done_valid && done_to_wb && wb_fifo_ready) || (i_wb_valid && o_wb_ready);
 
@@ -70,28 +71,31 @@ module mly_ftab_out
       .o_count()
   );
 
-  // Responses: completion and both read ports share one queue
-  assign rsp_req = {i_rd_valid, i_done_valid && !done_to_wb} & {3{rsp_fifo_ready}};
-  assign o_rd_grant = rsp_grant[2:1];
-  assign rsp_push = (rsp_req != '0);
+  // Responses: completion and both read ports share one queue. The completion stage goes first,
+  // because its grant frees entries that I1 and W1 look at in the same cycle, and a grant that
+  // waited for the read ports' key compares made that path too long. The read ports take turns.
+  assign done_req = i_done_valid && !done_to_wb && rsp_fifo_ready;
+  assign rd_req = i_rd_valid & {2{rsp_fifo_ready && !done_req}};
+  assign o_rd_grant = rd_grant;
+  assign rsp_push = done_req || (rd_req != '0);
 
   always_comb begin
     rsp_push_data = i_done;
-    if (rsp_grant[1]) begin
+    if (rd_grant[0]) begin
       rsp_push_data = i_rd[0];
-    end else if (rsp_grant[2]) begin
+    end else if (rd_grant[1]) begin
       rsp_push_data = i_rd[1];
     end
   end
 
   mly_rr_arb #(
-      .N(3)
+      .N(2)
   ) u_rsp_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (rsp_req),
-      .i_advance(rsp_push),
-      .o_grant  (rsp_grant),
+      .i_req    (rd_req),
+      .i_advance(rd_req != '0),
+      .o_grant  (rd_grant),
       .o_index  (),
       .o_valid  ()
   );
