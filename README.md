@@ -212,7 +212,8 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_tcpt (one engine) | 217,160 | 41,248 | +74 | +213 | this, but with 24-bit packet counts | `make synth UNIT=mly_tcpt` |
 | mly_age | 18,490 | 3,929 | +830 | +1,838 | four before | `make synth UNIT=mly_age` |
 | mly_sbuf | 139,696 | 36,124 | +163 | +1,288 | six before | `make synth UNIT=mly_sbuf` |
-| mly_ftab | 392,790 | 551,118 | -86 | -86 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
+| mly_ftab | 393,759 | 551,531 | +209 | +707 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
+| mly_ftab | 392,790 | 551,118 | -86 | -86 | this, before its timing cuts | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ftab | 397,042 | 561,570 | -114 | +204 | previous | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ctxm | 701,545 | 422,549 | -213 | -213 | this, before its last change | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_ctxm | 645,202 | 414,386 | -1,065 | -1,065 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
@@ -230,16 +231,37 @@ of mly_sbuf and mly_csr are of RTL older than this landing's (writes of one line
 registers), and were not run again. mly_pstore's row was synthesized with one read port, and
 `syn/config.mk` now gives it the two that mly_top gives it.
 
-mly_ftab does not meet 360 MHz yet. In the previous landing's RTL every failing endpoint (-114 ps) lay on a path from the read data port `i_r` through the
-read-address and bypass selection of a read port's register files, with one inverter driving 24
-loads. In this landing each read port takes the read channel into registers first (a beat register
-with a skid register behind it, the register-file reads addressed from the beat that enters next,
-so a lookup takes no extra cycle), and `o_wb_ready` comes from a register. The synthesis of this landing's RTL
-gives 392,790 cells, 551,118 um2 and -86 ps, now register to register with every port path met: the
-entry number that a read port registers (`o_idx`) reaches the bypass compare of the bad-bits and
-descriptor register files through one inverter driving 37 loads (1,111 ps), which synthesis leaves
-unbuffered (`make synth UNIT=mly_ftab ABC_AREA=1`, this landing's RTL). Registered copies of that
-number per register file are the next step.
+mly_ftab meets 360 MHz at both corners before placement (`make synth UNIT=mly_ftab ABC_AREA=1`,
+this landing's RTL): 393,759 cells, 551,531 um2, +209 ps at WC, +1,065 ps at BC and +707 ps register
+to register. Its worst path is now a port path, from the read data port `i_r` through the read
+address multiplexer of a read port, where one inverter drives 35 loads (1,109 ps), into the skid
+register. In the previous landing's RTL every failing endpoint (-114 ps) lay on a path from `i_r`
+through the read-address and bypass selection of a read port's register files, and each read port
+has since taken the read channel into a beat register with a skid register behind it.
+
+The synthesis of this landing's RTL before its timing cuts gave 392,790 cells, 551,118 um2 and -86 ps,
+all of it register to register. The entry number in a read port's beat register reached the
+bypass compare of the bad-bits and descriptor register files through the choice of the next read
+address, which waited for the beat's answer, and one inverter drove 37 loads (1,111 ps), most of
+them macro address pins, which synthesis left unbuffered. Two cuts followed, each synthesized:
+
+- The read ports address their RAMs and entry files from the skid register or the port alone, and
+  only the read enable waits for the answer. A beat 1 that waits keeps the data read for it, and
+  the entry files pass on writes to the entry they hold. This gave 391,088 cells, 551,122 um2 and
+  -113 ps, register to register. The worst paths now ran from the beat register's entry number
+  through the key compare and the shared answer arbitration into the completion's grant, the entries
+  it frees, I1's attach choice and the write address of the completion's key store (-113 ps, one
+  gate driving 24 macro tiles in 788 ps), and through W1's park decision into the write-back job
+  queues (-11 ps).
+- The completion stage's answers go first and the read ports take turns behind them, so the
+  completion's grant no longer waits for the read ports' key compares, and the key store takes its
+  writes a cycle later from registers, with a bypass that leaves the keys read unchanged. This is
+  the row above.
+
+Neither cut changed a flow-table figure of *Measured results*: `make unit U=ftab` passes all 25
+runs with 0.829 lookups per cycle at full size, 0.813 with write-backs, hit 7, insert 10 and
+beside 13 cycles over the memory latency, and the top-level `+test=latency` (hit 52, miss 205,
+insert 201 cycles), `+test=target1`, `+test=target1 +walk=64` and `+test=line_rate_full` pass.
 
 mly_ctxm reads its cache tags in stage 1 and compares them in stage 4, and dispatches in stage 7.
 Its tag and record RAMs use `READ_LATENCY` 3, with one record RAM per way, and the valid bits and
@@ -580,7 +602,7 @@ a reading of the code, with its reason.
   `i_evt`), so its routed slack and router DRC count are not known. The flow's own hold settings
   (`HOLD_SLACK_MARGIN`, a second `repair_timing`) and a wider floorplan were not tried for lack of
   time. No other unit and not the whole block has been laid out. On the figures of the synthesis
-  table, `make synth` fails for mly_ftab (-86 ps) and mly_ctxm (-213 ps) on this landing's RTL,
+  table, `make synth` fails for mly_ctxm (-213 ps) on this landing's RTL,
   mly_reasm (-3,843 ps) on the previous landing's RTL, and mly_ctxm_ift (-209 ps, seven landings
   before). The
   gate-level checks ran on mly_host's synthesized netlist only.
