@@ -244,8 +244,11 @@ and ``o_r_ready`` is low while that one is full, so ``o_r_ready`` comes from a r
 of the channel arrive 1,111 ps into the cycle, too late for the per-ID state that must be looked up
 by their ID, so the port drives only registers and, through a multiplexer, the read addresses of the
 RAMs and entry files of the return path. These are read at the ID of the beat that the beat register
-will hold in the next cycle, so their data arrive together with the beat and the registers add no
-cycle to a lookup.
+takes next (the skid register's, or the port's when the skid register is empty), so their data
+arrive together with the beat and the registers add no cycle to a lookup. While beat 1 of a way
+waits in the beat register, the RAMs and files skip their reads and keep the data read for it. The
+read enable is thus the only signal that waits for the beat's answer, and the read addresses, which
+drive many macro pins, come from registers and the port alone.
 
 Beats of one ID arrive in order, beat 0 and beat 1 of each way in turn, so a phase bit per read ID,
 looked up at the ID in the beat register, tells them apart. Beat 0 is written from the beat register
@@ -268,6 +271,12 @@ and one for the entry files, and these registers address the reads, so no read a
 the queue's arbitration. An event that finds its queue empty goes straight into C0, so an entry
 still reaches C1 two cycles after its last beat. C1 gets the fields in the cycle it takes the
 entry and keeps them while it waits. One entry completes per cycle.
+
+The answers of C2 and of both read ports share one answer queue. C2 goes first, and the read
+ports take turns for what is left. We give C2 the priority because its grant decides whether it
+frees an entry in that cycle, which I1 and W1 look at, and a grant that also waited for the read
+ports' key compares made that path too long for the clock. A read port that loses waits with its
+beat 1 in the beat register.
 
 .. list-table::
    :header-rows: 1
@@ -329,7 +338,8 @@ The wide fields of an entry, which stages read by entry number, sit in 1R1W regi
 copies are written together. The read address is the entry number that the reading stage will
 hold in the next cycle, and a write to that entry in the same cycle is passed on with the read
 data. The stage therefore sees the same values as it would from registers indexed in its own
-cycle. The completion stage reads its files and RAMs at the entry number in C0, and C1 keeps what
+cycle. A cycle without a read keeps the last data read, and a write to the entry it holds is
+passed on in the same way. The completion stage reads its files and RAMs at the entry number in C0, and C1 keeps what
 it read, because no file or RAM is written for an entry while it waits in C1. The completions
 learn which entry they free only in the cycle they free it. They read its link then, so the parked
 successor joins its wake queue one cycle later. A descriptor file is split into the request half
@@ -371,7 +381,9 @@ and the write-back half, because the two lanes allocate in the same cycle.
 The way that an insert chooses is kept with the rest of the write state, so the descriptor never
 changes after allocation. The key of a lookup that reads beside a write-back is written under the
 write-back's entry in the completion's key store, where the completion reads it with the write
-data. A woken write-back carries the bad bit of its place through the completion queue, and every
+data. I1 decides that entry late in its cycle, so the key store takes its writes one cycle later
+from registers and passes a write on to a read in that cycle, which leaves the keys read
+unchanged. A woken write-back carries the bad bit of its place through the completion queue, and every
 write-back entry keeps a one-bit flag saying that its write went to a bad place.
 
 Some state stays in registers, one or two bits per entry (``ft_state_t``): busy, parked, the chain
@@ -826,8 +838,8 @@ cycles in which I2 has room. For the two lanes they check that a write-back neve
 while an earlier request of its bucket waits in I1, that a link is never written twice, and that
 only one answer a cycle enters the write-back answer queue. The submodules check their own
 handshakes, the last-beat flag against the expected burst length, that only request entries read,
-that a read port's skid register fills only behind a waiting beat 1 and that the copy of beat 0 is
-passed on only to a beat 1, the hint array's port sharing and one update at a time in its
+that a read port's skid register fills only behind a waiting beat 1, that the copy of beat 0 is
+passed on only to a beat 1 and that no key is written under a waiting beat 1, the hint array's port sharing and one update at a time in its
 read-modify-write, that a new lookup's hint bits are in by the time it reaches I2 and never overflow
 their queue, that a port's command queues get one read address and one write job a cycle, and that a
 place is held at most once in the bad-location table.
