@@ -16,7 +16,8 @@ Message model
 ``model/mly_ctx_msg.m`` has three flows in one bucket of two ways. Flows A and B start in the table
 and flow C is new, so C can only get in by replacing one of them. All three share one cache set of one
 line, so every drain into the cache evicts. There are two engines with one cell each, two
-transaction-memory slots, one write-back in flight, and an output queue whose mark is one record. The
+transaction-memory slots, one write-back in flight, and an output queue whose mark is one record.
+Each engine's retires wait in a queue of two, and the engine waits while that queue is full. The
 table answers in any order between requests but applies them in request order, as mly_ftab does.
 
 Every message is checked against the state it arrives in. A fill for an entry that is not loading, a
@@ -64,8 +65,8 @@ limit. We took out host commands (9,021,411 states, 315 s), then limited the out
 of these runs found an error. That run still took 451 s on two threads, so we made the in-flight
 entries (each with its own engine) and the places of the table's answers scalarsets. Any two entries,
 and any two answers, are interchangeable in the model, so rumur keeps one state for each ordering of
-them. It is the same model with the same rules and invariants, and the run in the results below
-explores 2,748,589 states.
+them. It is the same model with the same rules and invariants, and it explored 2,748,589 states.
+The retire queue of two per engine took that to the 2,741,121 states in the results below.
 
 Left out: host commands other than age (they take the same path as packets), SYN and SYN-ACK
 (they never reach mly_ctxm), reassembly records in segment memory, the flow generation count, errors
@@ -76,44 +77,83 @@ Cycle model
 -----------
 
 ``model/mly_ctx_pipe.m`` has three flows in one cache set of one line, three in-flight entries, three
-slots, one write-back register, a table queue of three and an engine queue of ten. One rule firing is
-one clock. In each cycle the environment chooses whether a descriptor arrives, whether the table
-answers its oldest request, whether the engine finishes a descriptor, whether a retire arrives and
-which draining entry, if any, mly_reasm answers. Inside the cycle the retire is applied first, then
-the drain answer and the table answer, stage 7 into the engine queue, the stage 4 decision, the
-releaser (R1 into the engine queue when stage 7 left it free, then R0 reads the next descriptor of
-its job and takes the next job when its list is empty), one drain, and the shift of the stages with
-the tag read of stage 1, the signature search of stage 2 and admission into stage 0. Release jobs
-wait in one queue in the order they were made.
+slots, one write-back register, a table queue of four, an engine queue of ten and a retire queue of
+two. One rule firing is one clock. In each cycle the environment chooses whether a descriptor
+arrives, whether the table answers its oldest request, whether the engine finishes a descriptor and
+whether that descriptor ends the flow (once a run), whether the retire port takes the head of the
+retire queue, and which draining entry, if any, mly_reasm answers.
+
+Inside the cycle the order is:
+
+1. the drain answer and the table answer
+2. stage 7 into the engine queue, and stage 4's table request of the cycle before into the table
+   queue
+3. the stage 4 decision
+4. R1 into the engine queue when stage 7 left it free, then R0 reads the next descriptor of its
+   job, and the next job is taken when this one has ended
+5. stage 4's release job of the cycle before into the job queue
+6. the retire taken in the cycle before, which takes effect after this cycle's grants, and the
+   take of the next one
+7. the drain in D1 and the engine's finish into the retire queue
+8. the shift of the stages, with the tag read of stage 1, the signature search of stage 2 and
+   admission into stage 0
+
+Whatever depends on the releaser, the drain or stage 4 is taken from the registers as the cycle
+starts, as in the RTL. Release jobs wait in one queue in the order they were made.
 
 A descriptor reads the cache tags in stage 1 and the signature CAM in stage 2, and keeps what it
 read. In stage 4 it acts on the entry state as it is then, with the match taken from the same-flow
 interlock when an older descriptor of its flow was in stage 3 or 4 at its search. A decision takes
 its reference at once, and its dispatch reaches the engine queue from stage 7, as in the RTL, where
-it waits for the record to come out of the cache RAM. The checks are one entry per flow, one copy
-of a record, no table read for a flow held on chip, dispatch in arrival order, slot and reference
-counts, at most one release job per entry, and no deadlock.
+it waits for the record to come out of the cache RAM. A table request or a release job of stage 4
+waits one cycle in its register, and admission counts the request as queued.
 
-A run has five descriptors. The releaser in two stages and the drain answer made the state space
-larger. With six descriptors the run passed 2,000,000 states and was still proving liveness after
-four minutes on a loaded machine, so we cut it to five. With the old releaser it ran six. The two
-added lookup stages and the three dispatch stages took it from 459,487 to 635,965 states.
-A drain's write-back takes room in the model's table queue, so a drain leaves room for a
-descriptor admitted in the same cycle (in the RTL write-backs have a queue of their own). Left out: the
-engines and the out-of-order path (a finish is one cycle), commands, memory errors, replacement, and
-the key confirm of a signature match (flows have distinct signatures).
+R0 knows at the start of the cycle whether it reads its entry's last descriptor. If it does, the
+job ends even when stage 4 parks a descriptor onto that entry in the same cycle, and that park
+makes a continuation job. A park onto an entry that only R1 still holds makes a job of its own.
 
-To check that the model depends on the new stages, we ran it twice with one of them taken out. With
+A retire that ends the flow sets the entry's end flag, and a later retire of the same live period
+clears it again, because the drain reads the last record retired. The drain in D1 acts only while
+stages 1 to 4 hold no lookup, because every lookup is of its set. An ended flow sends a delete, and when descriptors parked on it, the
+lookup again in the next cycle, which leaves the entry loading. Each of these requests goes in only
+while stage 4's request register is empty. A drain with parked descriptors and no end goes straight
+back to the releaser, and any other drain fills the line. A fill also waits when a take or a fill
+was decided in the cycle before, because the valid bit takes a take or a fill one cycle late, and
+the model lets a fill read that late valid bit. A drain that has waited two cycles in D1 holds
+back admission. Admission keeps one place of the table queue for a drain's request, which may go
+in while the new descriptor is still in stage 0. A write-back takes a place in that queue too.
+
+The checks are one entry per flow, one copy of a record, no fill over a cached record, no table
+read for a flow held on chip, dispatch in arrival order, slot and reference counts, exactly one
+release job for an entry that is releasing with descriptors parked, no more than one request into
+the table queue per cycle from stage 4 and the drain, and no deadlock.
+
+A run has four descriptors. The retire queue and its register, the registers in front of the
+queues, the flow end with its delete and lookup again, and the late valid bit made the state space
+larger. With five descriptors a draft of this model, whose retire port took a retire only every
+other cycle, explored 3,751,366 states and took 550 s, most of it in the liveness proof, on an
+otherwise idle machine, so we cut it to four.
+
+Left out: the engines and the out-of-order path (a finish is one cycle), commands, memory errors,
+replacement and victim jobs, the releaser's three round-robin job queues, and the key confirm of a
+signature match (flows have distinct signatures). The model has one cache set of one line, so it
+cannot show what the per-way record RAMs change. A take and an evicting fill of different sets
+reading in the same cycle, a fill that moves its victim off a way being taken, and a drain that
+holds back only the descriptors of its own set all need several sets and ways. In the model a
+waiting drain holds every descriptor. The unit build ``ctxm_sets`` with its run ``fill_share``
+exercises the rest in the RTL.
+
+Before the changes above, we ran the model twice with one of the then new stages taken out. With
 the drain not waiting for stage 1, a lookup missed a flow whose record the drain had just put in
 the cache ("miss on a flow held on chip"). With the interlock at the search taken only against
-stage 4, a flow took two entries.
+stage 4, a flow took two entries. The faults run on the present model are rows P8 to P13 below.
 
 Results
 -------
 
 The figures below are from ``make model`` (rumur 2025.02.02, gcc -O2 -mcx16, eight threads) on a
-build machine that was shared with other builds and syntheses and ran at a load of 10 to 20, so the
-times are upper bounds.
+build machine that was shared with other builds and ran at a load of about 13, so the times are
+upper bounds. The make took 172 s in all, compiling included.
 
 .. list-table::
    :header-rows: 1
@@ -124,14 +164,14 @@ times are upper bounds.
      - time
      - result
    * - mly_ctx_msg
-     - 2,748,589
-     - 7,655,500
-     - 169 s
+     - 2,741,121
+     - 7,628,566
+     - 85 s
      - no error
    * - mly_ctx_pipe
-     - 635,965
-     - 2,626,945
-     - 167 s
+     - 509,974
+     - 1,538,809
+     - 63 s
      - no error
 
 Counterexamples
@@ -310,6 +350,45 @@ RTL and repeat the model's hazards at a level the model leaves out.
        its set holds back only descriptors of that set.
      - ``make unit U=ctxm_sets`` runs ``fill_share``, and every run checks that a drain into the
        cache never waits while its set is free and the write-back has room.
+   * - P8 (removed)
+     - The last retire of an entry takes effect in the cycle a join of the entry is granted, and
+       the retire ignores the join. The entry drains with the join's descriptor on its way to the
+       engine.
+     - Rule 24.
+     - The cycle model ("reference counts" after 10,229 states).
+   * - P9 (removed)
+     - Without the continuation job, a descriptor that parks onto the walked entry as R0 reads
+       its last descriptor has no job, and the entry stays releasing.
+     - Rule 12.
+     - The cycle model ("a releasing entry has its job" after 544 states, and a deadlock after
+       47,540 states with that invariant taken out).
+   * - P10 (removed)
+     - The ending job sets its entry live although a descriptor parked onto it in that cycle. The
+       continuation job then walks a live entry.
+     - Rule 12, the entry stays releasing.
+     - The cycle model ("job for an entry with nothing parked" after 1,725 states).
+   * - P11 (removed)
+     - A drain's delete or lookup again goes into the table queue while stage 4's request register
+       is full. The queue has one write port, so in the RTL one of the two requests would be lost.
+     - Rule 14.
+     - The cycle model ("two requests into the table queue in one cycle" after 10,825 states).
+   * - P12 (removed)
+     - A fill does not wait for a take or a fill of the cycle before, and reads a valid bit that
+       does not show it yet. It writes over the record a fill of the cycle before put in the line.
+     - Rule 14.
+     - The cycle model ("fill over a cached record" after 10,813 states).
+   * - P13 (removed)
+     - An engine finishes a descriptor while its retire queue is full.
+     - Rule 24, the engine waits.
+     - The message model ("retire queue overflow" after 1,977 states).
+
+Four more faults in the cycle model found nothing. With stage 4's request register left out of
+admission's count, with no place kept for a drain's request, or with both, the run ended without an
+error (512,677, 520,645 and 520,645 states), because four descriptors never fill a table queue of
+four. With admission not held by a waiting drain it also ended without an error (510,766 states),
+because a run of four descriptors ends, so a drain can never wait for good. These parts of rules 14
+and 15 are therefore not shown by the models. Rows P8 to P13 were found in the models only, and
+no RTL build was made with those mechanisms taken out.
 
 The tests named for the rows marked "removed" and for T1, T2 and T4 were checked by building the RTL
 with that mechanism taken out and running every test in ``dv/unit/ctxm/runs``. Each such build failed
@@ -482,7 +561,8 @@ Table channels and drains
     stop admission.
 24. A retire first waits in a queue of two places per engine, so the engine ports see only
     registers, and is taken from there at the earliest one cycle after it arrives. It takes effect
-    one cycle after it is taken, because the reference counts are read from register files. Every
-    tracked retire writes its record into the drain RAM as it is taken, and the last one before the
-    drain is the one read. The cycle model has neither the queue nor the register, which is the
-    same as an engine that finishes each descriptor two cycles later.
+    one cycle after it is taken, because the reference counts are read from register files. A join,
+    a release or a victim granted to the entry in that cycle keeps the entry from draining, even
+    when the retire was its last reference before. Every tracked retire writes its record into the
+    drain RAM as it is taken, and the last one before the drain is the one read. Both models have
+    the queue, and the cycle model has the register too.

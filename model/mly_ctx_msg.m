@@ -9,6 +9,7 @@ const
   NWB: 1;         -- write buffer entries
   MAXOPS: 4;      -- input descriptors over the whole run
   QD: 4;
+  RQD: 2;         -- retire queue of each engine
   MARK: 1;        -- output queue fill mark
   MAXERR: 1;      -- memory errors injected over the run
   MAXRETRY: 1;    -- age walk retries over the run
@@ -308,7 +309,7 @@ end;
 
 procedure rt_push(e: ent_t; x: ent_t);
 begin
-  assert rt[e].n < QD "retire queue overflow";
+  assert rt[e].n < RQD "retire queue overflow";
   rt[e].q[rt[e].n] := x;
   rt[e].n := rt[e].n + 1;
 end;
@@ -818,7 +819,7 @@ ruleset e: ent_t; to_reasm: boolean do
     eq[e].n > 0 & rq[e].n < QD
       & (to_reasm -> (eq[e].q[0].d.kind = PKT & eq[e].q[0].d.flow = OOO_FLOW
                       | ent[eq[e].q[0].ent].cell.ooo))
-      & (!to_reasm -> !ent[eq[e].q[0].ent].cell.ooo)
+      & (!to_reasm -> !ent[eq[e].q[0].ent].cell.ooo & rt[e].n < RQD)
   ==>
     alias it: eq[e].q[0] do
       assert ent[it.ent].st = LIVE & ent[it.ent].flow = it.d.flow "descriptor for a context that is not live";
@@ -841,8 +842,9 @@ ruleset e: ent_t; to_reasm: boolean do
     ret[e].q[ret[e].n - 1].handback := !in_reasm(e, ret[e].q[ret[e].n - 1].ent);
   end;
 
+  -- the engine waits while its retire queue is full
   rule "engine return"
-    ret[e].n > 0 & !to_reasm
+    ret[e].n > 0 & !to_reasm & rt[e].n < RQD
   ==>
     alias it: ret[e].q[0] do
       assert ent[it.ent].st = LIVE & ent[it.ent].cell.ooo "return for a context that is not out of order";
