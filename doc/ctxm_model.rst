@@ -130,9 +130,9 @@ the table queue per cycle from stage 4 and the drain, and no deadlock.
 
 A run has four descriptors. The retire queue and its register, the registers in front of the
 queues, the flow end with its delete and lookup again, and the late valid bit made the state space
-larger. With five descriptors a draft of this model, whose retire port took a retire only every
-other cycle, explored 3,751,366 states and took 550 s, most of it in the liveness proof, on an
-otherwise idle machine, so we cut it to four.
+larger. The same model with five descriptors, compiled and run as ``make model`` does, ended
+without an error after 3,759,364 states, but it took 476 s, most of it in the liveness proof, at a
+load of about 9, so we cut it to four.
 
 Left out: the engines and the out-of-order path (a finish is one cycle), commands, memory errors,
 replacement and victim jobs, the releaser's three round-robin job queues, and the key confirm of a
