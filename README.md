@@ -166,7 +166,7 @@ otherwise.
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
 | Unit and top-level test runs, every run from random initial state | all pass | 374 passed, 9 failed: the 9 known failures listed below, all top-level runs; every other run passes | `make test` (in this landing's `.ci/run`) |
 | Deliberate test bugs | every row killed or waived | 46 rows: 44 killed, 2 waived | `make mutants` (run again on its own after this landing's `.ci/run`, see CI time) |
-| Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (2,748,589 states) no error in 169 s, cycle model (with the tag read in stage 1 and dispatch in stage 7, 635,965 states) no error in 167 s; run two landings before on that RTL, and not run again since. The models describe neither the previous landing's change of the cache read ports and the drain's hold nor this landing's retire queues, the drain's wait for an idle stage 4 and the continuation job of a park onto a walk as it ends | `make model` |
+| Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (2,741,121 states, with the retire queue of two per engine) no error in 85 s, cycle model (four descriptors, with the retire queue and its register, stage 4's request and job registers, continuation jobs, flow ends whose drains delete and look up again, and the fill's wait for the late valid bit, 509,974 states) no error in 63 s, run on this landing's RTL before its timing cuts of the context manager. The cycle model has one cache set, so it does not show the per-way record RAMs or a drain that holds back only its own set | `make model` |
 | Formal proofs at small sizes (table below) | every proof passes | 17 of 17 (the packet-store check bounded at 8 cycles), 347 s for the longest proof | `make formal` (in this landing's `.ci/run`) |
 | Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (365 databases) | 90 % in every unit | 99.8 % of lines (7,759 of 7,772) and 99.3 % of branches (2,521 of 2,538), every unit at 96.6 % or more (mly_sbuf's branches are the lowest) | `make coverage-ci` |
 | Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources of the third landing before this one (see known issues); 139 minutes with three jobs | `make coverage` |
@@ -570,21 +570,22 @@ a reading of the code, with its reason.
   it decides and its set comes from the location RAM only in that cycle. Moving them needs a drain
   stage ahead of D1, and with register files of at most 128 words the copies that their three
   readers need would take more area than the flip-flops. A retire waits in a queue of two per
-  engine and takes effect one cycle after it leaves it (rule 24 of "Context manager models"), which
-  the cycle model does not have. Which flows count as cached at a full-bucket decision depends on
+  engine and takes effect one cycle after it leaves it (rule 24 of "Context manager models"). Which flows count as cached at a full-bucket decision depends on
   timing that the specification does not fix. No unit run checks a victim's timestamp. Some unit
   runs check that their stimulus reached a path, and whether it does depends on the interleaving:
   `ctxm.19` (a write-error burst longer than the queue of failed writes) and `ctxm.20` (a read error
   that drops a packet) each failed that check on an RTL between two changes of this landing, though
   every other check passed, and pass on the final RTL.
-- **Murphi models.** The cycle model runs five descriptors. It leaves out the releaser's three
-  round-robin job queues, the drain's wait for a stage 4 that cannot push a table request, and
-  victim jobs. The message model takes the in-flight entries and the places of the table's answers
-  as scalarsets, which halves its states without changing its rules, sizes or invariants.
+- **Murphi models.** The cycle model runs four descriptors (five took 476 s). It has one cache set
+  of one line, so it leaves out what the per-way record RAMs and the per-set hold change, along with
+  the releaser's three round-robin job queues and victim jobs. Leaving stage 4's request register out
+  of admission's count, dropping the place kept for a drain's request, or dropping the admission
+  hold makes no invariant fail, because four descriptors never fill its table queue. The message
+  model takes the in-flight entries and the places of the table's answers as scalarsets, which
+  halves its states without changing its rules, sizes or invariants.
 - **Timing.** See the synthesis table. The half-open table's RAM and the packet store's data RAM take
   their inputs from registered copies of at most 16 tiles each; those copies still drive up to about
-  128 flip-flop inputs, and synthesis keeps them apart only through a keep attribute. mly_reasm has
-  no synthesis figure (see *Synthesis*). mly_out applies a new queue count one cycle late, which is safe only
+  128 flip-flop inputs, and synthesis keeps them apart only through a keep attribute. mly_out applies a new queue count one cycle late, which is safe only
   because the configuration changes while the unit is idle.
 - **Sign-off.** `make pnr` is not met for any unit. mly_host, the only unit laid out, fails hold
   after the flow's repair (-156 ps and -162,249 ps in total at the fast corner, from input ports
