@@ -295,26 +295,33 @@ module mly_host
     end
   end
 
-  // Event FIFO
+  // Event FIFO. The bits of an event above its body are zero on every port, so only the body is
+  // stored. This keeps the RAM at seven register-file tiles and leaves the upper input bits unused.
   logic fifo_out_valid;
   logic fifo_out_ready;
+  event_body_t fifo_out_body;
   event_t fifo_out;
   logic [BEAT_W-1:0] evt_beat_r;
 
   mly_fifo #(
-      .WIDTH($bits(event_t)),
+      .WIDTH($bits(event_body_t)),
       .DEPTH(EVT_DEPTH)
   ) u_evt_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(arb_valid),
       .o_ready(fifo_in_ready),
-      .i_data (src_evt[arb_index]),
+      .i_data (src_evt[arb_index].body),
       .o_valid(fifo_out_valid),
       .i_ready(fifo_out_ready),
-      .o_data (fifo_out),
+      .o_data (fifo_out_body),
       .o_count(fifo_count)
   );
+
+  always_comb begin
+    fifo_out = '0;
+    fifo_out.body = fifo_out_body;
+  end
 
   // Room for other events, as it stands in the next cycle. Responses still to come are counted as
   // if queued already, so mly_age can pace its flush by this figure alone.
@@ -412,6 +419,10 @@ module mly_host
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(o_evt_room) == ((32'(fifo_count) + 32'(outstanding_r) >= OTHER_PLACES) ? 0 :
         OTHER_PLACES - 32'(fifo_count) - 32'(outstanding_r)));
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_pad_check
+    a_evt_pad_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_valid[s] |-> i_evt[s].pad == '0);
+  end
   a_response_never_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (drop & is_response) == '0);
   a_drop_count_bounded :
