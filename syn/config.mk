@@ -25,9 +25,19 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
+# A unit may place its macros itself
+export MACRO_PLACEMENT_TCL = $(wildcard $(PROJECT)/syn/$(UNIT)_macros.tcl)
 export GDS_ALLOW_EMPTY = fake.*
-# mly_host's 4,817 pins need a longer edge than a core at 40 % gives it
+# mly_host has 4,823 pins, which get two layers on each side of the die. Its core is given more
+# room than its cells need, because about 3,300 input bits converge on its two merges.
 UNIT_UTILIZATION_mly_host = 25
+UNIT_PIN_LAYERS_H_mly_host = M4 M6
+UNIT_PIN_LAYERS_V_mly_host = M5 M7
+export IO_PLACER_H = $(or $(UNIT_PIN_LAYERS_H_$(UNIT)),M4)
+export IO_PLACER_V = $(or $(UNIT_PIN_LAYERS_V_$(UNIT)),M5)
 export CORE_UTILIZATION = $(or $(UNIT_UTILIZATION_$(UNIT)),40)
-export PLACE_DENSITY = 0.6
+# mly_host's core has room to spare, so its cells may spread over it and leave room for the
+# wires of its wide event ports
+UNIT_DENSITY_mly_host = 0.35
+export PLACE_DENSITY = $(or $(UNIT_DENSITY_$(UNIT)),0.6)
 export SKIP_LAST_GASP = 1
