@@ -296,7 +296,7 @@ module mly_host
   end
 
   // Event FIFO. The bits of an event above its body are zero on every port, so only the body is
-  // stored. This keeps the RAM at seven register-file tiles and leaves the upper input bits unused.
+  // stored. This keeps the RAM at five register-file tiles and leaves the upper input bits unused.
   logic fifo_out_valid;
   logic fifo_out_ready;
   event_body_t fifo_out_body;

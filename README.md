@@ -221,7 +221,7 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_csr | 42,613 | 5,888 | +355 | +1,989 | this | `make synth UNIT=mly_csr` |
 | mly_pstore | 11,539 | 28,292 | +950 | +1,832 | this | `make synth UNIT=mly_pstore` |
 | mly_embr | 139,513 | 450,828 | +414 | +901 | this | `make synth UNIT=mly_embr` |
-| mly_host | 19,109 | 3,669 | +34 | +1,155 | this | `make synth UNIT=mly_host` |
+| mly_host | 17,399 | 3,224 | +53 | +1,023 | this | `make synth UNIT=mly_host` |
 
 mly_ftab, mly_ctxm and mly_reasm were mapped with the flow's area script for ABC (`ABC_AREA=1`), because with
 the default speed script ABC had not finished after 2 h 25 min and 2 h in earlier runs. With the
@@ -324,37 +324,39 @@ negative setup slack at either corner. It prints hold slack too but does not jud
 before clock tree synthesis the clock is ideal and the flow has not yet placed its hold buffers.
 Both targets also fail when a report is missing or has a line that `syn/report.sh` does not read.
 
-Only mly_host was taken through `make pnr`, and the target fails. Its core utilization is 25 %
-rather than 40 %, because pin placement needs that perimeter for its 4,817 pins. Setup holds after
-clock tree synthesis, but hold does not. The flow found 2,504 endpoints failing hold, and after its
-repair the worst hold slack is -156 ps at the fast corner. Nearly every failing path starts at an
-input port (`i_int_cmd`, `i_evt`) and ends at a flip-flop of the merge queue or a register-file
-macro of the event FIFO. The port's minimum delay of 20 ps is measured from the ideal clock edge,
-while at the fast corner the capture clock arrives about 257 ps later behind the clock tree. A hold
-buffer adds about 12 ps there, so the repair would need about 25 buffers on each input bit. Global
-routing then stopped with congestion (GRT-0116, 340 overflowing edges, usage 28 % over all layers),
-so the design was never routed and has neither routed slack nor a router DRC count. The overflowing
-edges lie among the 3,072 nets of `i_evt` and the read data of the event FIFO's macros. The rows
-after clock tree synthesis below come from the flow's `4_1_cts.odb`, timed with the checks of
-`syn/timing.tcl` and placement parasitics.
+Only mly_host was taken through `make pnr`, and the target still fails on hold at the fast corner.
+Its 4,823 pins sit on two layers on each side of the die (M4 and M6, M5 and M7). The core is kept at
+25 % utilization with a placement density of 0.35, because about 3,300 input bits converge on the
+command and event merges. The event FIFO stores only the 292-bit event body in five register-file
+tiles, which `syn/mly_host_macros.tcl` places in a row across the middle of the core. Left to the
+flow's macro placer, the tiles sat in the corners of the die and their clock arrived 137 ps after
+the flip-flops'. Port delays are measured from the clock's arrival at one of the unit's own
+flip-flops, because the neighbouring units' flip-flops sit on the same clock tree. Global routing
+finishes without overflow (12.7 % usage), and the detailed router leaves no violation. Hold is
+repaired to zero on estimated parasitics, and the routed design then misses by up to 19 ps, from
+input ports to flip-flops and to the tiles' write data. A repair margin of 30 ps exceeded the
+resizer's buffer limit. A margin used by the repair but not by the sign-off check, or a hold repair
+after routing, is the next step.
 
-| mly_host | worst setup slack (ps) | worst hold slack (ps) | total hold slack (ps) |
-|---|---|---|---|
-| synthesized, WC | +34 | -17 | -1,859 |
-| synthesized, BC | +282 | -46 | -21,557 |
-| after clock tree synthesis and hold repair, WC | 0 | -145 | -93,064 |
-| after clock tree synthesis and hold repair, BC | +263 | -156 | -162,249 |
+| mly_host, routed (`make pnr UNIT=mly_host`) | setup WC | setup BC | hold WC | hold BC |
+|---|---|---|---|---|
+| worst slack / negative sum (ps) | +27 / 0 | +287 / 0 | +15 / 0 | -19 / -1,070 |
 
-`make gates UNIT=mly_host` passes on the synthesized netlist. Icarus runs the netlist with the kit's
+Every net is routed, the router leaves no DRC violation, and standard cells take 29 % of the core,
+in 41 minutes from the floorplan. This layout was resumed from the files of the run before it
+(pins on two layers, tiles left to the macro placer), not built from a clean folder.
+
+`make gates UNIT=mly_host` passes on this landing's synthesized netlist, and on a routed netlist of
+the same RTL from a layout with more hold buffers than the one in the table. Icarus runs the netlist with the kit's
 RVT cell models and `syn/macro_models.sv` from unknown state through 16 reset cycles with every
 input at 0, and no output whose name holds `valid`, `ready` or `irq` or ends in `_inc` is unknown in
-the 32 cycles after reset. Released at time 0 instead, the same netlist shows 160 unknown values, so
+the 32 cycles after reset. Released at time 0 instead, the previous landing's netlist showed 160 unknown values, so
 the check can fail. Verilator then builds the top-level testbench with the netlist in place of
 `rtl/mly_host.sv` (the cell models, UDPs included, are read as they are). The target's test,
 `+test=commands`, passes with 36 records and 13 events checked, so the unit's command and event
-streams are both in use. `+test=config` (32 records) and `+test=inorder` (2,086 records) pass on the
-same build. With the netlist's `o_evt_tvalid` held at 0, `+test=commands` fails with 13 errors, so
-the netlist is the one in use. The build takes about 22 minutes at `JOBS=2`. The target uses the
+streams are both in use. On the previous landing's netlist `+test=config` (32 records) and
+`+test=inorder` (2,086 records) passed too, and with the netlist's `o_evt_tvalid` held at 0,
+`+test=commands` failed with 13 errors, so the netlist is the one in use. The build takes about 22 minutes at `JOBS=2`. The target uses the
 routed netlist (`6_final.v`) once `make pnr` has written it.
 
 ## Known issues
@@ -587,17 +589,12 @@ a reading of the code, with its reason.
   their inputs from registered copies of at most 16 tiles each; those copies still drive up to about
   128 flip-flop inputs, and synthesis keeps them apart only through a keep attribute. mly_out applies a new queue count one cycle late, which is safe only
   because the configuration changes while the unit is idle.
-- **Sign-off.** `make pnr` is not met for any unit. mly_host, the only unit laid out, fails hold
-  after the flow's repair (-156 ps and -162,249 ps in total at the fast corner, from input ports
-  into the merge queue and the event FIFO's macros, see *Layout and gate-level checks*), and its
-  global routing stopped with congestion (GRT-0116, 340 overflowing edges among the nets of
-  `i_evt`), so its routed slack and router DRC count are not known. The flow's own hold settings
-  (`HOLD_SLACK_MARGIN`, a second `repair_timing`) and a wider floorplan were not tried for lack of
-  time. No other unit and not the whole block has been laid out. On the figures of the synthesis
-  table, `make synth` fails for mly_ctxm (-213 ps) on this landing's RTL,
-  mly_reasm (-3,843 ps) on the previous landing's RTL, and mly_ctxm_ift (-209 ps, seven landings
-  before). The
-  gate-level checks ran on mly_host's synthesized netlist only.
+- **Sign-off.** `make pnr` is not met for any unit. mly_host, the only unit laid out, is routed
+  with no DRC violation and meets setup at both corners, but misses hold at the fast corner by up to
+  19 ps (-1,070 ps in total) after the flow's repair, which works on estimated parasitics (see
+  *Layout and gate-level checks*). No other unit and not the whole block has been laid out. On the
+  figures of the synthesis table, `make synth` fails for mly_ctxm and mly_reasm. The gate-level checks ran
+  on mly_host's netlists only.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
   bytes per queue, not one by one, because the block decides when to send them. The walk's
