@@ -549,7 +549,7 @@ A failed segment-memory access never delivers wrong bytes:
      - the buffered bytes of the directions it covers are lost (both for the record, one for an
        index block). Such a direction goes on with nothing buffered, so its lost bytes fall into
        the hole that the next acknowledgment or age check abandons as a gap once the direction
-       buffers again. The summary that follows clears ``rrec_valid`` when no direction is left.
+       buffers again. The next summary of the flow clears ``rrec_valid`` when no direction is left.
        The unreadable block itself is freed, and so is the record when no direction is left.
        Blocks that only the unreadable block named stay allocated until reset. An unreadable
        record's block stays charged to its sender's prefix counter until reset, because nothing

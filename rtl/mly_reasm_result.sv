@@ -176,8 +176,11 @@ module mly_reasm_result
       result.rrec_block = '0;
     end
     // A load that leaves no direction has freed the record, so the flow record must stop naming it
-    // even when this item would send no summary
-    if (i_fill && !i_job && !result.rrec_valid) begin
+    // even when this item would send no summary. The acknowledgment part of a data segment leaves
+    // that to its data part, because its summary would carry the position the engine sent with it,
+    // and the engine may have moved that direction on in order since.
+    if (i_fill && !i_job && !result.rrec_valid &&
+        !(i_item.kind == KIND_ACK && !i_item.counted)) begin
       result.status_valid = 1'b1;
     end
     // A segment copied into blocks retires once its copies are answered

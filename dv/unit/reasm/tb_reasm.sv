@@ -548,15 +548,18 @@ module tb_reasm;
       end
     end
     if (!known) begin
-      // The item whose load left no direction tells the engine that the record is gone
-      if (load_dropped[flow]) begin
-        item = exp_item(RRET_SUMMARY, flow, cdir);
-        item.rcv_nxt = mod_rcv[flow][cdir];
-        item.wrap = mod_off[flow][cdir][47:32];
-        item.processed = proc;
-        exp_q[flow].push_back(item);
+      // The item whose load left no direction tells the engine that the record is gone. The
+      // acknowledgment part of a data segment leaves it to the data part behind it.
+      if (kind != 1 || counted) begin
+        if (load_dropped[flow]) begin
+          item = exp_item(RRET_SUMMARY, flow, cdir);
+          item.rcv_nxt = mod_rcv[flow][cdir];
+          item.wrap = mod_off[flow][cdir][47:32];
+          item.processed = proc;
+          exp_q[flow].push_back(item);
+        end
+        load_dropped[flow] = 1'b0;
       end
-      load_dropped[flow] = 1'b0;
       if (retire) begin
         item = exp_item(RRET_RETIRE, flow, cdir);
         item.odesc.free_frame = counted;
