@@ -33,8 +33,10 @@ Pipeline
    * - accept
      - round-robin over the four engines, the park memory, the pass after a record load, the
        second pass of a segment after its allocations, the retire of a copied segment and the pass
-       after a compare; an engine item whose flow waits goes to the park memory instead; read of
-       the slot state RAM, the decision rows of both directions and the flow row
+       after a compare; an engine item whose flow waits goes to the park memory instead
+   * - read (0)
+     - read of the slot state RAM, the decision rows of both directions and the flow row, each
+       RAM piece from its own registered copy of the slot address
    * - 1
      - picks the position to trust (the one kept in the slot, or the engine's for a fresh segment
        or a direction just loaded), takes the rows of a load in place of the RAM's, sends the item
@@ -48,9 +50,10 @@ Pipeline
    * - 4
      - result for the engine, writes of the slot rows, jobs for allocation, copy and compare
 
-No item is taken while an item of the same flow is in stages 1 to 4, because the last stage
-writes what the next item reads. An engine item that meets one is parked, and it is offered again
-when that item leaves stage 4, so back-to-back items of one flow are taken about six cycles apart,
+No item is taken while an item of the same flow is in the read stage or stages 1 to 4, because the
+last stage writes what the next item reads and the locks it sets are seen at acceptance only in
+the next cycle. An engine item that meets one is parked, and it is offered again when that item
+leaves stage 4, so back-to-back items of one flow are taken about seven cycles apart,
 while other flows go on every cycle. Each engine has a result queue of four entries
 (``RES_DEPTH``), and an item is taken only while its engine's queue and the job queues behind the
 pipeline have room for everything in flight, so stage 4 never stalls.
@@ -84,8 +87,10 @@ direction. The part that carries the retire always goes last.
    * - ``mly_reasm_share``
      - flows and packet-store cells held by waiting and parked items, and the share flag
    * - ``mly_reasm_slots``
-     - slot RAMs: reads at acceptance and in stage 3, the rows of a record load, the writes of
+     - slot RAMs: reads in the read stage and in stage 3, the rows of a record load, the writes of
        stage 4, the buffering bit of each direction and the reads of a write-back
+   * - ``mly_reasm_rows``
+     - one slot RAM in pieces, each with registered copies of its addresses
    * - ``mly_reasm_decide``
      - stages 2 and 3: rebasing, window and quota settling, the range decision and the blocks a
        segment still needs
@@ -114,7 +119,10 @@ Slots
 
 A slot's rows are split over five RAMs of 256 words by the stage that reads them. Stage 4 writes
 every row its item changes, and items of one flow are spaced so that the next one reads what the
-last one wrote.
+last one wrote. Each RAM is built of pieces of at most 16 macro tiles (``mly_reasm_rows``), and
+every piece registers its own copy of the read and write addresses from the stage before, so no
+address net drives more than one piece. This is why the rows read after acceptance are read in a
+stage of their own, and the index rows are named in stage 2 for the read in stage 3.
 
 .. list-table::
    :header-rows: 1
@@ -123,7 +131,7 @@ last one wrote.
      - read
      - contents
    * - decision row, one RAM per direction
-     - at acceptance
+     - read stage
      - the eight ranges with their FIN, conflict mark and timestamp, the range count,
        ``hole_since``, ``processed`` and the untracked mark, the valid bit of each slice, the
        blocks the direction holds, and whether it was just loaded (about 1,150 bits)
@@ -132,7 +140,7 @@ last one wrote.
      - the data block and copy-failed mark of each slice, the index block, ``window_base`` and the
        sender charged for the direction's blocks (about 1,530 bits)
    * - flow row
-     - at acceptance
+     - read stage
      - the reassembly record's block and the sender charged for it
 
 Of the slot state, only two things are flip-flops: a buffering bit per direction (512), which acceptance reads to
@@ -387,9 +395,15 @@ them. An unreadable record is freed with ``keep_charge`` set, because only the r
 which sender was charged for it, so mly_sbuf leaves the prefix counters alone and that sender stays
 charged for one block until reset. The pass of an item whose load left no direction always sends a
 summary, with ``rrec_valid`` clear, even when the item would send none otherwise (an age check,
-an eviction, a pure acknowledgment or the acknowledgment part of a data segment). The flow record
-then never names a record that went back to the pool, so no later load reads a block that another
-flow may hold.
+an eviction or a pure acknowledgment). The flow record then never names a record that went back to
+the pool, so no later load reads a block that another flow may hold.
+
+The acknowledgment part of a data segment is the exception, and its data part, which always sends
+a summary, clears ``rrec_valid`` instead. Such a summary would carry the other direction's
+``rcv_nxt`` as the engine sent it with the segment. When the engine does not buffer that direction,
+it takes the direction's in-order segments itself while the load is out, and the summary would then
+set its ``rcv_nxt`` back. Before this rule, four of 25 seeds of ``+test=drain +loadfail=20`` failed
+that way.
 
 For example, a flow buffers ``[300, 700)`` in direction 0 and ``[500, 600)`` in direction 1 and
 drains, and its next item loads the record. If the record read fails, the record goes back to the
@@ -534,7 +548,8 @@ must be answered without ``lost`` unless the run fails write-backs (``+wberr``),
 drops the flow's ranges in the model. With ``+loadfail`` the first item after a drain makes the
 record read fail for that share of the loads, every read of that block fails until it is freed,
 and the model drops the flow's ranges before that item. When a load leaves no direction, the
-model expects a summary with ``rrec_valid`` clear from the item that made the load.
+model expects a summary with ``rrec_valid`` clear from the item that made the load, or from the
+data part when the load was made by an acknowledgment part.
 
 Compares are answered 2 to 60 cycles late (with ``+cmpdelay``, that many cycles late) from the block
 bytes at that time, each after every write accepted before it, and fail when they cover a line whose
@@ -672,9 +687,9 @@ Limitations
   item that may need it waits at acceptance, and so do the engines behind it. Compares and loads of
   different flows are in flight together; allocations are asked for one segment at a time.
 * Back-to-back items of one flow are not forwarded from stage 4, so every item that follows
-  another of its flow within five cycles is parked and replayed.
+  another of its flow within six cycles is parked and replayed.
 * A parked slot is offered one item per pass through stage 4, so a flow whose items arrive faster
-  than one in six cycles keeps its list until they slow down.
+  than one in seven cycles keeps its list until they slow down.
 * Nothing bounds the parked items until the engines drop segments for the share. When the park
   memory is full, an engine item that must be parked holds up its whole engine queue, including
   items of flows that do not wait.

@@ -54,11 +54,12 @@ module mly_reasm
   // items in the engine queues when the share fills and commands, which hold no cell.
   localparam int unsigned PARK_DEPTH = 256 + 64;
 
-  // Pipeline registers. The later stages read only some fields of the item.
+  // Pipeline registers, from the read stage (0) to the last. The later stages read only some
+  // fields of the item.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [STAGES:1] valid_r;
-  ritem_t [STAGES:1] item_r;
-  logic [STAGES:1][STATE_ADDR_W-1:0] addr_r;
+  logic [STAGES:0] valid_r;
+  ritem_t [STAGES:0] item_r;
+  logic [STAGES:0][STATE_ADDR_W-1:0] addr_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Stage 2 inputs
@@ -72,7 +73,7 @@ module mly_reasm
   logic s2_buffered_r;
   logic s2_other_r;
   logic s2_load_r;
-  logic [STAGES:1] fill_pass_r;
+  logic [STAGES:0] fill_pass_r;
 
   // Stage 3 and 4 inputs, registered in mly_reasm_decide
   logic s4_untracked_r;
@@ -334,8 +335,6 @@ module mly_reasm
       .i_cmp_item        (cmp_cand),
       .i_cmp_addr        (cmp_cand_addr),
       .o_cmp_take        (cmp_take),
-      .i_stage_valid     (valid_r),
-      .i_stage_addr      (addr_r),
       .i_s4_item         (item_r[4]),
       .i_s4_load         (s4_load_r),
       .i_s4_in_path      (s4_in_path_r),
@@ -576,14 +575,14 @@ module mly_reasm
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[STAGES-1:1], take};
+      valid_r <= {valid_r[STAGES-1:0], take};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    item_r[1] <= accept_item;
-    addr_r[1] <= accept_addr;
-    for (int stage = 2; stage <= STAGES; stage++) begin
+    item_r[0] <= accept_item;
+    addr_r[0] <= accept_addr;
+    for (int stage = 1; stage <= STAGES; stage++) begin
       item_r[stage] <= item_r[stage-1];
       addr_r[stage] <= addr_r[stage-1];
     end
@@ -600,7 +599,7 @@ module mly_reasm
     if (!i_rst_n) begin
       fill_pass_r <= '0;
     end else begin
-      fill_pass_r <= {fill_pass_r[STAGES-1:1], load_take};
+      fill_pass_r <= {fill_pass_r[STAGES-1:0], load_take};
     end
   end
 
@@ -760,7 +759,8 @@ module mly_reasm
       .o_s2_blocks         (s2_blocks),
       .o_s2_other_blocks   (s2_other_blocks),
       .o_s2_hole_since     (s2_hole_since),
-      .i_s3_valid          (valid_r[3]),
+      .i_s2_valid          (valid_r[2]),
+      .i_s2_slot           (addr_r[2][STATE_ADDR_W-1:1]),
       .i_s3_slot           (addr_r[3][STATE_ADDR_W-1:1]),
       .i_s4_valid          (valid_r[4]),
       .i_s4_item           (item_r[4]),
@@ -915,7 +915,7 @@ module mly_reasm
   // A slot is idle for its write-back once no item, job or lock of it is left
   always_comb begin
     wb_idle = 1'b1;
-    for (int stage = 1; stage <= STAGES; stage++) begin
+    for (int stage = 0; stage <= STAGES; stage++) begin
       if (valid_r[stage] && addr_r[stage][STATE_ADDR_W-1:1] == wb_slot) begin
         wb_idle = 1'b0;
       end

@@ -27,7 +27,7 @@ module mly_reasm_accept
     localparam int unsigned REQUESTERS  = NUM_ENGINES + 5,
     localparam int unsigned REQ_W       = $clog2(REQUESTERS),
     localparam int unsigned RES_CNT_W   = $clog2(RES_DEPTH + 1),
-    localparam int unsigned FLIGHT_W    = $clog2(STAGES + 1)
+    localparam int unsigned FLIGHT_W    = $clog2(STAGES + 2)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -63,8 +63,6 @@ module mly_reasm_accept
     input ritem_t i_cmp_item,
     input logic [STATE_ADDR_W-1:0] i_cmp_addr,
     output logic o_cmp_take,
-    input logic [STAGES:1] i_stage_valid,
-    input logic [STAGES:1][STATE_ADDR_W-1:0] i_stage_addr,
     /* verilator lint_off UNUSEDSIGNAL */
     input ritem_t i_s4_item,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -120,6 +118,11 @@ module mly_reasm_accept
   logic [CHANNELS-1:0][STATE_ADDR_W-1:0] other_addr;
   logic [CHANNELS-1:0] cmp_may;
 
+  // Items from the read stage to the last, in copies of our own for the two kinds of compare
+  logic [STAGES:0] stage_valid_r;
+  logic [STAGES:0][STATE_ADDR_W-1:0] stage_addr_r;
+  logic [STAGES:0][STATE_ADDR_W-2:0] stage_slot_r;
+
   logic [NUM_ENGINES-1:0] part_done_r;
   logic [IFT_ENTRIES-1:0] ack_path_r;
   logic [NUM_ENGINES-1:0][FLIGHT_W-1:0] in_flight_r;
@@ -165,10 +168,11 @@ module mly_reasm_accept
     // be the flow's last reference
     assign other_addr[ch] = {ch_slot[ch], !ch_rseg[ch].rdir};
     always_comb begin
-      other_busy[ch] = (i_stage_valid[1] && i_stage_addr[1] == other_addr[ch]) ||
-          (i_stage_valid[2] && i_stage_addr[2] == other_addr[ch]) ||
-          (i_stage_valid[3] && i_stage_addr[3] == other_addr[ch]) ||
-          (i_stage_valid[4] && i_stage_addr[4] == other_addr[ch]) || i_used[other_addr[ch]];
+      other_busy[ch] = i_used[other_addr[ch]];
+      for (int stage = 0; stage <= STAGES; stage++) begin
+        other_busy[ch] = other_busy[ch] ||
+            (stage_valid_r[stage] && stage_addr_r[stage] == other_addr[ch]);
+      end
       // Ranges of a record not loaded yet may be waiting in segment memory
       other_busy[ch] = other_busy[ch] || (ch_rseg[ch].rrec_valid && !i_slot_loaded[ch_slot[ch]]);
     end
@@ -219,9 +223,9 @@ module mly_reasm_accept
     // count, and a data segment may still leave for the allocations, which lock the whole flow
     always_comb begin
       hazard[source] = 1'b0;
-      for (int stage = 1; stage <= STAGES; stage++) begin
-        hazard[source] = hazard[source] || (i_stage_valid[stage] &&
-            i_stage_addr[stage][STATE_ADDR_W-1:1] == cand_addr[source][STATE_ADDR_W-1:1]);
+      for (int stage = 0; stage <= STAGES; stage++) begin
+        hazard[source] = hazard[source] || (stage_valid_r[stage] &&
+            stage_slot_r[stage] == cand_addr[source][STATE_ADDR_W-1:1]);
       end
     end
   end
@@ -328,6 +332,21 @@ module mly_reasm_accept
 
   assign take = i_rst_n && grant_valid && !i_pause;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+    end else begin
+      stage_valid_r <= {stage_valid_r[STAGES-1:0], take};
+    end
+  end
+
+  // The slot copy is kept apart from the address copy, so that neither drives every compare
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    stage_addr_r <= {stage_addr_r[STAGES-1:0], o_addr};
+    stage_slot_r <= {stage_slot_r[STAGES-1:0], o_addr[STATE_ADDR_W-1:1]};
+  end
+
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_ready
     assign o_rseg_ready[engine] = (take && grant[engine] && !first_part[engine]) ||
         (o_park_push && park_grant[engine]);
@@ -351,7 +370,7 @@ module mly_reasm_accept
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ack_path_r <= '0;
-    end else if (i_stage_valid[4] && !i_s4_item.internal && i_s4_item.kind == KIND_ACK &&
+    end else if (stage_valid_r[STAGES] && !i_s4_item.internal && i_s4_item.kind == KIND_ACK &&
                  !i_s4_item.counted && !i_s4_load) begin
       ack_path_r[{i_s4_item.engine, i_s4_item.ecell}] <= i_s4_in_path;
     end
@@ -372,8 +391,8 @@ module mly_reasm_accept
 
   always_comb begin
     in_flight_all = '0;
-    for (int stage = 1; stage <= STAGES; stage++) begin
-      in_flight_all = in_flight_all + FLIGHT_W'(i_stage_valid[stage]);
+    for (int stage = 0; stage <= STAGES; stage++) begin
+      in_flight_all = in_flight_all + FLIGHT_W'(stage_valid_r[stage]);
     end
   end
 

@@ -1,7 +1,7 @@
 // Stage 1 of the out-of-order pipeline and the slot state it reads. The state of each slot
-// direction (rcv_nxt, offset, processed count) sits in a RAM read at acceptance and written in the
-// last stage. Stage 1 picks the position to trust, the one kept here or the engine's, and sends
-// an item to the record load when its flow's record is not on chip yet.
+// direction (rcv_nxt, offset, processed count) sits in a RAM read in the stage after acceptance
+// and written in the last stage. Stage 1 picks the position to trust, the one kept here or the
+// engine's, and sends an item to the record load when its flow's record is not on chip yet.
 module mly_reasm_position
   import mly_pkg::*;
   import mly_reasm_pkg::*;
@@ -49,7 +49,15 @@ module mly_reasm_position
 
   logic [STATES-1:0] state_valid_r;
   logic [IFT_ENTRIES-1:0] slot_loaded_r;
+  logic read_r;
+  logic [STATE_ADDR_W-1:0] read_addr_r;
   rstate_t state_rdata;
+
+  // The read stage reads from a registered address
+  always_ff @(posedge i_clk) begin
+    read_r <= i_take;
+    read_addr_r <= i_take_addr;
+  end
 
   // State of every slot direction
   mly_ram_1r1w #(
@@ -60,8 +68,8 @@ module mly_reasm_position
       .i_we   (i_state_we),
       .i_waddr(i_s4_addr),
       .i_wdata(i_state_wdata),
-      .i_re   (i_take),
-      .i_raddr(i_take_addr),
+      .i_re   (read_r),
+      .i_raddr(read_addr_r),
       .o_rdata(state_rdata)
   );
 

@@ -1,8 +1,8 @@
 // Slots of the out-of-order path, one per in-flight entry. The rows of a slot sit in RAMs: the
-// ranges and counts of each direction, read at acceptance, the index and blocks of each direction,
-// read in stage 3, and the flow's record fields, read at acceptance. The last stage writes every
-// row of its item. A record load passes its rows with its item, which writes them like any update,
-// and a write-back reads the rows in a pipeline cycle left empty for it.
+// ranges and counts of each direction and the flow's record fields, read in the stage after
+// acceptance, and the index and blocks of each direction, read in stage 3. The last stage writes
+// every row of its item. A record load passes its rows with its item, which writes them like any
+// update, and a write-back reads the rows in a pipeline cycle left empty for it.
 module mly_reasm_slots
   import mly_pkg::*;
   import mly_reasm_pkg::*;
@@ -11,7 +11,7 @@ module mly_reasm_slots
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
-    // Reads at acceptance
+    // Acceptance names the rows for the read stage
     input  logic                                      i_take,
     input  logic      [ SLOT_ADDR_W-1:0]              i_take_slot,
     // Stage 1
@@ -29,8 +29,9 @@ module mly_reasm_slots
     output logic      [     COUNT_W-1:0]              o_s2_blocks,
     output logic      [     COUNT_W-1:0]              o_s2_other_blocks,
     output logic      [     RTIME_W-1:0]              o_s2_hole_since,
-    // Stage 3
-    input  logic                                      i_s3_valid,
+    // Stage 2 names the index rows that stage 3 reads, stage 3 the rows that stage 4 writes
+    input  logic                                      i_s2_valid,
+    input  logic      [ SLOT_ADDR_W-1:0]              i_s2_slot,
     input  logic      [ SLOT_ADDR_W-1:0]              i_s3_slot,
     // Stage 4: the item and what it decided
     input  logic                                      i_s4_valid,
@@ -136,58 +137,59 @@ module mly_reasm_slots
   slot_flow_t [4:2] flow_r;
   logic [4:2] fill_r;
 
-  // Write-back reads, four cycles like an item
-  logic [4:1] wb_pass_r;
+  // Write-back reads, from the read stage to stage 4 like an item
+  logic [4:0] wb_pass_r;
   logic [SLOT_ADDR_W-1:0] wb_slot_r;
   slot_dir_t [1:0] wb_dir_r;
   slot_flow_t wb_flow_r;
   slot_index_t [1:0] wb_index_r;
 
-  // Reads
+  // Reads, named a cycle ahead: the decision and flow rows at acceptance for the read stage, the
+  // index rows in stage 2 for stage 3
   assign read_en = i_take || i_wb_read;
   assign read_slot = i_wb_read ? i_wb_slot : i_take_slot;
-  assign index_re = i_s3_valid || wb_pass_r[3];
-  assign index_slot = wb_pass_r[3] ? wb_slot_r : i_s3_slot;
+  assign index_re = i_s2_valid || wb_pass_r[2];
+  assign index_slot = wb_pass_r[2] ? wb_slot_r : i_s2_slot;
 
   for (genvar d = 0; d < 2; d++) begin : g_rams
-    mly_ram_1r1w #(
+    mly_reasm_rows #(
         .WIDTH($bits(slot_dir_t)),
         .DEPTH(IFT_ENTRIES)
     ) u_dir (
-        .i_clk  (i_clk),
-        .i_we   (dir_we[d]),
-        .i_waddr(i_s4_addr[STATE_ADDR_W-1:1]),
-        .i_wdata(dir_wdata[d]),
-        .i_re   (read_en),
-        .i_raddr(read_slot),
-        .o_rdata(dir_rdata[d])
+        .i_clk       (i_clk),
+        .i_read_next (read_en),
+        .i_raddr_next(read_slot),
+        .i_waddr_next(i_s3_slot),
+        .i_we        (dir_we[d]),
+        .i_wdata     (dir_wdata[d]),
+        .o_rdata     (dir_rdata[d])
     );
 
-    mly_ram_1r1w #(
+    mly_reasm_rows #(
         .WIDTH($bits(slot_index_t)),
         .DEPTH(IFT_ENTRIES)
     ) u_index (
-        .i_clk  (i_clk),
-        .i_we   (index_we[d]),
-        .i_waddr(i_s4_addr[STATE_ADDR_W-1:1]),
-        .i_wdata(index_wdata[d]),
-        .i_re   (index_re),
-        .i_raddr(index_slot),
-        .o_rdata(index_rdata[d])
+        .i_clk       (i_clk),
+        .i_read_next (index_re),
+        .i_raddr_next(index_slot),
+        .i_waddr_next(i_s3_slot),
+        .i_we        (index_we[d]),
+        .i_wdata     (index_wdata[d]),
+        .o_rdata     (index_rdata[d])
     );
   end
 
-  mly_ram_1r1w #(
+  mly_reasm_rows #(
       .WIDTH($bits(slot_flow_t)),
       .DEPTH(IFT_ENTRIES)
   ) u_flow (
-      .i_clk  (i_clk),
-      .i_we   (flow_we),
-      .i_waddr(i_s4_addr[STATE_ADDR_W-1:1]),
-      .i_wdata(flow_wdata),
-      .i_re   (read_en),
-      .i_raddr(read_slot),
-      .o_rdata(flow_rdata)
+      .i_clk       (i_clk),
+      .i_read_next (read_en),
+      .i_raddr_next(read_slot),
+      .i_waddr_next(i_s3_slot),
+      .i_we        (flow_we),
+      .i_wdata     (flow_wdata),
+      .o_rdata     (flow_rdata)
   );
 
   // Rows of a loaded record and its index blocks
@@ -402,13 +404,13 @@ module mly_reasm_slots
 
   assign o_used = used_r;
 
-  // Write-back reads: the decision rows and the flow row after the read cycle, the index rows
-  // three cycles later, where an item would read them
+  // Write-back reads: the decision rows and the flow row in the read stage, the index rows in
+  // stage 3, where an item would read them
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wb_pass_r <= '0;
     end else begin
-      wb_pass_r <= {wb_pass_r[3:1], i_wb_read};
+      wb_pass_r <= {wb_pass_r[3:0], i_wb_read};
     end
   end
 

@@ -11,6 +11,7 @@ rtl/mly_reasm_ret.sv
 rtl/mly_reasm_meta.sv
 rtl/mly_reasm_load.sv
 rtl/mly_reasm_wb.sv
+rtl/mly_reasm_rows.sv
 rtl/mly_reasm_slots.sv
 rtl/mly_reasm_decide.sv
 rtl/mly_reasm_share.sv
