@@ -115,11 +115,8 @@ module mly_reasm
   logic s4_trimmed_r;
   logic s4_allocate_r;
   logic s4_cmp_r;
-  logic [RANGE_W-1:0] s3_count_r;
-  logic [MAX_RANGES-1:0][REL_W-1:0] s3_start_rel_r;
-  logic [MAX_RANGES-1:0][REL_W-1:0] s3_stop_rel_r;
-  logic [REL_W-1:0] s3_piece_start_r;
-  logic [REL_W-1:0] s3_piece_stop_r;
+  logic s3_overlap_r;
+  logic [MAX_RANGES-1:0][CMP_LINES_W-1:0] s3_lines_r;
 
   // Slot state and rows
   logic state_we;
@@ -282,7 +279,6 @@ module mly_reasm
   logic s3_compare;
   logic s3_compare_skip;
   logic s4_compare_skip_r;
-  logic [15:0] s3_off_r;
   logic s3_differ;
   logic cmp_conflict;
   logic cmp_rq_valid;
@@ -431,11 +427,8 @@ module mly_reasm
       .i_s3_compare     (s3_compare),
       .i_s3_differ      (s3_differ),
       .o_s3_data        (s3_data),
-      .o_s3_count       (s3_count_r),
-      .o_s3_start_rel   (s3_start_rel_r),
-      .o_s3_stop_rel    (s3_stop_rel_r),
-      .o_s3_piece_start (s3_piece_start_r),
-      .o_s3_piece_stop  (s3_piece_stop_r),
+      .o_s3_overlap     (s3_overlap_r),
+      .o_s3_lines       (s3_lines_r),
       .o_s4_untracked   (s4_untracked_r),
       .o_s4_load        (s4_load_r),
       .o_s4_time        (s4_time_r),
@@ -588,9 +581,8 @@ module mly_reasm
     end
   end
 
-  // Stream offset of rcv_nxt in stage 3, and a compare skipped for lack of tokens
+  // A compare skipped for lack of tokens
   always_ff @(posedge i_clk) begin
-    s3_off_r <= s2_off_r[15:0];
     s4_compare_skip_r <= s3_compare_skip;
   end
 
@@ -674,14 +666,10 @@ module mly_reasm
   ) u_cmp (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_s2_addr(addr_r[2]),
       .i_s3_data(s3_data),
-      .i_s3_addr(addr_r[3]),
-      .i_s3_count(s3_count_r),
-      .i_s3_start_rel(s3_start_rel_r),
-      .i_s3_stop_rel(s3_stop_rel_r),
-      .i_s3_piece_start(s3_piece_start_r),
-      .i_s3_piece_stop(s3_piece_stop_r),
-      .i_s3_base(s3_off_r),
+      .i_s3_overlap(s3_overlap_r),
+      .i_s3_lines(s3_lines_r),
       .o_s3_compare(s3_compare),
       .o_s3_skip(s3_compare_skip),
       .o_s3_differ(s3_differ),

@@ -15,16 +15,12 @@ module mly_reasm_cmp
 ) (
     input  logic                                           i_clk,
     input  logic                                           i_rst_n,
-    // Stage 3: whether the item goes to the compare, and the outcome of one already made
+    // Stage 2 looks up the outcome of a compare already made, and stage 3 decides whether the item
+    // goes to the compare, from the overlaps and lines that stage 2 worked out
+    input  logic      [STATE_ADDR_W-1:0]                   i_s2_addr,
     input  logic                                           i_s3_data,
-    input  logic      [STATE_ADDR_W-1:0]                   i_s3_addr,
-    input  logic      [     RANGE_W-1:0]                   i_s3_count,
-    input  logic      [  MAX_RANGES-1:0][       REL_W-1:0] i_s3_start_rel,
-    input  logic      [  MAX_RANGES-1:0][       REL_W-1:0] i_s3_stop_rel,
-    input  logic      [       REL_W-1:0]                   i_s3_piece_start,
-    input  logic      [       REL_W-1:0]                   i_s3_piece_stop,
-    // Stream offset of rcv_nxt, low bits, for the lines a compare reads
-    input  logic      [            15:0]                   i_s3_base,
+    input  logic                                           i_s3_overlap,
+    input  logic      [  MAX_RANGES-1:0][ CMP_LINES_W-1:0] i_s3_lines,
     output logic                                           o_s3_compare,
     output logic                                           o_s3_skip,
     output logic                                           o_s3_differ,
@@ -142,26 +138,20 @@ module mly_reasm_cmp
   logic offer_valid;
   logic push_write;
 
-  // Stage 3
-  logic s3_overlap;
-  logic s3_hit;
-  logic [IDX_W-1:0] s3_idx;
+  // Stages 2 and 3. The entry of a segment that comes back from its compare holds from the cycle
+  // it is taken until its last pass leaves stage 4, so it is found a stage early.
+  logic s3_hit_r;
+  logic [IDX_W-1:0] s3_idx_r;
   logic s4_hit_r;
   logic [IDX_W-1:0] s4_idx_r;
 
-  always_comb begin
-    s3_overlap = 1'b0;
-    for (int i = 0; i < MAX_RANGES; i++) begin
-      s3_overlap = s3_overlap || (RANGE_W'(i) < i_s3_count &&
-                                  i_s3_start_rel[i] < i_s3_piece_stop &&
-                                  i_s3_stop_rel[i] > i_s3_piece_start);
-    end
-    s3_hit = 1'b0;
-    s3_idx = '0;
+  always_ff @(posedge i_clk) begin
+    s3_hit_r <= 1'b0;
+    s3_idx_r <= '0;
     for (int e = 0; e < DEPTH; e++) begin
-      if (state_r[e] == E_HOLD && addr_r[e] == i_s3_addr) begin
-        s3_hit = 1'b1;
-        s3_idx = IDX_W'(e);
+      if (state_r[e] == E_HOLD && addr_r[e] == i_s2_addr) begin
+        s3_hit_r <= 1'b1;
+        s3_idx_r <= IDX_W'(e);
       end
     end
   end
@@ -172,6 +162,10 @@ module mly_reasm_cmp
   localparam int unsigned TOKENS = 64;
   localparam int unsigned TOKEN_W = $clog2(TOKENS + 1);
 
+  if (TOKEN_W + 1 != CMP_LINES_W) begin : g_bad_lines
+    $error("mly_reasm_cmp: line counts must be one bit wider than the tokens");
+  end
+
   logic [TOKEN_W-1:0] tokens_r;
   logic tick_r;
   logic [TOKEN_W:0] s3_lines;
@@ -180,21 +174,11 @@ module mly_reasm_cmp
   always_comb begin
     s3_lines = '0;
     for (int i = 0; i < MAX_RANGES; i++) begin
-      logic [REL_W-1:0] lo;
-      logic [REL_W-1:0] hi;
-      logic [16:0] first;
-      logic [16:0] last;
-      lo = (i_s3_start_rel[i] > i_s3_piece_start) ? i_s3_start_rel[i] : i_s3_piece_start;
-      hi = (i_s3_stop_rel[i] < i_s3_piece_stop) ? i_s3_stop_rel[i] : i_s3_piece_stop;
-      first = (17'(i_s3_base) + 17'(lo)) >> 6;
-      last = (17'(i_s3_base) + 17'(hi) - 17'd1) >> 6;
-      if (RANGE_W'(i) < i_s3_count && lo < hi) begin
-        s3_lines = s3_lines + (TOKEN_W + 1)'(last - first + 17'd1);
-      end
+      s3_lines = s3_lines + i_s3_lines[i];
     end
   end
 
-  assign s3_want = i_s3_data && s3_overlap && !s3_hit;
+  assign s3_want = i_s3_data && i_s3_overlap && !s3_hit_r;
   assign o_s3_compare = s3_want && (TOKEN_W + 1)'(tokens_r) >= s3_lines;
   assign o_s3_skip = s3_want && !o_s3_compare;
 
@@ -212,11 +196,11 @@ module mly_reasm_cmp
       tokens_r <= TOKEN_W'(next);
     end
   end
-  assign o_s3_differ = s3_hit && any_r[s3_idx] && !err_r[s3_idx];
+  assign o_s3_differ = s3_hit_r && any_r[s3_idx_r] && !err_r[s3_idx_r];
 
   always_ff @(posedge i_clk) begin
-    s4_hit_r <= s3_hit;
-    s4_idx_r <= s3_idx;
+    s4_hit_r <= s3_hit_r;
+    s4_idx_r <= s3_idx_r;
   end
 
   // Stage 4: the last pass sends the event unless its segment was dropped after all
@@ -282,7 +266,7 @@ module mly_reasm_cmp
   logic [WALKERS-1:0] fire;
   logic [WALKERS-1:0] room;
   step_t [WALKERS-1:0] step;
-  copy_job_t [WALKERS-1:0] head_job;
+  copy_job_t [WALKERS-1:0] head_job_r;
   logic sel_r;
   logic hold_r;
   logic sel;
@@ -306,12 +290,11 @@ module mly_reasm_cmp
       reads_r[order_head[WALK_WR]] == '0;
 
   for (genvar w = 0; w < WALKERS; w++) begin : g_walk
-    assign head_job[w] = job_r[order_head[w]];
-    assign step[w] = walk_step(head_job[w], cursor_r[w]);
-    assign want[w] = ready_to_walk[w] && cursor_valid_r[w] && cursor_r[w] < head_job[w].stop &&
+    assign step[w] = walk_step(head_job_r[w], cursor_r[w]);
+    assign want[w] = ready_to_walk[w] && cursor_valid_r[w] && cursor_r[w] < head_job_r[w].stop &&
         step[w].in_range && room[w];
     assign walk_done[w] = ready_to_walk[w] && cursor_valid_r[w] &&
-        (cursor_r[w] >= head_job[w].stop || (fire[w] && step[w].piece_end >= head_job[w].stop));
+        (cursor_r[w] >= head_job_r[w].stop || (fire[w] && step[w].piece_end >= head_job_r[w].stop));
     assign order_pop[w] = walk_done[w];
 
     always_ff @(posedge i_clk) begin
@@ -322,11 +305,19 @@ module mly_reasm_cmp
         cursor_valid_r[w] <= 1'b0;
       end else if (ready_to_walk[w] && !cursor_valid_r[w]) begin
         cursor_valid_r[w] <= 1'b1;
-        cursor_r[w] <= head_job[w].start;
+        cursor_r[w] <= job_r[order_head[w]].start;
       end else if (fire[w]) begin
         cursor_r[w] <= step[w].piece_end;
       end else if (ready_to_walk[w] && !step[w].in_range) begin
         cursor_r[w] <= step[w].next;
+      end
+    end
+
+    // The job of the head segment is copied as its walk starts, so the requests and the walk
+    // do not wait for the selection among the entries
+    always_ff @(posedge i_clk) begin
+      if (ready_to_walk[w] && !cursor_valid_r[w]) begin
+        head_job_r[w] <= job_r[order_head[w]];
       end
     end
   end
@@ -353,11 +344,11 @@ module mly_reasm_cmp
     o_rq = '0;
     o_rq.op = sel ? SB_WRITE_PS : SB_COMPARE;
     o_rq.tag = {TAG_OVERLAP, (SB_TAG_W - 2)'(order_head[sel])};
-    o_rq.block = head_job[sel].blocks[JOB_SLICE_W'(slice-head_job[sel].first_slice)];
+    o_rq.block = head_job_r[sel].blocks[JOB_SLICE_W'(slice-head_job_r[sel].first_slice)];
     o_rq.offset = step[sel].stream_low[7:0];
     o_rq.len = (BOFF_W + 1)'(step[sel].piece_end - cursor_r[sel]);
-    o_rq.store_cell = head_job[sel].store_cell;
-    o_rq.byte_offset = head_job[sel].byte_base + FLEN_W'(cursor_r[sel] - head_job[sel].start);
+    o_rq.store_cell = head_job_r[sel].store_cell;
+    o_rq.byte_offset = head_job_r[sel].byte_base + FLEN_W'(cursor_r[sel] - head_job_r[sel].start);
   end
 
   // Pieces waiting for their answers, in issue order

@@ -24,6 +24,9 @@ package mly_reasm_pkg;
   localparam int unsigned COUNT_W = $clog2(SLICES + 1);
   localparam int unsigned SLOT_ADDR_W = STATE_ADDR_W - 1;
 
+  // Segment-memory lines that an overlap compare reads, counted per range and summed modulo 256
+  localparam int unsigned CMP_LINES_W = 8;
+
   // Slices one segment can touch, and the blocks of those slices that a copy or compare job carries
   localparam int unsigned JOB_SLICES = MAX_FRAME / SLICE_BYTES + 1;
   localparam int unsigned JOB_SLICE_W = $clog2(JOB_SLICES);
