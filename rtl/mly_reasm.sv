@@ -43,12 +43,13 @@ module mly_reasm
 
   localparam int unsigned STAGES = 4;
   localparam int unsigned RES_CNT_W = $clog2(RES_DEPTH + 1);
-  localparam int unsigned ALLOC_DEPTH = 4;
+  // The units that take one job per item have room for the five items in flight
+  localparam int unsigned ALLOC_DEPTH = 5;
   localparam int unsigned COPY_DEPTH = 8;
-  localparam int unsigned META_DEPTH = 4;
+  localparam int unsigned META_DEPTH = 5;
   localparam int unsigned COPY_WRITES = 16;
   localparam int unsigned CMP_DEPTH = 8;
-  localparam int unsigned LOAD_DEPTH = 4;
+  localparam int unsigned LOAD_DEPTH = 5;
   localparam int unsigned WB_WAITS = 4;
   // Every parked frame holds at least one of the default share's 256 cells. The rest covers the
   // items in the engine queues when the share fills and commands, which hold no cell.

@@ -63,7 +63,7 @@ module mly_reasm_copy
 
   // The retire fields of a job are read at its answer, and the top slot bits are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  copy_job_t job;
+  copy_job_t issue_job_r;
   logic [15:0] stream_low;
   /* verilator lint_on UNUSEDSIGNAL */
   logic issuing;
@@ -75,7 +75,6 @@ module mly_reasm_copy
   logic job_issued;
   logic take_done;
 
-  assign job = job_r[issue_r];
   assign issuing = to_issue_r != '0;
 
   // Where the cursor stands: in_range a buffered range it jumps to the range's end, otherwise the
@@ -83,16 +82,18 @@ module mly_reasm_copy
   always_comb begin
     in_range = 1'b0;
     skip_to = '0;
-    piece_end = job.stop;
-    stream_low = job.base + 16'(cursor_r);
+    piece_end = issue_job_r.stop;
+    stream_low = issue_job_r.base + 16'(cursor_r);
     slice_end = cursor_r + REL_W'(SLICE_BYTES) - REL_W'(stream_low[7:0]);
     for (int i = 0; i < MAX_RANGES; i++) begin
-      if (job.valid[i] && job.start_rel[i] <= cursor_r && cursor_r < job.stop_rel[i]) begin
+      if (issue_job_r.valid[i] && issue_job_r.start_rel[i] <= cursor_r &&
+          cursor_r < issue_job_r.stop_rel[i]) begin
         in_range = 1'b1;
-        skip_to  = job.stop_rel[i];
+        skip_to  = issue_job_r.stop_rel[i];
       end
-      if (job.valid[i] && job.start_rel[i] > cursor_r && job.start_rel[i] < piece_end) begin
-        piece_end = job.start_rel[i];
+      if (issue_job_r.valid[i] && issue_job_r.start_rel[i] > cursor_r &&
+          issue_job_r.start_rel[i] < piece_end) begin
+        piece_end = issue_job_r.start_rel[i];
       end
     end
     if (slice_end < piece_end) begin
@@ -106,19 +107,19 @@ module mly_reasm_copy
     o_rq = '0;
     o_rq.op = SB_WRITE_PS;
     o_rq.tag = {TAG_COPY, (SB_TAG_W - 2)'(0)};
-    o_rq.block = job.blocks[JOB_SLICE_W'(slice-job.first_slice)];
+    o_rq.block = issue_job_r.blocks[JOB_SLICE_W'(slice-issue_job_r.first_slice)];
     o_rq.offset = stream_low[7:0];
     o_rq.len = (BOFF_W + 1)'(piece_end - cursor_r);
-    o_rq.store_cell = job.store_cell;
-    o_rq.byte_offset = job.byte_base + FLEN_W'(cursor_r - job.start);
+    o_rq.store_cell = issue_job_r.store_cell;
+    o_rq.byte_offset = issue_job_r.byte_base + FLEN_W'(cursor_r - issue_job_r.start);
   end
 
-  assign o_rq_valid = i_rst_n && issuing && cursor_valid_r && !in_range && cursor_r < job.stop &&
-      32'(write_count_r) < WRITES;
+  assign o_rq_valid = i_rst_n && issuing && cursor_valid_r && !in_range &&
+      cursor_r < issue_job_r.stop && 32'(write_count_r) < WRITES;
   assign fire = o_rq_valid && i_rq_ready;
   assign job_issued = issuing && cursor_valid_r &&
-      ((fire && piece_end >= job.stop) || (!in_range && cursor_r >= job.stop) ||
-       (in_range && skip_to >= job.stop));
+      ((fire && piece_end >= issue_job_r.stop) ||
+       (!in_range && cursor_r >= issue_job_r.stop) || (in_range && skip_to >= issue_job_r.stop));
 
 
   // Jobs in order: issued one by one, answered in the same order
@@ -149,13 +150,21 @@ module mly_reasm_copy
         issue_r <= issue_r + 1'b1;
         cursor_valid_r <= 1'b0;
       end else if (issuing && !cursor_valid_r) begin
-        cursor_r <= job.start;
+        cursor_r <= job_r[issue_r].start;
         cursor_valid_r <= 1'b1;
       end else if (issuing && in_range) begin
         cursor_r <= skip_to;
       end else if (fire) begin
         cursor_r <= piece_end;
       end
+    end
+  end
+
+  // The job being issued is copied as its walk starts, so the requests do not wait for the
+  // selection among the entries
+  always_ff @(posedge i_clk) begin
+    if (issuing && !cursor_valid_r) begin
+      issue_job_r <= job_r[issue_r];
     end
   end
 

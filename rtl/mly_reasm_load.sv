@@ -116,7 +116,7 @@ module mly_reasm_load
     ask_free  = 1'b0;
     for (int k = DEPTH - 1; k >= 0; k--) begin
       logic [JOB_W-1:0] j;
-      j = head_r + JOB_W'(k);
+      j = (32'(head_r) + k >= DEPTH) ? JOB_W'(32'(head_r) + k - DEPTH) : JOB_W'(32'(head_r) + k);
       if (used_r[j] && state_r[j] == ST_RECORD) begin
         ask_valid = 1'b1;
         ask_job   = j;
@@ -222,7 +222,7 @@ module mly_reasm_load
         lost_r[tail_r] <= '0;
         record_lost_r[tail_r] <= 1'b0;
         drop_r[tail_r] <= '0;
-        tail_r <= tail_r + 1'b1;
+        tail_r <= (32'(tail_r) == DEPTH - 1) ? '0 : tail_r + 1'b1;
       end
 
       if (fire) begin
@@ -290,7 +290,7 @@ module mly_reasm_load
       end
       if (i_done) begin
         used_r[head_r] <= 1'b0;
-        head_r <= head_r + 1'b1;
+        head_r <= (32'(head_r) == DEPTH - 1) ? '0 : head_r + 1'b1;
       end
       count_r <= count_r + CNT_W'(i_job_valid) - CNT_W'(i_done);
 

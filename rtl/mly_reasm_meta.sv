@@ -65,11 +65,11 @@ module mly_reasm_meta
     end else begin
       if (i_job_valid) begin
         queue_valid_r[tail_r] <= 1'b1;
-        tail_r <= tail_r + 1'b1;
+        tail_r <= (32'(tail_r) == DEPTH - 1) ? '0 : tail_r + 1'b1;
       end
       if (!active_r && queued_r != '0) begin
         queue_valid_r[head_r] <= 1'b0;
-        head_r <= head_r + 1'b1;
+        head_r <= (32'(head_r) == DEPTH - 1) ? '0 : head_r + 1'b1;
         active_r <= 1'b1;
         done_r <= '0;
       end else if (finish) begin
