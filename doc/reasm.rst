@@ -43,12 +43,16 @@ Pipeline
        to the record load when its flow's record is not on chip, computes ``seq - rcv_nxt``
    * - 2
      - rebases every range, the segment and the acknowledgment to ``rcv_nxt``, clamped to the
-       window
+       window; the overlaps with buffered bytes and the lines a compare of them would read, and the
+       lookup of an earlier compare's outcome
    * - 3
-     - range decision (``mly_reasm_range``), the blocks the segment still needs and the room
-       check; read of the index rows of both directions
+     - compare decision, and the range decision (``mly_reasm_range``) made as if the item did not
+       go to the compare; the blocks the segment still needs and the room check; read of the index
+       rows of both directions
    * - 4
-     - result for the engine, writes of the slot rows, jobs for allocation, copy and compare
+     - for an item that went to the compare, the outcome of a retire alone in place of the range
+       decision; result for the engine, writes of the slot rows, jobs for allocation, copy and
+       compare
 
 No item is taken while an item of the same flow is in the read stage or stages 1 to 4, because the
 last stage writes what the next item reads and the locks it sets are seen at acceptance only in
@@ -56,7 +60,9 @@ the next cycle. An engine item that meets one is parked, and it is offered again
 leaves stage 4, so back-to-back items of one flow are taken about seven cycles apart,
 while other flows go on every cycle. Each engine has a result queue of four entries
 (``RES_DEPTH``), and an item is taken only while its engine's queue and the job queues behind the
-pipeline have room for everything in flight, so stage 4 never stalls.
+pipeline have room for everything in flight, so stage 4 never stalls. The record load, allocation
+and record write units take at most one job per item and hold five jobs each, one for every stage
+from the read stage to stage 4, so they hold up acceptance only once they have work queued.
 
 A data segment that also carries an acknowledgment is taken twice when the other direction holds
 ranges or has an item in the pipeline: first as an acknowledgment of that direction, without a
@@ -323,7 +329,7 @@ direction is freed when the direction empties. Both frees carry the source that 
 block.
 
 ``mly_reasm_meta`` writes the blocks through ``SB_WRITE``, one line per request, from a queue of
-four jobs. Each job carries the ranges, the blocks and the sources it writes, as stage 4 left them.
+five jobs. Each job carries the ranges, the blocks and the sources it writes, as stage 4 left them.
 A direction waits while a job of it is queued, so the writes of one direction go out in order and
 the write-back comes after them. The writes are:
 
@@ -356,7 +362,7 @@ period whose flow has a record leaves the pipeline after its first pass, changin
 waits in ``mly_reasm_load`` while its flow is locked. The load reads the four lines of the record
 (``SB_READ``), then the four lines of the index block of every direction whose ``range_count`` is
 not zero. The item then goes through the pipeline again with the rows of its slot built from what
-was read, in place of the RAM's, and its stage 4 writes them like any update. Up to four loads
+was read, in place of the RAM's, and its stage 4 writes them like any update. Up to five loads
 (``LOAD_DEPTH``) are in flight, and their reads are answered in request order. Loads are offered in
 order, and one at a time is in the pipeline, because the rows come from the load at the head. A
 data item whose other direction may hold ranges in a record not loaded yet is taken in two parts,
@@ -398,8 +404,8 @@ summary, with ``rrec_valid`` clear, even when the item would send none otherwise
 an eviction or a pure acknowledgment). The flow record then never names a record that went back to
 the pool, so no later load reads a block that another flow may hold.
 
-The acknowledgment part of a data segment is the exception, and its data part, which always sends
-a summary, clears ``rrec_valid`` instead. Such a summary would carry the other direction's
+The acknowledgment part of a data segment is the exception. Its data part, whose last pass always
+sends a summary, clears ``rrec_valid`` instead. Such a summary would carry the other direction's
 ``rcv_nxt`` as the engine sent it with the segment. When the engine does not buffer that direction,
 it takes the direction's in-order segments itself while the load is out, and the summary would then
 set its ``rcv_nxt`` back. Before this rule, four of 25 seeds of ``+test=drain +loadfail=20`` failed
@@ -426,6 +432,12 @@ cover. A segment that finds fewer tokens than it needs is not compared (``CNT_CM
 no conflict event, and is handled by the overlap policy as if its bytes were equal. For example, a
 segment of 1,460 bytes inside a buffered range covers 23 or 24 lines, so after a quiet spell two
 such segments are compared at once and a third right behind them is skipped.
+
+The lines are counted per range in stage 2, so the tokens are checked early in stage 3. The range
+decision does not wait for that check. It is made as if the segment were not compared, and an item
+that goes to the compare has it replaced in stage 4 by what a retire alone decides: the ranges and
+their count as they were, and no record, advance, allocation or drop. Registered copies of the
+compare decision, one for every 16 bits they select, make that choice.
 
 A data segment whose bytes overlap a buffered range and that finds its tokens leaves the pipeline
 after its first pass and waits in ``mly_reasm_cmp``, which changes nothing in the slot. The overlapping
@@ -682,7 +694,7 @@ Commands are 2 % of the items in the other runs. With assertions on (``make unit
 Limitations
 -----------
 
-* The waiting items stay in their units (four record loads, four allocations of which one is
+* The waiting items stay in their units (five record loads, five allocations of which one is
   asked at a time, eight compares), not in a wait memory of 256 entries. While a unit is full, an
   item that may need it waits at acceptance, and so do the engines behind it. Compares and loads of
   different flows are in flight together; allocations are asked for one segment at a time.
@@ -696,8 +708,8 @@ Limitations
 * The heads and tails of the park lists, the queued and part-done bits of each slot and the links
   are flip-flops (about 5,000), as are the held buffering bits (512).
 * A result carries the whole index of its direction (1,344 bits) through a return queue of four
-  flip-flop entries per engine, and the record load keeps the record and both index blocks of four
-  loads in flip-flops. The write-back keeps the rows it read (about 5,500 bits) in flip-flops.
+  entries per engine, a RAM behind an output stage of two flip-flop entries, and the record load
+  keeps the record and both index blocks of five loads in flip-flops. The write-back keeps the rows it read (about 5,500 bits) in flip-flops.
 * The index blocks of a loaded direction are read whole at the load, four lines each, rather than
   the lines in use, and the drain waits for the write-back's answers.
 * A direction waits while copies into its blocks are out, so a flow that buffers one segment after

@@ -152,11 +152,11 @@ otherwise.
 | Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000, input never held off | `make long` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
 | Target 3 with drawn delays, scaled to 200 connections | 99 % delivered byte-exact | 200 of 200, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200`) |
 | Input hold-off during target 3 | at most 16 beats | 0 beats on rx0 | `make unit U=top` (`+test=syn_flood`) |
-| Target 4, scaled: 300 attacker directions, each holding a hole at its quota of 40 blocks (checked through `FREE_BLOCKS`), 40 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.184 beats per cycle over the legitimate traffic; the attackers' frames are taken in 241,645 cycles with the input held off up to 472 beats | `make unit U=top` (`+test=target4`) |
-| Target 4, scaled on the small build (256 cache lines, 16,383 blocks): 1,000 attackers, each holding a hole with 12 blocks at a quota of 40, and the 40 legitimate flows of the scaled run | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.184 beats per cycle over the legitimate traffic; the attackers' frames are taken in 322,392 cycles with the input held off up to 1,070 beats | `make unit U=top_small` (run 1) |
+| Target 4, scaled: 300 attacker directions, each holding a hole at its quota of 40 blocks (checked through `FREE_BLOCKS`), 40 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.183 beats per cycle over the legitimate traffic; the attackers' frames are taken in 242,203 cycles with the input held off up to 482 beats | `make unit U=top` (`+test=target4`) |
+| Target 4, scaled on the small build (256 cache lines, 16,383 blocks): 1,000 attackers, each holding a hole with 12 blocks at a quota of 40, and the 40 legitimate flows of the scaled run | 99 % of legitimate flows byte-exact | 40 of 40 (100 %), segment port 0.192 beats per cycle over the legitimate traffic; the attackers' frames are taken in 322,841 cycles with the input held off up to 1,091 beats | `make unit U=top_small` (run 1) |
 | Target 4 as stated: 20,000 attacker flows at their quota of 40 blocks in a table of 2^20 buckets, 200 legitimate flows reordered up to eight segments deep | 99 % of legitimate flows byte-exact | not met: 27 of 200 (13.5 %). Every attacker reached its quota (800,000 blocks held). Of the 173 misses, 154 streams carry one to four gap records and 19 end one to three 900-byte segments short with no gap. 16,538,292 cycles in 79 CPU-minutes, run by hand with the arguments of run 3 on the RTL of two landings before, not run again in this landing, in a build without the bucket check, which was run on its own (at most three flows in a bucket) | `make targets` (run 3) |
 | 1,000 flows each holding a hole, in bursts of 100 with 10 new flows each | in-flight entries back to the live level between bursts, every new flow delivered | `IFT_USED` back to 0 between bursts (48 at most during them), every stream byte-exact | `make unit U=top` (`+test=hole_hold`) |
-| 200 attackers sending overlapping retransmissions at line rate beside 40 legitimate flows reordered eight deep | every legitimate flow byte-exact, input held off at most 16 beats | every stream byte-exact; not met: input held off 3,642 beats, 2,560 frames in 257,111 cycles (see known issues) | `make unit U=top` (`+test=overlap_attack`) |
+| 200 attackers sending overlapping retransmissions at line rate beside 40 legitimate flows reordered eight deep | every legitimate flow byte-exact, input held off at most 16 beats | every stream byte-exact; not met: input held off 3,527 beats, 2,560 frames in 251,628 cycles (see known issues) | `make unit U=top` (`+test=overlap_attack`) |
 | Flow-table lookups at full size: 1,000,000 flows in 4 Mi buckets, 0.83 offered per cycle, 144-cycle memory | 0.827 per cycle, 119 in flight | 0.829 per cycle, 131.7 in flight on average (161 at most), 2.151 beats per lookup | `make unit U=ftab` (`+test=full_size`) |
 | The same with one write-back per lookup (1.64 table requests per cycle) | 0.827 lookups per cycle | not met: 0.813 lookups per cycle (0.818 in the previous landing, before the write-back queue's ready came from a register), 129.3 lookups (161 at most) and 125.4 write-backs (142 at most) in flight | `make unit U=ftab` (`+test=full_size +wb`) |
 | Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
@@ -216,7 +216,8 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_ftab | 397,042 | 561,570 | -114 | +204 | previous | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ctxm | 701,545 | 422,549 | -213 | -213 | this, before its last change | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_ctxm | 645,202 | 414,386 | -1,065 | -1,065 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
-| mly_reasm (hierarchical) | 1,063,146 | 277,860 | -3,843 | -3,843 | previous | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
+| mly_reasm (hierarchical) | 1,127,848 | 286,922 | -2,653 | -2,653 | this | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
+| mly_reasm (hierarchical) | 1,066,182 | 278,042 | -3,823 | -3,823 | previous | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
 | mly_ctxm_ift | 163,046 | 22,112 | -209 | +1,932 | seven before | `make synth UNIT=mly_ctxm_ift` |
 | mly_csr | 41,473 | 5,719 | +344 | +1,998 | six before | `make synth UNIT=mly_csr` |
 | mly_pstore | 11,073 | 28,233 | +953 | +1,744 | five before | `make synth UNIT=mly_pstore` |
@@ -280,12 +281,49 @@ dispatch queues (193 endpoints), and were not traced further (`make synth UNIT=m
 ABC_AREA=1`).
 
 mly_reasm was synthesized with its submodules apart (`SYNTH_HIERARCHICAL=1`), because a flat run
-with the area script had grown to 13.7 GB in ABC. It is the largest unit, at 1,063,146 cells, and
-misses 360 MHz by 3,843 ps. Its worst paths start at the acceptance stage's registered slot address
-(`addr_r`, one flip-flop driving 219 loads through 1,631 ps before any buffering) and run through
-the acceptance logic into the read addresses of the slot RAMs. Buffering that net and registering
-the slot RAM addresses are the first steps; no change was made for it in this landing. The
-hierarchical run keeps each submodule's netlist apart, so no logic crosses a module boundary.
+with the area script had grown to 13.7 GB in ABC. The hierarchical run keeps each submodule's
+netlist apart, so no logic crosses a module boundary and paths are cut at the submodule ports. The
+previous landing's RTL, synthesized again at the start of this one, failed by 3,823 ps (-354 ps at
+BC), all of it register to register. Its worst paths started at the acceptance stage's copy of the
+stage 4 address (one flip-flop driving 219 loads in 1,630 ps) and ran through the acceptance logic
+into the read address of the slot RAMs, whose last gate drove 82 macro pins in 2,728 ps. The
+changes of this landing, each synthesized in turn:
+
+| RTL | cells | area (um2) | WC slack / negative sum (ps) | BC slack (ps) |
+|---|---|---|---|---|
+| slot rows read in a stage of their own after acceptance, from addresses registered in each RAM piece of at most 16 tiles (`mly_reasm_rows`); acceptance compares against registered copies of the stage addresses | 1,066,523 | 278,232 | -2,653 / -14,507,255 | -188 |
+| overlaps and compare lines worked out in stage 2, so the range decision no longer waits for the compare decision, and stage 4 puts in place the outcome of a retire alone, through registered copies of the decision, for an item that went to the compare; the compare walkers take their job into a register | 1,071,421 | 279,170 | -2,653 / -7,611,334 | -61 |
+| five jobs in the record load, allocation and record write units, and the copy unit's job in a register (the RTL of this landing) | 1,127,848 | 286,922 | -2,653 / -6,266,465 | -95 |
+
+All figures are of `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1`. The worst failing
+register-to-register path of each submodule on the last RTL, at WC, is listed below. The stage 3
+paths through the compare and range decisions (-2,215 ps on the first row) and the paths from the
+compare walkers' job selection into the other units (-1,114 ps) are gone.
+
+| from | to | slack (ps) | path |
+|---|---|---|---|
+| mly_reasm_ret (each engine) | itself | -2,653 | the head of the result queue through the choice of the next return item and its piece of a block to the queue's pop, which drives the two-entry output stage of mly_fifo_ram (the whole result, about 2,800 bits), where one inverter drives 77 loads in 2,395 ps |
+| mly_reasm_park | itself | -1,187 | the head of the queue of ready slots through the read of that slot's list head (256 flip-flop entries, one inverter driving 88 loads in 2,788 ps) |
+| mly_reasm_decide | mly_reasm_ret | -910 | stage 4's ranges, from the registered copies of the compare decision, through the result into the result queue's output stage |
+| mly_reasm_cmp, mly_reasm_copy | themselves | -512, -478 | the walk of the registered job into the count of the compare order queue, and into the copy cursor |
+| mly_reasm_decide | mly_reasm_slots, itself | -322, -278 | stage 4's ranges through the result into the write data of the decision rows, and stage 3's range decision |
+
+The return channel needs the end of a result known a cycle ahead, so that the result queue pops
+from a register; that was not done. Paths from and to ports, which get 1,111 ps of external delay at
+each end, fail too: the engine items through acceptance into the park memory (-961 ps), to
+`o_rseg_ready` (-737 ps) and to the share counters (-518 ps), and the compare and copy requests to
+`o_rq` (-1,680 ps and -1,651 ps).
+
+With the read stage, items of one flow are taken seven cycles apart rather than six, and five
+items are in flight. The record load, allocation and record write units held four jobs, so
+acceptance let at most four items through in six cycles, which cut `top.29` from 0.349 to 0.330
+frames per cycle and raised its hold-off from 871 to 1,077 beats. With five jobs in those units it
+takes 0.350 frames per cycle, held off 935 beats (742 on the other input, against 866). Over
+stimulus seeds 2 to 4 of `top.29`, the read stage alone moved the rate by -0.005, -0.014 and
++0.004 frames per cycle (the arguments of `top.29` with `+seed=2` to `+seed=4`, run by hand on
+both testbench builds). On the last RTL, `top.78` takes 251,628 cycles (257,111 before) held off
+3,527 beats (3,642), and `top.91` is held off 2,069 beats (2,250).
+
 A first synthesis of mly_tcpt with the end
 slots was stopped for lack of memory at 12.8 GB in Yosys's memory pass, because the slots were then
 an array of structures written field by field, which Yosys took for a memory with 32 write ports.
@@ -354,7 +392,7 @@ a reading of the code, with its reason.
   taken off its engine's queue into a park memory of 320 entries (per-slot lists) and replays in
   order once the flow is free, so other flows of the engine pass (`reasm.37` passes). An engine item
   that meets its own flow in the pipeline is parked too. The waiting items themselves still sit in
-  their units (four record loads, allocations one at a time, eight compares) rather than in a wait
+  their units (five record loads, allocations one at a time, eight compares) rather than in a wait
   memory of 256 entries, so a full unit still stops acceptance for every flow. Parking an item that
   finds its unit full was tried: it cut `top.78`'s hold-off from 3,380 to 1,750 beats but left
   in-flight entries in use after the bursts of `top.77`, which was not traced, so it was not kept. A
@@ -423,22 +461,22 @@ a reading of the code, with its reason.
   top-level run reaches the free-only path or the two-item port reuse; unit runs do.
 - **Known failing top-level runs** (listed in `dv/known_failures`, so they do not fail `make test`):
   - `top.29` (throughput with displaced segments): every record and counter agrees with the model,
-    but the input takes 0.344 frames per cycle of 0.827 and is held off 927 beats. A probe in the
+    but the input takes 0.350 frames per cycle of 0.827 and is held off 935 beats. A probe in the
     testbench, not kept, found mly_reasm's park memory full in about half of the measured cycles,
     so the engines' segment queues stop and dispatches wait for them (out-of-order share, above),
     and each engine's returned records waiting for their queue's pacing in about a fifth of the
     cycles (releases, above).
   - `top.49` (`long_release`): input held off 1,084 beats, above.
-  - `top.78` (`overlap_attack`): every stream is byte-exact, but 2,560 frames take 257,111 cycles
-    against 19,391 at line rate and the input is held off 3,642 beats. A compare waits in one of
+  - `top.78` (`overlap_attack`): every stream is byte-exact, but 2,560 frames take 251,628 cycles
+    against 19,389 at line rate and the input is held off 3,527 beats. A compare waits in one of
     eight compare places, and a full compare unit stops acceptance (out-of-order waits, above). The
-    compare share does not bind here (0.221 segment-port beats per cycle).
+    compare share does not bind here (0.226 segment-port beats per cycle).
   - `top.90` (`slow_queue`): the input is held off 593 beats, because released records still wait
     for their queue's credits (releases, above). The run also reports that its slow queue never
     passed the fill mark, so the stimulus does not reach the case it was written for; this shows on
     the engine before this landing's notice change too.
   - `top.91` (`hole_crowd`): small segments into the holes of 2,000 drained flows hold the input off
-    2,250 beats at line rate. Every legitimate flow comes out
+    2,069 beats at line rate. Every legitimate flow comes out
     byte-exact and as the model has it.
   - `top.92` (`writeback_hit`): a cache hit of direction 1 that arrives while direction 0's
     reassembly record is written back takes up to 218 cycles, against target 2's 64 (drains, above).
@@ -570,8 +608,7 @@ a reading of the code, with its reason.
   as scalarsets, which halves its states without changing its rules, sizes or invariants.
 - **Timing.** See the synthesis table. The half-open table's RAM and the packet store's data RAM take
   their inputs from registered copies of at most 16 tiles each; those copies still drive up to about
-  128 flip-flop inputs, and synthesis keeps them apart only through a keep attribute. mly_reasm has
-  no synthesis figure (see *Synthesis*). mly_out applies a new queue count one cycle late, which is safe only
+  128 flip-flop inputs, and synthesis keeps them apart only through a keep attribute. mly_out applies a new queue count one cycle late, which is safe only
   because the configuration changes while the unit is idle.
 - **Sign-off.** `make pnr` is not met for any unit. mly_host, the only unit laid out, fails hold
   after the flow's repair (-156 ps and -162,249 ps in total at the fast corner, from input ports
@@ -580,9 +617,8 @@ a reading of the code, with its reason.
   `i_evt`), so its routed slack and router DRC count are not known. The flow's own hold settings
   (`HOLD_SLACK_MARGIN`, a second `repair_timing`) and a wider floorplan were not tried for lack of
   time. No other unit and not the whole block has been laid out. On the figures of the synthesis
-  table, `make synth` fails for mly_ftab (-86 ps) and mly_ctxm (-213 ps) on this landing's RTL,
-  mly_reasm (-3,843 ps) on the previous landing's RTL, and mly_ctxm_ift (-209 ps, seven landings
-  before). The
+  table, `make synth` fails for mly_ftab (-86 ps), mly_ctxm (-213 ps) and mly_reasm (-2,653 ps)
+  on this landing's RTL, and mly_ctxm_ift (-209 ps, seven landings before). The
   gate-level checks ran on mly_host's synthesized netlist only.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
