@@ -1,7 +1,8 @@
 // Stages 2 and 3 of the out-of-order path. Stage 2 rebases the buffered ranges, the segment and
-// the acknowledgment to rcv_nxt and settles drops at the window and at the quota. Stage 3 makes
-// the range decision, works out the blocks the segment still needs and registers everything the
-// last stage and the units behind it use.
+// the acknowledgment to rcv_nxt, settles drops at the window and at the quota and counts the lines
+// an overlap compare would read. Stage 3 makes the range decision, works out the blocks the segment
+// still needs and registers everything the last stage and the units behind it use. For an item
+// that goes to the compare, the last stage sees the outcome of a retire alone instead.
 module mly_reasm_decide
   import mly_pkg::*;
   import mly_reasm_pkg::*;
