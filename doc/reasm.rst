@@ -33,27 +33,36 @@ Pipeline
    * - accept
      - round-robin over the four engines, the park memory, the pass after a record load, the
        second pass of a segment after its allocations, the retire of a copied segment and the pass
-       after a compare; an engine item whose flow waits goes to the park memory instead; read of
-       the slot state RAM, the decision rows of both directions and the flow row
+       after a compare; an engine item whose flow waits goes to the park memory instead
+   * - read (0)
+     - read of the slot state RAM, the decision rows of both directions and the flow row, each
+       RAM piece from its own registered copy of the slot address
    * - 1
      - picks the position to trust (the one kept in the slot, or the engine's for a fresh segment
        or a direction just loaded), takes the rows of a load in place of the RAM's, sends the item
        to the record load when its flow's record is not on chip, computes ``seq - rcv_nxt``
    * - 2
      - rebases every range, the segment and the acknowledgment to ``rcv_nxt``, clamped to the
-       window
+       window; the overlaps with buffered bytes and the lines a compare of them would read, and the
+       lookup of an earlier compare's outcome
    * - 3
-     - range decision (``mly_reasm_range``), the blocks the segment still needs and the room
-       check; read of the index rows of both directions
+     - compare decision, and the range decision (``mly_reasm_range``) made as if the item did not
+       go to the compare; the blocks the segment still needs and the room check; read of the index
+       rows of both directions
    * - 4
-     - result for the engine, writes of the slot rows, jobs for allocation, copy and compare
+     - for an item that went to the compare, the outcome of a retire alone in place of the range
+       decision; result for the engine, writes of the slot rows, jobs for allocation, copy and
+       compare
 
-No item is taken while an item of the same flow is in stages 1 to 4, because the last stage
-writes what the next item reads. An engine item that meets one is parked, and it is offered again
-when that item leaves stage 4, so back-to-back items of one flow are taken about six cycles apart,
+No item is taken while an item of the same flow is in the read stage or stages 1 to 4, because the
+last stage writes what the next item reads and the locks it sets are seen at acceptance only in
+the next cycle. An engine item that meets one is parked, and it is offered again when that item
+leaves stage 4, so back-to-back items of one flow are taken about seven cycles apart,
 while other flows go on every cycle. Each engine has a result queue of four entries
 (``RES_DEPTH``), and an item is taken only while its engine's queue and the job queues behind the
-pipeline have room for everything in flight, so stage 4 never stalls.
+pipeline have room for everything in flight, so stage 4 never stalls. The record load, allocation
+and record write units take at most one job per item and hold five jobs each, one for every stage
+from the read stage to stage 4, so they hold up acceptance only once they have work queued.
 
 A data segment that also carries an acknowledgment is taken twice when the other direction holds
 ranges or has an item in the pipeline: first as an acknowledgment of that direction, without a
@@ -84,8 +93,10 @@ direction. The part that carries the retire always goes last.
    * - ``mly_reasm_share``
      - flows and packet-store cells held by waiting and parked items, and the share flag
    * - ``mly_reasm_slots``
-     - slot RAMs: reads at acceptance and in stage 3, the rows of a record load, the writes of
+     - slot RAMs: reads in the read stage and in stage 3, the rows of a record load, the writes of
        stage 4, the buffering bit of each direction and the reads of a write-back
+   * - ``mly_reasm_rows``
+     - one slot RAM in pieces, each with registered copies of its addresses
    * - ``mly_reasm_decide``
      - stages 2 and 3: rebasing, window and quota settling, the range decision and the blocks a
        segment still needs
@@ -114,7 +125,10 @@ Slots
 
 A slot's rows are split over five RAMs of 256 words by the stage that reads them. Stage 4 writes
 every row its item changes, and items of one flow are spaced so that the next one reads what the
-last one wrote.
+last one wrote. Each RAM is built of pieces of at most 16 macro tiles (``mly_reasm_rows``), and
+every piece registers its own copy of the read and write addresses from the stage before, so no
+address net drives more than one piece. This is why the rows read after acceptance are read in a
+stage of their own, and the index rows are named in stage 2 for the read in stage 3.
 
 .. list-table::
    :header-rows: 1
@@ -123,7 +137,7 @@ last one wrote.
      - read
      - contents
    * - decision row, one RAM per direction
-     - at acceptance
+     - read stage
      - the eight ranges with their FIN, conflict mark and timestamp, the range count,
        ``hole_since``, ``processed`` and the untracked mark, the valid bit of each slice, the
        blocks the direction holds, and whether it was just loaded (about 1,150 bits)
@@ -132,7 +146,7 @@ last one wrote.
      - the data block and copy-failed mark of each slice, the index block, ``window_base`` and the
        sender charged for the direction's blocks (about 1,530 bits)
    * - flow row
-     - at acceptance
+     - read stage
      - the reassembly record's block and the sender charged for it
 
 Of the slot state, only two things are flip-flops: a buffering bit per direction (512), which acceptance reads to
@@ -315,7 +329,7 @@ direction is freed when the direction empties. Both frees carry the source that 
 block.
 
 ``mly_reasm_meta`` writes the blocks through ``SB_WRITE``, one line per request, from a queue of
-four jobs. Each job carries the ranges, the blocks and the sources it writes, as stage 4 left them.
+five jobs. Each job carries the ranges, the blocks and the sources it writes, as stage 4 left them.
 A direction waits while a job of it is queued, so the writes of one direction go out in order and
 the write-back comes after them. The writes are:
 
@@ -348,7 +362,7 @@ period whose flow has a record leaves the pipeline after its first pass, changin
 waits in ``mly_reasm_load`` while its flow is locked. The load reads the four lines of the record
 (``SB_READ``), then the four lines of the index block of every direction whose ``range_count`` is
 not zero. The item then goes through the pipeline again with the rows of its slot built from what
-was read, in place of the RAM's, and its stage 4 writes them like any update. Up to four loads
+was read, in place of the RAM's, and its stage 4 writes them like any update. Up to five loads
 (``LOAD_DEPTH``) are in flight, and their reads are answered in request order. Loads are offered in
 order, and one at a time is in the pipeline, because the rows come from the load at the head. A
 data item whose other direction may hold ranges in a record not loaded yet is taken in two parts,
@@ -387,9 +401,15 @@ them. An unreadable record is freed with ``keep_charge`` set, because only the r
 which sender was charged for it, so mly_sbuf leaves the prefix counters alone and that sender stays
 charged for one block until reset. The pass of an item whose load left no direction always sends a
 summary, with ``rrec_valid`` clear, even when the item would send none otherwise (an age check,
-an eviction, a pure acknowledgment or the acknowledgment part of a data segment). The flow record
-then never names a record that went back to the pool, so no later load reads a block that another
-flow may hold.
+an eviction or a pure acknowledgment). The flow record then never names a record that went back to
+the pool, so no later load reads a block that another flow may hold.
+
+The acknowledgment part of a data segment is the exception. Its data part, whose last pass always
+sends a summary, clears ``rrec_valid`` instead. Such a summary would carry the other direction's
+``rcv_nxt`` as the engine sent it with the segment. When the engine does not buffer that direction,
+it takes the direction's in-order segments itself while the load is out, and the summary would then
+set its ``rcv_nxt`` back. Before this rule, four of 25 seeds of ``+test=drain +loadfail=20`` failed
+that way.
 
 For example, a flow buffers ``[300, 700)`` in direction 0 and ``[500, 600)`` in direction 1 and
 drains, and its next item loads the record. If the record read fails, the record goes back to the
@@ -412,6 +432,12 @@ cover. A segment that finds fewer tokens than it needs is not compared (``CNT_CM
 no conflict event, and is handled by the overlap policy as if its bytes were equal. For example, a
 segment of 1,460 bytes inside a buffered range covers 23 or 24 lines, so after a quiet spell two
 such segments are compared at once and a third right behind them is skipped.
+
+The lines are counted per range in stage 2, so the tokens are checked early in stage 3. The range
+decision does not wait for that check. It is made as if the segment were not compared, and an item
+that goes to the compare has it replaced in stage 4 by what a retire alone decides: the ranges and
+their count as they were, and no record, advance, allocation or drop. Registered copies of the
+compare decision, one for every 16 bits they select, make that choice.
 
 A data segment whose bytes overlap a buffered range and that finds its tokens leaves the pipeline
 after its first pass and waits in ``mly_reasm_cmp``, which changes nothing in the slot. The overlapping
@@ -534,7 +560,8 @@ must be answered without ``lost`` unless the run fails write-backs (``+wberr``),
 drops the flow's ranges in the model. With ``+loadfail`` the first item after a drain makes the
 record read fail for that share of the loads, every read of that block fails until it is freed,
 and the model drops the flow's ranges before that item. When a load leaves no direction, the
-model expects a summary with ``rrec_valid`` clear from the item that made the load.
+model expects a summary with ``rrec_valid`` clear from the item that made the load, or from the
+data part when the load was made by an acknowledgment part.
 
 Compares are answered 2 to 60 cycles late (with ``+cmpdelay``, that many cycles late) from the block
 bytes at that time, each after every write accepted before it, and fail when they cover a line whose
@@ -667,22 +694,22 @@ Commands are 2 % of the items in the other runs. With assertions on (``make unit
 Limitations
 -----------
 
-* The waiting items stay in their units (four record loads, four allocations of which one is
+* The waiting items stay in their units (five record loads, five allocations of which one is
   asked at a time, eight compares), not in a wait memory of 256 entries. While a unit is full, an
   item that may need it waits at acceptance, and so do the engines behind it. Compares and loads of
   different flows are in flight together; allocations are asked for one segment at a time.
 * Back-to-back items of one flow are not forwarded from stage 4, so every item that follows
-  another of its flow within five cycles is parked and replayed.
+  another of its flow within six cycles is parked and replayed.
 * A parked slot is offered one item per pass through stage 4, so a flow whose items arrive faster
-  than one in six cycles keeps its list until they slow down.
+  than one in seven cycles keeps its list until they slow down.
 * Nothing bounds the parked items until the engines drop segments for the share. When the park
   memory is full, an engine item that must be parked holds up its whole engine queue, including
   items of flows that do not wait.
 * The heads and tails of the park lists, the queued and part-done bits of each slot and the links
   are flip-flops (about 5,000), as are the held buffering bits (512).
 * A result carries the whole index of its direction (1,344 bits) through a return queue of four
-  flip-flop entries per engine, and the record load keeps the record and both index blocks of four
-  loads in flip-flops. The write-back keeps the rows it read (about 5,500 bits) in flip-flops.
+  entries per engine, a RAM behind an output stage of two flip-flop entries, and the record load
+  keeps the record and both index blocks of five loads in flip-flops. The write-back keeps the rows it read (about 5,500 bits) in flip-flops.
 * The index blocks of a loaded direction are read whole at the load, four lines each, rather than
   the lines in use, and the drain waits for the write-back's answers.
 * A direction waits while copies into its blocks are out, so a flow that buffers one segment after

@@ -43,22 +43,24 @@ module mly_reasm
 
   localparam int unsigned STAGES = 4;
   localparam int unsigned RES_CNT_W = $clog2(RES_DEPTH + 1);
-  localparam int unsigned ALLOC_DEPTH = 4;
+  // The units that take one job per item have room for the five items in flight
+  localparam int unsigned ALLOC_DEPTH = 5;
   localparam int unsigned COPY_DEPTH = 8;
-  localparam int unsigned META_DEPTH = 4;
+  localparam int unsigned META_DEPTH = 5;
   localparam int unsigned COPY_WRITES = 16;
   localparam int unsigned CMP_DEPTH = 8;
-  localparam int unsigned LOAD_DEPTH = 4;
+  localparam int unsigned LOAD_DEPTH = 5;
   localparam int unsigned WB_WAITS = 4;
   // Every parked frame holds at least one of the default share's 256 cells. The rest covers the
   // items in the engine queues when the share fills and commands, which hold no cell.
   localparam int unsigned PARK_DEPTH = 256 + 64;
 
-  // Pipeline registers. The later stages read only some fields of the item.
+  // Pipeline registers, from the read stage (0) to the last. The later stages read only some
+  // fields of the item.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [STAGES:1] valid_r;
-  ritem_t [STAGES:1] item_r;
-  logic [STAGES:1][STATE_ADDR_W-1:0] addr_r;
+  logic [STAGES:0] valid_r;
+  ritem_t [STAGES:0] item_r;
+  logic [STAGES:0][STATE_ADDR_W-1:0] addr_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Stage 2 inputs
@@ -72,7 +74,7 @@ module mly_reasm
   logic s2_buffered_r;
   logic s2_other_r;
   logic s2_load_r;
-  logic [STAGES:1] fill_pass_r;
+  logic [STAGES:0] fill_pass_r;
 
   // Stage 3 and 4 inputs, registered in mly_reasm_decide
   logic s4_untracked_r;
@@ -114,11 +116,8 @@ module mly_reasm
   logic s4_trimmed_r;
   logic s4_allocate_r;
   logic s4_cmp_r;
-  logic [RANGE_W-1:0] s3_count_r;
-  logic [MAX_RANGES-1:0][REL_W-1:0] s3_start_rel_r;
-  logic [MAX_RANGES-1:0][REL_W-1:0] s3_stop_rel_r;
-  logic [REL_W-1:0] s3_piece_start_r;
-  logic [REL_W-1:0] s3_piece_stop_r;
+  logic s3_overlap_r;
+  logic [MAX_RANGES-1:0][CMP_LINES_W-1:0] s3_lines_r;
 
   // Slot state and rows
   logic state_we;
@@ -281,7 +280,6 @@ module mly_reasm
   logic s3_compare;
   logic s3_compare_skip;
   logic s4_compare_skip_r;
-  logic [15:0] s3_off_r;
   logic s3_differ;
   logic cmp_conflict;
   logic cmp_rq_valid;
@@ -334,8 +332,6 @@ module mly_reasm
       .i_cmp_item        (cmp_cand),
       .i_cmp_addr        (cmp_cand_addr),
       .o_cmp_take        (cmp_take),
-      .i_stage_valid     (valid_r),
-      .i_stage_addr      (addr_r),
       .i_s4_item         (item_r[4]),
       .i_s4_load         (s4_load_r),
       .i_s4_in_path      (s4_in_path_r),
@@ -432,11 +428,8 @@ module mly_reasm
       .i_s3_compare     (s3_compare),
       .i_s3_differ      (s3_differ),
       .o_s3_data        (s3_data),
-      .o_s3_count       (s3_count_r),
-      .o_s3_start_rel   (s3_start_rel_r),
-      .o_s3_stop_rel    (s3_stop_rel_r),
-      .o_s3_piece_start (s3_piece_start_r),
-      .o_s3_piece_stop  (s3_piece_stop_r),
+      .o_s3_overlap     (s3_overlap_r),
+      .o_s3_lines       (s3_lines_r),
       .o_s4_untracked   (s4_untracked_r),
       .o_s4_load        (s4_load_r),
       .o_s4_time        (s4_time_r),
@@ -576,22 +569,21 @@ module mly_reasm
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[STAGES-1:1], take};
+      valid_r <= {valid_r[STAGES-1:0], take};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    item_r[1] <= accept_item;
-    addr_r[1] <= accept_addr;
-    for (int stage = 2; stage <= STAGES; stage++) begin
+    item_r[0] <= accept_item;
+    addr_r[0] <= accept_addr;
+    for (int stage = 1; stage <= STAGES; stage++) begin
       item_r[stage] <= item_r[stage-1];
       addr_r[stage] <= addr_r[stage-1];
     end
   end
 
-  // Stream offset of rcv_nxt in stage 3, and a compare skipped for lack of tokens
+  // A compare skipped for lack of tokens
   always_ff @(posedge i_clk) begin
-    s3_off_r <= s2_off_r[15:0];
     s4_compare_skip_r <= s3_compare_skip;
   end
 
@@ -600,7 +592,7 @@ module mly_reasm
     if (!i_rst_n) begin
       fill_pass_r <= '0;
     end else begin
-      fill_pass_r <= {fill_pass_r[STAGES-1:1], load_take};
+      fill_pass_r <= {fill_pass_r[STAGES-1:0], load_take};
     end
   end
 
@@ -675,14 +667,10 @@ module mly_reasm
   ) u_cmp (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_s2_addr(addr_r[2]),
       .i_s3_data(s3_data),
-      .i_s3_addr(addr_r[3]),
-      .i_s3_count(s3_count_r),
-      .i_s3_start_rel(s3_start_rel_r),
-      .i_s3_stop_rel(s3_stop_rel_r),
-      .i_s3_piece_start(s3_piece_start_r),
-      .i_s3_piece_stop(s3_piece_stop_r),
-      .i_s3_base(s3_off_r),
+      .i_s3_overlap(s3_overlap_r),
+      .i_s3_lines(s3_lines_r),
       .o_s3_compare(s3_compare),
       .o_s3_skip(s3_compare_skip),
       .o_s3_differ(s3_differ),
@@ -760,7 +748,8 @@ module mly_reasm
       .o_s2_blocks         (s2_blocks),
       .o_s2_other_blocks   (s2_other_blocks),
       .o_s2_hole_since     (s2_hole_since),
-      .i_s3_valid          (valid_r[3]),
+      .i_s2_valid          (valid_r[2]),
+      .i_s2_slot           (addr_r[2][STATE_ADDR_W-1:1]),
       .i_s3_slot           (addr_r[3][STATE_ADDR_W-1:1]),
       .i_s4_valid          (valid_r[4]),
       .i_s4_item           (item_r[4]),
@@ -915,7 +904,7 @@ module mly_reasm
   // A slot is idle for its write-back once no item, job or lock of it is left
   always_comb begin
     wb_idle = 1'b1;
-    for (int stage = 1; stage <= STAGES; stage++) begin
+    for (int stage = 0; stage <= STAGES; stage++) begin
       if (valid_r[stage] && addr_r[stage][STATE_ADDR_W-1:1] == wb_slot) begin
         wb_idle = 1'b0;
       end
