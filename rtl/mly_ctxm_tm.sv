@@ -37,7 +37,11 @@ module mly_ctxm_tm
   logic free_valid;
   logic free_ready;
   logic [SLOT_W-1:0] free_head;
-  logic [$clog2(SLOTS + 1)-1:0] free_count;
+  logic head_load;
+  logic head_valid_r;
+  logic [SLOT_W-1:0] head_r;
+  logic [SLOT_W-1:0] head_waddr_r;
+  logic [CNT_W-1:0] free_count_r;
   logic [DESC_W-1:0] rd_data;
 
   // Free list, filled once after reset
@@ -66,14 +70,41 @@ module mly_ctxm_tm
       .o_ready(free_ready),
       .i_data (free_push_slot),
       .o_valid(free_valid),
-      .i_ready(i_park_valid),
+      .i_ready(head_load),
       .o_data (free_head),
-      .o_count(free_count)
+      .o_count()
   );
 
-  assign o_park_slot  = free_head;
+  // Head of the free list. The list's read mux feeds these registers only, because a park decides
+  // late and its slot drives the write address of every descriptor RAM tile. The tiles get a copy
+  // of their own.
+  assign head_load = free_valid && (!head_valid_r || i_park_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+      free_count_r <= '0;
+    end else begin
+      if (head_load) begin
+        head_valid_r <= 1'b1;
+      end else if (i_park_valid) begin
+        head_valid_r <= 1'b0;
+      end
+      free_count_r <= free_count_r + CNT_W'(free_push) - CNT_W'(i_park_valid);
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (head_load) begin
+      head_r <= free_head;
+      head_waddr_r <= free_head;
+    end
+  end
+
+  assign o_park_slot  = head_r;
   assign o_init_done  = !init_busy_r;
-  assign o_free_count = CNT_W'(free_count);
+  assign o_free_count = free_count_r;
 
   // Links
   mly_ram_1r1w #(
@@ -83,7 +114,7 @@ module mly_ctxm_tm
       .i_clk  (i_clk),
       .i_we   (i_park_valid && i_link_valid),
       .i_waddr(i_link_tail),
-      .i_wdata(free_head),
+      .i_wdata(head_r),
       .i_re   (i_rel_valid),
       .i_raddr(i_rel_slot),
       .o_rdata(o_rel_next)
@@ -96,7 +127,7 @@ module mly_ctxm_tm
   ) u_desc (
       .i_clk  (i_clk),
       .i_we   (i_park_valid),
-      .i_waddr(free_head),
+      .i_waddr(head_waddr_r),
       .i_wdata(i_park_desc),
       .i_re   (i_rel_valid || i_peek),
       .i_raddr(i_rel_slot),
@@ -109,7 +140,7 @@ module mly_ctxm_tm
   // No slot is handed out twice or returned to a full list
   a_park_has_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_park_valid |-> free_valid && !init_busy_r);
+    i_park_valid |-> head_valid_r && !init_busy_r);
   a_free_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_valid |-> free_ready);
   a_peek_alone :
@@ -127,20 +158,22 @@ module mly_ctxm_tm
         used_r[i_rel_slot] <= 1'b0;
       end
       if (i_park_valid) begin
-        used_r[free_head] <= 1'b1;
+        used_r[head_r] <= 1'b1;
       end
     end
   end
 
   a_slot_not_duplicated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_park_valid |-> !used_r[free_head] || (i_rel_valid && i_rel_slot == free_head));
+    i_park_valid |-> !used_r[head_r] || (i_rel_valid && i_rel_slot == head_r));
   a_slot_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_valid |-> used_r[i_rel_slot]);
   a_slot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_busy_r |-> 32'($countones(
       used_r
-  )) + 32'(free_count) == SLOTS);
+  )) + 32'(free_count_r) == SLOTS);
+  a_head_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid_r |-> head_waddr_r == head_r);
 `endif
 
 endmodule
