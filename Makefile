@@ -195,6 +195,7 @@ endef
 # of it. Anything but a pass fails the target: a counterexample, an undecided induction, an error
 # or the time limit.
 PROOFS := sbuf_pool sbuf_quota pstore ftab_inq.registered ftab_inq.pop ctxm_cells.cells2 fifo.flops_d2 fifo.flops_d5 fifo.ram_d4 fifo.ram_d5 \
+  fifo.queue_d4 fifo.queue_d5 \
   reasm_range.records reasm_range.buffered \
   reasm_range.piece reasm_range.made reasm_range.sources reasm_range.ranges reasm_range.rules
 PROOF_TIMEOUT := 480

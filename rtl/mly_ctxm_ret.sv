@@ -70,7 +70,7 @@ module mly_ctxm_ret
       && !(i_p7_valid && (i_p7_engine == i_rel_engine));
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_disp
-    mly_fifo #(
+    mly_ctxm_queue #(
         .WIDTH($bits(dispatch_t)),
         .DEPTH(DISP_DEPTH)
     ) u_disp (

@@ -116,7 +116,7 @@ module mly_ctxm_treq
   assign req_push = p4_push_r || o_drain_acc;
   assign o_count = queued + CNT_W'(p4_push_r);
 
-  mly_fifo #(
+  mly_ctxm_queue #(
       .WIDTH($bits(ftab_req_t)),
       .DEPTH(DEPTH)
   ) u_req (

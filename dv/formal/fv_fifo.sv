@@ -1,9 +1,10 @@
-// Proof harness of mly_fifo and mly_fifo_ram
+// Proof harness of mly_fifo, mly_fifo_ram and mly_ctxm_queue
 module fv_fifo #(
     parameter bit RAM = 1'b0,
+    parameter bit QUEUE = 1'b0,
     parameter int unsigned DEPTH = 4,
     parameter int unsigned WIDTH = 4,
-    localparam int unsigned CNT_W = RAM ? $clog2(DEPTH + 3) : $clog2(DEPTH + 1)
+    localparam int unsigned CNT_W = (RAM && !QUEUE) ? $clog2(DEPTH + 3) : $clog2(DEPTH + 1)
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
@@ -18,7 +19,22 @@ module fv_fifo #(
   logic [WIDTH-1:0] data;
   logic [CNT_W-1:0] count;
 
-  if (RAM) begin : g_ram
+  if (QUEUE) begin : g_queue
+    mly_ctxm_queue #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) dut (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_valid),
+        .o_ready(ready),
+        .i_data (i_data),
+        .o_valid(valid),
+        .i_ready(i_ready),
+        .o_data (data),
+        .o_count(count)
+    );
+  end else if (RAM) begin : g_ram
     mly_fifo_ram #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
@@ -98,14 +114,14 @@ module fv_fifo #(
     if (first_r) assume (!i_rst_n);
   end
 
-  // The properties. The RAM FIFO may show an empty head for one cycle while a read of its RAM is on
-  // the way, never longer.
+  // The properties. The RAM FIFOs may show an empty head for one cycle while a read of their RAM is
+  // on the way, never longer.
   always_comb begin
     if (i_rst_n) begin
       a_count : assert (count == held_r);
       a_ready : assert (ready == (32'(held_r) < DEPTH));
       a_valid_held : assert (!valid || held_r != '0);
-      a_valid_soon : assert (bubble_r <= (RAM ? 2'd1 : 2'd0));
+      a_valid_soon : assert (bubble_r <= ((RAM || QUEUE) ? 2'd1 : 2'd0));
       a_watched_order : assert (!(watch_r && pop && ahead_r == '0) || data == watch_data_r);
       a_watched_inside : assert (!watch_r || ahead_r < held_r);
     end
