@@ -1,9 +1,8 @@
 // Queue of wide entries in front of a port of the context manager (engine dispatches, table
-// requests): a RAM ring behind a two-entry output stage, as in mly_fifo_ram. Here the choice between
-// the RAM and the output stage is made from registers and the push alone, because the port's ready
-// arrives late and the RAM's write enable drives every tile. An entry that arrives while the output
-// stage is full goes through the RAM even when the head leaves in the same cycle, which costs at
-// most one empty cycle at the head.
+// requests): a RAM ring behind a two-entry output stage, as in mly_fifo_ram. Here the RAM's write
+// and read enables, which drive every tile, come from registers and the push alone, because the
+// port's ready arrives late. An entry that arrives while the output stage is full goes through the
+// RAM even when the head leaves in the same cycle, which costs at most one empty cycle at the head.
 module mly_ctxm_queue #(
     parameter  int unsigned WIDTH = 8,
     parameter  int unsigned DEPTH = 12,
@@ -28,6 +27,7 @@ module mly_ctxm_queue #(
   logic [WIDTH-1:0] ram_rdata;
   logic ram_push;
   logic ram_pop;
+  logic ram_read;
   logic ram_rd_pending_r;
 
   // Output stage
@@ -50,6 +50,10 @@ module mly_ctxm_queue #(
       ((ram_count_r != '0) || ram_rd_pending_r || out_valid_r[1]);
   assign ram_pop = i_rst_n && (ram_count_r != '0) && (out_fill < 2'd2);
 
+  // The oldest entry is read in every cycle the RAM holds one, so the tiles' read enables come from
+  // the count alone. The pop only moves the pointer and marks the read data as wanted.
+  assign ram_read = i_rst_n && (ram_count_r != '0);
+
   mly_ram_1r1w #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
@@ -58,7 +62,7 @@ module mly_ctxm_queue #(
       .i_we   (ram_push),
       .i_waddr(wr_ptr_r),
       .i_wdata(i_data),
-      .i_re   (ram_pop),
+      .i_re   (ram_read),
       .i_raddr(rd_ptr_r),
       .o_rdata(ram_rdata)
   );
