@@ -185,6 +185,7 @@ that the records of each result join from the item's `rcv_nxt` to the new one in
 | An allocation takes a free cell, a free walk returns an allocated cell, free and allocated cells add up to 512 per bank (full size) | mly_pstore | abc bmc3 | 8 cycles from reset | 50 s |
 | A followed entry leaves in order with its data, count and ready follow pushes and pops (depths 2 and 5) | mly_fifo | abc pdr | unbounded | 0 s, 4 s |
 | The same, and the head is never empty two cycles running while entries are held (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 1 s, 3 s |
+| The same as mly_fifo_ram, for the context manager's queue whose RAM enables never wait on the pop (depths 4 and 5) | mly_ctxm_queue | abc pdr | unbounded | 2 s, 4 s (run alone) |
 | An operation leaves a two-place queue of the flow table in order with its request and with its count of older operations of the other channel, less one for each that got its entry and never below zero. Its bucket shows in the place it holds, and place flags and ready follow pushes and pops, with ready taken from registers (the write-back queue) and with ready following the pop (the request queue), two tasks | mly_ftab_inq | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 8 s (earlier landing, one task; this landing's times are in `make formal`'s output) |
 | An allocation takes a free cell of an engine with the most free cells, and free and allocated cells add up to every cell, assuming that no two cells come back in one cycle (four engines of two cells; four cells per engine, task `cells4`, passed in 335 s outside `PROOFS`) | mly_ctxm_cells | abc pdr | unbounded | 2 s |
 | The records of one range decision of the out-of-order path start at `rcv_nxt`, follow each other without hole or overlap and end at the advance, with none when it is zero, so every position below the advance is covered exactly once. Every buffered byte and every byte of a kept piece is either delivered (buffered bytes from their blocks) or kept in a new range moved down by the advance, never both. Gaps cover only holes, and nothing is invented. New ranges are sorted, disjoint, never adjacent, above the new `rcv_nxt` and at most eight. Acknowledgment (also inside a hole), age, abandon and filler advances follow the hole rules. Positions up to 255, `rcv_nxt` and its offset at zero or 128 below their wrap | mly_reasm_range | smtbmc bitwuzla | every input (combinational, depth 1), seven tasks | 13 s to 202 s |
@@ -193,12 +194,13 @@ that the records of each result join from the item's `rcv_nxt` to the new one in
 
 A synthesis of the whole block (`make synth`) was not run in this landing. The last one, five
 landings ago, was stopped after 56 minutes at 11.6 GB of memory, still in Yosys's check after
-flattening, and the unit rows below add up to 3,763,878 cells (two parsers and four engines
+flattening, and the unit rows below of this landing's final RTL add up to 3,905,767 cells (two parsers and four engines
 counted, mly_ctxm_ift inside mly_ctxm), which a flat run on these machines' 24 GB is not expected
 to hold. The
 block is therefore synthesized unit by unit, as the requirements allow past 40,000 cells. Units are synthesized one at a time at full size with `syn/config.mk` and
 `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate maximum and minimum delays of
-1,111 ps and 20 ps on every port), and the netlist is timed at both corners before placement. The
+1,111 ps and 20 ps on every port, measured from the clock's arrival at the unit's own flip-flops),
+and the netlist is timed at both corners before placement. The
 worst slack column is setup at the slow corner (WC), and every row with a negative figure fails
 `make synth`.
 Port-to-port paths of a unit run get only 506 ps, so the register-to-register column is the one that
@@ -215,7 +217,9 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_ftab | 393,759 | 551,531 | +209 | +707 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ftab | 392,790 | 551,118 | -86 | -86 | this, before its timing cuts | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ftab | 397,042 | 561,570 | -114 | +204 | previous | `make synth UNIT=mly_ftab ABC_AREA=1` |
-| mly_ctxm | 701,545 | 422,549 | -213 | -213 | this, before its last change | `make synth UNIT=mly_ctxm ABC_AREA=1` |
+| mly_ctxm | 706,776 | 423,131 | -231 | -231 | this | `make synth UNIT=mly_ctxm ABC_AREA=1` |
+| mly_ctxm | 702,429 | 422,840 | -379 | +441 | this, before the queues read their RAM in every cycle | `make synth UNIT=mly_ctxm ABC_AREA=1` |
+| mly_ctxm | 699,900 | 422,429 | -156 | -156 | this, before the free-list head and the queues | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_ctxm | 645,202 | 414,386 | -1,065 | -1,065 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_reasm (hierarchical) | 1,127,848 | 286,922 | -2,653 | -2,653 | this | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
 | mly_reasm (hierarchical) | 1,066,182 | 278,042 | -3,823 | -3,823 | this, before its timing cuts | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
@@ -292,12 +296,35 @@ key RAM's address (-235 ps). The changes of this landing cut these paths:
 - The age walk's cache reads keep off every way that stage 4 could take, and the answer ports'
   ready signals come from registers.
 
-A synthesis of this landing's RTL, before its last change (the continuation job of a park onto a
-walk as it ends), gives 701,545 cells, 422,549 um2 and -213 ps, all of it register to register
-(+382 ps at BC, negative sum -54,827 ps against -12,192,524 before). Its worst paths end in the
-releaser's walk head in the in-flight table (-213 ps) and in the output stage of the engine
-dispatch queues (193 endpoints), and were not traced further (`make synth UNIT=mly_ctxm
-ABC_AREA=1`).
+A synthesis of this landing's RTL without the three changes below gives 699,900 cells, 422,429 um2
+and -156 ps (+390 ps at BC, negative sum -121,638 ps). Its worst paths ended in the releaser's walk
+head in the in-flight table (`u_ift.walk_head_r`). They were short in logic but went through the
+slot of a park, which came straight out of the transaction memory's 256-entry free-list mux and
+reached its 58 loads, among them the write address of all 50 descriptor RAM tiles, through one NAND2
+in 1,808 ps. The failing endpoints in the engine dispatch queues came from the engine's ready port
+(-43 ps at engine 3). In `mly_fifo_ram` the RAM's write enable depends on the pop, and it drove the
+42 tiles and then the output stage (703 ps on that net alone). The table request queue had the same
+path with 2 ps to spare. The changes:
+
+- The free list's head waits in registers, and the descriptor RAM's write address has a copy of its
+  own.
+- The engine dispatch queues and the table request queue are `mly_ctxm_queue`, which sends an entry
+  to the RAM whenever the output stage is full before the pop, at the cost of at most one empty
+  cycle at the head.
+- That queue reads its oldest RAM entry in every cycle the RAM holds one, so its tiles' read enables
+  come from the count. The pop only moves the pointer. In the first synthesis with the new queue
+  (702,429 cells, -379 ps, +441 ps register to register) the pop still drove the read enables,
+  through one inverter to 44 loads in 1,366 ps, from the ready port into the read pointer.
+
+The synthesis of the final RTL gives 706,776 cells, 423,131 um2 and -231 ps, all of it register to
+register (+404 ps at BC), and the negative sum drops from -121,638 ps to -2,322 ps over 18
+endpoints. Every failing endpoint is a RAM count or write pointer of an engine dispatch queue. The
+path runs from a drain's set copy in the cache (`fill_copy_r`) through the drain's decision, the
+releaser's check of its cell and the dispatch push into the queue's RAM push, which drives the write
+enables of its 44 tiles through one NOR2 in 1,362 ps before it reaches the counters. So mly_ctxm
+still misses 360 MHz after two landings of cuts. The next steps are a two-place queue for the
+releaser's cell return, so that its dispatch no longer waits on the drain, and a registered write
+stage in front of the queue's RAM, so that the push reaches the tiles from a register.
 
 mly_reasm was synthesized with its submodules apart (`SYNTH_HIERARCHICAL=1`), because a flat run
 with the area script had grown to 13.7 GB in ABC. The hierarchical run keeps each submodule's
@@ -638,7 +665,8 @@ a reading of the code, with its reason.
   with no DRC violation and meets setup at both corners, but misses hold at the fast corner by up to
   19 ps (-1,070 ps in total) after the flow's repair, which works on estimated parasitics (see
   *Layout and gate-level checks*). No other unit and not the whole block has been laid out. On the
-  figures of the synthesis table, `make synth` fails for mly_ctxm and mly_reasm. The gate-level checks ran
+  figures of the synthesis table, `make synth` fails for mly_ctxm (-231 ps) and mly_reasm
+  (-2,653 ps) on this landing's RTL. The gate-level checks ran
   on mly_host's netlists only.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
