@@ -54,7 +54,6 @@ rtl/mly_out_rdbuf.sv
 rtl/mly_out_align.sv
 rtl/mly_out_ovf.sv
 rtl/mly_out.sv
-rtl/mly_ctxm_queue.sv
 rtl/mly_ctxm_refs.sv
 rtl/mly_ctxm_ift.sv
 rtl/mly_ctxm_tm.sv

@@ -70,9 +70,10 @@ module mly_ctxm_ret
       && !(i_p7_valid && (i_p7_engine == i_rel_engine));
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_disp
-    mly_ctxm_queue #(
+    mly_fifo_ram #(
         .WIDTH($bits(dispatch_t)),
-        .DEPTH(DISP_DEPTH)
+        .DEPTH(DISP_DEPTH),
+        .LATE_READY(1'b1)
     ) u_disp (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),

@@ -116,9 +116,10 @@ module mly_ctxm_treq
   assign req_push = p4_push_r || o_drain_acc;
   assign o_count = queued + CNT_W'(p4_push_r);
 
-  mly_ctxm_queue #(
+  mly_fifo_ram #(
       .WIDTH($bits(ftab_req_t)),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .LATE_READY(1'b1)
   ) u_req (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -1,10 +1,15 @@
 // Valid/ready FIFO for large depths: storage in a 1R1W RAM wrapper, with a two-entry output stage so
-// the head is always registered and a pop every cycle is sustained.
+// the head is always registered and a pop every cycle is sustained. With LATE_READY the RAM's write
+// and read enables, which drive every tile, come from registers and the push alone, for a consumer
+// whose ready arrives late in the cycle. An entry that arrives while the output stage is full then
+// goes through the RAM even when the head leaves in the same cycle, which costs at most one empty
+// cycle at the head.
 module mly_fifo_ram #(
-    parameter  int unsigned WIDTH = 8,
-    parameter  int unsigned DEPTH = 512,
-    localparam int unsigned PTR_W = $clog2(DEPTH),
-    localparam int unsigned CNT_W = $clog2(DEPTH + 3)
+    parameter  int unsigned WIDTH      = 8,
+    parameter  int unsigned DEPTH      = 512,
+    parameter  bit          LATE_READY = 1'b0,
+    localparam int unsigned PTR_W      = $clog2(DEPTH),
+    localparam int unsigned CNT_W      = $clog2(DEPTH + 3)
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
@@ -24,6 +29,7 @@ module mly_fifo_ram #(
   logic [WIDTH-1:0] ram_rdata;
   logic ram_push;
   logic ram_pop;
+  logic ram_read;
   logic ram_rd_pending_r;
 
   // Output stage, two entries
@@ -43,11 +49,16 @@ module mly_fifo_ram #(
   assign out_fill = 2'(out_valid_r[0]) + 2'(out_valid_r[1]) + 2'(ram_rd_pending_r) - 2'(out_pop);
 
   // Data goes to the RAM whenever the RAM holds or is reading older data, or the output stage is
-  // full. The RAM is left alone in reset, where the count and pointers are not yet defined at the
-  // first edge.
+  // full (before this cycle's pop with LATE_READY). The RAM is left alone in reset, where the count
+  // and pointers are not yet defined at the first edge.
   assign ram_push = i_rst_n && i_valid && o_ready &&
-      ((ram_count_r != '0) || ram_rd_pending_r || (out_fill == 2'd2));
+      ((ram_count_r != '0) || ram_rd_pending_r ||
+       (LATE_READY ? out_valid_r[1] : (out_fill == 2'd2)));
   assign ram_pop = i_rst_n && (ram_count_r != '0) && (out_fill < 2'd2);
+
+  // With LATE_READY the oldest entry is read in every cycle the RAM holds one, so the tiles' read
+  // enables come from the count alone. The pop only moves the pointer and marks the data as wanted.
+  assign ram_read = LATE_READY ? (i_rst_n && (ram_count_r != '0)) : ram_pop;
 
   mly_ram_1r1w #(
       .WIDTH(WIDTH),
@@ -57,7 +68,7 @@ module mly_fifo_ram #(
       .i_we   (ram_push),
       .i_waddr(wr_ptr_r),
       .i_wdata(i_data),
-      .i_re   (ram_pop),
+      .i_re   (ram_read),
       .i_raddr(rd_ptr_r),
       .o_rdata(ram_rdata)
   );
@@ -129,7 +140,7 @@ module mly_fifo_ram #(
 `ifndef SYNTHESIS
   a_order_direct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    direct |-> (ram_count_r == '0) && !ram_rd_pending_r);
+    direct |-> (ram_count_r == '0) && !ram_rd_pending_r && !(LATE_READY && out_valid_r[1]));
   a_out_stage_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fill && out_valid_r[1] && !out_pop));
   a_out_stable :
@@ -139,6 +150,8 @@ module mly_fifo_ram #(
   ));
   a_total_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(total_r) <= DEPTH);
+  a_ram_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ram_count_r) <= DEPTH);
 
   // One entry at a time is followed from push to pop, as in the proof
   logic push;

@@ -1,10 +1,10 @@
-// Proof harness of mly_fifo, mly_fifo_ram and mly_ctxm_queue
+// Proof harness of mly_fifo and mly_fifo_ram, the latter also with LATE_READY
 module fv_fifo #(
     parameter bit RAM = 1'b0,
     parameter bit QUEUE = 1'b0,
     parameter int unsigned DEPTH = 4,
     parameter int unsigned WIDTH = 4,
-    localparam int unsigned CNT_W = (RAM && !QUEUE) ? $clog2(DEPTH + 3) : $clog2(DEPTH + 1)
+    localparam int unsigned CNT_W = (RAM || QUEUE) ? $clog2(DEPTH + 3) : $clog2(DEPTH + 1)
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
@@ -20,9 +20,10 @@ module fv_fifo #(
   logic [CNT_W-1:0] count;
 
   if (QUEUE) begin : g_queue
-    mly_ctxm_queue #(
+    mly_fifo_ram #(
         .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .DEPTH(DEPTH),
+        .LATE_READY(1'b1)
     ) dut (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),

@@ -4,7 +4,6 @@ rtl/mly_fifo.sv
 rtl/mly_fifo_ram.sv
 rtl/mly_rr_arb.sv
 rtl/mly_ctxm_pkg.sv
-rtl/mly_ctxm_queue.sv
 rtl/mly_ctxm_refs.sv
 rtl/mly_ctxm_ift.sv
 rtl/mly_ctxm_tm.sv

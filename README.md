@@ -185,7 +185,7 @@ that the records of each result join from the item's `rcv_nxt` to the new one in
 | An allocation takes a free cell, a free walk returns an allocated cell, free and allocated cells add up to 512 per bank (full size) | mly_pstore | abc bmc3 | 8 cycles from reset | 50 s |
 | A followed entry leaves in order with its data, count and ready follow pushes and pops (depths 2 and 5) | mly_fifo | abc pdr | unbounded | 0 s, 4 s |
 | The same, and the head is never empty two cycles running while entries are held (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 1 s, 3 s |
-| The same as mly_fifo_ram, for the context manager's queue whose RAM enables never wait on the pop (depths 4 and 5) | mly_ctxm_queue | abc pdr | unbounded | 2 s, 4 s (run alone) |
+| The same with `LATE_READY`, whose RAM enables never wait on the pop, as the context manager's dispatch and table request queues use it (depths 4 and 5) | mly_fifo_ram | abc pdr | unbounded | 2 s, 3 s (run alone) |
 | An operation leaves a two-place queue of the flow table in order with its request and with its count of older operations of the other channel, less one for each that got its entry and never below zero. Its bucket shows in the place it holds, and place flags and ready follow pushes and pops, with ready taken from registers (the write-back queue) and with ready following the pop (the request queue), two tasks | mly_ftab_inq | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 8 s (earlier landing, one task; this landing's times are in `make formal`'s output) |
 | An allocation takes a free cell of an engine with the most free cells, and free and allocated cells add up to every cell, assuming that no two cells come back in one cycle (four engines of two cells; four cells per engine, task `cells4`, passed in 335 s outside `PROOFS`) | mly_ctxm_cells | abc pdr | unbounded | 2 s |
 | The records of one range decision of the out-of-order path start at `rcv_nxt`, follow each other without hole or overlap and end at the advance, with none when it is zero, so every position below the advance is covered exactly once. Every buffered byte and every byte of a kept piece is either delivered (buffered bytes from their blocks) or kept in a new range moved down by the advance, never both. Gaps cover only holes, and nothing is invented. New ranges are sorted, disjoint, never adjacent, above the new `rcv_nxt` and at most eight. Acknowledgment (also inside a hole), age, abandon and filler advances follow the hole rules. Positions up to 255, `rcv_nxt` and its offset at zero or 128 below their wrap | mly_reasm_range | smtbmc bitwuzla | every input (combinational, depth 1), seven tasks | 13 s to 202 s |
@@ -308,9 +308,9 @@ path with 2 ps to spare. The changes:
 
 - The free list's head waits in registers, and the descriptor RAM's write address has a copy of its
   own.
-- The engine dispatch queues and the table request queue are `mly_ctxm_queue`, which sends an entry
-  to the RAM whenever the output stage is full before the pop, at the cost of at most one empty
-  cycle at the head.
+- The engine dispatch queues and the table request queue are `mly_fifo_ram` with `LATE_READY`, which
+  sends an entry to the RAM whenever the output stage is full before the pop, at the cost of at most
+  one empty cycle at the head.
 - That queue reads its oldest RAM entry in every cycle the RAM holds one, so its tiles' read enables
   come from the count. The pop only moves the pointer. In the first synthesis with the new queue
   (702,429 cells, -379 ps, +441 ps register to register) the pop still drove the read enables,
