@@ -370,14 +370,6 @@ stimulus seeds 2 to 4 of `top.29`, the read stage alone moved the rate by -0.005
 both testbench builds). On the last RTL, `top.78` takes 251,628 cycles (257,111 before) held off
 3,527 beats (3,642), and `top.91` is held off 2,069 beats (2,250).
 
-A first synthesis of mly_tcpt with the end
-slots was stopped for lack of memory at 12.8 GB in Yosys's memory pass, because the slots were then
-an array of structures written field by field, which Yosys took for a memory with 32 write ports.
-The slots are now one packed vector, and the row above is of that RTL.
-A coarse Yosys pass of mly_ctxm_ift alone (`synth -run :fine`, then `stat`) gives it 22,829 cells
-before its parked lists and reference counts moved to register files and 18,131 after, or 162,116
-and 74,620 single-bit cells after `techmap` (no ABC).
-
 The half-open table's RAM and the packet store's data RAM take address, data and enables from
 registered copies that drive at most 16 tiles each (`READ_LATENCY` 3 of the RAM wrapper). mly_key's
 worst path runs from the command input `i_cmd` into a write of its ring's macros (port to
