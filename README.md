@@ -216,7 +216,8 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_ftab | 393,759 | 551,531 | +209 | +707 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ftab | 392,790 | 551,118 | -86 | -86 | this, before its timing cuts | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ftab | 397,042 | 561,570 | -114 | +204 | previous | `make synth UNIT=mly_ftab ABC_AREA=1` |
-| mly_ctxm | 706,776 | 423,131 | -231 | -231 | this | `make synth UNIT=mly_ctxm ABC_AREA=1` |
+| mly_ctxm | 691,838 | 421,959 | +310 | +504 | this | `make synth UNIT=mly_ctxm ABC_AREA=1` |
+| mly_ctxm | 706,776 | 423,131 | -231 | -231 | this, with its queue as a module of its own | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_ctxm | 702,429 | 422,840 | -379 | +441 | this, before the queues read their RAM in every cycle | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_ctxm | 699,900 | 422,429 | -156 | -156 | this, before the free-list head and the queues | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_ctxm | 645,202 | 414,386 | -1,065 | -1,065 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
@@ -315,15 +316,19 @@ path with 2 ps to spare. The changes:
   (702,429 cells, -379 ps, +441 ps register to register) the pop still drove the read enables,
   through one inverter to 44 loads in 1,366 ps, from the ready port into the read pointer.
 
-The synthesis of the final RTL gives 706,776 cells, 423,131 um2 and -231 ps, all of it register to
-register (+404 ps at BC), and the negative sum drops from -121,638 ps to -2,322 ps over 18
-endpoints. Every failing endpoint is a RAM count or write pointer of an engine dispatch queue. The
-path runs from a drain's set copy in the cache (`fill_copy_r`) through the drain's decision, the
-releaser's check of its cell and the dispatch push into the queue's RAM push, which drives the write
-enables of its 44 tiles through one NOR2 in 1,362 ps before it reaches the counters. So mly_ctxm
-still misses 360 MHz after two landings of cuts. The next steps are a two-place queue for the
-releaser's cell return, so that its dispatch no longer waits on the drain, and a registered write
-stage in front of the queue's RAM, so that the push reaches the tiles from a register.
+The queue first stood in a module of its own, and that RTL gave 706,776 cells, 423,131 um2 and
+-231 ps, all of it register to register (+404 ps at BC, negative sum -2,322 ps over 18 endpoints).
+Every failing endpoint was a RAM count or write pointer of an engine dispatch queue, behind a path
+from a drain's set copy in the cache (`fill_copy_r`) through the drain's decision, the releaser's
+check of its cell and the dispatch push into the queue's RAM push, which drove the write enables of
+its 44 tiles through one NOR2 in 1,362 ps. The queue logic was then folded into `mly_fifo_ram` as
+its `LATE_READY` option, with the same push, pop and read terms. The synthesis of that final RTL
+meets 360 MHz at both corners: 691,838 cells, 421,959 um2, +310 ps at WC (a port path, into
+`o_age_ready`), +414 ps at BC and +504 ps register to register, with the dispatch queues' counts at
++543 ps. Why two netlists of the same queue logic differ by 14,938 cells and 770 ps on those
+endpoints was not traced, so the dispatch push path may come back with other changes. A two-place
+queue for the releaser's cell return and a registered write stage in front of the queue's RAM would
+take it off the tiles' write enables.
 
 mly_reasm was synthesized with its submodules apart (`SYNTH_HIERARCHICAL=1`), because a flat run
 with the area script had grown to 13.7 GB in ABC. The hierarchical run keeps each submodule's
@@ -656,8 +661,8 @@ a reading of the code, with its reason.
   with no DRC violation and meets setup at both corners, but misses hold at the fast corner by up to
   19 ps (-1,070 ps in total) after the flow's repair, which works on estimated parasitics (see
   *Layout and gate-level checks*). No other unit and not the whole block has been laid out. On the
-  figures of the synthesis table, `make synth` fails for mly_ctxm (-231 ps) and mly_reasm
-  (-2,653 ps) on this landing's RTL. The gate-level checks ran
+  figures of the synthesis table, `make synth` fails for mly_reasm (-2,653 ps) on this
+  landing's RTL. The gate-level checks ran
   on mly_host's netlists only.
 - **Events.** The testbench compares memory-error events and queue-overflow events in the runs that
   make them (`+mem_events`, `+overflow_events`). Queue-overflow events are compared as a total of
@@ -692,7 +697,7 @@ a reading of the code, with its reason.
   costs area. Byte counters of the flow record are 34 bits and wrap after 16 GiB per direction.
   mly_tcpt.sv has about 870 lines, above the 600 aimed at. The item counts and end slots add a
   compare of four flow IDs and 64-bit gap sums to the decide stage of return items, and the engine
-  still meets 360 MHz register to register (+561 ps, synthesis table).
+  still meets 360 MHz register to register (+656 ps, synthesis table).
 - **Aging.** A flow live in an engine is judged on its older table copy, because engines are not
   walked, so it may get an age command every pass that does nothing. A flush completion can come
   before the flow-end event of a flow that an earlier packet or command left ending at a full queue.
