@@ -294,10 +294,11 @@ of its class, in the cycle after the descriptor enters the queue.
 
 The last header announced ends at byte 14 plus 4 per tag for an unknown EtherType, and 20 or 40
 bytes later for an IP EtherType with the wrong version. Otherwise it is the IP header (IHL times 4,
-at least 20) or the IPv6 chain as far as the walk went, and then the TCP header (data offset times 4,
-at least 20) or the 8-byte UDP header. When the walk stopped at a ninth extension header, the chain
-ends at that header's start, and when an extension header runs past the window, at that header's
-end.
+at least 20) or the IPv6 chain as far as the walk went, and then the TCP header (data offset times
+4, at least 20) or the 8-byte UDP header. A fragment announces nothing after its IPv4 header, and
+the IPv6 walk stops at a fragment header, whose start ends the chain. When the walk stopped at a
+ninth extension header, the chain ends at that header's start, and when an extension header runs
+past the window, at that header's end.
 
 Every frame whose last beat is accepted counts in ``CNT_RX0_FRAMES`` or ``CNT_RX1_FRAMES``, so that
 counter includes disabled frames.
