@@ -8,8 +8,9 @@ one entry in one of two tracking tables of 256 operations in flight, one for req
 write-backs. The entry number ``{table, index}`` is the AXI ID of every burst the operation sends,
 so bursts on both ports complete in any order. A lookup reads only the ways that
 can hold its flow, compares the full key of each way it reads, and takes one memory round trip
-whether it hits or misses. An insert is answered as soon as its read has chosen the way, and its
-write completes behind the answer. Operations on one bucket run in arrival order, and operations on
+whether it hits or misses. An insert chooses its way in that same round trip, from a directory of
+the bucket that every record carries, is answered at once, and its writes complete behind the
+answer. Operations on one bucket run in arrival order, and operations on
 different buckets overlap freely. A lookup of a bucket with a write-back in flight reads beside it
 and also takes one round trip. A request whose bucket is busy parks in its tracking entry, so it
 never holds up the requests behind it. A small table on chip remembers the places whose last write
@@ -44,13 +45,42 @@ A way is two 64-byte beats. Beat 0 is bits 511 to 0 of ``flow_rec_t`` and beat 1
 512. The table has ``2 ** cfg.table_log2`` buckets (16 to 4 Mi), and the bucket index of a request
 is masked to that size.
 
-The record's top byte (bits 1023 to 1016) holds only the pad bits above the record body,
-``valid`` and the upper bits of ``gen``. We use the lowest pad bit (bit 1023 with the present
-layout, where one pad bit is left) as the displaced bit: mly_ftab sets it when it puts a flow into a
-way other than its home way. A write-back (``FOP_WRITE``) never writes the top byte, because a
-write-back cannot change ``valid`` or ``gen``, and this keeps the displaced bit that the table needs
-when it later recomputes hint bits. A compile-time check in mly_ftab fails if ``flow_rec_t`` loses
-its last pad bit or puts any other field into that byte.
+The record's top five bytes (bits 1023 to 984) are its top word: the bucket directory, the
+displaced bit, ``valid`` and ``gen``. mly_ftab sets the displaced bit when it puts a flow into a way
+other than its home way. A write-back (``FOP_WRITE``) never writes the top word, because a
+write-back cannot change ``valid`` or ``gen``, and this keeps the directory and the displaced bit
+that the table needs later. A compile-time check in mly_ftab fails if ``flow_rec_t`` puts any other
+field into the top word.
+
+Bucket directory
+----------------
+
+Entry ``k`` of a record's directory holds ``valid``, the displaced bit and ``gen`` of way
+``w ^ (k + 1)`` of the bucket, where ``w`` is the record's own way. Entry 0 is thus the partner and
+entries 1 and 2 the other pair. With the record's own three fields, the top word of any one way
+describes the whole bucket, and the home way, which every lookup reads, tells an insert which ways
+are free and what generation each of them held. Without it the new record's generation, one above
+the free way's, could only come from a second read of that way.
+
+Every operation that changes ``valid``, ``gen`` or the displaced bit of a way (insert, replace and
+delete) writes the top word of all four ways, skipping bad places. On the port of its way it sends
+one burst with its record and the partner's top word: four beats from the pair's start for a lower
+way (the third beat has no strobes) or three beats from byte 64 for an upper way. On the other port
+it sends the two top words as a three-beat burst from byte 64 whose middle beat has no strobes, or
+one beat when one of them is a bad place. A delete sends the two top words of its own pair the same
+way. An insert therefore writes 6 or 7 beats and a delete 6. The new top words come from the
+bucket as it will be after the operation: the ways that were read, and the directory of the home
+way (insert) or of the named way (delete, replace) for the ways that were not.
+
+For example, flow X (home 0) sits in way 0 and flow Y (home 2) in way 2. A new flow Z with home way
+0 reads way 0 alone (no hint bit is set). X's directory says way 1 is free with generation 4, so Z
+goes to way 1 with generation 5 in the one round trip. The insert writes way 1's record with the
+top word of way 0 ahead of it (three beats from byte 64 on port 0) and the top words of ways 2 and 3
+on port 1, and every directory of the bucket now shows way 1 valid with generation 5.
+
+A bucket whose ways are marked in the bad-location table (see Bad places) trusts no directory. An
+insert, replace or delete there reads every way it has not read before it decides, so it takes a
+second round trip, and writes the top words from what it read.
 
 Hint array
 ----------
@@ -109,19 +139,19 @@ Operations
      - 2, 4, 6 or 8 read beats as the hint bits say
      - ``FST_HIT`` (way, record), ``FST_MISS`` or ``FST_RD_ERR``
    * - ``FOP_LOOKUP_INSERT``
-     - as a lookup, plus a second read when it needs unread ways and 2 write beats on an insert
-       (see below)
+     - as a lookup, plus a second read for a full bucket or one with a bad place, and 6 or 7 write
+       beats on an insert (see Bucket directory)
      - ``FST_HIT``, ``FST_INSERTED`` (way, new record) and then ``FST_WR_ERR`` if its write
        fails, ``FST_FULL`` or ``FST_RD_ERR``
    * - ``FOP_WRITE``
-     - 2 write beats, top byte not written unless the place is bad
+     - 2 write beats, top word not written unless the place is bad
      - ``FST_DONE`` or ``FST_WR_ERR``
    * - ``FOP_DELETE``
-     - 4 read beats (the pair of ``way``), then 1 write beat of the top byte
+     - 4 read beats (the pair of ``way``), then the four top words in 6 write beats
      - ``FST_DONE``, ``FST_RD_ERR`` or ``FST_WR_ERR``
    * - ``FOP_REPLACE``
-     - 4 read beats (the pair of ``way``), then 2 write beats, or 8 read beats when ``way`` is
-       bad
+     - 4 read beats (the pair of ``way``), then 6 or 7 write beats, or 8 read beats when ``way``
+       is bad
      - ``FST_DONE`` with the old record if the way holds a flow, then ``FST_INSERTED`` with the
        new one or ``FST_WR_ERR``; ``FST_FULL`` when ``way`` is bad; ``FST_RD_ERR``
    * - ``FOP_WALK``
@@ -134,23 +164,24 @@ meaningful for ``FST_HIT``, ``FST_INSERTED``, ``FST_WR_ERR`` and the ``FST_DONE`
 and ``victim_order`` and ``way_valid`` for ``FST_FULL``. Other fields are zero. The record of
 ``FST_WR_ERR`` is the one the failed write carried: the request's record for a write-back, the new
 record for an insert or replace, and for a delete the cleared record (``valid`` clear, ``gen`` and
-the displaced bit of the way, every other bit zero).
+the displaced bit of the way, every other bit zero). A record of ``FST_HIT`` or of the
+``FST_DONE`` of a replace is the record as read, directory included.
 
 A new record has ``valid`` set, the request's key, ``gen`` one above the way's previous
 generation, ``state = FST_OPEN``, the displaced bit when it is not in its home way, and every other
-bit zero. A delete clears ``valid`` and keeps ``gen``. ``FOP_REPLACE`` uses ``home_way`` of the
+bit zero, the directory included. The record written to the way carries the bucket's directory. A delete clears ``valid`` and keeps ``gen``. ``FOP_REPLACE`` uses ``home_way`` of the
 request for the displaced bit of the new flow.
 
 Insert placement
 ----------------
 
 An insert puts the flow in its home way if that way is free (``valid`` clear and not bad), then in
-the other way of the home pair, then in the lower free way of the other pair. When a needed way was
-not read by the lookup, the insert reads all ways it has not read yet in one second round trip
-before it decides. The record it writes carries the time that mly_ctxm puts in ``last_seen`` of
-the request as both ``first_seen`` and ``last_seen``. That time is kept with the entry's key, so a
-bucket that fills later ranks the new flow by when it started and not as the oldest flow, even
-while the engine's newer copy is still in the context cache. The beat counts are:
+the other way of the home pair, then in the lower free way of the other pair. It knows every way
+after the lookup's round trip: the ways read from their records and the others from the home way's
+directory. The record it writes carries the time that mly_ctxm puts in ``last_seen`` of the request
+as both ``first_seen`` and ``last_seen``. That time is kept with the entry's key, so a bucket that
+fills later ranks the new flow by when it started and not as the oldest flow, even while the
+engine's newer copy is still in the context cache. The beat counts are:
 
 .. list-table::
    :header-rows: 1
@@ -159,38 +190,29 @@ while the engine's newer copy is still in the context cache. The beat counts are
      - reads
      - writes
      - read round trips
-   * - home way free
+   * - a free way, no bad place in the bucket
      - the lookup's 2 to 8 beats
-     - 2
+     - 6 or 7
      - 1
-   * - home way taken, partner free and read (home pair's bit set)
-     - the lookup's beats
-     - 2
-     - 1
-   * - home way taken, partner not read
-     - the lookup's beats plus the unread ways (2 or 6 more)
-     - 2
-     - 2
-   * - home pair full, other pair not read
-     - the lookup's beats plus 4
-     - 2
-     - 2
+   * - a bad place in the bucket
+     - 8 in total
+     - 4 to 7
+     - 1 or 2
    * - bucket full
      - 8 in total
      - none
      - 1 or 2
 
-``FST_INSERTED`` leaves after the last read round trip. The write is sent in the cycle the insert is
-answered, and the entry stays busy until the write response, so a later request on the
-bucket waits for it (see Ordering). When the write fails, ``FST_WR_ERR`` follows with the insert's
-``op``, the way and the new record.
+``FST_INSERTED`` leaves after the last read round trip. The writes are sent in the cycle the insert
+is answered, and the entry stays busy until the write responses of both ports are in, so a later
+request on the bucket waits for them (see Ordering). When the record write fails, ``FST_WR_ERR``
+follows with the insert's ``op``, the way and the new record. A full bucket is read whole before it
+is answered, because the replacement order needs the state and ``last_seen`` of every way.
 
-We kept the second read. Reading the whole home pair on every ``FOP_LOOKUP_INSERT`` would remove the
-common case of it (home way taken, partner not read), but it costs 2 more beats on each such
-request, and with mid-stream pickup every TCP lookup of the context manager is a
-``FOP_LOOKUP_INSERT``. At 0.83 lookups per cycle that would need more than the 2 beats per cycle
-of the two ports. With 1 M flows in 4 Mi buckets the home way of a new flow is taken for about one
-insert in 16.
+We chose the directory over reading the whole home pair on every ``FOP_LOOKUP_INSERT``. With
+mid-stream pickup every TCP lookup of the context manager is a ``FOP_LOOKUP_INSERT``, and two more
+beats on each would need more than the 2 beats per cycle of the two ports at 0.83 lookups per cycle.
+The directory costs write beats instead, on the rarer inserts and deletes.
 
 ``FST_FULL`` lists the four ways in ``victim_order`` from index 0, the first to replace: free ways
 first, then closed flows (``FST_CLOSED`` or ``FST_RESET``), then by ``last_seen`` oldest first as
@@ -265,8 +287,8 @@ nothing outstanding for it, the entry joins a completion queue. Write responses 
 
 The completion stage takes an entry from the completion queue into C0, reads its way summaries,
 key, write state and write data (``mly_ftab_fetch``), decides (C1) and acts (C2): it answers and
-frees the entry, sends the second read of an insert, or sends the record write, which for an
-insert goes out together with ``FST_INSERTED``. C0 keeps the entry number in one register per RAM
+frees the entry, sends a second read, or sends the writes, at most one burst per port, which for
+an insert go out together with ``FST_INSERTED``. C0 keeps the entry number in one register per RAM
 and one for the entry files, and these registers address the reads, so no read address waits for
 the queue's arbitration. An event that finds its queue empty goes straight into C0, so an entry
 still reaches C1 two cycles after its last beat. C1 gets the fields in the cycle it takes the
@@ -449,11 +471,11 @@ before any answer to a later request on the bucket. For example, the context man
 write-back of a new flow 40 cycles after ``FST_INSERTED``, and that write-back stays parked until
 the insert's write response is in.
 
-An insert that needs its second read keeps its entry through both round trips, so a later
-insert, delete or replace of the bucket stays parked until the first insert has chosen its way and
-its write is in. For example, with pair 0 full and hint bit 1 clear, an insert C (home 0) reads pair
-0, then pair 1, and takes way 2. An insert D (home 2) that arrives while C reads waits, then reads
-way 2 as taken and takes way 3, although way 2 was still free when D arrived.
+An insert that needs a second read keeps its entry through both round trips, so a later insert,
+delete or replace of the bucket stays parked until the first insert has chosen its way and its
+writes are in. For example, with pair 0 full, an insert C (home 0) takes way 2 from the directory
+of way 0. An insert D (home 2) that arrives while C reads waits, then reads way 2 as taken and takes
+way 3, although way 2 was still free when D arrived.
 
 So a read never overtakes an earlier write to the same record, a lookup that meets a pending
 write-back of its flow is served from the write data, and every response to requests on one bucket
@@ -475,11 +497,13 @@ such cycles, whatever waits in the request queue.
 Errors
 ------
 
-A write completes only on an OKAY response. An error response answers ``FST_WR_ERR`` with the place
-and the record of the write, and marks the place bad (see Bad places). We assume that a failed write
-left the way unchanged, as the memory model does. An insert, replace or delete whose write fails
-still applies the hint bits it would set, but none that it would clear, because a later write-back
-can bring the new flow back into the way.
+A write completes only on an OKAY response. An error response to the burst with the operation's own
+way answers ``FST_WR_ERR`` with the place and the record of the write, and marks the place bad (see
+Bad places). An error response to a burst of top words alone leaves the operation's answer as it
+is and marks those ways' directories stale. We assume that a failed write left the way unchanged,
+as the memory model does. An insert, replace or delete whose own write fails still applies the hint
+bits it would set, but none that it would clear, because a later write-back can bring the new flow
+back into the way.
 
 A lookup answers ``FST_HIT`` when a way that was read without error holds the key, ``FST_RD_ERR``
 when any beat read had an error, and ``FST_MISS`` otherwise. An insert answers
@@ -508,10 +532,16 @@ Bad places
 
 A place (bucket and way) whose write failed still holds its old record, which may be another flow
 or an older copy of the same flow. The bad-location table keeps such places on chip until a write
-to them succeeds, so that they read as empty. It has 16 entries of a bucket and a mask of its bad
-ways, in registers and compared in parallel. A failed write of any operation sets the place, a
-delete that could not read its way sets it too, and a successful write-back or delete of the place
-clears it. An entry is freed when its last way clears. A bad place has these effects:
+to them succeeds, so that they read as empty. It also keeps ways whose directory may be stale. It
+has 16 entries of a bucket, a mask of its bad places and a mask of its stale directories, in
+registers and compared in parallel. A failed record write of any operation sets the place, a delete
+that could not read its way sets it too, and a successful write-back or delete of the place clears
+it. A directory is marked stale when its top word failed to be written, when an insert, replace or
+delete could not learn the whole bucket (a read error on a way that the directory did not cover),
+and when a write-back restores a bad place with the top word that it brought. It is cleared when a
+top word computed from the whole bucket is written to it. An entry is freed when its last mark
+clears, and any mark in an entry makes the bucket trust no directory (see Bucket directory). A bad
+place has these effects:
 
 .. list-table::
    :header-rows: 1
@@ -525,14 +555,16 @@ clears it. An entry is freed when its last way clears. A bad place has these eff
    * - ``FOP_REPLACE``
      - reads the whole bucket and answers ``FST_FULL``, so the requester can choose again
    * - ``FOP_WRITE``
-     - writes the whole record, top byte included, so a flow whose insert or replace failed is
-       restored by its next write-back, and clears the place on success
+     - writes the whole record, top word included, so a flow whose insert or replace failed is
+       restored by its next write-back, clears the place on success and marks its directory stale
    * - ``FOP_DELETE``
      - as usual, and clears the place on success
+   * - insert, replace or delete of another way
+     - writes no top word to it
    * - ``FOP_WALK``
      - skips it
 
-The request's own ``valid``, ``gen`` and displaced bit go into the top byte of such a write-back, so
+The request's own ``valid``, ``gen`` and displaced bit go into the top word of such a write-back, so
 the context manager must send the record as it received it, as it does for every write-back.
 
 The table is read in I1 for the bucket of the request, again when a parked request wakes, and the
@@ -851,8 +883,13 @@ Limitations
   takes a few cycles more than the operation in front of it.
 - When all 256 request entries are in use, every new request waits in front of I1, whatever its
   bucket, and a write-back of the bucket of such a request waits behind it.
-- An insert whose home way is taken and whose partner was not read needs a second read round trip
-  (see Insert placement).
+- An insert into a full bucket, or into a bucket with a mark in the bad-location table, reads the
+  bucket whole in a second round trip, and so does a delete or replace in a marked bucket that
+  reads only its pair.
+- Every insert, replace and delete writes 6 or 7 beats over both ports, against 2 (and 1 for a
+  delete) without the directory, so a long run of inserts is bounded by the write channels.
+- A write-back that restores a bad place leaves its way's directory marked stale, and so holds an
+  entry of the bad-location table, until the next insert, replace or delete of the bucket.
 - A request that meets an answered insert whose write is still in flight waits for the write
   response, like any other request that waits for its bucket.
 - A lookup beside a write-back never reads the written way, so a read error injected on that way

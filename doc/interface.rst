@@ -1651,6 +1651,8 @@ Table initialization writes every way of the configured size with zeros.
 A lookup reads the flow's home way, the other way of its home pair when the home pair holds a flow
 outside its own home way, and both ways of the other pair when that pair does. The block keeps the two
 bits per bucket that say this on chip, so every lookup is one read round trip of 2, 4, 6 or 8 beats.
+An insert learns from the directory in the home way's record which other ways are free and their
+generations, so it needs no second read unless the bucket is full or has a bad place.
 
 The flow record (``flow_rec_t``) has these fields. ``dirs[0]`` is the direction from the initiator.
 Sequence fields are TCP sequence numbers, times are record times (timestamp shifted right by
@@ -1663,104 +1665,110 @@ direction.
 
    * - field
      - bits
-   * - ``pad``
-     - 1023
+   * - ``dir[2]``
+     - 1023:1014
+   * - ``dir[1]``
+     - 1013:1004
+   * - ``dir[0]``
+     - 1003:994
+   * - ``disp``
+     - 993
    * - ``valid``
-     - 1022
+     - 992
    * - ``gen``
-     - 1021:1014
+     - 991:984
    * - ``state``
-     - 1013:1011
+     - 983:981
    * - ``end_reason``
-     - 1010:1008
+     - 980:978
    * - ``key.ipv6``
-     - 1007
+     - 977
    * - ``key.addr_lo``
-     - 1006:879
+     - 976:849
    * - ``key.addr_hi``
-     - 878:751
+     - 848:721
    * - ``key.port_lo``
-     - 750:735
+     - 720:705
    * - ``key.port_hi``
-     - 734:719
+     - 704:689
    * - ``key.proto``
-     - 718:711
+     - 688:681
    * - ``key.vid``
-     - 710:699
+     - 680:669
    * - ``init_dir``
-     - 698
+     - 668
    * - ``pickup``
-     - 697
+     - 667
    * - ``action``
-     - 696:695
+     - 666:665
    * - ``byte_limit``
-     - 694:671
+     - 664:641
    * - ``first_seen``
-     - 670:639
+     - 640:609
    * - ``last_seen``
-     - 638:607
+     - 608:577
    * - ``anomalies``
-     - 606:599
+     - 576:569
    * - ``rrec_valid``
-     - 598
+     - 568
    * - ``rrec_block``
-     - 597:578
+     - 567:548
    * - ``dirs[1].isn``
-     - 577:546
+     - 547:516
    * - ``dirs[1].rcv_nxt``
-     - 545:514
+     - 515:484
    * - ``dirs[1].wrap``
-     - 513:498
+     - 483:468
    * - ``dirs[1].hi_ack``
-     - 497:466
+     - 467:436
    * - ``dirs[1].window``
-     - 465:450
+     - 435:420
    * - ``dirs[1].wscale``
-     - 449:446
+     - 419:416
    * - ``dirs[1].started``
-     - 445
+     - 415
    * - ``dirs[1].fin``
-     - 444
+     - 414
    * - ``dirs[1].pkts``
-     - 443:412
+     - 413:392
    * - ``dirs[1].bytes``
-     - 411:378
+     - 391:363
    * - ``dirs[1].rsum.ooo_active``
-     - 377
+     - 362
    * - ``dirs[1].rsum.sent_count``
-     - 376:371
+     - 361:356
    * - ``dirs[1].rsum.range_count``
-     - 370:367
+     - 355:352
    * - ``dirs[1].rsum.hole_end``
-     - 366:335
+     - 351:320
    * - ``dirs[1].rsum.blocks``
-     - 334:323
+     - 319:308
    * - ``dirs[1].rsum.at_quota``
-     - 322
+     - 307
    * - ``dirs[1].rsum.gap_pending``
-     - 321
+     - 306
    * - ``dirs[1].rsum.gap_start``
-     - 320:289
+     - 305:274
    * - ``dirs[0].isn``
-     - 288:257
+     - 273:242
    * - ``dirs[0].rcv_nxt``
-     - 256:225
+     - 241:210
    * - ``dirs[0].wrap``
-     - 224:209
+     - 209:194
    * - ``dirs[0].hi_ack``
-     - 208:177
+     - 193:162
    * - ``dirs[0].window``
-     - 176:161
+     - 161:146
    * - ``dirs[0].wscale``
-     - 160:157
+     - 145:142
    * - ``dirs[0].started``
-     - 156
+     - 141
    * - ``dirs[0].fin``
-     - 155
+     - 140
    * - ``dirs[0].pkts``
-     - 154:123
+     - 139:118
    * - ``dirs[0].bytes``
-     - 122:89
+     - 117:89
    * - ``dirs[0].rsum.ooo_active``
      - 88
    * - ``dirs[0].rsum.sent_count``
@@ -1778,8 +1786,14 @@ direction.
    * - ``dirs[0].rsum.gap_start``
      - 31:0
 
-``pad`` (bit 1023) is the table's displaced mark, set while the flow sits outside its home way. Only
-the table writes it, and a write-back leaves it as it is.
+The top 40 bits (bytes 123 to 127) are the way's top word, which only the table writes. ``disp`` is
+the displaced mark, set while the flow sits outside its home way. ``dir`` is the bucket directory:
+entry ``k`` holds ``valid``, ``disp`` and ``gen`` (a ``way_tag_t``, in that order from the top) of
+way ``w ^ (k + 1)``, where ``w`` is the way that holds the record, so in way 1 ``dir[0]`` describes
+way 0, ``dir[1]`` way 3 and ``dir[2]`` way 2. Every insert, replace and delete writes the top word
+of each way of the bucket that is not a bad place, so the directories agree with the ways (see the
+flow-table document, *Bucket directory*), and a write-back leaves the top word as it is. A record
+answered to the context manager as a new record (``FST_INSERTED``) carries a zero directory.
 
 ``state`` is 0 open, 1 half closed (a FIN accepted in one direction), 2 closed (FINs accepted in
 both directions), 3 reset (an RST accepted) or 4 ending (see Ending a flow). ``end_reason`` holds the
@@ -1787,7 +1801,8 @@ reason (``end_reason_e``) of a flow whose state is ``FST_ENDING`` and is zero ot
 handshake, from the segment that created or picked up the flow, or from the first segment the
 direction sends. A direction that has not started carries ``wscale`` 14, the scale its window
 checks assume. ``wrap`` counts the times the low 32 bits of the stream offset have wrapped, so
-the stream offset is ``{wrap, rcv_nxt - isn - 1}``. ``pkts`` and ``bytes`` wrap silently.
+the stream offset is ``{wrap, rcv_nxt - isn - 1}``. ``pkts`` (22 bits) and ``bytes`` (29 bits)
+wrap silently, and the flow-end event carries them zero-extended.
 
 Segment memory
 ~~~~~~~~~~~~~~

@@ -59,9 +59,11 @@ module mly_ftab
 
   localparam int unsigned OUTSTANDING_W = FT_IDX_W + 2;
 
-  // The layout of the top record byte is what lets writes and deletes keep the displaced bit
-  if (REC_PAD_W < 1 || (FLOW_REC_BODY_W - 1 - GEN_W) > (REC_W - 8)) begin : g_layout_check
-    $error("mly_ftab: top record byte must hold only pad, valid and generation bits");
+  // The top word, which write-backs leave alone, must be exactly the directory, displaced bit,
+  // valid and generation
+  if ($bits(flow_rec_t) != REC_W || (FLOW_REC_BODY_W - 1 - GEN_W) != (REC_W - TOP_W) ||
+      TOP_W % 8 != 0) begin : g_layout_check
+    $error("mly_ftab: the record's top word must hold only directory, displaced, valid and gen");
   end
 
   // Tracking entries
@@ -103,6 +105,7 @@ module mly_ftab
   bucket_t [1:0] wb_place_bucket;
   logic wb_left;
   logic [TAB_WAYS-1:0] i1_bad;
+  logic i1_marked;
   logic i2_place_bad;
   logic desc_we;
   table_idx_t desc_idx;
@@ -121,15 +124,13 @@ module mly_ftab
   logic [1:0] done_ar_held;
   logic [1:0] done_job_held;
   axi_a_t [1:0] done_ar;
-  logic done_job_valid;
-  logic done_job_port;
-  wr_job_t done_job;
+  logic [1:0] done_job_valid;
+  wr_job_t [1:0] done_job;
   logic done_hint_valid;
   hint_upd_t done_hint;
   logic done_bad_valid;
-  logic done_bad_set;
   bucket_t done_bad_bucket;
-  logic [TAB_WAYS-1:0] done_bad_ways;
+  bad_upd_t done_bad;
   logic done_dep_resolve;
   table_idx_t done_dep_idx;
   logic done_dep_hit;
@@ -324,12 +325,12 @@ module mly_ftab
       .i_clear_all   (i_init_start && !o_init_busy),
       .i_query_bucket(i1_op_r.req.bucket),
       .o_query_bad   (i1_bad),
+      .o_query_marked(i1_marked),
       .i_wb_bucket   (wb_bad_query),
       .o_wb_bad      (wb_bad_ways),
       .i_upd_valid   (done_bad_valid),
-      .i_upd_set     (done_bad_set),
       .i_upd_bucket  (done_bad_bucket),
-      .i_upd_ways    (done_bad_ways),
+      .i_upd         (done_bad),
       .o_overflow    (bad_overflow),
       .o_full_seen   (o_bad_full)
   );
@@ -345,8 +346,8 @@ module mly_ftab
         .o_ar_ready      (ar_fifo_ready[q]),
         .o_ar_push       (ar_push[q]),
         .o_ar_push_data  (ar_push_data[q]),
-        .i_done_job_valid(done_job_valid && done_job_port == q[0]),
-        .i_done_job      (done_job),
+        .i_done_job_valid(done_job_valid[q]),
+        .i_done_job      (done_job[q]),
         .i_i2_job_valid  (i2_fire && i2_job_need[q]),
         .i_i2_job        (i2_job[q]),
         .i_wb_job_valid  (wb_job_valid[q]),
@@ -445,6 +446,7 @@ module mly_ftab
           bad_we: bad_we,
           bad_idx: bad_idx,
           bad: i1_bad,
+          marked: i1_marked,
           mask_we: i2_fire && !i2_idx_r[TABLE_IDX_W],
           mask_idx: i2_idx_r[TABLE_IDX_W-1:0],
           mask: i2_mask,
@@ -482,16 +484,14 @@ module mly_ftab
       .o_ar          (done_ar),
       .o_job_valid   (done_job_valid),
       .o_job_held    (done_job_held),
-      .o_job_port    (done_job_port),
       .i_job_ready   (job_ready),
       .o_job         (done_job),
       .o_hint_valid  (done_hint_valid),
       .i_hint_ready  (hint_upd_ready),
       .o_hint        (done_hint),
       .o_bad_valid   (done_bad_valid),
-      .o_bad_set     (done_bad_set),
       .o_bad_bucket  (done_bad_bucket),
-      .o_bad_ways    (done_bad_ways),
+      .o_bad         (done_bad),
       .o_dep_resolve (done_dep_resolve),
       .o_dep_idx     (done_dep_idx),
       .o_dep_hit     (done_dep_hit),
@@ -671,7 +671,7 @@ module mly_ftab
 
   always_comb begin
     for (int q = 0; q < 2; q++) begin
-      job_bucket[q] = bucket_t'(job_push_data[q].addr >> PAIR_SHIFT);
+      job_bucket[q] = bucket_t'(job_push_data[q].shape.addr >> PAIR_SHIFT);
     end
     for (int e = 0; e < FT_ENTRIES; e++) begin
       other_writers[e] = state.busy[e] && (state.wr_pend[0][e] || state.wr_pend[1][e]) && (

@@ -27,18 +27,16 @@ module mly_ftab_done
     output logic       [         1:0] o_ar_held,
     input  logic       [         1:0] i_ar_ready,
     output axi_a_t     [         1:0] o_ar,
-    output logic                      o_job_valid,
+    output logic       [         1:0] o_job_valid,
     output logic       [         1:0] o_job_held,
-    output logic                      o_job_port,
     input  logic       [         1:0] i_job_ready,
-    output wr_job_t                   o_job,
+    output wr_job_t    [         1:0] o_job,
     output logic                      o_hint_valid,
     input  logic                      i_hint_ready,
     output hint_upd_t                 o_hint,
     output logic                      o_bad_valid,
-    output logic                      o_bad_set,
     output bucket_t                   o_bad_bucket,
-    output logic       [TAB_WAYS-1:0] o_bad_ways,
+    output bad_upd_t                  o_bad,
     // A lookup beside the finished write-back, and a lookup whose reads wait for that write-back
     output logic                      o_dep_resolve,
     output table_idx_t                o_dep_idx,
@@ -95,6 +93,7 @@ module mly_ftab_done
   flow_rec_t wdata_rdata;
   ft_desc_t c1_desc;
   logic [TAB_WAYS-1:0] c1_bad;
+  logic c1_marked;
   logic [TAB_WAYS-1:0] c1_mask;
   ft_dep_t c1_dep;
 
@@ -134,7 +133,12 @@ module mly_ftab_done
       .i_state_we(o_wr_set),
       .i_state_idx(act_r.idx),
       .i_state({
-        act_r.wr_way, act_r.wr_gen, act_r.wr_disp, act_r.wr_hint_mask, act_r.wr_hint_value
+        act_r.wr_way,
+        act_r.wr_gen,
+        act_r.wr_disp,
+        act_r.wr_hint_mask,
+        act_r.wr_hint_value,
+        act_r.wr_copies
       }),
       .o_sum(sum),
       .o_key(key_rdata),
@@ -143,6 +147,7 @@ module mly_ftab_done
       .o_wdata(wdata_rdata),
       .o_desc(c1_desc),
       .o_bad(c1_bad),
+      .o_marked(c1_marked),
       .o_mask(c1_mask),
       .o_dep(c1_dep)
   );
@@ -158,6 +163,34 @@ module mly_ftab_done
       .o_ending      (ending)
   );
 
+  // Record write of a new flow in way w, with the top words of every other way that skip leaves
+  // out, all drawn from the bucket's ways as tags gives them after the write
+  function automatic ft_act_t write_tagged(ft_act_t base, bucket_t bucket, way_t w,
+                                           way_tag_t [TAB_WAYS-1:0] tags,
+                                           logic [TAB_WAYS-1:0] skip, logic disp,
+                                           logic [GEN_W-1:0] gen, flow_rec_t rec);
+    ft_act_t a;
+    way_tag_t [TAB_WAYS-1:0] after;
+    top_word_t [TAB_WAYS-1:0] top;
+    logic [TAB_WAYS-1:0] tops;
+    flow_rec_t written;
+    after = tags;
+    after[w] = '{valid: 1'b1, disp: disp, gen: gen};
+    for (int v = 0; v < TAB_WAYS; v++) begin
+      top[v] = top_of(way_t'(v), after);
+    end
+    tops = ~skip & ~(TAB_WAYS'(1) << w);
+    written = rec;
+    written[REC_W-1-:TOP_W] = top[w];
+    a = write_record(base, base.idx, bucket, w, written);
+    a.shape[w[1]] = record_shape(bucket, w, tops[w^WAY_W'(1)], top[w^WAY_W'(1)]);
+    a.job_en[!w[1]] = (tops[2*(!w[1])+:2] != 2'b00);
+    a.shape[!w[1]] = top_shape(bucket, tops[2*(!w[1])+:2], top[2*(!w[1])+:2]);
+    a.wr_pend = a.job_en;
+    a.wr_copies = 1'b1;
+    return a;
+  endfunction
+
   // Stage 1, decision
   always_comb begin
     ft_idx_t idx;
@@ -166,9 +199,20 @@ module mly_ftab_done
     way_t home;
     way_t way;
     way_t partner;
+    way_t source;
     logic [TAB_WAYS-1:0] mask;
+    logic [TAB_WAYS-1:0] read_ok;
+    logic [TAB_WAYS-1:0] known;
     logic [TAB_WAYS-1:0] free_way;
     logic [TAB_WAYS-1:0] bad;
+    logic [TAB_WAYS-1:0] own;
+    logic [TAB_WAYS-1:0] written;
+    logic [TAB_WAYS-1:0] failed;
+    way_tag_t [TAB_WAYS-1:0] tags;
+    logic directory_ok;
+    logic complete;
+    logic need_state;
+    logic own_fail;
     logic partner_ok;
     logic [1:0] pair_bit;
     logic disp;
@@ -185,14 +229,37 @@ module mly_ftab_done
     mask = i_state.round2[idx] ? '1 : c1_mask;
     dep = {1'b0, c1_dep.idx};
     bad = c1_bad;
-    // A bad way reads as empty but is never free
+    own = TAB_WAYS'(1) << way;
+
+    // Bucket state: ways read, and the others from the directory of the home way for an insert or
+    // of the named way otherwise. A bucket with any mark in the bad-place table trusts no
+    // directory.
+    source = (op == FOP_LOOKUP_INSERT) ? home : way;
     for (int w = 0; w < TAB_WAYS; w++) begin
-      free_way[w] = mask[w] && !sum[w].valid && !bad[w];
+      read_ok[w] = mask[w] && sum[w].ok;
     end
+    directory_ok = !c1_marked && read_ok[source];
+    for (int w = 0; w < TAB_WAYS; w++) begin
+      if (read_ok[w] || way_t'(w) == source) begin
+        tags[w] = '{valid: sum[w].valid, disp: sum[w].disp, gen: sum[w].gen};
+      end else begin
+        tags[w] = sum[source].dir[(way_t'(w)^source)-WAY_W'(1)];
+      end
+      known[w] = read_ok[w] || directory_ok || bad[w];
+      // A bad way reads as empty but is never free
+      free_way[w] = known[w] && !tags[w].valid && !bad[w];
+    end
+    complete = (known == '1);
+    need_state = !complete && (mask != '1);
     partner_ok = sum[partner].ok && !bad[partner];
     pair_bit = way[1] ? 2'b10 : 2'b01;
     disp = 1'b0;
     gen = '0;
+
+    // Write phase: the ways written, and those on a port whose response failed
+    written = own | ((wr_state.copies && op != FOP_WRITE) ? ~bad : '0);
+    failed = {{2{i_state.err_port[idx][1]}}, {2{i_state.err_port[idx][0]}}};
+    own_fail = i_state.err_port[idx][way[1]];
 
     act = '0;
     act.idx = idx;
@@ -201,6 +268,7 @@ module mly_ftab_done
     act.rsp.bucket = bucket;
     act.cnt_rd_err = i_state.rd_err[idx] && !i_state.wphase[idx];
     act.cnt_wr_err = i_state.wr_err[idx] && i_state.wphase[idx];
+    act.job.id = idx;
 
     // One memory-error event per failed phase, naming the lower port that failed
     act.merr_en = act.cnt_rd_err || act.cnt_wr_err;
@@ -219,25 +287,37 @@ module mly_ftab_done
       act.hint.value = i_state.wr_err[idx] ? 2'b11 : 2'b00;
       act.free_en = 1'b1;
       act.bad_en = i_state.wr_err[idx];
-      act.bad_set = 1'b1;
-      act.bad_ways = {{2{i_state.err_port[idx][1]}}, {2{i_state.err_port[idx][0]}}};
+      act.bad.place_set = failed;
       act.merr_flow.way = i_state.err_port[idx][0] ? 2'd0 : 2'd2;
     end else if (i_state.wphase[idx]) begin
       act.free_en = 1'b1;
       act.rsp_en = 1'b1;
-      act.bad_en = i_state.wr_err[idx] || (op == FOP_WRITE) || (op == FOP_DELETE);
-      act.bad_set = i_state.wr_err[idx];
-      act.bad_ways = TAB_WAYS'(1) << way;
       act.merr_flow.way = way;
       act.merr_flow.gen = (op == FOP_WRITE) ? wdata_rdata.body.gen : wr_state.gen;
       act.hint.bucket = bucket;
-      if (i_state.wr_err[idx]) begin
+
+      // A failed record write leaves its place bad and a failed top word its directory stale. A
+      // record written at a bad place brings its own, older directory. Directories written with
+      // the whole bucket known are fresh again.
+      act.bad_en = 1'b1;
+      act.bad.place_set = written & failed & own;
+      act.bad.place_clr = written & ~failed & own;
+      act.bad.dir_set = written & failed & ~own;
+      if (op == FOP_WRITE && i_state.place_bad[idx] && !own_fail) begin
+        act.bad.dir_set = own;
+      end
+      if (op != FOP_WRITE && !wr_state.copies) begin
+        act.bad.dir_set = '1;
+      end
+      act.bad.dir_clr = (op != FOP_WRITE && wr_state.copies) ? (written & ~failed) : '0;
+
+      if (own_fail) begin
         // A failed write returns its place and the record it carried
         act.rsp.status = FST_WR_ERR;
         act.rsp.way = way;
         case (op)
           FOP_WRITE: act.rsp.rec = wdata_rdata;
-          FOP_DELETE: act.rsp.rec[REC_W-1:DATA_W] = cleared_beat(wr_state.gen, wr_state.disp);
+          FOP_DELETE: act.rsp.rec = cleared_record(wr_state.gen, wr_state.disp);
           default: act.rsp.rec = new_record(key_rdata, wr_state.gen, wr_state.disp);
         endcase
         // Only bits being set are kept, since a later write-back can bring the new flow back
@@ -326,7 +406,8 @@ module mly_ftab_done
             act.rsp_en = 1'b1;
             act.rsp.status = FST_RD_ERR;
           end else begin
-            // Home way, then its partner, then the other pair; unread ways are read first
+            // Home way, then its partner, then the other pair. A bucket that is not known whole
+            // is read whole first, and a full one too, to rank its flows.
             logic choose;
             logic need_reads;
             way_t pick;
@@ -339,28 +420,26 @@ module mly_ftab_done
             choose = 1'b1;
             need_reads = 1'b0;
             pick = home;
-            if (free_way[home]) begin
-              pick = home;
-            end else if (!mask[mate]) begin
+            if (need_state) begin
               choose = 1'b0;
               need_reads = 1'b1;
+            end else if (free_way[home]) begin
+              pick = home;
             end else if (free_way[mate]) begin
               pick = mate;
-            end else if (!mask[low] || !mask[high]) begin
-              choose = 1'b0;
-              need_reads = 1'b1;
             end else if (free_way[low]) begin
               pick = low;
             end else if (free_way[high]) begin
               pick = high;
             end else begin
               choose = 1'b0;
+              need_reads = (mask != '1);
             end
             if (choose) begin
               // The insert is answered now and its write completes behind it, holding the bucket
               disp = (pick != home);
-              gen = sum[pick].gen + 1'b1;
-              act = write_record(act, idx, bucket, pick,
+              gen = tags[pick].gen + 1'b1;
+              act = write_tagged(act, bucket, pick, tags, bad, disp, gen,
                                  seen_record(new_record(key_rdata, gen, disp), seen_rdata));
               act.rsp_en = 1'b1;
               act.rsp.status = FST_INSERTED;
@@ -393,23 +472,32 @@ module mly_ftab_done
             act.rsp_en = 1'b1;
             act.rsp.status = FST_RD_ERR;
             act.bad_en = 1'b1;
-            act.bad_set = 1'b1;
-            act.bad_ways = TAB_WAYS'(1) << way;
+            act.bad.place_set = own;
+          end else if (need_state) begin
+            act.rd_set = 1'b1;
+            act.rd_idx = idx;
+            act = plan_reads(act, idx, bucket, ~mask);
+            act.rd_round2 = 1'b1;
           end else begin
-            act.job_en = 1'b1;
-            act.job_port = way[1];
-            act.job.id = idx;
-            act.job.addr = bucket_addr(bucket) | (AXI_ADDR_W'(way[0]) << WAY_SHIFT) |
-                (AXI_ADDR_W'(1) << BEAT_SHIFT);
-            act.job.last_beat = 2'd0;
-            act.job.zero = 1'b0;
-            act.job.data[0] = cleared_beat(sum[way].gen, sum[way].disp);
-            act.job.strb[0] = KEEP_W'(1) << TOP_BEAT_BYTE;
+            way_tag_t [TAB_WAYS-1:0] cleared;
+            top_word_t [TAB_WAYS-1:0] top;
+            logic [TAB_WAYS-1:0] tops;
+            cleared = tags;
+            cleared[way] = '{valid: 1'b0, disp: sum[way].disp, gen: sum[way].gen};
+            for (int w = 0; w < TAB_WAYS; w++) begin
+              top[w] = top_of(way_t'(w), cleared);
+            end
+            tops = complete ? (own | ~bad) : own;
+            for (int q = 0; q < 2; q++) begin
+              act.job_en[q] = (tops[2*q+:2] != 2'b00);
+              act.shape[q] = top_shape(bucket, tops[2*q+:2], top[2*q+:2]);
+            end
             act.wr_set = 1'b1;
-            act.wr_pend = way[1] ? 2'b10 : 2'b01;
+            act.wr_pend = act.job_en;
             act.wr_way = way;
             act.wr_gen = sum[way].gen;
             act.wr_disp = sum[way].disp;
+            act.wr_copies = complete;
             // A partner that could not be read keeps the pair's bit as it is
             act.wr_hint_mask = partner_ok ? pair_bit : 2'b00;
             act.wr_hint_value = (sum[partner].valid && sum[partner].disp) ? pair_bit : 2'b00;
@@ -432,11 +520,17 @@ module mly_ftab_done
             act.free_en = 1'b1;
             act.rsp_en = 1'b1;
             act.rsp.status = FST_RD_ERR;
+          end else if (need_state) begin
+            act.rd_set = 1'b1;
+            act.rd_idx = idx;
+            act = plan_reads(act, idx, bucket, ~mask);
+            act.rd_round2 = 1'b1;
           end else begin
             disp = (home != way);
             gen = sum[way].gen + 1'b1;
-            act = write_record(act, idx, bucket, way,
+            act = write_tagged(act, bucket, way, tags, complete ? bad : ~own, disp, gen,
                                seen_record(new_record(key_rdata, gen, disp), seen_rdata));
+            act.wr_copies = complete;
             act.wr_gen = gen;
             act.wr_disp = disp;
             if (partner_ok) begin
@@ -453,7 +547,7 @@ module mly_ftab_done
         FOP_WRITE: begin
           // A write that waited for its bucket, sent with the data it brought
           act = write_record(act, idx, bucket, way, wdata_rdata);
-          act.job.strb[1] = c1_place_bad_r ? '1 : ~(KEEP_W'(1) << TOP_BEAT_BYTE);
+          act.job.strb[1] = c1_place_bad_r ? '1 : ~TOP_STRB;
           act.wr_place_bad = c1_place_bad_r;
         end
 
@@ -495,7 +589,7 @@ module mly_ftab_done
   assign rsp_need = c2_second_r ? act_r.second_rsp_en : act_r.rsp_en;
   assign others_ok = c2_second_r ||
       ((!act_r.ar_en[0] || i_ar_ready[0]) && (!act_r.ar_en[1] || i_ar_ready[1]) &&
-       (!act_r.job_en || i_job_ready[act_r.job_port]) && (!act_r.hint_en || i_hint_ready));
+       ((act_r.job_en & ~i_job_ready) == 2'b00) && (!act_r.hint_en || i_hint_ready));
   assign fire = c2_valid_r && others_ok && (!rsp_need || i_rsp_grant);
   assign c2_done = fire && (c2_second_r || !act_r.second_en);
 
@@ -505,20 +599,21 @@ module mly_ftab_done
   // Commands that stage 2 holds, from registers, so that I2 yields to them without waiting for
   // the answer's grant
   assign o_ar_held = (c2_valid_r && !c2_second_r) ? act_r.ar_en : 2'b00;
-  assign o_job_held = (c2_valid_r && !c2_second_r && act_r.job_en) ?
-      (act_r.job_port ? 2'b10 : 2'b01) : 2'b00;
+  assign o_job_held = (c2_valid_r && !c2_second_r) ? act_r.job_en : 2'b00;
 
   assign o_ar_valid = (fire && !c2_second_r) ? act_r.ar_en : 2'b00;
   assign o_ar = act_r.ar;
-  assign o_job_valid = fire && !c2_second_r && act_r.job_en;
-  assign o_job_port = act_r.job_port;
-  assign o_job = act_r.job;
+  assign o_job_valid = (fire && !c2_second_r) ? act_r.job_en : 2'b00;
+
+  for (genvar q = 0; q < 2; q++) begin : g_job
+    assign o_job[q] = port_job(act_r.job, act_r.shape[q]);
+  end
+
   assign o_hint_valid = fire && !c2_second_r && act_r.hint_en;
   assign o_hint = act_r.hint;
   assign o_bad_valid = fire && !c2_second_r && act_r.bad_en;
-  assign o_bad_set = act_r.bad_set;
   assign o_bad_bucket = act_r.rsp.bucket;
-  assign o_bad_ways = act_r.bad_ways;
+  assign o_bad = act_r.bad;
   assign o_dep_resolve = fire && !c2_second_r && act_r.dep_en;
   assign o_dep_idx = act_r.dep_idx;
   assign o_dep_hit = act_r.dep_hit;

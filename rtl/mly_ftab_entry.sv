@@ -279,6 +279,7 @@ module mly_ftab_entry
     if (i_done_wr_set) begin
       wphase_r[i_done_wr_idx] <= 1'b1;
       place_bad_r[i_done_wr_idx] <= i_done_wr_place_bad;
+      err_port_r[i_done_wr_idx] <= '0;
     end
 
     if (i_done_dep_resolve && i_done_dep_hit) begin

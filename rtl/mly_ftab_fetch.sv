@@ -26,6 +26,7 @@ module mly_ftab_fetch
     output flow_rec_t                o_wdata,
     output ft_desc_t                 o_desc,
     output logic      [TAB_WAYS-1:0] o_bad,
+    output logic                     o_marked,
     output logic      [TAB_WAYS-1:0] o_mask,
     output ft_dep_t                  o_dep
 );
@@ -43,6 +44,7 @@ module mly_ftab_fetch
     wr_state_t wr_state;
     flow_rec_t wdata;
     ft_desc_t desc;
+    logic marked;
     logic [TAB_WAYS-1:0] bad;
     logic [TAB_WAYS-1:0] mask;
     ft_dep_t dep;
@@ -157,16 +159,16 @@ module mly_ftab_fetch
   );
 
   mly_ftab_rf #(
-      .WIDTH(TAB_WAYS),
+      .WIDTH(TAB_WAYS + 1),
       .DEPTH(TABLE_ENTRIES)
   ) u_bad (
       .i_clk  (i_clk),
       .i_we   (i_wr.bad_we),
       .i_waddr(i_wr.bad_idx),
-      .i_wdata(i_wr.bad),
+      .i_wdata({i_wr.marked, i_wr.bad}),
       .i_re   (1'b1),
       .i_raddr(idx_r[FILE_COPY][TABLE_IDX_W-1:0]),
-      .o_rdata(live.bad)
+      .o_rdata({live.marked, live.bad})
   );
 
   mly_ftab_rf #(
@@ -205,6 +207,7 @@ module mly_ftab_fetch
   assign o_wdata = now.wdata;
   assign o_desc = now.desc;
   assign o_bad = now.bad;
+  assign o_marked = now.marked;
   assign o_mask = now.mask;
   assign o_dep = now.dep;
 

@@ -506,8 +506,8 @@ module mly_ftab_issue
       for (int q = 0; q < 2; q++) begin
         o_i2_job_need[q] = 1'b1;
         o_i2_job[q].id = o_i2_idx;
-        o_i2_job[q].addr = bucket_addr(req.bucket);
-        o_i2_job[q].last_beat = 2'd3;
+        o_i2_job[q].shape.addr = bucket_addr(req.bucket);
+        o_i2_job[q].shape.last_beat = 2'd3;
         o_i2_job[q].zero = 1'b1;
       end
     end else begin

@@ -28,9 +28,13 @@ package mly_ftab_pkg;
   localparam int unsigned WAY_SHIFT = 7;
   localparam int unsigned BEAT_SHIFT = 6;
 
-  // The top record byte holds only the table's displaced bit, valid and the upper generation bits
-  localparam int unsigned TOP_BYTE = REC_BYTES - 1;
-  localparam int unsigned TOP_BEAT_BYTE = TOP_BYTE - BEAT_BYTES;
+  // The top word of a record is its directory, displaced bit, valid and generation, which only
+  // the table writes
+  localparam int unsigned TOP_W = DIR_ENTRIES * $bits(way_tag_t) + 2 + GEN_W;
+  localparam int unsigned TOP_BYTES = TOP_W / 8;
+  localparam logic [KEEP_W-1:0] TOP_STRB = {{TOP_BYTES{1'b1}}, {(KEEP_W - TOP_BYTES) {1'b0}}};
+
+  typedef logic [TOP_W-1:0] top_word_t;
 
   typedef logic [FT_IDX_W-1:0] ft_idx_t;
   typedef logic [TABLE_IDX_W-1:0] table_idx_t;
@@ -52,13 +56,29 @@ package mly_ftab_pkg;
     logic [GEN_W-1:0] gen;
     flow_state_e state;
     logic [RTIME_W-1:0] last_seen;
+    way_tag_t [DIR_ENTRIES-1:0] dir;
   } way_sum_t;
+
+  // What a write burst sends at each of the four beat positions of a pair: a beat of the record,
+  // the top word of that way, or nothing (no strobes)
+  typedef enum logic [1:0] {
+    WSRC_REC  = 2'd0,
+    WSRC_TOP  = 2'd1,
+    WSRC_NONE = 2'd2
+  } wr_src_e;
+
+  // Address, length and beat sources of one burst within a pair
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [1:0] last_beat;
+    wr_src_e [3:0] src;
+    top_word_t [1:0] top;
+  } wr_shape_t;
 
   // One write burst of up to four beats; zero bursts carry no data
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [1:0] last_beat;
+    wr_shape_t shape;
     logic zero;
     logic [1:0][KEEP_W-1:0] strb;
     logic [1:0][DATA_W-1:0] data;
@@ -69,6 +89,15 @@ package mly_ftab_pkg;
     logic [1:0] mask;
     logic [1:0] value;
   } hint_upd_t;
+
+  // Marks of one bucket's ways in the bad-place table: a place whose record may be stale, and a
+  // way whose directory may be stale
+  typedef struct packed {
+    logic [TAB_WAYS-1:0] place_set;
+    logic [TAB_WAYS-1:0] place_clr;
+    logic [TAB_WAYS-1:0] dir_set;
+    logic [TAB_WAYS-1:0] dir_clr;
+  } bad_upd_t;
 
   // Flags of every tracking entry, in registers because stages look at all entries at once
   typedef struct packed {
@@ -155,6 +184,7 @@ package mly_ftab_pkg;
     logic disp;
     logic [1:0] hint_mask;
     logic [1:0] hint_value;
+    logic copies;
   } wr_state_t;
 
   // Writes of the entry files and RAMs that the completion reads
@@ -168,6 +198,7 @@ package mly_ftab_pkg;
     logic bad_we;
     table_idx_t bad_idx;
     logic [TAB_WAYS-1:0] bad;
+    logic marked;
     logic mask_we;
     table_idx_t mask_idx;
     logic [TAB_WAYS-1:0] mask;
@@ -194,14 +225,13 @@ package mly_ftab_pkg;
     ftab_rsp_t rsp;
     logic [1:0] ar_en;
     axi_a_t [1:0] ar;
-    logic job_en;
-    logic job_port;
+    logic [1:0] job_en;
     wr_job_t job;
+    wr_shape_t [1:0] shape;
     logic hint_en;
     hint_upd_t hint;
     logic bad_en;
-    logic bad_set;
-    logic [TAB_WAYS-1:0] bad_ways;
+    bad_upd_t bad;
     logic dep_en;
     table_idx_t dep_idx;
     logic dep_hit;
@@ -224,6 +254,7 @@ package mly_ftab_pkg;
     logic wr_disp;
     logic [1:0] wr_hint_mask;
     logic [1:0] wr_hint_value;
+    logic wr_copies;
     logic cnt_insert;
     logic cnt_rd_err;
     logic cnt_wr_err;
@@ -249,29 +280,100 @@ package mly_ftab_pkg;
     return a;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Burst of the record of one way (its port is chosen by the caller), with the top word of its
+  // partner when partner_top is set
+  function automatic wr_shape_t record_shape(bucket_t bucket, way_t way, logic partner_top,
+                                             top_word_t top);
+    wr_shape_t shape;
+    shape = '0;
+    shape.top = {top, top};
+    if (!way[0]) begin
+      shape.addr = bucket_addr(bucket);
+      shape.last_beat = partner_top ? 2'd3 : 2'd1;
+      shape.src = {WSRC_TOP, WSRC_NONE, WSRC_REC, WSRC_REC};
+    end else if (partner_top) begin
+      shape.addr = bucket_addr(bucket) | (AXI_ADDR_W'(1) << BEAT_SHIFT);
+      shape.last_beat = 2'd2;
+      shape.src = {WSRC_REC, WSRC_REC, WSRC_TOP, WSRC_NONE};
+    end else begin
+      shape.addr = bucket_addr(bucket) | (AXI_ADDR_W'(1) << WAY_SHIFT);
+      shape.last_beat = 2'd1;
+      shape.src = {WSRC_REC, WSRC_REC, WSRC_NONE, WSRC_NONE};
+    end
+    return shape;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Burst of the top words of the ways of one pair that are set in ways
+  function automatic wr_shape_t top_shape(bucket_t bucket, logic [1:0] ways,
+                                          top_word_t [1:0] top);
+    wr_shape_t shape;
+    shape = '0;
+    shape.top = top;
+    shape.src = {WSRC_TOP, WSRC_NONE, WSRC_TOP, WSRC_NONE};
+    shape.addr = bucket_addr(bucket) | (AXI_ADDR_W'(ways[0] ? 1 : 3) << BEAT_SHIFT);
+    shape.last_beat = (ways == 2'b11) ? 2'd2 : 2'd0;
+    return shape;
+  endfunction
+
   // Write of a whole record into one way
   function automatic ft_act_t write_record(ft_act_t base, ft_idx_t id, bucket_t bucket, way_t way,
                                            flow_rec_t rec);
     ft_act_t a;
     a = base;
-    a.job_en = 1'b1;
-    a.job_port = way[1];
+    a.job_en = way[1] ? 2'b10 : 2'b01;
     a.job.id = id;
-    a.job.addr = bucket_addr(bucket) | (AXI_ADDR_W'(way[0]) << WAY_SHIFT);
-    a.job.last_beat = 2'd1;
     a.job.zero = 1'b0;
     a.job.strb = '1;
     a.job.data = rec;
+    a.shape[way[1]] = record_shape(bucket, way, 1'b0, '0);
     a.wr_set = 1'b1;
     a.wr_pend = way[1] ? 2'b10 : 2'b01;
     a.wr_way = way;
     return a;
   endfunction
 
+  // Job of one port from the shared record part and that port's shape
+  function automatic wr_job_t port_job(wr_job_t rec_part, wr_shape_t shape);
+    wr_job_t job;
+    job = rec_part;
+    job.shape = shape;
+    return job;
+  endfunction
+
+  // Record burst of a whole way, as the write-back lane sends it
+  function automatic wr_job_t record_job(ft_idx_t id, bucket_t bucket, way_t way, flow_rec_t rec,
+                                         logic with_top);
+    wr_job_t job;
+    job = '0;
+    job.id = id;
+    job.shape = record_shape(bucket, way, 1'b0, '0);
+    job.strb[0] = '1;
+    job.strb[1] = with_top ? '1 : ~TOP_STRB;
+    job.data = rec;
+    return job;
+  endfunction
+
+  // Top word that way w of a bucket holds when the ways are as tags says
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic top_word_t top_of(way_t w, way_tag_t [TAB_WAYS-1:0] tags);
+    flow_rec_t rec;
+    rec = '0;
+    for (int k = 0; k < DIR_ENTRIES; k++) begin
+      rec.dir[k] = tags[w^WAY_W'(k+1)];
+    end
+    rec.disp = tags[w].disp;
+    rec.body.valid = tags[w].valid;
+    rec.body.gen = tags[w].gen;
+    return rec[REC_W-1-:TOP_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic flow_rec_t new_record(flow_key_t key, logic [GEN_W-1:0] gen, logic disp);
     flow_rec_t rec;
     rec = '0;
-    rec.pad[0] = disp;
+    rec.disp = disp;
     rec.body.valid = 1'b1;
     rec.body.gen = gen;
     rec.body.state = FST_OPEN;
@@ -288,20 +390,21 @@ package mly_ftab_pkg;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Upper beat of a record with valid cleared, used by delete under a one-byte strobe
-  function automatic logic [DATA_W-1:0] cleared_beat(logic [GEN_W-1:0] gen, logic disp);
+  // Record with valid cleared, as a delete leaves it
+  function automatic flow_rec_t cleared_record(logic [GEN_W-1:0] gen, logic disp);
     flow_rec_t rec;
     rec = '0;
-    rec.pad[0] = disp;
+    rec.disp = disp;
     rec.body.gen = gen;
-    return rec[REC_W-1:DATA_W];
+    return rec;
   endfunction
 
   function automatic way_sum_t summarize(flow_rec_t rec, logic ok);
     way_sum_t sum;
     sum.ok = ok;
     sum.valid = rec.body.valid;
-    sum.disp = rec.pad[0];
+    sum.disp = rec.disp;
+    sum.dir = rec.dir;
     sum.gen = rec.body.gen;
     sum.state = rec.body.state;
     sum.last_seen = rec.body.last_seen;

@@ -223,19 +223,12 @@ module mly_ftab_wb
     o_alloc_desc.way = w1_req_r.way;
   end
 
-  // Record writes; the top byte is written only at a bad place, which may hold an older record
+  // Record writes; the top word is written only at a bad place, which may hold an older record
   for (genvar q = 0; q < 2; q++) begin : g_job
     wr_job_t job;
 
-    always_comb begin
-      job = '0;
-      job.id = o_alloc_idx;
-      job.addr = bucket_addr(w1_req_r.bucket) | (AXI_ADDR_W'(w1_req_r.way[0]) << WAY_SHIFT);
-      job.last_beat = 2'd1;
-      job.strb[0] = '1;
-      job.strb[1] = o_alloc_place_bad ? '1 : ~(KEEP_W'(1) << TOP_BEAT_BYTE);
-      job.data = w1_req_r.rec;
-    end
+    assign job = record_job(o_alloc_idx, w1_req_r.bucket, w1_req_r.way, w1_req_r.rec,
+                            o_alloc_place_bad);
 
     assign job_push[q] = w1_valid_r && !o_alloc_park && (w1_req_r.way[1] == q[0]);
 

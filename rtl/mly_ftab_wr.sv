@@ -48,16 +48,38 @@ module mly_ftab_wr
   // Address
   assign o_aw_valid = head_valid && !aw_sent_r;
   assign o_aw.id = head.id;
-  assign o_aw.addr = head.addr;
-  assign o_aw.len = AXI_LEN_W'(head.last_beat);
+  assign o_aw.addr = head.shape.addr;
+  assign o_aw.len = AXI_LEN_W'(head.shape.last_beat);
   assign aw_done = aw_sent_r || i_aw_ready;
 
-  // Data, in burst order
-  assign w_last = (beat_r == head.last_beat);
+  // Data, in burst order, from the beat's position in the pair
+  logic [1:0] position;
+
+  assign position = head.shape.addr[WAY_SHIFT:BEAT_SHIFT] + beat_r;
+  assign w_last = (beat_r == head.shape.last_beat);
   assign o_w_valid = head_valid && !w_sent_r;
-  assign o_w.data = head.zero ? '0 : head.data[beat_r[0]];
-  assign o_w.strb = head.zero ? '1 : head.strb[beat_r[0]];
   assign o_w.last = w_last;
+
+  always_comb begin
+    o_w.data = '0;
+    o_w.strb = '0;
+    if (head.zero) begin
+      o_w.strb = '1;
+    end else begin
+      case (head.shape.src[position])
+        WSRC_REC: begin
+          o_w.data = head.data[position[0]];
+          o_w.strb = head.strb[position[0]];
+        end
+        WSRC_TOP: begin
+          o_w.data = {head.shape.top[position[1]], (DATA_W - TOP_W)'(0)};
+          o_w.strb = TOP_STRB;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
 
   // A job leaves once its address and last beat are both accepted
   assign w_done = w_sent_r || (o_w_valid && i_w_ready && w_last);

@@ -304,7 +304,10 @@ package mly_pkg;
   // Packet store free: the whole frame from its head cell
   typedef logic [PS_CELL_W-1:0] ps_free_t;
 
-  // Flow record (128 bytes, one table way)
+  // Flow record (128 bytes, one table way); its packet and byte counts wrap
+  localparam int unsigned REC_PKTS_W = 22;
+  localparam int unsigned REC_BYTES_W = 29;
+
   typedef enum logic [2:0] {
     FST_OPEN = 3'd0,
     FST_HALF_CLOSED = 3'd1,
@@ -333,8 +336,8 @@ package mly_pkg;
     logic [3:0] wscale;
     logic started;
     logic fin;
-    logic [31:0] pkts;
-    logic [33:0] bytes;
+    logic [REC_PKTS_W-1:0] pkts;
+    logic [REC_BYTES_W-1:0] bytes;
     rsum_t rsum;
   } dir_state_t;
 
@@ -356,10 +359,19 @@ package mly_pkg;
     dir_state_t [1:0] dirs;
   } flow_rec_body_t;
 
-  localparam int unsigned REC_PAD_W = REC_W - $bits(flow_rec_body_t);
+  // Validity, displaced mark and generation of one way, as the bucket directory keeps them
+  typedef struct packed {
+    logic valid;
+    logic disp;
+    logic [GEN_W-1:0] gen;
+  } way_tag_t;
+
+  // Directory entry k describes way (w ^ (k + 1)) of the bucket, where w holds the record
+  localparam int unsigned DIR_ENTRIES = TAB_WAYS - 1;
 
   typedef struct packed {
-    logic [REC_PAD_W-1:0] pad;
+    way_tag_t [DIR_ENTRIES-1:0] dir;
+    logic disp;
     flow_rec_body_t body;
   } flow_rec_t;
 

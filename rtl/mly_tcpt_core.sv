@@ -118,8 +118,8 @@ module mly_tcpt_core
   tcheck_t check_start;
   tcheck_t check_new;
   logic read_dir;
-  logic [1:0][31:0] pkts_plus;
-  logic [1:0][33:0] bytes_plus;
+  logic [1:0][REC_PKTS_W-1:0] pkts_plus;
+  logic [1:0][REC_BYTES_W-1:0] bytes_plus;
   logic [1:0][31:0] udp_rcv_plus;
 
   assign read_dir = i_item.disp.desc.dir ^ i_rec.body.init_dir;
@@ -136,8 +136,8 @@ module mly_tcpt_core
 
   // Counter sums of the record as read, so that a new flow only selects
   for (genvar d = 0; d < 2; d++) begin : g_sums
-    assign pkts_plus[d] = i_rec.body.dirs[d].pkts + 32'd1;
-    assign bytes_plus[d] = i_rec.body.dirs[d].bytes + 34'(i_item.disp.desc.pkt.pl_len);
+    assign pkts_plus[d] = i_rec.body.dirs[d].pkts + REC_PKTS_W'(1);
+    assign bytes_plus[d] = i_rec.body.dirs[d].bytes + REC_BYTES_W'(i_item.disp.desc.pkt.pl_len);
     assign udp_rcv_plus[d] = i_rec.body.dirs[d].rcv_nxt + 32'(i_item.disp.desc.pkt.pl_len);
   end
 
@@ -254,8 +254,8 @@ module mly_tcpt_core
         st.rec.body.dirs[d].bytes = i_rec_new.body.dirs[d].bytes;
       end
     end else if (new_flow) begin
-      st.rec.body.dirs[dir].pkts  = 32'd1;
-      st.rec.body.dirs[dir].bytes = 34'(pkt.pl_len);
+      st.rec.body.dirs[dir].pkts  = REC_PKTS_W'(1);
+      st.rec.body.dirs[dir].bytes = REC_BYTES_W'(pkt.pl_len);
     end else begin
       st.rec.body.dirs[dir].pkts  = pkts_plus[dir];
       st.rec.body.dirs[dir].bytes = bytes_plus[dir];

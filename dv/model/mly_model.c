@@ -1383,7 +1383,7 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
   uint32_t next;
 
   f->last_seen = rtime(ts);
-  d->pkts++;
+  d->pkts = (d->pkts + 1) & MLY_REC_PKTS_MASK;
   d->bytes = (d->bytes + len) & MLY_REC_BYTES_MASK;
   if (!d->started) start_dir(d, desc->seq);
   flow_start(fr, rdir, ts);
@@ -1497,7 +1497,7 @@ static void udp_datagram(fref_t *fr, int cdir, const mly_desc_t *desc, const uin
   dir_t *d = &f->dirs[rdir];
   uint32_t len = (uint32_t)desc->pl_len;
   f->last_seen = rtime(ts);
-  d->pkts++;
+  d->pkts = (d->pkts + 1) & MLY_REC_PKTS_MASK;
   d->bytes = (d->bytes + len) & MLY_REC_BYTES_MASK;
   flow_start(fr, rdir, ts);
   if (f->action == MLY_ACT_HEADERS)

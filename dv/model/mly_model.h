@@ -15,8 +15,9 @@ extern "C" {
 #define MLY_MAX_FRAME 2048
 #define MLY_EXC_BYTES 128
 #define MLY_MAX_RANGES 8
-/* A flow record's byte counts are 34 bits and wrap */
-#define MLY_REC_BYTES_MASK ((1ull << 34) - 1)
+/* A flow record's packet counts are 22 bits and its byte counts 29 bits, and both wrap */
+#define MLY_REC_PKTS_MASK ((1u << 22) - 1)
+#define MLY_REC_BYTES_MASK ((1ull << 29) - 1)
 #define MLY_HO_SETS 16384
 #define MLY_HO_WAYS 4
 #define MLY_CACHE_SETS 1024
