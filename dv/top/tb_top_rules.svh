@@ -165,17 +165,20 @@ function automatic void table_beat_written(int port, longint unsigned addr, logi
                                            logic [63:0] strb);
   insert_record_t  r;
   longint unsigned place;
-  if (addr[6] != 1'b1 || !data[510]) return;
+  flow_rec_t       rec;
+  // Every field looked at here lies in the upper beat
+  rec = {data, (REC_W - 512)'(0)};
+  if (addr[6] != 1'b1 || !rec.body.valid) return;
   if (strb[63:11] != '1) begin
     partial_writes++;
     return;
   end
   r.bucket = addr >> 8;
   r.way = port * 2 + int'(addr[7]);
-  r.gen = int'(data[509:502]);
-  r.key = data[495:187];
-  r.first_seen = data[158:127];
-  r.last_seen = data[126:95];
+  r.gen = int'(rec.body.gen);
+  r.key = rec.body.key;
+  r.first_seen = rec.body.first_seen;
+  r.last_seen = rec.body.last_seen;
   r.cycle = cycle;
   place = r.bucket * 4 + longint'(r.way);
   if (way_gen.exists(place) && way_gen[place] == r.gen) return;
