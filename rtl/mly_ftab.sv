@@ -58,6 +58,7 @@ module mly_ftab
 );
 
   localparam int unsigned OUTSTANDING_W = FT_IDX_W + 2;
+  localparam int unsigned JOB_DEPTH = 2;
 
   // The top word, which write-backs leave alone, must be exactly the directory, displaced bit,
   // valid and generation
@@ -126,6 +127,10 @@ module mly_ftab
   axi_a_t [1:0] done_ar;
   logic [1:0] done_job_valid;
   wr_job_t [1:0] done_job;
+  logic [1:0] done_reserved;
+  logic [1:0][$clog2(JOB_DEPTH+1)-1:0] job_count;
+  logic job_room;
+  logic ev_cap;
   logic done_hint_valid;
   hint_upd_t done_hint;
   logic done_bad_valid;
@@ -336,7 +341,9 @@ module mly_ftab
   );
   // Table ports: command queues and read returns
   for (genvar q = 0; q < 2; q++) begin : g_port
-    mly_ftab_cmd u_cmd (
+    mly_ftab_cmd #(
+        .JOB_DEPTH(JOB_DEPTH)
+    ) u_cmd (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
         .i_done_ar_valid (done_ar_valid[q]),
@@ -356,6 +363,7 @@ module mly_ftab
         .o_wb_job_ready  (wb_job_ready[q]),
         .o_job_push      (job_push[q]),
         .o_job_push_data (job_push_data[q]),
+        .o_job_count     (job_count[q]),
         .o_ar_valid      (o_ar_valid[q]),
         .i_ar_ready      (i_ar_ready[q]),
         .o_ar            (o_ar[q]),
@@ -429,11 +437,23 @@ module mly_ftab
       .i_handoff        (wb_handoff_valid),
       .i_handoff_idx    (wb_handoff_idx),
       .o_handoff_ready  (ev_handoff_ready),
+      .i_job_room       (job_room),
+      .o_cap            (ev_cap),
       .o_valid          (ev_any),
       .i_take           (ev_take),
       .o_idx            (ev_idx),
       .o_place_bad      (ev_place_bad)
   );
+
+  // Room for one more job on each port beyond those that completion stages may still send
+  always_comb begin
+    job_room = 1'b1;
+    for (int q = 0; q < 2; q++) begin
+      if (32'(job_count[q]) + 32'(done_reserved) >= JOB_DEPTH) begin
+        job_room = 1'b0;
+      end
+    end
+  end
 
   // Writes of the files and RAMs that the completion reads
   assign done_wr = '{
@@ -474,6 +494,8 @@ module mly_ftab
       .o_ev_ready    (ev_take),
       .i_ev_idx      (ev_idx),
       .i_ev_place_bad(ev_place_bad),
+      .i_ev_cap      (ev_cap),
+      .o_reserved    (done_reserved),
       .i_wr          (done_wr),
       .o_rsp_valid   (done_rsp_valid),
       .i_rsp_grant   (done_grant),

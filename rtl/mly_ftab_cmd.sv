@@ -5,7 +5,9 @@
 module mly_ftab_cmd
   import mly_pkg::*;
   import mly_ftab_pkg::*;
-(
+#(
+    parameter int unsigned JOB_DEPTH = 4
+) (
     input  logic    i_clk,
     input  logic    i_rst_n,
     // Read addresses
@@ -27,6 +29,7 @@ module mly_ftab_cmd
     output logic    o_wb_job_ready,
     output logic    o_job_push,
     output wr_job_t o_job_push_data,
+    output logic [$clog2(JOB_DEPTH+1)-1:0] o_job_count,
     // Port
     output logic    o_ar_valid,
     input  logic    i_ar_ready,
@@ -60,12 +63,15 @@ module mly_ftab_cmd
       .o_count()
   );
 
-  mly_ftab_wr u_wr (
+  mly_ftab_wr #(
+      .DEPTH(JOB_DEPTH)
+  ) u_wr (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_job_valid(o_job_push),
       .o_job_ready(o_job_ready),
       .i_job      (o_job_push_data),
+      .o_job_count(o_job_count),
       .o_aw_valid (o_aw_valid),
       .i_aw_ready (i_aw_ready),
       .o_aw       (o_aw),

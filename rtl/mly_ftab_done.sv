@@ -12,6 +12,9 @@ module mly_ftab_done
     output logic                      o_ev_ready,
     input  ft_idx_t                   i_ev_idx,
     input  logic                      i_ev_place_bad,
+    input  logic                      i_ev_cap,
+    // Stages holding an entry that may send a write job
+    output logic       [         1:0] o_reserved,
     // Tracking entries
     /* verilator lint_off UNUSEDSIGNAL */
     // Each reader looks at some of the entry flags
@@ -122,6 +125,34 @@ module mly_ftab_done
       c1_place_bad_r <= c0_place_bad_r;
     end
   end
+
+  // Entries that may send a write job, counted against the room of the job queues so that stage 2
+  // seldom waits for room and write responses are never held up behind it
+  logic c0_cap_r;
+  logic c1_cap_r;
+  logic c2_cap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c0_cap_r <= 1'b0;
+      c1_cap_r <= 1'b0;
+      c2_cap_r <= 1'b0;
+    end else begin
+      if (o_ev_ready) begin
+        c0_cap_r <= i_ev_valid && i_ev_cap;
+      end
+      if (c1_load) begin
+        c1_cap_r <= c0_valid_r && c0_cap_r;
+      end
+      if (c1_move) begin
+        c2_cap_r <= c1_valid_r && c1_cap_r;
+      end else if (fire) begin
+        c2_cap_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_reserved = 2'(c0_cap_r) + 2'(c1_cap_r) + 2'(c2_cap_r);
 
   mly_ftab_fetch u_fetch (
       .i_clk(i_clk),

@@ -88,6 +88,7 @@ module mly_ftab_entry
   logic [FT_ENTRIES-1:0] wphase_r;
   logic [FT_ENTRIES-1:0] round2_r;
   logic [FT_ENTRIES-1:0] place_bad_r;
+  logic [TABLE_ENTRIES-1:0] writer_r;
   bucket_t [FT_ENTRIES-1:0] bucket_r;
   logic [1:0][FT_ENTRIES-1:0] rd_pend_r;
   logic [1:0][FT_ENTRIES-1:0] wr_pend_r;
@@ -251,6 +252,9 @@ module mly_ftab_entry
       wr_err_r[i_i1_idx] <= 1'b0;
       err_port_r[i_i1_idx] <= '0;
       round2_r[i_i1_idx] <= 1'b0;
+      writer_r[i_i1_idx[TABLE_IDX_W-1:0]] <= !i_i1_op_r.init &&
+          (i_i1_op_r.req.op == FOP_LOOKUP_INSERT || i_i1_op_r.req.op == FOP_DELETE ||
+           i_i1_op_r.req.op == FOP_REPLACE);
       wphase_r[i_i1_idx] <= !i_i1_park &&
           (i_i1_op_r.init || (!i_i1_resume_r && i_i1_op_r.req.op == FOP_WRITE));
     end
@@ -322,6 +326,7 @@ module mly_ftab_entry
           err_port: err_port_r,
           wphase: wphase_r,
           round2: round2_r,
+          writer: writer_r,
           place_bad: place_bad_r,
           bucket: bucket_r,
           rd_pend: rd_pend_r,

@@ -28,6 +28,9 @@ module mly_ftab_ev
     input  logic            i_handoff,
     input  ft_idx_t         i_handoff_idx,
     output logic            o_handoff_ready,
+    // Room for a write job on both ports, and whether the head may send one
+    input  logic            i_job_room,
+    output logic            o_cap,
     // Head
     output logic            o_valid,
     input  logic            i_take,
@@ -45,6 +48,8 @@ module mly_ftab_ev
   logic [SOURCES-1:0] grant;
   logic [$clog2(SOURCES)-1:0] sel;
   logic start_place_bad;
+  logic [SOURCES-1:0] queued_valid;
+  logic [SOURCES-1:0] cap;
 
   // Phase ends; when both ports finish one entry together, port 0 reports it
   always_comb begin
@@ -68,8 +73,8 @@ module mly_ftab_ev
   assign pass[SOURCES-1:SOURCES-2] = '0;
 
   for (genvar s = 0; s < SOURCES - 2; s++) begin : g_ev
-    assign pass[s]  = i_take && grant[s] && !queued[s];
-    assign valid[s] = queued[s] || push[s];
+    assign pass[s] = i_take && grant[s] && !queued[s];
+    assign queued_valid[s] = queued[s] || push[s];
     assign head[s]  = queued[s] ? queue_head[s] : push_idx[s];
 
     mly_fifo #(
@@ -98,7 +103,7 @@ module mly_ftab_ev
       .i_valid(push[4]),
       .o_ready(ready[4]),
       .i_data ({i_start_place_bad, push_idx[4]}),
-      .o_valid(valid[4]),
+      .o_valid(queued_valid[4]),
       .i_ready(i_take && grant[4]),
       .o_data ({start_place_bad, head[4]}),
       .o_count()
@@ -114,11 +119,22 @@ module mly_ftab_ev
       .i_valid(push[5]),
       .o_ready(ready[5]),
       .i_data (push_idx[5]),
-      .o_valid(valid[5]),
+      .o_valid(queued_valid[5]),
       .i_ready(i_take && grant[5]),
       .o_data (head[5]),
       .o_count()
   );
+
+  // A request entry whose reads end may insert, delete or replace unless it hit, and a woken write
+  // sends its record. They wait while the job queues lack room, so that write responses go ahead.
+  always_comb begin
+    cap = '0;
+    for (int s = 0; s < 2; s++) begin
+      cap[s] = i_state.writer[head[s][TABLE_IDX_W-1:0]] && !i_state.hit[head[s]];
+    end
+    cap[4] = 1'b1;
+    valid  = queued_valid & ~(cap & {SOURCES{!i_job_room}});
+  end
 
   mly_rr_arb #(
       .N(SOURCES)
@@ -133,6 +149,7 @@ module mly_ftab_ev
   );
 
   assign o_idx = head[sel];
+  assign o_cap = cap[sel];
   assign o_place_bad = grant[4] && start_place_bad;
   assign o_rd_ready = ready[1:0];
   assign o_b_ready = ready[3:2];

@@ -117,6 +117,7 @@ package mly_ftab_pkg;
     logic [FT_ENTRIES-1:0][1:0] err_port;
     logic [FT_ENTRIES-1:0] wphase;
     logic [FT_ENTRIES-1:0] round2;
+    logic [TABLE_ENTRIES-1:0] writer;
     logic [FT_ENTRIES-1:0] place_bad;
     bucket_t [FT_ENTRIES-1:0] bucket;
     logic [1:0][FT_ENTRIES-1:0] rd_pend;

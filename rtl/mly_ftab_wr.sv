@@ -12,6 +12,7 @@ module mly_ftab_wr
     input  logic    i_job_valid,
     output logic    o_job_ready,
     input  wr_job_t i_job,
+    output logic [$clog2(DEPTH+1)-1:0] o_job_count,
     output logic    o_aw_valid,
     input  logic    i_aw_ready,
     output axi_a_t  o_aw,
@@ -42,7 +43,7 @@ module mly_ftab_wr
       .o_valid(head_valid),
       .i_ready(head_pop),
       .o_data (head),
-      .o_count()
+      .o_count(o_job_count)
   );
 
   // Address
