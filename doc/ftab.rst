@@ -294,6 +294,13 @@ the queue's arbitration. An event that finds its queue empty goes straight into 
 still reaches C1 two cycles after its last beat. C1 gets the fields in the cycle it takes the
 entry and keeps them while it waits. One entry completes per cycle.
 
+Each port's write jobs wait in a queue of two. An entry that may send a job (a request entry whose
+reads of an insert, delete or replace ended without a hit, or a woken write-back) is taken from the
+completion queue only while both queues have room for it beside the jobs that entries in C0 to C2
+may still send. Other events go on meanwhile, so during a run of inserts that fills the write
+channels, a write response still frees its entry and wakes the request behind it within a few
+cycles (``wake``), and C2 seldom waits for room.
+
 The answers of C2 and of both read ports share one answer queue. C2 goes first, and the read
 ports take turns for what is left. We give C2 the priority because its grant decides whether it
 frees an entry in that cycle, which I1 and W1 look at, and a grant that also waited for the read
