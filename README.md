@@ -32,7 +32,7 @@ the registers through `include/mly_regs.h`.
 | Canonical flow key, two keyed hashes, merge of both directions and commands (mly_key) | built, unit tested |
 | 65,536-entry half-open table with SYN-flood eviction rules and shrinking timeout, its RAM fed through registered copies of its inputs (mly_embr) | built, unit tested |
 | Packet store of 1,024 linked 64-byte cells with two readers (mly_pstore) | built, unit tested |
-| Flow table with hint array, four ways on two ports, serialized buckets (a request for a busy bucket parks behind it without holding others), bad places per bucket with a full-table filter, two lanes that take a request and a write-back in the same cycle with 256 tracking entries each, the entries' wide fields in register files, insert records stamped with the inserting packet's time, a lookup beside a write-back of its bucket served in one round trip, and the hint array behind registered copies per bank of 16 tiles (mly_ftab) | built, unit tested, at the top level |
+| Flow table with hint array, four ways on two ports, serialized buckets (a request for a busy bucket parks behind it without holding others), bad places per bucket with a full-table filter, two lanes that take a request and a write-back in the same cycle with 256 tracking entries each, the entries' wide fields in register files, insert records stamped with the inserting packet's time, a bucket directory in the top word of every record so that an insert chooses its way and generation in the lookup's round trip, a lookup beside a write-back of its bucket served in one round trip, and the hint array behind registered copies per bank of 16 tiles (mly_ftab) | built, unit tested, at the top level |
 | Context manager with in-flight table, transaction memory, context cache, retry of signature collisions, write-backs on their own channel with 192 credits, a two-stage releaser at one job per cycle, the drain handshake with mly_reasm, table victims ended in the replacing entry's cell, the `IFT_USED` count, the cache's RAMs, valid bits and victim pointers behind registered copies, and one record RAM per cache way, so that a take and an evicting fill read in the same cycle (mly_ctxm) | built, unit tested, at the top level |
 | Four TCP/UDP engines in four pipeline stages, with in-order path, window checks, actions, commands, eviction items, anomaly events, queue-overflow reports, free-only descriptors for skipped segment records, released records paced by their queue and the out-of-order count taken from mly_reasm's summaries (mly_tcpt) | built, unit tested |
 | Out-of-order reassembly (mly_reasm): 256 slots, one per in-flight entry, in RAMs; items of a flow that waits for a record load, a compare, an allocation or a copy parked in per-slot lists, so other flows of the engine pass; ranges and index loaded from the reassembly record on the first item of a live period and written back at the drain; up to eight ranges per direction; both overlap policies with a byte compare under a read-beat share (`CNT_CMP_SKIP`), conflict events and flags; an acknowledgment inside a hole gives up only the bytes below it; the out-of-order share counted in `OOO_HELD`; the first record of each release marked; eviction | built, unit tested, at the top level. The engines do not yet drop segments for the share, and waits still sit in their units (see known issues) |
@@ -529,8 +529,6 @@ a reading of the code, with its reason.
     cells against 4 and 32), because no engine drops segments for the share yet.
   - `top.96` (`quota_tail`): bytes refused at a quota above the last buffered range never become a
     gap (refused tail bytes, below).
-  - `top.111` (`insert_latency`): the first record of a new flow whose home way is taken leaves 353
-    cycles after its last beat, against 232 (inserts in two round trips, below).
 - **Flow ends at the ports.** Records of a flow can leave the output after its flow-end event has
   left the event stream. In `top.19` (a host that returns credits slowly) the final gaps follow the
   event by a cycle, and in `top.53` a victim's buffered range, read from segment memory, follows it
@@ -603,29 +601,14 @@ a reading of the code, with its reason.
   With one write-back per lookup the full-size rate drops from 0.829 to 0.813 lookups per cycle, not
   traced. A failed place that finds the bad-place table full takes its bucket and every bucket equal
   to it modulo 1,024 out of use until table initialization.
-- **Inserts in two round trips.** A new flow whose home way is taken by another flow, and whose
-  partner way a lookup does not read, needs a second table read, so its first record leaves 352
-  cycles after its last beat against target 2's 232 (`top.111`, `insert_latency`, 2 to 5 of 24 new
-  flows in a table of 1,024 buckets holding 316 flows). The insert cannot skip that read, because
-  the new record's generation is one more than the one stored in the free way, and only that way's
-  record holds it. Two designs were built and measured, and neither was landed, so target 2 is not
-  met for these inserts:
-  - Reading the whole home pair for every lookup that may insert, with a full bit per pair in the
-    hint array, met target 2 (205 cycles). With pickup enabled, as it is at reset, every cache miss
-    of an established TCP flow may insert, and such lookups then took 4.457 beats each and ran at
-    0.447 per cycle at full size, against the one 128-byte read per lookup that target 1's table
-    bandwidth allows (`make unit U=ftab` with `+test=full_size +insert`, on that version).
-  - Keeping in each way a copy of its partner's valid bit and generation (two record bytes, taken
-    from the packet counts, which became 24 bits), written by a four-beat burst over the pair with
-    every insert, replace and delete, let an insert into a free partner that was not read take one
-    round trip (154 cycles in the flow-table unit's `latency` run, 10 over the memory latency).
-    `top.111` then had 1 of 24 first records late, still at 352 cycles, because a new flow whose
-    home pair is full and whose other pair was not read still needs the second read, and a record
-    holds no copy of the other pair. The bursts double the write beats of an insert, and the
-    flow-table unit run `wake` failed: behind an insert storm on one port, a woken request was sent
-    18 and 29 cycles after the write response it waited for, against 16 (11 and 13 before).
-  Copies of all three other ways would need 16 more record bits and a second write burst, on the
-  other port, for every insert and delete.
+- **Bucket directory.** Every insert, replace and delete writes the top word of all four ways of its
+  bucket, 6 or 7 write beats in two bursts (one per port) against 2 before, and a delete 6 against
+  1. A run of inserts is therefore bounded by the write channels, at about one insert per 3.5
+  cycles by the beat count; no run measured that rate. An insert into a full bucket, and an insert,
+  replace or delete in a bucket with a mark in the bad-place table, still reads the bucket whole in
+  a second round trip. A write-back that restores a bad place leaves a stale-directory mark, which
+  holds a bad-place entry until the next insert, replace or delete of that bucket. To make room
+  for the directory, a record's packet counts are 22 bits and its byte counts 29 bits, and both wrap.
 - **Context manager.** The full-bucket answer is decided two table reads after the packet, and a
   loading entry of the same bucket still refuses an insert, because its way is not known yet. The
   request head waits for any queued write-back of its bucket, not only one of its own record. No test
