@@ -146,7 +146,7 @@ otherwise.
 | Target 2: cache hit of direction 1 while direction 0's reassembly record is written back | 64 cycles | not met: up to 218 cycles in the rounds that meet a write-back | `make unit U=top` (`+test=writeback_hit`) |
 | Target 2: miss on an established flow, 144-cycle memory | hit + 144 + 24 = 211 cycles | 205 cycles | `make unit U=top` (`+test=latency`) |
 | Target 2: first segment of a new flow (insert), 144-cycle memory | 211 cycles | 201 cycles (200 in the previous landing; a table request of the context manager now waits a cycle in a register in front of its queue) | `make unit U=top` (`+test=latency`) |
-| Target 2: first segments of 24 new flows in a table of 1,024 buckets holding 316 flows, 144-cycle memory | 64 + 144 + 24 = 232 cycles | not met: 353 cycles at most, for the new flows whose home way was taken (see known issues) | `make unit U=top` (`+test=insert_latency`) |
+| Target 2: first segments of 24 new flows in a table of 1,024 buckets holding 316 flows, 144-cycle memory | 64 + 144 + 24 = 232 cycles | 204 cycles at most, the same in six runs each of the default and the small build (seeds 1 to 6, a runs file of six `+test=insert_latency` lines) | `make unit U=top` (`+test=insert_latency`), `make unit U=top_small` with that runs file |
 | Target 3: SYN flood at 148.8 Mpps on one input with 2,000 legitimate connections, SYN-ACK 10 us after its SYN | 99 % delivered byte-exact | 2,000 of 2,000, and the run's records agree with the reference model. The previous landing delivered 1,999 (connection 1868 was lost by the block and the model alike); which change of this landing brought it back was not traced | `make unit U=top` (`+test=syn_flood`) |
 | Target 3 with SYN-ACK delays drawn from 10 us to 1 ms | 99 % delivered byte-exact | 2,000 of 2,000, input never held off | `make long` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000`) |
 | Target 3 with drawn delays, scaled to 200 connections | 99 % delivered byte-exact | 200 of 200, input never held off | `make unit U=top` (`+test=syn_flood +pickup +answer=3600 +answer_max=360000 +conns=200`) |
