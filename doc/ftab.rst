@@ -46,11 +46,12 @@ A way is two 64-byte beats. Beat 0 is bits 511 to 0 of ``flow_rec_t`` and beat 1
 is masked to that size.
 
 The record's top five bytes (bits 1023 to 984) are its top word: the bucket directory, the
-displaced bit, ``valid`` and ``gen``. mly_ftab sets the displaced bit when it puts a flow into a way
-other than its home way. A write-back (``FOP_WRITE``) never writes the top word, because a
-write-back cannot change ``valid`` or ``gen``, and this keeps the directory and the displaced bit
-that the table needs later. A compile-time check in mly_ftab fails if ``flow_rec_t`` puts any other
-field into the top word.
+displaced bit and ``valid`` in bytes 124 to 127, and ``gen`` alone in byte 123. mly_ftab sets the
+displaced bit when it puts a flow into a way other than its home way. A write-back (``FOP_WRITE``)
+never writes bytes 124 to 127 unless the place is bad, because a write-back cannot change ``valid``
+or the displaced bit, and this keeps the directory that the table needs later. It does write
+``gen``, which a port reuse raises in the engine. A compile-time check in mly_ftab fails if
+``flow_rec_t`` puts any other field into the top word.
 
 Bucket directory
 ----------------
@@ -62,15 +63,22 @@ describes the whole bucket, and the home way, which every lookup reads, tells an
 are free and what generation each of them held. Without it the new record's generation, one above
 the free way's, could only come from a second read of that way.
 
-Every operation that changes ``valid``, ``gen`` or the displaced bit of a way (insert, replace and
-delete) writes the top word of all four ways, skipping bad places. On the port of its way it sends
-one burst with its record and the partner's top word: four beats from the pair's start for a lower
-way (the third beat has no strobes) or three beats from byte 64 for an upper way. On the other port
-it sends the two top words as a three-beat burst from byte 64 whose middle beat has no strobes, or
-one beat when one of them is a bad place. A delete sends the two top words of its own pair the same
-way. An insert therefore writes 6 or 7 beats and a delete 6. The new top words come from the
-bucket as it will be after the operation: the ways that were read, and the directory of the home
-way (insert) or of the named way (delete, replace) for the ways that were not.
+Every operation that changes ``valid`` or the displaced bit of a way, or frees or fills it (insert,
+replace and delete), writes bytes 124 to 127 of all four ways, skipping other ways that are bad
+places. On the port of its way it sends one burst with its record and the partner's top word: four
+beats from the pair's start for a lower way (the third beat has no strobes) or three beats from
+byte 64 for an upper way, and the record's two beats alone when the partner is a bad place. On the
+other port it sends the two top words as a three-beat burst from byte 64 whose middle beat has no
+strobes, or one beat when one of them is a bad place. A delete sends the two top words of its own
+pair the same way, its own included even when its place is bad. With no bad place an insert writes
+6 or 7 beats and a delete 6. The new top words come from the bucket as it will be after the
+operation: the ways that were read, and the directory of the home way (insert) or of the named way
+(delete, replace) for the ways that were not.
+
+A directory entry's ``gen`` is used only while its way is free. A write-back may raise the ``gen``
+of a valid way (port reuse) and leaves the directories as they are, so the entry of a valid way can
+hold an older generation. A delete or replace takes its own way's generation from the record it
+read, never from a directory.
 
 For example, flow X (home 0) sits in way 0 and flow Y (home 2) in way 2. A new flow Z with home way
 0 reads way 0 alone (no hint bit is set). X's directory says way 1 is free with generation 4, so Z
@@ -78,9 +86,12 @@ goes to way 1 with generation 5 in the one round trip. The insert writes way 1's
 top word of way 0 ahead of it (three beats from byte 64 on port 0) and the top words of ways 2 and 3
 on port 1, and every directory of the bucket now shows way 1 valid with generation 5.
 
-A bucket whose ways are marked in the bad-location table (see Bad places) trusts no directory. An
-insert, replace or delete there reads every way it has not read before it decides, so it takes a
-second round trip, and writes the top words from what it read.
+A bucket whose ways are marked in the bad-location table (see Bad places) trusts no directory, and
+the entry of every request keeps a bit that says so, from the table as I1 read it. An insert,
+replace or delete there reads every way it has not read before it decides, so it takes a second
+round trip, and writes the top words from what it read. When one of those reads fails, the
+operation cannot know that way, so it writes only its own way and marks the stale directory of
+every way of the bucket.
 
 Hint array
 ----------
@@ -194,9 +205,9 @@ engine's newer copy is still in the context cache. The beat counts are:
      - the lookup's 2 to 8 beats
      - 6 or 7
      - 1
-   * - a bad place in the bucket
+   * - a mark in the bad-location table
      - 8 in total
-     - 4 to 7
+     - 2 to 7
      - 1 or 2
    * - bucket full
      - 8 in total
@@ -478,11 +489,15 @@ before any answer to a later request on the bucket. For example, the context man
 write-back of a new flow 40 cycles after ``FST_INSERTED``, and that write-back stays parked until
 the insert's write response is in.
 
-An insert that needs a second read keeps its entry through both round trips, so a later insert,
-delete or replace of the bucket stays parked until the first insert has chosen its way and its
-writes are in. For example, with pair 0 full, an insert C (home 0) takes way 2 from the directory
-of way 0. An insert D (home 2) that arrives while C reads waits, then reads way 2 as taken and takes
-way 3, although way 2 was still free when D arrived.
+An insert keeps its entry through its round trips and its writes, so a later insert, delete or
+replace of the bucket stays parked until the first insert has chosen its way and its writes are in.
+For example, with pair 0 full, an insert C (home 0) takes way 2 from the directory of way 0. An
+insert D (home 2) that arrives while C reads waits, then reads way 2 as taken and takes way 3,
+although way 2 was still free when D arrived.
+
+Only ``FOP_LOOKUP`` reads beside a write-back. A ``FOP_LOOKUP_INSERT`` that meets a write-back of
+its bucket parks behind it like any other request, so it never takes a directory from a way that
+is being written, and its answer comes a write round trip later.
 
 So a read never overtakes an earlier write to the same record, a lookup that meets a pending
 write-back of its flow is served from the write data, and every response to requests on one bucket
@@ -543,9 +558,9 @@ to them succeeds, so that they read as empty. It also keeps ways whose directory
 has 16 entries of a bucket, a mask of its bad places and a mask of its stale directories, in
 registers and compared in parallel. A failed record write of any operation sets the place, a delete
 that could not read its way sets it too, and a successful write-back or delete of the place clears
-it. A directory is marked stale when its top word failed to be written, when an insert, replace or
-delete could not learn the whole bucket (a read error on a way that the directory did not cover),
-and when a write-back restores a bad place with the top word that it brought. It is cleared when a
+it. A directory is marked stale when its top word failed to be written, when a replace or delete
+in a marked bucket could not read a way, and when a write-back restores a bad place with the top
+word that it brought. It is cleared when a
 top word computed from the whole bucket is written to it. An entry is freed when its last mark
 clears, and any mark in an entry makes the bucket trust no directory (see Bucket directory). A bad
 place has these effects:

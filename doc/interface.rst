@@ -1786,14 +1786,16 @@ direction.
    * - ``dirs[0].rsum.gap_start``
      - 31:0
 
-The top 40 bits (bytes 123 to 127) are the way's top word, which only the table writes. ``disp`` is
-the displaced mark, set while the flow sits outside its home way. ``dir`` is the bucket directory:
+The top 40 bits (bytes 123 to 127) are the way's top word. ``disp`` is the displaced mark, set
+while the flow sits outside its home way. ``dir`` is the bucket directory:
 entry ``k`` holds ``valid``, ``disp`` and ``gen`` (a ``way_tag_t``, in that order from the top) of
 way ``w ^ (k + 1)``, where ``w`` is the way that holds the record, so in way 1 ``dir[0]`` describes
-way 0, ``dir[1]`` way 3 and ``dir[2]`` way 2. Every insert, replace and delete writes the top word
-of each way of the bucket that is not a bad place, so the directories agree with the ways (see the
-flow-table document, *Bucket directory*), and a write-back leaves the top word as it is. A record
-answered to the context manager as a new record (``FST_INSERTED``) carries a zero directory.
+way 0, ``dir[1]`` way 3 and ``dir[2]`` way 2. Every insert, replace and delete writes bytes 124 to
+127 of each way of the bucket that is not a bad place, so the directories agree with the ways (see
+the flow-table document, *Bucket directory*). A write-back leaves those bytes as they are, except at
+a bad place, and writes ``gen``, so the directory's generation of a valid way may be older than the
+way's own. A record answered to the context manager as a new record (``FST_INSERTED``) carries a
+zero directory.
 
 ``state`` is 0 open, 1 half closed (a FIN accepted in one direction), 2 closed (FINs accepted in
 both directions), 3 reset (an RST accepted) or 4 ending (see Ending a flow). ``end_reason`` holds the

@@ -60,10 +60,10 @@ module mly_ftab
   localparam int unsigned OUTSTANDING_W = FT_IDX_W + 2;
   localparam int unsigned JOB_DEPTH = 2;
 
-  // The top word, which write-backs leave alone, must be exactly the directory, displaced bit,
-  // valid and generation
+  // The top word must be exactly the directory, displaced bit, valid and a generation byte of its
+  // own, so that write-backs can write the generation and leave the rest
   if ($bits(flow_rec_t) != REC_W || (FLOW_REC_BODY_W - 1 - GEN_W) != (REC_W - TOP_W) ||
-      TOP_W % 8 != 0) begin : g_layout_check
+      TOP_W % 8 != 0 || GEN_W != 8) begin : g_layout_check
     $error("mly_ftab: the record's top word must hold only directory, displaced, valid and gen");
   end
 

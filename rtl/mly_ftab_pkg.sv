@@ -28,10 +28,11 @@ package mly_ftab_pkg;
   localparam int unsigned WAY_SHIFT = 7;
   localparam int unsigned BEAT_SHIFT = 6;
 
-  // The top word of a record is its directory, displaced bit, valid and generation, which only
-  // the table writes
+  // The top word of a record is its directory, displaced bit, valid and generation. Only the table
+  // writes its upper four bytes. The generation byte below them is written with the way's own
+  // record and by write-backs, so a port reuse's new generation reaches the table.
   localparam int unsigned TOP_W = DIR_ENTRIES * $bits(way_tag_t) + 2 + GEN_W;
-  localparam int unsigned TOP_BYTES = TOP_W / 8;
+  localparam int unsigned TOP_BYTES = (TOP_W - GEN_W) / 8;
   localparam logic [KEEP_W-1:0] TOP_STRB = {{TOP_BYTES{1'b1}}, {(KEEP_W - TOP_BYTES) {1'b0}}};
 
   typedef logic [TOP_W-1:0] top_word_t;
