@@ -332,3 +332,103 @@ run is a listed known failure.
        4 MiB at full size) and a write at every allocation and free.
      - ``make unit U=top`` run ``load_errors`` (a known failure); ``make unit U=reasm`` runs
        ``park_load +loadfail=100`` and ``drain +loadfail=20``
+
+Review of the bucket directory
+------------------------------
+
+The bucket directory of the flow table, which lets an insert decide in the lookup's round trip, was
+reviewed after its first RTL by a reviewer who got only the requirement behind it and the changed
+flow-table documents, and who read no RTL. The rows are numbered D1 to D12. Where a fix is not built,
+the row says so and the weakness is listed under known issues in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 32 27
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - A write-back of flow A in way 0 is in flight when a new flow C with home way 0 sends
+       ``FOP_LOOKUP_INSERT``. Reading beside the write-back, C would read no way and have no
+       directory, and a directory taken from the write data could let C overwrite flow B.
+     - high
+     - None needed in the design, which never lets a lookup-insert read beside a write-back: it
+       parks behind it. The documents now say so. Such an insert is answered a write round trip
+       later, which is listed.
+     - ``make unit U=ftab`` runs ``two_lane`` (a lookup-insert taken with a write-back of its
+       bucket)
+   * - D2
+     - In a marked bucket a delete reads a way with an error and would write that way's top word
+       from another way's stale directory, clearing a live flow's ``valid``.
+     - high
+     - Already so in the design, and now in the documents: an operation that cannot read a way of
+       a marked bucket writes only its own way and marks every way's directory stale.
+     - ``make unit U=ftab`` run ``random +wr_errs=3`` (errors under traffic); no directed test
+   * - D3
+     - Stale-directory marks stay in the bad-location table until the next insert, replace or
+       delete of their bucket, so long-lived buckets can fill its 16 entries, after which a mark
+       sends the bucket to the filter and its flows are lost.
+     - high
+     - Not built: mly_ftab would repair a directory itself, holding the entry until the rewrite
+       succeeds.
+     - listed under known issues; no test
+   * - D4
+     - A port reuse raises ``gen`` in the engine and only a write-back carries it to the table, but
+       write-backs did not write the top word, so the reused flow reloads with the ended flow's
+       ID.
+     - high
+     - ``gen`` sits alone in byte 123, which write-backs write, and top words of other ways leave
+       it alone. A directory entry's generation is used only while its way is free.
+     - no test reloads a reused flow from the table
+   * - D5
+     - An insert's record write fails, so the place keeps the free way's old generation. The flow
+       ends and its delete writes that old generation back, and the next insert there gets the
+       failed flow's ID again. This predates the directory.
+     - high
+     - Not built: keep the generation of the failed write with the bad place.
+     - listed under known issues; no test
+   * - D6
+     - The packet and byte counts of a record, narrowed to 22 and 29 bits for the directory, wrap
+       long before the flow-end event's 32 and 36 bits.
+     - high
+     - Accepted as a change of the interface: the counts wrap and the event carries them
+       zero-extended, as the specification now says.
+     - ``make unit U=tcpt`` and the top-level runs compare counts with the reference models
+   * - D7
+     - An insert in a marked bucket reads the whole bucket first even when its home way, read and
+       free, settles the placement.
+     - medium
+     - Not built: answer after the first round trip and read the rest for the top words only.
+     - listed under known issues
+   * - D8
+     - Inserts and deletes now write 6 or 7 and 6 beats. Beside target 1's write-backs (1.66 of the
+       2 write beats a cycle) about 0.027 new flows a cycle are left, against 0.11 before.
+     - medium
+     - Not built. The figure, worked from the beat counts, is listed; no run measures it.
+     - listed under known issues
+   * - D9
+     - The measured table, the ``latency`` and ``order`` tests and the Ordering example described
+       the second read that the directory removed.
+     - low
+     - Tests and documents follow the directory.
+     - ``make unit U=ftab`` runs ``latency`` and ``order``
+   * - D10
+     - The beat counts of inserts with bad places and of a delete of a bad place were wrong or
+       unclear.
+     - low
+     - Documents corrected.
+     - none needed
+   * - D11
+     - An entry kept only the four bad bits, so a bucket with only stale marks could be trusted.
+     - low
+     - Already so in the design, now in the documents: the entry keeps a marked bit from I1.
+     - ``make unit U=ftab`` run ``bad``
+   * - D12
+     - Wording: the top word is not written by the table alone, and inserts were named among
+       operations that cannot learn their bucket.
+     - low
+     - Documents corrected.
+     - none needed
