@@ -601,14 +601,21 @@ a reading of the code, with its reason.
   With one write-back per lookup the full-size rate drops from 0.829 to 0.813 lookups per cycle, not
   traced. A failed place that finds the bad-place table full takes its bucket and every bucket equal
   to it modulo 1,024 out of use until table initialization.
-- **Bucket directory.** Every insert, replace and delete writes the top word of all four ways of its
-  bucket, 6 or 7 write beats in two bursts (one per port) against 2 before, and a delete 6 against
-  1. A run of inserts is therefore bounded by the write channels, at about one insert per 3.5
-  cycles by the beat count; no run measured that rate. An insert into a full bucket, and an insert,
-  replace or delete in a bucket with a mark in the bad-place table, still reads the bucket whole in
-  a second round trip. A write-back that restores a bad place leaves a stale-directory mark, which
-  holds a bad-place entry until the next insert, replace or delete of that bucket. To make room
-  for the directory, a record's packet counts are 22 bits and its byte counts 29 bits, and both wrap.
+- **Bucket directory.** Every insert, replace and delete writes the top words of all four ways of
+  its bucket, 6 or 7 write beats in two bursts (one per port) against 2 before, and a delete 6
+  against 1. Worked from these beat counts (no run measured it), a run of inserts alone is bounded
+  at about one insert per 3.5 cycles, and beside target 1's write-backs (1.66 of the 2 write beats
+  a cycle) about 0.027 new flows a cycle are left, against 0.11 before. A new flow whose
+  `FOP_LOOKUP_INSERT` meets a write-back of its bucket parks behind it and is answered a write
+  round trip later. An insert into a full bucket, and an insert, replace or delete in a bucket with
+  a mark in the bad-place table, reads the bucket whole in a second round trip, even when the ways
+  read first would settle the placement. A write-back that restores a bad place leaves a
+  stale-directory mark, which holds a bad-place entry until the next insert, replace or delete of
+  that bucket, so long-lived buckets with repaired places can fill the 16 entries and send later
+  buckets to the filter (design review D3). An insert whose record write fails leaves the way's old
+  generation in memory, so after the flow's delete the next insert there gets the failed flow's ID
+  again (D5, older than the directory). To make room for the directory, a record's packet counts
+  are 22 bits and its byte counts 29 bits, and both wrap.
 - **Context manager.** The full-bucket answer is decided two table reads after the packet, and a
   loading entry of the same bucket still refuses an insert, because its way is not known yet. The
   request head waits for any queued write-back of its bucket, not only one of its own record. No test
