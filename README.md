@@ -213,9 +213,7 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_tcpt (one engine) | 220,667 | 41,599 | +30 | +656 | this | `make synth UNIT=mly_tcpt` |
 | mly_age | 19,833 | 4,052 | +477 | +1,624 | this | `make synth UNIT=mly_age` |
 | mly_sbuf | 139,597 | 36,057 | +163 | +1,301 | this | `make synth UNIT=mly_sbuf` |
-| mly_ftab | 393,759 | 551,531 | +209 | +707 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
-| mly_ftab | 392,790 | 551,118 | -86 | -86 | this, before its timing cuts | `make synth UNIT=mly_ftab ABC_AREA=1` |
-| mly_ftab | 397,042 | 561,570 | -114 | +204 | previous | `make synth UNIT=mly_ftab ABC_AREA=1` |
+| mly_ftab | 407,128 | 558,448 | +419 | +507 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ctxm | 691,838 | 421,959 | +310 | +504 | this | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_ctxm | 706,776 | 423,131 | -231 | -231 | this, with its queue as a module of its own | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_ctxm | 702,429 | 422,840 | -379 | +441 | this, before the queues read their RAM in every cycle | `make synth UNIT=mly_ctxm ABC_AREA=1` |
@@ -233,37 +231,14 @@ the default speed script ABC had not finished after 2 h 25 min and 2 h in earlie
 area script each synthesis took 25 to 70 minutes. Every other row used the speed script. The rows
 whose landing column says only "this" were synthesized from this landing's final RTL.
 
-mly_ftab meets 360 MHz at both corners before placement (`make synth UNIT=mly_ftab ABC_AREA=1`,
-this landing's RTL): 393,759 cells, 551,531 um2, +209 ps at WC, +1,065 ps at BC and +707 ps register
-to register. Its worst path is now a port path, from the read data port `i_r` through the read
-address multiplexer of a read port, where one inverter drives 35 loads (1,109 ps), into the skid
-register. In the previous landing's RTL every failing endpoint (-114 ps) lay on a path from `i_r`
-through the read-address and bypass selection of a read port's register files, and each read port
-has since taken the read channel into a beat register with a skid register behind it.
-
-The synthesis of this landing's RTL before its timing cuts gave 392,790 cells, 551,118 um2 and -86 ps,
-all of it register to register. The entry number in a read port's beat register reached the
-bypass compare of the bad-bits and descriptor register files through the choice of the next read
-address, which waited for the beat's answer, and one inverter drove 37 loads (1,111 ps), most of
-them macro address pins, which synthesis left unbuffered. Two cuts followed, each synthesized:
-
-- The read ports address their RAMs and entry files from the skid register or the port alone, and
-  only the read enable waits for the answer. A beat 1 that waits keeps the data read for it, and
-  the entry files pass on writes to the entry they hold. This gave 391,088 cells, 551,122 um2 and
-  -113 ps, register to register. The worst paths now ran from the beat register's entry number
-  through the key compare and the shared answer arbitration into the completion's grant, the entries
-  it frees, I1's attach choice and the write address of the completion's key store (-113 ps, one
-  gate driving 24 macro tiles in 788 ps), and through W1's park decision into the write-back job
-  queues (-11 ps).
-- The completion stage's answers go first and the read ports take turns behind them, so the
-  completion's grant no longer waits for the read ports' key compares, and the key store takes its
-  writes a cycle later from registers, with a bypass that leaves the keys read unchanged. This is
-  the row above.
-
-Neither cut changed a flow-table figure of *Measured results*: `make unit U=ftab` passes all 25
-runs with 0.829 lookups per cycle at full size, 0.813 with write-backs, hit 7, insert 10 and
-beside 13 cycles over the memory latency, and the top-level `+test=latency` (hit 52, miss 205,
-insert 201 cycles), `+test=target1`, `+test=target1 +walk=64` and `+test=line_rate_full` pass.
+mly_ftab meets 360 MHz at both corners before placement (`make synth UNIT=mly_ftab ABC_AREA=1`):
+407,128 cells, 558,448 um2, +419 ps at WC, +967 ps at BC and +507 ps register to register. The
+bucket directory and the job-room check added 13,369 cells to the previous landing's 393,759. The
+worst path is a port path, from the read data of I1's descriptor file through the request queue's
+ready to `o_req_ready`. The read ports address their RAMs and entry files from the skid register or
+the port alone, so only the read enable waits for a beat's answer, and the completion stage's
+answers go ahead of the read ports', so its grant never waits for their key compares. That run was
+made before write-backs took the generation byte, a change of strobe constants only.
 
 mly_ctxm reads its cache tags in stage 1 and compares them in stage 4, and dispatches in stage 7.
 Its tag and record RAMs use `READ_LATENCY` 3, with one record RAM per way, and the valid bits and
