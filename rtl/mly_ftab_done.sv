@@ -97,6 +97,7 @@ module mly_ftab_done
   ft_desc_t c1_desc;
   logic [TAB_WAYS-1:0] c1_bad;
   logic c1_marked;
+  logic c1_complete;
   logic [TAB_WAYS-1:0] c1_mask;
   ft_dep_t c1_dep;
 
@@ -281,6 +282,7 @@ module mly_ftab_done
       free_way[w] = known[w] && !tags[w].valid && !bad[w];
     end
     complete = (known == '1);
+    c1_complete = complete;
     need_state = !complete && (mask != '1);
     partner_ok = sum[partner].ok && !bad[partner];
     pair_bit = way[1] ? 2'b10 : 2'b01;
@@ -674,6 +676,14 @@ module mly_ftab_done
   a_rsp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rsp_valid && !i_rsp_grant |=> c2_valid_r);
+  // Top words of other ways are written only from a bucket known whole, and never from a directory
+  // of a marked bucket
+  a_copies_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c1_valid_r && act.wr_copies |-> c1_complete);
+  a_marked_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c1_valid_r && act.wr_copies && c1_marked |-> ((c1_mask | c1_bad) == '1 || i_state.round2[c1_idx_r]));
   a_free_or_continue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fire && !c2_second_r |-> act_r.free_en || act_r.rd_set || act_r.wr_set || act_r.wait_en);
