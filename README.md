@@ -191,12 +191,11 @@ that the records of each result join from the item's `rcv_nxt` to the new one in
 
 ### Synthesis
 
-A synthesis of the whole block (`make synth`) was not run in this landing. The last one, five
+A synthesis of the whole block (`make synth`) was not run in this landing. The last one, six
 landings ago, was stopped after 56 minutes at 11.6 GB of memory, still in Yosys's check after
-flattening, and the unit rows below of this landing's final RTL add up to 3,905,767 cells (two parsers and four engines
+flattening, and the unit rows below add up to 3,919,136 cells (two parsers and four engines
 counted, mly_ctxm_ift inside mly_ctxm), which a flat run on these machines' 24 GB is not expected
-to hold. The
-block is therefore synthesized unit by unit, as the requirements allow past 40,000 cells. Units are synthesized one at a time at full size with `syn/config.mk` and
+to hold. The block is therefore synthesized unit by unit, as the requirements allow past 40,000 cells. Units are synthesized one at a time at full size with `syn/config.mk` and
 `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate maximum and minimum delays of
 1,111 ps and 20 ps on every port, measured from the clock's arrival at the unit's own flip-flops),
 and the netlist is timed at both corners before placement. The
@@ -207,29 +206,24 @@ holds inside the block. The landing column names the landing whose RTL was synth
 
 | unit | cells | area (um2) | worst slack (ps) | register to register (ps) | landing | make target |
 |---|---|---|---|---|---|---|
-| mly_parse (one instance) | 102,401 | 17,028 | +212 | +722 | this | `make synth UNIT=mly_parse` |
-| mly_key | 58,312 | 10,299 | +130 | +1,523 | this | `make synth UNIT=mly_key` |
-| mly_out | 161,108 | 35,545 | +68 | +139 | this | `make synth UNIT=mly_out` |
-| mly_tcpt (one engine) | 220,667 | 41,599 | +30 | +656 | this | `make synth UNIT=mly_tcpt` |
-| mly_age | 19,833 | 4,052 | +477 | +1,624 | this | `make synth UNIT=mly_age` |
-| mly_sbuf | 139,597 | 36,057 | +163 | +1,301 | this | `make synth UNIT=mly_sbuf` |
+| mly_parse (one instance) | 102,401 | 17,028 | +212 | +722 | previous | `make synth UNIT=mly_parse` |
+| mly_key | 58,312 | 10,299 | +130 | +1,523 | previous | `make synth UNIT=mly_key` |
+| mly_out | 161,108 | 35,545 | +68 | +139 | previous | `make synth UNIT=mly_out` |
+| mly_tcpt (one engine) | 220,667 | 41,599 | +30 | +656 | previous | `make synth UNIT=mly_tcpt` |
+| mly_age | 19,833 | 4,052 | +477 | +1,624 | previous | `make synth UNIT=mly_age` |
+| mly_sbuf | 139,597 | 36,057 | +163 | +1,301 | previous | `make synth UNIT=mly_sbuf` |
 | mly_ftab | 407,128 | 558,448 | +419 | +507 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
-| mly_ctxm | 691,838 | 421,959 | +310 | +504 | this | `make synth UNIT=mly_ctxm ABC_AREA=1` |
-| mly_ctxm | 706,776 | 423,131 | -231 | -231 | this, with its queue as a module of its own | `make synth UNIT=mly_ctxm ABC_AREA=1` |
-| mly_ctxm | 702,429 | 422,840 | -379 | +441 | this, before the queues read their RAM in every cycle | `make synth UNIT=mly_ctxm ABC_AREA=1` |
-| mly_ctxm | 699,900 | 422,429 | -156 | -156 | this, before the free-list head and the queues | `make synth UNIT=mly_ctxm ABC_AREA=1` |
-| mly_ctxm | 645,202 | 414,386 | -1,065 | -1,065 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
-| mly_reasm (hierarchical) | 1,127,848 | 286,922 | -2,653 | -2,653 | this | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
-| mly_reasm (hierarchical) | 1,066,182 | 278,042 | -3,823 | -3,823 | this, before its timing cuts | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
-| mly_csr | 42,613 | 5,888 | +355 | +1,989 | this | `make synth UNIT=mly_csr` |
-| mly_pstore | 11,539 | 28,292 | +950 | +1,832 | this | `make synth UNIT=mly_pstore` |
-| mly_embr | 139,513 | 450,828 | +414 | +901 | this | `make synth UNIT=mly_embr` |
-| mly_host | 17,399 | 3,224 | +53 | +1,023 | this | `make synth UNIT=mly_host` |
+| mly_ctxm | 691,838 | 421,959 | +310 | +504 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
+| mly_reasm (hierarchical) | 1,127,848 | 286,922 | -2,653 | -2,653 | previous | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
+| mly_csr | 42,613 | 5,888 | +355 | +1,989 | previous | `make synth UNIT=mly_csr` |
+| mly_pstore | 11,539 | 28,292 | +950 | +1,832 | previous | `make synth UNIT=mly_pstore` |
+| mly_embr | 139,513 | 450,828 | +414 | +901 | previous | `make synth UNIT=mly_embr` |
+| mly_host | 17,399 | 3,224 | +53 | +1,023 | previous | `make synth UNIT=mly_host` |
 
 mly_ftab, mly_ctxm and mly_reasm were mapped with the flow's area script for ABC (`ABC_AREA=1`), because with
 the default speed script ABC had not finished after 2 h 25 min and 2 h in earlier runs. With the
-area script each synthesis took 25 to 70 minutes. Every other row used the speed script. The rows
-whose landing column says only "this" were synthesized from this landing's final RTL.
+area script each synthesis took 25 to 70 minutes. Every other row used the speed script. A row's
+landing column says whether its RTL is this landing's or the previous one's.
 
 mly_ftab meets 360 MHz at both corners before placement (`make synth UNIT=mly_ftab ABC_AREA=1`):
 407,128 cells, 558,448 um2, +419 ps at WC, +967 ps at BC and +507 ps register to register. The
@@ -242,88 +236,27 @@ made before write-backs took the generation byte, a change of strobe constants o
 
 mly_ctxm reads its cache tags in stage 1 and compares them in stage 4, and dispatches in stage 7.
 Its tag and record RAMs use `READ_LATENCY` 3, with one record RAM per way, and the valid bits and
-victim pointers are read and written through registered set copies. The previous landing's RTL,
-synthesized at the start of this landing, failed by 1,065 ps, all of it register to register
-(+212 ps at BC). Nearly every failing path started at the engines' free-cell counts or at the key
-in stage 4. The worst ran from the counts through the choice of the least loaded engine and the
-stage 4 decision into the releaser, whose job handshake pops the job queues' 1,056-bit output
-stages (-1,065 ps, one inverter driving 21 loads in 485 ps). Others ran from the decision through a
-drain's table request and the cell it frees into the releaser and the engine queues (-346 ps, one
-gate driving 47 loads in 721 ps), from the retire ports into the reference counts and the drain
-record RAM's address (-530 ps), and from the retry start mask through the match encoder into the
-key RAM's address (-235 ps). The changes of this landing cut these paths:
-
-- The least loaded engine and the count of free cells are registers, worked out for both outcomes
-  of each cycle's allocation.
-- Each retire port feeds a queue of two, and the queues' heads are arbitrated.
-- A drain's table request waits for a cycle when stage 4 holds nothing that may ask the table, and
-  the lookup stages and the releaser write record locations into RAMs of their own.
-- The interlock's key compares are made in stage 3, and a park onto the walked entry is known from
-  the decided entry alone.
-- A releaser job ends when it reads its entry's last descriptor, whatever stage 4 decides, and a
-  descriptor that parks onto it in that cycle gets a continuation job (rule 12 of "Context manager
-  models").
-- Stage 4's table requests and release jobs wait a cycle in a register in front of their queues,
-  and the held record reaches stage 7 through a registered flag.
-- The next free in-flight entry takes a lookup's signature, bucket and way whenever stage 4 may
-  allocate, and a park's list is worked out for the decided and the new entry apart.
-- The signature match is encoded per group of 16 entries as it is compared.
-- The age walk's cache reads keep off every way that stage 4 could take, and the answer ports'
-  ready signals come from registers.
-
-A synthesis of this landing's RTL without the three changes below gives 699,900 cells, 422,429 um2
-and -156 ps (+390 ps at BC, negative sum -121,638 ps). Its worst paths ended in the releaser's walk
-head in the in-flight table (`u_ift.walk_head_r`). They were short in logic but went through the
-slot of a park, which came straight out of the transaction memory's 256-entry free-list mux and
-reached its 58 loads, among them the write address of all 50 descriptor RAM tiles, through one NAND2
-in 1,808 ps. The failing endpoints in the engine dispatch queues came from the engine's ready port
-(-43 ps at engine 3). In `mly_fifo_ram` the RAM's write enable depends on the pop, and it drove the
-42 tiles and then the output stage (703 ps on that net alone). The table request queue had the same
-path with 2 ps to spare. The changes:
-
-- The free list's head waits in registers, and the descriptor RAM's write address has a copy of its
-  own.
-- The engine dispatch queues and the table request queue are `mly_fifo_ram` with `LATE_READY`, which
-  sends an entry to the RAM whenever the output stage is full before the pop, at the cost of at most
-  one empty cycle at the head.
-- That queue reads its oldest RAM entry in every cycle the RAM holds one, so its tiles' read enables
-  come from the count. The pop only moves the pointer. In the first synthesis with the new queue
-  (702,429 cells, -379 ps, +441 ps register to register) the pop still drove the read enables,
-  through one inverter to 44 loads in 1,366 ps, from the ready port into the read pointer.
-
-The queue first stood in a module of its own, and that RTL gave 706,776 cells, 423,131 um2 and
--231 ps, all of it register to register (+404 ps at BC, negative sum -2,322 ps over 18 endpoints).
-Every failing endpoint was a RAM count or write pointer of an engine dispatch queue, behind a path
-from a drain's set copy in the cache (`fill_copy_r`) through the drain's decision, the releaser's
-check of its cell and the dispatch push into the queue's RAM push, which drove the write enables of
-its 44 tiles through one NOR2 in 1,362 ps. The queue logic was then folded into `mly_fifo_ram` as
-its `LATE_READY` option, with the same push, pop and read terms. The synthesis of that final RTL
-meets 360 MHz at both corners: 691,838 cells, 421,959 um2, +310 ps at WC (a port path, into
+victim pointers are read and written through registered set copies. The least loaded engine, the
+count of free cells and the transaction memory's free-list head are registers, each retire port
+feeds a queue of two, stage 4's table requests and release jobs wait a cycle in a register in front
+of their queues, and the engine dispatch and table request queues are `mly_fifo_ram` with
+`LATE_READY`, so the RAM's enables never wait on the pop. On the previous landing's RTL it meets
+360 MHz at both corners: 691,838 cells, 421,959 um2, +310 ps at WC (a port path, into
 `o_age_ready`), +414 ps at BC and +504 ps register to register, with the dispatch queues' counts at
-+543 ps. Why two netlists of the same queue logic differ by 14,938 cells and 770 ps on those
-endpoints was not traced, so the dispatch push path may come back with other changes. A two-place
-queue for the releaser's cell return and a registered write stage in front of the queue's RAM would
-take it off the tiles' write enables.
++543 ps. The same queue logic in a module of its own gave -231 ps on those endpoints, and why two
+netlists of one logic differ by 770 ps there was not traced, so that path may come back with other
+changes.
 
 mly_reasm was synthesized with its submodules apart (`SYNTH_HIERARCHICAL=1`), because a flat run
 with the area script had grown to 13.7 GB in ABC. The hierarchical run keeps each submodule's
-netlist apart, so no logic crosses a module boundary and paths are cut at the submodule ports. This
-landing's RTL before its timing cuts failed by 3,823 ps (-354 ps at
-BC), all of it register to register. Its worst paths started at the acceptance stage's copy of the
-stage 4 address (one flip-flop driving 219 loads in 1,630 ps) and ran through the acceptance logic
-into the read address of the slot RAMs, whose last gate drove 82 macro pins in 2,728 ps. The
-changes of this landing, each synthesized in turn:
+netlist apart, so no logic crosses a module boundary and paths are cut at the submodule ports. On
+the previous landing's RTL it fails by 2,653 ps: 1,127,848 cells, 286,922 um2. Slot rows are read
+in a stage of their own from addresses registered per 16 tiles (`mly_reasm_rows`), the range
+decision does not wait for the compare decision, and the record load, allocation and record write
+units hold five jobs.
 
-| RTL | cells | area (um2) | WC slack / negative sum (ps) | BC slack (ps) |
-|---|---|---|---|---|
-| slot rows read in a stage of their own after acceptance, from addresses registered in each RAM piece of at most 16 tiles (`mly_reasm_rows`); acceptance compares against registered copies of the stage addresses | 1,066,523 | 278,232 | -2,653 / -14,507,255 | -188 |
-| overlaps and compare lines worked out in stage 2, so the range decision no longer waits for the compare decision, and stage 4 puts in place the outcome of a retire alone, through registered copies of the decision, for an item that went to the compare; the compare walkers take their job into a register | 1,071,421 | 279,170 | -2,653 / -7,611,334 | -61 |
-| five jobs in the record load, allocation and record write units, and the copy unit's job in a register (the RTL of this landing) | 1,127,848 | 286,922 | -2,653 / -6,266,465 | -95 |
-
-All figures are of `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1`. The worst failing
-register-to-register path of each submodule on the last RTL, at WC, is listed below. The stage 3
-paths through the compare and range decisions (-2,215 ps on the first row) and the paths from the
-compare walkers' job selection into the other units (-1,114 ps) are gone.
+The worst failing register-to-register path of each submodule, at WC, is listed below
+(`make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1`).
 
 | from | to | slack (ps) | path |
 |---|---|---|---|
@@ -339,15 +272,9 @@ each end, fail too: the engine items through acceptance into the park memory (-9
 `o_rseg_ready` (-737 ps) and to the share counters (-518 ps), and the compare and copy requests to
 `o_rq` (-1,680 ps and -1,651 ps).
 
-With the read stage, items of one flow are taken seven cycles apart rather than six, and five
-items are in flight. The record load, allocation and record write units held four jobs, so
-acceptance let at most four items through in six cycles, which cut `top.29` from 0.349 to 0.330
-frames per cycle and raised its hold-off from 871 to 1,077 beats. With five jobs in those units it
-takes 0.350 frames per cycle, held off 935 beats (742 on the other input, against 866). Over
-stimulus seeds 2 to 4 of `top.29`, the read stage alone moved the rate by -0.005, -0.014 and
-+0.004 frames per cycle (the arguments of `top.29` with `+seed=2` to `+seed=4`, run by hand on
-both testbench builds). On the last RTL, `top.78` takes 251,628 cycles (257,111 before) held off
-3,527 beats (3,642), and `top.91` is held off 2,069 beats (2,250).
+Items of one flow are taken seven cycles apart, and five items are in flight. `top.29` takes 0.350
+frames per cycle, held off 935 beats, `top.78` takes 251,628 cycles held off 3,527 beats, and
+`top.91` is held off 2,069 beats, all on the previous landing's RTL.
 
 The half-open table's RAM and the packet store's data RAM take address, data and enables from
 registered copies that drive at most 16 tiles each (`READ_LATENCY` 3 of the RAM wrapper). mly_key's
