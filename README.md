@@ -193,7 +193,7 @@ that the records of each result join from the item's `rcv_nxt` to the new one in
 
 A synthesis of the whole block (`make synth`) was not run in this landing. The last one, six
 landings ago, was stopped after 56 minutes at 11.6 GB of memory, still in Yosys's check after
-flattening, and the unit rows below add up to 3,919,136 cells (two parsers and four engines
+flattening, and the unit rows below add up to 3,904,198 cells (two parsers and four engines
 counted, mly_ctxm_ift inside mly_ctxm), which a flat run on these machines' 24 GB is not expected
 to hold. The block is therefore synthesized unit by unit, as the requirements allow past 40,000 cells. Units are synthesized one at a time at full size with `syn/config.mk` and
 `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate maximum and minimum delays of
