@@ -1,4 +1,4 @@
-// Event room during a flush, status after a start, policy at entry, insert records and insert latency
+// Flush event room, start status, policy at entry, insert records and latency, reuse and reload
 
 // A flush of a small table full of datagram flows while the host takes every event beat at once
 task automatic test_flush_no_drop();
@@ -362,4 +362,249 @@ task automatic test_insert_latency();
            worst, fresh, limit);
   if (late > 0)
     fail($sformatf("%0d of %0d first records came later than %0d cycles", late, fresh, limit));
+endtask
+
+// Table write-backs, told apart by their write IDs, with the upper beat of the way as written
+typedef struct {
+  longint unsigned addr;
+  int beats;
+  bit writeback;
+} id_burst_t;
+
+typedef struct {
+  longint unsigned bucket;
+  int way;
+  logic [511:0] data;
+  logic [63:0] strb;
+  longint unsigned cycle;
+} writeback_beat_t;
+
+bit writeback_watch_on = 1'b0;
+id_burst_t id_bursts[2][$];
+logic [575:0] id_beats[2][$];
+int id_beat_index[2];
+writeback_beat_t writeback_beats[$];
+
+function automatic void writeback_channel(int port, bit aw_taken, int awid, longint unsigned awaddr,
+                                          int awlen, bit w_taken, logic [511:0] wdata,
+                                          logic [63:0] wstrb);
+  if (aw_taken) begin
+    id_burst_t b;
+    b.addr = awaddr;
+    b.beats = awlen + 1;
+    b.writeback = awid >= 256;
+    id_bursts[port].push_back(b);
+  end
+  if (w_taken) id_beats[port].push_back({wstrb, wdata});
+
+  while (id_bursts[port].size() > 0 && id_beats[port].size() > 0) begin
+    logic [575:0] beat = id_beats[port].pop_front();
+    longint unsigned addr = id_bursts[port][0].addr + 64'(id_beat_index[port] * 64);
+    if (id_bursts[port][0].writeback && addr[6]) begin
+      writeback_beat_t w;
+      w.bucket = addr >> 8;
+      w.way = port * 2 + int'(addr[7]);
+      w.data = beat[511:0];
+      w.strb = beat[575:512];
+      w.cycle = cycle;
+      writeback_beats.push_back(w);
+    end
+    id_beat_index[port]++;
+    if (id_beat_index[port] == id_bursts[port][0].beats) begin
+      void'(id_bursts[port].pop_front());
+      id_beat_index[port] = 0;
+    end
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && writeback_watch_on) begin
+    writeback_channel(0, tab0_if.awvalid && tab0_if.awready, int'(tab0_if.awid),
+                      64'(tab0_if.awaddr), int'(tab0_if.awlen), tab0_if.wvalid && tab0_if.wready,
+                      tab0_if.wdata, tab0_if.wstrb);
+    writeback_channel(1, tab1_if.awvalid && tab1_if.awready, int'(tab1_if.awid),
+                      64'(tab1_if.awaddr), int'(tab1_if.awlen), tab1_if.wvalid && tab1_if.wready,
+                      tab1_if.wdata, tab1_if.wstrb);
+  end
+end
+
+function automatic logic [511:0] way_top_beat(longint unsigned bucket, int way);
+  longint unsigned addr = bucket * 256 + 64'((way % 2) * 128 + 64);
+  return way < 2 ? u_tab0_mem.peek_beat(addr) : u_tab1_mem.peek_beat(addr);
+endfunction
+
+// Datagram flow of the server in the given bucket
+function automatic void datagram_in_bucket(int c, longint unsigned bucket, bit [31:0] client_net);
+  int unsigned h1;
+  int unsigned h2;
+  do begin
+    conn_new(c, 1'b1, c % 2, client_net | 32'($urandom_range(1, 65000)), 16'($urandom_range(
+             1024, 65535)), OOO_SERVER, 16'd53);
+    conn_hash(c, h1, h2);
+  end while (bucket_of(
+      h1
+  ) != bucket);
+endfunction
+
+// A handshake reuses the ports of a live flow, so the new flow takes its place with the next
+// generation and without a table insert. Datagram flows of the same cache set then push the new
+// flow out, and its next segments read it back from the table. The new flow must keep its flow ID
+// through the write-back and the reload, and the write-back must carry the new generation.
+task automatic test_reuse_reload();
+  int fillers = 8;
+  int unsigned h1;
+  int unsigned h2;
+  longint unsigned bucket;
+  int way;
+  int unsigned old_id;
+  int unsigned want_id;
+  int unsigned new_id;
+  flow_rec_t top_old;
+  flow_rec_t top_new;
+  int written = 0;
+  longint unsigned reload_cycle;
+  void'($value$plusargs("fillers=%d", fillers));
+  table_log2 = 12;
+  configure();
+  grant_credits(4096);
+  ooo_setup();
+
+  // Old flow with data both ways
+  conn_new(1, 1'b0, 0, 32'h0a76_0001, 16'd45001, OOO_SERVER, 16'd80);
+  conn_open(1);
+  seg_send(1, 0, 0, 300);
+  seg_acked(1, 0, 300);
+  seg_send(1, 1, 0, 200);
+  seg_acked(1, 1, 200);
+  conn_hash(1, h1, h2);
+  bucket = bucket_of(h1);
+  old_id = conn_flow_id(1);
+  way = int'(old_id[9:8]);
+  want_id = {old_id[31:8], old_id[7:0] + 8'd1};
+  if (old_id == 0 || longint'(old_id >> 10) != bucket) begin
+    fail($sformatf("stimulus: the model gives the flow ID %08h in bucket %0d", old_id, bucket));
+    return;
+  end
+  traced_buckets[bucket] = 1'b1;
+  repeat (2000) @(negedge clk);
+  top_old = {way_top_beat(bucket, way), (REC_W - 512)'(0)};
+  if (!top_old.body.valid || top_old.body.gen != old_id[7:0] || top_old.body.key != conn_key(1))
+    fail($sformatf(
+         "the insert record of flow %08h is not in the table (valid %0d gen %0d)",
+         old_id,
+         top_old.body.valid,
+         top_old.body.gen
+         ));
+
+  // Same ports, other initial sequence numbers
+  do
+    conn_new(2, 1'b0, 0, 32'h0a76_0001, 16'd45001, OOO_SERVER, 16'd80);
+  while (conns[2].isn[0] == conns[1].isn[0] && conns[2].isn[1] == conns[1].isn[1]);
+  writeback_watch_on = 1'b1;
+  conn_open(2);
+  expect_model_count("REUSED_PORTS", 1);
+  new_id = conn_flow_id(2);
+  if (new_id != want_id)
+    fail($sformatf(
+         "the model gives the reusing flow the ID %08h, the old flow had %08h", new_id, old_id));
+  seg_send(2, 0, 0, 250);
+  seg_acked(2, 0, 250);
+  seg_send(2, 1, 0, 120);
+  seg_acked(2, 1, 120);
+  repeat (1000) @(negedge clk);
+
+  // Datagram flows of the other buckets of the cache set, spread so that none fills its bucket.
+  // Round-robin fills reach every line of the set within seven fills.
+  for (int i = 0; i < fillers; i++) begin
+    longint unsigned other = bucket % 1024 + 1024 * ((bucket / 1024 + 1 + i % 3) % 4);
+    datagram_in_bucket(20 + i, other, 32'h0a77_0000);
+    conn_send(20 + i, STEP_DATA, 0, 40);
+  end
+  repeat (3000) @(negedge clk);
+
+  // The write-back of the new flow
+  foreach (writeback_beats[i]) begin
+    writeback_beat_t w = writeback_beats[i];
+    flow_rec_t rec = {w.data, (REC_W - 512)'(0)};
+    if (w.bucket != bucket || w.way != way) continue;
+    written++;
+    if (verbose) $display("[%0d] write-back of bucket %0d way %0d", w.cycle, bucket, way);
+    if (!w.strb[59])
+      fail($sformatf("write-back of bucket %0d way %0d leaves gen unwritten", bucket, way));
+    else if (rec.body.gen != want_id[7:0])
+      fail($sformatf(
+           "write-back of bucket %0d way %0d at cycle %0d carries gen %0d, expected %0d",
+           bucket,
+           way,
+           w.cycle,
+           rec.body.gen,
+           want_id[7:0]
+           ));
+    if (rec.body.key != conn_key(2))
+      fail($sformatf("write-back of bucket %0d way %0d carries another key", bucket, way));
+  end
+  if (written == 0) fail($sformatf("stimulus: flow %08h was never written back", want_id));
+  top_new = {way_top_beat(bucket, way), (REC_W - 512)'(0)};
+  if (top_new.body.gen != want_id[7:0] || top_new.body.key != conn_key(2))
+    fail($sformatf(
+         "bucket %0d way %0d holds gen %0d after the write-back, expected %0d",
+         bucket,
+         way,
+         top_new.body.gen,
+         want_id[7:0]
+         ));
+  if ({top_new.dir, top_new.disp, top_new.body.valid} != {top_old.dir, top_old.disp, top_old.body.valid})
+    fail($sformatf(
+         "bucket %0d way %0d: the write-back changed bytes 124 to 127 from %h to %h",
+         bucket,
+         way,
+         {
+           top_old.dir, top_old.disp, top_old.body.valid
+         },
+         {
+           top_new.dir, top_new.disp, top_new.body.valid
+         }
+         ));
+  $display("reuse_reload: flow %08h reused as %08h in bucket %0d way %0d, %0d write-backs", old_id,
+           want_id, bucket, way, written);
+
+  // Reload by more data both ways, then a query and a delete
+  reload_cycle = cycle;
+  seg_send(2, 0, 250, 200);
+  seg_acked(2, 0, 450);
+  seg_send(2, 1, 120, 80);
+  seg_acked(2, 1, 200);
+  repeat (1000) @(negedge clk);
+  if (!bucket_read_cycle.exists(bucket) || bucket_read_cycle[bucket] < reload_cycle)
+    fail($sformatf(
+         "stimulus: bucket %0d was not read after cycle %0d, last at %0d",
+         bucket,
+         reload_cycle,
+         bucket_read_cycle.exists(
+             bucket
+         ) ? bucket_read_cycle[bucket] : 0
+         ));
+  if (conn_flow_id(2) != want_id)
+    fail($sformatf("the model gives the reloaded flow the ID %08h", conn_flow_id(2)));
+  host.push_command(make_command(3, 41, 0, 0, conn_key(2)));
+  host.push_command(make_command(2, 42, 0, 0, conn_key(2)));
+  drain();
+
+  // Every byte once, in the stream of the flow's own ID
+  seen_index();
+  for (int c = 1; c <= 2; c++) begin
+    string verdict = conn_verdict(c, 0);
+    if (verdict != "") fail($sformatf("connection %0d (%s): %s", c, conn_name(c), verdict));
+    for (int side = 0; side < 2; side++) begin
+      string want = $sformatf("%08h.%0d", c == 1 ? old_id : want_id, side);
+      if (seen_tagged.exists(c * 2 + side) && seen_tagged[c*2+side][0] != want)
+        fail($sformatf(
+             "connection %0d side %0d came as stream %s, expected %s",
+             c,
+             side,
+             seen_tagged[c*2+side][0],
+             want
+             ));
+    end
+  end
 endtask

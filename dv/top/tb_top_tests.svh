@@ -1014,6 +1014,7 @@ task automatic run_test(string name, int seed);
     "policy_entry": fork test_policy_entry(); join
     "replace_time": fork test_replace_time(); join
     "insert_latency": fork test_insert_latency(); join
+    "reuse_reload": fork test_reuse_reload(); join
     default: $fatal(1, "unknown test %s", name);
   endcase
   finish_test();
