@@ -382,7 +382,8 @@ the row says so and the weakness is listed under known issues in the README.
      - high
      - ``gen`` sits alone in byte 123, which write-backs write, and top words of other ways leave
        it alone. A directory entry's generation is used only while its way is free.
-     - no test reloads a reused flow from the table
+     - ``make unit U=top`` run ``reuse_reload`` (a reused flow's write-back carries the new
+       generation, and the flow reloads with it)
    * - D5
      - An insert's record write fails, so the place keeps the free way's old generation. The flow
        ends and its delete writes that old generation back, and the next insert there gets the
