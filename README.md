@@ -193,7 +193,7 @@ that the records of each result join from the item's `rcv_nxt` to the new one in
 
 A synthesis of the whole block (`make synth`) was not run in this landing. The last one, six
 landings ago, was stopped after 56 minutes at 11.6 GB of memory, still in Yosys's check after
-flattening, and the unit rows below add up to 3,904,198 cells (two parsers and four engines
+flattening, and the unit rows below add up to 3,891,250 cells (two parsers and four engines
 counted, mly_ctxm_ift inside mly_ctxm), which a flat run on these machines' 24 GB is not expected
 to hold. The block is therefore synthesized unit by unit, as the requirements allow past 40,000 cells. Units are synthesized one at a time at full size with `syn/config.mk` and
 `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate maximum and minimum delays of
@@ -209,7 +209,7 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_parse (one instance) | 102,401 | 17,028 | +212 | +722 | previous | `make synth UNIT=mly_parse` |
 | mly_key | 58,312 | 10,299 | +130 | +1,523 | previous | `make synth UNIT=mly_key` |
 | mly_out | 161,108 | 35,545 | +68 | +139 | previous | `make synth UNIT=mly_out` |
-| mly_tcpt (one engine) | 220,667 | 41,599 | +30 | +656 | previous | `make synth UNIT=mly_tcpt` |
+| mly_tcpt (one engine) | 217,430 | 41,129 | +62 | +586 | this | `make synth UNIT=mly_tcpt` |
 | mly_age | 19,833 | 4,052 | +477 | +1,624 | previous | `make synth UNIT=mly_age` |
 | mly_sbuf | 139,597 | 36,057 | +163 | +1,301 | previous | `make synth UNIT=mly_sbuf` |
 | mly_ftab | 407,128 | 558,448 | +419 | +507 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
