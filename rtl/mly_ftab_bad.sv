@@ -106,7 +106,9 @@ module mly_ftab_bad
     dir_next = (dir_next & ~i_upd.dir_clr) | i_upd.dir_set;
   end
 
-  assign upd_set = (i_upd.place_set != '0) || (i_upd.dir_set != '0);
+  // A bucket in the filter is bad and marked whole already, so a mark for it needs no entry
+  assign upd_set = ((i_upd.place_set != '0) || (i_upd.dir_set != '0)) &&
+      !filter_r[i_upd_bucket[FILTER_W-1:0]];
   assign take = i_upd_valid && upd_set && (upd_hit == '0) && !full;
   assign o_overflow = i_upd_valid && upd_set && (upd_hit == '0) && full;
   assign o_full_seen = full_seen_r;

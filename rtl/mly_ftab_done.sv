@@ -592,6 +592,13 @@ module mly_ftab_done
         end
       endcase
     end
+
+    // A read error of a delete or replace that goes on to read the rest of its bucket is counted
+    // once its reads are all in
+    if (act.rd_round2) begin
+      act.cnt_rd_err = 1'b0;
+      act.merr_en = act.cnt_wr_err;
+    end
   end
 
   // Stage 2, action
