@@ -786,7 +786,8 @@ Tests
        walk, ties ordered by way
    * - ``errors``
      - read and write errors on each port for every operation, with the place and record of each
-       ``FST_WR_ERR``, then random traffic with errors injected by address
+       ``FST_WR_ERR``, then random traffic with errors injected by address, which also fail the
+       bursts of top words that cover the address
    * - ``bad``
      - a failed write-back on port 0, then lookup, walk, insert, replace and write-back of the
        place; a failed displaced insert on port 1, whose pair bit is still set, restored by its
@@ -795,7 +796,8 @@ Tests
        a failed and then a repaired write-back; a delete that cannot read its way; 16 failed
        buckets, a second place of a listed bucket, a seventeenth bucket that sets the filter and
        ``o_bad_full``, lookups and an insert there, a repaired place; initialization emptying the
-       table and the status. The number of bad places is compared with the model after each step
+       table and the status. The number of bad places and of table entries in use is compared
+       with the model after each step
    * - ``init``
      - initialization over stale memory, the configured size, a failed initialization write on one
        port and on both, with the bad ways counted and inserts that avoid them
@@ -804,8 +806,9 @@ Tests
        traffic between the bursts, checking every response, the bad places and one memory-error
        event per failed phase against the model
    * - ``latency``
-     - the latency table above, failing above 12 cycles of overhead for a lookup and 24 per read
-       round trip for an insert
+     - the latency table above, with the insert whose home way is taken and partner not read in
+       one round trip and an insert into a full bucket in two, failing above 12 cycles of overhead
+       for a lookup and 24 per read round trip for an insert
    * - ``random``
      - 4,000 random requests over three buckets with random latency (8 to 220 cycles),
        reordering, ready stalls and response backpressure, checked in bucket order. With
@@ -816,9 +819,11 @@ Tests
    * - ``full_size``
      - the full-size run above, with or without write-backs, failing below 0.8 lookups per cycle
    * - ``order``
-     - an insert that needs its second read, followed 1, 16, 145 or 200 cycles later by an insert,
-       delete, replace or lookup of the same bucket: the C and D example above, the same with
-       only the partner unread, a delete and a replace of the way C takes, and a lookup of C
+     - an insert followed 1, 16, 145 or 200 cycles later by an insert, delete, replace or lookup
+       of the same bucket: the C and D example above, a delete and a replace of the way C takes
+       and a lookup of C, each once with C deciding from the directory and once in a bucket whose
+       failed top words make C read it whole, and C taking its unread partner, with the read
+       beats of each pair
    * - ``reset``
      - reset in mid-traffic, no port active in reset, a request taken in the first cycle after
        reset, then initialization and random traffic
@@ -832,9 +837,9 @@ Tests
      - write-back answers are held until all 256 write-back entries are busy and the channel is
        not ready, then 2,000 lookups of other buckets must run at 0.8 per cycle or more
    * - ``wake``
-     - with the request table full and new requests waiting for an entry, an insert's write
-       response wakes a lookup, then a write-back, parked behind it, which must reach memory within
-       16 cycles
+     - with the request table full and new requests waiting for an entry, the last write response
+       of an insert's two bursts wakes a lookup, then a write-back, parked behind it, which must
+       reach memory within 16 cycles
    * - ``beside``
      - lookups taken with a write-back of their bucket: a hit on the same port, on the other port
        and in the written way, misses with and without a read, a displaced flow, a failed and a
@@ -843,6 +848,16 @@ Tests
        with random latency, so that hits come before and after the writes and the hold registers
        overflow. The same test run against the design before lookups read beside a write-back
        failed with 302 cycles, two round trips
+   * - ``dir``
+     - an insert whose home way is taken and partner not read gets the partner's generation plus
+       one in one round trip; with the home pair full and the other pair not read, an insert takes
+       the lower free way of the other pair in one round trip; the top word of every way in memory
+       against the directory after inserts, deletes, replaces and a write-back with a zero
+       directory; a failed top-word write on the other port, answered ``FST_INSERTED`` with one
+       memory-error event, after which the next insert reads the bucket whole in two round trips,
+       the directories are right and the insert after it takes one round trip; the same after a
+       write-back that restores a bad place; an insert and a delete whose bursts fail on a beat
+       without strobes. Each failing on another beat count or round trip
    * - ``park``
      - answers are held back while a write-back of bucket 3 is in flight, then eight requests of
        every kind queue on bucket 3 (two of them write-backs) and sixteen inserts of other buckets

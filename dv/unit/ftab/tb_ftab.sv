@@ -217,15 +217,38 @@ module tb_ftab;
     ftab_rsp_t rsp;
     bit check_rec;
     bit walk_hit;
+    // A second record the answer may carry where the unit document leaves the choice open
+    bit has_alt;
+    flow_rec_t alt_rec;
+    flow_rec_t care;
   } expect_t;
 
   class pending_c;
     expect_t items[$];
     int bucket;
+    int way;
     ftab_op_e op;
     longint unsigned start;
     bit final_seen;
   endclass
+
+  // One write burst as the memory takes it, beats at the positions of a pair (0 to 3)
+  typedef struct {
+    int port;
+    longint unsigned addr;
+    int first;
+    int last;
+    logic [3:0][KEEP_W-1:0] strb;
+    logic [3:0][DATA_W-1:0] data;
+    // Bits the unit document leaves open, left out of the compare
+    logic [3:0][DATA_W-1:0] care;
+  } wr_burst_t;
+
+  // The top word of a record (bits 1023 to 984): directory, displaced bit, valid and generation
+  localparam int unsigned TOP_BITS = 40;
+  localparam logic [KEEP_W-1:0] TOP_STRB = {{(TOP_BITS / 8) {1'b1}}, {(KEEP_W - TOP_BITS / 8) {1'b0}}};
+  typedef logic [TOP_BITS-1:0] top_t;
+  typedef way_tag_t [TAB_WAYS-1:0] tags_t;
 
   pending_c pend[int];
   int bucket_order[int][$];
@@ -249,6 +272,9 @@ module tb_ftab;
   int evt_write = 0;
   int evt_full = 0;
   int evt_port[2] = '{0, 0};
+  event_t last_evt;
+  // Answers that carried the second of two records the unit document allows, by status
+  int alt_answers[string];
   int rsp_count = 0;
   int req_count = 0;
   int rsp_stall_percent = 0;
@@ -258,6 +284,7 @@ module tb_ftab;
   int latency_n = 0;
   int last_latency = 0;
   int seed_value = 1;
+  int trace_bucket = -1;
   int flow_of_tag[int];
   bit flow_open[int];
 
@@ -279,27 +306,73 @@ module tb_ftab;
     int ref_replaced = 0;
     int ref_rd_errs = 0;
     int ref_wr_errs = 0;
-    // Places whose last write failed, in at most bad_cap buckets. A place that finds no room marks
-    // its bucket, modulo filter_size, with every way bad until initialization.
+    // The bad-location table: places whose last write failed and ways whose directory may be
+    // stale, in at most bad_cap buckets. A place that finds no room marks its bucket, modulo
+    // filter_size, with every way bad until initialization.
     bit bad[int];
+    bit stale[int];
     int bad_cap = 16;
     int filter_size = 1024;
     bit dead[int];
     int ref_bad_full = 0;
+    // The unit document does not say where a stale mark goes when the table is full, so the model
+    // drops it and counts it here
+    int stale_full = 0;
+    // Write bursts each port must send, by bucket * 2 + port, in the order the model applied them
+    wr_burst_t wr_expect[int][$];
+    int wr_open = 0;
+    // Read beats and round trips of the request applied last; beats_known is clear where the
+    // unit document leaves the count open
+    longint unsigned op_beats = 0;
+    bit beats_known = 1'b1;
+    int rounds = 1;
+    // Write-backs taken and not yet answered, by bucket * 4 + way
+    flow_rec_t wb_live[int][$];
+    // Directory entries in memory whose value the unit document leaves open, by bucket * 4 + way.
+    // An entry describing a bad place is one of them.
+    bit [DIR_ENTRIES-1:0] dir_x[int];
+    int dir_x_used = 0;
+
+    function flow_rec_t rec_care(int bucket, int way);
+      flow_rec_t care;
+      care = '1;
+      if (dir_x.exists(bucket * TAB_WAYS + way)) begin
+        for (int k = 0; k < DIR_ENTRIES; k++) begin
+          if (dir_x[bucket*TAB_WAYS+way][k]) care.dir[k] = '0;
+        end
+      end
+      return care;
+    endfunction
+
+    // Care bits of a top-word beat whose directory has the open entries in x
+    function logic [DATA_W-1:0] top_care(bit [DIR_ENTRIES-1:0] x);
+      flow_rec_t care;
+      care = '1;
+      for (int k = 0; k < DIR_ENTRIES; k++) if (x[k]) care.dir[k] = '0;
+      return care[REC_W-1:DATA_W];
+    endfunction
 
     function bit is_bad(int bucket, int way);
       return bad.exists(bucket * TAB_WAYS + way) || dead.exists(bucket % filter_size);
     endfunction
 
+    function bit bucket_listed(int bucket);
+      for (int w = 0; w < TAB_WAYS; w++) begin
+        if (bad.exists(bucket * TAB_WAYS + w) || stale.exists(bucket * TAB_WAYS + w)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function int bad_buckets();
       bit seen[int];
       foreach (bad[k]) seen[k/TAB_WAYS] = 1'b1;
+      foreach (stale[k]) seen[k/TAB_WAYS] = 1'b1;
       return seen.size();
     endfunction
 
-    function bit bucket_listed(int bucket);
-      for (int w = 0; w < TAB_WAYS; w++) if (bad.exists(bucket * TAB_WAYS + w)) return 1'b1;
-      return 1'b0;
+    // A bucket with any mark trusts no directory
+    function bit marked(int bucket);
+      return bucket_listed(bucket) || dead.exists(bucket % filter_size);
     endfunction
 
     function void mark_bad(int bucket, int way);
@@ -314,6 +387,16 @@ module tb_ftab;
 
     function void clear_bad(int bucket, int way);
       bad.delete(bucket * TAB_WAYS + way);
+    endfunction
+
+    function void mark_stale(int bucket, int way);
+      if (dead.exists(bucket % filter_size)) return;
+      if (bucket_listed(bucket) || bad_buckets() < bad_cap) stale[bucket*TAB_WAYS+way] = 1'b1;
+      else stale_full++;
+    endfunction
+
+    function void clear_stale(int bucket, int way);
+      stale.delete(bucket * TAB_WAYS + way);
     endfunction
 
     function bit is_free(int bucket, int way);
@@ -393,11 +476,6 @@ module tb_ftab;
           beat_rd_err(way / 2, way_addr(bucket, way) + 64);
     endfunction
 
-    function bit way_wr_err(int bucket, int way);
-      return beat_wr_err(way / 2, way_addr(bucket, way)) ||
-          beat_wr_err(way / 2, way_addr(bucket, way) + 64);
-    endfunction
-
     function flow_rec_t ref_new(flow_key_t key, logic [GEN_W-1:0] gen, bit disp);
       flow_rec_t rec;
       rec = '0;
@@ -405,7 +483,7 @@ module tb_ftab;
       rec.body.gen = gen;
       rec.body.key = key;
       rec.body.state = FST_OPEN;
-      rec.pad[0] = disp;
+      rec.disp = disp;
       return rec;
     endfunction
 
@@ -426,6 +504,187 @@ module tb_ftab;
       end
     endfunction
 
+    // Directory
+    function way_tag_t tag_of(flow_rec_t rec);
+      way_tag_t t;
+      t.valid = rec.body.valid;
+      t.disp = rec.disp;
+      t.gen = rec.body.gen;
+      return t;
+    endfunction
+
+    // Entry k of the directory in way w describes way w ^ (k + 1)
+    function int dir_entry(int w, int other);
+      return (w ^ other) - 1;
+    endfunction
+
+    // The ways as an operation knows them: those read without error from their records, the
+    // others from the directory of way src
+    function tags_t known_tags(int bucket, bit [3:0] read_ok, int src);
+      tags_t t;
+      flow_rec_t s;
+      s = rec_at(bucket, src);
+      for (int w = 0; w < TAB_WAYS; w++) begin
+        if (read_ok[w] || w == src) begin
+          t[w] = tag_of(rec_at(bucket, w));
+        end else begin
+          t[w] = s.dir[dir_entry(src, w)];
+          if (dir_x.exists(bucket * TAB_WAYS + src) && dir_x[bucket*TAB_WAYS+src][dir_entry(src, w)] &&
+              !is_bad(bucket, w)) begin
+            dir_x_used++;
+            $display("NOTE: way %0d of bucket %0d taken from an open entry of way %0d", w, bucket, src);
+          end
+        end
+      end
+      return t;
+    endfunction
+
+    function top_t top_word(int w, tags_t tags);
+      flow_rec_t rec;
+      rec = '0;
+      for (int k = 0; k < DIR_ENTRIES; k++) rec.dir[k] = tags[w^(k+1)];
+      rec.disp = tags[w].disp;
+      rec.body.valid = tags[w].valid;
+      rec.body.gen = tags[w].gen;
+      return rec[REC_W-1-:TOP_BITS];
+    endfunction
+
+    function flow_rec_t with_top(flow_rec_t rec, top_t top);
+      flow_rec_t result;
+      result = rec;
+      result[REC_W-1-:TOP_BITS] = top;
+      return result;
+    endfunction
+
+    // One burst over pair positions first to last of a port. It is expected on the bus, and it
+    // lands in the image under its strobes unless one of its beats has an injected error.
+    function bit burst(int bucket, int port, int first, int last, logic [3:0][KEEP_W-1:0] strb,
+                       logic [3:0][DATA_W-1:0] data,
+                       bit [TAB_WAYS-1:0][DIR_ENTRIES-1:0] open_entries = '0);
+      wr_burst_t b;
+      bit fails;
+      longint unsigned base;
+      base = longint'(bucket) * 256;
+      b.port = port;
+      b.addr = base + longint'(first) * 64;
+      b.first = first;
+      b.last = last;
+      b.strb = strb;
+      b.data = data;
+      for (int i = 0; i < 4; i++) begin
+        b.care[i] = (i % 2 == 1) ? top_care(open_entries[port*2+i/2]) : '1;
+      end
+      wr_expect[bucket*2+port].push_back(b);
+      wr_open++;
+      fails = 0;
+      for (int i = first; i <= last; i++) if (beat_wr_err(port, base + longint'(i) * 64)) fails = 1;
+      if (!fails) begin
+        for (int i = first; i <= last; i++) begin
+          flow_rec_t rec;
+          if (strb[i] == '0) continue;
+          rec = rec_at(bucket, port * 2 + i / 2);
+          for (int j = 0; j < KEEP_W; j++) begin
+            if (strb[i][j]) rec[(i%2)*DATA_W+8*j+:8] = data[i][8*j+:8];
+          end
+          set_rec(bucket, port * 2 + i / 2, rec);
+          if (i % 2 == 1 && strb[i][KEEP_W-1]) begin
+            dir_x[bucket*TAB_WAYS+port*2+i/2] = open_entries[port*2+i/2];
+          end
+        end
+      end
+      return fails;
+    endfunction
+
+    // Writes of an insert or replace (with_rec, the record of way w) or of a delete (top words
+    // only). The port of w gets one burst with w and its partner's top word, the other port one
+    // burst with the top words of the other pair, and bad places are skipped. The outcome of
+    // each burst sets or clears the marks of its ways.
+    function void write_bucket(int bucket, int w, bit with_rec, flow_rec_t rec, tags_t tags,
+                               bit whole, bit [3:0] unread, output bit own_fail,
+                               output bit other_fail);
+      bit [3:0] skip;
+      bit [TAB_WAYS-1:0][DIR_ENTRIES-1:0] open_entries;
+      int own;
+      int mate;
+      int first;
+      int last;
+      logic [3:0][KEEP_W-1:0] strb;
+      logic [3:0][DATA_W-1:0] data;
+      // The unit document does not say whether a way that could not be read gets a top word. The
+      // model leaves it alone like a bad place, and marks its directory stale. It also does not say
+      // what an entry describing a bad place holds, so those entries are left open.
+      for (int x = 0; x < TAB_WAYS; x++) skip[x] = (x != w) && (is_bad(bucket, x) || unread[x]);
+      for (int x = 0; x < TAB_WAYS; x++) begin
+        for (int k = 0; k < DIR_ENTRIES; k++) begin
+          open_entries[x][k] = ((x ^ (k + 1)) != w) && is_bad(bucket, x ^ (k + 1));
+        end
+      end
+      own  = w / 2;
+      mate = w ^ 1;
+
+      // Own pair
+      strb = '0;
+      data = '0;
+      last = 2 * (w % 2) + 1;
+      if (with_rec) begin
+        rec = with_top(rec, top_word(w, tags));
+        first = 2 * (w % 2);
+        strb[first] = '1;
+        data[first] = rec[DATA_W-1:0];
+        strb[last] = '1;
+        data[last] = rec[REC_W-1:DATA_W];
+      end else begin
+        first = last;
+        strb[last] = TOP_STRB;
+        data[last] = {top_word(w, tags), {(DATA_W - TOP_BITS) {1'b0}}};
+      end
+      if (!skip[mate]) begin
+        int pos;
+        pos = 2 * (mate % 2) + 1;
+        strb[pos] = TOP_STRB;
+        data[pos] = {top_word(mate, tags), {(DATA_W - TOP_BITS) {1'b0}}};
+        if (pos < first) first = pos;
+        if (pos > last) last = pos;
+      end
+      own_fail = burst(bucket, own, first, last, strb, data, open_entries);
+      if (own_fail) begin
+        mark_bad(bucket, w);
+        if (!skip[mate]) mark_stale(bucket, mate);
+      end else begin
+        clear_bad(bucket, w);
+        if (whole) begin
+          clear_stale(bucket, w);
+          if (!skip[mate]) clear_stale(bucket, mate);
+        end
+      end
+
+      // Other pair
+      other_fail = 0;
+      strb = '0;
+      data = '0;
+      first = 4;
+      last = -1;
+      for (int x = 2 * (1 - own); x < 2 * (1 - own) + 2; x++) begin
+        if (!skip[x]) begin
+          int pos;
+          pos = 2 * (x % 2) + 1;
+          strb[pos] = TOP_STRB;
+          data[pos] = {top_word(x, tags), {(DATA_W - TOP_BITS) {1'b0}}};
+          if (pos < first) first = pos;
+          if (pos > last) last = pos;
+        end
+      end
+      if (last >= 0) begin
+        other_fail = burst(bucket, 1 - own, first, last, strb, data, open_entries);
+        for (int x = 2 * (1 - own); x < 2 * (1 - own) + 2; x++) begin
+          if (!skip[x]) begin
+            if (other_fail) mark_stale(bucket, x);
+            else if (whole) clear_stale(bucket, x);
+          end
+        end
+      end
+    endfunction
+
     function ftab_rsp_t base_rsp(ftab_req_t q, ftab_status_e status);
       ftab_rsp_t x;
       x = '0;
@@ -436,11 +695,15 @@ module tb_ftab;
       return x;
     endfunction
 
-    function void add(pending_c p, ftab_rsp_t x, bit check_rec, bit walk_hit = 0);
+    function void add(pending_c p, ftab_rsp_t x, bit check_rec, bit walk_hit = 0,
+                      bit has_alt = 0, flow_rec_t alt_rec = '0, flow_rec_t care = '1);
       expect_t e;
       e.rsp = x;
       e.check_rec = check_rec;
       e.walk_hit = walk_hit;
+      e.has_alt = has_alt;
+      e.alt_rec = alt_rec;
+      e.care = care;
       p.items.push_back(e);
     endfunction
 
@@ -468,251 +731,339 @@ module tb_ftab;
 
     // Model of one request, applied when the request is accepted
     function void ref_apply(ftab_req_t q, pending_c p);
+      op_beats = 0;
+      beats_known = 1'b1;
+      rounds = 1;
+      p.way = int'(q.way);
+      ref_bucket(int'(q.bucket));
+      case (q.op)
+        FOP_LOOKUP, FOP_LOOKUP_INSERT: ref_lookup(q, p);
+        FOP_WRITE: ref_write(q, p);
+        FOP_DELETE, FOP_REPLACE: ref_pair_op(q, p);
+        default: ref_walk(q, p);
+      endcase
+    endfunction
+
+    function void ref_lookup(ftab_req_t q, pending_c p);
       int bkt;
       bit [3:0] rd;
       bit [3:0] err;
       bit any_err;
-      bit ref_mate_ok;
-      flow_rec_t cur;
       int hit;
       bkt = int'(q.bucket);
-      ref_bucket(bkt);
-      case (q.op)
-        FOP_LOOKUP, FOP_LOOKUP_INSERT: begin
-          rd = lookup_ways(bkt, q.home_way);
-          hit = -1;
-          any_err = 0;
-          for (int w = 0; w < TAB_WAYS; w++) begin
-            err[w] = rd[w] && way_rd_err(bkt, w);
-            any_err |= err[w];
-            if (rd[w] && !err[w] && rec_at(
-                    bkt, w
-                ).body.valid && !is_bad(
-                    bkt, w
-                ) && rec_at(
-                    bkt, w
-                ).body.key == q.key)
-              hit = w;
-          end
-          if (hit >= 0) begin
-            ftab_rsp_t x;
-            x = base_rsp(q, FST_HIT);
-            x.way = way_t'(hit);
-            x.rec = rec_at(bkt, hit);
-            add(p, x, 1);
-            if (any_err) ref_rd_errs++;
-          end else if (any_err) begin
-            add(p, base_rsp(q, FST_RD_ERR), 0);
-            ref_rd_errs++;
-          end else if (q.op == FOP_LOOKUP) begin
-            add(p, base_rsp(q, FST_MISS), 0);
-          end else begin
-            ref_insert(q, p, rd);
-          end
+      rd = lookup_ways(bkt, q.home_way);
+      op_beats = 2 * $countones(rd);
+      hit = -1;
+      any_err = 0;
+      for (int w = 0; w < TAB_WAYS; w++) begin
+        err[w] = rd[w] && way_rd_err(bkt, w);
+        any_err |= err[w];
+        if (rd[w] && !err[w] && rec_at(bkt, w).body.valid && !is_bad(bkt, w) &&
+            rec_at(bkt, w).body.key == q.key)
+          hit = w;
+      end
+      if (hit >= 0) begin
+        ftab_rsp_t x;
+        int k;
+        x = base_rsp(q, FST_HIT);
+        x.way = way_t'(hit);
+        x.rec = rec_at(bkt, hit);
+        // A hit on a way with a write-back in flight may be answered from the write data, whose
+        // top word is the one the requester sent
+        k = bkt * TAB_WAYS + hit;
+        if (q.op == FOP_LOOKUP && wb_live.exists(k) && wb_live[k].size() != 0) begin
+          add(p, x, 1, 0, 1, wb_live[k][$], rec_care(bkt, hit));
+        end else begin
+          add(p, x, 1, 0, 0, '0, rec_care(bkt, hit));
         end
-
-        FOP_WRITE: begin
-          if (way_wr_err(bkt, q.way)) begin
-            ftab_rsp_t x;
-            x = base_rsp(q, FST_WR_ERR);
-            x.way = q.way;
-            x.rec = q.rec;
-            add(p, x, 1);
-            ref_wr_errs++;
-            mark_bad(bkt, q.way);
-          end else begin
-            flow_rec_t rec;
-            rec = q.rec;
-            // A write to a bad place writes the top byte as well
-            if (!is_bad(bkt, q.way)) begin
-              flow_rec_t old;
-              old = rec_at(bkt, q.way);
-              rec[REC_W-1-:8] = old[REC_W-1-:8];
-            end
-            set_rec(bkt, q.way, rec);
-            clear_bad(bkt, q.way);
-            add(p, base_rsp(q, FST_DONE), 0);
-          end
-        end
-
-        FOP_DELETE, FOP_REPLACE: begin
-          way_t way;
-          way_t mate;
-          bit mate_ok;
-          bit mate_live;
-          bit disp;
-          flow_rec_t mate_rec;
-          way = q.way;
-          mate = way ^ 2'd1;
-          mate_rec = rec_at(bkt, mate);
-          mate_live = mate_rec.body.valid && mate_rec.pad[0];
-          if (q.op == FOP_REPLACE && is_bad(bkt, way)) begin
-            // The whole bucket is read and offered again
-            any_err = 0;
-            for (int w = 0; w < TAB_WAYS; w++) any_err |= way_rd_err(bkt, w);
-            if (any_err) begin
-              add(p, base_rsp(q, FST_RD_ERR), 0);
-              ref_rd_errs++;
-            end else begin
-              add(p, full_rsp(q), 1);
-            end
-            return;
-          end
-          if (!way_rd_err(bkt, mate)) ref_mate_ok = 1;
-          else ref_mate_ok = 0;
-          // A bad partner is left out of the pair's bit like one that could not be read
-          mate_ok = ref_mate_ok && !is_bad(bkt, mate);
-          if (way_rd_err(bkt, way)) begin
-            add(p, base_rsp(q, FST_RD_ERR), 0);
-            ref_rd_errs++;
-            // A delete that cannot read its place leaves it reading as empty
-            if (q.op == FOP_DELETE) mark_bad(bkt, way);
-          end else begin
-            if (!ref_mate_ok) ref_rd_errs++;
-            if (q.op == FOP_DELETE) begin
-              if (beat_wr_err(way / 2, way_addr(bkt, way) + 64)) begin
-                ftab_rsp_t x;
-                x = base_rsp(q, FST_WR_ERR);
-                x.way = way;
-                cur = rec_at(bkt, way);
-                x.rec = '0;
-                x.rec.body.gen = cur.body.gen;
-                x.rec.pad[0] = cur.pad[0];
-                add(p, x, 1);
-                ref_wr_errs++;
-                mark_bad(bkt, way);
-                if (mate_ok && mate_live) hint[bkt][way[1]] = 1'b1;
-              end else begin
-                cur = rec_at(bkt, way);
-                cur.body.valid = 1'b0;
-                set_rec(bkt, way, cur);
-                clear_bad(bkt, way);
-                if (mate_ok) begin
-                  hint[bkt][way[1]] = mate_live;
-                end
-                add(p, base_rsp(q, FST_DONE), 0);
-              end
-            end else begin
-              ftab_rsp_t x;
-              x = base_rsp(q, FST_DONE);
-              x.way = way;
-              x.rec = rec_at(bkt, way);
-              // A free way has no victim
-              if (x.rec.body.valid) begin
-                add(p, x, 1);
-                ref_replaced++;
-              end
-              disp = (q.home_way != way);
-              if (way_wr_err(bkt, way)) begin
-                x = base_rsp(q, FST_WR_ERR);
-                x.way = way;
-                x.rec = ref_new(q.key, rec_at(bkt, way).body.gen + 1'b1, disp);
-                add(p, x, 1);
-                ref_wr_errs++;
-                mark_bad(bkt, way);
-                if (mate_ok ? (disp || mate_live) : disp) hint[bkt][way[1]] = 1'b1;
-              end else begin
-                set_rec(bkt, way, ref_new(q.key, rec_at(bkt, way).body.gen + 1'b1, disp));
-                if (mate_ok) begin
-                  hint[bkt][way[1]] = disp || mate_live;
-                end else if (disp) begin
-                  hint[bkt][way[1]] = 1'b1;
-                end
-                x = base_rsp(q, FST_INSERTED);
-                x.way = way;
-                x.rec = rec_at(bkt, way);
-                add(p, x, 1);
-                ref_inserts++;
-              end
-            end
-          end
-        end
-
-        default: begin
-          // Walk
-          any_err = 0;
-          for (int w = 0; w < TAB_WAYS; w++) begin
-            if (way_rd_err(bkt, w)) begin
-              any_err = 1;
-            end else if (rec_at(bkt, w).body.valid && !is_bad(bkt, w)) begin
-              ftab_rsp_t x;
-              x = base_rsp(q, FST_HIT);
-              x.way = way_t'(w);
-              x.rec = rec_at(bkt, w);
-              add(p, x, 1, 1);
-            end
-          end
-          add(p, base_rsp(q, any_err ? FST_RD_ERR : FST_DONE), 0);
-          if (any_err) ref_rd_errs++;
-        end
-      endcase
+        if (any_err) ref_rd_errs++;
+      end else if (any_err) begin
+        add(p, base_rsp(q, FST_RD_ERR), 0);
+        ref_rd_errs++;
+        // Whether an insert still reads the rest of a marked bucket is not specified
+        if (q.op == FOP_LOOKUP_INSERT) beats_known = 1'b0;
+      end else if (q.op == FOP_LOOKUP) begin
+        add(p, base_rsp(q, FST_MISS), 0);
+      end else begin
+        ref_insert(q, p, rd);
+      end
     endfunction
 
-    // Insert after a miss: home, its partner, then the other pair, reading the unread ways first
+    // Home way, its partner, then the lower and the upper way of the other pair
+    function int choose_way(int bkt, way_t home, tags_t t);
+      int order[4];
+      order[0] = int'(home);
+      order[1] = int'(home) ^ 1;
+      order[2] = (int'(home) & 2) ^ 2;
+      order[3] = order[2] + 1;
+      foreach (order[i]) if (!t[order[i]].valid && !is_bad(bkt, order[i])) return order[i];
+      return -1;
+    endfunction
+
+    // Insert after a miss. The home way's directory tells the ways that were not read, unless
+    // the bucket is marked or full, when the rest of the bucket is read first.
     function void ref_insert(ftab_req_t q, pending_c p, bit [3:0] rd);
-      int   bkt;
+      int bkt;
       way_t home;
-      way_t mate;
-      int   pick;
-      bit   second_err;
+      int pick;
+      tags_t t;
+      tags_t after;
+      bit [3:0] second;
+      bit disp;
+      logic [GEN_W-1:0] gen;
+      flow_rec_t rec;
+      bit own_fail;
+      bit other_fail;
+      ftab_rsp_t x;
       bkt = int'(q.bucket);
       home = q.home_way;
-      mate = home ^ 2'd1;
       pick = -1;
-      second_err = 0;
-      if (is_free(bkt, home)) begin
-        pick = home;
-      end else begin
-        bit   need_second;
-        way_t low;
-        way_t high;
-        low = {~home[1], 1'b0};
-        high = {~home[1], 1'b1};
-        need_second = !rd[mate] || (!is_free(bkt, mate) && !(rd[low] && rd[high]));
-        if (need_second) begin
+      if (!marked(bkt)) begin
+        t = known_tags(bkt, rd, int'(home));
+        pick = choose_way(bkt, home, t);
+      end
+      if (marked(bkt) || pick < 0) begin
+        second = ~rd;
+        if (second != '0) begin
+          rounds = 2;
+          op_beats += 2 * $countones(second);
           for (int w = 0; w < TAB_WAYS; w++) begin
-            if (!rd[w] && way_rd_err(bkt, w)) second_err = 1;
-          end
-          if (second_err) begin
-            add(p, base_rsp(q, FST_RD_ERR), 0);
-            ref_rd_errs++;
-            return;
+            if (second[w] && way_rd_err(bkt, w)) begin
+              add(p, base_rsp(q, FST_RD_ERR), 0);
+              ref_rd_errs++;
+              return;
+            end
           end
         end
-        if (is_free(bkt, mate)) pick = mate;
-        else if (is_free(bkt, low)) pick = low;
-        else if (is_free(bkt, high)) pick = high;
+        t = known_tags(bkt, 4'b1111, int'(home));
+        pick = choose_way(bkt, home, t);
       end
       if (pick < 0) begin
         add(p, full_rsp(q), 1);
         return;
       end
-      if (way_wr_err(bkt, pick)) begin
-        ftab_rsp_t x;
-        // The insert is answered before its write fails
-        x = base_rsp(q, FST_INSERTED);
-        x.way = way_t'(pick);
-        x.rec = ref_new(q.key, rec_at(bkt, pick).body.gen + 1'b1, pick != home);
-        add(p, x, 1);
-        ref_inserts++;
+      disp = (pick != int'(home));
+      gen = t[pick].gen + 1'b1;
+      after = t;
+      after[pick].valid = 1'b1;
+      after[pick].disp = disp;
+      after[pick].gen = gen;
+      rec = ref_new(q.key, gen, disp);
+      write_bucket(bkt, pick, 1'b1, rec, after, 1'b1, '0, own_fail, other_fail);
+      // The answer leaves before the writes, with a zero directory
+      x = base_rsp(q, FST_INSERTED);
+      x.way = way_t'(pick);
+      x.rec = rec;
+      add(p, x, 1);
+      ref_inserts++;
+      if (own_fail) begin
+        // Whether the record of FST_WR_ERR carries the directory that was written is not specified
         x = base_rsp(q, FST_WR_ERR);
         x.way = way_t'(pick);
-        x.rec = ref_new(q.key, rec_at(bkt, pick).body.gen + 1'b1, pick != home);
+        x.rec = rec;
+        add(p, x, 1, 0, 1, with_top(rec, top_word(pick, after)));
+      end
+      if (disp) hint[bkt][pick/2] = 1'b1;
+      if (own_fail || other_fail) ref_wr_errs++;
+    endfunction
+
+    // Write-back: the record without its top word, or whole into a bad place
+    function void ref_write(ftab_req_t q, pending_c p);
+      int bkt;
+      int pos;
+      bit was_bad;
+      logic [3:0][KEEP_W-1:0] strb;
+      logic [3:0][DATA_W-1:0] data;
+      bkt = int'(q.bucket);
+      was_bad = is_bad(bkt, q.way);
+      pos = 2 * (q.way % 2);
+      strb = '0;
+      data = '0;
+      strb[pos] = '1;
+      data[pos] = q.rec[DATA_W-1:0];
+      strb[pos+1] = was_bad ? '1 : ~TOP_STRB;
+      data[pos+1] = q.rec[REC_W-1:DATA_W];
+      wb_live[bkt*TAB_WAYS+q.way].push_back(q.rec);
+      if (burst(bkt, q.way / 2, pos, pos + 1, strb, data)) begin
+        ftab_rsp_t x;
+        x = base_rsp(q, FST_WR_ERR);
+        x.way = q.way;
+        x.rec = q.rec;
         add(p, x, 1);
         ref_wr_errs++;
-        mark_bad(bkt, pick);
-        if (pick != home) hint[bkt][pick/2] = 1'b1;
+        mark_bad(bkt, q.way);
+      end else begin
+        // A restored place keeps its entry for the directory it brought
+        if (was_bad) begin
+          mark_stale(bkt, q.way);
+          clear_bad(bkt, q.way);
+        end
+        add(p, base_rsp(q, FST_DONE), 0);
+      end
+    endfunction
+
+    // Delete or replace: the pair of the way, the other pair from the way's directory unless the
+    // bucket is marked
+    function void ref_pair_op(ftab_req_t q, pending_c p);
+      int bkt;
+      way_t way;
+      way_t mate;
+      bit [3:0] rd_ok;
+      bit any_err;
+      bit mate_err;
+      bit mate_ok;
+      bit mate_live;
+      bit whole;
+      bit own_fail;
+      bit other_fail;
+      tags_t t;
+      tags_t after;
+      flow_rec_t old;
+      bkt = int'(q.bucket);
+      way = q.way;
+      mate = way ^ 2'd1;
+      if (q.op == FOP_REPLACE && is_bad(bkt, way)) begin
+        // The whole bucket is read and offered again
+        op_beats = 8;
+        any_err = 0;
+        for (int w = 0; w < TAB_WAYS; w++) any_err |= way_rd_err(bkt, w);
+        if (any_err) begin
+          add(p, base_rsp(q, FST_RD_ERR), 0);
+          ref_rd_errs++;
+        end else begin
+          add(p, full_rsp(q), 1);
+        end
+        return;
+      end
+      op_beats = 4;
+      if (way_rd_err(bkt, way)) begin
+        add(p, base_rsp(q, FST_RD_ERR), 0);
+        ref_rd_errs++;
+        beats_known = 1'b0;
+        // A delete that cannot read its place leaves it reading as empty
+        if (q.op == FOP_DELETE) mark_bad(bkt, way);
+        return;
+      end
+      rd_ok = '0;
+      rd_ok[way] = 1'b1;
+      mate_err = way_rd_err(bkt, mate);
+      rd_ok[mate] = !mate_err;
+      any_err = mate_err;
+      whole = 1'b1;
+      if (marked(bkt)) begin
+        rounds = 2;
+        op_beats += 4;
+        for (int x = 2 * (1 - way[1]); x < 2 * (1 - way[1]) + 2; x++) begin
+          if (way_rd_err(bkt, x)) any_err = 1'b1;
+          else rd_ok[x] = 1'b1;
+        end
+        whole = (rd_ok == 4'b1111);
+      end
+      if (any_err) ref_rd_errs++;
+      t = known_tags(bkt, rd_ok, int'(way));
+      // A bad partner is left out of the pair's bit like one that could not be read
+      mate_ok = !mate_err && !is_bad(bkt, mate);
+      mate_live = t[mate].valid && t[mate].disp;
+      after = t;
+      old = rec_at(bkt, way);
+      if (q.op == FOP_DELETE) begin
+        after[way].valid = 1'b0;
+        write_bucket(bkt, way, 1'b0, '0, after, whole, whole ? 4'b0000 : ~rd_ok, own_fail,
+                     other_fail);
+        if (own_fail) begin
+          ftab_rsp_t x;
+          x = base_rsp(q, FST_WR_ERR);
+          x.way = way;
+          x.rec = '0;
+          x.rec.body.gen = t[way].gen;
+          x.rec.disp = t[way].disp;
+          add(p, x, 1);
+          if (mate_ok && mate_live) hint[bkt][way[1]] = 1'b1;
+        end else begin
+          if (mate_ok) hint[bkt][way[1]] = mate_live;
+          add(p, base_rsp(q, FST_DONE), 0);
+        end
       end else begin
         ftab_rsp_t x;
         bit disp;
-        disp = (pick != home);
-        set_rec(bkt, pick, ref_new(q.key, rec_at(bkt, pick).body.gen + 1'b1, disp));
-        if (disp) hint[bkt][pick/2] = 1'b1;
-        x = base_rsp(q, FST_INSERTED);
-        x.way = way_t'(pick);
-        x.rec = rec_at(bkt, pick);
-        add(p, x, 1);
-        ref_inserts++;
+        logic [GEN_W-1:0] gen;
+        flow_rec_t rec;
+        x = base_rsp(q, FST_DONE);
+        x.way = way;
+        x.rec = old;
+        // A free way has no victim
+        if (old.body.valid) begin
+          add(p, x, 1, 0, 0, '0, rec_care(bkt, way));
+          ref_replaced++;
+        end
+        disp = (q.home_way != way);
+        gen = t[way].gen + 1'b1;
+        after[way].valid = 1'b1;
+        after[way].disp = disp;
+        after[way].gen = gen;
+        rec = ref_new(q.key, gen, disp);
+        write_bucket(bkt, way, 1'b1, rec, after, whole, whole ? 4'b0000 : ~rd_ok, own_fail,
+                     other_fail);
+        if (own_fail) begin
+          x = base_rsp(q, FST_WR_ERR);
+          x.way = way;
+          x.rec = rec;
+          add(p, x, 1, 0, 1, with_top(rec, top_word(way, after)));
+          if (mate_ok ? (disp || mate_live) : disp) hint[bkt][way[1]] = 1'b1;
+        end else begin
+          if (mate_ok) hint[bkt][way[1]] = disp || mate_live;
+          else if (disp) hint[bkt][way[1]] = 1'b1;
+          x = base_rsp(q, FST_INSERTED);
+          x.way = way;
+          x.rec = rec;
+          add(p, x, 1);
+          ref_inserts++;
+        end
+      end
+      if (own_fail || other_fail) ref_wr_errs++;
+      // Ways it could not learn leave the directories it wrote in doubt
+      if (!whole) begin
+        for (int x = 0; x < TAB_WAYS; x++) if (!rd_ok[x]) mark_stale(bkt, x);
+      end
+    endfunction
+
+    function void ref_walk(ftab_req_t q, pending_c p);
+      int bkt;
+      bit any_err;
+      bkt = int'(q.bucket);
+      op_beats = 8;
+      any_err = 0;
+      for (int w = 0; w < TAB_WAYS; w++) begin
+        if (way_rd_err(bkt, w)) begin
+          any_err = 1;
+        end else if (rec_at(bkt, w).body.valid && !is_bad(bkt, w)) begin
+          ftab_rsp_t x;
+          x = base_rsp(q, FST_HIT);
+          x.way = way_t'(w);
+          x.rec = rec_at(bkt, w);
+          add(p, x, 1, 1, 0, '0, rec_care(bkt, w));
+        end
+      end
+      add(p, base_rsp(q, any_err ? FST_RD_ERR : FST_DONE), 0);
+      if (any_err) ref_rd_errs++;
+    endfunction
+
+    // The oldest burst expected under a key, which has one
+    function wr_burst_t take_burst(int key);
+      wr_burst_t b;
+      b = wr_expect[key].pop_front();
+      if (wr_expect[key].size() == 0) wr_expect.delete(key);
+      wr_open--;
+      return b;
+    endfunction
+
+    // A write-back's answer has left
+    function void wb_retire(int bucket, int way);
+      int k;
+      k = bucket * TAB_WAYS + way;
+      if (wb_live.exists(k)) begin
+        if (wb_live[k].size() != 0) void'(wb_live[k].pop_front());
+        if (wb_live[k].size() == 0) wb_live.delete(k);
       end
     endfunction
   endclass
@@ -721,6 +1072,7 @@ module tb_ftab;
 
   // Error injection, seen by the memory models and the reference model alike
   function automatic void inject_rd(int port, longint unsigned addr);
+    if (trace_bucket >= 0) $display("%0d read error on port %0d at %h", cycle, port, addr);
     if (port == 0) begin
       u_mem0.inject_rd_err(addr);
       rm.rd_err0[addr] = 1'b1;
@@ -731,6 +1083,7 @@ module tb_ftab;
   endfunction
 
   function automatic void inject_wr(int port, longint unsigned addr);
+    if (trace_bucket >= 0) $display("%0d write error on port %0d at %h", cycle, port, addr);
     if (port == 0) begin
       u_mem0.inject_wr_err(addr);
       rm.wr_err0[addr] = 1'b1;
@@ -754,7 +1107,10 @@ module tb_ftab;
     if (x.status != e.rsp.status || x.op != e.rsp.op || x.tag != e.rsp.tag ||
         x.bucket != e.rsp.bucket)
       return 0;
-    if (e.check_rec && (x.way != e.rsp.way || x.rec != e.rsp.rec)) return 0;
+    if (e.check_rec && x.way != e.rsp.way) return 0;
+    if (e.check_rec && ((x.rec ^ e.rsp.rec) & e.care) != '0 &&
+        !(e.has_alt && ((x.rec ^ e.alt_rec) & e.care) == '0))
+      return 0;
     if (e.rsp.status == FST_FULL &&
         (x.victim_order != e.rsp.victim_order || x.way_valid != e.rsp.way_valid))
       return 0;
@@ -782,6 +1138,9 @@ module tb_ftab;
       if (write_back && wb_by_bucket) t = WB_BY_BUCKET + int'(rsp.bucket);
       last_progress = cycle;
       rsp_count++;
+      if (int'(rsp.bucket) == trace_bucket) begin
+        $display("%0d answer %s way %0d tag %0d", cycle, rsp.status.name(), rsp.way, t);
+      end
       if (!pend.exists(t)) begin
         fail($sformatf("response for idle tag %0d status %s", t, rsp.status.name()));
       end else begin
@@ -806,6 +1165,10 @@ module tb_ftab;
           end
           if (!p.items[i].walk_hit) break;
         end
+        if (k >= 0 && p.items[k].has_alt &&
+            ((rsp.rec ^ p.items[k].rsp.rec) & p.items[k].care) != '0) begin
+          alt_answers[rsp.status.name()]++;
+        end
         if (k < 0) begin
           fail($sformatf(
                "tag %0d op %s bucket %0d: unexpected %s way %0d, expected %s way %0d",
@@ -820,6 +1183,10 @@ module tb_ftab;
           $display("  answered key port_lo %0d, taken at %0d, bucket order head %0d of %0d",
                    rsp.rec.body.key.port_lo, p.start, bucket_order[p.bucket][0],
                    bucket_order[p.bucket].size());
+          if (rsp.status == p.items[0].rsp.status && rsp.rec != p.items[0].rsp.rec) begin
+            $display("  record answered %h", rsp.rec);
+            $display("  record expected %h", p.items[0].rsp.rec);
+          end
           p.items.delete();
         end else begin
           p.items.delete(k);
@@ -829,6 +1196,7 @@ module tb_ftab;
           latency_n++;
           last_latency = int'(cycle - p.start);
           void'(bucket_order[p.bucket].pop_front());
+          if (p.op == FOP_WRITE) rm.wb_retire(p.bucket, p.way);
           pend.delete(t);
           if (flow_of_tag.exists(t)) begin
             flow_open.delete(flow_of_tag[t]);
@@ -855,14 +1223,99 @@ module tb_ftab;
       if (cnt_inc[CNT_TAB_REPLACED]) dut_replaced++;
       if (cnt_inc[CNT_MEM_RD_ERR]) dut_rd_errs++;
       if (cnt_inc[CNT_MEM_WR_ERR]) dut_wr_errs++;
-      if (cnt_inc[CNT_BAD_PLACE_FULL]) dut_bad_full++;
+      if (cnt_inc[CNT_BAD_PLACE_FULL]) begin
+        dut_bad_full++;
+        $display("%0d bad-place table full counted", cycle);
+      end
       if (evt_valid && evt_ready) begin
+        last_evt = evt;
         evt_count++;
         if (evt.body.etype != EVT_MEM_ERROR) fail("event of another type than memory error");
         if (evt.body.status[2]) evt_write++;
         if (evt.body.status[3]) evt_full++;
         if (evt.body.status[1:0] > 2'd1) fail("memory-error event names no table port");
         else evt_port[evt.body.status[0]]++;
+      end
+    end
+  end
+
+  // Write bursts of each port, checked in bucket order against the bursts the model expects.
+  // Initialization bursts are left out.
+  typedef struct {
+    axi_a_t a;
+    bit init;
+  } aw_seen_t;
+
+  aw_seen_t aw_seen0[$];
+  aw_seen_t aw_seen1[$];
+  axi_w_t w_seen0[$];
+  axi_w_t w_seen1[$];
+  longint unsigned wr_checked = 0;
+
+  function automatic void check_burst(int port, aw_seen_t a, axi_w_t beats[4]);
+    int key;
+    wr_burst_t e;
+    if (a.init) return;
+    key = int'(a.a.addr >> 8) * 2 + port;
+    if (!rm.wr_expect.exists(key)) begin
+      fail($sformatf("unexpected write burst on port %0d at %h, %0d beats", port, a.a.addr,
+                     int'(a.a.len) + 1));
+      return;
+    end
+    e = rm.take_burst(key);
+    wr_checked++;
+    if (longint'(a.a.addr) != e.addr || int'(a.a.len) != e.last - e.first) begin
+      fail($sformatf("write burst on port %0d at %h with %0d beats, expected %h with %0d", port,
+                     a.a.addr, int'(a.a.len) + 1, e.addr, e.last - e.first + 1));
+      return;
+    end
+    for (int i = 0; i <= e.last - e.first && i < 4; i++) begin
+      logic [DATA_W-1:0] mask;
+      for (int j = 0; j < KEEP_W; j++) mask[8*j+:8] = {8{e.strb[e.first+i][j]}};
+      mask &= e.care[e.first+i];
+      if (beats[i].strb != e.strb[e.first+i]) begin
+        fail($sformatf("write burst on port %0d at %h, beat %0d strobes %h, expected %h", port,
+                       a.a.addr, i, beats[i].strb, e.strb[e.first+i]));
+      end else if ((beats[i].data & mask) != (e.data[e.first+i] & mask)) begin
+        fail($sformatf("write burst on port %0d at %h, beat %0d data differs", port, a.a.addr, i));
+        $display("  written  %h", beats[i].data & mask);
+        $display("  expected %h", e.data[e.first+i] & mask);
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_seen0.delete();
+      aw_seen1.delete();
+      w_seen0.delete();
+      w_seen1.delete();
+    end else begin
+      if (aw_valid[0] && aw_ready[0]) aw_seen0.push_back('{aw[0], init_busy});
+      if (aw_valid[1] && aw_ready[1]) aw_seen1.push_back('{aw[1], init_busy});
+      if (w_valid[0] && w_ready[0]) w_seen0.push_back(w[0]);
+      if (w_valid[1] && w_ready[1]) w_seen1.push_back(w[1]);
+      while (aw_seen0.size() != 0 && w_seen0.size() > int'(aw_seen0[0].a.len)) begin
+        axi_w_t beats[4];
+        aw_seen_t a;
+        a = aw_seen0.pop_front();
+        for (int i = 0; i <= int'(a.a.len); i++) begin
+          axi_w_t beat;
+          beat = w_seen0.pop_front();
+          if (i < 4) beats[i] = beat;
+        end
+        check_burst(0, a, beats);
+      end
+      while (aw_seen1.size() != 0 && w_seen1.size() > int'(aw_seen1[0].a.len)) begin
+        axi_w_t beats[4];
+        aw_seen_t a;
+        a = aw_seen1.pop_front();
+        for (int i = 0; i <= int'(a.a.len); i++) begin
+          axi_w_t beat;
+          beat = w_seen1.pop_front();
+          if (i < 4) beats[i] = beat;
+        end
+        check_burst(1, a, beats);
       end
     end
   end
@@ -941,8 +1394,6 @@ module tb_ftab;
     return (q.op == FOP_WRITE ? TAGS : 0) + int'(q.tag);
   endfunction
 
-  int trace_bucket = -1;
-
   function automatic void accept(ftab_req_t q);
     pending_c p;
     int key;
@@ -952,8 +1403,11 @@ module tb_ftab;
                q.way, (q.op == FOP_WRITE) ? q.rec.body.key.port_lo : q.key.port_lo, q.home_way,
                rm.hint[trace_bucket]);
       for (int w = 0; w < TAB_WAYS; w++) begin
-        $display("    way %0d valid %0b port_lo %0d", w, rm.rec_at(trace_bucket, w).body.valid,
-                 rm.rec_at(trace_bucket, w).body.key.port_lo);
+        $display("    way %0d valid %0b disp %0b gen %0d port_lo %0d bad %0b stale %0b top %h", w,
+                 rm.rec_at(trace_bucket, w).body.valid, rm.rec_at(trace_bucket, w).disp,
+                 rm.rec_at(trace_bucket, w).body.gen, rm.rec_at(trace_bucket, w).body.key.port_lo,
+                 rm.is_bad(trace_bucket, w), rm.stale.exists(trace_bucket * TAB_WAYS + w),
+                 rm.rec_at(trace_bucket, w)[REC_W-1-:TOP_BITS]);
       end
     end
     taken_at[key] = cycle;
@@ -982,11 +1436,29 @@ module tb_ftab;
     end
   end
 
+  function automatic bit mems_idle();
+    return u_mem0.idle() && u_mem1.idle() && u_wide0.idle() && u_wide1.idle();
+  endfunction
+
+  // A hit is answered before the other port's beats are back, and an insert before its writes,
+  // so the memories must go quiet and every expected write burst must have been seen
   task automatic drain();
-    // A hit is answered before the other port's beats are back, so the memories must go quiet too
-    while (pend.size() != 0 || !u_mem0.idle() || !u_mem1.idle() || !u_wide0.idle() ||
-           !u_wide1.idle())
+    int quiet;
+    quiet = 0;
+    while (pend.size() != 0 || !mems_idle() || rm.wr_open != 0) begin
       @(posedge clk);
+      if (pend.size() == 0 && mems_idle() && rm.wr_open != 0) quiet++;
+      else quiet = 0;
+      if (quiet > 2000) begin
+        fail($sformatf("%0d expected write bursts never sent", rm.wr_open));
+        foreach (rm.wr_expect[k]) begin
+          $display("  port %0d at %h, %0d beats", rm.wr_expect[k][0].port, rm.wr_expect[k][0].addr,
+                   rm.wr_expect[k][0].last - rm.wr_expect[k][0].first + 1);
+        end
+        rm.wr_expect.delete();
+        rm.wr_open = 0;
+      end
+    end
     repeat (4) @(posedge clk);
   endtask
 
@@ -1025,7 +1497,12 @@ module tb_ftab;
     rm.img.delete();
     rm.hint.delete();
     rm.bad.delete();
+    rm.stale.delete();
     rm.dead.delete();
+    rm.wr_expect.delete();
+    rm.wr_open = 0;
+    rm.wb_live.delete();
+    rm.dir_x.delete();
     pend.delete();
     bucket_order.delete();
     free_tags.delete();
@@ -1059,18 +1536,25 @@ module tb_ftab;
            ));
     end
     $display("init: %0d buckets in %0d cycles", 1 << log2, cycle - t0);
-    rm.img.delete();
     rm.hint.delete();
     rm.bad.delete();
+    rm.stale.delete();
     rm.dead.delete();
     if (bad_full) fail("bad-place full status still set after initialization");
     // A bucket whose initialization write failed is read whole, with the failed port's ways bad
+    // and still holding what they held
     for (int bkt = 0; bkt < (1 << log2); bkt++) begin
       bit [1:0] port_err;
       port_err = '0;
       for (int a = 0; a < 256; a += 64) begin
         if (rm.beat_wr_err(0, longint'(bkt) * 256 + longint'(a))) port_err[0] = 1'b1;
         if (rm.beat_wr_err(1, longint'(bkt) * 256 + longint'(a))) port_err[1] = 1'b1;
+      end
+      for (int w = 0; w < TAB_WAYS; w++) begin
+        if (!port_err[w/2]) begin
+          rm.img.delete(bkt * TAB_WAYS + w);
+          rm.dir_x.delete(bkt * TAB_WAYS + w);
+        end
       end
       if (port_err != '0) begin
         rm.hint[bkt] = 2'b11;
@@ -1140,13 +1624,27 @@ module tb_ftab;
     return u_mem0.rd_beats + u_mem1.rd_beats + u_wide0.rd_beats + u_wide1.rd_beats;
   endfunction
 
-  // One request alone; returns the read beats it caused
+  // One request alone; returns the read beats it caused, which must be those of the model when
+  // nothing else was in flight. last_rounds holds the model's read round trips.
+  int last_rounds = 0;
+
   task automatic single(ftab_req_t q, output longint unsigned beats);
     longint unsigned b0;
+    longint unsigned want;
+    bit alone;
+    bit known;
+    alone = (pend.size() == 0 && mems_idle());
     b0 = rd_beats();
     send(q);
+    want = rm.op_beats;
+    known = rm.beats_known;
+    last_rounds = rm.rounds;
     drain();
     beats = rd_beats() - b0;
+    if (alone && known && beats != want) begin
+      fail($sformatf("%s of bucket %0d read %0d beats, the model %0d", q.op.name(), int'(q.bucket),
+                     beats, want));
+    end
   endtask
 
   task automatic expect_beats(string what, longint unsigned got, longint unsigned want);
@@ -1333,6 +1831,13 @@ module tb_ftab;
     return n;
   endfunction
 
+  function automatic int dut_bad_entries();
+    int n = 0;
+    for (int e = 0; e < mly_ftab_pkg::BAD_ENTRIES; e++) if (u_dut.u_bad.valid_r[e]) n++;
+    return n;
+  endfunction
+
+  // Bad places, and entries of the bad-location table, which stale directories hold as well
   task automatic expect_bad(string what, int count);
     if (rm.bad.size() != count) begin
       fail($sformatf("%s: model holds %0d bad places, expected %0d", what, rm.bad.size(), count));
@@ -1341,7 +1846,53 @@ module tb_ftab;
       fail($sformatf("%s: table holds %0d bad places, expected %0d", what, dut_bad_places(), count
            ));
     end
+    if (dut_bad_entries() != rm.bad_buckets()) begin
+      fail($sformatf("%s: table has %0d entries in use, the model %0d", what, dut_bad_entries(),
+                     rm.bad_buckets()));
+    end
   endtask
+
+  // Record of a way as the memory holds it
+  function automatic flow_rec_t mem_rec(int bucket, int way);
+    longint unsigned addr;
+    addr = rm.way_addr(bucket, way);
+    if (way < 2) return {u_mem0.peek_beat(addr + 64), u_mem0.peek_beat(addr)};
+    return {u_mem1.peek_beat(addr + 64), u_mem1.peek_beat(addr)};
+  endfunction
+
+  // Every way of the bucket in memory equals the model's image
+  function automatic void check_memory(string what, int bucket);
+    for (int w = 0; w < TAB_WAYS; w++) begin
+      if (((mem_rec(bucket, w) ^ rm.rec_at(bucket, w)) & rm.rec_care(bucket, w)) != '0) begin
+        fail($sformatf("%s: way %0d of bucket %0d in memory differs from the model", what, w,
+                       bucket));
+        $display("  memory %h", mem_rec(bucket, w));
+        $display("  model  %h", rm.rec_at(bucket, w));
+      end
+    end
+  endfunction
+
+  // The top word of every way in memory holds the bucket's directory: entry k of way w holds
+  // valid, displaced bit and generation of way w ^ (k + 1) as that way's own record has them.
+  // Bad places are not written, so they and their entries are left out.
+  function automatic void check_dirs(string what, int bucket);
+    check_memory(what, bucket);
+    for (int w = 0; w < TAB_WAYS; w++) begin
+      flow_rec_t rec;
+      if (rm.is_bad(bucket, w)) continue;
+      rec = mem_rec(bucket, w);
+      for (int k = 0; k < DIR_ENTRIES; k++) begin
+        int other;
+        other = w ^ (k + 1);
+        if (rm.is_bad(bucket, other)) continue;
+        if (rm.dir_x.exists(bucket * TAB_WAYS + w) && rm.dir_x[bucket*TAB_WAYS+w][k]) continue;
+        if (rec.dir[k] != rm.tag_of(mem_rec(bucket, other))) begin
+          fail($sformatf("%s: directory entry %0d of way %0d in bucket %0d is %h, way %0d holds %h",
+                         what, k, w, bucket, rec.dir[k], other, rm.tag_of(mem_rec(bucket, other))));
+        end
+      end
+    end
+  endfunction
 
   task automatic test_bad();
     longint unsigned beats;
@@ -1528,9 +2079,10 @@ module tb_ftab;
              last_latency - LAT_400NS);
     if (last_latency - LAT_400NS > 12) fail("miss overhead above 12 cycles");
     single(mk(FOP_LOOKUP_INSERT, 4, 4), beats);
-    $display("latency: insert with a second read %0d cycles, overhead %0d cycles over two reads",
-             last_latency, last_latency - 2 * LAT_400NS);
-    if (last_latency - 2 * LAT_400NS > 48) fail("insert overhead above 24 cycles per read");
+    $display("latency: insert whose home way is taken and partner not read %0d cycles, %0s",
+             last_latency, $sformatf("overhead %0d cycles (%0d beats)", last_latency - LAT_400NS,
+                                     beats));
+    if (last_latency - LAT_400NS > 24) fail("insert overhead above 24 cycles per read");
     single(mk(FOP_LOOKUP, 4, 4), beats);
     $display("latency: hit on a displaced flow %0d cycles, overhead %0d cycles (%0d beats)",
              last_latency, last_latency - LAT_400NS, beats);
@@ -1538,6 +2090,14 @@ module tb_ftab;
     $display("latency: miss with pair 0 read whole %0d cycles, overhead %0d cycles (%0d beats)",
              last_latency, last_latency - LAT_400NS, beats);
     if (last_latency - LAT_400NS > 12) fail("miss overhead above 12 cycles");
+
+    // A full bucket is read whole before the answer, a second round trip
+    for (int n = 0; n < 4; n++) single(mk(FOP_LOOKUP_INSERT, 6, n), beats);
+    single(mk(FOP_LOOKUP_INSERT, 6, 4), beats);
+    $display("latency: insert into a full bucket %0d cycles, overhead %0d cycles over two reads",
+             last_latency, last_latency - 2 * LAT_400NS);
+    expect_beats("insert into a full bucket", beats, 8);
+    if (last_latency - 2 * LAT_400NS > 48) fail("insert overhead above 24 cycles per read");
   endtask
 
   // Request b of a pair, sent gap cycles after request a was taken
@@ -1557,58 +2117,249 @@ module tb_ftab;
       fail($sformatf("%s: model has no flow %0d in way %0d of bucket %0d", what, n, way, bucket));
   endfunction
 
-  // Requests of one bucket behind an insert that needs its second read. The model applies them
-  // in arrival order, and the monitor checks each answer and the order per bucket.
+  // Pair 0 of bucket b full: flow 1 in way 1 and flow 5 (home 1) displaced into way 0. With
+  // stale set, the top words of pair 1 fail on the way, so the bucket trusts no directory.
+  task automatic fill_pair(int b, bit stale);
+    longint unsigned beats;
+    single(mk(FOP_LOOKUP_INSERT, b, 1), beats);
+    if (stale) inject_wr(1, longint'(b) * 256 + 64);
+    single(mk(FOP_LOOKUP_INSERT, b, 5), beats);
+    clear_errs();
+    expect_key("order", b, 0, 5);
+    if (rm.marked(b) != stale) fail($sformatf("order: bucket %0d marked %0b", b, rm.marked(b)));
+  endtask
+
+  // Insert C (flow 0, home 0), then r gap cycles after C was taken. C takes way 2, from way 0's
+  // directory in one round trip, or after reading pair 1 in a second when the bucket is marked.
+  task automatic order_pair(int b, ftab_req_t r, int gap, bit stale);
+    longint unsigned b0;
+    longint unsigned t0;
+    longint unsigned want;
+    int rounds;
+    b0 = rd_beats();
+    send(mk(FOP_LOOKUP_INSERT, b, 0));
+    want = rm.op_beats;
+    rounds = rm.rounds;
+    t0 = cycle;
+    while (cycle - t0 < longint'(gap)) @(negedge clk);
+    send(r);
+    want += rm.op_beats;
+    drain();
+    if (rounds != (stale ? 2 : 1)) fail($sformatf("order: model gives C %0d round trips", rounds));
+    if (rd_beats() - b0 != want) begin
+      fail($sformatf("order: C and %s of bucket %0d read %0d beats, the model %0d", r.op.name(), b,
+                     rd_beats() - b0, want));
+    end
+  endtask
+
+  // Requests of one bucket behind an insert, which takes one round trip with a trusted directory
+  // and two in a marked bucket. The model applies them in arrival order, and the monitor checks
+  // each answer and the order per bucket.
   task automatic test_order();
     longint unsigned beats;
     int gaps[4] = '{1, 16, 145, 200};
     set_latency(LAT_400NS, LAT_400NS);
     table_init(6);
     foreach (gaps[i]) begin
-      int b;
+      for (int stale = 0; stale < 2; stale++) begin
+        int b;
+        b = 10 * i + 5 * stale;
 
-      // Home pair full (home 1 in way 1, home 1 displaced into way 0), then C (home 0), D (home 2)
-      b = 10 + 8 * i;
-      single(mk(FOP_LOOKUP_INSERT, b, 1), beats);
-      single(mk(FOP_LOOKUP_INSERT, b, 5), beats);
-      send_pair(mk(FOP_LOOKUP_INSERT, b, 0), mk(FOP_LOOKUP_INSERT, b, 2), gaps[i]);
-      drain();
-      expect_key("insert order", b, 2, 0);
-      expect_key("insert order", b, 3, 2);
+        // D (home 2) waits for C and takes way 3
+        fill_pair(b, stale);
+        order_pair(b, mk(FOP_LOOKUP_INSERT, b, 2), gaps[i], stale);
+        expect_key("insert order", b, 2, 0);
+        expect_key("insert order", b, 3, 2);
 
-      // Partner not read: C (home 0) takes way 1, so D (home 1) goes to the other pair
-      b++;
-      single(mk(FOP_LOOKUP_INSERT, b, 0), beats);
-      send_pair(mk(FOP_LOOKUP_INSERT, b, 4), mk(FOP_LOOKUP_INSERT, b, 1), gaps[i]);
-      drain();
-      expect_key("partner insert order", b, 1, 4);
-      expect_key("partner insert order", b, 2, 1);
+        // A delete of the way C takes clears C again
+        fill_pair(b + 1, stale);
+        order_pair(b + 1, mk(FOP_DELETE, b + 1, 0, 2), gaps[i], stale);
+        if (rm.rec_at(b + 1, 2).body.valid) fail("delete behind an insert: model keeps way 2");
+        single(mk(FOP_LOOKUP, b + 1, 0), beats);
 
-      // A delete of the way C will take clears C again
-      b++;
-      single(mk(FOP_LOOKUP_INSERT, b, 1), beats);
-      single(mk(FOP_LOOKUP_INSERT, b, 5), beats);
-      send_pair(mk(FOP_LOOKUP_INSERT, b, 0), mk(FOP_DELETE, b, 0, 2), gaps[i]);
-      drain();
-      if (rm.rec_at(b, 2).body.valid) fail("delete behind an insert: model keeps way 2");
-      single(mk(FOP_LOOKUP, b, 0), beats);
+        // A replace of that way returns C as the old flow
+        fill_pair(b + 2, stale);
+        order_pair(b + 2, mk(FOP_REPLACE, b + 2, 6, 2), gaps[i], stale);
+        expect_key("replace behind an insert", b + 2, 2, 6);
 
-      // A replace of that way returns C as the old flow
-      b++;
-      single(mk(FOP_LOOKUP_INSERT, b, 1), beats);
-      single(mk(FOP_LOOKUP_INSERT, b, 5), beats);
-      send_pair(mk(FOP_LOOKUP_INSERT, b, 0), mk(FOP_REPLACE, b, 6, 2), gaps[i]);
-      drain();
-      expect_key("replace behind an insert", b, 2, 6);
+        // A lookup of C must see it
+        fill_pair(b + 3, stale);
+        order_pair(b + 3, mk(FOP_LOOKUP, b + 3, 0), gaps[i], stale);
+        expect_key("lookup behind an insert", b + 3, 2, 0);
+      end
 
-      // A lookup of C must see it
-      b++;
-      single(mk(FOP_LOOKUP_INSERT, b, 1), beats);
-      single(mk(FOP_LOOKUP_INSERT, b, 5), beats);
-      send_pair(mk(FOP_LOOKUP_INSERT, b, 0), mk(FOP_LOOKUP, b, 0), gaps[i]);
+      // Partner not read: C (home 0) takes way 1 from way 0's directory, so D (home 1) goes to
+      // the other pair
+      single(mk(FOP_LOOKUP_INSERT, 10 * i + 4, 0), beats);
+      send_pair(mk(FOP_LOOKUP_INSERT, 10 * i + 4, 4), mk(FOP_LOOKUP_INSERT, 10 * i + 4, 1), gaps[i]);
       drain();
-      expect_key("lookup behind an insert", b, 2, 0);
+      expect_key("partner insert order", 10 * i + 4, 1, 4);
+      expect_key("partner insert order", 10 * i + 4, 2, 1);
     end
+  endtask
+
+  // Round trips of the last request sent alone, from its latency at the fixed memory latency
+  task automatic expect_rounds(string what, int rounds, longint unsigned beats,
+                               longint unsigned beats_want);
+    $display("dir: %s %0d cycles (%0d beats)", what, last_latency, beats);
+    expect_beats($sformatf("dir: %s", what), beats, beats_want);
+    if (rounds == 1 && last_latency - LAT_400NS > 24) begin
+      fail($sformatf("dir: %s took %0d cycles, more than one round trip", what, last_latency));
+    end
+    if (rounds == 2 && (last_latency < 2 * LAT_400NS || last_latency - 2 * LAT_400NS > 48)) begin
+      fail($sformatf("dir: %s took %0d cycles, not two round trips", what, last_latency));
+    end
+  endtask
+
+  // The model holds flow n in the way with generation gen
+  function automatic void expect_flow(string what, int bucket, int way, int n, int gen);
+    flow_rec_t rec;
+    rec = rm.rec_at(bucket, way);
+    expect_key(what, bucket, way, n);
+    if (rec.body.gen != 8'(gen) || rec.disp != (way != int'(rm.home_of(n)))) begin
+      fail($sformatf("%s: model has generation %0d, displaced %0b in way %0d of bucket %0d", what,
+                     rec.body.gen, rec.disp, way, bucket));
+    end
+  endfunction
+
+  // Inserts that choose their way from the home way's directory, the directories in memory after
+  // every kind of change, and marked buckets that are read whole until their directories are
+  // written again
+  task automatic test_dir();
+    longint unsigned beats;
+    ftab_req_t q;
+    int events;
+    int writes;
+    int counted;
+    set_latency(LAT_400NS, LAT_400NS);
+    table_init(5);
+
+    // Home way taken, partner not read: the partner's generation plus one, in one round trip
+    single(mk(FOP_LOOKUP_INSERT, 3, 0), beats);
+    for (int i = 0; i < 3; i++) begin
+      single(mk(FOP_LOOKUP_INSERT, 3, 1), beats);
+      single(mk(FOP_DELETE, 3, 0, 1), beats);
+    end
+    check_dirs("partner generation", 3);
+    if (rm.hint[3] != 2'b00 || rm.rec_at(3, 1).body.gen != 8'd3) fail("partner case not set up");
+    single(mk(FOP_LOOKUP_INSERT, 3, 4), beats);
+    expect_rounds("insert beside its unread partner", 1, beats, 2);
+    expect_flow("insert beside its unread partner", 3, 1, 4, 4);
+    check_dirs("insert beside its unread partner", 3);
+
+    // Home pair full, other pair not read: the lower free way of the other pair
+    for (int n = 0; n < 3; n++) single(mk(FOP_LOOKUP_INSERT, 4, n), beats);
+    single(mk(FOP_DELETE, 4, 0, 2), beats);
+    if (rm.hint[4] != 2'b00) fail("other pair case not set up");
+    single(mk(FOP_LOOKUP_INSERT, 4, 4), beats);
+    expect_rounds("insert into the other pair, both free", 1, beats, 2);
+    expect_flow("insert into the other pair, both free", 4, 2, 4, 2);
+    check_dirs("insert into the other pair, both free", 4);
+    for (int n = 0; n < 3; n++) single(mk(FOP_LOOKUP_INSERT, 5, n), beats);
+    single(mk(FOP_LOOKUP_INSERT, 5, 4), beats);
+    expect_rounds("insert into the other pair, lower way taken", 1, beats, 2);
+    expect_flow("insert into the other pair, lower way taken", 5, 3, 4, 1);
+    check_dirs("insert into the other pair, lower way taken", 5);
+
+    // Every change of a way rewrites the directories, and a write-back leaves them alone
+    for (int n = 0; n < 4; n++) single(mk(FOP_LOOKUP_INSERT, 6, n), beats);
+    check_dirs("four inserts", 6);
+    single(mk(FOP_DELETE, 6, 0, 1), beats);
+    check_dirs("delete of way 1", 6);
+    single(mk(FOP_REPLACE, 6, 6, 2), beats);
+    check_dirs("replace of way 2", 6);
+    single(mk(FOP_LOOKUP_INSERT, 6, 5), beats);
+    check_dirs("insert into way 1 again", 6);
+    single(mk(FOP_DELETE, 6, 0, 0), beats);
+    single(mk(FOP_LOOKUP_INSERT, 6, 4), beats);
+    check_dirs("delete and insert of way 0", 6);
+    single(mk(FOP_REPLACE, 6, 9, 3), beats);
+    check_dirs("replace of way 3 by a displaced flow", 6);
+    q = mk_write(6, 2, FST_CLOSED, 12);
+    q.rec.dir = '0;
+    single(q, beats);
+    check_dirs("write-back with a zero directory", 6);
+    single(mk(FOP_LOOKUP, 6, 6), beats);
+    single(mk(FOP_DELETE, 6, 0, 3), beats);
+    single(mk(FOP_WALK, 6), beats);
+    check_dirs("delete of the displaced flow", 6);
+
+    // A failed top-word write on the other port: the insert is answered as inserted, one event,
+    // then the bucket is read whole once and its directories are right again
+    single(mk(FOP_LOOKUP_INSERT, 7, 0), beats);
+    inject_wr(1, longint'(7) * 256 + 64);
+    events = evt_count;
+    writes = evt_write;
+    counted = dut_wr_errs;
+    single(mk(FOP_LOOKUP_INSERT, 7, 1), beats);
+    clear_errs();
+    repeat (8) @(posedge clk);
+    expect_flow("insert whose top words failed", 7, 1, 1, 1);
+    if (evt_count - events != 1 || evt_write - writes != 1 || dut_wr_errs - counted != 1) begin
+      fail($sformatf("failed top words: %0d events (%0d writes), %0d write errors counted",
+                     evt_count - events, evt_write - writes, dut_wr_errs - counted));
+    end else if (last_evt.body.status != 4'b0101 || last_evt.body.flow_id.bucket != bucket_t'(7) ||
+                 last_evt.body.flow_id.way != way_t'(1) || last_evt.body.flow_id.gen != 8'd1) begin
+      fail($sformatf("failed top words: event status %b, flow %0d way %0d generation %0d",
+                     last_evt.body.status, last_evt.body.flow_id.bucket, last_evt.body.flow_id.way,
+                     last_evt.body.flow_id.gen));
+    end
+    if (!rm.marked(7)) fail("failed top words: model trusts the bucket");
+    expect_bad("failed top words", 0);
+    single(mk(FOP_LOOKUP_INSERT, 7, 4), beats);
+    expect_rounds("insert after failed top words", 2, beats, 8);
+    expect_flow("insert after failed top words", 7, 2, 4, 1);
+    check_dirs("insert after failed top words", 7);
+    if (rm.marked(7)) fail("failed top words: model still marks the bucket");
+    expect_bad("directories written again", 0);
+    single(mk(FOP_LOOKUP_INSERT, 7, 8), beats);
+    expect_rounds("next insert", 1, beats, 6);
+    expect_flow("next insert", 7, 3, 8, 1);
+    check_dirs("next insert", 7);
+
+    // A write-back that restores a bad place leaves its directory stale, so the next insert reads
+    // the bucket whole
+    single(mk(FOP_LOOKUP_INSERT, 8, 0), beats);
+    inject_wr(1, longint'(8) * 256);
+    single(mk(FOP_LOOKUP_INSERT, 8, 2), beats);
+    clear_errs();
+    expect_bad("failed insert", 1);
+    single(mk(FOP_LOOKUP_INSERT, 8, 3), beats);
+    expect_rounds("insert beside a bad place", 2, beats, 8);
+    expect_flow("insert beside a bad place", 8, 3, 3, 1);
+    single(mk_restore(8, 2, 2, 30), beats);
+    expect_bad("restored place", 0);
+    if (!rm.marked(8)) fail("restored place: model trusts the bucket");
+    single(mk(FOP_LOOKUP_INSERT, 8, 4), beats);
+    expect_rounds("insert after a restored place", 2, beats, 8);
+    expect_flow("insert after a restored place", 8, 1, 4, 1);
+    check_dirs("insert after a restored place", 8);
+    expect_bad("directories written again", 0);
+    single(mk(FOP_DELETE, 8, 0, 1), beats);
+    expect_beats("delete in the repaired bucket", beats, 4);
+    single(mk(FOP_LOOKUP_INSERT, 8, 8), beats);
+    expect_rounds("insert in the repaired bucket", 1, beats, 2);
+    expect_flow("insert in the repaired bucket", 8, 1, 8, 2);
+    check_dirs("insert in the repaired bucket", 8);
+
+    // An error on a beat without strobes fails its whole burst: the record of way 0 with the top
+    // word of way 1, then a delete's top words of pair 0
+    inject_wr(0, longint'(9) * 256 + 128);
+    single(mk(FOP_LOOKUP_INSERT, 9, 0), beats);
+    clear_errs();
+    expect_bad("insert whose burst fails on a beat without strobes", 1);
+    single(mk(FOP_LOOKUP_INSERT, 9, 2), beats);
+    single(mk_restore(9, 0, 0, 40), beats);
+    single(mk(FOP_LOOKUP_INSERT, 9, 1), beats);
+    check_dirs("restored after a failed burst", 9);
+    expect_bad("restored after a failed burst", 0);
+    inject_wr(0, longint'(9) * 256 + 128);
+    single(mk(FOP_DELETE, 9, 0, 0), beats);
+    clear_errs();
+    expect_bad("delete whose burst fails on a beat without strobes", 1);
+    single(mk(FOP_DELETE, 9, 0, 0), beats);
+    check_dirs("second delete", 9);
+    expect_bad("second delete", 0);
   endtask
 
   // One request that must be taken within limit cycles. A request that is not taken fails the
@@ -1720,7 +2471,6 @@ module tb_ftab;
       int home;
       int pick;
       flow_rec_t rec;
-      longint unsigned addr;
       bkt  = flow_bucket(f, spread);
       home = int'(rm.home_of(f));
       pick = -1;
@@ -1740,15 +2490,29 @@ module tb_ftab;
         rm.hint[bkt][pick/2] = 1'b1;
         displaced++;
       end
-      addr = rm.way_addr(bkt, pick);
-      if (pick < 2) begin
+      placed[f] = 1'b1;
+    end
+    // Placed records carry the directory of their bucket. The top words of free ways are left
+    // zero, which no lookup can tell apart, to keep the memories small.
+    foreach (rm.img[k]) begin
+      int bkt;
+      int way;
+      tags_t tags;
+      flow_rec_t rec;
+      longint unsigned addr;
+      bkt = k / TAB_WAYS;
+      way = k % TAB_WAYS;
+      for (int w = 0; w < TAB_WAYS; w++) tags[w] = rm.tag_of(rm.rec_at(bkt, w));
+      rec = rm.with_top(rm.img[k], rm.top_word(way, tags));
+      rm.img[k] = rec;
+      addr = rm.way_addr(bkt, way);
+      if (way < 2) begin
         u_wide0.poke_beat(addr, rec[DATA_W-1:0]);
         u_wide0.poke_beat(addr + 64, rec[REC_W-1:DATA_W]);
       end else begin
         u_wide1.poke_beat(addr, rec[DATA_W-1:0]);
         u_wide1.poke_beat(addr + 64, rec[REC_W-1:DATA_W]);
       end
-      placed[f] = 1'b1;
     end
     foreach (rm.hint[bkt]) begin
       if (rm.hint[bkt] != 2'b00) begin
@@ -1901,7 +2665,8 @@ module tb_ftab;
 
   // Random traffic on both channels at once. Write-backs go to ways 0 and 1 while they hold a
   // flow, and the request thread deletes and replaces only ways 2 and 3, so every write-back
-  // carries the top byte that its way holds when it is taken.
+  // carries the valid bit, generation and displaced bit that its way holds when it is taken. Its
+  // directory may be older than the one in memory.
   task automatic dual_ops(int count, int buckets, int keys);
     bit wb_done;
     wb_done = 1'b0;
@@ -2154,18 +2919,26 @@ module tb_ftab;
   int wake_bucket = -1;
   logic [AXI_ID_W-1:0] wake_aw_id;
   bit wake_aw_seen = 1'b0;
+  // The insert's bursts on both ports, and their responses in so far
+  int wake_aw_n = 0;
+  int wake_b_n = 0;
 
   always @(posedge clk) begin
     if (rst_n && wake_bucket >= 0) begin
       for (int q = 0; q < 2; q++) begin
         if (aw_valid[q] && aw_ready[q] && int'(aw[q].addr >> 8) == wake_bucket) begin
-          if (!wake_aw_seen) wake_aw_id = aw[q].id;
-          else if (wake_b_at != 0 && wake_ar_at == 0) wake_ar_at = cycle;
+          if (!wake_aw_seen || (aw[q].id == wake_aw_id && wake_b_at == 0)) begin
+            wake_aw_id = aw[q].id;
+            wake_aw_n++;
+          end else if (wake_b_at != 0 && wake_ar_at == 0) begin
+            wake_ar_at = cycle;
+          end
           wake_aw_seen = 1'b1;
         end
         if (b_valid[q] && b_ready[q] && wake_aw_seen && b[q].id == wake_aw_id && wake_b_at == 0)
         begin
-          wake_b_at = cycle;
+          wake_b_n++;
+          if (wake_b_n == wake_aw_n) wake_b_at = cycle;
         end
         if (ar_valid[q] && ar_ready[q] && int'(ar[q].addr >> 8) == wake_bucket &&
             wake_b_at != 0 && wake_ar_at == 0) begin
@@ -2183,6 +2956,8 @@ module tb_ftab;
       wake_b_at = 0;
       wake_ar_at = 0;
       wake_aw_seen = 1'b0;
+      wake_aw_n = 0;
+      wake_b_n = 0;
 
       // The insert X keeps its entry until its write is in, and P parks behind it. Inserts into
       // free buckets are answered a round trip before their entries free, so a stream of them
@@ -2204,8 +2979,9 @@ module tb_ftab;
         end
       join
       drain();
-      $display("wake: write response of the insert at %0d, woken request sent at %0d", wake_b_at,
-               wake_ar_at);
+      $display("wake: last write response of the insert at %0d (%0d bursts), woken request sent at %0d",
+               wake_b_at, wake_aw_n, wake_ar_at);
+      if (wake_aw_n != 2) fail($sformatf("wake: the insert sent %0d write bursts", wake_aw_n));
       if (wake_ar_at == 0 || wake_ar_at - wake_b_at > 16) begin
         fail("woken request sent nothing within 16 cycles of the insert's write response");
       end
@@ -2302,11 +3078,24 @@ module tb_ftab;
       "wb_full": test_wb_full();
       "wake": test_wake();
       "beside": test_beside();
+      "dir": test_dir();
       default: $fatal(1, "unknown test %s", test);
     endcase
     drain();
     if (pend.size() != 0) fail("requests left open");
     repeat (8) @(posedge clk);
+    if (!wide) begin
+      bit seen[int];
+      foreach (rm.img[k]) seen[k/TAB_WAYS] = 1'b1;
+      foreach (seen[bkt]) check_memory("end of test", bkt);
+    end
+    if (rm.dir_x_used != 0) begin
+      $display("NOTE: the model took %0d ways from directory entries the unit document leaves open",
+               rm.dir_x_used);
+    end
+    if (rm.stale_full != 0) begin
+      $display("NOTE: %0d stale directory marks found the bad-location table full", rm.stale_full);
+    end
     if (test != "reset") begin
       if (dut_inserts != rm.ref_inserts) begin
         fail($sformatf("insert counter %0d, expected %0d", dut_inserts, rm.ref_inserts));
@@ -2343,6 +3132,10 @@ module tb_ftab;
              dut_wr_errs);
     $display("%s: %0d memory-error events (port 0: %0d, port 1: %0d)", test, evt_count,
              evt_port[0], evt_port[1]);
+    $display("%s: %0d write bursts checked", test, wr_checked);
+    foreach (alt_answers[st]) begin
+      $display("%s: %0d %s answers carried the second record allowed", test, alt_answers[st], st);
+    end
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
