@@ -12,6 +12,9 @@ module mly_ftab_done
     output logic                      o_ev_ready,
     input  ft_idx_t                   i_ev_idx,
     input  logic                      i_ev_place_bad,
+    input  logic                      i_ev_cap,
+    // Stages holding an entry that may send a write job
+    output logic       [         1:0] o_reserved,
     // Tracking entries
     /* verilator lint_off UNUSEDSIGNAL */
     // Each reader looks at some of the entry flags
@@ -94,6 +97,7 @@ module mly_ftab_done
   ft_desc_t c1_desc;
   logic [TAB_WAYS-1:0] c1_bad;
   logic c1_marked;
+  logic c1_complete;
   logic [TAB_WAYS-1:0] c1_mask;
   ft_dep_t c1_dep;
 
@@ -122,6 +126,34 @@ module mly_ftab_done
       c1_place_bad_r <= c0_place_bad_r;
     end
   end
+
+  // Entries that may send a write job, counted against the room of the job queues so that stage 2
+  // seldom waits for room and write responses are never held up behind it
+  logic c0_cap_r;
+  logic c1_cap_r;
+  logic c2_cap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c0_cap_r <= 1'b0;
+      c1_cap_r <= 1'b0;
+      c2_cap_r <= 1'b0;
+    end else begin
+      if (o_ev_ready) begin
+        c0_cap_r <= i_ev_valid && i_ev_cap;
+      end
+      if (c1_load) begin
+        c1_cap_r <= c0_valid_r && c0_cap_r;
+      end
+      if (c1_move) begin
+        c2_cap_r <= c1_valid_r && c1_cap_r;
+      end else if (fire) begin
+        c2_cap_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_reserved = 2'(c0_cap_r) + 2'(c1_cap_r) + 2'(c2_cap_r);
 
   mly_ftab_fetch u_fetch (
       .i_clk(i_clk),
@@ -250,6 +282,7 @@ module mly_ftab_done
       free_way[w] = known[w] && !tags[w].valid && !bad[w];
     end
     complete = (known == '1);
+    c1_complete = complete;
     need_state = !complete && (mask != '1);
     partner_ok = sum[partner].ok && !bad[partner];
     pair_bit = way[1] ? 2'b10 : 2'b01;
@@ -643,6 +676,14 @@ module mly_ftab_done
   a_rsp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rsp_valid && !i_rsp_grant |=> c2_valid_r);
+  // Top words of other ways are written only from a bucket known whole, and never from a directory
+  // of a marked bucket
+  a_copies_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c1_valid_r && act.wr_copies |-> c1_complete);
+  a_marked_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c1_valid_r && act.wr_copies && c1_marked |-> ((c1_mask | c1_bad) == '1 || i_state.round2[c1_idx_r]));
   a_free_or_continue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fire && !c2_second_r |-> act_r.free_en || act_r.rd_set || act_r.wr_set || act_r.wait_en);
