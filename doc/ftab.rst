@@ -874,12 +874,14 @@ Tests
      - an insert whose home way is taken and partner not read gets the partner's generation plus
        one in one round trip; with the home pair full and the other pair not read, an insert takes
        the lower free way of the other pair in one round trip; the top word of every way in memory
-       against the directory after inserts, deletes, replaces and a write-back with a zero
-       directory; a failed top-word write on the other port, answered ``FST_INSERTED`` with one
+       against the directory after inserts, deletes, replaces, a write-back with a zero
+       directory and one that raises the generation of its way; a failed top-word write on the other port, answered ``FST_INSERTED`` with one
        memory-error event, after which the next insert reads the bucket whole in two round trips,
        the directories are right and the insert after it takes one round trip; the same after a
        write-back that restores a bad place; an insert and a delete whose bursts fail on a beat
-       without strobes. Each failing on another beat count or round trip
+       without strobes; deletes and a replace in a marked bucket that cannot read the partner,
+       the other pair or both, each counting one read error and writing its own way alone. Each
+       failing on another beat count or round trip
    * - ``park``
      - answers are held back while a write-back of bucket 3 is in flight, then eight requests of
        every kind queue on bucket 3 (two of them write-backs) and sixteen inserts of other buckets

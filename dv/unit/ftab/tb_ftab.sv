@@ -244,9 +244,10 @@ module tb_ftab;
     logic [3:0][DATA_W-1:0] care;
   } wr_burst_t;
 
-  // The top word of a record (bits 1023 to 984): directory, displaced bit, valid and generation
+  // The top word of a record (bits 1023 to 984): directory, displaced bit and valid in bytes 124
+  // to 127, generation in byte 123. Top-word beats and write-backs leave out one or the other.
   localparam int unsigned TOP_BITS = 40;
-  localparam logic [KEEP_W-1:0] TOP_STRB = {{(TOP_BITS / 8) {1'b1}}, {(KEEP_W - TOP_BITS / 8) {1'b0}}};
+  localparam logic [KEEP_W-1:0] TOP_STRB = {{4{1'b1}}, {(KEEP_W - 4) {1'b0}}};
   typedef logic [TOP_BITS-1:0] top_t;
   typedef way_tag_t [TAB_WAYS-1:0] tags_t;
 
@@ -318,6 +319,10 @@ module tb_ftab;
     // The unit document does not say where a stale mark goes when the table is full, so the model
     // drops it and counts it here
     int stale_full = 0;
+    // The unit document has a failed read of a marked bucket (the model counts the partner's too)
+    // write the operation's own way alone. With bad_read_known (+bad_read_known) a failed read of
+    // a bad place does not count, since no top word goes to a bad place anyway.
+    bit bad_read_known = 1'b0;
     // Write bursts each port must send, by bucket * 2 + port, in the order the model applied them
     wr_burst_t wr_expect[int][$];
     int wr_open = 0;
@@ -597,10 +602,12 @@ module tb_ftab;
 
     // Writes of an insert or replace (with_rec, the record of way w) or of a delete (top words
     // only). The port of w gets one burst with w and its partner's top word, the other port one
-    // burst with the top words of the other pair, and bad places are skipped. The outcome of
-    // each burst sets or clears the marks of its ways.
+    // burst with the top words of the other pair, and other ways that are bad places are
+    // skipped. An operation whose second read failed writes its own way alone (own_only), and
+    // one that could not read its partner leaves the partner out. The outcome of each burst sets
+    // or clears the marks of its ways.
     function void write_bucket(int bucket, int w, bit with_rec, flow_rec_t rec, tags_t tags,
-                               bit whole, bit [3:0] unread, output bit own_fail,
+                               bit whole, bit own_only, bit [3:0] unread, output bit own_fail,
                                output bit other_fail);
       bit [3:0] skip;
       bit [TAB_WAYS-1:0][DIR_ENTRIES-1:0] open_entries;
@@ -610,13 +617,15 @@ module tb_ftab;
       int last;
       logic [3:0][KEEP_W-1:0] strb;
       logic [3:0][DATA_W-1:0] data;
-      // The unit document does not say whether a way that could not be read gets a top word. The
-      // model leaves it alone like a bad place, and marks its directory stale. It also does not say
-      // what an entry describing a bad place holds, so those entries are left open.
-      for (int x = 0; x < TAB_WAYS; x++) skip[x] = (x != w) && (is_bad(bucket, x) || unread[x]);
+      // The unit document does not say what an entry describing a bad place or a way that could
+      // not be read holds, so those entries are left open
+      for (int x = 0; x < TAB_WAYS; x++) begin
+        skip[x] = (x != w) && (is_bad(bucket, x) || own_only || unread[x]);
+      end
       for (int x = 0; x < TAB_WAYS; x++) begin
         for (int k = 0; k < DIR_ENTRIES; k++) begin
-          open_entries[x][k] = ((x ^ (k + 1)) != w) && is_bad(bucket, x ^ (k + 1));
+          open_entries[x][k] = ((x ^ (k + 1)) != w) &&
+              (is_bad(bucket, x ^ (k + 1)) || unread[x^(k+1)]);
         end
       end
       own  = w / 2;
@@ -849,7 +858,7 @@ module tb_ftab;
       after[pick].disp = disp;
       after[pick].gen = gen;
       rec = ref_new(q.key, gen, disp);
-      write_bucket(bkt, pick, 1'b1, rec, after, 1'b1, '0, own_fail, other_fail);
+      write_bucket(bkt, pick, 1'b1, rec, after, 1'b1, 1'b0, '0, own_fail, other_fail);
       // The answer leaves before the writes, with a zero directory
       x = base_rsp(q, FST_INSERTED);
       x.way = way_t'(pick);
@@ -914,6 +923,8 @@ module tb_ftab;
       bit mate_ok;
       bit mate_live;
       bit whole;
+      bit own_only;
+      bit [3:0] known;
       bit own_fail;
       bit other_fail;
       tags_t t;
@@ -950,14 +961,24 @@ module tb_ftab;
       rd_ok[mate] = !mate_err;
       any_err = mate_err;
       whole = 1'b1;
+      own_only = 1'b0;
+      known = rd_ok;
       if (marked(bkt)) begin
         rounds = 2;
         op_beats += 4;
         for (int x = 2 * (1 - way[1]); x < 2 * (1 - way[1]) + 2; x++) begin
-          if (way_rd_err(bkt, x)) any_err = 1'b1;
-          else rd_ok[x] = 1'b1;
+          if (way_rd_err(bkt, x)) begin
+            any_err = 1'b1;
+            if (!(bad_read_known && is_bad(bkt, x))) own_only = 1'b1;
+          end else begin
+            rd_ok[x] = 1'b1;
+          end
         end
-        whole = (rd_ok == 4'b1111);
+        // The partner's read counts like those of the second round
+        if (mate_err && !(bad_read_known && is_bad(bkt, mate))) own_only = 1'b1;
+        known = rd_ok;
+        if (bad_read_known) for (int x = 0; x < TAB_WAYS; x++) if (is_bad(bkt, x)) known[x] = 1'b1;
+        whole = (known == 4'b1111);
       end
       if (any_err) ref_rd_errs++;
       t = known_tags(bkt, rd_ok, int'(way));
@@ -968,7 +989,7 @@ module tb_ftab;
       old = rec_at(bkt, way);
       if (q.op == FOP_DELETE) begin
         after[way].valid = 1'b0;
-        write_bucket(bkt, way, 1'b0, '0, after, whole, whole ? 4'b0000 : ~rd_ok, own_fail,
+        write_bucket(bkt, way, 1'b0, '0, after, whole, own_only, whole ? 4'b0000 : ~known, own_fail,
                      other_fail);
         if (own_fail) begin
           ftab_rsp_t x;
@@ -1002,7 +1023,7 @@ module tb_ftab;
         after[way].disp = disp;
         after[way].gen = gen;
         rec = ref_new(q.key, gen, disp);
-        write_bucket(bkt, way, 1'b1, rec, after, whole, whole ? 4'b0000 : ~rd_ok, own_fail,
+        write_bucket(bkt, way, 1'b1, rec, after, whole, own_only, whole ? 4'b0000 : ~known, own_fail,
                      other_fail);
         if (own_fail) begin
           x = base_rsp(q, FST_WR_ERR);
@@ -1021,9 +1042,9 @@ module tb_ftab;
         end
       end
       if (own_fail || other_fail) ref_wr_errs++;
-      // Ways it could not learn leave the directories it wrote in doubt
-      if (!whole) begin
-        for (int x = 0; x < TAB_WAYS; x++) if (!rd_ok[x]) mark_stale(bkt, x);
+      // A failed read of a marked bucket leaves every directory of the bucket stale
+      if (own_only) begin
+        for (int x = 0; x < TAB_WAYS; x++) mark_stale(bkt, x);
       end
     endfunction
 
@@ -1474,11 +1495,14 @@ module tb_ftab;
   endfunction
 
   // A write-back of a stored flow with new state and time
-  function automatic ftab_req_t mk_write(int bucket, int way, flow_state_e state, int seen);
+  // With reuse, the engine has raised the generation for a reuse of the flow's ports.
+  function automatic ftab_req_t mk_write(int bucket, int way, flow_state_e state, int seen,
+                                         bit reuse = 0);
     ftab_req_t q;
     flow_rec_t rec;
     q = mk(FOP_WRITE, bucket, 0, way);
     rec = rm.rec_at(bucket, way);
+    if (reuse) rec.body.gen = rec.body.gen + 1'b1;
     rec.body.state = state;
     rec.body.last_seen = 32'(seen);
     rec.body.dirs[0].pkts = rec.body.dirs[0].pkts + 1;
@@ -1592,7 +1616,7 @@ module tb_ftab;
           for (int k = 0; k < TAB_WAYS; k++) begin
             if (rm.rec_at(bkt, (way + k) % 4).body.valid) begin
               q = mk_write(bkt, (way + k) % 4, flow_state_e'($urandom_range(4)),
-                           $urandom_range(50));
+                           $urandom_range(50), $urandom_range(7) == 0);
               break;
             end
           end
@@ -1633,14 +1657,28 @@ module tb_ftab;
     longint unsigned want;
     bit alone;
     bit known;
+    int rd0;
+    int wr0;
+    int ref_rd0;
+    int ref_wr0;
     alone = (pend.size() == 0 && mems_idle());
     b0 = rd_beats();
+    rd0 = dut_rd_errs;
+    wr0 = dut_wr_errs;
+    ref_rd0 = rm.ref_rd_errs;
+    ref_wr0 = rm.ref_wr_errs;
     send(q);
     want = rm.op_beats;
     known = rm.beats_known;
     last_rounds = rm.rounds;
     drain();
     beats = rd_beats() - b0;
+    if (alone && (dut_rd_errs - rd0 != rm.ref_rd_errs - ref_rd0 ||
+                  dut_wr_errs - wr0 != rm.ref_wr_errs - ref_wr0)) begin
+      fail($sformatf("%s of bucket %0d counted %0d read and %0d write errors, the model %0d and %0d",
+                     q.op.name(), int'(q.bucket), dut_rd_errs - rd0, dut_wr_errs - wr0,
+                     rm.ref_rd_errs - ref_rd0, rm.ref_wr_errs - ref_wr0));
+    end
     if (alone && known && beats != want) begin
       fail($sformatf("%s of bucket %0d read %0d beats, the model %0d", q.op.name(), int'(q.bucket),
                      beats, want));
@@ -1874,19 +1912,23 @@ module tb_ftab;
 
   // The top word of every way in memory holds the bucket's directory: entry k of way w holds
   // valid, displaced bit and generation of way w ^ (k + 1) as that way's own record has them.
-  // Bad places are not written, so they and their entries are left out.
+  // Bad places are not written and stale directories may be wrong, so they are left out, and so
+  // are the entries describing a bad place.
   function automatic void check_dirs(string what, int bucket);
     check_memory(what, bucket);
     for (int w = 0; w < TAB_WAYS; w++) begin
       flow_rec_t rec;
-      if (rm.is_bad(bucket, w)) continue;
+      if (rm.is_bad(bucket, w) || rm.stale.exists(bucket * TAB_WAYS + w)) continue;
       rec = mem_rec(bucket, w);
       for (int k = 0; k < DIR_ENTRIES; k++) begin
         int other;
         other = w ^ (k + 1);
         if (rm.is_bad(bucket, other)) continue;
         if (rm.dir_x.exists(bucket * TAB_WAYS + w) && rm.dir_x[bucket*TAB_WAYS+w][k]) continue;
-        if (rec.dir[k] != rm.tag_of(mem_rec(bucket, other))) begin
+        // The generation of a valid way's entry may be older than the way's own
+        if (rec.dir[k].valid != mem_rec(bucket, other).body.valid ||
+            rec.dir[k].disp != mem_rec(bucket, other).disp ||
+            (!rec.dir[k].valid && rec.dir[k].gen != mem_rec(bucket, other).body.gen)) begin
           fail($sformatf("%s: directory entry %0d of way %0d in bucket %0d is %h, way %0d holds %h",
                          what, k, w, bucket, rec.dir[k], other, rm.tag_of(mem_rec(bucket, other))));
         end
@@ -2284,6 +2326,24 @@ module tb_ftab;
     single(mk(FOP_WALK, 6), beats);
     check_dirs("delete of the displaced flow", 6);
 
+    // A write-back raises the generation of a valid way and leaves the directories with the
+    // older one, and the delete and the insert after it go by the way's own
+    single(mk(FOP_LOOKUP_INSERT, 10, 0), beats);
+    single(mk(FOP_LOOKUP_INSERT, 10, 1), beats);
+    single(mk_write(10, 1, FST_OPEN, 5, 1'b1), beats);
+    check_dirs("write-back of a reused flow", 10);
+    if (mem_rec(10, 1).body.gen != 8'd2 || mem_rec(10, 0).dir[0].gen != 8'd1) begin
+      fail($sformatf("write-back of a reused flow: way 1 holds generation %0d, way 0's entry %0d",
+                     mem_rec(10, 1).body.gen, mem_rec(10, 0).dir[0].gen));
+    end
+    single(mk(FOP_LOOKUP, 10, 1), beats);
+    single(mk(FOP_DELETE, 10, 0, 1), beats);
+    check_dirs("delete of the reused flow", 10);
+    single(mk(FOP_LOOKUP_INSERT, 10, 4), beats);
+    expect_rounds("insert after the reused flow", 1, beats, 2);
+    expect_flow("insert after the reused flow", 10, 1, 4, 3);
+    check_dirs("insert after the reused flow", 10);
+
     // A failed top-word write on the other port: the insert is answered as inserted, one event,
     // then the bucket is read whole once and its directories are right again
     single(mk(FOP_LOOKUP_INSERT, 7, 0), beats);
@@ -2360,6 +2420,26 @@ module tb_ftab;
     single(mk(FOP_DELETE, 9, 0, 0), beats);
     check_dirs("second delete", 9);
     expect_bad("second delete", 0);
+
+    // Deletes in a marked bucket that cannot read the partner, the other pair or both, and a
+    // replace that cannot read the partner: each counts one read error and writes its own way
+    // alone
+    for (int c = 0; c < 4; c++) begin
+      int b;
+      b = 11 + c;
+      for (int n = 0; n < 3; n++) single(mk(FOP_LOOKUP_INSERT, b, n), beats);
+      inject_wr(0, longint'(b) * 256 + 64);
+      single(mk(FOP_LOOKUP_INSERT, b, 4), beats);
+      clear_errs();
+      if (!rm.marked(b) || rm.bad.size() != 0) fail("delete in a marked bucket: not set up");
+      if (c != 1) inject_rd(0, rm.way_addr(b, 0));
+      if (c == 1 || c == 2) inject_rd(1, rm.way_addr(b, 2));
+      single(mk(c == 3 ? FOP_REPLACE : FOP_DELETE, b, 7, 1), beats);
+      clear_errs();
+      single(mk(FOP_DELETE, b, 0, 2), beats);
+      if (rm.marked(b)) fail("delete in a marked bucket: model still marks the bucket");
+      check_dirs("delete in a marked bucket", b);
+    end
   endtask
 
   // One request that must be taken within limit cycles. A request that is not taken fails the
@@ -2680,7 +2760,8 @@ module tb_ftab;
           way = $urandom_range(1);
           if (!rm.rec_at(bkt, way).body.valid) way ^= 1;
           if (rm.rec_at(bkt, way).body.valid) begin
-            send(mk_write(bkt, way, flow_state_e'($urandom_range(4)), $urandom_range(50)));
+            send(mk_write(bkt, way, flow_state_e'($urandom_range(4)), $urandom_range(50),
+                          $urandom_range(7) == 0));
           end else begin
             @(negedge clk);
           end
@@ -3052,6 +3133,7 @@ module tb_ftab;
     wide = (test == "full_size");
     if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
     if (!$value$plusargs("trace_bucket=%d", trace_bucket)) trace_bucket = -1;
+    rm.bad_read_known = $test$plusargs("bad_read_known");
     if (!$value$plusargs("count=%d", count)) count = 4000;
     process::self().srandom(seed_value);
     u_mem0.seed(64'(seed_value) * 64'h9e37_79b9 + 1);
