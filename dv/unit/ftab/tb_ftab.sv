@@ -319,10 +319,9 @@ module tb_ftab;
     // The unit document does not say where a stale mark goes when the table is full, so the model
     // drops it and counts it here
     int stale_full = 0;
-    // The unit document has a failed read of a marked bucket (the model counts the partner's too)
-    // write the operation's own way alone. With bad_read_known (+bad_read_known) a failed read of
-    // a bad place does not count, since no top word goes to a bad place anyway.
-    bit bad_read_known = 1'b0;
+    // A failed read of a marked bucket (the partner's too) leaves the operation writing its own way
+    // alone, except a failed read of a bad place, since no top word goes to a bad place anyway
+    bit bad_read_known = 1'b1;
     // Write bursts each port must send, by bucket * 2 + port, in the order the model applied them
     wr_burst_t wr_expect[int][$];
     int wr_open = 0;
@@ -373,6 +372,13 @@ module tb_ftab;
       foreach (bad[k]) seen[k/TAB_WAYS] = 1'b1;
       foreach (stale[k]) seen[k/TAB_WAYS] = 1'b1;
       return seen.size();
+    endfunction
+
+    // Ways of a bucket that are bad places
+    function bit [3:0] bad_ways(int bucket);
+      bit [3:0] ways;
+      for (int w = 0; w < TAB_WAYS; w++) ways[w] = is_bad(bucket, w);
+      return ways;
     endfunction
 
     // A bucket with any mark trusts no directory
@@ -830,8 +836,12 @@ module tb_ftab;
       if (!marked(bkt)) begin
         t = known_tags(bkt, rd, int'(home));
         pick = choose_way(bkt, home, t);
+      end else if ((~rd & ~bad_ways(bkt)) == '0) begin
+        // Every way left unread is a bad place, so the reads settle the bucket
+        t = known_tags(bkt, rd, int'(home));
+        pick = choose_way(bkt, home, t);
       end
-      if (marked(bkt) || pick < 0) begin
+      if ((marked(bkt) && (~rd & ~bad_ways(bkt)) != '0) || pick < 0) begin
         second = ~rd;
         if (second != '0) begin
           rounds = 2;
@@ -963,7 +973,7 @@ module tb_ftab;
       whole = 1'b1;
       own_only = 1'b0;
       known = rd_ok;
-      if (marked(bkt)) begin
+      if (marked(bkt) && (bad_ways(bkt) & (way[1] ? 4'b0011 : 4'b1100)) != (way[1] ? 4'b0011 : 4'b1100)) begin
         rounds = 2;
         op_beats += 4;
         for (int x = 2 * (1 - way[1]); x < 2 * (1 - way[1]) + 2; x++) begin
@@ -978,6 +988,11 @@ module tb_ftab;
         if (mate_err && !(bad_read_known && is_bad(bkt, mate))) own_only = 1'b1;
         known = rd_ok;
         if (bad_read_known) for (int x = 0; x < TAB_WAYS; x++) if (is_bad(bkt, x)) known[x] = 1'b1;
+        whole = (known == 4'b1111);
+      end else if (marked(bkt)) begin
+        // The other pair is all bad places, so the pair's reads settle the bucket
+        if (mate_err && !is_bad(bkt, mate)) own_only = 1'b1;
+        known = rd_ok | bad_ways(bkt);
         whole = (known == 4'b1111);
       end
       if (any_err) ref_rd_errs++;
@@ -3133,7 +3148,6 @@ module tb_ftab;
     wide = (test == "full_size");
     if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
     if (!$value$plusargs("trace_bucket=%d", trace_bucket)) trace_bucket = -1;
-    rm.bad_read_known = $test$plusargs("bad_read_known");
     if (!$value$plusargs("count=%d", count)) count = 4000;
     process::self().srandom(seed_value);
     u_mem0.seed(64'(seed_value) * 64'h9e37_79b9 + 1);
