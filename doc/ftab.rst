@@ -89,9 +89,11 @@ on port 1, and every directory of the bucket now shows way 1 valid with generati
 A bucket whose ways are marked in the bad-location table (see Bad places) trusts no directory, and
 the entry of every request keeps a bit that says so, from the table as I1 read it. An insert,
 replace or delete there reads every way it has not read before it decides, so it takes a second
-round trip, and writes the top words from what it read. When one of those reads fails, the
-operation cannot know that way, so it writes only its own way and marks the stale directory of
-every way of the bucket.
+round trip, and writes the top words from what it read. Bad places need no read, because no top
+word goes to them, so when every way left unread is a bad place the operation decides after its
+first round trip. When a read of a way that is not a bad place fails, the operation cannot know
+that way, so it writes only its own way and marks the stale directory of every way of the
+bucket.
 
 Hint array
 ----------
@@ -175,8 +177,10 @@ meaningful for ``FST_HIT``, ``FST_INSERTED``, ``FST_WR_ERR`` and the ``FST_DONE`
 and ``victim_order`` and ``way_valid`` for ``FST_FULL``. Other fields are zero. The record of
 ``FST_WR_ERR`` is the one the failed write carried: the request's record for a write-back, the new
 record for an insert or replace, and for a delete the cleared record (``valid`` clear, ``gen`` and
-the displaced bit of the way, every other bit zero). A record of ``FST_HIT`` or of the
-``FST_DONE`` of a replace is the record as read, directory included.
+the displaced bit of the way, every other bit zero), and the new record of an insert or replace has
+a zero directory. A record of ``FST_HIT`` or of the ``FST_DONE`` of a replace is the record as
+read, directory included, and a hit served from a write-back's data carries the top word that the
+write-back brought.
 
 A new record has ``valid`` set, the request's key, ``gen`` one above the way's previous
 generation, ``state = FST_OPEN``, the displaced bit when it is not in its home way, and every other
@@ -594,8 +598,10 @@ entry keeps the four bits until it is freed. That is safe because nothing else o
 flight when the request goes to memory, except the write-back in front of a lookup that waits on
 it. When that write-back completes, its outcome is copied into the lookup's bits.
 
-When all 16 entries are in use and a place of a seventeenth bucket fails, the bucket is marked in
-a filter of 1,024 bits indexed by the low ten bucket bits instead. Every way of a bucket whose
+When all 16 entries are in use and a place or a directory of a seventeenth bucket is marked, the
+bucket is marked in a filter of 1,024 bits indexed by the low ten bucket bits instead. A bucket in
+the filter is bad and marked whole already, so a later mark of it takes no entry and counts
+nothing. Every way of a bucket whose
 filter bit is set is bad, so the failed place never reads as its old record. The price is that
 those buckets (one in 1,024 of the table) hold no flow until the next table initialization, and
 their flows are lost: a lookup misses and an insert answers ``FST_FULL`` with no way offered. The
@@ -711,7 +717,10 @@ cycles (400 ns) from the read address to the first data beat, we measured:
    * - insert into a free home way (``FST_INSERTED``)
      - 154 cycles
      - 10
-   * - insert whose home way is taken and partner not read (second read)
+   * - insert whose home way is taken and partner not read (from the directory)
+     - 154 cycles
+     - 10
+   * - insert into a full bucket (second read, ``FST_FULL``)
      - 306 cycles
      - 18 over two round trips
    * - lookup beside a write-back of another way, hit on the same port (2 beats)
@@ -890,8 +899,9 @@ Tests
        failed with its insert of another bucket not taken
 
 Every test checks each response against the reference model, the order of responses per bucket,
-the counters and the memory-error events, and a watchdog fails a run that makes no progress for
-20,000 cycles.
+the counters and the memory-error events, every write burst on both ports (address, length,
+strobes and the data under them) and, at its end, the memory of every bucket it used, and a
+watchdog fails a run that makes no progress for 20,000 cycles.
 
 Assertions
 ----------

@@ -158,7 +158,7 @@ otherwise.
 | 200 attackers sending overlapping retransmissions at line rate beside 40 legitimate flows reordered eight deep | every legitimate flow byte-exact, input held off at most 16 beats | every stream byte-exact; not met: input held off 3,527 beats, 2,560 frames in 251,628 cycles (see known issues) | `make unit U=top` (`+test=overlap_attack`) |
 | Flow-table lookups at full size: 1,000,000 flows in 4 Mi buckets, 0.83 offered per cycle, 144-cycle memory | 0.827 per cycle, 119 in flight | 0.829 per cycle, 131.7 in flight on average (161 at most), 2.151 beats per lookup | `make unit U=ftab` (`+test=full_size`) |
 | The same with one write-back per lookup (1.64 table requests per cycle) | 0.827 lookups per cycle | not met: 0.813 lookups per cycle (0.818 in the previous landing, before the write-back queue's ready came from a register), 129.3 lookups (161 at most) and 125.4 write-backs (142 at most) in flight | `make unit U=ftab` (`+test=full_size +wb`) |
-| Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles (hit 7; an insert that needs the second read: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
+| Flow-table insert overhead over the memory latency, free home way | 24 cycles for the whole miss path | 10 cycles, also for an insert whose home way is taken and whose partner was not read (hit 7; an insert into a full bucket, which reads it whole: 18 over two reads) | `make unit U=ftab` (`+test=latency`) |
 | Flow-table lookup beside a write-back of another way of its bucket | memory latency + 24 | 13 cycles over the latency, one round trip (a second such hit on a port whose hold register is taken is read again) | `make unit U=ftab` (`+test=beside`) |
 | Copies of 40 consecutive 1,400-byte segments into blocks, writes answered 144 cycles late | | 74.5 to 74.9 cycles per segment (186 before writes of one line went out back to back) | `make unit U=sbuf` |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
