@@ -366,7 +366,8 @@ the row says so and the weakness is listed under known issues in the README.
      - high
      - Already so in the design, and now in the documents: an operation that cannot read a way of
        a marked bucket writes only its own way and marks every way's directory stale.
-     - ``make unit U=ftab`` run ``random +wr_errs=3`` (errors under traffic); no directed test
+     - ``make unit U=ftab`` run ``dir`` (deletes and a replace in a marked bucket that cannot read
+       a way)
    * - D3
      - Stale-directory marks stay in the bad-location table until the next insert, replace or
        delete of their bucket, so long-lived buckets can fill its 16 entries, after which a mark
@@ -415,7 +416,7 @@ the row says so and the weakness is listed under known issues in the README.
        the second read that the directory removed.
      - low
      - Tests and documents follow the directory.
-     - ``make unit U=ftab`` runs ``latency`` and ``order``
+     - ``make unit U=ftab`` runs ``latency``, ``order`` and ``dir``
    * - D10
      - The beat counts of inserts with bad places and of a delete of a bad place were wrong or
        unclear.
@@ -426,7 +427,8 @@ the row says so and the weakness is listed under known issues in the README.
      - An entry kept only the four bad bits, so a bucket with only stale marks could be trusted.
      - low
      - Already so in the design, now in the documents: the entry keeps a marked bit from I1.
-     - ``make unit U=ftab`` run ``bad``
+     - ``make unit U=ftab`` run ``dir`` (a bucket with only stale marks is read whole, then
+       trusted again)
    * - D12
      - Wording: the top word is not written by the table alone, and inserts were named among
        operations that cannot learn their bucket.
