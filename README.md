@@ -193,7 +193,7 @@ that the records of each result join from the item's `rcv_nxt` to the new one in
 
 A synthesis of the whole block (`make synth`) was not run in this landing. The last one, six
 landings ago, was stopped after 56 minutes at 11.6 GB of memory, still in Yosys's check after
-flattening, and the unit rows below add up to 3,891,250 cells (two parsers and four engines
+flattening, and the unit rows below add up to 3,893,472 cells (two parsers and four engines
 counted, mly_ctxm_ift inside mly_ctxm), which a flat run on these machines' 24 GB is not expected
 to hold. The block is therefore synthesized unit by unit, as the requirements allow past 40,000 cells. Units are synthesized one at a time at full size with `syn/config.mk` and
 `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate maximum and minimum delays of
@@ -212,7 +212,7 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_tcpt (one engine) | 217,430 | 41,129 | +62 | +586 | this | `make synth UNIT=mly_tcpt` |
 | mly_age | 19,833 | 4,052 | +477 | +1,624 | previous | `make synth UNIT=mly_age` |
 | mly_sbuf | 139,597 | 36,057 | +163 | +1,301 | previous | `make synth UNIT=mly_sbuf` |
-| mly_ftab | 407,128 | 558,448 | +419 | +507 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
+| mly_ftab | 409,350 | 558,687 | +461 | +692 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ctxm | 691,838 | 421,959 | +310 | +504 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_reasm (hierarchical) | 1,127,848 | 286,922 | -2,653 | -2,653 | previous | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
 | mly_csr | 42,613 | 5,888 | +355 | +1,989 | previous | `make synth UNIT=mly_csr` |
@@ -226,13 +226,12 @@ area script each synthesis took 25 to 70 minutes. Every other row used the speed
 landing column says whether its RTL is this landing's or the previous one's.
 
 mly_ftab meets 360 MHz at both corners before placement (`make synth UNIT=mly_ftab ABC_AREA=1`):
-407,128 cells, 558,448 um2, +419 ps at WC, +967 ps at BC and +507 ps register to register. The
-bucket directory and the job-room check added 13,369 cells to the previous landing's 393,759. The
+409,350 cells, 558,687 um2, +461 ps at WC, +987 ps at BC and +692 ps register to register. The
+bucket directory and the job-room check added 15,591 cells to the previous landing's 393,759. The
 worst path is a port path, from the read data of I1's descriptor file through the request queue's
 ready to `o_req_ready`. The read ports address their RAMs and entry files from the skid register or
 the port alone, so only the read enable waits for a beat's answer, and the completion stage's
-answers go ahead of the read ports', so its grant never waits for their key compares. That run was
-made before write-backs took the generation byte, a change of strobe constants only.
+answers go ahead of the read ports', so its grant never waits for their key compares.
 
 mly_ctxm reads its cache tags in stage 1 and compares them in stage 4, and dispatches in stage 7.
 Its tag and record RAMs use `READ_LATENCY` 3, with one record RAM per way, and the valid bits and
