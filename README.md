@@ -125,10 +125,10 @@ minutes and two runs of 1.7 and 2.9 CPU minutes (`top_small.1` and `top_small.2`
 other work). Both runs are in `SLOW_RUNS`, so they start as soon as their build is done.
 
 This landing's `.ci/run`, in a fresh clone with an empty HOME on the 8-core machine beside one
-synthesis, passed in 30 minutes: lint, elab and test (every run from random initial state, 374
-passed and the 9 known failures), then `make coverage-ci`, `make mutants` (46 rows, 44 killed, 2
-waived) and `make formal` (19 proofs, the range decision's longest task 163 s). The two-core time
-was not measured.
+synthesis, passed in 36 minutes: lint, elab and test (every run from random initial state, 377
+passed and the 8 known failures), then `make coverage-ci` (99.8 % of lines, 99.3 % of branches),
+`make mutants` (46 rows, 44 killed, 2 waived) and `make formal` (19 proofs, the range decision's
+longest task 154 s). The two-core time was not measured.
 
 ## Measured results
 
@@ -163,12 +163,12 @@ otherwise.
 | Copies of 40 consecutive 1,400-byte segments into blocks, writes answered 144 cycles late | | 74.5 to 74.9 cycles per segment (186 before writes of one line went out back to back) | `make unit U=sbuf` |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
-| Unit and top-level test runs, every run from random initial state | all pass | 374 passed, 9 failed: the 9 known failures listed below, all top-level runs; every other run passes | `make test` (in this landing's `.ci/run`) |
+| Unit and top-level test runs, every run from random initial state | all pass | 377 passed, 8 failed: the 8 known failures listed below, all top-level runs; every other run passes | `make test` (in this landing's `.ci/run`) |
 | Deliberate test bugs | every row killed or waived | 46 rows: 44 killed, 2 waived | `make mutants` (in this landing's `.ci/run`) |
 | Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (2,741,121 states, with the retire queue of two per engine) no error in 85 s, cycle model (four descriptors, with the retire queue and its register, stage 4's request and job registers, continuation jobs, flow ends whose drains delete and look up again, and the fill's wait for the late valid bit, 509,974 states) no error in 63 s, run on this landing's RTL before its timing cuts of the context manager. The cycle model has one cache set, so it does not show the per-way record RAMs or a drain that holds back only its own set | `make model` |
 | Formal proofs at small sizes (table below) | every proof passes | 19 of 19 (the packet-store check bounded at 8 cycles), 163 s for the longest proof | `make formal` (in this landing's `.ci/run`) |
-| Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (365 databases) | 90 % in every unit | 99.8 % of lines (7,830 of 7,844) and 99.3 % of branches (2,560 of 2,578), every unit at 96.6 % or more (mly_sbuf's branches are the lowest) | `make coverage-ci` |
-| Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources of the third landing before this one (see known issues); 139 minutes with three jobs | `make coverage` |
+| Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (368 databases) | 90 % in every unit | 99.8 % of lines (7,944 of 7,959) and 99.3 % of branches (2,576 of 2,594), every unit at 96.6 % or more (mly_sbuf's branches are the lowest) | `make coverage-ci` |
+| Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources of the fourth landing before this one (see known issues); 139 minutes with three jobs | `make coverage` |
 
 ### Formal proofs
 
@@ -697,7 +697,7 @@ a reading of the code, with its reason.
   at the new `rcv_nxt`, where an acknowledgment releases such a range; the design document does not
   settle which is right. Across units, the stream checker of the top-level testbench checks in every
   top run that the records of each stream follow each other without hole or overlap.
-- **Coverage.** `make coverage` was last run on the sources of the third landing before this one,
+- **Coverage.** `make coverage` was last run on the sources of the fourth landing before this one,
   so its figures are not of this RTL. `make coverage-ci` ran on this landing's sources. It leaves out six long top-level runs and the
   known failures, which write no database anyway, and every unit still reaches 90 % without them.
   The check now fails when any unit is below 90 %, where before only the total was checked.
