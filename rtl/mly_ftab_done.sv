@@ -223,6 +223,17 @@ module mly_ftab_done
     return a;
   endfunction
 
+  // Second round trip over every way not read yet
+  function automatic ft_act_t read_rest(ft_act_t base, ft_idx_t idx, bucket_t bucket,
+                                        logic [TAB_WAYS-1:0] mask);
+    ft_act_t a;
+    a = plan_reads(base, idx, bucket, ~mask);
+    a.rd_set = 1'b1;
+    a.rd_idx = idx;
+    a.rd_round2 = 1'b1;
+    return a;
+  endfunction
+
   // Stage 1, decision
   always_comb begin
     ft_idx_t idx;
@@ -484,10 +495,7 @@ module mly_ftab_done
               act.wr_hint_mask = disp ? (pick[1] ? 2'b10 : 2'b01) : 2'b00;
               act.wr_hint_value = act.wr_hint_mask;
             end else if (need_reads) begin
-              act.rd_set = 1'b1;
-              act.rd_idx = idx;
-              act = plan_reads(act, idx, bucket, ~mask);
-              act.rd_round2 = 1'b1;
+              act = read_rest(act, idx, bucket, mask);
             end else begin
               act.free_en = 1'b1;
               act.rsp_en = 1'b1;
@@ -507,10 +515,7 @@ module mly_ftab_done
             act.bad_en = 1'b1;
             act.bad.place_set = own;
           end else if (need_state) begin
-            act.rd_set = 1'b1;
-            act.rd_idx = idx;
-            act = plan_reads(act, idx, bucket, ~mask);
-            act.rd_round2 = 1'b1;
+            act = read_rest(act, idx, bucket, mask);
           end else begin
             way_tag_t [TAB_WAYS-1:0] cleared;
             top_word_t [TAB_WAYS-1:0] top;
@@ -554,10 +559,7 @@ module mly_ftab_done
             act.rsp_en = 1'b1;
             act.rsp.status = FST_RD_ERR;
           end else if (need_state) begin
-            act.rd_set = 1'b1;
-            act.rd_idx = idx;
-            act = plan_reads(act, idx, bucket, ~mask);
-            act.rd_round2 = 1'b1;
+            act = read_rest(act, idx, bucket, mask);
           end else begin
             disp = (home != way);
             gen = sum[way].gen + 1'b1;
