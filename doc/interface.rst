@@ -1730,61 +1730,63 @@ direction.
    * - ``dirs[1].fin``
      - 414
    * - ``dirs[1].pkts``
-     - 413:392
+     - 413:382
    * - ``dirs[1].bytes``
-     - 391:363
+     - 381:348
    * - ``dirs[1].rsum.ooo_active``
-     - 362
+     - 347
    * - ``dirs[1].rsum.sent_count``
-     - 361:356
+     - 346:341
    * - ``dirs[1].rsum.range_count``
-     - 355:352
+     - 340:337
    * - ``dirs[1].rsum.hole_end``
-     - 351:320
+     - 336:321
    * - ``dirs[1].rsum.blocks``
-     - 319:308
+     - 320:309
    * - ``dirs[1].rsum.at_quota``
-     - 307
+     - 308
    * - ``dirs[1].rsum.gap_pending``
-     - 306
+     - 307
    * - ``dirs[1].rsum.gap_start``
-     - 305:274
+     - 306:275
    * - ``dirs[0].isn``
-     - 273:242
+     - 274:243
    * - ``dirs[0].rcv_nxt``
-     - 241:210
+     - 242:211
    * - ``dirs[0].wrap``
-     - 209:194
+     - 210:195
    * - ``dirs[0].hi_ack``
-     - 193:162
+     - 194:163
    * - ``dirs[0].window``
-     - 161:146
+     - 162:147
    * - ``dirs[0].wscale``
-     - 145:142
+     - 146:143
    * - ``dirs[0].started``
-     - 141
+     - 142
    * - ``dirs[0].fin``
-     - 140
+     - 141
    * - ``dirs[0].pkts``
-     - 139:118
+     - 140:109
    * - ``dirs[0].bytes``
-     - 117:89
+     - 108:75
    * - ``dirs[0].rsum.ooo_active``
-     - 88
+     - 74
    * - ``dirs[0].rsum.sent_count``
-     - 87:82
+     - 73:68
    * - ``dirs[0].rsum.range_count``
-     - 81:78
+     - 67:64
    * - ``dirs[0].rsum.hole_end``
-     - 77:46
+     - 63:48
    * - ``dirs[0].rsum.blocks``
-     - 45:34
+     - 47:36
    * - ``dirs[0].rsum.at_quota``
-     - 33
+     - 35
    * - ``dirs[0].rsum.gap_pending``
-     - 32
+     - 34
    * - ``dirs[0].rsum.gap_start``
-     - 31:0
+     - 33:2
+   * - ``pad``
+     - 1:0
 
 The top 40 bits (bytes 123 to 127) are the way's top word. ``disp`` is the displaced mark, set
 while the flow sits outside its home way. ``dir`` is the bucket directory:
@@ -1803,8 +1805,11 @@ reason (``end_reason_e``) of a flow whose state is ``FST_ENDING`` and is zero ot
 handshake, from the segment that created or picked up the flow, or from the first segment the
 direction sends. A direction that has not started carries ``wscale`` 14, the scale its window
 checks assume. ``wrap`` counts the times the low 32 bits of the stream offset have wrapped, so
-the stream offset is ``{wrap, rcv_nxt - isn - 1}``. ``pkts`` (22 bits) and ``bytes`` (29 bits)
-wrap silently, and the flow-end event carries them zero-extended.
+the stream offset is ``{wrap, rcv_nxt - isn - 1}``. ``pkts`` counts the direction's segments and
+``bytes`` its payload bytes. Both wrap silently, and the flow-end and query events carry ``bytes``
+zero-extended to 36 bits. ``rsum.hole_end`` holds bits 15 to 0 of the sequence number at which the
+direction's lowest hole ends. That number lies less than 64 slices above ``rcv_nxt``, so it is
+``rcv_nxt + ((hole_end - rcv_nxt) mod 65536)``. ``pad`` is written as zero.
 
 Segment memory
 ~~~~~~~~~~~~~~

@@ -304,9 +304,11 @@ package mly_pkg;
   // Packet store free: the whole frame from its head cell
   typedef logic [PS_CELL_W-1:0] ps_free_t;
 
-  // Flow record (128 bytes, one table way); its packet and byte counts wrap
-  localparam int unsigned REC_PKTS_W = 22;
-  localparam int unsigned REC_BYTES_W = 29;
+  // Flow record (128 bytes, one table way)
+  localparam int unsigned REC_PKTS_W = 32;
+  localparam int unsigned REC_BYTES_W = 34;
+  // The lowest hole ends less than 64 slices above rcv_nxt, so its low bits name it
+  localparam int unsigned HOLE_END_W = 16;
 
   typedef enum logic [2:0] {
     FST_OPEN = 3'd0,
@@ -320,7 +322,7 @@ package mly_pkg;
     logic ooo_active;
     logic [5:0] sent_count;
     logic [3:0] range_count;
-    logic [31:0] hole_end;
+    logic [HOLE_END_W-1:0] hole_end;
     logic [11:0] blocks;
     logic at_quota;
     logic gap_pending;
@@ -357,6 +359,7 @@ package mly_pkg;
     logic rrec_valid;
     logic [BLOCK_W-1:0] rrec_block;
     dir_state_t [1:0] dirs;
+    logic [1:0] pad;
   } flow_rec_body_t;
 
   // Validity, displaced mark and generation of one way, as the bucket directory keeps them

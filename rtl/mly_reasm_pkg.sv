@@ -252,7 +252,7 @@ package mly_reasm_pkg;
     logic [5:0] processed;
     logic ooo_segment;
     logic [RANGE_W-1:0] range_count;
-    logic [31:0] hole_end;
+    logic [HOLE_END_W-1:0] hole_end;
     logic fin;
     logic [7:0] anomalies;
     // The direction's index as the item found it, for the records of its blocks

@@ -151,7 +151,7 @@ module mly_reasm_result
     result.processed = i_processed;
     result.ooo_segment = result.status_valid && i_item.counted && (i_in_path || i_item.ack_path);
     result.range_count = i_count;
-    result.hole_end = i_ranges[0].start;
+    result.hole_end = i_ranges[0].start[HOLE_END_W-1:0];
     result.fin = i_fin;
     for (int k = 0; k < OUTS; k++) begin
       result.anomalies[ANOM_GAP] = result.anomalies[ANOM_GAP] ||
@@ -300,6 +300,12 @@ module mly_reasm_result
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && i_item.pass2 && i_commit |-> i_need == i_alloc_granted)
   else $error("mly_reasm: second pass needs other blocks than were granted");
+  // The flow record keeps only the low bits of hole_end and rebuilds it from rcv_nxt
+  a_hole_end_near :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && result.status_valid && i_count != '0 |->
+      i_ranges[0].start - result.rcv_nxt < WINDOW + SLICE_BYTES)
+  else $error("mly_reasm: lowest range starts outside the window above rcv_nxt");
 
   // The records of one result cover the stream from the item's rcv_nxt once: every gap ends where
   // its record starts, each record starts where the one before ended, and the last one ends at

@@ -64,6 +64,8 @@ module mly_tcpt_core
     logic [31:0] window;
     logic [31:0] rel;
     logic [31:0] end_rel;
+    logic [HOLE_END_W-1:0] hole_dist;
+    logic [31:0] hole_rel;
     logic [16:0] advance;
     logic [16:0] advance_fin;
 
@@ -85,7 +87,10 @@ module mly_tcpt_core
     check.entirely_before = rel[31] && (end_rel == '0 || end_rel[31]);
     check.fin_ok = fin && (end_rel == '0 || below_window(item.seq_end, prior.rcv_nxt, window));
     check.ack_pass = pkt.flags.ack && reverse.rsum.ooo_active && seq_gt(pkt.ack, reverse.rcv_nxt);
-    check.hole_pass = !seq_lt(pkt.seq, prior.rsum.hole_end);
+    // The record keeps the low bits of hole_end, which lies less than 64 slices above rcv_nxt
+    hole_dist = prior.rsum.hole_end - prior.rcv_nxt[HOLE_END_W-1:0];
+    hole_rel = rel - 32'(hole_dist);
+    check.hole_pass = !hole_rel[31];
     check.ack_ahead = seq_gt(pkt.ack, prior.hi_ack);
     check.trim = rel[31] ? prior.rcv_nxt - pkt.seq : 32'd0;
     check.avail = rel[31] ? end_rel : 32'(pkt.pl_len);

@@ -914,7 +914,7 @@ module tb_reasm;
       item.wrap = mod_off[flow][cdir][47:32];
       item.processed = proc;
       item.rsum.range_count = 4'(new_n);
-      item.rsum.hole_end = (new_n != 0) ? mod_ranges[flow][cdir][0].start : '0;
+      item.rsum.hole_end = (new_n != 0) ? mod_ranges[flow][cdir][0].start[HOLE_END_W-1:0] : '0;
       item.rsum.blocks = 12'(blocks);
       item.rsum.at_quota = quota_flow != 0 && blocks >= quota_flow;
       item.rrec_valid = blocks != 0;

@@ -427,7 +427,7 @@ module tb_tcpt;
       r.rcv_nxt = s.rcv_nxt;
       r.wrap = s.wrap;
       r.rsum.at_quota = 1'($urandom_range(0, 1));
-      r.rsum.hole_end = s.desc.pkt.seq;
+      r.rsum.hole_end = s.desc.pkt.seq[HOLE_END_W-1:0];
       r.rsum.range_count = 4'($urandom_range(1, 8));
       r.rsum.blocks = 12'($urandom_range(1, 100));
       r.ooo_segment = 1'($urandom_range(0, 1));

@@ -223,6 +223,13 @@ package tcpt_model_pkg;
       return d < 0;
     endfunction
 
+    // The record keeps the low bits of hole_end, which lies less than 64 slices above rcv_nxt
+    function automatic logic [31:0] hole_end_of(dir_state_t s);
+      logic [HOLE_END_W-1:0] distance;
+      distance = s.rsum.hole_end - s.rcv_nxt[HOLE_END_W-1:0];
+      return s.rcv_nxt + 32'(distance);
+    endfunction
+
     function automatic logic [63:0] offset_of(dir_state_t s);
       logic [31:0] r;
       r = s.rcv_nxt - s.isn - 1;
@@ -905,7 +912,7 @@ package tcpt_model_pkg;
             if (r.body.dirs[d].rsum.ooo_active && r.body.dirs[d].rsum.at_quota && p.pl_len != 0 &&
                 r.body.dirs[d].rsum.range_count != 0 && items[dp.ecell] == 0 &&
                 !older(
-                    seq, r.body.dirs[d].rsum.hole_end
+                    seq, hole_end_of(r.body.dirs[d])
                 ))
               what = "quota";
             else what = "ooo";

@@ -579,7 +579,7 @@ task automatic test_reasm();
   r.dir = 1'b0;
   r.rcv_nxt = 32'd1101;
   r.rsum.at_quota = 1'b1;
-  r.rsum.hole_end = 32'd1201;
+  r.rsum.hole_end = 16'd1201;
   r.rsum.range_count = 4'd1;
   r.rsum.blocks = 12'd3;
   r.ooo_segment = 1'b1;
@@ -981,7 +981,7 @@ task automatic test_pace();
   r.ecell = ECELL_W'(a.slot);
   r.dir = 1'b0;
   r.rcv_nxt = 32'd1001;
-  r.rsum.hole_end = 32'd1201;
+  r.rsum.hole_end = 16'd1201;
   r.rsum.range_count = 4'd1;
   give(r);
   drain();
@@ -1039,7 +1039,7 @@ task automatic test_ooocount();
   r.ecell = ECELL_W'(a.slot);
   r.dir = 1'b0;
   r.rcv_nxt = 32'd1001;
-  r.rsum.hole_end = 32'd1201;
+  r.rsum.hole_end = 16'd1201;
   r.rsum.range_count = 4'd1;
   r.ooo_segment = 1'b1;
   give(r);
@@ -1291,7 +1291,7 @@ task automatic test_b2b_kinds();
   r.dir = 1'b0;
   r.kind = RRET_SUMMARY;
   r.rcv_nxt = 32'd5101;
-  r.rsum.hole_end = 32'd5201;
+  r.rsum.hole_end = 16'd5201;
   r.rsum.range_count = 4'd2;
   give(r);
   r.kind = RRET_OUTPUT;
@@ -2199,7 +2199,7 @@ task automatic test_evictitem();
   r.dir = 1'b0;
   r.rcv_nxt = 32'd1001;
   r.rsum.range_count = 4'd1;
-  r.rsum.hole_end = 32'd1201;
+  r.rsum.hole_end = 16'd1201;
   r.rrec_valid = 1'b1;
   r.rrec_block = 20'd4242;
   give(r);
@@ -2265,7 +2265,7 @@ task automatic test_quotastale();
   r.rcv_nxt = 32'd1001;
   r.processed = 6'd1;
   r.rsum.at_quota = 1'b1;
-  r.rsum.hole_end = 32'd1201;
+  r.rsum.hole_end = 16'd1201;
   r.rsum.range_count = 4'd1;
   r.rsum.blocks = 12'd3;
   give(r);
@@ -2503,6 +2503,68 @@ task automatic test_modeentry();
   retire_sent();
 endtask
 
+// One direction at quota with its lowest range at hole_end: segments from rcv_nxt up to hole_end go
+// to mly_reasm, the one at hole_end and one past it are dropped
+task automatic quota_edge(tflow_t f, logic [31:0] rcv, logic [31:0] hole, logic [31:0] below,
+                          logic [63:0] ts, ref int drops);
+  rret_t r;
+  logic [31:0] in_hole[2];
+
+  // Range at hole_end, then the summary that puts the direction at quota
+  open_flow(f, rcv - 32'd1, 32'd3000, 1'b0, 4'd0, 16'd20000, ts);
+  send(mk_pkt(f, LOAD_JOIN, 1'b0, hole, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  retire_sent();
+  r = '0;
+  r.kind = RRET_SUMMARY;
+  r.ecell = ECELL_W'(f.slot);
+  r.dir = 1'b0;
+  r.rcv_nxt = rcv;
+  r.rsum.at_quota = 1'b1;
+  r.rsum.hole_end = hole[HOLE_END_W-1:0];
+  r.rsum.range_count = 4'd1;
+  r.rsum.blocks = 12'd3;
+  give(r);
+  drain();
+
+  // Inside the hole
+  in_hole = '{rcv, below};
+  foreach (in_hole[i]) begin
+    send(mk_pkt(f, LOAD_JOIN, 1'b0, in_hole[i], 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+    drain();
+    expect_now(CNT_QUOTA_DROP, drops);
+    if (got_rseg.size() != 1 || got_rseg[0].desc.pkt.seq != in_hole[i])
+      fail($sformatf("segment at %h below hole_end %h was not sent to mly_reasm", in_hole[i], hole));
+    retire_sent();
+  end
+
+  // At and past hole_end
+  send(mk_pkt(f, LOAD_JOIN, 1'b0, hole, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  send(mk_pkt(f, LOAD_JOIN, 1'b0, hole + 32'd200, 32'd3001, F_PSH_ACK, 100, 16'd20000, ts));
+  drain();
+  drops += 2;
+  expect_now(CNT_QUOTA_DROP, drops);
+  if (got_rseg.size() != 0)
+    fail($sformatf("segment at or past hole_end %h sent to mly_reasm at quota", hole));
+endtask
+
+// hole_end is kept as its low 16 bits, so the quota rule must carry into the upper half of
+// rcv_nxt when the hole spans a multiple of 65536
+task automatic test_quotawrap();
+  int drops;
+  drops = 0;
+
+  // Low bits of hole_end below those of rcv_nxt
+  quota_edge(mk_flow(22, 0, 450), 32'h1234_ff00, 32'h1235_0100, 32'h1235_0000, 64'd250000, drops);
+
+  // The same across the top of the sequence space
+  quota_edge(mk_flow(23, 0, 451), 32'hffff_ff80, 32'h0000_0080, 32'h0000_0000, 64'd251000, drops);
+
+  // No carry, with hole_end close to 64 slices above rcv_nxt
+  quota_edge(mk_flow(24, 0, 452), 32'h1235_0010, 32'h1235_3f00, 32'h1235_3e00, 64'd252000, drops);
+  want_cnt[CNT_QUOTA_DROP] = drops;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "inorder": fork test_inorder(); join
@@ -2543,6 +2605,7 @@ task automatic run_test(string name);
     "victimooo": fork test_victimooo(); join
     "zerowin": fork test_zerowin(); join
     "quotastale": fork test_quotastale(); join
+    "quotawrap": fork test_quotawrap(); join
     "endheld": fork test_endheld(); join
     "victimkeep": fork test_victimkeep(); join
     "reusekeep": fork test_reusekeep(); join
