@@ -66,6 +66,13 @@ package mly_model_pkg;
     input byte unsigned bytes[],
     input int len
   );
+  import "DPI-C" function int mly_dpi_set_counts(
+    input byte unsigned bytes[],
+    input int len,
+    input int rdir,
+    input int unsigned pkts,
+    input longint unsigned payload_bytes
+  );
   import "DPI-C" function int mly_dpi_frame_key(
     input byte unsigned bytes[],
     input int len,

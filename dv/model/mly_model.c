@@ -1383,7 +1383,7 @@ static void tcp_segment(fref_t *fr, int cdir, const mly_desc_t *desc, const uint
   uint32_t next;
 
   f->last_seen = rtime(ts);
-  d->pkts = (d->pkts + 1) & MLY_REC_PKTS_MASK;
+  d->pkts++;
   d->bytes = (d->bytes + len) & MLY_REC_BYTES_MASK;
   if (!d->started) start_dir(d, desc->seq);
   flow_start(fr, rdir, ts);
@@ -1497,7 +1497,7 @@ static void udp_datagram(fref_t *fr, int cdir, const mly_desc_t *desc, const uin
   dir_t *d = &f->dirs[rdir];
   uint32_t len = (uint32_t)desc->pl_len;
   f->last_seen = rtime(ts);
-  d->pkts = (d->pkts + 1) & MLY_REC_PKTS_MASK;
+  d->pkts++;
   d->bytes = (d->bytes + len) & MLY_REC_BYTES_MASK;
   flow_start(fr, rdir, ts);
   if (f->action == MLY_ACT_HEADERS)
@@ -1612,6 +1612,19 @@ int mly_model_evict(const mly_key_t *key, uint64_t ts) {
   m.releasing--;
   sync_blocks(fr.f);
   group_commit();
+  return 1;
+}
+
+/* Segment and byte counts of one direction of a live flow (rdir 0 from the initiator), as a test
+   writes them into its table record; returns 0 when the flow is absent */
+int mly_model_set_counts(const mly_key_t *key, unsigned rdir, uint32_t pkts, uint64_t bytes) {
+  uint32_t h1;
+  uint32_t h2;
+  fref_t fr;
+  mly_model_hash(key, &h1, &h2);
+  if (rdir > 1 || !lookup(key, h1, &fr)) return 0;
+  fr.f->dirs[rdir].pkts = pkts;
+  fr.f->dirs[rdir].bytes = bytes & MLY_REC_BYTES_MASK;
   return 1;
 }
 

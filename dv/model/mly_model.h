@@ -15,9 +15,8 @@ extern "C" {
 #define MLY_MAX_FRAME 2048
 #define MLY_EXC_BYTES 128
 #define MLY_MAX_RANGES 8
-/* A flow record's packet counts are 22 bits and its byte counts 29 bits, and both wrap */
-#define MLY_REC_PKTS_MASK ((1u << 22) - 1)
-#define MLY_REC_BYTES_MASK ((1ull << 29) - 1)
+/* A flow record's byte counts are 34 bits and wrap */
+#define MLY_REC_BYTES_MASK ((1ull << 34) - 1)
 #define MLY_HO_SETS 16384
 #define MLY_HO_WAYS 4
 #define MLY_CACHE_SETS 1024
@@ -221,6 +220,7 @@ uint32_t mly_model_flow_of(const mly_key_t *key);
 uint32_t mly_model_write_error(const mly_key_t *key);
 int mly_model_buffer_lost(const mly_key_t *key, unsigned dirs);
 int mly_model_evict(const mly_key_t *key, uint64_t ts);
+int mly_model_set_counts(const mly_key_t *key, unsigned rdir, uint32_t pkts, uint64_t bytes);
 void mly_model_cache_forget(void);
 
 /* Expected results */

@@ -202,6 +202,14 @@ int mly_dpi_evict(const svOpenArrayHandle bytes, int len, unsigned long long ts)
   return key_of_frame(bytes, len, &key) ? mly_model_evict(&key, ts) : 0;
 }
 
+/* Counts of one direction of the frame's flow, rdir 0 from the initiator; returns 0 when the flow is
+   absent */
+int mly_dpi_set_counts(const svOpenArrayHandle bytes, int len, int rdir, unsigned pkts,
+                       unsigned long long payload_bytes) {
+  mly_key_t key;
+  return key_of_frame(bytes, len, &key) ? mly_model_set_counts(&key, (unsigned)rdir, pkts, payload_bytes) : 0;
+}
+
 int mly_dpi_release_inside(unsigned flow_id, int dir, unsigned long long offset) {
   return mly_model_release_inside(flow_id, (unsigned)dir, offset);
 }

@@ -1,4 +1,5 @@
-// Flush event room, start status, policy at entry, insert records and latency, reuse and reload
+// Flush event room, start status, policy at entry, insert records and latency, reuse and reload,
+// wide flow counts
 
 // A flush of a small table full of datagram flows while the host takes every event beat at once
 task automatic test_flush_no_drop();
@@ -606,5 +607,159 @@ task automatic test_reuse_reload();
              want
              ));
     end
+  end
+endtask
+
+// Flow-end events as they leave the event port
+bit flow_end_watch_on = 1'b0;
+bit [HOST_W-1:0] flow_end_beats[$];
+event_body_t flow_ends[$];
+
+function automatic void flow_end_beat();
+  flow_end_beats.push_back(evt_if.tdata);
+  if (evt_if.tlast) begin
+    bit [EVENT_W-1:0] bits = '0;
+    event_t seen;
+    foreach (flow_end_beats[i])
+    if (i < int'(EVENT_BEATS)) bits[HOST_W*i+:HOST_W] = flow_end_beats[i];
+    seen = event_t'(bits);
+    if (seen.body.etype == EVT_FLOW_END) flow_ends.push_back(seen.body);
+    flow_end_beats.delete();
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) flow_end_beats.delete();
+  else if (flow_end_watch_on && evt_if.tvalid && evt_if.tready) flow_end_beat();
+end
+
+// Whole record of a way in the table memory
+function automatic longint unsigned way_address(longint unsigned bucket, int way);
+  return bucket * 256 + 64'((way % 2) * 128);
+endfunction
+
+function automatic flow_rec_t way_record(longint unsigned bucket, int way);
+  longint unsigned addr = way_address(bucket, way);
+  logic [511:0] low = way < 2 ? u_tab0_mem.peek_beat(addr) : u_tab1_mem.peek_beat(addr);
+  return {way_top_beat(bucket, way), low};
+endfunction
+
+function automatic void way_record_write(longint unsigned bucket, int way, flow_rec_t rec);
+  longint unsigned addr = way_address(bucket, way);
+  logic [1023:0] bits = rec;
+  if (way < 2) begin
+    u_tab0_mem.poke_beat(addr, bits[511:0]);
+    u_tab0_mem.poke_beat(addr + 64, bits[1023:512]);
+  end else begin
+    u_tab1_mem.poke_beat(addr, bits[511:0]);
+    u_tab1_mem.poke_beat(addr + 64, bits[1023:512]);
+  end
+endfunction
+
+// A flow's counts raised in its table record while the flow is out of the cache, just below 2^22
+// segments and 2^29 bytes. The segments sent after the reload carry them past both, and the flush
+// must report the sums.
+task automatic test_wide_counts();
+  int fillers = 8;
+  int segments_before = 3;
+  int segments_after = 5;
+  int segment_bytes = 6;
+  longint unsigned start_pkts = 4194302;
+  longint unsigned start_bytes = 536870904;
+  longint unsigned want_pkts = start_pkts + 64'(segments_after);
+  longint unsigned want_bytes = start_bytes + 64'(segments_after * segment_bytes);
+  int unsigned h1;
+  int unsigned h2;
+  longint unsigned bucket;
+  int way;
+  int unsigned flow_id;
+  int written = 0;
+  int ends = 0;
+  flow_rec_t rec;
+  longint unsigned reload_cycle;
+  table_log2 = 12;
+  configure();
+  grant_credits(4096);
+  ooo_setup();
+  flow_end_watch_on = 1'b1;
+
+  // Flow with a few segments from the initiator
+  conn_new(1, 1'b0, 0, 32'h0a78_0001, 16'd46001, OOO_SERVER, 16'd80);
+  conn_open(1);
+  for (int i = 0; i < segments_before; i++) conn_send(1, STEP_DATA, 0, segment_bytes);
+  conn_hash(1, h1, h2);
+  bucket = bucket_of(h1);
+  flow_id = conn_flow_id(1);
+  way = int'(flow_id[9:8]);
+  if (flow_id == 0 || (flow_id >> 10) != 32'(bucket)) begin
+    fail($sformatf("stimulus: the model gives the flow ID %08h in bucket %0d", flow_id, bucket));
+    return;
+  end
+  repeat (1000) @(negedge clk);
+
+  // Datagram flows of the other buckets of the cache set push the flow out
+  writeback_watch_on = 1'b1;
+  for (int i = 0; i < fillers; i++) begin
+    longint unsigned other = bucket % 1024 + 1024 * ((bucket / 1024 + 1 + i % 3) % 4);
+    datagram_in_bucket(20 + i, other, 32'h0a79_0000);
+    conn_send(20 + i, STEP_DATA, 0, 40);
+  end
+  repeat (3000) @(negedge clk);
+  writeback_watch_on = 1'b0;
+  foreach (writeback_beats[i])
+    if (writeback_beats[i].bucket == bucket && writeback_beats[i].way == way) written++;
+  rec = way_record(bucket, way);
+  if (written == 0 || !rec.body.valid || rec.body.key != conn_key(1)) begin
+    fail($sformatf(
+         "stimulus: flow %08h was not written back to bucket %0d way %0d (%0d write-backs, valid %0d)",
+         flow_id,
+         bucket,
+         way,
+         written,
+         rec.body.valid
+         ));
+    return;
+  end
+
+  // Raised counts of the initiator's direction, in the record and in the model
+  rec.body.dirs[0].pkts  = REC_PKTS_W'(start_pkts);
+  rec.body.dirs[0].bytes = REC_BYTES_W'(start_bytes);
+  way_record_write(bucket, way, rec);
+  if (mly_dpi_set_counts(frame_buf, conn_probe(1), 0, 32'(start_pkts), start_bytes) == 0) begin
+    fail($sformatf("stimulus: the model holds no flow %08h", flow_id));
+    return;
+  end
+
+  // Reload, then a flush
+  reload_cycle = cycle;
+  for (int i = 0; i < segments_after; i++) conn_send(1, STEP_DATA, 0, segment_bytes);
+  repeat (1000) @(negedge clk);
+  if (!bucket_read_cycle.exists(bucket) || bucket_read_cycle[bucket] < reload_cycle)
+    fail($sformatf("stimulus: bucket %0d was not read after cycle %0d", bucket, reload_cycle));
+  host.push_command(make_command(5, 44, 0, 0, '0));
+  drain();
+
+  foreach (flow_ends[i]) begin
+    if (flow_ends[i].flow_id != flow_id || flow_ends[i].reason != END_HOST) continue;
+    ends++;
+    $display("wide_counts: flow %08h ended with pkts0 %0d bytes0 %0d, expected %0d and %0d",
+             flow_id, flow_ends[i].pkts0, flow_ends[i].bytes0, want_pkts, want_bytes);
+    if (64'(flow_ends[i].pkts0) != want_pkts || 64'(flow_ends[i].bytes0) != want_bytes)
+      fail($sformatf(
+           "flow-end event of flow %08h carries pkts0 %0d bytes0 %0d, expected %0d and %0d",
+           flow_id,
+           flow_ends[i].pkts0,
+           flow_ends[i].bytes0,
+           want_pkts,
+           want_bytes
+           ));
+  end
+  if (ends != 1)
+    fail($sformatf("%0d flow-end events of flow %08h with reason host, expected 1", ends, flow_id));
+
+  seen_index();
+  begin
+    string verdict = conn_verdict(1, 0);
+    if (verdict != "") fail($sformatf("connection 1 (%s): %s", conn_name(1), verdict));
   end
 endtask

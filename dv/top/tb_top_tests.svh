@@ -1015,6 +1015,7 @@ task automatic run_test(string name, int seed);
     "replace_time": fork test_replace_time(); join
     "insert_latency": fork test_insert_latency(); join
     "reuse_reload": fork test_reuse_reload(); join
+    "wide_counts": fork test_wide_counts(); join
     default: $fatal(1, "unknown test %s", name);
   endcase
   finish_test();
