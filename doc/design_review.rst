@@ -396,9 +396,11 @@ the row says so and the weakness is listed under known issues in the README.
      - The packet and byte counts of a record, narrowed to 22 and 29 bits for the directory, wrap
        long before the flow-end event's 32 and 36 bits.
      - high
-     - Accepted as a change of the interface: the counts wrap and the event carries them
-       zero-extended, as the specification now says.
-     - ``make unit U=tcpt`` and the top-level runs compare counts with the reference models
+     - The counts are 32 and 34 bits, as before the directory. The room comes from
+       ``rsum.hole_end``, of which a record keeps bits 15 to 0 per direction, because the lowest
+       hole ends less than 64 slices above ``rcv_nxt``.
+     - ``make unit U=top`` run ``wide_counts`` (a flow's counts pass 2^22 segments and 2^29 bytes
+       and its flow-end event reports them)
    * - D7
      - An insert in a marked bucket reads the whole bucket first even when its home way, read and
        free, settles the placement.

@@ -680,15 +680,14 @@ A path counts in the stage of the register it ends in.
      - +1,693 ps
      - inside the segment queue
 
-The engine has 137,642 cells (29,466 um2). Over every path, ports included, the worst slack is
-+132 ps, from ``i_rret`` into the accept register, because the constraint file leaves 1,111 ps of
-each period outside the block. These figures were taken before the end item of a port reuse, the
-frames owed to end items and the generation compare of return items were added, and before the
-in-order record state stopped waiting for the bypass cut, and before the hash of ended flows and
-the free-only descriptors went in, and before the item counts, the end slots and the notice
-counts. A synthesis of the engine with all of them (``make synth UNIT=mly_tcpt``) gives 220,667
-cells (41,599 um2), +656 ps register to register and +30 ps over every path, from
-``i_queue_full`` into the end slots' registered copy of it. Its slack per stage was not read out.
+The table was read from an earlier netlist of 137,642 cells, before the end item of a port reuse,
+the frames owed to end items, the generation compare of return items, the hash of ended flows, the
+free-only descriptors, the item counts, the end slots and the notice counts went in. The engine as
+it stands (``make synth UNIT=mly_tcpt``) has 216,042 cells (41,194 um2). Its worst
+register-to-register slack is +307 ps, in the decide stage, from ``s1_item_r`` to the write data of
+a cell RAM. Over every path, ports included, the worst slack is +2 ps, from ``i_rret`` into the
+accept register, because the constraint file leaves 1,111 ps of each period outside the block. The
+slack of the other stages was not read out of this netlist.
 
 Known limitations
 -----------------

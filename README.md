@@ -209,10 +209,10 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_parse (one instance) | 102,401 | 17,028 | +212 | +722 | previous | `make synth UNIT=mly_parse` |
 | mly_key | 58,312 | 10,299 | +130 | +1,523 | previous | `make synth UNIT=mly_key` |
 | mly_out | 161,108 | 35,545 | +68 | +139 | previous | `make synth UNIT=mly_out` |
-| mly_tcpt (one engine) | 217,430 | 41,129 | +62 | +586 | this | `make synth UNIT=mly_tcpt` |
+| mly_tcpt (one engine) | 216,042 | 41,194 | +2 | +307 | this | `make synth UNIT=mly_tcpt` |
 | mly_age | 19,833 | 4,052 | +477 | +1,624 | previous | `make synth UNIT=mly_age` |
 | mly_sbuf | 139,597 | 36,057 | +163 | +1,301 | previous | `make synth UNIT=mly_sbuf` |
-| mly_ftab | 409,350 | 558,687 | +461 | +692 | this | `make synth UNIT=mly_ftab ABC_AREA=1` |
+| mly_ftab | 409,350 | 558,687 | +461 | +692 | previous | `make synth UNIT=mly_ftab ABC_AREA=1` |
 | mly_ctxm | 691,838 | 421,959 | +310 | +504 | previous | `make synth UNIT=mly_ctxm ABC_AREA=1` |
 | mly_reasm (hierarchical) | 1,127,848 | 286,922 | -2,653 | -2,653 | previous | `make synth UNIT=mly_reasm ABC_AREA=1 SYNTH_HIERARCHICAL=1` |
 | mly_csr | 42,613 | 5,888 | +355 | +1,989 | previous | `make synth UNIT=mly_csr` |
@@ -223,11 +223,12 @@ holds inside the block. The landing column names the landing whose RTL was synth
 mly_ftab, mly_ctxm and mly_reasm were mapped with the flow's area script for ABC (`ABC_AREA=1`), because with
 the default speed script ABC had not finished after 2 h 25 min and 2 h in earlier runs. With the
 area script each synthesis took 25 to 70 minutes. Every other row used the speed script. A row's
-landing column says whether its RTL is this landing's or the previous one's.
+landing column says whether its RTL is this landing's (this) or an earlier landing's (previous).
 
-mly_ftab meets 360 MHz at both corners before placement (`make synth UNIT=mly_ftab ABC_AREA=1`):
-409,350 cells, 558,687 um2, +461 ps at WC, +987 ps at BC and +692 ps register to register. The
-bucket directory and the job-room check added 15,591 cells to the previous landing's 393,759. The
+On the previous landing's RTL, mly_ftab meets 360 MHz at both corners before placement
+(`make synth UNIT=mly_ftab ABC_AREA=1`): 409,350 cells, 558,687 um2, +461 ps at WC, +987 ps at BC
+and +692 ps register to register. The bucket directory and the job-room check added 15,591 cells to
+the 393,759 before them. This landing moved no record field that mly_ftab reads. The
 worst path is a port path, from the read data of I1's descriptor file through the request queue's
 ready to `o_req_ready`. The read ports address their RAMs and entry files from the skid register or
 the port alone, so only the read enable waits for a beat's answer, and the completion stage's
@@ -239,7 +240,7 @@ victim pointers are read and written through registered set copies. The least lo
 count of free cells and the transaction memory's free-list head are registers, each retire port
 feeds a queue of two, stage 4's table requests and release jobs wait a cycle in a register in front
 of their queues, and the engine dispatch and table request queues are `mly_fifo_ram` with
-`LATE_READY`, so the RAM's enables never wait on the pop. On the previous landing's RTL it meets
+`LATE_READY`, so the RAM's enables never wait on the pop. On an earlier landing's RTL it meets
 360 MHz at both corners: 691,838 cells, 421,959 um2, +310 ps at WC (a port path, into
 `o_age_ready`), +414 ps at BC and +504 ps register to register, with the dispatch queues' counts at
 +543 ps. The same queue logic in a module of its own gave -231 ps on those endpoints, and why two
@@ -249,7 +250,7 @@ changes.
 mly_reasm was synthesized with its submodules apart (`SYNTH_HIERARCHICAL=1`), because a flat run
 with the area script had grown to 13.7 GB in ABC. The hierarchical run keeps each submodule's
 netlist apart, so no logic crosses a module boundary and paths are cut at the submodule ports. On
-the previous landing's RTL it fails by 2,653 ps: 1,127,848 cells, 286,922 um2. Slot rows are read
+an earlier landing's RTL it fails by 2,653 ps: 1,127,848 cells, 286,922 um2. Slot rows are read
 in a stage of their own from addresses registered per 16 tiles (`mly_reasm_rows`), the range
 decision does not wait for the compare decision, and the record load, allocation and record write
 units hold five jobs.
@@ -273,7 +274,7 @@ each end, fail too: the engine items through acceptance into the park memory (-9
 
 Items of one flow are taken seven cycles apart, and five items are in flight. `top.29` takes 0.350
 frames per cycle, held off 935 beats, `top.78` takes 251,628 cycles held off 3,527 beats, and
-`top.91` is held off 2,069 beats, all on the previous landing's RTL.
+`top.91` is held off 2,069 beats, all on an earlier landing's RTL.
 
 The half-open table's RAM and the packet store's data RAM take address, data and enables from
 registered copies that drive at most 16 tiles each (`READ_LATENCY` 3 of the RAM wrapper). mly_key's
@@ -319,11 +320,11 @@ in 41 minutes from the floorplan. This layout was resumed from the files of the 
 the same RTL from a layout with more hold buffers than the one in the table. Icarus runs the netlist with the kit's
 RVT cell models and `syn/macro_models.sv` from unknown state through 16 reset cycles with every
 input at 0, and no output whose name holds `valid`, `ready` or `irq` or ends in `_inc` is unknown in
-the 32 cycles after reset. Released at time 0 instead, the previous landing's netlist showed 160 unknown values, so
+the 32 cycles after reset. Released at time 0 instead, an earlier landing's netlist showed 160 unknown values, so
 the check can fail. Verilator then builds the top-level testbench with the netlist in place of
 `rtl/mly_host.sv` (the cell models, UDPs included, are read as they are). The target's test,
 `+test=commands`, passes with 36 records and 13 events checked, so the unit's command and event
-streams are both in use. On the previous landing's netlist `+test=config` (32 records) and
+streams are both in use. On an earlier landing's netlist `+test=config` (32 records) and
 `+test=inorder` (2,086 records) passed too, and with the netlist's `o_evt_tvalid` held at 0,
 `+test=commands` failed with 13 errors, so the netlist is the one in use. The build takes about 22 minutes at `JOBS=2`. The target uses the
 routed netlist (`6_final.v`) once `make pnr` has written it.
@@ -385,7 +386,10 @@ a reading of the code, with its reason.
   built. A sweep needs a tag for every block in segment memory, about 4 MiB at full size, and a
   write at every allocation and free. An unreadable record is freed with `keep_charge`, which leaves
   the prefix counters alone, because only the record names the sender charged for it. That sender's
-  counter then stays one block high until reset, as it does for each block left allocated.
+  counter then stays one block high until reset, as it does for each block left allocated. Found by
+  reading the RTL and not run in any test: after a failed index-block load, the direction that lost
+  its buffer can keep its old `at_quota` and `range_count` in the flow record, so the engine may drop
+  segments at or above the old `hole_end` at the quota until a segment below it reaches mly_reasm.
 - **Eviction overshoots.** In `top.67` 13 flows are evicted where 8 would bring `FREE_BLOCKS` back to
   `LOW_WATER`, because data blocks return only after mly_out has read them while eviction commands go
   on every 256 cycles. The run checks a lower bound only, because the specification sets only a lower
@@ -515,8 +519,7 @@ a reading of the code, with its reason.
   that bucket, so long-lived buckets with repaired places can fill the 16 entries and send later
   buckets to the filter (design review D3). An insert whose record write fails leaves the way's old
   generation in memory, so after the flow's delete the next insert there gets the failed flow's ID
-  again (D5, older than the directory). To make room for the directory, a record's packet counts
-  are 22 bits and its byte counts 29 bits, and both wrap.
+  again (D5, older than the directory).
 - **Context manager.** The full-bucket answer is decided two table reads after the packet, and a
   loading entry of the same bucket still refuses an insert, because its way is not known yet. The
   request head waits for any queued write-back of its bucket, not only one of its own record. No test
@@ -588,7 +591,7 @@ a reading of the code, with its reason.
   costs area. Byte counters of the flow record are 34 bits and wrap after 16 GiB per direction.
   mly_tcpt.sv has about 870 lines, above the 600 aimed at. The item counts and end slots add a
   compare of four flow IDs and 64-bit gap sums to the decide stage of return items, and the engine
-  still meets 360 MHz register to register (+656 ps, synthesis table).
+  still meets 360 MHz register to register (+307 ps, synthesis table).
 - **Aging.** A flow live in an engine is judged on its older table copy, because engines are not
   walked, so it may get an age command every pass that does nothing. A flush completion can come
   before the flow-end event of a flow that an earlier packet or command left ending at a full queue.
@@ -675,8 +678,9 @@ a reading of the code, with its reason.
   control share up. Rows M013, M030 and M032 left the table because their lines are gone (the flow
   table's and context manager's issue stages were rebuilt, and the hold limit of mly_reasm was
   removed). Rows M038 to M041 were drawn for the record load, the write-back, the overlap compare and
-  the return path of mly_reasm. The table has 37 rows (25 control, 12 datapath) rather than 30 split
-  half and half. Row M017 (the byte limit of the bypass action) mutates the compare against the room
+  the return path of mly_reasm. Row M052 was written by hand, not drawn: it rebuilds the engine's
+  `hole_end` from its low bits without the carry from `rcv_nxt`, and names run `quotawrap`. The
+  table has 47 rows (30 control, 17 datapath) rather than 30 split half and half. Row M017 (the byte limit of the bypass action) mutates the compare against the room
   computed a stage early, and names run `actions`. Rows M001 and M008 are waived in
   `dv/mutants/waivers.tsv` as equivalent, argued from the code and not proved with eqy.
 - **Formal proofs.** At sixteen blocks the pool never spills to or refills from its stack, so those
