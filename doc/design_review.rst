@@ -400,7 +400,8 @@ the row says so and the weakness is listed under known issues in the README.
        ``rsum.hole_end``, of which a record keeps bits 15 to 0 per direction, because the lowest
        hole ends less than 64 slices above ``rcv_nxt``.
      - ``make unit U=top`` run ``wide_counts`` (a flow's counts pass 2^22 segments and 2^29 bytes
-       and its flow-end event reports them)
+       and its flow-end event reports them); ``make unit U=tcpt`` run ``quotawrap`` (the engine's
+       ``hole_end`` rebuilt across a multiple of 65,536)
    * - D7
      - An insert in a marked bucket reads the whole bucket first even when its home way, read and
        free, settles the placement.

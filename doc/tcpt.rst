@@ -864,3 +864,7 @@ hand-counted outcomes. A watchdog fails a run that makes no progress for 3,000 c
        300 bytes and ``exc_other_en``, with ``cfg`` written back before the engine takes them: the
        segment item carries last-wins, the flow takes the bypass action and the packet leaves as an
        exception record
+   * - ``quotawrap``
+     - at-quota directions whose ``hole_end`` lies across a multiple of 65,536 or the top of the
+       sequence space from ``rcv_nxt``, and one 16,112 bytes ahead of it: a filler and a segment
+       just below ``hole_end`` go to mly_reasm, segments at and above it are dropped

@@ -124,11 +124,11 @@ The small top-level build (`top_small`) came later and adds one testbench build 
 minutes and two runs of 1.7 and 2.9 CPU minutes (`top_small.1` and `top_small.2`, measured beside
 other work). Both runs are in `SLOW_RUNS`, so they start as soon as their build is done.
 
-This landing's `.ci/run`, in a fresh clone with an empty HOME on the 8-core machine beside one
-synthesis, passed in 36 minutes: lint, elab and test (every run from random initial state, 377
-passed and the 8 known failures), then `make coverage-ci` (99.8 % of lines, 99.3 % of branches),
-`make mutants` (46 rows, 44 killed, 2 waived) and `make formal` (19 proofs, the range decision's
-longest task 154 s). The two-core time was not measured.
+This landing's `.ci/run`, in a fresh clone with an empty HOME on the 8-core machine beside the
+synthesis and gate-level check of mly_host, passed in 34 minutes: lint, elab and test (every run from random initial state, 379
+passed and the 8 known failures), then `make coverage-ci` (99.9 % of lines, 99.3 % of branches),
+`make mutants` (47 rows, 45 killed, 2 waived) and `make formal` (19 proofs, the range decision's
+longest task 172 s). Only documents changed after that run. The two-core time was not measured.
 
 ## Measured results
 
@@ -163,11 +163,11 @@ otherwise.
 | Copies of 40 consecutive 1,400-byte segments into blocks, writes answered 144 cycles late | | 74.5 to 74.9 cycles per segment (186 before writes of one line went out back to back) | `make unit U=sbuf` |
 | Output records of one beat, back to back | 0.827 per cycle | 1.000 per cycle | `make unit U=out` (run 1) |
 | Engine latency, dispatch to output descriptor | | 4 cycles | `make unit U=tcpt` |
-| Unit and top-level test runs, every run from random initial state | all pass | 377 passed, 8 failed: the 8 known failures listed below, all top-level runs; every other run passes | `make test` (in this landing's `.ci/run`) |
-| Deliberate test bugs | every row killed or waived | 46 rows: 44 killed, 2 waived | `make mutants` (in this landing's `.ci/run`) |
+| Unit and top-level test runs, every run from random initial state | all pass | 379 passed, 8 failed: the 8 known failures listed below, all top-level runs; every other run passes | `make test` (in this landing's `.ci/run`) |
+| Deliberate test bugs | every row killed or waived | 47 rows: 45 killed, 2 waived | `make mutants` (in this landing's `.ci/run`) |
 | Murphi message model and cycle model of the context protocol | no error, each within five minutes | message model (2,741,121 states, with the retire queue of two per engine) no error in 85 s, cycle model (four descriptors, with the retire queue and its register, stage 4's request and job registers, continuation jobs, flow ends whose drains delete and look up again, and the fill's wait for the late valid bit, 509,974 states) no error in 63 s, run on this landing's RTL before its timing cuts of the context manager. The cycle model has one cache set, so it does not show the per-way record RAMs or a drain that holds back only its own set | `make model` |
 | Formal proofs at small sizes (table below) | every proof passes | 19 of 19 (the packet-store check bounded at 8 cycles), 163 s for the longest proof | `make formal` (in this landing's `.ci/run`) |
-| Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (368 databases) | 90 % in every unit | 99.8 % of lines (7,944 of 7,959) and 99.3 % of branches (2,576 of 2,594), every unit at 96.6 % or more (mly_sbuf's branches are the lowest) | `make coverage-ci` |
+| Line and branch coverage of the RTL in CI, every unit run and the top-level runs less six long ones and the known failures (370 databases) | 90 % in every unit | 99.9 % of lines (7,950 of 7,961) and 99.3 % of branches (2,576 of 2,594), every unit at 96.6 % or more (mly_sbuf's branches are the lowest) | `make coverage-ci` |
 | Line and branch coverage of the RTL | 90 % | 99.6 % of lines (6,148 of 6,170) and 98.7 % of branches (1,930 of 1,956), on the sources of the fourth landing before this one (see known issues); 139 minutes with three jobs | `make coverage` |
 
 ### Formal proofs
@@ -191,9 +191,9 @@ that the records of each result join from the item's `rcv_nxt` to the new one in
 
 ### Synthesis
 
-A synthesis of the whole block (`make synth`) was not run in this landing. The last one, six
+A synthesis of the whole block (`make synth`) was not run in this landing. The last one, seven
 landings ago, was stopped after 56 minutes at 11.6 GB of memory, still in Yosys's check after
-flattening, and the unit rows below add up to 3,893,472 cells (two parsers and four engines
+flattening, and the unit rows below add up to 3,887,178 cells (two parsers and four engines
 counted, mly_ctxm_ift inside mly_ctxm), which a flat run on these machines' 24 GB is not expected
 to hold. The block is therefore synthesized unit by unit, as the requirements allow past 40,000 cells. Units are synthesized one at a time at full size with `syn/config.mk` and
 `syn/constraint.sdc` (one 360 MHz clock, 50 ps uncertainty, separate maximum and minimum delays of
@@ -218,7 +218,7 @@ holds inside the block. The landing column names the landing whose RTL was synth
 | mly_csr | 42,613 | 5,888 | +355 | +1,989 | previous | `make synth UNIT=mly_csr` |
 | mly_pstore | 11,539 | 28,292 | +950 | +1,832 | previous | `make synth UNIT=mly_pstore` |
 | mly_embr | 139,513 | 450,828 | +414 | +901 | previous | `make synth UNIT=mly_embr` |
-| mly_host | 17,399 | 3,224 | +53 | +1,023 | previous | `make synth UNIT=mly_host` |
+| mly_host | 16,657 | 3,187 | +65 | +1,090 | this | `make synth UNIT=mly_host` |
 
 mly_ftab, mly_ctxm and mly_reasm were mapped with the flow's area script for ABC (`ABC_AREA=1`), because with
 the default speed script ABC had not finished after 2 h 25 min and 2 h in earlier runs. With the
@@ -314,7 +314,9 @@ after routing, is the next step.
 
 Every net is routed, the router leaves no DRC violation, and standard cells take 29 % of the core,
 in 41 minutes from the floorplan. This layout was resumed from the files of the run before it
-(pins on two layers, tiles left to the macro placer), not built from a clean folder.
+(pins on two layers, tiles left to the macro placer), not built from a clean folder. It was made on
+an earlier landing's RTL. Yosys elaborates mly_host of this landing and of the previous one to the
+same design, byte for byte after `proc`, so the layout was not run again.
 
 `make gates UNIT=mly_host` passes on this landing's synthesized netlist, and on a routed netlist of
 the same RTL from a layout with more hold buffers than the one in the table. Icarus runs the netlist with the kit's
@@ -519,7 +521,10 @@ a reading of the code, with its reason.
   that bucket, so long-lived buckets with repaired places can fill the 16 entries and send later
   buckets to the filter (design review D3). An insert whose record write fails leaves the way's old
   generation in memory, so after the flow's delete the next insert there gets the failed flow's ID
-  again (D5, older than the directory).
+  again (D5, older than the directory). The directory's 30 bits of a record take the room of the
+  upper 16 bits of each direction's `hole_end`, which the engine rebuilds from `rcv_nxt`, so
+  mly_reasm must keep every buffered range less than 65,536 bytes above `rcv_nxt` (it keeps them
+  within 64 slices, and an assertion of mly_reasm_result checks it).
 - **Context manager.** The full-bucket answer is decided two table reads after the packet, and a
   loading entry of the same bucket still refuses an insert, because its way is not known yet. The
   request head waits for any queued write-back of its bucket, not only one of its own record. No test
